@@ -1,0 +1,85 @@
+# Umangite-LL build, lint and test targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+PYTHON ?= python3
+PDK_ROOT ?= /opt/pdk
+FILELIST ?= rtl/um_link.f
+TOP ?= um_link
+JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ "$$n" -lt 2 ] && n=2; echo $$n)
+
+BUILD := build
+WAIVERS := syn/lint_waivers.vlt
+SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_MODELS := \
+	$(SRAM_VERILOG)/RM_IHPSG13_1P_256x64_c2_bm_bist.v \
+	$(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	$(SRAM_VERILOG)/RM_IHPSG13_2P_256x32_c2_bm_bist.v \
+	$(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+# The synthesis build reads the macros' FUNCTIONAL branch, which has no
+# specify block, and slang ignores style warnings inside the PDK files.
+SYNTH_DEFINES := UM_SRAM_MACROS FUNCTIONAL
+VERILATOR_LINT := verilator --lint-only -Wall -Mdir $(BUILD)/lint/verilator $(WAIVERS)
+SLANG_LINT := slang -Wextra -Werror --suppress-warnings $(SRAM_VERILOG)
+
+require_tools = for tool in $(1); do \
+	  command -v $$tool >/dev/null || { echo "ERROR: $$tool not found on PATH" >&2; exit 1; }; \
+	done
+require_files = for file in $(1); do \
+	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
+	done
+
+.PHONY: ci lint test elab model mutants coverage formal synth pnr clean
+
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
+
+lint:
+	@$(call require_tools,verilator slang)
+	@$(call require_files,$(FILELIST) $(WAIVERS) $(SRAM_MODELS))
+	mkdir -p $(BUILD)/lint/verilator
+	@echo "lint: verilator, simulation build"
+	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
+	@echo "lint: verilator, synthesis build"
+	$(VERILATOR_LINT) $(addprefix +define+,$(SYNTH_DEFINES)) -F $(FILELIST) \
+	  $(addprefix -v ,$(SRAM_MODELS)) --top-module $(TOP)
+	@echo "lint: slang, simulation build"
+	$(SLANG_LINT) -q -F $(FILELIST) --top $(TOP)
+	@echo "lint: slang, synthesis build"
+	$(SLANG_LINT) -q $(addprefix -D ,$(SYNTH_DEFINES)) -F $(FILELIST) \
+	  $(addprefix -v ,$(SRAM_MODELS)) --top $(TOP)
+	@echo "lint: clean"
+
+test:
+	@$(call require_tools,verilator $(PYTHON))
+	$(PYTHON) -m pytest -n $(JOBS) dv/tests
+
+elab:
+	@$(call require_tools,yosys)
+	@$(call require_files,$(FILELIST) syn/elab.tcl $(SRAM_MODELS))
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp UM_FILELIST=$(FILELIST) UM_TOP=$(TOP) UM_SRAM_VERILOG=$(SRAM_VERILOG) \
+	  UM_ELAB_DIR=$(BUILD)/elab timeout 600 yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl \
+	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/elab.log | head -20 >&2; exit 1; }
+	@grep '^ELAB PASS' $(BUILD)/elab/elab.log
+
+model:
+	@$(call require_files,model/run.sh)
+	bash model/run.sh
+
+mutants:
+	@$(call require_tools,verilator $(PYTHON))
+	@$(call require_files,dv/mutants/run.py dv/mutants/mutants.csv)
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv
+
+coverage formal synth pnr:
+	@echo "ERROR: make $@ is not built yet" >&2; exit 1
+
+clean:
+	rm -rf $(BUILD)

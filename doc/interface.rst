@@ -1,0 +1,206 @@
+Umangite-LL interface
+=====================
+
+This document specifies everything that can be seen at the ports of ``um_link`` and in its
+registers. The lane format and the protocol rules are in :doc:`specification`.
+
+Ports
+-----
+
+All ports are synchronous to ``clk`` except ``phy_signal_detect``. Lane arrays are packed, lane 0
+in the least significant 64 bits.
+
+=========================  =====  =======  ===================================================
+Port                       Dir    Width    Meaning
+=========================  =====  =======  ===================================================
+``clk``                    in     1        80 MHz clock
+``rst_n``                  in     1        synchronous active-low reset
+``phy_tx_data``            out    4 x 64   transmit word per lane, one per cycle
+``phy_tx_idle``            out    4        lane not in use. Its data is zero
+``phy_rx_data``            in     4 x 64   receive word per lane
+``phy_rx_valid``           in     4        word present. Low on a lane in use is a lane fault
+``phy_signal_detect``      in     4        asynchronous, synchronized inside
+``s_axisN_tvalid``         in     1        class N (0-3) message input
+``s_axisN_tready``         out    1
+``s_axisN_tdata``          in     256      byte 0 in bits 7:0
+``s_axisN_tkeep``          in     32
+``s_axisN_tlast``          in     1        last beat of a message
+``m_axisN_tvalid``         out    1        class N (0-3) message output
+``m_axisN_tready``         in     1
+``m_axisN_tdata``          out    256
+``m_axisN_tkeep``          out    32
+``m_axisN_tlast``          out    1
+``apb_paddr``              in     12       byte address, bits 1:0 ignored
+``apb_psel``               in     1
+``apb_penable``            in     1
+``apb_pwrite``             in     1
+``apb_pwdata``             in     32
+``apb_pstrb``              in     4        byte strobes for writes
+``apb_pprot``              in     3        ignored
+``apb_pready``             out    1
+``apb_prdata``             out    32
+``apb_pslverr``            out    1
+``irq``                    out    1        level interrupt, high while an enabled cause is set
+=========================  =====  =======  ===================================================
+
+While ``rst_n`` is low, ``s_axisN_tready``, ``m_axisN_tvalid``, ``apb_pready`` and ``irq`` are
+low, ``phy_tx_idle`` is high on every lane and ``phy_tx_data`` is zero. The first cycle after
+``rst_n`` rises is an ordinary cycle.
+
+Message inputs
+~~~~~~~~~~~~~~
+
+Each input follows the AXI4-Stream handshake: a beat is taken in a cycle where ``tvalid`` and
+``tready`` are both high. ``tready`` never depends combinationally on ``tvalid``. A message is
+2 to 128 dwords (8 to 512 bytes) and starts on a new beat. ``TKEEP`` must be all ones on every
+beat but the last, and on the last beat it must be a run of whole dwords from byte 0
+(``0x0000000F``, ``0x000000FF``, up to ``0xFFFFFFFF``).
+
+* A message that ends in its first beat with fewer than 8 bytes is dropped and counted
+  (``INGRESS_DROPS``, interrupt cause ``INGRESS``).
+* A message longer than 512 bytes, or one with a ``TKEEP`` that breaks the rule above, is
+  aborted. Its beats up to ``TLAST`` are taken and discarded, and the far end discards what it
+  received of it (``INGRESS_ABORTS``, interrupt cause ``INGRESS``).
+* ``tready`` is low while the link has no confirmed session, and whenever the class has no
+  credit and no buffer space. Beats already taken are kept across a retrain.
+
+Message outputs
+~~~~~~~~~~~~~~~
+
+Each output presents whole messages, in the order they were sent at the far end, only after the
+whole message has arrived and its length was checked. ``TKEEP`` is all ones on every beat but the
+last, and a run of whole dwords from byte 0 on the last. ``TLAST`` marks the last beat. Once
+``tvalid`` is high it stays high with stable data until the beat is taken. Classes are
+independent. A class that is not read holds up only itself once its buffer is full, and its
+credit then stops the far transmitter for that class alone.
+
+PHY
+~~~
+
+The transmitter sends one word per cycle on each lane in use, with an alignment block every
+1,025th cycle. The receive words must be aligned to the transmitter's words. ``phy_rx_valid``
+must be high on every cycle of a lane in use. The PHY model may add any fixed latency and up to
+16 cycles of skew between lanes.
+
+Registers
+---------
+
+The APB slave has no wait states: ``apb_pready`` is high in every access phase while out of
+reset. An access to an address not listed below reads zero, has no effect and sets
+``apb_pslverr``. A write to a read-only register is ignored without an error. Writes honour
+``apb_pstrb`` byte by byte. Reserved bits read as zero.
+
+Access types: RO read-only, RW read-write, W1C write one to clear, W1P write one for a one-cycle
+pulse (reads zero), RC read-only counter cleared by any write.
+
+=======  =====================  ======  ==========  ===============================================
+Offset   Register               Access  Reset       Fields
+=======  =====================  ======  ==========  ===============================================
+0x000    ID                     RO      0x554D4C4C  block identifier
+0x004    VERSION                RO      0x00010000  major 31:16, minor 15:0
+0x008    CTRL                   RW      0x000000F1  0 ENABLE (RW, 1), 1 RESTART (W1P),
+                                                    2 RETRAIN (W1P), 7:4 LANES (RW, 0xF)
+0x00C    STATUS                 RO      0x00000000  2:0 STATE, 4:3 TX_WIDTH, 6:5 RX_WIDTH,
+                                                    7 SESSION, 8 CONFIRMED, 9 REVERSED,
+                                                    23:16 TX_MAP, 31:24 RX_MAP
+0x010    LANE_STATUS            RO      0x00000000  3:0 LOCKED (physical), 7:4 RX_GOOD (logical),
+                                                    11:8 FAR_GOOD, 15:12 DEGRADED
+0x014    IRQ_STATUS             W1C     0x00000000  one bit per interrupt cause
+0x018    IRQ_ENABLE             RW      0x00000000  one bit per interrupt cause
+0x01C    FATAL_CAUSE            RO      0x00000000  0 BAD_LENGTH, 1 MALFORMED, 2 NO_MESSAGE,
+                                                    3 BEYOND_CREDIT, 4 CREDIT_OVERFLOW
+0x020    REPLAY_TIMER           RW      0x02000400  15:0 REPLAY, 31:16 NAK (cycles)
+0x024    ROUND_TRIP             RW      0x130340A0  9:0 X4, 19:10 X2, 29:20 X1 (cycles)
+0x028    LIMITS                 RW      0x00100448  3:0 ESCALATE, 7:4 LOCK_MISS, 11:8 CHECK_PASS,
+                                                    23:16 PAUSE_TIMEOUT
+0x02C    DEGRADE_WINDOW         RW      0x00010000  23:0 cycles
+0x030    DEGRADE_THRESHOLD      RW      0x00000800  15:0 bytes
+0x034    TRAIN_TIMEOUT          RW      0x00004000  19:0 cycles
+0x038    OCCUPANCY              RO      0x00000000  6:0 retry flits outstanding, 13:8 hold flits
+0x040    LANE_CORRECTED0-3      RC      0           corrected bytes per logical lane, at 0x040 +
+                                                    4n, in flits that passed the CRC
+0x050    LANE_BLOCK_ERRORS0-3   RC      0           alignment block misses per logical lane, at
+                                                    0x050 + 4n
+0x060    counters               RC      0           see the counter table
+=======  =====================  ======  ==========  ===============================================
+
+STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` in bits
+``2i+1:2i`` of the field. The widths use the codes 0 none, 1 x1, 2 x2, 3 x4. Changes to
+``CTRL.LANES`` take effect at the next lock. Timer and limit registers take effect at once. A
+timer or limit of zero is treated as one.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and saturates at all ones. Counter ``i`` is at ``0x060 + 4i``.
+
+===  ==================  ===============================================================
+i    Name                Counts
+===  ==================  ===============================================================
+0    FLITS_SENT          new payload flits sent (replays not included)
+1    FLITS_RECEIVED      good payload flits accepted (duplicates not included)
+2    UNCORRECTABLE       flits with an uncorrectable codeword
+3    CRC_ERRORS          flits that failed the CRC with every codeword corrected or clean
+4    DUPLICATES          good payload flits dropped as duplicates
+5    HOLD_OVERFLOWS      payload flits dropped because the hold buffer was full
+6    NAKS_SENT           selective NAKs sent
+7    GOBACKS_SENT        go-back NAKs sent
+8    REPLAYS_SELECTIVE   flits replayed for a selective NAK
+9    REPLAYS_GOBACK      go-back replays started (NAK, time-out or link-up)
+10   REPLAY_TIMEOUTS     replay timer expiries
+11   ESCALATIONS         retrains asked for by the replay count
+12   IGNORED             ACKs and NAKs ignored as outside the window
+13   PROTOCOL_ERRORS     ACKs of N and reserved flit types
+14   INGRESS_DROPS       messages dropped at ingress, and messages discarded at a session end
+15   INGRESS_ABORTS      messages aborted at ingress
+16   RETRY_DISCARDED     retry-buffer flits discarded at a session end
+17   RETRAINS            retrains started
+18   DEGRADES            lanes marked bad
+19   SESSION_ENDS        sessions ended
+===  ==================  ===============================================================
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+A cause bit of ``IRQ_STATUS`` is set by its event and stays set until software writes one to it.
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+===  ===================  =========================================================
+Bit  Cause                Set when
+===  ===================  =========================================================
+0    LINK_UP              the link enters up
+1    LINK_DOWN            the link leaves up
+2    RETRAIN              a retrain starts
+3    DEGRADE              a lane is marked bad
+4    FATAL                the link enters the failed state
+5    FAR_RESET            the session ends because the far end was reset
+6    INGRESS              a message is dropped or aborted at ingress
+7    UNCORRECTABLE        a flit has an uncorrectable codeword
+8    ESCALATION           the replay count asks for a retrain
+9    PROTOCOL             a protocol error is counted
+10   HOLD_OVERFLOW        a payload flit is dropped because the hold buffer is full
+===  ===================  =========================================================
+
+Requests that meet
+------------------
+
+=========================================================  ===============================================
+Case                                                       Outcome
+=========================================================  ===============================================
+counter read in the cycle it increments                    the read returns the value before the increment,
+                                                           and the increment is kept
+counter write (clear) in the cycle it increments           the counter holds the increment (1, or the
+                                                           number of bytes for LANE_CORRECTED)
+W1C write to IRQ_STATUS in the cycle its cause sets        the cause stays set
+CTRL.RESTART under traffic                                 the session ends as specified. Messages not yet
+                                                           acknowledged by the far end and partial messages
+                                                           are discarded and counted. Complete messages
+                                                           already received are delivered
+CTRL.RESTART while a restart is in progress                no further effect
+CTRL.RETRAIN while not up                                  ignored
+CTRL.ENABLE cleared under traffic                          the link goes to disabled at once. It is treated
+                                                           as a restart when it is set again
+LANES or timer write while the link runs                   LANES at the next lock, the rest at once
+a fatal error in the cycle of CTRL.RESTART                 the restart wins. The error is counted in
+                                                           FATAL_CAUSE, which the restart then clears
+=========================================================  ===============================================

@@ -1,0 +1,559 @@
+Umangite-LL specification
+=========================
+
+Umangite-LL is a flit-mode link layer for a four-lane chip-to-chip link. Messages of four
+classes arrive on four AXI4-Stream ports, are packed into 256-byte flits, protected by a 64-bit
+CRC and three interleaved Reed-Solomon codewords, and striped over one, two or four 64-bit lanes
+that run at 80 MHz (5.12 Gb/s each). The receiver corrects one byte per codeword, checks the CRC,
+asks for a selective replay of each lost flit, holds the good flits behind the gap and hands the
+messages out in order. Credits keep the far receive buffers from overflowing, and a link manager
+trains the lanes, exchanges parameters, retrains and drops to a narrower width when a lane goes
+bad.
+
+This document fixes every bit on the lanes and every rule that the two ends of a link must agree
+on. The ports and registers are specified in the interface document (:doc:`interface`), and the
+checked protocol models in :doc:`protocol_model`.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk``, 80 MHz) and one synchronous active-low reset (``rst_n``). The
+PHY delivers receive words on ``clk``. Every control register is reset, and nothing depends on
+initial values. While ``rst_n`` is low no port accepts a transfer: ``s_axisN_tready``,
+``m_axisN_tvalid`` and ``apb_pready`` are low, every lane asserts ``phy_tx_idle``, and the
+interrupt is low. The first cycle after ``rst_n`` rises is an ordinary cycle, so a transfer
+offered in it is taken.
+
+A reset clears the session. The far end learns of it through the session rules below and ends
+its own session, so messages that were unacknowledged at either end when the reset came are lost
+and counted there. Software can also restart the link with ``CTRL.RESTART``, which ends the
+session in the same way without resetting the registers or counters.
+
+Flit format
+-----------
+
+A flit is 256 bytes. Byte 0 is sent first, and multi-byte fields are little-endian (the least
+significant byte at the lowest address).
+
+============  ============  ===========================================================
+Bytes         Field         Content
+============  ============  ===========================================================
+0-1           Header        sequence number, flit type, record count
+2-5           Link control  ACK or NAK kind and number, four credit counters
+6-241         Payload       59 dwords of message data and the record directory
+242-249       CRC           CRC-64 over bytes 0-241
+250-255       FEC           two check symbols for each of three codewords
+============  ============  ===========================================================
+
+Header
+~~~~~~
+
+The header is the 16-bit value ``byte0 | byte1 << 8``.
+
+========  ============  =====================================================================
+Bits      Field         Meaning
+========  ============  =====================================================================
+9:0       seq           Payload: its sequence number. Idle: the number the next payload flit
+                        will get. Control: zero
+11:10     type          0 payload, 1 idle, 2 control, 3 reserved
+15:12     records       number of directory records (payload flits only, otherwise zero)
+========  ============  =====================================================================
+
+Only payload flits consume a sequence number and enter the retry buffer. Idle flits fill the
+lanes while the link is up. Control flits are sent only in the check state to prove the framing
+at the negotiated width. Their payload, records and link control are zero and are ignored by
+the receiver.
+
+Link control
+~~~~~~~~~~~~
+
+Link control is the 32-bit value of bytes 2-5.
+
+========  ============  =====================================================================
+Bits      Field         Meaning
+========  ============  =====================================================================
+1:0       kind          0 none, 1 ACK, 2 selective NAK, 3 go-back NAK
+11:2      seq           the number acknowledged or NAKed
+16:12     credit0       cumulative credit counter of class 0
+21:17     credit1       class 1
+26:22     credit2       class 2
+31:27     credit3       class 3
+========  ============  =====================================================================
+
+Every idle and payload flit carries valid link control with kind ACK, NAK or go-back. Kind 0
+is used only in control flits.
+
+Payload and record directory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Payload dword ``d`` (0 to 58) occupies flit bytes ``6 + 4d`` to ``9 + 4d``, and message byte
+``4i + j`` of a segment's ``i``-th dword sits in byte ``j`` of that dword. The record directory
+grows downward from flit byte 241: record ``r`` (0 to 14) is flit byte ``241 - r``. With ``n``
+records the directory occupies the last ``ceil(n/4)`` dwords, and the data area is dwords 0 to
+``58 - ceil(n/4)``. Directory bytes that hold no record and data dwords that carry no message
+data are zero.
+
+A record is one byte, the class in bits 7:6 and a code in bits 5:0.
+
+==========  ==========  ===========================================================================
+Code        Name        Meaning
+==========  ==========  ===========================================================================
+0-58        position    The current segment ends at this data dword. The segment that follows in
+                        this flit belongs to the record's class. When the position is the last
+                        data dword, the class field is ignored and no segment follows
+59          reserved    malformed
+60          pause       The next position record pauses its message instead of ending it
+61          abort       The message closed by the next position record is discarded
+62          pad         The data dwords after the previous position record are padding
+63          start       The flit's first segment belongs to this class
+==========  ==========  ===========================================================================
+
+A flit carries at most 15 records. The CRC field is stored little-endian in bytes 242-249.
+
+Message framing
+---------------
+
+Messages are 8 to 512 bytes long in 4-byte units, so a message has 2 to 128 dwords. Messages of
+one class never interleave with each other. A message of one class can be paused at a segment
+boundary while other classes send, so a stalled source cannot block the other classes.
+
+A segment is a run of consecutive data dwords that belong to one class. The receiver keeps, per
+class, an open message (its dword count) or none, and across payload flits the class of the
+segment left open at the end of the previous payload flit, if any. Only payload flits that are
+released in order take part. A payload flit is decoded as follows.
+
+1. If the first record is a start record, the open segment (if any) is closed without ending its
+   message, which stays paused, and the current class becomes the start record's class.
+   Otherwise the current class is the class of the open segment. A flit with no open segment and
+   no start record is malformed.
+2. The records that follow are taken in order. A pause or abort record must be followed by a
+   position record. A position record ``p`` must satisfy ``q <= p <= last``, where ``q`` is the
+   first dword not yet used and ``last`` is the last data dword. Dwords ``q`` to ``p`` are
+   appended to the current class's message. After a pause record the message stays open. After
+   an abort record the message is discarded. Otherwise the message ends and is committed when
+   its length is 2 to 128 dwords. Then ``q = p + 1``, and if ``p < last`` the current class
+   becomes the record's class (continuing its open message, or starting a new one).
+3. A pad record, if present, is the last record and follows a position record with ``p < last``.
+   The dwords ``q`` to ``last`` are padding, and no segment is open at the end of the flit.
+4. Otherwise, when ``q <= last``, dwords ``q`` to ``last`` are appended to the current class's
+   message, and that segment stays open into the next payload flit.
+
+A flit with no records is one segment that continues the open segment over all 59 dwords.
+
+Errors in decoding are fatal (see `Errors`_): a reserved code, a start record that is not
+first, a position out of order or beyond the data area, a pause or abort that is not followed by
+a position record, a pad that is not last or does not follow a position record, a flit with no
+open segment and no start record, a message that grows past 128 dwords, or one that ends with
+fewer than 2.
+
+Example: class 1 sends an 8-byte message and class 0 a long one. The flit holds the records
+``start(1)``, ``position 1, class 0``. Dwords 0-1 are the class 1 message, and class 0's
+segment starts at dword 2 and fills the data area (dwords 2-57). Class 0's segment is open at
+the end of the flit. If class 0 then stalls, the next payload flit begins with ``start(2)``,
+which pauses class 0 without further data and lets class 2 send.
+
+Transmitter framing rules
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmitter may use any encoding that the decoding rules accept. It follows these rules:
+
+* It starts a message only when its class has at least 16 rows of credit (one row is 32 bytes,
+  and a message of ``L`` bytes uses ``ceil(L/32)`` rows), and it consumes one row per accepted
+  input beat.
+* It chooses among classes round robin at segment boundaries, among classes that have data and
+  either credit to start or a message already open.
+* It pauses a message only when the source has been dry for ``LIMITS.PAUSE_TIMEOUT`` cycles and
+  another class is ready, or when it closes a flit early because nothing has been ready for that
+  long (a pause or an end, then a pad). It never pads without a position record in front.
+* When a continuation has exactly 59 dwords left in a flit with no records, it cannot end in
+  that flit, so it pauses at dword 57 and resumes the message with a start record of its own
+  class in the next payload flit.
+* It never inserts a bubble or a needless pad while data and credits are available.
+* It drops a message shorter than 8 bytes before anything is sent. It aborts a message whose
+  source sends more than 512 bytes, a middle beat whose ``TKEEP`` is not all ones, or a last
+  beat whose ``TKEEP`` is not a whole number of dwords from byte 0. After an abort the rest of
+  the source message up to ``TLAST`` is discarded. Drops and aborts are counted.
+
+The number of records limits short messages. An 8-byte message needs one record and two dwords,
+so a flit carries at most 14 of them and delivers 112 of 256 bytes. At 64 bytes and more, a flit
+holds at most four boundaries, carries 58 data dwords and reaches 232/256 x 1024/1025 = 90.5% of
+the raw lane bandwidth. One class alone at 64-byte messages keeps only about 114 rows in flight
+because of the 16-row start rule, so it reaches about 84% of the raw x4 bandwidth. The 90%
+target applies to traffic on all four classes.
+
+CRC
+---
+
+The CRC is CRC-64/XZ: the ECMA-182 polynomial ``0x42F0E1EBA9EA3693``, input and output
+reflected, initial value and final XOR all ones. Its check value for the ASCII string
+``123456789`` is ``0x995DC9BBDF1939FA``. It is computed over flit bytes 0-241 in order and
+stored little-endian in bytes 242-249.
+
+FEC
+---
+
+Flit byte ``k`` belongs to codeword ``k mod 3``, in ascending order with the first byte as the
+highest-degree coefficient, so codeword 0 has 86 bytes and codewords 1 and 2 have 85. Each is a
+systematic Reed-Solomon code over GF(2^8) with field polynomial ``0x11D`` (primitive element
+alpha = 2) and generator ``(x + alpha^0)(x + alpha^1) = x^2 + 3x + 2``. The last two bytes of
+each codeword are its check symbols: bytes 252 and 255 for codeword 0, 250 and 253 for codeword
+1, and 251 and 254 for codeword 2. These are the parity bytes that the ``reedsolo`` package
+computes with ``nsym=2, fcr=0, prim=0x11d, generator=2``.
+
+The receiver corrects one byte error per codeword. A codeword whose syndromes point to no valid
+position in the shortened codeword is uncorrectable. Two errors in one codeword can also be
+miscorrected, and the CRC then catches the flit.
+
+Lanes
+-----
+
+Striping
+~~~~~~~~
+
+The link runs at width ``W`` of 4, 2 or 1 lanes. Active lane slot ``i`` (0 to ``W - 1``) is a
+logical lane chosen by the link manager (see `Lane choice`_). Flit byte ``k`` goes to active
+slot ``k mod W``, and each lane packs its bytes into 64-bit words in order, the first byte in
+bits 7:0. A flit therefore takes 8 lane words at x4, 16 at x2 and 32 at x1. Any three
+consecutive bytes on one lane fall into three different codewords at every width, so a burst of
+up to 17 bits on one lane is always corrected. A 24-bit burst is corrected only when it is
+byte-aligned.
+
+The transmitter numbers its lanes 0-3 by physical lane. The receiver learns the transmitter's
+lane number from each lane's alignment blocks. A lane mask, a lane map and every per-lane
+statistic at the receiver are indexed by that logical number.
+
+Alignment blocks and framing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every 1,025th cycle every transmitting lane sends an alignment block at once. The 1,024 words
+between two blocks carry whole flits (128 at x4, 64 at x2, 32 at x1), and the first flit starts
+in the word after a block, so block lock also gives flit framing. There is no other gap in a
+lane's word stream.
+
+The block is one unscrambled 64-bit word:
+
+========  ==============  =====================================================================
+Bits      Field           Meaning
+========  ==============  =====================================================================
+23:0      marker          ``0xC53A9E``
+25:24     lane            the transmitter's lane number
+28:26     state           the sender's link state (see `Link states`_)
+29        ready           the sender's own check has passed
+33:30     lane_good       the sender's advertised receive lane mask, by logical lane
+43:34     expected_seq    the sender's receive E, the next in-order sequence number it expects
+44        session         the sender has a session
+55:45     reserved        zero
+63:56     crc8            CRC-8 over bits 55:0
+========  ==============  =====================================================================
+
+The CRC-8 has polynomial ``x^8 + x^2 + x + 1`` (``0x07``) and initial value zero. It processes
+bit 55 first, down to bit 0, with no reflection and no final XOR.
+
+Scrambler
+~~~~~~~~~
+
+Every word between blocks is scrambled with an additive keystream, including filler, control,
+idle and payload words. Each lane has its own keystream ``k[0], k[1], ...``, started anew after
+every block. Its first 25 bits are the seed and the rest follow the recurrence
+``k[n+25] = k[n+12] ^ k[n+5] ^ k[n+1] ^ k[n]`` (characteristic polynomial
+``x^25 + x^12 + x^5 + x + 1``, primitive). The seed of the lane with number ``L`` is
+``0x15A3C6B ^ (L << 22)``, with ``k[i]`` equal to seed bit ``i``. Bit ``j`` of the ``w``-th word
+after the block (``w`` from 0) is XORed with ``k[64w + j]``. The receiver descrambles with the
+seed of the lane number it read in the lane's blocks.
+
+Filler words, sent where no flit is being sent, are zero before scrambling.
+
+Block lock, lane order and deskew
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PHY delivers each lane's words aligned to the transmitter's 64-bit words, with
+``phy_rx_valid`` high for every word. A lane searches for a valid block (marker and CRC-8
+correct) at every word while unlocked, and locks when a second valid block with the same lane
+number arrives exactly 1,025 words after the first. Once locked, it checks the block only at its
+expected position. A block with a wrong marker or CRC-8 there is a miss and is counted as a
+block error of that lane. ``LIMITS.LOCK_MISS`` consecutive misses unlock the lane, as does
+signal detect low or ``phy_rx_valid`` low on any cycle. A locked lane takes the parameter block
+only from blocks with a correct marker and CRC-8.
+
+Locked physical lane ``p`` that reads lane number ``n`` is straight when ``n = p`` and reversed
+when ``n = 3 - p``. The receiver takes the reversed order when more locked lanes are reversed
+than straight, and the straight order otherwise. A locked lane that does not fit the chosen
+order is not usable. Logical lane ``n`` is good when a usable physical lane carries it, that
+lane is locked and its signal detect is high.
+
+The receiver deskews the active lanes by their blocks, up to 16 cycles between the earliest
+and the latest lane, and rebuilds 256-bit beats at the current width. Skew beyond 16 cycles
+leaves the late lanes unusable.
+
+Reliability protocol
+--------------------
+
+Sequence numbers are 10 bits. All arithmetic on them is modulo 1,024, and ``a`` is at or after
+``b`` when ``(a - b) mod 1024 < 512``. The transmitter keeps ``A``, the oldest unacknowledged
+number, and ``N``, the next to assign, with ``N - A`` at most 64. The receiver keeps ``E``, the
+next expected in-order number, ``H``, one past the highest number it has received or been
+announced, and ``R``, the oldest flit not yet released from the hold buffer, with
+``R <= E <= H``.
+
+An ACK carries ``E - 1``. It means that every flit up to it has been received and will be
+released, so those flits survive a retrain.
+
+Round trip
+~~~~~~~~~~
+
+Several rules use one round trip ``T``, taken from ``ROUND_TRIP`` for the current width (160,
+208 and 304 cycles by default at x4, x2 and x1). A number NAKed less than ``T`` ago is "recently
+NAKed", and a flit replayed less than ``T`` ago is "recently replayed".
+
+Receiver rules
+~~~~~~~~~~~~~~
+
+The receiver judges each flit a few cycles after its last word. A flit is bad when a codeword
+is uncorrectable or the CRC fails. A bad flit is never written anywhere and its link control is
+not used. In the check state only control flits are counted. Idle and payload flits are handled
+as below in the check and up states, and the first good one in the check state also takes the
+link up.
+
+=======================================================  =======================================================================
+Event                                                    Receiver action
+=======================================================  =======================================================================
+good payload flit ``s = E``                              accept, advance ``E`` over every contiguous held flit, ``H = max(H, E)``
+good payload flit ``s`` after ``E``, ``s - R < 32``,     hold it. If ``s`` is at or after ``H``, NAK each of ``H .. s-1`` that is
+slot free                                                not NAKed yet, and set ``H = s + 1``
+good payload flit ``s`` after ``E``, ``s - R >= 32``     hold-buffer overflow. Drop the flit and send a go-back NAK for ``E``,
+                                                         once per value of ``E``
+good payload flit ``s`` before ``E``, or its slot full   duplicate. Drop the data, use its link control
+good idle flit announcing ``n``                          if ``n - R > 32``, go-back NAK for ``E`` once per value of ``E``.
+                                                         Otherwise, if ``n`` is after ``H``, NAK each of ``H .. n-1`` not NAKed
+                                                         yet and set ``H = n``. Clear the NAK mark and any queued NAK of every
+                                                         number at or after ``n``
+bad flit, the ``k``-th in a row                          if ``E`` is marked NAKed and was NAKed at least ``T`` ago, NAK ``E``
+                                                         again. Otherwise NAK ``H + k - 1`` if it is not marked and
+                                                         ``H + k - 1 - R < 32``
+NAK retry timer expires with ``E`` missing               NAK ``E`` again
+control flit while up                                    ignored
+reserved flit type with a good CRC                       counted as a protocol error, otherwise handled as a bad flit
+=======================================================  =======================================================================
+
+"In a row" counts bad flits since the last good flit. ``E`` is missing when ``E != H`` or ``E``
+is marked NAKed. The NAK retry timer (``REPLAY_TIMER.NAK``, 512 cycles by default) runs while
+``E`` is missing and restarts whenever ``E`` is NAKed or advances. The link control of every good
+idle and payload flit, duplicates included, goes to the replay controller and the credit
+manager.
+
+A number is NAKed by marking it and queuing it. Marks and queued NAKs below ``E`` are dropped
+as ``E`` advances. The link control of each outgoing idle or payload flit is chosen in this
+order:
+
+1. a pending go-back NAK for the current ``E``,
+2. the oldest queued selective NAK, unless the two previous flits both carried a NAK,
+3. otherwise an ACK of ``E - 1``.
+
+So queued NAKs may take consecutive flits, and an ACK goes out at least every third flit.
+
+Transmitter rules
+~~~~~~~~~~~~~~~~~
+
+For a received ACK or NAK number ``x``, let ``d = (x - A) mod 1024`` and ``o = N - A``.
+
+==============================================  ===============================================================
+Event                                           Transmitter action
+==============================================  ===============================================================
+ACK ``x`` with ``d < o``                        free every flit up to ``x`` (``A = x + 1``), restart the replay
+                                                timer, clear the replay count
+ACK ``x = A - 1``                               nothing
+ACK ``x = N``                                   protocol error, counted, otherwise ignored
+selective NAK ``x`` with ``d < o``              queue ``x`` for one replay unless it is queued or recently
+                                                replayed. Nothing is freed
+go-back NAK ``x`` with ``d < o``                free every flit before ``x``, replay ``x .. N-1`` in order, drop
+                                                queued selective replays that it covers. A repeat for the
+                                                go-back in progress (same ``x``) is ignored
+any other ACK or NAK                            ignored and counted
+replay timer expires with flits outstanding     go-back replay from ``A``, counted as a replay time-out
+replays of flit ``A`` reach ``LIMITS.ESCALATE`` ask the link manager to retrain. Ignored repeats do not count
+==============================================  ===============================================================
+
+The replay timer (``REPLAY_TIMER.REPLAY``, 1,024 cycles by default) runs while the link is up
+and flits are outstanding. At every flit boundary the transmitter sends, in this order: the next
+flit of a go-back replay, a queued selective replay, a new payload flit (if ``N - A < 64``), or
+an idle flit. Replayed flits get fresh link control, CRC and FEC. A retry slot is freed only by
+an ACK, a go-back NAK, or the far end's expected number at link-up, and it is never rewritten
+while a replay of it is being read.
+
+Credits
+-------
+
+Each class has 128 rows (4 KB) in the far receive buffer. The credit counters in link control
+are cumulative counts of granted credit units modulo 32, one unit being 8 rows. At the start of
+a session the receiver's counters are zero, it grants 16 units at once (counter 16), and it
+grants one more unit for every 8 rows read out of its buffer. The transmitter adds
+``(counter - last counter seen) mod 32`` units to its available rows on every good idle or
+payload flit. At most 16 units are ever outstanding, so the difference is unambiguous however
+many flits were lost, and replayed flits need no special handling. Both counters restart from
+zero at the start of each session and keep running across a retrain.
+
+A receiver that sees a counter step of more than 16 units, or receives a row of a class that has
+no granted row left, raises a fatal error.
+
+Link management
+---------------
+
+Link states
+~~~~~~~~~~~
+
+===========  =====  =====================================================================================
+State        Code   What the link does
+===========  =====  =====================================================================================
+disabled     0      ``CTRL.ENABLE`` is clear. Every lane asserts ``phy_tx_idle``
+lock         1      Allowed lanes send blocks and filler. The receive lanes lock
+exchange     2      Blocks carry the frozen lane mask. The far end's parameters are read
+check        3      Control flits at the chosen width until enough pass the CRC
+up           4      Idle and payload flits. Messages flow once the session is confirmed
+retrain      5      Blocks and filler on the allowed lanes for two block periods, then lock
+failed       6      A fatal error. Blocks and filler until software restarts the link
+===========  =====  =====================================================================================
+
+Lock
+~~~~
+
+In lock every allowed lane (``CTRL.LANES``) sends blocks and filler. The state moves to exchange
+when at least one usable lane is good and either every allowed lane is good or four block
+periods (4,100 cycles) have passed since the first usable lane became good. On that move the
+advertised mask is frozen as the good logical lanes, ANDed with ``CTRL.LANES`` and without the
+lanes marked bad for degrade.
+
+Exchange
+~~~~~~~~
+
+A field of the far end's parameter block is used only when two consecutive blocks agree on it,
+and in exchange only blocks whose state field is exchange, check or up are used. Once two such
+blocks agree, the session rule is applied:
+
+* If this side has a session and the far end has none, the far end was reset. This side ends its
+  session (see `Sessions`_) and goes on.
+* If this side has no session and the far end has one, this side stays in exchange until the far
+  end advertises none. The far end loses lock on the restarted blocks, retrains, sees no session
+  here and ends its own.
+* Otherwise the side goes on.
+
+Going on means that the width and lane sets are chosen and the side moves to check. The
+training time-out (``TRAIN_TIMEOUT``, 16,384 cycles by default) returns exchange and check to
+lock. Loss of a lane in the frozen mask also returns to lock.
+
+Lane choice
+~~~~~~~~~~~
+
+Each direction takes its lanes from the mask of the receiver at its far end. The width of a mask
+is 4 when all four lanes are good, 2 when lanes 0-1 or lanes 2-3 are both good, 1 when any lane
+is good, and 0 otherwise. The link width ``W`` is the smaller of the two masks' widths, so the
+link is symmetric. Within a mask the lanes at width ``W`` are all four at x4, lanes 0-1 if both
+are good and otherwise lanes 2-3 at x2, and the lowest good lane at x1. The transmit lanes come
+from the far end's mask and the receive lanes from this side's own frozen mask. Both sides use
+the same two masks, so they agree. A width of 0 keeps the side in exchange.
+
+Example: the wiring is reversed and the path from A's transmit lane 0 dies. B's receiver sees
+logical lane 0 unlocked and advertises lanes 1-3. A advertises all four. The width is 2. A
+transmits on its lanes 2-3 (from B's mask) and receives on B's lanes 0-1 (from its own mask),
+and B does the reverse.
+
+Unused lanes assert ``phy_tx_idle`` from check on.
+
+Check and link-up
+~~~~~~~~~~~~~~~~~
+
+In check the transmitter sends control flits at the chosen width, and the receiver counts good
+control flits in a row. After ``LIMITS.CHECK_PASS`` of them the side's own check has passed and
+its blocks carry ``ready``. A side goes up when its own check has passed and the far end's
+blocks report ready or the up state, or when it receives a good idle or payload flit, which only
+an up side sends.
+
+At link-up the transmitter frees every flit before the far end's advertised expected number
+(taken from its blocks in exchange or check) and starts a go-back replay from it. While up, the
+far end's advertised number and session flag are ignored.
+
+Retrain
+~~~~~~~
+
+A side that is up retrains on replay escalation, on loss of lock, signal detect or receive valid
+on an active lane, on a degrade decision, when the far end's blocks show lock, exchange, retrain,
+disabled or failed, or on ``CTRL.RETRAIN``. A side in check that loses an active lane returns to
+lock. A retrain keeps the retry buffer, the sequence numbers, the credit counters and the
+released and contiguous held flits, drops held flits beyond the first gap, clears the NAK marks
+and sets ``H = E``. It resumes with the go-back replay at link-up, so no message is lost or
+duplicated.
+
+Degrade
+~~~~~~~
+
+The receiver counts, per logical lane, the bytes corrected in flits that passed the CRC plus
+eight for each block error, over a window of ``DEGRADE_WINDOW`` cycles (65,536 by default).
+When a lane's count exceeds ``DEGRADE_THRESHOLD`` (2,048 by default) within one window, the lane
+is marked bad and the link retrains without it. Marks are cleared by a link restart or by
+disabling the link. At a random bit error rate of 1e-4 a lane carries about 0.05 corrected
+bytes per flit at x4, or about 420 per default window, so the default does not trip. Corrections
+in flits that fail the CRC are not counted, because a lane that delivers noise makes the
+decoder miscorrect bytes on the healthy lanes too.
+
+Sessions
+~~~~~~~~
+
+A session begins at the first link-up after either side's reset or restart. Each side advertises
+in its blocks whether it has a session. The flags are compared only in exchange, against the
+session this side had when training began.
+
+In a new session a side sends only idle flits and accepts no message at its ports until it has
+received a good idle or payload flit from the far end, which confirms the session. Until then an
+error that sends both sides back to exchange finds one side with a session and the other
+without, and the side with the session ends it, but it has accepted nothing, so nothing is lost.
+
+A side ends its session when it finds that the far end was reset, on ``CTRL.RESTART``, and on a
+fatal error followed by a restart. It waits until its hold buffer has released its contiguous
+flits, then in one step discards and counts the retry buffer, discards the packer's flit buffers
+and any partial message (draining its source to ``TLAST``), drops the partial messages at the
+unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero.
+
+Errors
+------
+
+==================================================  ========================================================
+Error                                               What the block does
+==================================================  ========================================================
+uncorrectable codeword or CRC failure               the flit is bad (receiver rules), counted
+duplicate payload flit                              data dropped, link control used, counted
+hold buffer overflow                                flit dropped, one go-back NAK per ``E``, counted
+ACK or NAK outside the window                       ignored, counted
+ACK of ``N``                                        protocol error, counted, interrupt cause
+reserved flit type with a good CRC                  protocol error, handled as a bad flit
+replay escalation                                   retrain, counted, interrupt cause
+message shorter than 8 bytes at ingress             dropped before sending, counted, interrupt cause
+ingress length or ``TKEEP`` violation               message aborted, counted, interrupt cause
+bad length or malformed directory from the far end  fatal: failed state, interrupt, no bad message delivered
+continuation with no open message                   fatal
+row beyond the granted credit                       fatal
+credit counter step above 16 units                  fatal
+block error                                         counted per lane, adds to the degrade count
+far-end reset                                       session ended, retry buffer counted, interrupt cause
+==================================================  ========================================================
+
+On a fatal error the link enters the failed state, ``FATAL_CAUSE`` records the cause and the
+interrupt cause is set. The message in which the error was found and every message still open
+are discarded. Software restarts the link with ``CTRL.RESTART``.
+
+Performance
+-----------
+
+=====================================================================  =========================
+Figure                                                                 Requirement
+=====================================================================  =========================
+Error-free x4, messages of 64 bytes or more on all classes             at least 90% of raw lane
+                                                                       bandwidth delivered
+Random bit error rate 1e-4 per lane                                    at least 90% of the
+                                                                       error-free figure, 95% of
+                                                                       replays selective
+Replay release latency at x4, failed flit's last word to the replayed  160 cycles
+flit's first released beat, no other replay outstanding
+One class alone at 64 bytes                                            about 84% (stated, not a
+                                                                       target)
+=====================================================================  =========================
+
+Measured figures are in the README with the make target that produced them.

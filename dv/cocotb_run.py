@@ -1,0 +1,115 @@
+"""Build and run a cocotb test on Verilator; dv/tests/unit/lib/test_lib.py shows the use."""
+
+import inspect
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO_ROOT = Path(__file__).resolve().parent.parent
+
+DEFAULT_SEED = 20261220
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+]
+
+TIMESCALE = ("1ns", "1ps")
+
+
+class BuildError(RuntimeError):
+    """The design or testbench did not compile."""
+
+
+def rtl_root() -> Path:
+    """RTL folder used by the build, moved by UM_RTL_ROOT for mutant runs."""
+    override = os.environ.get("UM_RTL_ROOT")
+    return Path(override).resolve() if override else REPO_ROOT / "rtl"
+
+
+def build_root() -> Path:
+    # A mutant run builds beside its own rtl copy, never over the normal builds
+    override = os.environ.get("UM_RTL_ROOT")
+    if override:
+        return Path(override).resolve().parent / "sim"
+    return REPO_ROOT / "build" / "sim"
+
+
+def _record_status(name: str, status: str) -> None:
+    status_file = os.environ.get("UM_RUN_STATUS")
+    if status_file:
+        with open(status_file, "a", encoding="utf-8") as handle:
+            handle.write(f"{status} {name}\n")
+
+
+def run(
+    name: str,
+    toplevel: str,
+    rtl: list[str] = (),
+    filelists: list[str] = (),
+    sources: list[str] = (),
+    test_module: str | None = None,
+    parameters: dict | None = None,
+    defines: dict | None = None,
+    build_args: list[str] = (),
+    plusargs: list[str] = (),
+    testcase: str | None = None,
+    seed: int = DEFAULT_SEED,
+) -> Path:
+    """Build `toplevel` into build/sim/<name> and run the cocotb tests of `test_module`.
+
+    `rtl` and `filelists` are relative to the RTL folder (file lists are read
+    with -F, so their paths are relative to the list). `sources` are testbench
+    files, relative to the repository or absolute. `test_module` defaults to
+    the calling test file.
+    """
+    caller = Path(inspect.stack()[1].filename).resolve()
+    if test_module is None:
+        test_module = caller.stem
+    if str(caller.parent) not in sys.path:
+        sys.path.insert(0, str(caller.parent))
+
+    root = rtl_root()
+    files = [root / path for path in rtl] + [REPO_ROOT / path for path in sources]
+    for path in files + [root / path for path in filelists]:
+        if not path.is_file():
+            raise FileNotFoundError(f"{name}: source {path} not found")
+    list_args = []
+    for path in filelists:
+        list_args += ["-F", str(root / path)]
+
+    build_dir = build_root() / name
+    runner = get_runner("verilator")
+    try:
+        runner.build(
+            sources=files,
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=BUILD_ARGS + list_args + list(build_args),
+            build_dir=build_dir,
+            timescale=TIMESCALE,
+            waves=False,
+        )
+    except (RuntimeError, OSError) as error:
+        _record_status(name, "build-failed")
+        raise BuildError(f"{name}: build failed ({error})") from error
+    _record_status(name, "built")
+
+    return runner.test(
+        hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
+        test_module=test_module,
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        + list(plusargs),
+        timescale=TIMESCALE,
+    )

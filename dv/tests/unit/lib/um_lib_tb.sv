@@ -1,0 +1,59 @@
+// Test wrapper for the RAM and synchronizer wrappers
+module um_lib_tb (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         ram_1p_enable,
+    input  logic         ram_1p_write_enable,
+    input  logic [  7:0] ram_1p_address,
+    input  logic [127:0] ram_1p_write_data,
+    input  logic [127:0] ram_1p_write_mask,
+    output logic [127:0] ram_1p_read_data,
+    input  logic         ram_2p_write_enable,
+    input  logic [  7:0] ram_2p_write_address,
+    input  logic [ 63:0] ram_2p_write_data,
+    input  logic [ 63:0] ram_2p_write_mask,
+    input  logic         ram_2p_read_enable,
+    input  logic [  7:0] ram_2p_read_address,
+    output logic [ 63:0] ram_2p_read_data,
+    input  logic [  2:0] sync_in,
+    output logic [  2:0] sync_out
+);
+
+  um_ram_1p #(
+      .WORDS(256),
+      .WIDTH(128)
+  ) u_ram_1p (
+      .clk,
+      .enable(ram_1p_enable),
+      .write_enable(ram_1p_write_enable),
+      .address(ram_1p_address),
+      .write_data(ram_1p_write_data),
+      .write_mask(ram_1p_write_mask),
+      .read_data(ram_1p_read_data)
+  );
+
+  um_ram_2p #(
+      .WORDS(256),
+      .WIDTH(64)
+  ) u_ram_2p (
+      .clk,
+      .write_enable(ram_2p_write_enable),
+      .write_address(ram_2p_write_address),
+      .write_data(ram_2p_write_data),
+      .write_mask(ram_2p_write_mask),
+      .read_enable(ram_2p_read_enable),
+      .read_address(ram_2p_read_address),
+      .read_data(ram_2p_read_data)
+  );
+
+  um_sync #(
+      .WIDTH(3),
+      .RESET_VALUE(3'b101)
+  ) u_sync (
+      .clk,
+      .rst_n,
+      .async_in(sync_in),
+      .sync_out
+  );
+
+endmodule
