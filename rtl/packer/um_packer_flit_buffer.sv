@@ -1,0 +1,199 @@
+// Double flit buffer of the packer and its output to the sequencer.
+// Each plan from the arbiter is executed a cycle later: the window of up to two
+// skid beats is aligned to the fill position and written, and the records go to
+// the directory of the flit being filled, which moves to its buffer when the
+// flit closes. A closed flit is sent as eight beats, header count and directory
+// included. The buffer being sent can already take new dwords in beats that
+// have been taken, which the arbiter's write limit guarantees.
+module um_packer_flit_buffer
+  import um_pkg::*;
+  import um_packer_pkg::*;
+(
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                flush,
+    input  plan_t                                               plan,
+    input  logic  [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data,
+    // State to the arbiter
+    output logic  [                   1:0]                      buffer_full,
+    output logic                                                present_buffer,
+    output logic  [  BEAT_INDEX_WIDTH-1:0]                      present_beat,
+    // Messages ended in a flit that the sequencer has taken
+    output logic                                                flit_taken,
+    output logic  [RECORD_COUNT_WIDTH-1:0]                      taken_message_ends,
+    // Flit output
+    output logic                                                out_valid,
+    input  logic                                                out_ready,
+    output logic  [        BEAT_WIDTH-1:0]                      out_data,
+    output logic                                                out_last
+);
+
+  localparam int unsigned SPAN_DWORDS = 64;
+  localparam int unsigned SPAN_WIDTH = SPAN_DWORDS * DWORD_WIDTH;
+  localparam int unsigned WINDOW_WIDTH = WINDOW_DWORDS * DWORD_WIDTH;
+
+  // Executed plan and its beats. The class and entry selects are used when the
+  // beats are captured, so their copies in plan_q are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  plan_t                                                                        plan_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [        BEAT_WIDTH-1:0]                                          first_data_q;
+  logic       [        BEAT_WIDTH-1:0]                                          second_data_q;
+
+  // Storage
+  logic       [                   1:0][    PAYLOAD_DWORDS-1:0][DWORD_WIDTH-1:0] data_q;
+  directory_t                                                                   fill_directory_q;
+  logic       [RECORD_COUNT_WIDTH-1:0]                                          fill_ends_q;
+  directory_t [                   1:0]                                          directory_q;
+  logic       [                   1:0][RECORD_COUNT_WIDTH-1:0]                  records_q;
+  logic       [                   1:0][    POSITION_WIDTH-1:0]                  data_end_q;
+  logic       [                   1:0][RECORD_COUNT_WIDTH-1:0]                  ends_q;
+  logic       [                   1:0]                                          complete_q;
+  logic                                                                         out_buffer_q;
+  logic       [  BEAT_INDEX_WIDTH-1:0]                                          out_beat_q;
+
+  logic       [        BEAT_WIDTH-1:0]                                          first_aligned;
+  logic       [      WINDOW_WIDTH-1:0]                                          window;
+  logic       [        SPAN_WIDTH-1:0]                                          span;
+  logic       [       SPAN_DWORDS-1:0]                                          span_enable;
+  directory_t                                                                   directory_next;
+  logic       [RECORD_COUNT_WIDTH-1:0]                                          ends_next;
+  logic       [        FLIT_BYTES-1:0][                   7:0]                  image;
+  logic                                                                         take;
+
+  // Capture
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      plan_q.valid <= 1'b0;
+    end else begin
+      plan_q.valid <= plan.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan.valid) begin
+      plan_q.buffer         <= plan.buffer;
+      plan_q.first_offset   <= plan.first_offset;
+      plan_q.first_dwords   <= plan.first_dwords;
+      plan_q.write_start    <= plan.write_start;
+      plan_q.write_dwords   <= plan.write_dwords;
+      plan_q.record_base    <= plan.record_base;
+      plan_q.record_count   <= plan.record_count;
+      plan_q.records        <= plan.records;
+      plan_q.patch          <= plan.patch;
+      plan_q.patch_index    <= plan.patch_index;
+      plan_q.patch_class    <= plan.patch_class;
+      plan_q.message_end    <= plan.message_end;
+      plan_q.close          <= plan.close;
+      plan_q.close_records  <= plan.close_records;
+      plan_q.close_data_end <= plan.close_data_end;
+      first_data_q          <= entry_data[plan.first_class][0];
+      second_data_q         <= entry_data[plan.second_class][plan.second_entry];
+    end
+  end
+
+  // Window alignment: the rest of the first beat, then the second beat
+  always_comb begin
+    first_aligned = first_data_q >> (DWORD_WIDTH * plan_q.first_offset);
+    for (int unsigned d = 0; d < BEAT_DWORDS; d++) begin
+      if (d >= plan_q.first_dwords) begin
+        first_aligned[d*DWORD_WIDTH+:DWORD_WIDTH] = '0;
+      end
+    end
+    window = WINDOW_WIDTH'(first_aligned)
+        | (WINDOW_WIDTH'(second_data_q) << (DWORD_WIDTH * plan_q.first_dwords));
+    span = SPAN_WIDTH'(window) << (DWORD_WIDTH * plan_q.write_start);
+    span_enable = ((SPAN_DWORDS'(1) << plan_q.write_dwords) - 1'b1) << plan_q.write_start;
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_q.valid) begin
+      for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
+        if (span_enable[d]) begin
+          data_q[plan_q.buffer][d] <= span[d*DWORD_WIDTH+:DWORD_WIDTH];
+        end
+      end
+    end
+  end
+
+  // Directory of the flit being filled
+  always_comb begin
+    directory_next = fill_directory_q;
+    if (plan_q.patch) begin
+      directory_next[plan_q.patch_index].msg_class = plan_q.patch_class;
+    end
+    for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
+      for (int unsigned i = 0; i < RECORDS_PER_CYCLE; i++) begin
+        if (i < plan_q.record_count && 32'(plan_q.record_base) + i == r) begin
+          directory_next[r] = plan_q.records[i];
+        end
+      end
+    end
+    ends_next = fill_ends_q + RECORD_COUNT_WIDTH'(plan_q.message_end);
+  end
+
+  // Output
+  assign take               = out_valid & out_ready;
+  assign out_valid          = complete_q[out_buffer_q];
+  assign out_last           = out_beat_q == BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
+  assign buffer_full        = complete_q;
+  assign present_buffer     = out_buffer_q;
+  assign present_beat       = out_beat_q;
+  assign flit_taken         = take & out_last;
+  assign taken_message_ends = ends_q[out_buffer_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fill_directory_q <= '0;
+      fill_ends_q      <= '0;
+      complete_q       <= '0;
+      out_buffer_q     <= 1'b0;
+      out_beat_q       <= '0;
+      directory_q      <= '0;
+      records_q        <= '0;
+      data_end_q       <= '0;
+      ends_q           <= '0;
+    end else begin
+      if (take) begin
+        out_beat_q <= out_beat_q + 1'b1;
+        if (out_last) begin
+          complete_q[out_buffer_q] <= 1'b0;
+          out_buffer_q             <= ~out_buffer_q;
+        end
+      end
+      if (plan_q.valid) begin
+        if (plan_q.close) begin
+          directory_q[plan_q.buffer] <= directory_next;
+          records_q[plan_q.buffer]   <= plan_q.close_records;
+          data_end_q[plan_q.buffer]  <= plan_q.close_data_end;
+          ends_q[plan_q.buffer]      <= ends_next;
+          complete_q[plan_q.buffer]  <= 1'b1;
+          fill_directory_q           <= '0;
+          fill_ends_q                <= '0;
+        end else begin
+          fill_directory_q <= directory_next;
+          fill_ends_q      <= ends_next;
+        end
+      end
+    end
+  end
+
+  // Flit image of the buffer being sent
+  always_comb begin
+    image    = '0;
+    image[1] = {records_q[out_buffer_q], 4'b0000};
+    for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
+      if (d < data_end_q[out_buffer_q]) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          image[PAYLOAD_BYTE+4*d+k] = data_q[out_buffer_q][d][8*k+:8];
+        end
+      end
+    end
+    for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
+      image[DIRECTORY_TOP_BYTE-r] = image[DIRECTORY_TOP_BYTE-r] | directory_q[out_buffer_q][r];
+    end
+  end
+
+  assign out_data = image[out_beat_q*BEAT_BYTES+:BEAT_BYTES];
+
+endmodule
