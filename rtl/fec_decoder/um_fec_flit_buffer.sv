@@ -1,0 +1,121 @@
+// Double flit buffer of flops with corrected read-out
+//
+// Raw beats are written into the half given by the writer while the other half drains. A
+// half becomes readable when its correction (position and value per codeword) is loaded, and
+// the read port applies the correction to each beat on its way out. A half is released beat by
+// beat, so the next flit but one may start writing a half whose last beats are still unread.
+module um_fec_flit_buffer
+  import um_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    // Raw beat write
+    input  logic                                         write_enable,
+    input  logic                                         write_half,
+    input  logic [            BEAT_INDEX_WIDTH-1:0]      write_beat,
+    input  logic [                  BEAT_WIDTH-1:0]      write_data,
+    // Raw header and directory bytes of one half
+    input  logic                                         peek_half,
+    output logic [HEADER_BYTES+LINK_CTRL_BYTES-1:0][7:0] peek_header,
+    output logic [                 MAX_RECORDS-1:0][7:0] peek_directory,
+    // Correction of a complete flit
+    input  logic                                         correction_load,
+    input  logic                                         correction_half,
+    input  logic [               FEC_CODEWORDS-1:0]      correction_fixed,
+    input  logic [               FEC_CODEWORDS-1:0][7:0] correction_position,
+    input  logic [               FEC_CODEWORDS-1:0][7:0] correction_value,
+    // Corrected beat read
+    output logic                                         read_valid,
+    input  logic                                         read_ready,
+    output logic [                  BEAT_WIDTH-1:0]      read_data,
+    output logic                                         read_first,
+    output logic                                         read_last
+);
+
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned LANE_BYTE_WIDTH = $clog2(BEAT_BYTES);
+  localparam int unsigned LAST_BEAT = BEATS_PER_FLIT - 1;
+  localparam int unsigned HEADER_FIELD_BYTES = HEADER_BYTES + LINK_CTRL_BYTES;
+  localparam int unsigned DIRECTORY_BEAT = DIRECTORY_TOP_BYTE / BEAT_BYTES;
+  localparam int unsigned DIRECTORY_TOP_LANE_BYTE = DIRECTORY_TOP_BYTE % BEAT_BYTES;
+
+  logic [          HALVES-1:0][BEATS_PER_FLIT-1:0][BEAT_WIDTH-1:0] store;
+  logic [          HALVES-1:0]                                     half_ready;
+  logic [          HALVES-1:0][ FEC_CODEWORDS-1:0]                 half_fixed;
+  logic [          HALVES-1:0][ FEC_CODEWORDS-1:0][           7:0] half_position;
+  logic [          HALVES-1:0][ FEC_CODEWORDS-1:0][           7:0] half_value;
+  logic                                                            read_half;
+  logic [BEAT_INDEX_WIDTH-1:0]                                     read_beat;
+  logic                                                            read_take;
+  logic [      BEAT_WIDTH-1:0]                                     read_correction;
+  logic [          HALVES-1:0]                                     ready_set;
+  logic [          HALVES-1:0]                                     ready_clear;
+
+  // Raw store
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      store[write_half][write_beat] <= write_data;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < HEADER_FIELD_BYTES; index++) begin
+      peek_header[index] = store[peek_half][0][8*index+:8];
+    end
+    for (int unsigned record = 0; record < MAX_RECORDS; record++) begin
+      peek_directory[record] =
+          store[peek_half][DIRECTORY_BEAT][8*(DIRECTORY_TOP_LANE_BYTE-record)+:8];
+    end
+  end
+
+  // Corrections and readiness per half
+  always_ff @(posedge clk) begin
+    if (correction_load) begin
+      half_fixed[correction_half] <= correction_fixed;
+      half_position[correction_half] <= correction_position;
+      half_value[correction_half] <= correction_value;
+    end
+  end
+
+  assign read_take = read_valid && read_ready;
+
+  always_comb begin
+    ready_set = '0;
+    ready_clear = '0;
+    ready_set[correction_half] = correction_load;
+    ready_clear[read_half] = read_take && read_last;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_ready <= '0;
+      read_half  <= 1'b0;
+      read_beat  <= '0;
+    end else begin
+      half_ready <= (half_ready & ~ready_clear) | ready_set;
+      if (read_take) begin
+        read_beat <= read_beat + 1'b1;
+        if (read_last) read_half <= !read_half;
+      end
+    end
+  end
+
+  // Corrected read port
+  always_comb begin
+    read_correction = '0;
+    for (int unsigned lane_byte = 0; lane_byte < BEAT_BYTES; lane_byte++) begin
+      for (int unsigned codeword = 0; codeword < FEC_CODEWORDS; codeword++) begin
+        if (half_fixed[read_half][codeword] &&
+            half_position[read_half][codeword] == {read_beat, LANE_BYTE_WIDTH'(lane_byte)}) begin
+          read_correction[8*lane_byte+:8] |= half_value[read_half][codeword];
+        end
+      end
+    end
+  end
+
+  assign read_valid = half_ready[read_half];
+  assign read_data  = store[read_half][read_beat] ^ read_correction;
+  assign read_first = read_beat == '0;
+  assign read_last  = read_beat == BEAT_INDEX_WIDTH'(LAST_BEAT);
+
+endmodule
