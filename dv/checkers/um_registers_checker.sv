@@ -1,0 +1,63 @@
+// Assertions on the APB slave, the pulses and the interrupt
+module um_registers_checker
+  import um_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      apb_psel,
+    input logic                      apb_penable,
+    input logic                      apb_pwrite,
+    input logic                      apb_pready,
+    input logic [              31:0] apb_prdata,
+    input logic                      apb_pslverr,
+    input logic                      irq,
+    input logic                      link_restart,
+    input logic                      retrain_request,
+    input logic [NUM_IRQ_CAUSES-1:0] irq_status,
+    input logic [NUM_IRQ_CAUSES-1:0] irq_enable
+);
+
+  // APB protocol
+  ready_in_access_only :
+  assert property (@(posedge clk) apb_pready |-> apb_psel && apb_penable && rst_n);
+  ready_in_every_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_pready);
+  error_with_ready :
+  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
+  read_data_quiet :
+  assert property (@(posedge clk) !(apb_pready && !apb_pwrite) |-> apb_prdata == '0);
+  enable_after_setup :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  // Reset
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready && !irq);
+
+  // Pulses last one cycle
+  restart_single :
+  assert property (@(posedge clk) disable iff (!rst_n) link_restart |=> !link_restart);
+  retrain_single :
+  assert property (@(posedge clk) disable iff (!rst_n) retrain_request |=> !retrain_request);
+
+  // Level interrupt
+  irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+
+endmodule
+
+bind um_registers um_registers_checker u_registers_checker (
+    .clk,
+    .rst_n,
+    .apb_psel,
+    .apb_penable,
+    .apb_pwrite,
+    .apb_pready,
+    .apb_prdata,
+    .apb_pslverr,
+    .irq,
+    .link_restart,
+    .retrain_request,
+    .irq_status,
+    .irq_enable
+);

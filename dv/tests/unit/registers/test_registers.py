@@ -1,0 +1,497 @@
+"""Register block through cocotbext-apb, checked every cycle against the register model."""
+
+import logging
+import random
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+from cocotb_run import rtl_root, run
+from reg_model import (
+    CONFIG,
+    COUNTER_EVENTS,
+    COUNTER_NAMES,
+    EVENTS,
+    IRQ_NAMES,
+    LANE_BLOCK_ERRORS,
+    LANE_CORRECTED,
+    LINK_CHECK,
+    LINK_DISABLED,
+    LINK_EXCHANGE,
+    LINK_FAILED,
+    LINK_LOCK,
+    LINK_RETRAIN,
+    LINK_UP,
+    MASK32,
+    REGISTERS,
+    STATUS,
+    RegisterModel,
+    all_counter_addresses,
+    counter_address,
+    mapped,
+)
+
+WATCHDOG_US = 2000
+IRQ_STATUS = 0x014
+IRQ_ENABLE = 0x018
+CTRL = 0x008
+
+
+class Harness:
+    """Drives status and events on the falling edge and compares every output with the model."""
+
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.model = RegisterModel()
+        self.rng = random.Random(seed)
+        self.status = 0
+        self.events_now = []
+        self.events_on_access = {}
+        self.random_events = 0.0
+        self.rst_n = 0
+        self.cycles = 0
+        self.checked_reads = 0
+        self.pulses = {"link_restart": 0, "retrain_request": 0}
+        self.errors = []
+        cocotb.start_soon(self.loop())
+
+    def on_access(self, address, events):
+        self.events_on_access[address & 0xFFC] = events
+
+    def random_event_word(self):
+        word = 0
+        for name, width in EVENTS.widths.items():
+            if self.rng.random() < self.random_events:
+                word |= self.rng.randrange(1, 1 << width) << EVENTS.offsets[name]
+        return word
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycles += 1
+            dut.rst_n.value = self.rst_n
+            access = (
+                self.rst_n
+                and int(dut.apb_psel.value)
+                and int(dut.apb_penable.value)
+            )
+            address = int(dut.apb_paddr.value)
+            writing = access and int(dut.apb_pwrite.value)
+            events = self.events_now.pop(0) if self.events_now else 0
+            if access and (address & 0xFFC) in self.events_on_access:
+                events |= self.events_on_access.pop(address & 0xFFC)
+            if self.random_events:
+                events |= self.random_event_word()
+            status = self.status
+            dut.events.value = events
+            dut.status.value = status
+
+            await ReadOnly()
+            self.check(access, writing, address, status)
+            if not self.rst_n:
+                self.model.reset()
+                continue
+            write = None
+            if writing:
+                write = (address, int(dut.apb_pwdata.value), int(dut.apb_pstrb.value))
+            self.model.cycle(write, events, status)
+
+    def expect(self, condition, message):
+        if not condition:
+            self.errors.append(f"cycle {self.cycles}: {message}")
+
+    def check(self, access, writing, address, status):
+        dut = self.dut
+        ready = int(dut.apb_pready.value)
+        if not self.rst_n:
+            self.expect(ready == 0, "pready high in reset")
+            self.expect(int(dut.irq.value) == 0, "irq high in reset")
+            return
+        self.expect(ready == int(bool(access)), f"pready {ready} with access {access}")
+        if access:
+            self.expect(
+                int(dut.apb_pslverr.value) == int(not mapped(address)),
+                f"pslverr at 0x{address:03x}",
+            )
+            if not writing:
+                expected = self.model.read(address, status)
+                got = int(dut.apb_prdata.value)
+                self.expect(got == expected, f"read 0x{address:03x}: 0x{got:08x} != 0x{expected:08x}")
+                self.checked_reads += 1
+        self.expect(int(dut.irq.value) == self.model.irq(), "irq level")
+        self.expect(int(dut.link_restart.value) == self.model.restart, "link_restart pulse")
+        self.expect(int(dut.retrain_request.value) == self.model.retrain, "retrain_request pulse")
+        self.pulses["link_restart"] += int(dut.link_restart.value)
+        self.pulses["retrain_request"] += int(dut.retrain_request.value)
+        got_config = CONFIG.unpack(int(dut.config_regs.value))
+        self.expect(got_config == self.model.config(), f"config {got_config}")
+
+    def done(self):
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+async def start(dut, seed=1):
+    dut.rst_n.value = 0
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = 0
+    dut.apb_pwdata.value = 0
+    dut.apb_pstrb.value = 0
+    dut.apb_pprot.value = 0
+    dut.status.value = 0
+    dut.events.value = 0
+    Clock(dut.clk, 10, unit="ns").start()
+    harness = Harness(dut, seed)
+    apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
+    apb.log.setLevel(logging.WARNING)
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    harness.rst_n = 1
+    await FallingEdge(dut.clk)
+    return harness, apb
+
+
+async def read(apb, address, error=False):
+    value = await apb.read(address, error_expected=error)
+    return value if isinstance(value, int) else int.from_bytes(value, "little")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_values_and_access(dut):
+    """Every register's reset value and access type."""
+    harness, apb = await start(dut)
+    for address, (name, access, reset, writable) in REGISTERS.items():
+        assert await read(apb, address) == reset, name
+    for address in all_counter_addresses():
+        assert await read(apb, address) == 0
+    assert CONFIG.unpack(int(dut.config_regs.value)) == harness.model.config()
+
+    for address, (name, access, reset, writable) in REGISTERS.items():
+        if name == "CTRL":
+            continue
+        await apb.write(address, MASK32)
+        value = await read(apb, address)
+        if access == "RW":
+            assert value == writable, f"{name} 0x{value:08x}"
+        elif access == "RO":
+            assert value == (reset if name in ("ID", "VERSION") else 0), name
+        await apb.write(address, 0)
+
+    # CTRL: enable and lanes are RW, restart and retrain read zero
+    await apb.write(CTRL, 0x0000_0050)
+    assert await read(apb, CTRL) == 0x50
+    config = CONFIG.unpack(int(dut.config_regs.value))
+    assert config["link_enable"] == 0 and config["allowed_lanes"] == 0x5
+    await apb.write(CTRL, 0xFFFF_FFFF)
+    assert await read(apb, CTRL) == 0xF1
+    assert harness.pulses == {"link_restart": 1, "retrain_request": 1}
+
+    # Zero timers and limits act as one at the configuration outputs
+    for address in (0x020, 0x024, 0x028, 0x02C, 0x030, 0x034):
+        await apb.write(address, 0)
+    config = CONFIG.unpack(int(dut.config_regs.value))
+    for name in ("replay_timeout", "round_trip_x1", "check_pass_count", "degrade_window", "train_timeout"):
+        assert config[name] == 1, name
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def byte_strobes(dut):
+    """Writes honour pstrb byte by byte; a write with no strobe changes nothing."""
+    harness, apb = await start(dut)
+    await apb.write(0x020, 0xAABBCCDD, strb=0b0101)
+    assert await read(apb, 0x020) == 0x02BB04DD
+    await apb.write(0x020, 0x11223344, strb=0b1000)
+    assert await read(apb, 0x020) == 0x11BB04DD
+    await apb.write(0x028, 0xFFFFFFFF, strb=0b0010)
+    assert await read(apb, 0x028) == 0x00100F48
+    await apb.write(0x034, 0x00000000, strb=0)
+    assert await read(apb, 0x034) == 0x4000
+    # CTRL lives in byte 0, so a restart without that strobe does nothing
+    await apb.write(CTRL, 0x2, strb=0b1110)
+    assert harness.pulses["link_restart"] == 0
+    # A counter write with no strobe does not clear it
+    harness.events_now = [EVENTS.pack(flit_sent=1)] * 3
+    await RisingEdge(dut.clk)
+    await apb.write(counter_address(0), 0, strb=0)
+    assert await read(apb, counter_address(0)) == 3
+    await apb.write(counter_address(0), 0, strb=0b0100)
+    assert await read(apb, counter_address(0)) == 0
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def unmapped_addresses(dut):
+    """Unmapped addresses read zero, change nothing and set pslverr; bits 1:0 are ignored."""
+    harness, apb = await start(dut)
+    for address in (0x03C, 0x0B0, 0x0B4, 0x100, 0x7FC, 0xFFC):
+        assert await read(apb, address, error=True) == 0
+        await apb.write(address, MASK32, error_expected=True)
+    for address, (name, _, reset, _) in REGISTERS.items():
+        assert await read(apb, address) == reset, name
+    assert await read(apb, 0x001) == 0x554D4C4C
+    assert await read(apb, 0x0AF) == 0
+    await apb.write(0x032, 0x1234)
+    assert await read(apb, 0x030) == 0x1234
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def counters_count_their_events(dut):
+    """Every counter counts its own event, LANE_CORRECTED by bytes and RETRY_DISCARDED by flits."""
+    harness, apb = await start(dut)
+    for index, name in enumerate(COUNTER_EVENTS):
+        amount = 5 if name != "retry_discarded" else 100
+        harness.events_now = [EVENTS.pack(**{name: amount if name == "retry_discarded" else 1})] * (
+            amount if name != "retry_discarded" else 3
+        )
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+        expected = 5 if name != "retry_discarded" else 300
+        assert await read(apb, counter_address(index)) == expected, COUNTER_NAMES[index]
+    harness.events_now = [EVENTS.pack(lane_corrected=0b11_10_01_00, lane_block_error=0b1010)] * 4
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    for lane in range(4):
+        assert await read(apb, LANE_CORRECTED + 4 * lane) == 4 * lane
+        assert await read(apb, LANE_BLOCK_ERRORS + 4 * lane) == 4 * (lane & 1)
+    # Any write clears
+    await apb.write(LANE_CORRECTED + 12, 0xFFFFFFFF)
+    assert await read(apb, LANE_CORRECTED + 12) == 0
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def counter_saturation(dut):
+    """Counters stop at all ones; the counter value is preloaded near the top."""
+    harness, apb = await start(dut)
+    cases = [(counter_address(16), "retry_discarded", 127, 0xFFFFFF00), (counter_address(0), "flit_sent", 1, 0xFFFFFFFD)]
+    for address, name, amount, preload in cases:
+        index = all_counter_addresses().index(address)
+        await FallingEdge(dut.clk)
+        dut.u_registers.g_counter[index].u_counter.value.value = preload
+        harness.model.counters[address] = preload
+        harness.events_now = [EVENTS.pack(**{name: amount})] * 5
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+        assert await read(apb, address) == MASK32, name
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def meet_rules(dut):
+    """Read and clear in the increment cycle, and W1C in the cycle a cause sets."""
+    harness, apb = await start(dut)
+    address = counter_address(1)
+    harness.events_now = [EVENTS.pack(flit_received=1)] * 7
+    for _ in range(9):
+        await RisingEdge(dut.clk)
+
+    # Read in the increment cycle returns the value before it, and keeps the increment
+    harness.on_access(address, EVENTS.pack(flit_received=1))
+    assert await read(apb, address) == 7
+    assert await read(apb, address) == 8
+
+    # Clear in the increment cycle leaves the increment
+    harness.on_access(address, EVENTS.pack(flit_received=1))
+    await apb.write(address, 0)
+    assert await read(apb, address) == 1
+    harness.on_access(LANE_CORRECTED + 8, EVENTS.pack(lane_corrected=0b00_11_00_00))
+    await apb.write(LANE_CORRECTED + 8, 0)
+    assert await read(apb, LANE_CORRECTED + 8) == 3
+
+    # W1C in the cycle its cause sets: the cause stays set
+    harness.events_now = [EVENTS.pack(protocol_error=1)]
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    assert await read(apb, IRQ_STATUS) == 1 << 9
+    harness.on_access(IRQ_STATUS, EVENTS.pack(protocol_error=1))
+    await apb.write(IRQ_STATUS, 1 << 9)
+    assert await read(apb, IRQ_STATUS) == 1 << 9
+    await apb.write(IRQ_STATUS, 1 << 9)
+    assert await read(apb, IRQ_STATUS) == 0
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def interrupt_causes(dut):
+    """Each cause from its event or state change, IRQ_ENABLE gating and the level irq."""
+    harness, apb = await start(dut)
+
+    def status(state):
+        harness.status = STATUS.pack(state=state)
+
+    async def cycles(count):
+        # apb.write returns in its access phase, so the write lands on the next edge
+        for _ in range(count):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    async def expect(bits):
+        assert await read(apb, IRQ_STATUS) == bits, f"0x{bits:03x}"
+        await apb.write(IRQ_STATUS, 0x7FF)
+        assert await read(apb, IRQ_STATUS) == 0
+
+    status(LINK_UP)
+    await cycles(3)
+    await expect(1 << 0)
+    status(LINK_RETRAIN)
+    harness.events_now = [EVENTS.pack(retrain=1)]
+    await cycles(3)
+    await expect(1 << 1 | 1 << 2)
+    harness.events_now = [EVENTS.pack(degrade=1)]
+    await cycles(3)
+    await expect(1 << 3)
+    status(LINK_FAILED)
+    await cycles(3)
+    await expect(1 << 4)
+
+    # A session end in exchange is a far reset; one in lock is a restart
+    status(LINK_LOCK)
+    harness.events_now = [EVENTS.pack(session_end=1)]
+    await cycles(3)
+    await expect(0)
+    status(LINK_EXCHANGE)
+    harness.events_now = [EVENTS.pack(session_end=1)]
+    await cycles(3)
+    await expect(1 << 5)
+
+    for name, bit in (
+        ("ingress_drop", 6),
+        ("ingress_abort", 6),
+        ("flit_uncorrectable", 7),
+        ("replay_escalation", 8),
+        ("protocol_error", 9),
+        ("hold_overflow", 10),
+    ):
+        harness.events_now = [EVENTS.pack(**{name: 1})]
+        await cycles(3)
+        await expect(1 << bit)
+
+    # irq follows IRQ_STATUS & IRQ_ENABLE
+    status(LINK_CHECK)
+    harness.events_now = [EVENTS.pack(hold_overflow=1, degrade=1)]
+    await cycles(3)
+    assert int(dut.irq.value) == 0
+    await apb.write(IRQ_ENABLE, 1 << 10)
+    await cycles(1)
+    assert int(dut.irq.value) == 1
+    await apb.write(IRQ_STATUS, 1 << 10)
+    await cycles(1)
+    assert int(dut.irq.value) == 0
+    await apb.write(IRQ_ENABLE, 0x7FF)
+    await cycles(1)
+    assert int(dut.irq.value) == 1
+    assert await read(apb, IRQ_STATUS) == 1 << 3
+    assert len(IRQ_NAMES) == 11
+    status(LINK_DISABLED)
+    await cycles(2)
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_and_first_cycle(dut):
+    """No pready during reset, registers back to reset values, an access in the first cycle after reset."""
+    harness, apb = await start(dut)
+    await apb.write(0x030, 0x55)
+    await apb.write(IRQ_ENABLE, 0x7FF)
+    harness.events_now = [EVENTS.pack(nak_sent=1, protocol_error=1)]
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 1
+
+    # Reset with an access held in its access phase: never ready
+    await FallingEdge(dut.clk)
+    harness.rst_n = 0
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = 0x000
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        assert int(dut.apb_pready.value) == 0
+        assert int(dut.irq.value) == 0
+    # The access phase is completed in the first cycle after reset
+    harness.rst_n = 1
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.apb_pready.value) == 1
+    assert int(dut.apb_prdata.value) == 0x554D4C4C
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    assert await read(apb, 0x030) == 0x800
+    assert await read(apb, IRQ_ENABLE) == 0
+    assert await read(apb, counter_address(6)) == 0
+
+    # A write whose setup phase is the last reset cycle and whose access is the first after it
+    await FallingEdge(dut.clk)
+    harness.rst_n = 0
+    await FallingEdge(dut.clk)
+    harness.rst_n = 1
+    dut.apb_psel.value = 1
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = 0x034
+    dut.apb_pwdata.value = 0x777
+    dut.apb_pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    assert await read(apb, 0x034) == 0x777
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 3, timeout_unit="us")
+async def random_traffic(dut):
+    """Random reads and writes against random events and status, every cycle checked."""
+    harness, apb = await start(dut, seed=77)
+    rng = random.Random(2027)
+    harness.random_events = 0.05
+    addresses = list(REGISTERS) + all_counter_addresses() + [0x03C, 0x0B0, 0x400]
+    for step in range(1500):
+        if step % 50 == 0:
+            harness.status = rng.getrandbits(STATUS.width) & ~(7 << STATUS.offsets["state"])
+            harness.status |= rng.choice([LINK_LOCK, LINK_UP, LINK_EXCHANGE, LINK_FAILED]) << STATUS.offsets["state"]
+        address = rng.choice(addresses) | rng.randrange(4)
+        error = not mapped(address)
+        if rng.random() < 0.35:
+            data = rng.getrandbits(32)
+            if (address & 0xFFC) == CTRL:
+                data |= 1
+            await apb.write(address, data, strb=rng.randrange(16), error_expected=error)
+        else:
+            await read(apb, address, error=error)
+    assert harness.checked_reads > 900
+    harness.done()
+
+
+def unit_files(unit):
+    # The unit list holds only the unit's own files, after the package here
+    listing = rtl_root() / unit / f"um_{unit}.f"
+    return [f"{unit}/{name}" for name in listing.read_text().split()]
+
+
+def test_registers():
+    run(
+        name="control_registers",
+        toplevel="um_registers_tb",
+        rtl=["um_pkg.sv"] + unit_files("registers"),
+        sources=[
+            "dv/tests/unit/registers/um_registers_tb.sv",
+            "dv/checkers/um_registers_checker.sv",
+        ],
+    )
+
+
+if __name__ == "__main__":
+    pytest.main([__file__])

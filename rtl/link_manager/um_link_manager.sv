@@ -1,0 +1,418 @@
+// Link training, parameter exchange, link-up, retrain, degrade and the
+// failed state. The state machine below takes registered copies of the lane,
+// receive and alarm inputs. Far parameters come through um_param_filter, the
+// session rules sit in um_session and the lane sets in um_lane_choice.
+// Every output is a flop or a small decode of the state, except session_end,
+// which is gated by hold_empty in the same cycle.
+module um_link_manager
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    um_lane_status_if.manager lane_status,
+    um_rx_status_if.manager rx_status,
+    um_alarm_if.manager alarm,
+    um_link_status_if.manager link,
+    input logic hold_empty,
+    // Only the training, check and degrade fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input um_config_t config_regs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic link_restart,
+    input logic retrain_request,
+    output um_status_t status,
+    output um_events_t events
+);
+
+  localparam int unsigned TIMER_WIDTH = 20;
+  localparam logic [TIMER_WIDTH-1:0] SETTLE_CYCLES = TIMER_WIDTH'(4 * BLOCK_PERIOD);
+  localparam logic [TIMER_WIDTH-1:0] RETRAIN_CYCLES = TIMER_WIDTH'(2 * BLOCK_PERIOD);
+  localparam int unsigned PASS_WIDTH = 4;
+
+  // Registered inputs
+  logic         [  NUM_LANES-1:0]      lane_good_q;
+  logic         [  NUM_LANES-1:0]      block_error_q;
+  logic                                param_valid_q;
+  param_block_t                        param_q;
+  logic                                good_control_q;
+  logic                                good_traffic_q;
+  logic                                bad_flit_q;
+  logic         [  SEQ_WIDTH-1:0]      expected_seq_q;
+  logic                                corrected_valid_q;
+  logic         [  NUM_LANES-1:0][1:0] lane_corrected_q;
+  logic                                escalate_q;
+  logic                                fatal_q;
+
+  // State
+  link_state_e                         state;
+  link_state_e                         next_state;
+  logic         [TIMER_WIDTH-1:0]      state_timer;
+  logic         [  NUM_LANES-1:0]      allowed_lanes;
+  logic         [  NUM_LANES-1:0]      frozen_mask;
+  logic         [ PASS_WIDTH-1:0]      pass_count;
+  logic                                own_passed;
+  lane_map_t                           tx_lanes;
+  lane_map_t                           rx_lanes;
+  logic         [  NUM_LANES-1:0]      tx_active;
+  logic         [  NUM_LANES-1:0]      rx_active;
+  logic         [  NUM_LANES-1:0]      far_mask;
+  logic                                link_up_pulse;
+  logic         [  SEQ_WIDTH-1:0]      link_up_seq;
+  logic                                retrain_pulse;
+  logic                                retrain_event;
+
+  // Decisions
+  logic         [  NUM_LANES-1:0]      config_lanes;
+  logic         [  NUM_LANES-1:0]      usable;
+  logic         [  NUM_LANES-1:0]      candidate;
+  logic                                lock_go;
+  logic                                lost_frozen;
+  logic                                lost_active;
+  logic                                train_expired;
+  logic                                far_ready_or_up;
+  logic                                far_gone;
+  logic                                retrain_trigger;
+  logic                                restart_now;
+  logic                                fatal_now;
+  logic                                going_up;
+  logic                                enter_lock;
+  logic                                state_change;
+  logic         [ PASS_WIDTH-1:0]      pass_needed;
+
+  // Submodule results
+  logic                                far_valid;
+  logic         [  NUM_LANES-1:0]      far_lane_good;
+  logic                                far_session;
+  logic         [  SEQ_WIDTH-1:0]      far_expected_seq;
+  logic                                far_state_valid;
+  link_state_e                         far_state;
+  logic                                far_ready_valid;
+  logic                                far_ready;
+  link_width_e                         choice_width;
+  lane_map_t                           choice_tx_lanes;
+  lane_map_t                           choice_rx_lanes;
+  logic         [  NUM_LANES-1:0]      choice_tx_active;
+  logic         [  NUM_LANES-1:0]      choice_rx_active;
+  logic         [  NUM_LANES-1:0]      degraded;
+  logic                                degrade_event;
+  logic                                session;
+  logic                                confirmed;
+  logic                                restart_pending;
+  logic                                exchange_go;
+  logic                                session_end;
+  logic                                session_end_event;
+  logic                                rx_enable;
+
+  // Input stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_good_q       <= '0;
+      block_error_q     <= '0;
+      param_valid_q     <= 1'b0;
+      param_q           <= '0;
+      good_control_q    <= 1'b0;
+      good_traffic_q    <= 1'b0;
+      bad_flit_q        <= 1'b0;
+      expected_seq_q    <= '0;
+      corrected_valid_q <= 1'b0;
+      lane_corrected_q  <= '0;
+      escalate_q        <= 1'b0;
+      fatal_q           <= 1'b0;
+    end else begin
+      lane_good_q       <= lane_status.lane_good;
+      block_error_q     <= lane_status.block_error;
+      param_valid_q     <= lane_status.param_valid;
+      param_q           <= lane_status.param;
+      good_control_q    <= rx_status.good_control;
+      good_traffic_q    <= rx_status.good_traffic;
+      bad_flit_q        <= rx_status.bad_flit;
+      expected_seq_q    <= rx_status.expected_seq;
+      corrected_valid_q <= rx_status.corrected_valid;
+      lane_corrected_q  <= rx_status.lane_corrected;
+      escalate_q        <= alarm.escalate;
+      // The cause bits clear on session_end, so a copy taken in that cycle is stale
+      fatal_q           <= (|alarm.fatal) && !session_end;
+    end
+  end
+
+  // Lane masks
+  always_comb begin
+    config_lanes = (config_regs.allowed_lanes == '0) ? '1 : config_regs.allowed_lanes;
+    usable = lane_good_q & ~degraded;
+    candidate = usable & allowed_lanes;
+    lost_frozen = |(frozen_mask & ~usable);
+    lost_active = |(rx_active & ~usable);
+  end
+
+  // Transition conditions
+  always_comb begin
+    pass_needed = (config_regs.check_pass_count == '0) ? PASS_WIDTH'(1)
+        : config_regs.check_pass_count;
+    lock_go = candidate != '0 && !restart_pending
+        && (candidate == (allowed_lanes & ~degraded) || state_timer >= SETTLE_CYCLES);
+    train_expired = state_timer >= config_regs.train_timeout;
+    far_ready_or_up = (far_ready_valid && far_ready) || (far_state_valid && far_state == LINK_UP);
+    far_gone = far_state_valid && far_state inside {LINK_DISABLED, LINK_LOCK, LINK_EXCHANGE,
+        LINK_RETRAIN, LINK_FAILED};
+    retrain_trigger = escalate_q || lost_active || degrade_event || far_gone || retrain_request;
+    restart_now = link_restart && state != LINK_DISABLED && !restart_pending;
+    fatal_now = fatal_q && !restart_pending && !(state inside {LINK_DISABLED, LINK_FAILED});
+  end
+
+  // Next state, overrides last
+  always_comb begin
+    next_state = state;
+    case (state)
+      LINK_DISABLED: begin
+        if (config_regs.link_enable) begin
+          next_state = LINK_LOCK;
+        end
+      end
+      LINK_LOCK: begin
+        if (lock_go) begin
+          next_state = LINK_EXCHANGE;
+        end
+      end
+      LINK_EXCHANGE: begin
+        if (lost_frozen || train_expired) begin
+          next_state = LINK_LOCK;
+        end else if (exchange_go && choice_width != WIDTH_NONE) begin
+          next_state = LINK_CHECK;
+        end
+      end
+      LINK_CHECK: begin
+        if (lost_active || train_expired) begin
+          next_state = LINK_LOCK;
+        end else if (good_traffic_q || (own_passed && far_ready_or_up)) begin
+          next_state = LINK_UP;
+        end
+      end
+      LINK_UP: begin
+        if (retrain_trigger) begin
+          next_state = LINK_RETRAIN;
+        end
+      end
+      LINK_RETRAIN: begin
+        if (state_timer >= RETRAIN_CYCLES - TIMER_WIDTH'(1)) begin
+          next_state = LINK_LOCK;
+        end
+      end
+      LINK_FAILED: next_state = LINK_FAILED;
+      default: next_state = LINK_DISABLED;
+    endcase
+
+    if (fatal_now) begin
+      next_state = LINK_FAILED;
+    end
+    if (restart_now) begin
+      next_state = LINK_LOCK;
+    end
+    if (!config_regs.link_enable) begin
+      next_state = LINK_DISABLED;
+    end
+  end
+
+  always_comb begin
+    going_up = state == LINK_CHECK && next_state == LINK_UP;
+    enter_lock = next_state == LINK_LOCK && (state != LINK_LOCK || restart_now);
+    state_change = next_state != state || restart_now;
+    rx_enable = state inside {LINK_CHECK, LINK_UP};
+  end
+
+  // State and its timer. The training time runs on from exchange into check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state       <= LINK_DISABLED;
+      state_timer <= '0;
+    end else begin
+      state <= next_state;
+      if ((state_change && !(state == LINK_EXCHANGE && next_state == LINK_CHECK))
+          || (state == LINK_LOCK && candidate == '0)) begin
+        state_timer <= '0;
+      end else if (state_timer != '1) begin
+        state_timer <= state_timer + TIMER_WIDTH'(1);
+      end
+    end
+  end
+
+  // Masks and lane sets
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allowed_lanes <= '1;
+      frozen_mask   <= '0;
+      tx_lanes      <= '0;
+      rx_lanes      <= '0;
+      tx_active     <= '0;
+      rx_active     <= '0;
+      far_mask      <= '0;
+    end else begin
+      if (enter_lock) begin
+        allowed_lanes <= config_lanes;
+        frozen_mask   <= '0;
+        tx_lanes      <= '0;
+        rx_lanes      <= '0;
+        tx_active     <= '0;
+        rx_active     <= '0;
+      end
+      if (state == LINK_LOCK && next_state == LINK_EXCHANGE) begin
+        frozen_mask <= candidate;
+      end
+      if (state == LINK_EXCHANGE && next_state == LINK_CHECK) begin
+        tx_lanes  <= choice_tx_lanes;
+        rx_lanes  <= choice_rx_lanes;
+        tx_active <= choice_tx_active;
+        rx_active <= choice_rx_active;
+        far_mask  <= far_lane_good;
+      end
+    end
+  end
+
+  // Own check
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(next_state inside {LINK_CHECK, LINK_UP})
+        || (state_change && next_state == LINK_CHECK)) begin
+      pass_count <= '0;
+      own_passed <= 1'b0;
+    end else if (state == LINK_CHECK) begin
+      if (bad_flit_q) begin
+        pass_count <= '0;
+      end else if (good_control_q && pass_count != '1) begin
+        pass_count <= pass_count + PASS_WIDTH'(1);
+      end
+      if (pass_count >= pass_needed) begin
+        own_passed <= 1'b1;
+      end
+    end
+  end
+
+  // Pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_pulse <= 1'b0;
+      link_up_seq   <= '0;
+      retrain_pulse <= 1'b0;
+      retrain_event <= 1'b0;
+    end else begin
+      link_up_pulse <= going_up;
+      if (going_up) begin
+        link_up_seq <= far_expected_seq;
+      end
+      retrain_event <= next_state == LINK_RETRAIN && state != LINK_RETRAIN;
+      retrain_pulse <= (next_state == LINK_RETRAIN && state != LINK_RETRAIN)
+          || (enter_lock && state != LINK_RETRAIN);
+    end
+  end
+
+  um_param_filter u_param_filter (
+      .clk,
+      .rst_n,
+      .param_valid(param_valid_q),
+      .param(param_q),
+      .require_usable(state != LINK_UP),
+      .clear(enter_lock || going_up),
+      .exchange_valid(far_valid),
+      .far_lane_good,
+      .far_session,
+      .far_expected_seq,
+      .far_state_valid,
+      .far_state,
+      .far_ready_valid,
+      .far_ready
+  );
+
+  um_lane_choice u_lane_choice (
+      .own_mask (frozen_mask),
+      .far_mask (far_lane_good),
+      .width    (choice_width),
+      .tx_lanes (choice_tx_lanes),
+      .rx_lanes (choice_rx_lanes),
+      .tx_active(choice_tx_active),
+      .rx_active(choice_rx_active)
+  );
+
+  um_degrade_monitor u_degrade_monitor (
+      .clk,
+      .rst_n,
+      .clear(link_restart || state == LINK_DISABLED),
+      .window(config_regs.degrade_window),
+      .threshold(config_regs.degrade_threshold),
+      .corrected_valid(corrected_valid_q),
+      .lane_corrected(lane_corrected_q),
+      .block_error(block_error_q),
+      .degraded,
+      .degrade_event
+  );
+
+  um_session u_session (
+      .clk,
+      .rst_n,
+      .state,
+      .rx_enable,
+      .restart(restart_now || (next_state == LINK_DISABLED && state != LINK_DISABLED)),
+      .going_up,
+      .good_traffic(good_traffic_q),
+      .hold_empty,
+      .far_valid,
+      .far_session,
+      .session,
+      .confirmed,
+      .restart_pending,
+      .exchange_go,
+      .session_end,
+      .session_end_event
+  );
+
+  // Link outputs
+  always_comb begin
+    link.state = state;
+    case (state)
+      LINK_DISABLED: link.tx_mode = TX_MODE_OFF;
+      LINK_CHECK:    link.tx_mode = TX_MODE_CONTROL;
+      LINK_UP:       link.tx_mode = TX_MODE_FLITS;
+      default:       link.tx_mode = TX_MODE_FILLER;
+    endcase
+    link.tx_lanes = tx_lanes;
+    link.rx_lanes = rx_lanes;
+    case (state)
+      LINK_DISABLED:       link.tx_lane_enable = '0;
+      LINK_CHECK, LINK_UP: link.tx_lane_enable = tx_active;
+      default:             link.tx_lane_enable = allowed_lanes;
+    endcase
+
+    link.local_param = '0;
+    link.local_param.state = state;
+    link.local_param.ready = own_passed;
+    link.local_param.lane_good = (state inside {LINK_DISABLED, LINK_LOCK}) ? candidate
+        : frozen_mask;
+    link.local_param.expected_seq = expected_seq_q;
+    link.local_param.session = session;
+
+    link.rx_enable = rx_enable;
+    link.accept_messages = confirmed;
+    link.link_up = link_up_pulse;
+    link.far_expected_seq = link_up_seq;
+    link.retrain = retrain_pulse;
+    link.session_end = session_end;
+  end
+
+  // Status and events
+  always_comb begin
+    status = '0;
+    status.state = state;
+    status.tx_lanes = tx_lanes;
+    status.rx_lanes = rx_lanes;
+    status.lane_locked = lane_status.lane_locked;
+    status.lanes_reversed = lane_status.reversed;
+    status.rx_lane_good = lane_good_q;
+    status.far_lane_good = far_mask;
+    status.lane_degraded = degraded;
+    status.session = session;
+    status.session_confirmed = confirmed;
+
+    events = '0;
+    events.retrain = retrain_event;
+    events.degrade = degrade_event;
+    events.session_end = session_end_event;
+  end
+
+endmodule

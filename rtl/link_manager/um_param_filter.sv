@@ -1,0 +1,93 @@
+// Far-end parameter blocks, used only once two consecutive blocks agree.
+// Every param_valid block is compared with the one before it. While
+// require_usable is set (outside up) a block whose state is not exchange,
+// check or up breaks the chain and is not kept. The lane mask, session flag
+// and expected number are taken together, from a pair that agrees on all
+// three, and the state and ready bit each from a pair that agrees on it.
+module um_param_filter
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         param_valid,
+    input param_block_t param,
+    input logic         require_usable,
+    input logic         clear,
+
+    output logic                        exchange_valid,
+    output logic        [NUM_LANES-1:0] far_lane_good,
+    output logic                        far_session,
+    output logic        [SEQ_WIDTH-1:0] far_expected_seq,
+    output logic                        far_state_valid,
+    output link_state_e                 far_state,
+    output logic                        far_ready_valid,
+    output logic                        far_ready
+);
+
+  // The reserved bits are kept but never compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  param_block_t previous;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         previous_valid;
+  logic         usable;
+  logic         keep;
+  logic         exchange_agree;
+
+  always_comb begin
+    usable = param.state inside {LINK_EXCHANGE, LINK_CHECK, LINK_UP};
+    keep = !require_usable || usable;
+    exchange_agree = previous_valid
+        && previous.lane_good == param.lane_good
+        && previous.session == param.session
+        && previous.expected_seq == param.expected_seq;
+  end
+
+  // Last kept block
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      previous_valid <= 1'b0;
+      previous       <= '0;
+    end else if (param_valid) begin
+      previous_valid <= keep;
+      if (keep) begin
+        previous <= param;
+      end
+    end
+  end
+
+  // Lane mask, session and expected number
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      exchange_valid   <= 1'b0;
+      far_lane_good    <= '0;
+      far_session      <= 1'b0;
+      far_expected_seq <= '0;
+    end else if (param_valid && keep && exchange_agree) begin
+      exchange_valid   <= 1'b1;
+      far_lane_good    <= param.lane_good;
+      far_session      <= param.session;
+      far_expected_seq <= param.expected_seq;
+    end
+  end
+
+  // State and ready
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      far_state_valid <= 1'b0;
+      far_state       <= LINK_DISABLED;
+      far_ready_valid <= 1'b0;
+      far_ready       <= 1'b0;
+    end else if (param_valid && keep && previous_valid) begin
+      if (previous.state == param.state) begin
+        far_state_valid <= 1'b1;
+        far_state       <= param.state;
+      end
+      if (previous.ready == param.ready) begin
+        far_ready_valid <= 1'b1;
+        far_ready       <= param.ready;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,81 @@
+// Session flag, its confirmation and the session end. A session starts at
+// link-up and is confirmed by the first good idle or payload flit. It ends on
+// a restart (in lock, before training goes on) or in exchange when the far
+// end shows no session while this side has one. The end is given only while
+// the hold buffer is empty and the receive pipeline has drained.
+module um_session
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input link_state_e state,
+    input logic        rx_enable,
+    input logic        restart,
+    input logic        going_up,
+    input logic        good_traffic,
+    input logic        hold_empty,
+
+    input logic far_valid,
+    input logic far_session,
+
+    output logic session,
+    output logic confirmed,
+    output logic restart_pending,
+    output logic exchange_go,
+    output logic session_end,
+    output logic session_end_event
+);
+
+  // Flits still in the receive pipeline when rx_enable falls may reach the
+  // hold buffer a few cycles later, so the end waits this many cycles.
+  localparam int unsigned DRAIN_CYCLES = 31;
+  localparam int unsigned DRAIN_WIDTH = $clog2(DRAIN_CYCLES + 1);
+
+  logic [DRAIN_WIDTH-1:0] drain_count;
+  logic                   drained;
+  logic                   restart_end;
+  logic                   far_reset_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rx_enable) begin
+      drain_count <= '0;
+    end else if (!drained) begin
+      drain_count <= drain_count + DRAIN_WIDTH'(1);
+    end
+  end
+
+  always_comb begin
+    drained = drain_count == DRAIN_WIDTH'(DRAIN_CYCLES);
+    restart_end = restart_pending && state == LINK_LOCK;
+    far_reset_end = state == LINK_EXCHANGE && far_valid && session && !far_session
+        && !restart_pending;
+    session_end = (restart_end || far_reset_end) && drained && hold_empty;
+    session_end_event = session_end && session;
+
+    // Equal flags go on. A side without a session waits while the far end
+    // has one, and a side with one ends it first.
+    exchange_go = far_valid && session == far_session && !restart_pending;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      session         <= 1'b0;
+      confirmed       <= 1'b0;
+      restart_pending <= 1'b0;
+    end else if (session_end) begin
+      session         <= 1'b0;
+      confirmed       <= 1'b0;
+      restart_pending <= 1'b0;
+    end else begin
+      restart_pending <= restart_pending || restart;
+      if (going_up) begin
+        session <= 1'b1;
+      end
+      if (good_traffic && (going_up || (state == LINK_UP && session))) begin
+        confirmed <= 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,33 @@
+// Interrupt cause bits, write one to clear, and the level interrupt
+module um_irq #(
+    parameter int unsigned CAUSES = 11
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [CAUSES-1:0] set,
+    input  logic [CAUSES-1:0] clear,
+    input  logic              enable_write,
+    input  logic [CAUSES-1:0] enable_mask,
+    input  logic [CAUSES-1:0] enable_data,
+    output logic [CAUSES-1:0] status,
+    output logic [CAUSES-1:0] enable,
+    output logic              irq
+);
+
+  // A cause that sets in the cycle of its clear stays set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status <= '0;
+      enable <= '0;
+    end else begin
+      status <= (status & ~clear) | set;
+      if (enable_write) begin
+        enable <= (enable & ~enable_mask) | (enable_data & enable_mask);
+      end
+    end
+  end
+
+  // Gated by reset so that irq is low from the first cycle of reset
+  assign irq = rst_n && |(status & enable);
+
+endmodule

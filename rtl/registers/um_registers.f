@@ -1,0 +1,3 @@
+um_counter.sv
+um_irq.sv
+um_registers.sv

@@ -1,0 +1,317 @@
+// APB4 register block: configuration, status, statistics counters and
+// interrupt causes. Accesses complete in their access phase with no wait
+// state, and read data is taken from the registers in that cycle, so a
+// counter read in the cycle of an increment returns the older value.
+module um_registers
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Byte address bits 1:0 are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [APB_ADDR_WIDTH-1:0] apb_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pwrite,
+    input logic [31:0] apb_pwdata,
+    input logic [3:0] apb_pstrb,
+    // Protection attributes do not change any access
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [2:0] apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic apb_pready,
+    output logic [31:0] apb_prdata,
+    output logic apb_pslverr,
+    output logic irq,
+    output um_config_t config_regs,
+    output logic link_restart,
+    output logic retrain_request,
+    input um_status_t status,
+    input um_events_t events
+);
+
+  localparam int unsigned WORD_WIDTH = APB_ADDR_WIDTH - 2;
+  localparam int unsigned LANE_COUNTERS = 2 * NUM_LANES;
+  localparam int unsigned ALL_COUNTERS = LANE_COUNTERS + NUM_COUNTERS;
+  localparam int unsigned AMOUNT_WIDTH = 7;
+  localparam logic [WORD_WIDTH-1:0] FIRST_COUNTER_WORD = REG_LANE_CORRECTED[APB_ADDR_WIDTH-1:2];
+  localparam logic [WORD_WIDTH-1:0] LAST_COUNTER_WORD = FIRST_COUNTER_WORD
+      + WORD_WIDTH'(ALL_COUNTERS - 1);
+
+  // Counter indexes past the lane counters
+  localparam int unsigned FLITS_SENT = 0;
+  localparam int unsigned FLITS_RECEIVED = 1;
+  localparam int unsigned UNCORRECTABLE = 2;
+  localparam int unsigned CRC_ERRORS = 3;
+  localparam int unsigned DUPLICATES = 4;
+  localparam int unsigned HOLD_OVERFLOWS = 5;
+  localparam int unsigned NAKS_SENT = 6;
+  localparam int unsigned GOBACKS_SENT = 7;
+  localparam int unsigned REPLAYS_SELECTIVE = 8;
+  localparam int unsigned REPLAYS_GOBACK = 9;
+  localparam int unsigned REPLAY_TIMEOUTS = 10;
+  localparam int unsigned ESCALATIONS = 11;
+  localparam int unsigned IGNORED = 12;
+  localparam int unsigned PROTOCOL_ERRORS = 13;
+  localparam int unsigned INGRESS_DROPS = 14;
+  localparam int unsigned INGRESS_ABORTS = 15;
+  localparam int unsigned RETRY_DISCARDED = 16;
+  localparam int unsigned RETRAINS = 17;
+  localparam int unsigned DEGRADES = 18;
+  localparam int unsigned SESSION_ENDS = 19;
+
+  // Access decode
+  logic                                               access;
+  logic                                               write;
+  logic        [    WORD_WIDTH-1:0]                   word;
+  logic                                               mapped;
+  logic        [              31:0]                   byte_mask;
+  logic        [              31:0]                   read_data;
+
+  // Registers
+  logic                                               ctrl_enable;
+  logic        [     NUM_LANES-1:0]                   ctrl_lanes;
+  logic        [              31:0]                   replay_timer;
+  logic        [              29:0]                   round_trip;
+  logic        [              23:0]                   limits;
+  logic        [              23:0]                   degrade_window;
+  logic        [              15:0]                   degrade_threshold;
+  logic        [              19:0]                   train_timeout;
+  logic        [NUM_IRQ_CAUSES-1:0]                   irq_status;
+  logic        [NUM_IRQ_CAUSES-1:0]                   irq_enable;
+  logic        [NUM_IRQ_CAUSES-1:0]                   irq_set;
+  logic        [NUM_IRQ_CAUSES-1:0]                   irq_clear;
+  link_state_e                                        previous_state;
+
+  // Counters
+  logic        [  ALL_COUNTERS-1:0]                   counter_clear;
+  logic        [  ALL_COUNTERS-1:0][AMOUNT_WIDTH-1:0] counter_amount;
+  logic        [  ALL_COUNTERS-1:0][            31:0] counter_value;
+
+  always_comb begin
+    access = rst_n && apb_psel && apb_penable;
+    write  = access && apb_pwrite;
+    word   = apb_paddr[APB_ADDR_WIDTH-1:2];
+    for (int lane = 0; lane < 4; lane++) begin
+      byte_mask[8*lane+:8] = {8{apb_pstrb[lane]}};
+    end
+    mapped = word <= REG_OCCUPANCY[APB_ADDR_WIDTH-1:2]
+        || (word >= FIRST_COUNTER_WORD && word <= LAST_COUNTER_WORD);
+  end
+
+  assign apb_pready  = access;
+  assign apb_pslverr = access && !mapped;
+  assign apb_prdata  = (access && !apb_pwrite) ? read_data : '0;
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
+                                        input logic [31:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  // Configuration registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable <= 1'b1;
+      ctrl_lanes <= '1;
+      replay_timer <= {DEFAULT_NAK_RETRY_TIMEOUT, DEFAULT_REPLAY_TIMEOUT};
+      round_trip <= {DEFAULT_ROUND_TRIP_X1, DEFAULT_ROUND_TRIP_X2, DEFAULT_ROUND_TRIP_X4};
+      limits <= {
+        DEFAULT_PAUSE_TIMEOUT,
+        4'b0,
+        DEFAULT_CHECK_PASS_COUNT,
+        DEFAULT_LOCK_MISS_LIMIT,
+        DEFAULT_ESCALATION_LIMIT
+      };
+      degrade_window <= DEFAULT_DEGRADE_WINDOW;
+      degrade_threshold <= DEFAULT_DEGRADE_THRESHOLD;
+      train_timeout <= DEFAULT_TRAIN_TIMEOUT;
+    end else if (write) begin
+      case ({
+        word, 2'b00
+      })
+        REG_CTRL: begin
+          if (apb_pstrb[0]) begin
+            ctrl_enable <= apb_pwdata[0];
+            ctrl_lanes  <= apb_pwdata[7:4];
+          end
+        end
+        REG_REPLAY_TIMER: replay_timer <= merge(replay_timer, apb_pwdata, byte_mask);
+        REG_ROUND_TRIP: round_trip <= 30'(merge({2'b0, round_trip}, apb_pwdata, byte_mask));
+        REG_LIMITS: limits <= 24'(merge({8'b0, limits}, apb_pwdata, byte_mask) & 32'h00FF_0FFF);
+        REG_DEGRADE_WINDOW:
+        degrade_window <= 24'(merge({8'b0, degrade_window}, apb_pwdata, byte_mask));
+        REG_DEGRADE_THRESHOLD:
+        degrade_threshold <= 16'(merge({16'b0, degrade_threshold}, apb_pwdata, byte_mask));
+        REG_TRAIN_TIMEOUT:
+        train_timeout <= 20'(merge({12'b0, train_timeout}, apb_pwdata, byte_mask));
+        default: ;
+      endcase
+    end
+  end
+
+  // Write-one pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_restart    <= 1'b0;
+      retrain_request <= 1'b0;
+    end else begin
+      link_restart    <= write && {word, 2'b00} == REG_CTRL && apb_pstrb[0] && apb_pwdata[1];
+      retrain_request <= write && {word, 2'b00} == REG_CTRL && apb_pstrb[0] && apb_pwdata[2];
+    end
+  end
+
+  // A timer or limit of zero acts as one
+  function automatic logic [23:0] at_least_one(input logic [23:0] value);
+    return (value == '0) ? 24'd1 : value;
+  endfunction
+
+  always_comb begin
+    config_regs.link_enable       = ctrl_enable;
+    config_regs.allowed_lanes     = ctrl_lanes;
+    config_regs.replay_timeout    = 16'(at_least_one({8'b0, replay_timer[15:0]}));
+    config_regs.nak_retry_timeout = 16'(at_least_one({8'b0, replay_timer[31:16]}));
+    config_regs.round_trip_x4     = 10'(at_least_one({14'b0, round_trip[9:0]}));
+    config_regs.round_trip_x2     = 10'(at_least_one({14'b0, round_trip[19:10]}));
+    config_regs.round_trip_x1     = 10'(at_least_one({14'b0, round_trip[29:20]}));
+    config_regs.escalation_limit  = 4'(at_least_one({20'b0, limits[3:0]}));
+    config_regs.lock_miss_limit   = 4'(at_least_one({20'b0, limits[7:4]}));
+    config_regs.check_pass_count  = 4'(at_least_one({20'b0, limits[11:8]}));
+    config_regs.pause_timeout     = 8'(at_least_one({16'b0, limits[23:16]}));
+    config_regs.degrade_window    = at_least_one(degrade_window);
+    config_regs.degrade_threshold = 16'(at_least_one({8'b0, degrade_threshold}));
+    config_regs.train_timeout     = 20'(at_least_one({4'b0, train_timeout}));
+  end
+
+  // Interrupt causes. A far reset is the one session end that happens in
+  // exchange; a restart ends the session in lock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      previous_state <= LINK_DISABLED;
+    end else begin
+      previous_state <= status.state;
+    end
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_LINK_UP] = status.state == LINK_UP && previous_state != LINK_UP;
+    irq_set[IRQ_LINK_DOWN] = previous_state == LINK_UP && status.state != LINK_UP;
+    irq_set[IRQ_RETRAIN] = events.retrain;
+    irq_set[IRQ_DEGRADE] = events.degrade;
+    irq_set[IRQ_FATAL] = status.state == LINK_FAILED && previous_state != LINK_FAILED;
+    irq_set[IRQ_FAR_RESET] = events.session_end && status.state == LINK_EXCHANGE;
+    irq_set[IRQ_INGRESS] = events.ingress_drop || events.ingress_abort;
+    irq_set[IRQ_UNCORRECTABLE] = events.flit_uncorrectable;
+    irq_set[IRQ_ESCALATION] = events.replay_escalation;
+    irq_set[IRQ_PROTOCOL] = events.protocol_error;
+    irq_set[IRQ_HOLD_OVERFLOW] = events.hold_overflow;
+    irq_clear = (write && {word, 2'b00} == REG_IRQ_STATUS)
+        ? NUM_IRQ_CAUSES'(apb_pwdata & byte_mask) : '0;
+  end
+
+  um_irq #(
+      .CAUSES(NUM_IRQ_CAUSES)
+  ) u_irq (
+      .clk,
+      .rst_n,
+      .set(irq_set),
+      .clear(irq_clear),
+      .enable_write(write && {word, 2'b00} == REG_IRQ_ENABLE),
+      .enable_mask(NUM_IRQ_CAUSES'(byte_mask)),
+      .enable_data(NUM_IRQ_CAUSES'(apb_pwdata)),
+      .status(irq_status),
+      .enable(irq_enable),
+      .irq
+  );
+
+  // Counters: lane corrected, lane block errors, then the counter table
+  always_comb begin
+    counter_amount = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      counter_amount[lane] = AMOUNT_WIDTH'(events.lane_corrected[lane]);
+      counter_amount[NUM_LANES+lane] = AMOUNT_WIDTH'(events.lane_block_error[lane]);
+    end
+    counter_amount[LANE_COUNTERS+FLITS_SENT] = AMOUNT_WIDTH'(events.flit_sent);
+    counter_amount[LANE_COUNTERS+FLITS_RECEIVED] = AMOUNT_WIDTH'(events.flit_received);
+    counter_amount[LANE_COUNTERS+UNCORRECTABLE] = AMOUNT_WIDTH'(events.flit_uncorrectable);
+    counter_amount[LANE_COUNTERS+CRC_ERRORS] = AMOUNT_WIDTH'(events.flit_crc_error);
+    counter_amount[LANE_COUNTERS+DUPLICATES] = AMOUNT_WIDTH'(events.flit_duplicate);
+    counter_amount[LANE_COUNTERS+HOLD_OVERFLOWS] = AMOUNT_WIDTH'(events.hold_overflow);
+    counter_amount[LANE_COUNTERS+NAKS_SENT] = AMOUNT_WIDTH'(events.nak_sent);
+    counter_amount[LANE_COUNTERS+GOBACKS_SENT] = AMOUNT_WIDTH'(events.goback_sent);
+    counter_amount[LANE_COUNTERS+REPLAYS_SELECTIVE] = AMOUNT_WIDTH'(events.replay_selective);
+    counter_amount[LANE_COUNTERS+REPLAYS_GOBACK] = AMOUNT_WIDTH'(events.replay_goback);
+    counter_amount[LANE_COUNTERS+REPLAY_TIMEOUTS] = AMOUNT_WIDTH'(events.replay_timeout);
+    counter_amount[LANE_COUNTERS+ESCALATIONS] = AMOUNT_WIDTH'(events.replay_escalation);
+    counter_amount[LANE_COUNTERS+IGNORED] = AMOUNT_WIDTH'(events.ack_nak_ignored);
+    counter_amount[LANE_COUNTERS+PROTOCOL_ERRORS] = AMOUNT_WIDTH'(events.protocol_error);
+    counter_amount[LANE_COUNTERS+INGRESS_DROPS] = AMOUNT_WIDTH'(events.ingress_drop);
+    counter_amount[LANE_COUNTERS+INGRESS_ABORTS] = AMOUNT_WIDTH'(events.ingress_abort);
+    counter_amount[LANE_COUNTERS+RETRY_DISCARDED] = events.retry_discarded;
+    counter_amount[LANE_COUNTERS+RETRAINS] = AMOUNT_WIDTH'(events.retrain);
+    counter_amount[LANE_COUNTERS+DEGRADES] = AMOUNT_WIDTH'(events.degrade);
+    counter_amount[LANE_COUNTERS+SESSION_ENDS] = AMOUNT_WIDTH'(events.session_end);
+
+    // Any write with a byte strobe clears the whole counter
+    for (int index = 0; index < ALL_COUNTERS; index++) begin
+      counter_clear[index] = write && (|apb_pstrb)
+          && word == FIRST_COUNTER_WORD + WORD_WIDTH'(index);
+    end
+  end
+
+  for (genvar index = 0; index < ALL_COUNTERS; index++) begin : g_counter
+    um_counter #(
+        .WIDTH(32),
+        .AMOUNT_WIDTH(AMOUNT_WIDTH)
+    ) u_counter (
+        .clk,
+        .rst_n,
+        .clear (counter_clear[index]),
+        .amount(counter_amount[index]),
+        .value (counter_value[index])
+    );
+  end
+
+  // Read data
+  always_comb begin
+    read_data = '0;
+    case ({
+      word, 2'b00
+    })
+      REG_ID: read_data = BLOCK_ID;
+      REG_VERSION: read_data = BLOCK_VERSION;
+      REG_CTRL: read_data = {24'b0, ctrl_lanes, 3'b0, ctrl_enable};
+      REG_STATUS: begin
+        read_data[2:0] = status.state;
+        read_data[4:3] = status.tx_lanes.width;
+        read_data[6:5] = status.rx_lanes.width;
+        read_data[7] = status.session;
+        read_data[8] = status.session_confirmed;
+        read_data[9] = status.lanes_reversed;
+        read_data[23:16] = status.tx_lanes.lane;
+        read_data[31:24] = status.rx_lanes.lane;
+      end
+      REG_LANE_STATUS:
+      read_data = {
+        16'b0, status.lane_degraded, status.far_lane_good, status.rx_lane_good, status.lane_locked
+      };
+      REG_IRQ_STATUS: read_data = 32'(irq_status);
+      REG_IRQ_ENABLE: read_data = 32'(irq_enable);
+      REG_FATAL_CAUSE: read_data = 32'(status.fatal_cause);
+      REG_REPLAY_TIMER: read_data = replay_timer;
+      REG_ROUND_TRIP: read_data = 32'(round_trip);
+      REG_LIMITS: read_data = 32'(limits);
+      REG_DEGRADE_WINDOW: read_data = 32'(degrade_window);
+      REG_DEGRADE_THRESHOLD: read_data = 32'(degrade_threshold);
+      REG_TRAIN_TIMEOUT: read_data = 32'(train_timeout);
+      REG_OCCUPANCY: read_data = {18'b0, status.hold_occupancy, 1'b0, status.retry_outstanding};
+      default: begin
+        if (word >= FIRST_COUNTER_WORD && word <= LAST_COUNTER_WORD) begin
+          read_data = counter_value[word-FIRST_COUNTER_WORD];
+        end
+      end
+    endcase
+  end
+
+endmodule
