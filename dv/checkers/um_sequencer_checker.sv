@@ -1,0 +1,227 @@
+// Bound assertions of the transmit sequencer
+module um_sequencer_checker
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Packer side
+    input logic flit_valid,
+    input logic flit_ready,
+    input logic flit_last,
+
+    // Retry buffer and replay controller
+    input logic full,
+    input logic write_valid,
+    input logic write_first,
+    input logic write_last,
+    input logic replay_pending,
+    input logic replay_start,
+    input logic replay_beat_valid,
+    input logic replay_beat_ready,
+    input logic replay_beat_last,
+
+    // Link control
+    input logic lc_taken,
+
+    // Distributor side
+    input logic                      beat_valid,
+    input logic                      beat_ready,
+    input logic                      beat_first,
+    input logic                      beat_last,
+    input logic     [BEAT_WIDTH-1:0] beat_data,
+    input tx_mode_e                  tx_mode,
+
+    // Internal
+    input logic                            entry_last,
+    input logic                            buffer_write,
+    input logic                            buffer_write_last,
+    input logic       [BEAT_INDEX_WIDTH:0] buffer_count,
+    input logic                            crc_ready,
+    input logic       [               4:0] owed,
+    input logic                            staged_valid,
+    input um_events_t                      events
+);
+
+  localparam int unsigned LinkCtrlLow = LINK_CTRL_BYTE * 8;
+  localparam int unsigned LinkCtrlWidth = LINK_CTRL_BYTES * 8;
+  localparam logic [BEAT_INDEX_WIDTH-1:0] LastBeat = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
+
+  logic                                beat_take;
+  flit_header_t                        header;
+  link_ctrl_t                          link_ctrl;
+  logic         [      BEAT_WIDTH-1:0] data_without_link_ctrl;
+  logic         [BEAT_INDEX_WIDTH-1:0] out_index;
+  logic         [BEAT_INDEX_WIDTH-1:0] write_index;
+  um_events_t                          other_events;
+
+  assign beat_take = beat_valid & beat_ready;
+  assign header = beat_data[$bits(flit_header_t)-1:0];
+  assign link_ctrl = beat_data[LinkCtrlLow+:LinkCtrlWidth];
+
+  always_comb begin
+    data_without_link_ctrl = beat_data;
+    data_without_link_ctrl[LinkCtrlLow+:LinkCtrlWidth] = '0;
+    other_events = events;
+    other_events.flit_sent = 1'b0;
+  end
+
+  // Beat positions on beat_out and on the retry write port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_index   <= '0;
+      write_index <= '0;
+    end else begin
+      if (beat_take) begin
+        out_index <= out_index + 1'b1;
+      end
+      if (write_valid) begin
+        write_index <= write_index + 1'b1;
+      end
+    end
+  end
+
+  // Distributor handshake: no hole, stable beats, whole flits
+  no_hole :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ready |-> beat_valid);
+
+  beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_ready && !beat_first |=>
+      beat_valid && !beat_first && $stable(
+      beat_last
+  ) && $stable(
+      beat_data
+  ));
+
+  // Beat 0 waits only while its mode allows it, and carries the live link control
+  first_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_ready && beat_first |=>
+      (tx_mode != $past(
+      tx_mode
+  )) || (beat_valid && beat_first && $stable(
+      data_without_link_ctrl
+  )));
+
+  flit_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take |-> (beat_first == (out_index == '0)) && (beat_last == (out_index == LastBeat)));
+
+  flit_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && beat_first |->
+      (header.flit_type == FLIT_CONTROL) ? (tx_mode inside {TX_MODE_CONTROL, TX_MODE_FLITS})
+                                         : (tx_mode == TX_MODE_FLITS));
+
+  control_flit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_first && header.flit_type == FLIT_CONTROL |->
+      header.seq == '0 && header.record_count == '0 && link_ctrl == '0);
+
+  // Link control is taken exactly at beat 0 of idle and payload flits
+  taken_at_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lc_taken |-> beat_take && beat_first && header.flit_type != FLIT_CONTROL);
+
+  taken_every_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && beat_first && header.flit_type != FLIT_CONTROL |-> lc_taken);
+
+  link_ctrl_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) lc_taken |-> link_ctrl.kind != LC_NONE);
+
+  // Retry writes: eight contiguous beats, never into a full window
+  write_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |->
+      (write_first == (write_index == '0)) && (write_last == (write_index == LastBeat)));
+
+  write_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && !write_last |=> write_valid);
+
+  write_flags_qualified :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_first || write_last) |-> write_valid);
+
+  write_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !full);
+
+  // Replay offers
+  replay_start_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> replay_pending);
+
+  replay_beat_last_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_beat_valid && replay_beat_ready |-> replay_beat_last == entry_last);
+
+  // Neighbour contracts the sequencer relies on
+  replay_first_beat_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_start |=> replay_beat_valid);
+
+  packer_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && !(flit_ready && flit_last) |=> flit_valid);
+
+  packer_last_on_beat_7 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_valid && flit_ready |-> flit_last == write_last);
+
+  // Output buffer and bookkeeping
+  buffer_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_count <= (BEAT_INDEX_WIDTH + 1)'(BEATS_PER_FLIT));
+
+  buffer_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write && buffer_count == (BEAT_INDEX_WIDTH + 1)'(BEATS_PER_FLIT) |-> beat_take);
+
+  crc_with_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_write && buffer_write_last |-> crc_ready);
+
+  owed_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> owed != '0);
+
+  first_beat_of_staged_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_first |-> staged_valid);
+
+  events_own_field_only :
+  assert property (@(posedge clk) disable iff (!rst_n) other_events == '0);
+
+  flit_sent_on_new_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events.flit_sent |-> beat_take && beat_first && header.flit_type == FLIT_PAYLOAD);
+
+endmodule
+
+bind um_sequencer um_sequencer_checker u_sequencer_checker (
+    .clk,
+    .rst_n,
+    .flit_valid(flit_in.valid),
+    .flit_ready(flit_in.ready),
+    .flit_last(flit_in.last),
+    .full(retry.full),
+    .write_valid(retry.write_valid),
+    .write_first(retry.write_first),
+    .write_last(retry.write_last),
+    .replay_pending(retry.replay_pending),
+    .replay_start(retry.replay_start),
+    .replay_beat_valid(retry.replay_beat_valid),
+    .replay_beat_ready(retry.replay_beat_ready),
+    .replay_beat_last(retry.replay_beat_last),
+    .lc_taken(tx_lc.taken),
+    .beat_valid(beat_out.valid),
+    .beat_ready(beat_out.ready),
+    .beat_first(beat_out.first),
+    .beat_last(beat_out.last),
+    .beat_data(beat_out.data),
+    .tx_mode(link.tx_mode),
+    .entry_last(u_select.entry_last),
+    .buffer_write(u_merge.in_valid),
+    .buffer_write_last(u_merge.in_last),
+    .buffer_count(u_merge.write_pointer - u_merge.read_pointer),
+    .crc_ready(u_crc.partial_valid),
+    .owed(u_select.owed),
+    .staged_valid(u_select.staged_valid),
+    .events
+);

@@ -1,0 +1,592 @@
+"""Sequencer and CRC generator against Python models of its neighbours."""
+
+import random
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from cocotb_run import run
+from sequencer_model import (
+    BLOCK_PERIOD,
+    CRC_BYTE,
+    FEC_BYTE,
+    FLIT_BEATS,
+    FLIT_CONTROL,
+    FLIT_IDLE,
+    FLIT_PAYLOAD,
+    FLIT_SENT_BIT,
+    MODE_CONTROL,
+    MODE_FILLER,
+    MODE_FLITS,
+    MODE_OFF,
+    SEQ_SPACE,
+    WIDTH_X1,
+    WIDTH_X2,
+    WIDTH_X4,
+    Distributor,
+    ReplaySide,
+    crc64_xz,
+    header_fields,
+    join_beats,
+    link_ctrl_value,
+    packer_flit,
+    split_beats,
+    with_seq,
+)
+
+WATCHDOG_US = 2000
+CLOCK_STARTED = False
+DECISION_TO_VALID = 4
+LC_BYTES = slice(2, 6)
+
+
+class Entry:
+    """One flit from its boundary decision to its last beat on beat_out."""
+
+    def __init__(self, kind, cycle, mode, beats=None, seq=None):
+        self.kind = kind
+        self.decided = cycle
+        self.mode = mode
+        self.beats = beats
+        self.seq = seq
+        self.valid_cycle = None
+        self.dropped = False
+        self.started = False
+        self.steady = False
+
+
+class Env:
+    def __init__(self, dut, seed, width=WIDTH_X4, packer_rate=0.8, gap_max=3, bubble_rate=0.0,
+                 ack_rate=0.3, offer_rate=0.02, bubble_spacing=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.width = width
+        self.mode = MODE_FLITS
+        self.packer_rate = packer_rate
+        self.gap_max = gap_max
+        self.replay = ReplaySide(self.rng, bubble_rate, ack_rate, offer_rate, bubble_spacing)
+        self.cycle = 0
+        self.last_decide = None
+        self.reset_low = False
+        self.schedule = None
+        self.distributor = Distributor(self.rng.randrange(BLOCK_PERIOD))
+        self.clear()
+        self.stats = {"flits": 0, "kinds": {}, "valid_latency": [], "take_latency": [], "holes": 0,
+                      "replays": 0, "full_cycles": 0, "discards": 0, "first_cycle_takes": 0,
+                      "pauses_in_flit": 0}
+
+    def clear(self):
+        self.packer_current = None
+        self.packer_beat = 0
+        self.packer_gap = 0
+        self.packer_force = False
+        self.expected = deque()
+        self.out_beats = []
+        self.out_first_cycle = None
+        self.out_entry = None
+        self.lc = (1, 0, 0)
+        self.previous_take = None
+
+    # Inputs of one cycle
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        if self.schedule:
+            self.mode, self.width = self.schedule(self.cycle, self.mode, self.width)
+        dut.rst_n.value = 0 if self.reset_low else 1
+        dut.tx_mode.value = self.mode
+        dut.tx_width.value = self.width
+
+        # distributor
+        ready = False
+        if not self.reset_low:
+            ready = self.distributor.ready(self.cycle, self.mode, self.width)
+        dut.beat_ready.value = int(ready)
+        self.ready = ready
+
+        # packer
+        if self.packer_current is None and not self.reset_low:
+            if self.packer_force or (self.packer_gap == 0 and rng.random() < self.packer_rate):
+                self.packer_current = packer_flit(rng)
+                self.packer_beat = 0
+                self.packer_force = False
+            elif self.packer_gap:
+                self.packer_gap -= 1
+        if self.packer_current is not None:
+            beats = split_beats(self.packer_current)
+            dut.flit_valid.value = 1
+            dut.flit_data.value = beats[self.packer_beat]
+            dut.flit_last.value = int(self.packer_beat == FLIT_BEATS - 1)
+        else:
+            dut.flit_valid.value = 0
+            dut.flit_data.value = 0
+            dut.flit_last.value = 0
+
+        # retry buffer and replay controller
+        replay = self.replay
+        if not self.reset_low:
+            replay.step()
+        dut.next_seq.value = replay.next_seq
+        dut.retry_full.value = int(replay.full())
+        dut.replay_pending.value = int(bool(replay.offers))
+        dut.replay_seq.value = replay.offers[0] if replay.offers else 0
+        beat = replay.beat(self.cycle)
+        self.replay_beat = beat
+        dut.replay_beat_valid.value = int(beat is not None)
+        dut.replay_beat_data.value = beat[1] if beat else 0
+        dut.replay_beat_last.value = int(beat is not None and beat[0] == FLIT_BEATS - 1)
+
+        # link control and credit counters, changing under the sequencer
+        if rng.random() < 0.5:
+            self.lc = (rng.randrange(1, 4), rng.randrange(SEQ_SPACE), rng.getrandbits(20))
+        dut.lc_kind.value = self.lc[0]
+        dut.lc_seq.value = self.lc[1]
+        dut.grant_counter.value = self.lc[2]
+
+    # Outputs of the same cycle, and the handshakes at its closing edge
+    def sample(self):
+        dut = self.dut
+        replay = self.replay
+        flit_ready = int(dut.flit_ready.value)
+        write_valid = int(dut.write_valid.value)
+        write_first = int(dut.write_first.value)
+        write_last = int(dut.write_last.value)
+        replay_start = int(dut.replay_start.value)
+        beat_valid = int(dut.beat_valid.value)
+        beat_first = int(dut.beat_first.value)
+        lc_taken = int(dut.lc_taken.value)
+        events = int(dut.events.value)
+        if self.reset_low:
+            assert not (flit_ready or write_valid or replay_start or beat_valid or lc_taken
+                        or int(dut.replay_beat_ready.value)), f"transfer offered in reset, cycle {self.cycle}"
+            return
+        if replay.full():
+            self.stats["full_cycles"] += 1
+
+        # boundary decision, observed at the decision strobe
+        decide = int(dut.u_dut.u_select.decide.value)
+        if decide:
+            self.last_decide = self.cycle
+            pending = bool(replay.offers)
+            packer = self.packer_current is not None and not replay.full()
+            if self.mode != MODE_FLITS:
+                kind = "control"
+            elif pending:
+                kind = "replay"
+            elif packer:
+                kind = "new"
+            else:
+                kind = "idle"
+            assert replay_start == (kind == "replay"), f"replay_start at cycle {self.cycle}, expected {kind}"
+            assert write_first == (kind == "new"), f"payload choice at cycle {self.cycle}, expected {kind}"
+            entry = Entry(kind, self.cycle, self.mode)
+            entry.steady = bool(self.distributor.takes)
+            if kind == "replay":
+                entry.seq = replay.offers[0]
+                entry.beats = list(replay.store[entry.seq])
+                replay.offers.popleft()
+                replay.start(entry.seq)
+                self.stats["replays"] += 1
+            elif kind == "new":
+                entry.seq = replay.next_seq
+                entry.beats = split_beats(with_seq(self.packer_current, replay.next_seq))
+            elif kind == "idle":
+                entry.seq = replay.next_seq
+            self.expected.append(entry)
+        else:
+            assert not replay_start and not write_first, f"transfer without a decision, cycle {self.cycle}"
+
+        # packer beats and retry writes
+        if self.packer_current is not None and flit_ready:
+            beats = split_beats(self.packer_current)
+            assert write_valid, "packer beat taken without a retry write"
+            assert write_first == (self.packer_beat == 0)
+            assert write_last == (self.packer_beat == FLIT_BEATS - 1)
+            if self.packer_beat == 0:
+                self.writing = (replay.next_seq, [])
+                expected = split_beats(with_seq(self.packer_current, replay.next_seq))[0]
+            else:
+                expected = beats[self.packer_beat]
+            assert int(dut.write_data.value) == expected, f"retry write beat {self.packer_beat}"
+            self.writing[1].append(expected)
+            self.packer_beat += 1
+            if self.packer_beat == FLIT_BEATS:
+                replay.store[self.writing[0]] = self.writing[1]
+                replay.advance = True
+                self.packer_current = None
+                self.packer_gap = self.rng.randrange(self.gap_max + 1)
+        else:
+            assert not write_valid, f"retry write without a packer beat, cycle {self.cycle}"
+
+        # replay beats
+        if self.replay_beat is not None and int(dut.replay_beat_ready.value):
+            replay.beat_taken()
+
+        # a flit chosen but not started is dropped when the mode leaves FLITS
+        if self.mode != MODE_FLITS:
+            for entry in self.expected:
+                if not entry.started and entry.kind != "control" and not entry.dropped:
+                    entry.dropped = True
+                    self.stats["discards"] += 1
+
+        # beat 0 latency, from the decision to its first cycle valid on beat_out, counted only
+        # while the mode lets the flit start
+        if self.mode not in (MODE_CONTROL, MODE_FLITS):
+            for entry in self.expected:
+                if entry.valid_cycle is None:
+                    entry.mode = None
+        if beat_valid and beat_first:
+            for entry in self.expected:
+                if not entry.started and not entry.dropped:
+                    if entry.valid_cycle is None:
+                        entry.valid_cycle = self.cycle
+                    break
+
+        # distributor takes
+        if self.ready:
+            self.distributor.took()
+            if not beat_valid:
+                self.stats["holes"] += 1
+                raise AssertionError(f"hole on beat_out at cycle {self.cycle}")
+            self.take_beat(lc_taken, events)
+            self.previous_take = self.cycle
+        else:
+            assert not lc_taken and not (events >> FLIT_SENT_BIT) & 1
+        assert events & ~(1 << FLIT_SENT_BIT) == 0, "event outside the sequencer's field"
+
+    def take_beat(self, lc_taken, events):
+        dut = self.dut
+        first = int(dut.beat_first.value)
+        last = int(dut.beat_last.value)
+        data = int(dut.beat_data.value)
+        assert first == (len(self.out_beats) == 0), f"first flag at cycle {self.cycle}"
+        assert last == (len(self.out_beats) == FLIT_BEATS - 1), f"last flag at cycle {self.cycle}"
+        if first:
+            while self.expected and self.expected[0].dropped:
+                self.expected.popleft()
+            assert self.expected, f"flit sent without a decision, cycle {self.cycle}"
+            entry = self.expected.popleft()
+            entry.started = True
+            self.out_entry = entry
+            self.out_first_cycle = self.cycle
+            self.out_lc = self.lc
+            self.out_mode = self.distributor.slot_mode
+            self.out_next_seq = self.replay.next_seq
+            carries = entry.kind != "control"
+            assert lc_taken == int(carries), f"tx_lc.taken at cycle {self.cycle}"
+            assert (events >> FLIT_SENT_BIT) & 1 == int(entry.kind == "new"), "flit_sent event"
+            if entry.valid_cycle is not None and entry.mode in (MODE_CONTROL, MODE_FLITS):
+                self.stats["valid_latency"].append(entry.valid_cycle - entry.decided)
+            pace = {WIDTH_X4: 1, WIDTH_X2: 2, WIDTH_X1: 4}.get(self.width, 4)
+            back_to_back = self.previous_take is not None and self.cycle - self.previous_take <= pace + 1
+            if entry.steady and back_to_back:
+                self.stats["take_latency"].append(self.cycle - entry.decided)
+        else:
+            assert not lc_taken and not (events >> FLIT_SENT_BIT) & 1
+        self.out_beats.append(data)
+        if last:
+            self.check_flit()
+            self.out_beats = []
+
+    def check_flit(self):
+        entry = self.out_entry
+        flit = join_beats(self.out_beats)
+        seq, flit_type, records = header_fields(flit)
+        assert int.from_bytes(flit[CRC_BYTE:FEC_BYTE], "little") == crc64_xz(flit[:CRC_BYTE]), (
+            f"CRC of the {entry.kind} flit taken at cycle {self.out_first_cycle}")
+        assert flit[FEC_BYTE:] == bytes(6), "FEC bytes not zero"
+        lc = int.from_bytes(flit[LC_BYTES], "little")
+        self.stats["flits"] += 1
+        self.stats["kinds"][entry.kind] = self.stats["kinds"].get(entry.kind, 0) + 1
+        if entry.kind == "control":
+            assert flit_type == FLIT_CONTROL and seq == 0 and records == 0 and lc == 0
+            assert flit[6:CRC_BYTE] == bytes(CRC_BYTE - 6)
+            assert self.out_mode in (MODE_CONTROL, MODE_FLITS)
+            return
+        assert self.out_mode == MODE_FLITS, f"{entry.kind} flit in a slot of mode {self.out_mode}"
+        assert lc == link_ctrl_value(*self.out_lc), f"link control of the flit at {self.out_first_cycle}"
+        if entry.kind == "idle":
+            assert flit_type == FLIT_IDLE and records == 0
+            assert seq == entry.seq == self.out_next_seq, f"idle seq {seq}, N {self.out_next_seq}"
+            assert flit[6:CRC_BYTE] == bytes(CRC_BYTE - 6)
+            return
+        expected = join_beats(entry.beats)
+        assert flit_type == FLIT_PAYLOAD and seq == entry.seq
+        assert flit[:2] == expected[:2] and flit[6:CRC_BYTE] == expected[6:CRC_BYTE], (
+            f"{entry.kind} flit {entry.seq} body")
+
+    async def start(self, cycles_in_reset=3, training=True):
+        global CLOCK_STARTED
+        if not CLOCK_STARTED:
+            Clock(self.dut.clk, 10, unit="ns").start()
+            CLOCK_STARTED = True
+        await self.reset(cycles_in_reset)
+        if training and self.schedule is None:
+            # filler, then control flits, then the mode under test, as the link manager does
+            target = self.mode
+            self.mode = MODE_FILLER
+            await self.run(self.rng.randrange(20, 60))
+            self.mode = MODE_CONTROL
+            await self.run(self.rng.randrange(50, 200))
+            self.mode = target
+
+    async def tick(self):
+        await FallingEdge(self.dut.clk)
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def reset(self, cycles):
+        self.reset_low = True
+        self.replay.reset()
+        self.clear()
+        for _ in range(cycles):
+            await self.tick()
+        self.reset_low = False
+        # the distributor leaves reset with the sequencer, its first slot a few cycles on
+        self.distributor = Distributor(self.cycle + 3)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    def finish(self, min_flits=50):
+        stats = self.stats
+        self.dut._log.info(f"stats: flits {stats['flits']} kinds {stats['kinds']} replays {stats['replays']} "
+                           f"discards {stats['discards']} full cycles {stats['full_cycles']}")
+        if stats["valid_latency"]:
+            self.dut._log.info(f"decision to beat 0 valid: max {max(stats['valid_latency'])}, "
+                               f"decision to beat 0 taken: "
+                               f"{ {v: stats['take_latency'].count(v) for v in set(stats['take_latency'])} }")
+        assert stats["holes"] == 0
+        assert stats["flits"] >= min_flits, f"only {stats['flits']} flits"
+        assert all(latency <= DECISION_TO_VALID for latency in stats["valid_latency"])
+        assert all(DECISION_TO_VALID <= latency <= DECISION_TO_VALID + 1 for latency in stats["take_latency"])
+
+
+def reference_crc_check():
+    assert crc64_xz(b"123456789") == 0x995DC9BBDF1939FA
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def flits_x4_random(dut):
+    reference_crc_check()
+    env = Env(dut, seed=11, ack_rate=0.06, offer_rate=0.03)
+    await env.start()
+    await env.run(6000)
+    env.finish(min_flits=600)
+    assert env.stats["kinds"].get("replay", 0) > 20 and env.stats["kinds"].get("new", 0) > 200
+    assert len(set(env.stats["take_latency"])) >= 1
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def flits_x2_x1(dut):
+    for seed, width in ((21, WIDTH_X2), (22, WIDTH_X1)):
+        env = Env(dut, seed=seed, width=width, bubble_rate=0.3, ack_rate=0.04, offer_rate=0.05)
+        await env.start()
+        await env.run(5000)
+        env.finish(min_flits=100)
+        assert env.stats["kinds"].get("replay", 0) > 20
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def back_to_back_and_late_packer(dut):
+    # gap 0 and rate 1: the packer is always ready; then rare, late flits
+    env = Env(dut, seed=31, packer_rate=1.0, gap_max=0, offer_rate=0.0, ack_rate=0.9)
+    await env.start()
+    await env.run(2500)
+    assert env.stats["kinds"].get("idle", 0) <= 2, "idle flits while the packer was ready"
+    env.packer_rate = 0.02
+    env.gap_max = 40
+    await env.run(2500)
+    env.finish(min_flits=500)
+    assert env.stats["kinds"].get("idle", 0) > 50
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def full_retry_window(dut):
+    env = Env(dut, seed=41, packer_rate=1.0, gap_max=0, offer_rate=0.0, ack_rate=0.0)
+    await env.start()
+    await env.run(1500)
+    assert env.replay.full(), "window never filled"
+    assert env.stats["full_cycles"] > 500
+    assert env.stats["kinds"].get("new", 0) == 64
+    env.replay.ack_rate = 0.5
+    await env.run(1500)
+    env.finish(min_flits=200)
+    assert env.stats["kinds"].get("new", 0) > 120
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def replay_offers_change(dut):
+    # offers appear, change and retire under the sequencer, replay beats with bubbles
+    env = Env(dut, seed=51, offer_rate=0.2, ack_rate=0.05, bubble_rate=0.0)
+    await env.start()
+    await env.run(4000)
+    env.finish(min_flits=400)
+    assert env.stats["kinds"].get("replay", 0) > 150
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def replay_bubble_x4(dut):
+    # At x4 the fetch cannot catch up with the distributor, so the decision lead's spare
+    # cycle absorbs one replay bubble per block period
+    env = Env(dut, seed=52, offer_rate=0.3, ack_rate=0.05, bubble_rate=0.5, bubble_spacing=BLOCK_PERIOD)
+    await env.start()
+    await env.run(3000)
+    # after a bubble the decisions run one cycle late until the next block
+    env.stats["take_latency"] = [latency for latency in env.stats["take_latency"] if latency != 3]
+    env.finish(min_flits=300)
+    assert env.replay.last_bubble > 2 * BLOCK_PERIOD, "no bubble in the last block period"
+    assert env.stats["kinds"].get("replay", 0) > 100
+
+
+def legal_mode_schedule(rng, mean_hold):
+    """tx_mode as the link manager moves it: lock, check, up, retrain, disable."""
+    state = {"until": 0}
+    successors = {
+        MODE_OFF: [MODE_FILLER],
+        MODE_FILLER: [MODE_CONTROL, MODE_CONTROL, MODE_OFF],
+        MODE_CONTROL: [MODE_FLITS, MODE_FLITS, MODE_FILLER],
+        MODE_FLITS: [MODE_FILLER, MODE_FILLER, MODE_OFF],
+    }
+
+    def schedule(cycle, mode, width):
+        if cycle < state["until"]:
+            return mode, width
+        state["until"] = cycle + rng.randrange(1, 2 * mean_hold)
+        if mode in (MODE_CONTROL, MODE_FLITS):
+            return rng.choice(successors[mode]), width
+        new_mode = rng.choice(successors[mode])
+        # the width only changes while no flits are sent
+        if new_mode == MODE_CONTROL:
+            # training keeps blocks going for a while before check
+            state["until"] = cycle + rng.randrange(1, 2 * mean_hold)
+            return mode if rng.random() < 0.3 else new_mode, rng.choice((WIDTH_X4, WIDTH_X2, WIDTH_X1))
+        return new_mode, width
+
+    return schedule
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mode_changes(dut):
+    env = Env(dut, seed=61, offer_rate=0.05, ack_rate=0.1)
+    env.mode = MODE_OFF
+    env.schedule = legal_mode_schedule(env.rng, mean_hold=60)
+    await env.start()
+    await env.run(12000)
+    env.finish(min_flits=300)
+    kinds = env.stats["kinds"]
+    assert kinds.get("control", 0) > 50 and kinds.get("idle", 0) + kinds.get("new", 0) > 100
+    assert env.stats["discards"] > 10
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def discard_after_decision(dut):
+    # FLITS ends in the cycle after a decision, while the previous flit's last beat is
+    # still on its way into the output buffer
+    env = Env(dut, seed=65, offer_rate=0.05)
+    await env.start()
+    state = {"since": 0}
+
+    def schedule(cycle, mode, width):
+        state["since"] += 1
+        if mode == MODE_FLITS and state["since"] > 40 and env.last_decide == cycle - 1:
+            state["since"] = 0
+            return MODE_FILLER, width
+        if mode == MODE_FILLER and state["since"] > 30:
+            state["since"] = 0
+            return MODE_CONTROL, width
+        if mode == MODE_CONTROL and state["since"] > 30:
+            state["since"] = 0
+            return MODE_FLITS, width
+        return mode, width
+
+    env.schedule = schedule
+    await env.run(5000)
+    env.finish(min_flits=200)
+    assert env.stats["discards"] > 20
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def control_mode_only(dut):
+    env = Env(dut, seed=71)
+    env.mode = MODE_CONTROL
+    for width in (WIDTH_X4, WIDTH_X1, WIDTH_X2):
+        env.width = width
+        await env.start()
+        await env.run(1200)
+        assert set(env.stats["kinds"]) == {"control"}
+        env.mode = MODE_FILLER
+        await env.run(60)
+        env.mode = MODE_CONTROL
+    env.finish(min_flits=150)
+    assert env.replay.next_seq == 0, "payload flit written in CONTROL mode"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_under_traffic(dut):
+    env = Env(dut, seed=81, offer_rate=0.05)
+    await env.start()
+    for round_index in range(8):
+        await env.run(env.rng.randrange(200, 900))
+        await env.reset(env.rng.randrange(1, 4))
+        # a packer beat offered in the first cycle after reset is taken in that cycle
+        env.packer_force = True
+        await env.tick()
+        assert int(dut.write_first.value) == 1, f"first-cycle packer beat not taken, round {round_index}"
+        env.stats["first_cycle_takes"] += 1
+    await env.run(500)
+    env.finish(min_flits=300)
+    assert env.stats["first_cycle_takes"] == 8
+
+
+# pytest entry points, one build shared by the cocotb tests
+RTL = [
+    "um_pkg.sv",
+    "if/um_flit_if.sv",
+    "if/um_retry_if.sv",
+    "if/um_tx_lc_if.sv",
+    "if/um_credit_if.sv",
+    "if/um_tx_beat_if.sv",
+    "if/um_link_status_if.sv",
+    "sequencer/um_crc64_table_pkg.sv",
+    "sequencer/um_crc64_pipe.sv",
+    "sequencer/um_flit_select.sv",
+    "sequencer/um_lc_merge.sv",
+    "sequencer/um_sequencer.sv",
+]
+TESTBENCH = ["dv/checkers/um_sequencer_checker.sv", "dv/tests/unit/sequencer/um_sequencer_tb.sv"]
+
+
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        "flits_x4_random",
+        "flits_x2_x1",
+        "back_to_back_and_late_packer",
+        "full_retry_window",
+        "replay_offers_change",
+        "replay_bubble_x4",
+        "mode_changes",
+        "discard_after_decision",
+        "control_mode_only",
+        "reset_under_traffic",
+    ],
+)
+def test_sequencer(testcase):
+    run(
+        name=f"sequencer_{testcase}",
+        toplevel="um_sequencer_tb",
+        rtl=RTL,
+        sources=TESTBENCH,
+        testcase=testcase,
+    )
+
+
+if __name__ == "__main__":
+    pytest.main([__file__])

@@ -1,0 +1,327 @@
+// Flit boundary decision and beat fetch of the transmit sequencer.
+// We count the beats the distributor is still owed and predict, from the lane width,
+// the earliest cycle its next slot can start. The next flit is chosen DecisionLead
+// cycles before that, so replay offers and link control are sampled as late as the
+// pipeline allows. The chosen flit is then fetched one beat per cycle from the replay
+// stream, from the packer (written to the retry buffer on the way) or from the local
+// idle and control generator.
+module um_flit_select
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+          um_flit_if.sink       flit_in,
+          um_retry_if.sequencer retry,
+    input tx_mode_e             tx_mode,
+    input link_width_e          tx_width,
+
+    // Beats leaving on beat_out
+    input logic beat_taken,
+    input logic first_taken,
+
+    // Entry stage, into the CRC pipeline
+    output logic                  entry_valid,
+    output logic                  entry_first,
+    output logic [BEAT_WIDTH-1:0] entry_data,
+
+    // Entry stage one cycle later, into the output buffer
+    output logic                        beat_valid,
+    output logic                        beat_first,
+    output logic                        beat_last,
+    output flit_type_e                  beat_type,
+    output logic                        beat_new,
+    output logic       [BEAT_WIDTH-1:0] beat_data,
+
+    // Drop the flit that was chosen but has not started
+    output logic discard
+);
+
+  // Beat 0 is in the output buffer three cycles after the decision. The fourth cycle is
+  // margin for one bubble in a replay stream, which the CRC of beat 7 would otherwise
+  // turn into a hole at x4.
+  localparam int unsigned DecisionLead = 4;
+
+  // Half a flit owed means the previous flit has started, so only the newest flit can
+  // be waiting for its first beat to be taken
+  localparam int unsigned OwedLimit = BEATS_PER_FLIT / 2;
+  localparam int unsigned OwedWidth = 5;
+  localparam int unsigned DueWidth = 7;
+  localparam int unsigned LinkCtrlLow = LINK_CTRL_BYTE * 8;
+  localparam int unsigned LinkCtrlWidth = LINK_CTRL_BYTES * 8;
+  localparam int unsigned TailLow = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam logic [BEAT_INDEX_WIDTH-1:0] LastBeat = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
+  localparam logic [OwedWidth-1:0] FlitBeats = OwedWidth'(BEATS_PER_FLIT);
+
+  typedef enum logic [1:0] {
+    SOURCE_LOCAL  = 2'd0,
+    SOURCE_PACKER = 2'd1,
+    SOURCE_REPLAY = 2'd2
+  } source_e;
+
+  // Framing fields that every source leaves zero, cleared here as well
+  function automatic logic [BEAT_WIDTH-1:0] clear_framing(input logic [BEAT_WIDTH-1:0] data,
+                                                          input logic first, input logic last);
+    logic [BEAT_WIDTH-1:0] cleared;
+    cleared = data;
+    if (first) begin
+      cleared[LinkCtrlLow+:LinkCtrlWidth] = '0;
+    end
+    if (last) begin
+      cleared[BEAT_WIDTH-1:TailLow] = '0;
+    end
+    return cleared;
+  endfunction
+
+  // Decision state
+  logic         [       OwedWidth-1:0] owed;
+  logic         [       OwedWidth-1:0] owed_next;
+  logic         [        DueWidth-1:0] due;
+  logic         [        DueWidth-1:0] due_next;
+  logic         [                 1:0] pace_shift;
+  logic                                staged_valid;
+  flit_type_e                          staged_type;
+  logic                                decide;
+  logic                                flits_mode;
+  logic                                packer_ready;
+  logic                                pick_replay;
+  logic                                pick_packer;
+  source_e                             pick_source;
+  flit_type_e                          pick_type;
+
+  // Fetch state
+  logic                                fetch_active;
+  source_e                             fetch_source;
+  logic         [BEAT_INDEX_WIDTH-1:0] fetch_count;
+  flit_type_e                          fetch_type;
+  logic                                fetch_new;
+  logic                                fetch_drop;
+  logic                                fetch_free;
+  logic                                entry_last;
+  logic                                entry_drop;
+  logic                                source_valid;
+  logic         [      BEAT_WIDTH-1:0] source_data;
+  flit_header_t                        local_header;
+
+  // Packer beats and retry writes
+  logic                                packer_active;
+  logic         [BEAT_INDEX_WIDTH-1:0] packer_count;
+  logic         [BEAT_INDEX_WIDTH-1:0] packer_index;
+  logic                                packer_take;
+  logic         [      BEAT_WIDTH-1:0] packer_beat;
+  logic                                hold_valid;
+  logic         [      BEAT_WIDTH-1:0] hold_data;
+
+  // Registered entry
+  logic                                stage_valid;
+  logic                                stage_drop;
+  logic                                stage_newest;
+
+  // Entry
+  always_comb begin
+    case (fetch_source)
+      SOURCE_REPLAY: begin
+        source_valid = retry.replay_beat_valid;
+        source_data  = retry.replay_beat_data;
+      end
+      SOURCE_PACKER: begin
+        source_valid = hold_valid;
+        source_data  = hold_data;
+      end
+      default: begin
+        source_valid = 1'b1;
+        source_data  = '0;
+        if (fetch_count == '0) begin
+          source_data[$bits(flit_header_t)-1:0] = local_header;
+        end
+      end
+    endcase
+  end
+
+  assign entry_valid = fetch_active & source_valid;
+  assign entry_first = fetch_count == '0;
+  assign entry_last = fetch_count == LastBeat;
+  assign entry_data = clear_framing(source_data, entry_first, entry_last);
+  assign entry_drop = fetch_drop | discard;
+  assign retry.replay_beat_ready = rst_n & fetch_active & (fetch_source == SOURCE_REPLAY);
+
+  // Boundary decision
+  always_comb begin
+    case (tx_width)
+      WIDTH_X4: pace_shift = 2'd0;
+      WIDTH_X2: pace_shift = 2'd1;
+      default:  pace_shift = 2'd2;
+    endcase
+  end
+
+  assign fetch_free = ~fetch_active | (entry_valid & entry_last);
+  // No port takes a transfer while in reset, and the first cycle after it is ordinary
+  assign decide = rst_n & fetch_free & (owed <= OwedWidth'(OwedLimit))
+      & (due <= DueWidth'(DecisionLead));
+  assign flits_mode = tx_mode == TX_MODE_FLITS;
+  assign packer_ready = flit_in.valid & ~retry.full;
+  assign pick_replay = flits_mode & retry.replay_pending;
+  assign pick_packer = flits_mode & ~retry.replay_pending & packer_ready;
+
+  always_comb begin
+    if (!flits_mode) begin
+      pick_source = SOURCE_LOCAL;
+      pick_type   = FLIT_CONTROL;
+    end else if (retry.replay_pending) begin
+      pick_source = SOURCE_REPLAY;
+      pick_type   = FLIT_PAYLOAD;
+    end else if (packer_ready) begin
+      pick_source = SOURCE_PACKER;
+      pick_type   = FLIT_PAYLOAD;
+    end else begin
+      pick_source = SOURCE_LOCAL;
+      pick_type   = FLIT_IDLE;
+    end
+  end
+
+  assign retry.replay_start = decide & pick_replay;
+
+  // Idle and payload flits are only dropped when the mode leaves FLITS, control flits
+  // wait in the buffer for the next CONTROL or FLITS slot
+  assign discard = staged_valid & (staged_type != FLIT_CONTROL) & ~flits_mode;
+
+  // Packer beats, written to the retry buffer in the cycle they are taken
+  assign flit_in.ready = rst_n & (packer_active | (decide & pick_packer));
+  assign packer_take = flit_in.valid & flit_in.ready;
+  assign packer_index = packer_active ? packer_count : '0;
+
+  always_comb begin
+    packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LastBeat);
+    if (packer_index == '0) begin
+      packer_beat[SEQ_WIDTH-1:0] = retry.next_seq;
+    end
+  end
+
+  assign retry.write_valid = packer_take;
+  assign retry.write_first = packer_take & (packer_index == '0);
+  assign retry.write_last  = packer_take & (packer_index == LastBeat);
+  assign retry.write_data  = packer_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packer_active <= 1'b0;
+      packer_count  <= '0;
+      hold_valid    <= 1'b0;
+    end else begin
+      hold_valid <= packer_take;
+      if (packer_take) begin
+        packer_active <= packer_index != LastBeat;
+        packer_count  <= packer_index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (packer_take) begin
+      hold_data <= packer_beat;
+    end
+  end
+
+  // Fetch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_active <= 1'b0;
+      fetch_source <= SOURCE_LOCAL;
+      fetch_count  <= '0;
+      fetch_type   <= FLIT_CONTROL;
+      fetch_new    <= 1'b0;
+      fetch_drop   <= 1'b0;
+      local_header <= '0;
+    end else if (decide) begin
+      fetch_active <= 1'b1;
+      fetch_source <= pick_source;
+      fetch_count <= '0;
+      fetch_type <= pick_type;
+      fetch_new <= pick_packer;
+      fetch_drop <= 1'b0;
+      local_header <= '{
+          record_count: '0,
+          flit_type: pick_type,
+          seq: (pick_type == FLIT_IDLE) ? retry.next_seq : '0
+      };
+    end else begin
+      if (entry_valid) begin
+        fetch_count <= fetch_count + 1'b1;
+        if (entry_last) begin
+          fetch_active <= 1'b0;
+        end
+      end
+      if (discard) begin
+        fetch_drop <= 1'b1;
+      end
+    end
+  end
+
+  // Beats owed to the distributor and the earliest start of the next slot
+  always_comb begin
+    owed_next = owed;
+    if (decide) begin
+      owed_next = owed_next + FlitBeats;
+    end
+    if (discard) begin
+      owed_next = owed_next - FlitBeats;
+    end
+    if (beat_taken) begin
+      owed_next = owed_next - 1'b1;
+    end
+    if (beat_taken) begin
+      due_next = ((DueWidth'(owed_next) + 1'b1) << pace_shift) - 1'b1;
+    end else begin
+      due_next = (due == '0) ? '0 : due - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed         <= '0;
+      due          <= '0;
+      staged_valid <= 1'b0;
+      staged_type  <= FLIT_CONTROL;
+    end else begin
+      owed <= owed_next;
+      due  <= due_next;
+      if (decide) begin
+        staged_valid <= 1'b1;
+        staged_type  <= pick_type;
+      end else if (first_taken || discard) begin
+        staged_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Registered entry. A beat that entered in a decision cycle ends the previous flit,
+  // every other beat belongs to the newest flit and goes with it on a discard.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid  <= 1'b0;
+      stage_drop   <= 1'b0;
+      stage_newest <= 1'b0;
+      beat_first   <= 1'b0;
+      beat_last    <= 1'b0;
+      beat_type    <= FLIT_CONTROL;
+      beat_new     <= 1'b0;
+    end else begin
+      stage_valid  <= entry_valid;
+      stage_drop   <= entry_drop;
+      stage_newest <= ~decide;
+      beat_first   <= entry_first;
+      beat_last    <= entry_last;
+      beat_type    <= fetch_type;
+      beat_new     <= fetch_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_valid) begin
+      beat_data <= entry_data;
+    end
+  end
+
+  assign beat_valid = stage_valid & ~stage_drop & ~(discard & stage_newest);
+
+endmodule

@@ -1,0 +1,159 @@
+// Output buffer of the transmit sequencer, with the late link-control merge.
+// Beats wait here with zero link control. The checker's current choice and the grant
+// counters are placed into beat 0 in the cycle the distributor takes it, and their CRC
+// contribution is added to the CRC field when beat 7 leaves.
+module um_lc_merge
+  import um_pkg::*;
+  import um_crc64_table_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Framed beats with zero link control
+    input logic                        in_valid,
+    input logic                        in_first,
+    input logic                        in_last,
+    input flit_type_e                  in_type,
+    input logic                        in_new,
+    input logic       [BEAT_WIDTH-1:0] in_data,
+    input logic       [          63:0] in_crc,
+    input logic                        discard,
+
+    input tx_mode_e              tx_mode,
+          um_tx_lc_if.sequencer  tx_lc,
+          um_credit_if.sequencer credit,
+          um_tx_beat_if.source   beat_out,
+
+    output logic beat_taken,
+    output logic first_taken,
+    output logic flit_sent
+);
+
+  localparam int unsigned Depth = BEATS_PER_FLIT;
+  localparam int unsigned IndexWidth = $clog2(Depth);
+  localparam int unsigned PointerWidth = IndexWidth + 1;
+  localparam int unsigned CrcWidth = 64;
+  localparam int unsigned CrcLow = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam int unsigned LinkCtrlLow = LINK_CTRL_BYTE * 8;
+  localparam int unsigned LinkCtrlWidth = $bits(link_ctrl_t);
+
+  typedef struct packed {
+    logic [BEAT_WIDTH-1:0] data;
+    logic                  first;
+    logic                  last;
+    flit_type_e            flit_type;
+    logic                  is_new;
+  } entry_t;
+
+  entry_t                        entries           [Depth];
+  entry_t                        head;
+  entry_t                        incoming;
+  logic       [PointerWidth-1:0] write_pointer;
+  logic       [PointerWidth-1:0] read_pointer;
+  logic       [PointerWidth-1:0] newest_pointer;
+  logic                          newest_waiting;
+  logic                          not_empty;
+  logic                          mode_allows;
+  logic                          carries_link_ctrl;
+  link_ctrl_t                    link_ctrl;
+  logic       [    CrcWidth-1:0] correction_next;
+  logic       [    CrcWidth-1:0] correction;
+
+  // Buffer write, with the CRC placed into beat 7
+  always_comb begin
+    incoming = '{
+        data: in_data,
+        first: in_first,
+        last: in_last,
+        flit_type: in_type,
+        is_new: in_new
+    };
+    if (in_last) begin
+      incoming.data[CrcLow+:CrcWidth] = in_crc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      entries[write_pointer[IndexWidth-1:0]] <= incoming;
+    end
+  end
+
+  // A discard rewinds the write pointer to the first beat of the newest flit, which
+  // is always the last flit in the buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer  <= '0;
+      read_pointer   <= '0;
+      newest_pointer <= '0;
+      newest_waiting <= 1'b0;
+    end else begin
+      if (first_taken) begin
+        newest_waiting <= 1'b0;
+      end
+      if (discard && newest_waiting) begin
+        write_pointer  <= newest_pointer;
+        newest_waiting <= 1'b0;
+      end else if (in_valid) begin
+        write_pointer <= write_pointer + 1'b1;
+        if (in_first) begin
+          newest_pointer <= write_pointer;
+          newest_waiting <= 1'b1;
+        end
+      end
+      if (beat_taken) begin
+        read_pointer <= read_pointer + 1'b1;
+      end
+    end
+  end
+
+  // Head of the buffer. A flit starts only in a slot of the right mode.
+  assign head = entries[read_pointer[IndexWidth-1:0]];
+  assign not_empty = write_pointer != read_pointer;
+  assign carries_link_ctrl = head.flit_type != FLIT_CONTROL;
+
+  always_comb begin
+    if (head.flit_type == FLIT_CONTROL) begin
+      mode_allows = (tx_mode == TX_MODE_CONTROL) || (tx_mode == TX_MODE_FLITS);
+    end else begin
+      mode_allows = tx_mode == TX_MODE_FLITS;
+    end
+  end
+
+  assign beat_out.valid = rst_n & not_empty & (~head.first | mode_allows);
+  assign beat_out.first = head.first;
+  assign beat_out.last = head.last;
+  assign beat_taken = beat_out.valid & beat_out.ready;
+  assign first_taken = beat_taken & head.first;
+  assign flit_sent = first_taken & head.is_new;
+  assign tx_lc.taken = first_taken & carries_link_ctrl;
+
+  // Link control, sampled in the cycle beat 0 is taken
+  assign link_ctrl = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
+
+  always_comb begin
+    beat_out.data = head.data;
+    if (head.first && carries_link_ctrl) begin
+      beat_out.data[LinkCtrlLow+:LinkCtrlWidth] = link_ctrl;
+    end
+    if (head.last) begin
+      beat_out.data[CrcLow+:CrcWidth] = head.data[CrcLow+:CrcWidth] ^ correction;
+    end
+  end
+
+  // CRC contribution of the link control, added when beat 7 leaves
+  always_comb begin
+    for (int row = 0; row < CrcWidth; row++) begin
+      correction_next[row] = ^(link_ctrl & CRC_LINK_CTRL_ROWS[row]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      correction <= '0;
+    end else if (first_taken) begin
+      correction <= carries_link_ctrl ? correction_next : '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,101 @@
+// Transmit sequencer and CRC generator.
+// At each flit boundary we pick a replay, a new payload flit from the packer, an idle
+// flit or, outside FLITS mode, a control flit, fetch it one beat per cycle through the
+// CRC pipeline into a small output buffer, and merge the link control into beat 0 as
+// the distributor takes it. New payload flits are written to the retry buffer on the
+// way in.
+module um_sequencer
+  import um_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    um_flit_if.sink flit_in,
+    um_retry_if.sequencer retry,
+    um_tx_lc_if.sequencer tx_lc,
+    um_credit_if.sequencer credit,
+    um_tx_beat_if.source beat_out,
+    um_link_status_if.consumer link,
+    input um_config_t config_regs,
+    output um_events_t events
+);
+
+  logic                        entry_valid;
+  logic                        entry_first;
+  logic       [BEAT_WIDTH-1:0] entry_data;
+  logic                        beat_valid;
+  logic                        beat_first;
+  logic                        beat_last;
+  flit_type_e                  beat_type;
+  logic                        beat_new;
+  logic       [BEAT_WIDTH-1:0] beat_data;
+  logic                        discard;
+  logic       [          63:0] crc;
+  logic                        beat_taken;
+  logic                        first_taken;
+  logic                        flit_sent;
+
+  um_flit_select u_select (
+      .clk,
+      .rst_n,
+      .flit_in,
+      .retry,
+      .tx_mode (link.tx_mode),
+      .tx_width(link.tx_lanes.width),
+      .beat_taken,
+      .first_taken,
+      .entry_valid,
+      .entry_first,
+      .entry_data,
+      .beat_valid,
+      .beat_first,
+      .beat_last,
+      .beat_type,
+      .beat_new,
+      .beat_data,
+      .discard
+  );
+
+  um_crc64_pipe u_crc (
+      .clk,
+      .rst_n,
+      .in_valid(entry_valid),
+      .in_first(entry_first),
+      .in_data (entry_data),
+      .crc
+  );
+
+  um_lc_merge u_merge (
+      .clk,
+      .rst_n,
+      .in_valid(beat_valid),
+      .in_first(beat_first),
+      .in_last (beat_last),
+      .in_type (beat_type),
+      .in_new  (beat_new),
+      .in_data (beat_data),
+      .in_crc  (crc),
+      .discard,
+      .tx_mode (link.tx_mode),
+      .tx_lc,
+      .credit,
+      .beat_out,
+      .beat_taken,
+      .first_taken,
+      .flit_sent
+  );
+
+  // No configuration field applies to the sequencer. Beat 7 is found by counting and
+  // a replayed flit carries its number in its header, so the last flags and the
+  // offered number are only checked by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{config_regs, flit_in.last, retry.replay_seq, retry.replay_beat_last};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Only the flit counter is ours
+  always_comb begin
+    events = '0;
+    events.flit_sent = flit_sent;
+  end
+
+endmodule
