@@ -1,0 +1,179 @@
+// Assertions for the message unpacker: output handshakes, FIFOs, occupancy, credit, commits
+module um_msg_unpacker_checker
+  import um_pkg::*;
+  import um_unpack_pkg::*;
+(
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    // Outputs
+    input logic         [NUM_CLASSES-1:0]                        tvalid,
+    input logic         [NUM_CLASSES-1:0]                        tready,
+    input logic         [NUM_CLASSES-1:0][       BEAT_WIDTH-1:0] tdata,
+    input logic         [NUM_CLASSES-1:0][       KEEP_WIDTH-1:0] tkeep,
+    input logic         [NUM_CLASSES-1:0]                        tlast,
+    // Release port
+    input logic                                                  release_valid,
+    input logic                                                  release_ready,
+    input logic                                                  release_first,
+    input logic                                                  release_last,
+    // Occupancy and credit
+    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held,
+    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
+    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
+    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
+    input logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
+    input logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] rows_available,
+    input logic         [NUM_CLASSES-1:0]                        row_consume,
+    input fatal_cause_t                                          fatal,
+    input logic                                                  session_end,
+    // FIFOs
+    input logic         [            2:0]                        beat_count,
+    input logic                                                  beat_push,
+    input logic                                                  beat_pop,
+    input logic         [            1:0]                        plan_count,
+    input logic                                                  plan_push,
+    input logic                                                  plan_pop,
+    input logic         [            2:0]                        queue_count,
+    input logic         [            1:0]                        queue_push,
+    input logic                                                  queue_pop,
+    input logic         [NUM_CLASSES-1:0][                  2:0] egress_count,
+    input logic         [NUM_CLASSES-1:0][                  1:0] egress_push,
+    // Router
+    input logic                                                  apply_a,
+    input logic                                                  apply_b,
+    input logic         [CLASS_WIDTH-1:0]                        class_a,
+    input close_e                                                close_a,
+    input logic         [CLASS_WIDTH-1:0]                        class_b,
+    input close_e                                                close_b,
+    input word_write_t  [            1:0]                        push_entry
+);
+
+  localparam int unsigned BeatFifoDepth = 4;
+  localparam int unsigned PlanFifoDepth = 2;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned EgressDepth = 4;
+
+  logic [BEAT_INDEX_WIDTH-1:0] release_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_beat <= '0;
+    end else if (release_valid && release_ready) begin
+      release_beat <= release_beat + BEAT_INDEX_WIDTH'(1);
+    end
+  end
+
+  // Nothing leaves while in reset
+  assert property (@(posedge clk) !rst_n |-> tvalid == '0 && !release_ready);
+
+  // Release beats frame whole flits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && release_ready |-> release_first == (release_beat == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && release_ready |-> release_last == (release_beat == '1));
+
+  // Fatal causes stay until the session ends
+  for (genvar bit_index = 0; bit_index < $bits(fatal_cause_t); bit_index++) begin : g_fatal
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fatal[bit_index] && !session_end |=> fatal[bit_index]);
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    // Output handshake
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid[c] && !tready[c] |=> tvalid[c] && $stable(
+        tdata[c]
+    ) && $stable(
+        tkeep[c]
+    ) && $stable(
+        tlast[c]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) tvalid[c] && !tlast[c] |-> tkeep[c] == '1);
+
+    // Buffer occupancy and pointers
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows_held[c] <= ROW_POINTER_WIDTH'(ROWS_PER_CLASS));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        committed_end[c] - read_pointer[c] <= received_end[c] - read_pointer[c]);
+
+    // Credit
+    assert property (@(posedge clk) disable iff (!rst_n)
+        credit_rows[c] <= ROW_COUNT_WIDTH'(ROWS_PER_CLASS));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        9'(credit_rows[c]) + 9'(rows_held[c]) <= 9'(ROWS_PER_CLASS));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rows_available[c] <= ROW_COUNT_WIDTH'(ROWS_PER_CLASS));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_consume[c] |-> rows_available[c] != '0);
+
+    // Output FIFO
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tvalid[c] && tready[c] |-> egress_count[c] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        4'(egress_count[c]) + 4'(egress_push[c][0]) + 4'(egress_push[c][1]) -
+        4'(tvalid[c] && tready[c]) <= 4'(EgressDepth));
+  end
+
+  // Beat FIFO, plan FIFO and write queue
+  assert property (@(posedge clk) disable iff (!rst_n) beat_pop |-> beat_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_push |-> beat_count < 3'(BeatFifoDepth) || beat_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) plan_pop |-> plan_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_push |-> plan_count < 2'(PlanFifoDepth) || plan_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      4'(queue_count) + 4'(queue_push[0]) + 4'(queue_push[1]) - 4'(queue_pop) <=
+      4'(QueueDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push[1] |-> queue_push[0]);
+
+  // A commit comes only from an ending record of its class
+  for (genvar port = 0; port < 2; port++) begin : g_commit
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_push[port] && push_entry[port].commit |->
+        (apply_a && class_a == push_entry[port].msg_class && close_a == CLOSE_END) ||
+        (apply_b && class_b == push_entry[port].msg_class && close_b == CLOSE_END));
+  end
+
+endmodule
+
+bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
+    .clk,
+    .rst_n,
+    .tvalid(egress.tvalid),
+    .tready(egress.tready),
+    .tdata(egress.tdata),
+    .tkeep(egress.tkeep),
+    .tlast(egress.tlast),
+    .release_valid(release_in.valid),
+    .release_ready(release_in.ready),
+    .release_first(release_in.first),
+    .release_last(release_in.last),
+    .rows_held(rows_held),
+    .read_pointer(read_pointer),
+    .committed_end(u_buffer.committed_end),
+    .received_end(received_end),
+    .credit_rows(credit_rows),
+    .rows_available(credit.rows_available),
+    .row_consume(credit.row_consume),
+    .fatal(alarm.fatal),
+    .session_end(link.session_end),
+    .beat_count(u_walker.beat_count),
+    .beat_push(u_walker.beat_push),
+    .beat_pop(u_walker.beat_pop),
+    .plan_count(u_parser.plan_count),
+    .plan_push(u_parser.classified_valid),
+    .plan_pop(u_parser.plan_pop),
+    .queue_count(u_buffer.queue_count),
+    .queue_push(u_buffer.push_valid),
+    .queue_pop(u_buffer.write_valid),
+    .egress_count(u_buffer.egress_count),
+    .egress_push(u_buffer.egress_push),
+    .apply_a(u_router.apply_a),
+    .apply_b(u_router.apply_b),
+    .class_a(u_router.in_piece_a.msg_class),
+    .close_a(u_router.in_piece_a.close),
+    .class_b(u_router.in_piece_b.msg_class),
+    .close_b(u_router.in_piece_b.close),
+    .push_entry(u_router.push_entry)
+);

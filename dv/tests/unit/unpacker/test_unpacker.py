@@ -1,0 +1,704 @@
+"""Message unpacker and credit manager against the framing model: streams, errors, credits,
+session end, reset and throughput."""
+
+import fcntl
+import os
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import unpacker_model as um
+from cocotb_run import build_root, run
+
+SEED = 4099
+WATCHDOG_US = 2000
+GRANT_DELAY = 136
+ROWS_PER_UNIT = 8
+FULL_KEEP = (1 << 32) - 1
+
+
+class Bench:
+    """Drives the release port, takes the four outputs and returns credit to the transmitter."""
+
+    def __init__(self, dut, seed, pause_chance=0.0, switch_chance=0.0, check_credit=True):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.transmitter = um.Transmitter(
+            random.Random(seed + 1), pause_chance, switch_chance, check_credit
+        )
+        self.decoder = um.Decoder()
+        self.beats = deque()
+        self.current = None
+        self.valid_chance = 1.0
+        self.ready_chance = [1.0] * um.CLASSES
+        self.stall_until = [0] * um.CLASSES
+        self.received = [[] for _ in range(um.CLASSES)]
+        self.partial = [[] for _ in range(um.CLASSES)]
+        self.cycle = 0
+        self.release_stalls = 0
+        self.beats_taken = 0
+        self.rows_out = 0
+        self.grant_log = deque()
+        self.seen_grant = [0] * um.CLASSES
+        self.credit_feedback = check_credit
+        self.auto_refill = True
+        self.max_fatal_seen = 0
+
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            Clock(dut.clk, 10, unit="ns").start()
+        dut.release_valid.value = 0
+        dut.release_data.value = 0
+        dut.release_first.value = 0
+        dut.release_last.value = 0
+        dut.release_record_count.value = 0
+        dut.release_directory.value = 0
+        dut.m_tready.value = 0
+        dut.row_consume.value = 0
+        dut.rx_lc_valid.value = 0
+        dut.rx_lc_link_ctrl.value = 0
+        dut.session_end.value = 0
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        # Outputs settle on the new reset value before the first step reads them
+        await Timer(1, unit="ns")
+
+    # Traffic
+    def queue_flit(self, flit):
+        self.decoder.decode(flit)
+        beats, count, directory = um.flit_beats(flit)
+        for index, beat in enumerate(beats):
+            self.beats.append((beat, index == 0, index == um.BEATS - 1, count, directory))
+
+    def refill(self):
+        while len(self.beats) < 2 * um.BEATS:
+            flit = self.transmitter.next_flit()
+            if flit is None:
+                return
+            self.queue_flit(flit)
+
+    def queue_messages(self, msg_class, sizes, abort_chance=0.0):
+        for size in sizes:
+            dwords = um.random_message(self.rng, size)
+            abort_after = None
+            if abort_chance and self.rng.random() < abort_chance:
+                abort_after = self.rng.randint(1, size)
+            self.transmitter.queue(msg_class, dwords, abort_after)
+
+    def grant_feedback(self):
+        value = int(self.dut.grant_counter.value)
+        self.grant_log.append((self.cycle, value))
+        while self.grant_log and self.grant_log[0][0] <= self.cycle - GRANT_DELAY:
+            _, counters = self.grant_log.popleft()
+            for msg_class in range(um.CLASSES):
+                counter = (counters >> (5 * msg_class)) & 31
+                units = (counter - self.seen_grant[msg_class]) % 32
+                self.seen_grant[msg_class] = counter
+                self.transmitter.grant(msg_class, units * ROWS_PER_UNIT)
+
+    async def step(self):
+        dut = self.dut
+        ready = int(dut.release_ready.value)
+        tvalid = int(dut.m_tvalid.value)
+
+        # Outputs
+        tready = 0
+        for msg_class in range(um.CLASSES):
+            if self.cycle >= self.stall_until[msg_class] and (
+                self.ready_chance[msg_class] >= 1.0 or self.rng.random() < self.ready_chance[msg_class]
+            ):
+                tready |= 1 << msg_class
+        dut.m_tready.value = tready
+        taken = tvalid & tready
+        if taken:
+            self.take_outputs(taken)
+
+        # Release port
+        if self.current is None:
+            if self.auto_refill and len(self.beats) < um.BEATS:
+                self.refill()
+            if self.beats and (self.valid_chance >= 1.0 or self.rng.random() < self.valid_chance):
+                self.current = self.beats.popleft()
+        if self.current is not None:
+            beat, first, last, count, directory = self.current
+            dut.release_valid.value = 1
+            dut.release_data.value = beat
+            dut.release_first.value = int(first)
+            dut.release_last.value = int(last)
+            dut.release_record_count.value = count if first else 0
+            dut.release_directory.value = directory if first else 0
+            if ready:
+                self.current = None
+                self.beats_taken += 1
+            else:
+                self.release_stalls += 1
+        else:
+            dut.release_valid.value = 0
+
+        if self.credit_feedback and self.cycle % 4 == 0:
+            self.grant_feedback()
+        self.cycle += 1
+        await FallingEdge(dut.clk)
+
+    def take_outputs(self, taken):
+        data = int(self.dut.m_tdata.value)
+        keep = int(self.dut.m_tkeep.value)
+        last = int(self.dut.m_tlast.value)
+        for msg_class in range(um.CLASSES):
+            if not (taken >> msg_class) & 1:
+                continue
+            self.rows_out += 1
+            beat = (data >> (256 * msg_class)) & ((1 << 256) - 1)
+            beat_keep = (keep >> (32 * msg_class)) & FULL_KEEP
+            beat_last = (last >> msg_class) & 1
+            if beat_last:
+                dwords = 0
+                while dwords < 8 and (beat_keep >> (4 * dwords)) & 0xF == 0xF:
+                    dwords += 1
+                assert dwords >= 1 and beat_keep == (1 << (4 * dwords)) - 1, (
+                    f"class {msg_class} last TKEEP {beat_keep:#x}"
+                )
+            else:
+                assert beat_keep == FULL_KEEP, f"class {msg_class} middle TKEEP {beat_keep:#x}"
+                dwords = 8
+            message = self.partial[msg_class]
+            message += [(beat >> (32 * d)) & 0xFFFFFFFF for d in range(dwords)]
+            assert len(message) <= um.MAX_DWORDS, f"class {msg_class} message too long"
+            if beat_last:
+                self.received[msg_class].append(list(message))
+                message.clear()
+                self.check_prefix(msg_class)
+
+    def check_prefix(self, msg_class):
+        count = len(self.received[msg_class])
+        expected = self.decoder.delivered[msg_class]
+        assert count <= len(expected), f"class {msg_class}: message {count} was never sent"
+        assert self.received[msg_class][-1] == expected[count - 1], (
+            f"class {msg_class}: message {count - 1} differs"
+        )
+
+    async def run(self, cycles, until=None):
+        for _ in range(cycles):
+            await self.step()
+            if until is not None and until():
+                return True
+        return False
+
+    async def drain(self, limit=20000):
+        """Run until every queued beat is taken and every expected message has come out."""
+
+        def done():
+            return (
+                not self.beats
+                and self.current is None
+                and all(
+                    len(self.received[c]) == len(self.decoder.delivered[c]) for c in range(um.CLASSES)
+                )
+            )
+
+        saved = self.auto_refill
+        reached = await self.run(limit, until=lambda: done() and self.transmitter.idle())
+        self.auto_refill = saved
+        assert reached, "traffic did not drain: " + self.summary()
+
+    def summary(self):
+        return "received %s expected %s" % (
+            [len(r) for r in self.received],
+            [len(d) for d in self.decoder.delivered],
+        )
+
+    def check_streams(self):
+        for msg_class in range(um.CLASSES):
+            assert self.received[msg_class] == self.decoder.delivered[msg_class], (
+                f"class {msg_class} stream: " + self.summary()
+            )
+            assert not self.partial[msg_class], f"class {msg_class} left a partial message"
+
+    @property
+    def fatal(self):
+        return int(self.dut.fatal.value)
+
+    async def session_end(self):
+        """End the session at both ends: the far transmitter restarts with no credit."""
+        self.dut.session_end.value = 1
+        await self.step()
+        self.dut.session_end.value = 0
+        self.decoder.session_end()
+        transmitter = self.transmitter
+        transmitter.current = [None] * um.CLASSES
+        transmitter.open_segment = None
+        transmitter.credit_rows = [0] * um.CLASSES
+        # Counters seen before the restart must not count as grants
+        feedback = self.credit_feedback
+        self.credit_feedback = False
+        await self.run(10)
+        self.seen_grant = [0] * um.CLASSES
+        self.grant_log.clear()
+        self.credit_feedback = feedback
+
+    def grant_counters(self):
+        value = int(self.dut.grant_counter.value)
+        return [(value >> (5 * c)) & 31 for c in range(um.CLASSES)]
+
+
+def sizes_for(rng, count, low=2, high=128):
+    return [rng.randint(low, high) for _ in range(count)]
+
+
+# Streams
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def random_traffic(dut):
+    """Sizes 8-512 bytes, four classes, pauses, start switches, aborts, gaps and backpressure."""
+    bench = Bench(dut, SEED, pause_chance=0.08, switch_chance=0.15)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 60), abort_chance=0.05)
+    bench.valid_chance = 0.85
+    bench.ready_chance = [0.9, 0.6, 0.3, 1.0]
+    await bench.drain(40000)
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    assert sum(len(r) for r in bench.received) > 200
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def short_messages(dut):
+    """8 to 24-byte messages fill the directory: many pieces per window, pads and aborts."""
+    bench = Bench(dut, SEED + 5, pause_chance=0.1, switch_chance=0.2)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 120, 2, 6), abort_chance=0.05)
+    bench.valid_chance = 0.9
+    bench.ready_chance = [1.0, 0.3, 0.6, 1.0]
+    await bench.drain(40000)
+    bench.check_streams()
+    assert bench.fatal == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def full_directory(dut):
+    """15 records (data area of 55 dwords), a flit with no records and ignored class fields."""
+    bench = Bench(dut, SEED + 6)
+    await bench.start()
+    bench.auto_refill = False
+    rec = um.record
+    rng = bench.rng
+    # start(0), 14 positions of 3-dword messages round robin, class 1 left open at dword 42
+    records = [rec(0, um.START)] + [rec((k + 1) % 4, 3 * k + 2) for k in range(14)]
+    bench.queue_flit(um.build_flit(records, um.random_message(rng, 55)))
+    # no records: class 1 goes on over all 59 dwords
+    bench.queue_flit(um.build_flit([], um.random_message(rng, 59)))
+    # class 1 ends, then class 3 ends on the last dword, whose class field is ignored
+    bench.queue_flit(um.build_flit([rec(3, 40), rec(1, 57)], um.random_message(rng, 58)))
+    # class 2 pauses, class 3 sends, class 2 resumes and ends, then a pad
+    bench.queue_flit(
+        um.build_flit(
+            [rec(2, um.START), rec(0, um.PAUSE), rec(3, 9), rec(2, 19), rec(1, 50), rec(0, um.PAD)],
+            um.random_message(rng, 57),
+        )
+    )
+    bench.queue_flit(um.build_flit([rec(2, um.START), rec(0, 4), rec(0, 56), rec(0, um.PAD)],
+                                   um.random_message(rng, 57)))
+    assert bench.decoder.fatal == 0
+    await bench.run(300)
+    bench.check_streams()
+    assert [len(d) for d in bench.decoder.delivered] == [5, 4, 6, 5], bench.summary()
+    assert bench.fatal == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def long_stalls(dut):
+    """Long output stalls: the stalled class stops on credit, the others keep flowing."""
+    bench = Bench(dut, SEED + 10)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 50, 16, 128))
+    bench.ready_chance = [1.0, 0.5, 1.0, 0.7]
+    bench.stall_until = [0, 0, 3000, 0]
+    await bench.run(2500)
+    # Class 2 holds at most its 128 rows and the others go on
+    assert len(bench.received[2]) == 0
+    assert len(bench.received[0]) > 20, bench.summary()
+    bench.stall_until = [0, 3500, 0, 0]
+    await bench.run(1500)
+    await bench.drain(30000)
+    bench.check_streams()
+    assert bench.fatal == 0
+
+
+# Credits
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def credit_grants(dut):
+    """16 units at start, none while nothing is read, one per 8 rows read."""
+    bench = Bench(dut, SEED + 20, check_credit=False)
+    bench.credit_feedback = False
+    await bench.start()
+    await bench.run(4)
+    assert bench.grant_counters() == [16] * 4, bench.grant_counters()
+    bench.stall_until = [10**9] * 4
+    rows = [0] * 4
+    for msg_class in range(um.CLASSES):
+        sizes = sizes_for(bench.rng, 6, 2, 40)
+        rows[msg_class] = sum(-(-size // 8) for size in sizes)
+        bench.queue_messages(msg_class, sizes)
+    bench.transmitter.credit_rows = [128] * 4
+    await bench.run(600)
+    assert bench.grant_counters() == [16] * 4, "granted while nothing was read"
+    bench.stall_until = [0] * 4
+    await bench.drain()
+    await bench.run(20)
+    expected = [(16 + rows[c] // 8) % 32 for c in range(um.CLASSES)]
+    assert bench.grant_counters() == expected, (bench.grant_counters(), expected)
+    bench.check_streams()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def row_beyond_credit(dut):
+    """A row beyond the 128 granted rows is fatal and its message is not delivered."""
+    bench = Bench(dut, SEED + 30, check_credit=False)
+    bench.credit_feedback = False
+    await bench.start()
+    bench.decoder.rows_allowed = [128] * 4
+    bench.stall_until = [10**9] * 4
+    bench.queue_messages(1, [40] * 40)
+    bench.queue_messages(3, [20] * 4)
+    await bench.run(1200)
+    assert bench.fatal == um.BEYOND_CREDIT, f"fatal {bench.fatal:#x}"
+    assert bench.decoder.fatal == um.BEYOND_CREDIT
+    bench.stall_until = [0] * 4
+    bench.auto_refill = False
+    bench.beats.clear()
+    bench.current = None
+    await bench.run(1500)
+    bench.check_streams()
+    assert len(bench.received[1]) == 25, bench.summary()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def transmit_credit(dut):
+    """Counter steps add rows, consumes take them, a step above 16 units is fatal."""
+    bench = Bench(dut, SEED + 40)
+    await bench.start()
+    rng = bench.rng
+    counters = [0] * 4
+    available = [0] * 4
+    for step_number in range(400):
+        lc_valid = rng.random() < 0.3
+        consume = 0
+        for c in range(um.CLASSES):
+            if available[c] > 0 and rng.random() < 0.4:
+                consume |= 1 << c
+        if lc_valid:
+            for c in range(um.CLASSES):
+                room = (128 - available[c] + ((consume >> c) & 1)) // 8
+                counters[c] = (counters[c] + rng.randint(0, min(room, 16))) % 32
+        link_ctrl = sum(counters[c] << (12 + 5 * c) for c in range(um.CLASSES)) | 1
+        dut.rx_lc_valid.value = int(lc_valid)
+        dut.rx_lc_link_ctrl.value = link_ctrl
+        dut.row_consume.value = consume
+        for c in range(um.CLASSES):
+            available[c] -= (consume >> c) & 1
+        if lc_valid:
+            seen = bench.last_counters if hasattr(bench, "last_counters") else [0] * 4
+            for c in range(um.CLASSES):
+                available[c] += ((counters[c] - seen[c]) % 32) * 8
+            bench.last_counters = list(counters)
+        await bench.step()
+        value = int(dut.rows_available.value)
+        observed = [(value >> (8 * c)) & 0xFF for c in range(um.CLASSES)]
+        assert observed == available, (step_number, observed, available)
+    assert bench.fatal == 0
+    dut.row_consume.value = 0
+    # A step of 17 units
+    counters[2] = (counters[2] + 17) % 32
+    dut.rx_lc_valid.value = 1
+    dut.rx_lc_link_ctrl.value = sum(counters[c] << (12 + 5 * c) for c in range(um.CLASSES)) | 1
+    await bench.step()
+    dut.rx_lc_valid.value = 0
+    await bench.step()
+    assert bench.fatal == um.CREDIT_OVERFLOW, f"fatal {bench.fatal:#x}"
+    await bench.run(5)
+    assert bench.fatal == um.CREDIT_OVERFLOW, "fatal cause not held"
+    await bench.session_end()
+    await bench.run(3)
+    assert bench.fatal == 0
+    assert int(dut.rows_available.value) == 0
+
+
+# Fatal errors
+
+
+def fatal_case(name):
+    """Flits that end with the error, with good messages before it on several classes."""
+    rng = random.Random(SEED + sum(map(ord, name)))
+    good = lambda count: um.random_message(rng, count)  # noqa: E731
+    rec = um.record
+    flits = []
+    # A first flit that delivers two messages and leaves class 2 open
+    flits.append(
+        um.build_flit(
+            [rec(0, um.START), rec(1, 9), rec(2, 29)],
+            good(57),
+        )
+    )
+    if name == "bad_length_short":
+        # class 2 ends, then class 3 sends a one-dword message
+        flits.append(um.build_flit([rec(3, 4), rec(0, 5), rec(0, 57)], good(58)))
+    elif name == "bad_length_long":
+        # class 2 has 28 dwords, two flits without records add 118 more
+        flits.append(um.build_flit([], good(59)))
+        flits.append(um.build_flit([], good(59)))
+        flits.append(um.build_flit([rec(0, 3), rec(0, 57)], good(58)))
+    elif name == "reserved_code":
+        flits.append(um.build_flit([rec(1, 10), rec(0, um.RESERVED), rec(2, 57)], good(58)))
+    elif name == "position_order":
+        flits.append(um.build_flit([rec(1, 20), rec(0, 20), rec(2, 57)], good(58)))
+    elif name == "position_beyond":
+        flits.append(um.build_flit([rec(1, 20), rec(0, 58)], good(58)))
+    elif name == "pause_alone":
+        flits.append(um.build_flit([rec(1, 20), rec(0, um.PAUSE), rec(2, um.PAD)], good(58)))
+    elif name == "pad_not_last":
+        flits.append(um.build_flit([rec(1, 20), rec(0, um.PAD), rec(2, 40)], good(58)))
+    elif name == "no_open_message":
+        # class 2 ends on the last dword, and the next flit has no start record
+        flits.append(um.build_flit([rec(0, 57)], good(58)))
+        flits.append(um.build_flit([rec(1, 30)], good(58)))
+    elif name == "start_not_first":
+        flits.append(um.build_flit([rec(1, 20), rec(3, um.START), rec(2, 57)], good(58)))
+    else:
+        raise ValueError(name)
+    return flits
+
+
+FATAL_CASES = {
+    "bad_length_short": um.BAD_LENGTH,
+    "bad_length_long": um.BAD_LENGTH,
+    "reserved_code": um.MALFORMED,
+    "position_order": um.MALFORMED,
+    "position_beyond": um.MALFORMED,
+    "pause_alone": um.MALFORMED,
+    "pad_not_last": um.MALFORMED,
+    "no_open_message": um.NO_MESSAGE,
+    "start_not_first": um.MALFORMED,
+}
+
+
+async def run_fatal_case(dut, name):
+    bench = Bench(dut, SEED + 50)
+    await bench.start()
+    bench.auto_refill = False
+    bench.ready_chance = [0.5] * 4
+    for flit in fatal_case(name):
+        bench.queue_flit(flit)
+    # Traffic after the error is dropped
+    bench.queue_flit(um.build_flit([um.record(0, um.START), um.record(1, 7)], [5] * 57))
+    assert bench.decoder.fatal == FATAL_CASES[name], "model disagrees with the case"
+    await bench.run(400)
+    assert bench.fatal == FATAL_CASES[name], f"fatal {bench.fatal:#x}"
+    bench.check_streams()
+    assert sum(len(r) for r in bench.received) >= 2
+    # The session restarts cleanly and carries new traffic
+    await bench.session_end()
+    await bench.run(5)
+    assert bench.fatal == 0
+    bench.auto_refill = True
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 5))
+    await bench.drain()
+    bench.check_streams()
+    assert bench.fatal == 0
+
+
+def make_fatal_test(name):
+    async def fatal_test(dut):
+        await run_fatal_case(dut, name)
+
+    fatal_test.__name__ = f"fatal_{name}"
+    fatal_test.__qualname__ = fatal_test.__name__
+    return cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")(fatal_test)
+
+
+for _case in FATAL_CASES:
+    globals()[f"fatal_{_case}"] = make_fatal_test(_case)
+
+
+# Session end and reset
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def session_end_under_traffic(dut):
+    """Complete messages are delivered, open ones dropped, and credit restarts at 16 units."""
+    bench = Bench(dut, SEED + 60, pause_chance=0.05)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 40))
+    bench.ready_chance = [0.7, 1.0, 0.4, 0.9]
+    for round_number in range(3):
+        await bench.run(700)
+        # Stop at a flit boundary with open messages, end the session right after the last beat
+        bench.auto_refill = False
+        await bench.run(40, until=lambda: not bench.beats and bench.current is None)
+        # A last flit whose message ends in its last beat, right before the session end
+        idle_classes = [c for c in range(um.CLASSES) if bench.decoder.open[c] is None]
+        if idle_classes:
+            msg_class = idle_classes[0]
+            records = [um.record(msg_class, um.START), um.record(msg_class, 56)]
+            bench.queue_flit(um.build_flit(records, um.random_message(bench.rng, 58)))
+            await bench.run(40, until=lambda: not bench.beats and bench.current is None)
+        open_before = sum(m is not None for m in bench.decoder.open)
+        await bench.session_end()
+        await bench.run(2000, until=lambda: all(
+            len(bench.received[c]) == len(bench.decoder.delivered[c]) for c in range(um.CLASSES)))
+        await bench.run(40)
+        bench.check_streams()
+        assert bench.grant_counters() == [16] * 4, (round_number, bench.grant_counters())
+        assert round_number > 0 or open_before > 0
+        bench.auto_refill = True
+    await bench.drain()
+    bench.check_streams()
+    assert bench.fatal == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_under_traffic(dut):
+    """Reset in mid-traffic, then a beat in the first cycle after reset is taken."""
+    bench = Bench(dut, SEED + 70, pause_chance=0.05)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 30))
+    bench.ready_chance = [0.8] * 4
+    for round_number in range(3):
+        await bench.run(500 + 137 * round_number)
+        dut.rst_n.value = 0
+        await bench.run(3)
+        # Fresh transmitter, decoder and scoreboard for the new session
+        bench.beats.clear()
+        bench.current = None
+        bench.transmitter = um.Transmitter(random.Random(SEED + round_number), 0.05, 0.1)
+        bench.decoder = um.Decoder()
+        bench.received = [[] for _ in range(um.CLASSES)]
+        bench.partial = [[] for _ in range(um.CLASSES)]
+        bench.seen_grant = [0] * um.CLASSES
+        bench.grant_log.clear()
+        assert int(dut.m_tvalid.value) == 0 and int(dut.release_ready.value) == 0
+        bench.transmitter.credit_rows = [128] * 4
+        for msg_class in range(um.CLASSES):
+            bench.queue_messages(msg_class, sizes_for(bench.rng, 10 + 10 * round_number))
+        bench.refill()
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        taken_before = bench.beats_taken
+        await bench.step()
+        assert bench.beats_taken == taken_before + 1, "beat in the first cycle after reset not taken"
+    await bench.drain()
+    bench.check_streams()
+    assert bench.fatal == 0
+
+
+# Throughput
+
+THROUGHPUT_SIZES = [64, 68, 100, 132, 196, 228, 260, 512]
+WARMUP = 400
+WINDOW = 1600
+
+
+async def measure(dut, size_bytes, first):
+    bench = Bench(dut, SEED + size_bytes)
+    await bench.start(clock=first)
+    dwords = size_bytes // 4
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, [dwords] * (2 * (WARMUP + WINDOW) // dwords + 8))
+    await bench.run(WARMUP)
+    stalls, beats, rows = bench.release_stalls, bench.beats_taken, bench.rows_out
+    await bench.run(WINDOW)
+    stalls = bench.release_stalls - stalls
+    beats = bench.beats_taken - beats
+    rows = bench.rows_out - rows
+    return stalls, beats / WINDOW, rows / WINDOW
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def throughput(dut):
+    """Four saturated classes, outputs always ready: one beat per cycle in, no stall."""
+    lines = ["size_bytes release_stalls beats_per_cycle rows_per_cycle"]
+    failures = []
+    for size in THROUGHPUT_SIZES:
+        stalls, beat_rate, row_rate = await measure(dut, size, size == THROUGHPUT_SIZES[0])
+        lines.append(f"{size} {stalls} {beat_rate:.3f} {row_rate:.3f}")
+        dut._log.info("throughput %d B: stalls %d, %.3f beats/cycle in, %.3f rows/cycle out",
+                      size, stalls, beat_rate, row_rate)
+        if stalls or beat_rate < 0.99:
+            failures.append(size)
+    report = Path(os.environ.get("UM_UNPACKER_REPORT", build_root() / "unpacker_throughput.txt"))
+    report.parent.mkdir(parents=True, exist_ok=True)
+    report.write_text("\n".join(lines) + "\n")
+    assert not failures, f"release port stalled at sizes {failures}"
+
+
+RTL = [
+    "um_pkg.sv",
+    "unpacker/um_unpack_pkg.sv",
+    "if/um_release_if.sv",
+    "if/um_axis_bank_if.sv",
+    "if/um_credit_if.sv",
+    "if/um_rx_lc_if.sv",
+    "if/um_alarm_if.sv",
+    "if/um_link_status_if.sv",
+    "lib/um_ram_2p.sv",
+    "unpacker/um_unpack_fifo.sv",
+    "unpacker/um_directory_parser.sv",
+    "unpacker/um_segment_walker.sv",
+    "unpacker/um_unpack_router.sv",
+    "unpacker/um_rx_message_buffer.sv",
+    "unpacker/um_credit_manager.sv",
+    "unpacker/um_msg_unpacker.sv",
+]
+SOURCES = [
+    "dv/checkers/um_msg_unpacker_checker.sv",
+    "dv/tests/unit/unpacker/um_msg_unpacker_tb.sv",
+]
+TESTCASES = [
+    "random_traffic",
+    "short_messages",
+    "full_directory",
+    "long_stalls",
+    "credit_grants",
+    "row_beyond_credit",
+    "transmit_credit",
+    "session_end_under_traffic",
+    "reset_under_traffic",
+    "throughput",
+] + [f"fatal_{name}" for name in FATAL_CASES]
+
+
+@pytest.mark.parametrize("testcase", TESTCASES)
+def test_unpacker(testcase):
+    # Tests share one build, so parallel workers take turns on it
+    lock_path = build_root() / "unpacker.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        run(
+            name="unpacker",
+            toplevel="um_msg_unpacker_tb",
+            rtl=RTL,
+            sources=SOURCES,
+            testcase=testcase,
+            build_args=["-Wno-fatal"],
+        )
+
+
+if __name__ == "__main__":
+    pytest.main([__file__])

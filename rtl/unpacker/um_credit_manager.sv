@@ -1,0 +1,92 @@
+// Credit manager.
+// Receive side: per class we track the rows granted to the far transmitter and not yet
+// received, and grant one more unit of 8 rows whenever the rows neither held nor granted reach
+// 8, so the grant never exceeds the free space. A new session therefore starts with 16 units
+// when the buffer is empty. Transmit side: the far end's cumulative counters are turned into
+// rows the packer may still send.
+module um_credit_manager
+  import um_pkg::*;
+  import um_unpack_pkg::*;
+(
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      session_end,
+    input  logic                                                      session_restart,
+    // Receive side
+    input  logic             [NUM_CLASSES-1:0]                        row_open,
+    input  logic             [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held,
+    output logic             [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
+    output credit_counters_t                                          grant_counter,
+    // Transmit side
+    input  logic                                                      link_control_valid,
+    input  credit_counters_t                                          link_control_credit,
+    input  logic             [NUM_CLASSES-1:0]                        row_consume,
+    output logic             [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] rows_available,
+    output logic                                                      credit_overflow
+);
+
+  localparam int unsigned UnitWidth = CREDIT_COUNTER_WIDTH;
+  localparam int unsigned SumWidth = ROW_COUNT_WIDTH + 1;
+  localparam int unsigned UnitShift = $clog2(ROWS_PER_CREDIT);
+
+  logic             [NUM_CLASSES-1:0][ SumWidth-1:0] ungranted;
+  logic             [NUM_CLASSES-1:0][UnitWidth-1:0] new_units;
+  credit_counters_t                                  last_seen;
+  logic             [NUM_CLASSES-1:0][UnitWidth-1:0] step;
+  logic             [NUM_CLASSES-1:0][ SumWidth-1:0] stepped;
+  logic             [NUM_CLASSES-1:0]                class_overflow;
+
+  // Grants
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      ungranted[c] = SumWidth'(ROWS_PER_CLASS) - SumWidth'(credit_rows[c]) -
+          SumWidth'(rows_held[c]);
+      // A negative value would mean more rows out than the buffer has; grant nothing then
+      new_units[c] = ungranted[c][SumWidth-1] ? '0 : UnitWidth'(ungranted[c] >> UnitShift);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || session_restart) begin
+      credit_rows   <= '0;
+      grant_counter <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        credit_rows[c] <= credit_rows[c] - ROW_COUNT_WIDTH'(row_open[c]) +
+            (ROW_COUNT_WIDTH'(new_units[c]) << UnitShift);
+        grant_counter[c] <= grant_counter[c] + new_units[c];
+      end
+    end
+  end
+
+  // Transmit credit
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      step[c] = link_control_credit[c] - last_seen[c];
+      stepped[c] = SumWidth'(rows_available[c]) - SumWidth'(row_consume[c]) +
+          (SumWidth'(step[c]) << UnitShift);
+      class_overflow[c] = link_control_valid &&
+          (step[c] > UnitWidth'(CREDITS_PER_CLASS) ||
+           stepped[c] > SumWidth'(ROWS_PER_CLASS));
+    end
+  end
+
+  assign credit_overflow = |class_overflow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || session_end) begin
+      rows_available <= '0;
+      last_seen <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (link_control_valid && !class_overflow[c]) begin
+          rows_available[c] <= ROW_COUNT_WIDTH'(stepped[c]);
+          last_seen[c] <= link_control_credit[c];
+        end else if (row_consume[c] && rows_available[c] != '0) begin
+          rows_available[c] <= rows_available[c] - ROW_COUNT_WIDTH'(1);
+        end
+      end
+    end
+  end
+
+endmodule

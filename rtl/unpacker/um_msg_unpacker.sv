@@ -1,0 +1,221 @@
+// Message unpacker and credit manager.
+// Released payload flits are decoded segment by segment: the directory parser turns each
+// flit's records into a plan, the walker cuts the beats into pieces of one segment each, the
+// router assembles them into rows per class and the receive message buffer delivers committed
+// messages on the four outputs. Any fatal error stops decoding and drops the open messages
+// until the session ends, and a session end takes effect once the flits already released have
+// been decoded.
+module um_msg_unpacker
+  import um_pkg::*;
+  import um_unpack_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    um_release_if.sink release_in,
+    um_axis_bank_if.source egress,
+    um_credit_if.manager credit,
+    um_rx_lc_if.credit rx_lc,
+    um_alarm_if.unpacker alarm,
+    um_link_status_if.consumer link,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No register setting applies to the unpacker
+    input um_config_t config_regs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output um_events_t events
+);
+
+  localparam int unsigned BeatFifoDepth = 4;
+  localparam int unsigned MaxPlansOutstanding = 3;
+  localparam int unsigned KeepBytesPerDword = 4;
+
+  logic                                                  release_taken;
+  logic                                                  session_pending;
+  logic                                                  session_restart;
+  logic                                                  stopped;
+  fatal_cause_t                                          fatal_cause;
+  fatal_cause_t                                          router_error;
+  logic                                                  credit_overflow;
+  fatal_cause_t                                          new_error;
+
+  // Parser and walker
+  flit_plan_t                                            plan;
+  logic                                                  plan_valid;
+  logic                                                  plan_pop;
+  logic         [            2:0]                        plans_outstanding;
+  logic                                                  parser_idle;
+  logic         [            2:0]                        beat_count;
+  logic                                                  walker_idle;
+  logic                                                  piece_valid;
+  logic         [ BEAT_WIDTH-1:0]                        piece_window;
+  piece_t                                                piece_a;
+  piece_t                                                piece_b;
+  logic                                                  piece_malformed;
+  logic                                                  piece_no_message;
+  logic                                                  accept_all;
+  logic                                                  accept_a_only;
+
+  // Router and buffer
+  logic         [NUM_CLASSES-1:0]                        row_open;
+  logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end;
+  logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer;
+  logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held;
+  logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows;
+  logic                                                  queue_has_room;
+  logic         [            1:0]                        push_valid;
+  word_write_t  [            1:0]                        push_entry;
+  logic         [NUM_CLASSES-1:0]                        out_valid;
+  logic         [NUM_CLASSES-1:0]                        out_ready;
+  egress_row_t  [NUM_CLASSES-1:0]                        out_row;
+
+  // Session end waits for the released flits to be decoded
+  assign session_restart = session_pending && walker_idle && parser_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      session_pending <= 1'b0;
+    end else if (link.session_end) begin
+      session_pending <= 1'b1;
+    end else if (session_restart) begin
+      session_pending <= 1'b0;
+    end
+  end
+
+  // Release port
+  assign release_in.ready = rst_n && beat_count < 3'(BeatFifoDepth) &&
+      plans_outstanding < 3'(MaxPlansOutstanding) && !session_restart;
+  assign release_taken = release_in.valid && release_in.ready;
+
+  um_directory_parser u_parser (
+      .clk,
+      .rst_n,
+      .capture(release_taken && release_in.first),
+      .record_count(release_in.record_count),
+      .directory(release_in.directory),
+      .clear_open_segment(session_restart),
+      .plan_pop,
+      .plan,
+      .plan_valid,
+      .plans_outstanding,
+      .idle(parser_idle)
+  );
+
+  um_segment_walker u_walker (
+      .clk,
+      .rst_n,
+      .beat_push(release_taken),
+      .beat_data(release_in.data),
+      .beat_last(release_in.last),
+      .beat_count,
+      .plan,
+      .plan_valid,
+      .plan_pop,
+      .stopped,
+      .out_valid(piece_valid),
+      .out_window(piece_window),
+      .out_piece_a(piece_a),
+      .out_piece_b(piece_b),
+      .out_malformed(piece_malformed),
+      .out_no_message(piece_no_message),
+      .accept_all,
+      .accept_a_only,
+      .idle(walker_idle)
+  );
+
+  um_unpack_router u_router (
+      .clk,
+      .rst_n,
+      .in_valid(piece_valid),
+      .in_window(piece_window),
+      .in_piece_a(piece_a),
+      .in_piece_b(piece_b),
+      .in_malformed(piece_malformed),
+      .in_no_message(piece_no_message),
+      .accept_all,
+      .accept_a_only,
+      .stopped,
+      .drop_open(stopped || session_restart),
+      .credit_rows,
+      .row_open,
+      .received_end,
+      .error(router_error),
+      .queue_has_room,
+      .push_valid,
+      .push_entry
+  );
+
+  um_rx_message_buffer u_buffer (
+      .clk,
+      .rst_n,
+      .push_valid,
+      .push_entry,
+      .queue_has_room,
+      .read_pointer,
+      .out_valid,
+      .out_ready,
+      .out_row
+  );
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rows_held[c] = received_end[c] - read_pointer[c];
+    end
+  end
+
+  um_credit_manager u_credit_manager (
+      .clk,
+      .rst_n,
+      .session_end(link.session_end),
+      .session_restart,
+      .row_open,
+      .rows_held,
+      .credit_rows,
+      .grant_counter(credit.grant_counter),
+      .link_control_valid(rx_lc.valid),
+      .link_control_credit(rx_lc.link_ctrl.credit),
+      .row_consume(credit.row_consume),
+      .rows_available(credit.rows_available),
+      .credit_overflow
+  );
+
+  // Fatal errors
+  always_comb begin
+    new_error = router_error;
+    new_error.credit_overflow = credit_overflow;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.session_end) begin
+      fatal_cause <= '0;
+    end else begin
+      fatal_cause <= fatal_cause | new_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || session_restart) begin
+      stopped <= 1'b0;
+    end else if (|new_error) begin
+      stopped <= 1'b1;
+    end
+  end
+
+  assign alarm.fatal = fatal_cause;
+
+  // Outputs
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      egress.tvalid[c] = rst_n && out_valid[c];
+      out_ready[c] = rst_n && egress.tready[c];
+      egress.tdata[c] = out_row[c].data;
+      egress.tlast[c] = out_row[c].meta.last;
+      if (out_row[c].meta.dwords == '0) begin
+        egress.tkeep[c] = '1;
+      end else begin
+        egress.tkeep[c] = KEEP_WIDTH'((64'(1) << (KeepBytesPerDword * out_row[c].meta.dwords)) - 1);
+      end
+    end
+  end
+
+  assign events = '0;
+
+endmodule

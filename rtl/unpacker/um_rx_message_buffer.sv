@@ -1,0 +1,207 @@
+// Receive message buffer of the unpacker.
+// Word writes from the router pass through a short queue into a two-port RAM of 256 words of
+// two rows each (64 words per class), and a write that carries a commit moves its class's
+// committed end once the word is in the RAM. The read side fetches up to two committed rows
+// per cycle into a small FIFO per class, which feeds that class's output.
+module um_rx_message_buffer
+  import um_pkg::*;
+  import um_unpack_pkg::*;
+(
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // Word writes
+    input  logic        [            1:0]                        push_valid,
+    input  word_write_t [            1:0]                        push_entry,
+    output logic                                                 queue_has_room,
+    // Rows freed by reading
+    output logic        [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
+    // Outputs
+    output logic        [NUM_CLASSES-1:0]                        out_valid,
+    input  logic        [NUM_CLASSES-1:0]                        out_ready,
+    output egress_row_t [NUM_CLASSES-1:0]                        out_row
+);
+
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned EgressDepth = 4;
+  localparam int unsigned EgressCountWidth = $clog2(EgressDepth + 1);
+
+  // Write queue
+  word_write_t                                                   write_head;
+  logic                                                          write_valid;
+  logic        [     QueueCountWidth-1:0]                        queue_count;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        write_address;
+  logic        [          WORD_WIDTH-1:0]                        write_mask;
+
+  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
+
+  // Row bookkeeping
+  row_meta_t   [       ROWS_PER_WORD-1:0]                        meta_store    [BUFFER_WORDS];
+
+  // Read request
+  logic        [         NUM_CLASSES-1:0]                        request;
+  logic        [         NUM_CLASSES-1:0]                        two_rows;
+  logic        [         NUM_CLASSES-1:0]                        grant;
+  logic        [         CLASS_WIDTH-1:0]                        grant_class;
+  logic        [         CLASS_WIDTH-1:0]                        last_grant;
+  logic                                                          read_enable;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
+  logic        [          WORD_WIDTH-1:0]                        read_data;
+
+  // Read in flight
+  logic                                                          fetch_valid;
+  logic        [         CLASS_WIDTH-1:0]                        fetch_class;
+  logic                                                          fetch_two;
+  logic                                                          fetch_upper;
+  row_meta_t   [       ROWS_PER_WORD-1:0]                        fetch_meta;
+
+  logic        [         NUM_CLASSES-1:0][ EgressCountWidth-1:0] egress_count;
+  logic        [         NUM_CLASSES-1:0][                  1:0] egress_push;
+  egress_row_t [         NUM_CLASSES-1:0][                  1:0] egress_data;
+
+  um_unpack_fifo #(
+      .WIDTH($bits(word_write_t)),
+      .DEPTH(QueueDepth)
+  ) u_write_queue (
+      .clk,
+      .rst_n,
+      .push_valid,
+      .push_data(push_entry),
+      .pop(write_valid),
+      .head(write_head),
+      .not_empty(write_valid),
+      .count(queue_count)
+  );
+
+  // Room for the two writes a cycle can bring
+  assign queue_has_room = queue_count <= QueueCountWidth'(QueueDepth - 2);
+
+  assign write_address = {write_head.msg_class, write_head.word};
+  assign write_mask = {{ROW_WIDTH{write_head.mask[1]}}, {ROW_WIDTH{write_head.mask[0]}}};
+
+  um_ram_2p #(
+      .WORDS(BUFFER_WORDS),
+      .WIDTH(WORD_WIDTH)
+  ) u_ram (
+      .clk,
+      .write_enable(write_valid),
+      .write_address,
+      .write_data  (write_head.data),
+      .write_mask,
+      .read_enable,
+      .read_address,
+      .read_data
+  );
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      for (int half = 0; half < ROWS_PER_WORD; half++) begin
+        if (write_head.mask[half]) begin
+          meta_store[write_address][half] <= write_head.meta[half];
+        end
+      end
+    end
+  end
+
+  // Committed rows become readable once their last word is written
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_end <= '0;
+    end else if (write_valid && write_head.commit) begin
+      committed_end[write_head.msg_class] <= write_head.commit_pointer;
+    end
+  end
+
+  // Read requests: whole words where possible, never the word being written
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [ROW_POINTER_WIDTH-1:0] available;
+      logic [EgressCountWidth:0]    reserved;
+      logic [BUFFER_ADDRESS_WIDTH-1:0] address;
+      available = committed_end[c] - read_pointer[c];
+      two_rows[c] = !read_pointer[c][0] && available >= ROW_POINTER_WIDTH'(2);
+      reserved = (EgressCountWidth + 1)'(egress_count[c]) +
+          ((fetch_valid && fetch_class == CLASS_WIDTH'(c)) ?
+          (EgressCountWidth + 1)'(fetch_two ? 2 : 1) : '0);
+      address = {CLASS_WIDTH'(c), read_pointer[c][ROW_POINTER_WIDTH-2:1]};
+      request[c] = available != '0 &&
+          reserved + (EgressCountWidth + 1)'(two_rows[c] ? 2 : 1) <=
+          (EgressCountWidth + 1)'(EgressDepth) &&
+          !(write_valid && write_address == address);
+    end
+  end
+
+  // Round robin, starting after the last class served
+  always_comb begin
+    grant = '0;
+    grant_class = '0;
+    for (int step = NUM_CLASSES; step >= 1; step--) begin
+      logic [CLASS_WIDTH-1:0] candidate;
+      candidate = last_grant + CLASS_WIDTH'(step);
+      if (request[candidate]) begin
+        grant = '0;
+        grant[candidate] = 1'b1;
+        grant_class = candidate;
+      end
+    end
+  end
+
+  assign read_enable  = |grant;
+  assign read_address = {grant_class, read_pointer[grant_class][ROW_POINTER_WIDTH-2:1]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pointer <= '0;
+      last_grant <= '0;
+      fetch_valid <= 1'b0;
+      fetch_class <= '0;
+      fetch_two <= 1'b0;
+      fetch_upper <= 1'b0;
+    end else begin
+      fetch_valid <= read_enable;
+      if (read_enable) begin
+        read_pointer[grant_class] <= read_pointer[grant_class] +
+            ROW_POINTER_WIDTH'(two_rows[grant_class] ? 2 : 1);
+        last_grant <= grant_class;
+        fetch_class <= grant_class;
+        fetch_two <= two_rows[grant_class];
+        fetch_upper <= read_pointer[grant_class][0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_enable) begin
+      fetch_meta <= meta_store[read_address];
+    end
+  end
+
+  // Output FIFOs
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    always_comb begin
+      egress_push[c] = '0;
+      if (fetch_valid && fetch_class == CLASS_WIDTH'(c)) begin
+        egress_push[c] = {fetch_two, 1'b1};
+      end
+      egress_data[c][0].meta = fetch_meta[fetch_upper];
+      egress_data[c][0].data = read_data[fetch_upper*ROW_WIDTH+:ROW_WIDTH];
+      egress_data[c][1].meta = fetch_meta[1];
+      egress_data[c][1].data = read_data[ROW_WIDTH+:ROW_WIDTH];
+    end
+
+    um_unpack_fifo #(
+        .WIDTH($bits(egress_row_t)),
+        .DEPTH(EgressDepth)
+    ) u_egress_fifo (
+        .clk,
+        .rst_n,
+        .push_valid(egress_push[c]),
+        .push_data(egress_data[c]),
+        .pop(out_valid[c] && out_ready[c]),
+        .head(out_row[c]),
+        .not_empty(out_valid[c]),
+        .count(egress_count[c])
+    );
+  end
+
+endmodule

@@ -1,0 +1,77 @@
+// Types shared by the message unpacker's submodules
+package um_unpack_pkg;
+  import um_pkg::*;
+
+  // Rows and words of the receive message buffer
+  localparam int unsigned ROW_WIDTH = ROW_DWORDS * 32;
+  localparam int unsigned ROWS_PER_WORD = 2;
+  localparam int unsigned WORD_WIDTH = ROWS_PER_WORD * ROW_WIDTH;
+  localparam int unsigned BUFFER_WORDS = NUM_CLASSES * ROWS_PER_CLASS / ROWS_PER_WORD;
+  localparam int unsigned BUFFER_ADDRESS_WIDTH = $clog2(BUFFER_WORDS);
+  localparam int unsigned CLASS_WORD_WIDTH = $clog2(ROWS_PER_CLASS / ROWS_PER_WORD);
+  // Row pointers carry one wrap bit above the row index
+  localparam int unsigned ROW_POINTER_WIDTH = $clog2(ROWS_PER_CLASS) + 1;
+  localparam int unsigned MESSAGE_LENGTH_WIDTH = $clog2(MAX_MESSAGE_DWORDS) + 1;
+  localparam int unsigned SLOT_WIDTH = $clog2(ROW_DWORDS);
+  localparam int unsigned PIECE_LENGTH_WIDTH = SLOT_WIDTH + 1;
+  localparam int unsigned MAX_SEGMENTS = MAX_RECORDS + 1;
+  localparam int unsigned SEGMENT_INDEX_WIDTH = $clog2(MAX_SEGMENTS);
+  // Window position: flit dword d sits at window position d + 2 (beat 3 bits, slot 3 bits)
+  localparam int unsigned WINDOW_POSITION_WIDTH = BEAT_INDEX_WIDTH + SLOT_WIDTH;
+  localparam int unsigned WINDOW_OFFSET = 2;
+
+  // How a segment, or the piece of it in one window, is closed
+  typedef enum logic [1:0] {
+    CLOSE_NONE  = 2'd0,
+    CLOSE_END   = 2'd1,
+    CLOSE_PAUSE = 2'd2,
+    CLOSE_ABORT = 2'd3
+  } close_e;
+
+  typedef struct packed {
+    logic                             discard;
+    close_e                           close;
+    logic [CLASS_WIDTH-1:0]           msg_class;
+    logic [WINDOW_POSITION_WIDTH-1:0] last_position;
+  } segment_t;
+
+  // Decoded directory of one payload flit
+  typedef struct packed {
+    logic                             malformed;
+    logic                             no_message;
+    logic [WINDOW_POSITION_WIDTH-1:0] data_end;
+    segment_t [MAX_SEGMENTS-1:0]      segments;
+  } flit_plan_t;
+
+  // Run of dwords of one segment inside one window
+  typedef struct packed {
+    logic                          valid;
+    logic [CLASS_WIDTH-1:0]        msg_class;
+    logic [SLOT_WIDTH-1:0]         first_slot;
+    logic [PIECE_LENGTH_WIDTH-1:0] length;
+    close_e                        close;
+  } piece_t;
+
+  typedef struct packed {
+    logic                  last;
+    logic [SLOT_WIDTH-1:0] dwords;
+  } row_meta_t;
+
+  // One masked word write of the receive message buffer
+  typedef struct packed {
+    logic [CLASS_WIDTH-1:0]                  msg_class;
+    logic [CLASS_WORD_WIDTH-1:0]             word;
+    logic [ROWS_PER_WORD-1:0]                mask;
+    row_meta_t [ROWS_PER_WORD-1:0]           meta;
+    logic                                    commit;
+    logic [ROW_POINTER_WIDTH-1:0]            commit_pointer;
+    logic [ROWS_PER_WORD-1:0][ROW_WIDTH-1:0] data;
+  } word_write_t;
+
+  // One row on its way to an output
+  typedef struct packed {
+    row_meta_t            meta;
+    logic [ROW_WIDTH-1:0] data;
+  } egress_row_t;
+
+endpackage

@@ -1,0 +1,364 @@
+// Message router of the unpacker.
+// Each class keeps its open message (length, first row), the row being filled and one word
+// (two rows) of staging. Pieces from the walker are rotated onto the fill position of their
+// class, and a word goes to the write queue when its upper row is full or when a message ends
+// in it, with a mask for the rows that are new. Length and credit are checked per piece, and
+// an aborted message, or every open message after a fatal error, rolls its class back to the
+// message's first row, so its rows are simply reused.
+module um_unpack_router
+  import um_pkg::*;
+  import um_unpack_pkg::*;
+(
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    // Pieces from the walker
+    input  logic                                                  in_valid,
+    input  logic         [ BEAT_WIDTH-1:0]                        in_window,
+    input  piece_t                                                in_piece_a,
+    input  piece_t                                                in_piece_b,
+    input  logic                                                  in_malformed,
+    input  logic                                                  in_no_message,
+    output logic                                                  accept_all,
+    output logic                                                  accept_a_only,
+    // Control
+    input  logic                                                  stopped,
+    input  logic                                                  drop_open,
+    input  logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
+    output logic         [NUM_CLASSES-1:0]                        row_open,
+    output logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
+    output fatal_cause_t                                          error,
+    // Word writes
+    input  logic                                                  queue_has_room,
+    output logic         [            1:0]                        push_valid,
+    output word_write_t  [            1:0]                        push_entry
+);
+
+  localparam int unsigned LengthWidth = MESSAGE_LENGTH_WIDTH;
+  localparam int unsigned TotalWidth = SLOT_WIDTH + 1;
+  localparam logic [1:0] LowerRow = 2'b01;
+  localparam logic [1:0] UpperRow = 2'b10;
+
+  typedef logic [ROW_DWORDS-1:0][31:0] row_t;
+
+  typedef struct packed {
+    logic                         open;
+    logic [LengthWidth-1:0]       length;
+    logic [ROW_POINTER_WIDTH-1:0] start_row;
+    logic [ROW_POINTER_WIDTH-1:0] row;
+    logic [SLOT_WIDTH-1:0]        fill;
+    logic [1:0]                   dirty;
+  } class_state_t;
+
+  typedef struct packed {
+    class_state_t                 next;
+    logic                         opens_row;
+    logic                         length_error;
+    logic                         credit_error;
+    logic                         push_first;
+    logic                         push_second;
+    logic [1:0]                   first_mask;
+    row_meta_t [1:0]              first_meta;
+    logic                         first_commit;
+    logic                         second_commit;
+    logic [SLOT_WIDTH-1:0]        last_dwords;
+    logic [ROW_POINTER_WIDTH-1:0] commit_pointer;
+  } effect_t;
+
+  class_state_t [NUM_CLASSES-1:0]                     state;
+  class_state_t [NUM_CLASSES-1:0]                     next_state;
+  row_t         [NUM_CLASSES-1:0][1:0]                staging;
+
+  row_t                                               window;
+  class_state_t                                       state_a;
+  class_state_t                                       state_b;
+  effect_t                                            effect_a;
+  effect_t                                            effect_b;
+  row_t                                               rotated_a;
+  row_t                                               rotated_b;
+  logic                                               stall;
+  logic                                               try_a;
+  logic                                               try_b;
+  logic                                               bad_a;
+  logic                                               bad_b;
+  logic                                               apply_a;
+  logic                                               apply_b;
+  logic                                               defer_b;
+  logic         [            1:0]                     pushes_a;
+  logic         [            1:0]                     pushes_b;
+  logic                                               token_error;
+  row_t         [NUM_CLASSES-1:0]                     piece_rows;
+  row_t         [NUM_CLASSES-1:0]                     merged_row;
+  logic         [NUM_CLASSES-1:0][1:0][ROW_WIDTH-1:0] first_data;
+  logic         [NUM_CLASSES-1:0]                     class_spills;
+  logic         [NUM_CLASSES-1:0]                     takes_a;
+  logic         [NUM_CLASSES-1:0]                     takes_b;
+  word_write_t                                        first_a;
+  word_write_t                                        second_a;
+  word_write_t                                        first_b;
+  word_write_t                                        second_b;
+  logic                                               push_first_a;
+  logic                                               push_second_a;
+  logic                                               push_first_b;
+  logic                                               push_second_b;
+
+  function automatic effect_t evaluate(logic [PIECE_LENGTH_WIDTH-1:0] piece_length, close_e close,
+                                       class_state_t current, logic no_credit);
+    effect_t                   effect;
+    logic    [ TotalWidth-1:0] total;
+    logic    [LengthWidth-1:0] length;
+    logic                      upper;
+    logic                      completes;
+    logic                      spills;
+    logic                      ends;
+    logic    [            1:0] mask;
+    logic                      last_upper;
+
+    total = TotalWidth'(current.fill) + piece_length;
+    upper = current.row[0];
+    completes = total >= TotalWidth'(ROW_DWORDS);
+    spills = total > TotalWidth'(ROW_DWORDS);
+    ends = close == CLOSE_END;
+    length = (current.open ? current.length : '0) + LengthWidth'(piece_length);
+
+    effect.opens_row = current.fill == '0 || spills;
+    effect.credit_error = effect.opens_row && no_credit;
+    effect.length_error = length > LengthWidth'(MAX_MESSAGE_DWORDS) ||
+        (ends && length < LengthWidth'(MIN_MESSAGE_DWORDS));
+    effect.last_dwords = total[SLOT_WIDTH-1:0];
+    effect.commit_pointer = current.row + ROW_POINTER_WIDTH'(1) + ROW_POINTER_WIDTH'(spills);
+
+    // Word pushes
+    effect.push_second = 1'b0;
+    effect.second_commit = 1'b0;
+    effect.next.dirty = '0;
+    if (!upper) begin
+      mask = current.dirty | LowerRow | (spills ? UpperRow : 2'b00);
+      effect.push_first = ends;
+      effect.first_commit = ends;
+      last_upper = spills;
+      effect.next.dirty = ends ? 2'b00 : mask;
+    end else begin
+      mask = current.dirty | UpperRow;
+      last_upper = 1'b1;
+      if (completes) begin
+        effect.push_first = 1'b1;
+        effect.first_commit = ends && !spills;
+        effect.push_second = ends && spills;
+        effect.second_commit = ends && spills;
+        effect.next.dirty = (spills && !ends) ? LowerRow : 2'b00;
+      end else begin
+        effect.push_first   = ends;
+        effect.first_commit = ends;
+        effect.next.dirty   = ends ? 2'b00 : mask;
+      end
+    end
+    effect.first_mask = mask;
+    for (int half = 0; half < 2; half++) begin
+      effect.first_meta[half].last   = effect.first_commit && (last_upper == 1'(half));
+      effect.first_meta[half].dwords = effect.first_meta[half].last ? total[SLOT_WIDTH-1:0] : '0;
+    end
+
+    // Message and row state
+    effect.next.fill = ends ? '0 : total[SLOT_WIDTH-1:0];
+    effect.next.start_row = current.open ? current.start_row : current.row;
+    if (ends) begin
+      effect.next.open = 1'b0;
+      effect.next.length = '0;
+      effect.next.row = effect.commit_pointer;
+    end else begin
+      effect.next.open = 1'b1;
+      effect.next.length = length;
+      effect.next.row = current.row + ROW_POINTER_WIDTH'(completes);
+    end
+
+    // Abort: nothing is written and the rows are reused
+    if (close == CLOSE_ABORT) begin
+      effect.push_first = 1'b0;
+      effect.push_second = 1'b0;
+      effect.first_commit = 1'b0;
+      effect.second_commit = 1'b0;
+      effect.next.open = 1'b0;
+      effect.next.length = '0;
+      effect.next.row = effect.next.start_row;
+      effect.next.fill = '0;
+      effect.next.dirty = '0;
+    end
+    return effect;
+  endfunction
+
+  function automatic logic spills_of(logic [SLOT_WIDTH-1:0] fill,
+                                     logic [PIECE_LENGTH_WIDTH-1:0] piece_length);
+    return (TotalWidth'(fill) + piece_length) > TotalWidth'(ROW_DWORDS);
+  endfunction
+
+  function automatic row_t rotate(row_t source, logic [SLOT_WIDTH-1:0] amount);
+    row_t result;
+    for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+      result[slot] = source[SLOT_WIDTH'(slot)+amount];
+    end
+    return result;
+  endfunction
+
+  assign window = in_window;
+  assign state_a = state[in_piece_a.msg_class];
+  assign state_b = state[in_piece_b.msg_class];
+  assign effect_a = evaluate(
+      in_piece_a.length, in_piece_a.close, state_a, credit_rows[in_piece_a.msg_class] == '0
+  );
+  assign effect_b = evaluate(
+      in_piece_b.length, in_piece_b.close, state_b, credit_rows[in_piece_b.msg_class] == '0
+  );
+
+  // Window dword first_slot lands on the fill position of the class
+  assign rotated_a = rotate(window, in_piece_a.first_slot - state_a.fill);
+  assign rotated_b = rotate(window, in_piece_b.first_slot - state_b.fill);
+
+  // Which pieces go ahead this cycle
+  assign stall = in_valid && !stopped && !queue_has_room;
+  assign try_a = in_valid && !stopped && !stall && in_piece_a.valid;
+  assign bad_a = effect_a.length_error || effect_a.credit_error;
+  assign pushes_a = 2'(effect_a.push_first) + 2'(effect_a.push_second);
+  assign pushes_b = 2'(effect_b.push_first) + 2'(effect_b.push_second);
+  assign defer_b = try_a && !bad_a && in_piece_b.valid && (3'(pushes_a) + 3'(pushes_b) > 3'd2);
+  assign try_b = in_valid && !stopped && !stall && in_piece_b.valid && !(try_a && bad_a) &&
+      !defer_b;
+  assign bad_b = effect_b.length_error || effect_b.credit_error;
+  assign apply_a = try_a && !bad_a;
+  assign apply_b = try_b && !bad_b;
+  assign token_error = in_valid && !stopped && (in_malformed || in_no_message);
+
+  assign accept_all = in_valid && !stall && !defer_b;
+  assign accept_a_only = in_valid && !stall && defer_b;
+
+  always_comb begin
+    error = '0;
+    error.bad_length = (try_a && effect_a.length_error) || (try_b && effect_b.length_error);
+    error.row_beyond_credit = (try_a && effect_a.credit_error) || (try_b && effect_b.credit_error);
+    error.malformed_directory = token_error && in_malformed;
+    error.continuation_without_message = token_error && in_no_message;
+  end
+
+  // Staging rows per class
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic upper;
+      takes_a[c] = apply_a && in_piece_a.msg_class == CLASS_WIDTH'(c);
+      takes_b[c] = apply_b && in_piece_b.msg_class == CLASS_WIDTH'(c);
+      piece_rows[c] = takes_a[c] ? rotated_a : rotated_b;
+      class_spills[c] =
+          spills_of(state[c].fill, takes_a[c] ? in_piece_a.length : in_piece_b.length);
+      upper = state[c].row[0];
+      for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+        merged_row[c][slot] = (SLOT_WIDTH'(slot) >= state[c].fill) ? piece_rows[c][slot] :
+            staging[c][upper][slot];
+      end
+      if (upper) begin
+        first_data[c][1] = merged_row[c];
+        first_data[c][0] = staging[c][0];
+      end else begin
+        first_data[c][1] = class_spills[c] ? piece_rows[c] : staging[c][1];
+        first_data[c][0] = merged_row[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (takes_a[c] || takes_b[c]) begin
+        staging[c][state[c].row[0]] <= merged_row[c];
+        if (class_spills[c]) begin
+          staging[c][!state[c].row[0]] <= piece_rows[c];
+        end
+      end
+    end
+  end
+
+  // Class state
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      next_state[c] = state[c];
+      if (takes_a[c]) begin
+        next_state[c] = effect_a.next;
+      end else if (takes_b[c]) begin
+        next_state[c] = effect_b.next;
+      end
+      if (drop_open && next_state[c].open) begin
+        next_state[c].open = 1'b0;
+        next_state[c].length = '0;
+        next_state[c].row = next_state[c].start_row;
+        next_state[c].fill = '0;
+        next_state[c].dirty = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= '0;
+    end else begin
+      state <= next_state;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      row_open[c] = (takes_a[c] && effect_a.opens_row) || (takes_b[c] && effect_b.opens_row);
+      received_end[c] = state[c].row + ROW_POINTER_WIDTH'(state[c].fill != '0);
+    end
+  end
+
+  // Word writes, in piece order
+  always_comb begin
+    first_a.msg_class = in_piece_a.msg_class;
+    first_a.word = state_a.row[ROW_POINTER_WIDTH-2:1];
+    first_a.mask = effect_a.first_mask;
+    first_a.meta = effect_a.first_meta;
+    first_a.commit = effect_a.first_commit;
+    first_a.commit_pointer = effect_a.commit_pointer;
+    first_a.data = first_data[in_piece_a.msg_class];
+
+    first_b.msg_class = in_piece_b.msg_class;
+    first_b.word = state_b.row[ROW_POINTER_WIDTH-2:1];
+    first_b.mask = effect_b.first_mask;
+    first_b.meta = effect_b.first_meta;
+    first_b.commit = effect_b.first_commit;
+    first_b.commit_pointer = effect_b.commit_pointer;
+    first_b.data = first_data[in_piece_b.msg_class];
+
+    // A second write holds only the last row, the lower row of the next word
+    second_a = first_a;
+    second_a.word = first_a.word + CLASS_WORD_WIDTH'(1);
+    second_a.mask = LowerRow;
+    second_a.meta[1] = '0;
+    second_a.meta[0].last = 1'b1;
+    second_a.meta[0].dwords = effect_a.last_dwords;
+    second_a.commit = effect_a.second_commit;
+    second_a.data = {rotated_a, rotated_a};
+
+    second_b = first_b;
+    second_b.word = first_b.word + CLASS_WORD_WIDTH'(1);
+    second_b.mask = LowerRow;
+    second_b.meta[1] = '0;
+    second_b.meta[0].last = 1'b1;
+    second_b.meta[0].dwords = effect_b.last_dwords;
+    second_b.commit = effect_b.second_commit;
+    second_b.data = {rotated_b, rotated_b};
+  end
+
+  assign push_first_a  = apply_a && effect_a.push_first;
+  assign push_second_a = apply_a && effect_a.push_second;
+  assign push_first_b  = apply_b && effect_b.push_first;
+  assign push_second_b = apply_b && effect_b.push_second;
+
+  always_comb begin
+    push_valid[0] = push_first_a || push_first_b;
+    push_valid[1] = push_first_a ? (push_second_a || push_first_b) : push_second_b;
+    push_entry[0] = push_first_a ? first_a : first_b;
+    if (push_first_a) begin
+      push_entry[1] = push_second_a ? second_a : first_b;
+    end else begin
+      push_entry[1] = second_b;
+    end
+  end
+
+endmodule
