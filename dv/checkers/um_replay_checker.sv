@@ -1,0 +1,323 @@
+// Bound assertions of the retry buffer and replay controller
+module um_replay_checker
+  import um_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS = SEQ_WIDTH,
+    parameter int unsigned RETRY_FLITS = RETRY_DEPTH,
+    parameter int unsigned FLIT_BEATS = BEATS_PER_FLIT,
+    localparam int unsigned SlotBits = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1,
+    localparam int unsigned SlotWords = FLIT_BEATS / 2,
+    localparam int unsigned WordBits = (SlotWords > 1) ? $clog2(SlotWords) : 1,
+    localparam int unsigned WordCountBits = $clog2(SlotWords + 1),
+    localparam int unsigned AddressBits = (RETRY_FLITS * SlotWords > 1) ? $clog2(
+        RETRY_FLITS * SlotWords
+    ) : 1,
+    localparam int unsigned BeatBits = $clog2(FLIT_BEATS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencer side
+    input logic write_valid,
+    input logic write_first,
+    input logic write_last,
+    input logic full,
+    input logic replay_pending,
+    input logic replay_start,
+    input logic replay_beat_valid,
+    input logic replay_beat_ready,
+    input logic replay_beat_last,
+
+    // Link control and commands
+    input logic                    rx_valid,
+    input lc_kind_e                rx_kind,
+    input logic     [SEQ_BITS-1:0] rx_seq,
+    input logic                    link_up,
+    input logic     [SEQ_BITS-1:0] far_expected_seq,
+    input logic                    retrain,
+    input logic                    session_end,
+
+    // Controller
+    input logic [SEQ_BITS-1:0] oldest,
+    input logic [SEQ_BITS-1:0] next,
+    input logic [SEQ_BITS-1:0] window_count,
+    input logic [SEQ_BITS-1:0] replay_seq,
+    input logic                offer_goback,
+    input logic                goback_active,
+    input logic [SEQ_BITS-1:0] goback_next,
+    input logic [         3:0] replay_count,
+    input logic                write_abandoned,
+
+    // Buffer
+    input logic                     ram_enable,
+    input logic                     ram_write_enable,
+    input logic [  AddressBits-1:0] ram_address,
+    input logic                     stream_active,
+    // Only the slot bits of the stream's number are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [     SEQ_BITS-1:0] stream_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [     BeatBits-1:0] stream_beat,
+    input logic [WordCountBits-1:0] stream_issued,
+    input logic [WordCountBits-1:0] prefetch_issued,
+    input logic [              2:0] ring_reserved,
+    input logic [              1:0] write_count,
+    input logic                     write_push,
+    input logic                     read_hazard,
+    input logic                     read_go,
+
+    // Queue
+    input logic [RETRY_FLITS-1:0] queued,
+
+    // Outputs
+    input logic       escalate,
+    input um_events_t events
+);
+
+  localparam logic [SEQ_BITS-1:0] Depth = SEQ_BITS'(RETRY_FLITS);
+  localparam logic [WordCountBits-1:0] AllWords = WordCountBits'(SlotWords);
+  localparam logic [BeatBits:0] LastWriteBeat = (BeatBits + 1)'(FLIT_BEATS - 1);
+  localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
+
+  logic       [     SlotBits-1:0] ram_slot;
+  logic       [     WordBits-1:0] ram_word;
+  logic                           ram_write;
+  logic       [     SlotBits-1:0] ram_slot_offset;
+  logic                           ram_slot_in_window;
+  logic       [  RETRY_FLITS-1:0] filling;
+  logic                           stream_reading;
+  logic       [WordCountBits-1:0] stream_word;
+  logic       [     SEQ_BITS-1:0] oldest_before;
+  logic       [     SEQ_BITS-1:0] window_before;
+  logic                           free_allowed;
+  logic                           ack_in_window;
+  logic                           goback_in_window;
+  logic                           link_up_in_window;
+  logic       [       BeatBits:0] write_beats;
+  um_events_t                     other_events;
+
+  always_comb begin
+    if (SlotWords > 1) begin
+      ram_slot = SlotBits'(ram_address >> WordBits);
+      ram_word = WordBits'(ram_address);
+    end else begin
+      ram_slot = SlotBits'(ram_address);
+      ram_word = '0;
+    end
+    ram_write = ram_enable & ram_write_enable;
+    ram_slot_offset = ram_slot - SlotBits'(oldest);
+    ram_slot_in_window = SEQ_BITS'(ram_slot_offset) < window_count;
+    stream_reading = stream_active & (stream_issued != AllWords);
+    stream_word = '0;
+    for (int bit_index = 1; bit_index < BeatBits; bit_index++) begin
+      stream_word[bit_index-1] = stream_beat[bit_index];
+    end
+    ack_in_window = rx_valid & (rx_kind == LC_ACK) & ((rx_seq - oldest) < window_count);
+    goback_in_window = rx_valid & (rx_kind == LC_GOBACK) & ((rx_seq - oldest) < window_count);
+    link_up_in_window = link_up & ((far_expected_seq - oldest) <= window_count);
+    other_events = events;
+    other_events.replay_selective = 1'b0;
+    other_events.replay_goback = 1'b0;
+    other_events.replay_timeout = 1'b0;
+    other_events.replay_escalation = 1'b0;
+    other_events.ack_nak_ignored = 1'b0;
+    other_events.protocol_error = 1'b0;
+    other_events.retry_discarded = '0;
+  end
+
+  // Slots between their first beat and their last RAM word, and what A may move for
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filling <= '0;
+      oldest_before <= '0;
+      window_before <= '0;
+      free_allowed <= 1'b0;
+      write_beats <= '0;
+    end else begin
+      if (ram_write && ram_word == WordBits'(SlotWords - 1)) begin
+        filling[ram_slot] <= 1'b0;
+      end
+      if (write_valid && write_first) begin
+        filling[SlotBits'(next)] <= 1'b1;
+      end
+      oldest_before <= oldest;
+      window_before <= window_count;
+      free_allowed  <= ack_in_window | goback_in_window | link_up_in_window | session_end;
+      if (write_valid) begin
+        write_beats <= write_last ? '0 : write_beats + 1'b1;
+      end
+    end
+  end
+
+  // Window
+  window_bounded :
+  assert property (@(posedge clk) !rst_n || window_count <= Depth);
+
+  full_at_depth :
+  assert property (@(posedge clk) !rst_n || window_count != Depth || full);
+
+  freed_only_by_ack_goback_or_link_up :
+  assert property (@(posedge clk) !rst_n || oldest == oldest_before || free_allowed);
+
+  freed_inside_old_window :
+  assert property (@(posedge clk)
+      !rst_n || !free_allowed || oldest == '0 || (oldest - oldest_before) <= window_before);
+
+  // Writes: a slot is written only while it is being filled, never while valid or read
+  write_starts_outside_window :
+  assert property (@(posedge clk) !rst_n || !(write_valid && write_first) || window_count < Depth);
+
+  write_not_into_read_slot :
+  assert property (@(posedge clk)
+      !rst_n || !(write_valid && write_first)
+      || !(stream_reading && SlotBits'(stream_seq) == SlotBits'(next)));
+
+  ram_write_only_while_filling :
+  assert property (@(posedge clk) !rst_n || !ram_write || filling[ram_slot]);
+
+  ram_write_not_under_stream :
+  assert property (@(posedge clk)
+      !rst_n || !ram_write || !(stream_reading && ram_slot == SlotBits'(stream_seq)));
+
+  ram_write_not_into_window :
+  assert property (@(posedge clk)
+      !rst_n || !ram_write || !ram_slot_in_window
+      || (ram_slot == SlotBits'(next - 1'b1) && filling[ram_slot]));
+
+  ram_read_after_queued_write :
+  assert property (@(posedge clk) !rst_n || !read_go || !read_hazard);
+
+  write_buffer_no_overflow :
+  assert property (@(posedge clk) !rst_n || !(write_count == 2'd2 && write_push && !ram_write));
+
+  write_framing :
+  assert property (@(posedge clk)
+      !rst_n || !write_valid
+      || ((write_first == (write_beats == '0)) && (write_last == (write_beats == LastWriteBeat))));
+
+  write_flags_qualified :
+  assert property (@(posedge clk) !rst_n || write_valid || !(write_first || write_last));
+
+  // Offer and stream
+  offer_inside_window :
+  assert property (@(posedge clk)
+      !rst_n || !replay_pending || (replay_seq - oldest) < window_count);
+
+  goback_offer_is_next :
+  assert property (@(posedge clk)
+      !rst_n || !(replay_pending && offer_goback) || (goback_active && replay_seq == goback_next));
+
+  goback_next_inside_window :
+  assert property (@(posedge clk)
+      !rst_n || !goback_active || (goback_next - oldest) < window_count);
+
+  start_only_when_offered :
+  assert property (@(posedge clk) !rst_n || !replay_start || replay_pending);
+
+  start_at_flit_boundary :
+  assert property (@(posedge clk)
+      !rst_n || !replay_start || !stream_active
+      || (replay_beat_valid && replay_beat_ready && replay_beat_last));
+
+  replay_beats_contiguous :
+  assert property (@(posedge clk) !rst_n || !stream_active || replay_beat_valid);
+
+  replay_beats_only_in_stream :
+  assert property (@(posedge clk) !rst_n || stream_active || !replay_beat_valid);
+
+  replay_last_on_final_beat :
+  assert property (@(posedge clk)
+      !rst_n || !replay_beat_valid || (replay_beat_last == (stream_beat == LastBeat)));
+
+  ring_accounting :
+  assert property (@(posedge clk)
+      !rst_n || stream_active || 4'(prefetch_issued) == 4'(ring_reserved));
+
+  ring_accounting_stream :
+  assert property (@(posedge clk)
+      !rst_n || !stream_active
+      || 4'(stream_issued - stream_word) + 4'(prefetch_issued) == 4'(ring_reserved));
+
+  prefetch_after_stream_reads :
+  assert property (@(posedge clk) !rst_n || !stream_reading || prefetch_issued == '0);
+
+  // Events and escalation
+  escalate_is_counted :
+  assert property (@(posedge clk) !rst_n || escalate == events.replay_escalation);
+
+  events_own_fields_only :
+  assert property (@(posedge clk) !rst_n || other_events == '0);
+
+  // Properties over more than one cycle. The formal front end takes one expression per
+  // assertion, so these stay in simulation only.
+`ifndef UM_FORMAL
+  replay_first_beat_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_start |=> replay_beat_valid);
+
+  queue_empty_after_goback :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(goback_active) |-> queued == '0);
+
+  discard_only_at_session_end :
+  assert property (@(posedge clk) disable iff (!rst_n) events.retry_discarded != '0 |-> $past(
+      session_end
+  ));
+
+  abandoned_write_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) write_abandoned |-> !$past(write_last));
+
+  count_cleared_by_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_in_window && !link_up && !retrain && !session_end |=> replay_count == '0);
+`endif
+
+endmodule
+
+bind um_replay um_replay_checker #(
+    .SEQ_BITS(SEQ_BITS),
+    .RETRY_FLITS(RETRY_FLITS),
+    .FLIT_BEATS(FLIT_BEATS)
+) u_replay_checker (
+    .clk,
+    .rst_n,
+    .write_valid(retry.write_valid),
+    .write_first(retry.write_first),
+    .write_last(retry.write_last),
+    .full(retry.full),
+    .replay_pending(retry.replay_pending),
+    .replay_start(retry.replay_start),
+    .replay_beat_valid(retry.replay_beat_valid),
+    .replay_beat_ready(retry.replay_beat_ready),
+    .replay_beat_last(retry.replay_beat_last),
+    .rx_valid(rx_lc.valid),
+    .rx_kind(rx_lc.link_ctrl.kind),
+    .rx_seq(rx_lc.link_ctrl.seq[SEQ_BITS-1:0]),
+    .link_up(link.link_up),
+    .far_expected_seq(link.far_expected_seq[SEQ_BITS-1:0]),
+    .retrain(link.retrain),
+    .session_end(link.session_end),
+    .oldest(u_controller.oldest),
+    .next(u_controller.next),
+    .window_count(window_count),
+    .replay_seq(replay_seq),
+    .offer_goback(u_controller.offer_goback),
+    .goback_active(u_controller.goback_active),
+    .goback_next(u_controller.goback_next),
+    .replay_count(u_controller.replay_count),
+    .write_abandoned(u_controller.write_abandoned),
+    .ram_enable(u_buffer.ram_enable),
+    .ram_write_enable(u_buffer.ram_write_enable),
+    .ram_address(u_buffer.ram_address),
+    .stream_active(u_buffer.stream_active),
+    .stream_seq(u_buffer.stream_seq),
+    .stream_beat(u_buffer.stream_beat),
+    .stream_issued(u_buffer.stream_issued),
+    .prefetch_issued(u_buffer.prefetch_issued),
+    .ring_reserved(u_buffer.ring_reserved),
+    .write_count(u_buffer.write_count),
+    .write_push(u_buffer.write_push),
+    .read_hazard(u_buffer.read_hazard),
+    .read_go(u_buffer.read_go),
+    .queued(queued),
+    .escalate(alarm.escalate),
+    .events
+);

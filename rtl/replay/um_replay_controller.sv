@@ -1,0 +1,353 @@
+// Transmit window and replay decisions: A and N, the go-back in progress, the replay timer, the
+// replay count of flit A and the offer to the sequencer.
+// Received link control, the timer, the sequencer's starts and the link manager's commands are
+// all applied in the cycle they arrive. The offer is registered from the state at the start of
+// the cycle and is withdrawn for one cycle whenever that cycle's events could have made it wrong,
+// so the sequencer never starts a flit that was freed before the offer was shown.
+module um_replay_controller
+  import um_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS = SEQ_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Received link control
+    input logic                    rx_valid,
+    input lc_kind_e                rx_kind,
+    input logic     [SEQ_BITS-1:0] rx_seq,
+
+    // Link manager
+    input logic                link_is_up,
+    input logic                link_up,
+    input logic [SEQ_BITS-1:0] far_expected_seq,
+    input logic                retrain,
+    input logic                session_end,
+
+    // Configuration
+    input logic [15:0] replay_timeout,
+    input logic [ 3:0] escalation_limit,
+
+    // Sequencer
+    input  logic                write_first,
+    input  logic                write_last,
+    input  logic                replay_start,
+    output logic [SEQ_BITS-1:0] next_seq,
+    output logic                replay_pending,
+    output logic [SEQ_BITS-1:0] replay_seq,
+
+    // Selective queue
+    input  logic                queue_first_valid,
+    input  logic [SEQ_BITS-1:0] queue_first_seq,
+    input  logic                lookup_queued,
+    input  logic                lookup_recent,
+    output logic                queue_set,
+    output logic                queue_clear,
+    output logic                queue_clear_all,
+    output logic                mark_set,
+    output logic                mark_clear_all,
+    output logic                slot_reuse,
+
+    // Window
+    output logic [SEQ_BITS-1:0] oldest_seq,
+    output logic [SEQ_BITS-1:0] outstanding,
+
+    // Events, one cycle after their cause
+    output logic       escalate,
+    output logic       event_selective,
+    output logic       event_goback,
+    output logic       event_timeout,
+    output logic       event_escalation,
+    output logic       event_ignored,
+    output logic       event_protocol_error,
+    output logic [6:0] event_discarded
+);
+
+  localparam logic [SEQ_BITS-1:0] HalfRange = SEQ_BITS'(1) << (SEQ_BITS - 1);
+  localparam logic [3:0] CountMax = '1;
+
+  // Window and go-back
+  logic [SEQ_BITS-1:0] oldest;
+  logic [SEQ_BITS-1:0] next;
+  logic                goback_active;
+  logic [SEQ_BITS-1:0] goback_next;
+  logic [SEQ_BITS-1:0] goback_from;
+  logic [        15:0] timer;
+  logic [         3:0] replay_count;
+  logic                write_open;
+  logic                write_abandoned;
+
+  // Offer register
+  logic                offer_valid;
+  logic [SEQ_BITS-1:0] offer_seq;
+  logic                offer_goback;
+
+  // Decoded link control
+  logic                lc_usable;
+  logic [SEQ_BITS-1:0] distance;
+  logic                in_window;
+  logic                is_ack;
+  logic                is_nak;
+  logic                is_goback;
+  logic                ack_frees;
+  logic                ack_repeat;
+  logic                ack_error;
+  logic                nak_covered;
+  logic                nak_queues;
+  logic                goback_repeat;
+  logic                goback_by_nak;
+  logic                ignored;
+
+  // Timer
+  logic                timer_running;
+  logic [        15:0] timeout_cycles;
+  logic                timer_expired;
+
+  // Link-up
+  logic                link_up_usable;
+  logic                far_in_window;
+  logic [SEQ_BITS-1:0] link_up_from;
+
+  // Go-back start from any cause
+  logic                goback_start;
+  logic [SEQ_BITS-1:0] goback_start_seq;
+  logic                goback_counted;
+
+  // Replay start
+  logic                start_goback;
+  logic                start_selective;
+
+  // Next state
+  logic [SEQ_BITS-1:0] oldest_next;
+  logic [SEQ_BITS-1:0] next_next;
+  logic                goback_active_next;
+  logic [SEQ_BITS-1:0] goback_next_next;
+  logic [SEQ_BITS-1:0] goback_from_next;
+  logic [SEQ_BITS-1:0] goback_advanced;
+  logic                selective_of_oldest;
+  logic [         1:0] count_increment;
+  logic [         4:0] count_sum;
+  logic [         3:0] count_next;
+  logic [         3:0] escalation_threshold;
+  logic                escalation_now;
+  logic                offer_d_valid;
+  logic [SEQ_BITS-1:0] offer_d_seq;
+  logic                offer_d_goback;
+  logic                offer_withdraw;
+
+  assign oldest_seq = oldest;
+  assign next_seq = next;
+  assign outstanding = next - oldest;
+  assign replay_pending = offer_valid;
+  assign replay_seq = offer_seq;
+
+  // Link control. A command from the link manager in the same cycle takes precedence and the
+  // link control is dropped, which is safe because ACKs are cumulative and the command either
+  // clears or restarts the replays.
+  assign lc_usable = rx_valid & ~link_up & ~retrain & ~session_end;
+  assign distance = rx_seq - oldest;
+  assign in_window = distance < outstanding;
+  assign is_ack = lc_usable & (rx_kind == LC_ACK);
+  assign is_nak = lc_usable & (rx_kind == LC_NAK);
+  assign is_goback = lc_usable & (rx_kind == LC_GOBACK);
+
+  assign ack_frees = is_ack & in_window;
+  assign ack_repeat = is_ack & (rx_seq == oldest - 1'b1);
+  assign ack_error = is_ack & ~in_window & ~ack_repeat & ((rx_seq - next) < HalfRange);
+
+  assign nak_covered = goback_active & ((rx_seq - goback_next) < (next - goback_next));
+  assign nak_queues = is_nak & in_window & ~lookup_queued & ~lookup_recent & ~nak_covered
+      & ~timer_expired;
+
+  assign goback_repeat = goback_active & (rx_seq == goback_from);
+  assign goback_by_nak = is_goback & in_window & ~goback_repeat;
+
+  assign ignored = (is_ack & ~in_window & ~ack_repeat & ~ack_error) | (is_nak & ~nak_queues)
+      | (is_goback & ~goback_by_nak);
+
+  // Replay timer
+  assign timer_running = link_is_up & (outstanding != '0);
+  assign timeout_cycles = (replay_timeout == '0) ? 16'd1 : replay_timeout;
+  assign timer_expired = timer_running & (timer >= timeout_cycles - 1'b1) & ~ack_frees
+      & ~goback_by_nak & ~link_up & ~retrain & ~session_end;
+
+  // Link-up frees before the far end's E. A number outside A..N frees nothing, and the
+  // go-back then starts from A.
+  assign link_up_usable = link_up & ~session_end & ~retrain;
+  assign far_in_window = (far_expected_seq - oldest) <= outstanding;
+  assign link_up_from = far_in_window ? far_expected_seq : oldest;
+
+  always_comb begin
+    goback_counted = 1'b0;
+    if (link_up_usable) begin
+      goback_start_seq = link_up_from;
+      goback_start = link_up_from != next;
+    end else if (goback_by_nak) begin
+      goback_start_seq = rx_seq;
+      goback_start = 1'b1;
+      goback_counted = 1'b1;
+    end else begin
+      goback_start_seq = oldest;
+      goback_start = timer_expired;
+      goback_counted = timer_expired;
+    end
+  end
+
+  assign start_goback = replay_start & offer_goback;
+  assign start_selective = replay_start & ~offer_goback;
+
+  // Window
+  always_comb begin
+    oldest_next = oldest;
+    next_next   = next;
+    if (session_end) begin
+      oldest_next = '0;
+      next_next   = '0;
+    end else begin
+      if (link_up_usable) begin
+        oldest_next = link_up_from;
+      end else if (ack_frees) begin
+        oldest_next = rx_seq + 1'b1;
+      end else if (goback_by_nak) begin
+        oldest_next = rx_seq;
+      end
+      if (write_last && !write_abandoned) begin
+        next_next = next + 1'b1;
+      end
+    end
+  end
+
+  // Go-back. A start moves the next number on, and an ACK that frees past it moves it to the new
+  // A. The go-back ends when its next number reaches N.
+  always_comb begin
+    goback_advanced = start_goback ? offer_seq + 1'b1 : goback_next;
+    if (ack_frees && (goback_advanced - oldest) <= distance) begin
+      goback_advanced = rx_seq + 1'b1;
+    end
+    goback_active_next = goback_active;
+    goback_next_next   = goback_advanced;
+    goback_from_next   = goback_from;
+    if (session_end || retrain) begin
+      goback_active_next = 1'b0;
+    end else if (goback_start) begin
+      goback_active_next = 1'b1;
+      goback_next_next   = goback_start_seq;
+      goback_from_next   = goback_start_seq;
+    end else if (link_up_usable) begin
+      goback_active_next = 1'b0;
+    end else if (goback_active && goback_advanced == next) begin
+      goback_active_next = 1'b0;
+    end
+  end
+
+  // Replay count of flit A
+  assign selective_of_oldest  = start_selective & (offer_seq == oldest) & ~goback_start;
+  assign escalation_threshold = (escalation_limit == '0) ? 4'd1 : escalation_limit;
+
+  always_comb begin
+    count_increment = 2'(goback_counted) + 2'(selective_of_oldest);
+    count_sum = 5'(replay_count) + 5'(count_increment);
+    if (ack_frees || retrain || session_end) begin
+      count_next = '0;
+    end else if (count_sum > 5'(CountMax)) begin
+      count_next = CountMax;
+    end else begin
+      count_next = count_sum[3:0];
+    end
+    escalation_now = (replay_count < escalation_threshold) & (count_next >= escalation_threshold);
+  end
+
+  // Offer: the go-back first, then the oldest queued selective replay
+  always_comb begin
+    if (goback_active) begin
+      offer_d_valid  = 1'b1;
+      offer_d_seq    = goback_next;
+      offer_d_goback = 1'b1;
+    end else begin
+      offer_d_valid  = queue_first_valid;
+      offer_d_seq    = queue_first_seq;
+      offer_d_goback = 1'b0;
+    end
+    offer_withdraw = replay_start | goback_start | link_up_usable | retrain | session_end
+        | (ack_frees & ((offer_d_seq - oldest) <= distance));
+  end
+
+  // Queue and mark updates
+  assign queue_set = nak_queues;
+  assign queue_clear = start_selective;
+  assign queue_clear_all = goback_start | link_up_usable | retrain | session_end;
+  assign mark_set = replay_start;
+  assign mark_clear_all = retrain | session_end;
+  assign slot_reuse = write_first;
+
+  // State
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oldest          <= '0;
+      next            <= '0;
+      goback_active   <= 1'b0;
+      goback_next     <= '0;
+      goback_from     <= '0;
+      timer           <= '0;
+      replay_count    <= '0;
+      write_open      <= 1'b0;
+      write_abandoned <= 1'b0;
+      offer_valid     <= 1'b0;
+      offer_seq       <= '0;
+      offer_goback    <= 1'b0;
+    end else begin
+      oldest        <= oldest_next;
+      next          <= next_next;
+      goback_active <= goback_active_next;
+      goback_next   <= goback_next_next;
+      goback_from   <= goback_from_next;
+      replay_count  <= count_next;
+
+      if (!timer_running || ack_frees || goback_start) begin
+        timer <= '0;
+      end else if (timer != '1) begin
+        timer <= timer + 1'b1;
+      end
+
+      // A session end leaves the flit being written out of the new session
+      if (write_first) begin
+        write_open <= 1'b1;
+      end else if (write_last) begin
+        write_open <= 1'b0;
+      end
+      if (write_last) begin
+        write_abandoned <= 1'b0;
+      end else if (session_end && (write_open || write_first)) begin
+        write_abandoned <= 1'b1;
+      end
+
+      offer_valid  <= offer_d_valid & ~offer_withdraw;
+      offer_seq    <= offer_d_seq;
+      offer_goback <= offer_d_goback;
+    end
+  end
+
+  // Events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      escalate             <= 1'b0;
+      event_selective      <= 1'b0;
+      event_goback         <= 1'b0;
+      event_timeout        <= 1'b0;
+      event_escalation     <= 1'b0;
+      event_ignored        <= 1'b0;
+      event_protocol_error <= 1'b0;
+      event_discarded      <= '0;
+    end else begin
+      escalate             <= escalation_now;
+      event_selective      <= start_selective;
+      event_goback         <= goback_start;
+      event_timeout        <= timer_expired;
+      event_escalation     <= escalation_now;
+      event_ignored        <= ignored;
+      event_protocol_error <= ack_error | (link_up_usable & ~far_in_window);
+      event_discarded      <= session_end ? 7'(outstanding) : '0;
+    end
+  end
+
+endmodule

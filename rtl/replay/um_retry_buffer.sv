@@ -1,0 +1,378 @@
+// Retry store of the transmitter: one single-port RAM shared by new-flit writes and replay reads.
+// Beats are paired into 512-bit words and queued in a two-word write buffer; replay words are
+// read into a small ring ahead of the stream, and while a replay is offered its first words are
+// prefetched into the same ring, so a started replay has beat 0 in the next cycle. Writes win the
+// port unless the stream would otherwise run dry, and a read never passes a queued write of the
+// same word.
+module um_retry_buffer
+  import um_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS = SEQ_WIDTH,
+    parameter int unsigned RETRY_FLITS = RETRY_DEPTH,
+    parameter int unsigned FLIT_BEATS = BEATS_PER_FLIT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // New payload flits, slot taken from next_seq at the first beat
+    input logic                  write_valid,
+    input logic                  write_first,
+    input logic [BEAT_WIDTH-1:0] write_data,
+    input logic [  SEQ_BITS-1:0] next_seq,
+
+    // Offer and stream
+    input  logic                  replay_pending,
+    input  logic [  SEQ_BITS-1:0] replay_seq,
+    input  logic                  replay_start,
+    output logic                  replay_beat_valid,
+    input  logic                  replay_beat_ready,
+    output logic [BEAT_WIDTH-1:0] replay_beat_data,
+    output logic                  replay_beat_last,
+
+    // Slot of next_seq still has words to be read by the stream
+    output logic slot_busy
+);
+
+  localparam int unsigned SlotBits = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1;
+  localparam int unsigned SlotWords = FLIT_BEATS / 2;
+  localparam int unsigned WordBits = (SlotWords > 1) ? $clog2(SlotWords) : 1;
+  localparam int unsigned WordCountBits = $clog2(SlotWords + 1);
+  localparam int unsigned WordShift = (SlotWords > 1) ? WordBits : 0;
+  localparam int unsigned RamWords = RETRY_FLITS * SlotWords;
+  localparam int unsigned AddressBits = (RamWords > 1) ? $clog2(RamWords) : 1;
+  localparam int unsigned BeatBits = $clog2(FLIT_BEATS);
+  localparam int unsigned WordWidth = 2 * BEAT_WIDTH;
+
+  // Ring of words read ahead of the stream, and words prefetched for an offer
+  localparam int unsigned RingWords = 3;
+  localparam int unsigned RingBits = 2;
+  localparam int unsigned PrefetchWords = (SlotWords > 1) ? 2 : 1;
+  localparam int unsigned WriteDepth = 2;
+
+  localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
+  localparam logic [WordCountBits-1:0] AllWords = WordCountBits'(SlotWords);
+  localparam logic [WordCountBits-1:0] AllPrefetch = WordCountBits'(PrefetchWords);
+  localparam logic [RingBits:0] RingFull = (RingBits + 1)'(RingWords);
+
+  function automatic logic [RingBits-1:0] ring_add(input logic [RingBits-1:0] index,
+                                                   input logic [RingBits-1:0] amount);
+    logic [RingBits:0] sum;
+    sum = index + amount;
+    if (sum >= (RingBits + 1)'(RingWords)) begin
+      sum = sum - (RingBits + 1)'(RingWords);
+    end
+    return sum[RingBits-1:0];
+  endfunction
+
+  function automatic logic [RingBits-1:0] ring_sub(input logic [RingBits-1:0] index,
+                                                   input logic [RingBits-1:0] amount);
+    logic [RingBits:0] difference;
+    difference = {1'b0, index} + (RingBits + 1)'(RingWords) - {1'b0, amount};
+    if (difference >= (RingBits + 1)'(RingWords)) begin
+      difference = difference - (RingBits + 1)'(RingWords);
+    end
+    return difference[RingBits-1:0];
+  endfunction
+
+  // Only the slot bits of the number address the RAM, and a word count never reaches a whole
+  // slot where it is used as an address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AddressBits-1:0] word_address(input logic [SEQ_BITS-1:0] seq,
+                                                          input logic [WordCountBits-1:0] word);
+    logic [SlotBits-1:0] slot;
+    slot = SlotBits'(seq);
+    return (AddressBits'(slot) << WordShift) | AddressBits'(word);
+  endfunction
+
+  // Word index of a beat: the beat number without its lowest bit
+  function automatic logic [WordCountBits-1:0] word_of_beat(input logic [BeatBits-1:0] beat);
+    logic [WordCountBits-1:0] word;
+    word = '0;
+    for (int bit_index = 1; bit_index < BeatBits; bit_index++) begin
+      word[bit_index-1] = beat[bit_index];
+    end
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RAM port
+  logic                     ram_enable;
+  logic                     ram_write_enable;
+  logic [  AddressBits-1:0] ram_address;
+  logic [    WordWidth-1:0] ram_write_data;
+  logic [    WordWidth-1:0] ram_read_data;
+
+  // Write side
+  logic [     SEQ_BITS-1:0] write_seq;
+  logic [     BeatBits-1:0] write_beat;
+  logic [     BeatBits-1:0] write_index;
+  logic [   BEAT_WIDTH-1:0] even_beat;
+  logic                     write_push;
+  logic [  AddressBits-1:0] push_address;
+  logic [    WordWidth-1:0] write_buffer_data    [WriteDepth];
+  logic [  AddressBits-1:0] write_buffer_address [WriteDepth];
+  logic [              1:0] write_count;
+  logic                     write_pop;
+  logic                     write_must_go;
+
+  // Stream
+  logic                     stream_active;
+  logic [     SEQ_BITS-1:0] stream_seq;
+  logic [     BeatBits-1:0] stream_beat;
+  logic [WordCountBits-1:0] stream_issued;
+  logic                     beat_take;
+  logic                     stream_end;
+  logic                     head_consume;
+
+  // Prefetch
+  logic [     SEQ_BITS-1:0] prefetch_seq;
+  logic [WordCountBits-1:0] prefetch_issued;
+  logic                     prefetch_match;
+  logic                     prefetch_drop;
+
+  // Ring
+  logic [    WordWidth-1:0] ring_data            [ RingWords];
+  logic [    RingWords-1:0] ring_filled;
+  logic [     RingBits-1:0] ring_head;
+  logic [     RingBits-1:0] ring_tail;
+  logic [       RingBits:0] ring_reserved;
+  logic                     inflight_valid;
+  logic                     inflight_prefetch;
+  logic [     RingBits-1:0] inflight_index;
+  logic                     inflight_keep;
+  logic                     head_ready;
+  logic [    WordWidth-1:0] head_data;
+
+  // This cycle's view after a start or an end
+  logic                     view_active;
+  logic [     SEQ_BITS-1:0] view_seq;
+  logic [WordCountBits-1:0] view_issued;
+  // Not needed when a slot holds a single word
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WordCountBits-1:0] view_consumed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WordCountBits-1:0] view_prefetch_issued;
+  logic [     RingBits-1:0] view_tail;
+  logic [       RingBits:0] view_reserved;
+  logic [     RingBits-1:0] drop_words;
+
+  // Read choice
+  logic                     stream_wants;
+  logic                     stream_urgent;
+  logic                     prefetch_wants;
+  logic [  AddressBits-1:0] read_address;
+  logic                     read_hazard;
+  logic                     read_room;
+  logic                     read_go;
+  logic                     stream_read;
+  logic                     prefetch_read;
+  logic                     write_go;
+
+  // Write staging
+  assign write_index  = write_first ? '0 : write_beat;
+  assign write_push   = write_valid & write_index[0];
+  assign push_address = word_address(write_seq, word_of_beat(write_index));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_seq  <= '0;
+      write_beat <= '0;
+    end else if (write_valid) begin
+      write_beat <= write_index + 1'b1;
+      if (write_first) begin
+        write_seq <= next_seq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid && !write_index[0]) begin
+      even_beat <= write_data;
+    end
+  end
+
+  // Write buffer, entry 0 is the oldest
+  assign write_must_go = write_count == 2'(WriteDepth);
+  assign write_pop = write_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_count <= '0;
+    end else begin
+      write_count <= write_count + 2'(write_push) - 2'(write_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_pop) begin
+      write_buffer_data[0]    <= write_buffer_data[1];
+      write_buffer_address[0] <= write_buffer_address[1];
+    end
+    if (write_push) begin
+      if (write_count == 2'd0 || (write_count == 2'd1 && write_pop)) begin
+        write_buffer_data[0]    <= {write_data, even_beat};
+        write_buffer_address[0] <= push_address;
+      end else begin
+        write_buffer_data[1]    <= {write_data, even_beat};
+        write_buffer_address[1] <= push_address;
+      end
+    end
+  end
+
+  // Stream and prefetch bookkeeping
+  assign beat_take = replay_beat_valid & replay_beat_ready;
+  assign stream_end = beat_take & (stream_beat == LastBeat);
+  assign head_consume = beat_take & stream_beat[0];
+  assign prefetch_match = replay_pending & (prefetch_seq == replay_seq);
+  assign prefetch_drop = (prefetch_issued != '0) & ~prefetch_match;
+  assign drop_words = prefetch_drop ? RingBits'(prefetch_issued) : '0;
+
+  // A start takes over the prefetched words when they belong to the started flit
+  always_comb begin
+    if (replay_start) begin
+      view_active = 1'b1;
+      view_seq = replay_seq;
+      view_issued = prefetch_drop ? '0 : prefetch_issued;
+      view_consumed = '0;
+      view_prefetch_issued = '0;
+    end else begin
+      view_active = stream_active & ~stream_end;
+      view_seq = stream_seq;
+      view_issued = stream_issued;
+      view_consumed = word_of_beat(stream_beat) + WordCountBits'(head_consume);
+      view_prefetch_issued = prefetch_drop ? '0 : prefetch_issued;
+    end
+    view_tail = ring_sub(ring_tail, drop_words);
+    view_reserved = ring_reserved - (RingBits + 1)'(drop_words) - (RingBits + 1)'(head_consume);
+  end
+
+  // Read choice. Stream reads that keep beats flowing go ahead of queued writes, every other
+  // read waits for the write buffer to drain.
+  assign stream_wants = view_active & (view_issued != AllWords);
+  if (SlotWords > 1) begin : g_urgent
+    assign stream_urgent = stream_wants & ((view_issued - view_consumed) <= WordCountBits'(1));
+  end else begin : g_urgent_single
+    // One word per slot: its read is always the next one the stream needs
+    assign stream_urgent = stream_wants;
+  end
+  assign prefetch_wants = ~replay_start & replay_pending & ~stream_wants
+      & (view_prefetch_issued != AllPrefetch);
+
+  always_comb begin
+    if (stream_wants) begin
+      read_address = word_address(view_seq, view_issued);
+    end else begin
+      read_address = word_address(replay_seq, view_prefetch_issued);
+    end
+    read_hazard = 1'b0;
+    for (int entry = 0; entry < WriteDepth; entry++) begin
+      if (2'(entry) < write_count && write_buffer_address[entry] == read_address) begin
+        read_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign read_room = view_reserved < RingFull;
+  assign read_go = read_room & ~read_hazard & ((stream_urgent & ~write_must_go)
+      | ((stream_wants | prefetch_wants) & (write_count == '0)));
+  assign write_go = (write_count != '0) & ~read_go;
+  assign stream_read = read_go & stream_wants;
+  assign prefetch_read = read_go & ~stream_wants;
+
+  // RAM port
+  assign ram_enable = read_go | write_go;
+  assign ram_write_enable = write_go;
+  assign ram_address = write_go ? write_buffer_address[0] : read_address;
+  assign ram_write_data = write_buffer_data[0];
+
+  um_ram_1p #(
+      .WORDS(RamWords),
+      .WIDTH(WordWidth)
+  ) u_ram (
+      .clk,
+      .enable(ram_enable),
+      .write_enable(ram_write_enable),
+      .address(ram_address),
+      .write_data(ram_write_data),
+      .write_mask({WordWidth{1'b1}}),
+      .read_data(ram_read_data)
+  );
+
+  // Ring of read words. The read issued last cycle is on ram_read_data now and is bypassed to
+  // the stream before it lands in its entry.
+  assign inflight_keep = inflight_valid & ~(inflight_prefetch & prefetch_drop);
+  assign head_ready = ring_filled[ring_head] | (inflight_keep & (inflight_index == ring_head));
+  assign head_data = ring_filled[ring_head] ? ring_data[ring_head] : ram_read_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_filled       <= '0;
+      ring_head         <= '0;
+      ring_tail         <= '0;
+      ring_reserved     <= '0;
+      inflight_valid    <= 1'b0;
+      inflight_prefetch <= 1'b0;
+      inflight_index    <= '0;
+    end else begin
+      for (int entry = 0; entry < RingWords; entry++) begin
+        if (ring_sub(RingBits'(entry), view_tail) < drop_words) begin
+          ring_filled[entry] <= 1'b0;
+        end
+      end
+      if (head_consume) begin
+        ring_filled[ring_head] <= 1'b0;
+        ring_head <= ring_add(ring_head, RingBits'(1));
+      end
+      if (inflight_keep) begin
+        ring_filled[inflight_index] <= 1'b1;
+      end
+      ring_tail <= read_go ? ring_add(view_tail, RingBits'(1)) : view_tail;
+      ring_reserved <= view_reserved + (RingBits + 1)'(read_go);
+      inflight_valid <= read_go;
+      inflight_prefetch <= ~stream_wants;
+      inflight_index <= view_tail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inflight_keep) begin
+      ring_data[inflight_index] <= ram_read_data;
+    end
+  end
+
+  // Stream and prefetch state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_active   <= 1'b0;
+      stream_seq      <= '0;
+      stream_beat     <= '0;
+      stream_issued   <= '0;
+      prefetch_seq    <= '0;
+      prefetch_issued <= '0;
+    end else begin
+      stream_active <= view_active;
+      stream_issued <= view_issued + WordCountBits'(stream_read);
+      if (replay_start) begin
+        stream_seq  <= replay_seq;
+        stream_beat <= '0;
+      end else if (beat_take) begin
+        stream_beat <= stream_beat + 1'b1;
+      end
+      prefetch_issued <= view_prefetch_issued + WordCountBits'(prefetch_read);
+      if (prefetch_read && view_prefetch_issued == '0) begin
+        prefetch_seq <= replay_seq;
+      end
+    end
+  end
+
+  // Stream beats
+  assign replay_beat_valid = stream_active & head_ready;
+  assign replay_beat_data = stream_beat[0] ? head_data[WordWidth-1:BEAT_WIDTH]
+                                           : head_data[BEAT_WIDTH-1:0];
+  assign replay_beat_last = stream_active & (stream_beat == LastBeat);
+
+  // A new flit must not be written into the slot the stream still reads
+  assign slot_busy = stream_active & (stream_issued != AllWords)
+      & (SlotBits'(stream_seq) == SlotBits'(next_seq));
+
+endmodule
