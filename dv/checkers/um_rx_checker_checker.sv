@@ -1,0 +1,141 @@
+// Assertions on the receive checker: CRC timing, beat hand-over, hold writes, window, link control
+module um_rx_checker_checker
+  import um_pkg::*;
+  import um_rx_check_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            result_valid,
+    input logic                            crc_last_stage,
+    input logic                            beat_valid,
+    input logic                            beat_ready,
+    input logic                            beat_last,
+    input logic                            stream_active,
+    input logic                            stream_write,
+    input disposition_t                    disposition,
+    input verdict_report_t                 report,
+    input logic                            write_valid,
+    input logic                            write_first,
+    input logic                            write_last,
+    input logic            [SEQ_WIDTH-1:0] write_seq,
+    input logic                            drop_beyond_gap,
+    input logic                            session_restart,
+    input logic                            session_end,
+    input logic            [SEQ_WIDTH-1:0] release_seq,
+    input logic            [SEQ_WIDTH-1:0] expected_seq,
+    input logic            [SEQ_WIDTH-1:0] highest_seq,
+    input window_t                         held,
+    input window_t                         marked,
+    input window_t                         pending,
+    input lc_kind_e                        tx_lc_kind,
+    input logic                            tx_lc_taken,
+    input logic                            rx_lc_valid,
+    input logic                            good_traffic
+);
+
+  localparam logic [SEQ_WIDTH-1:0] WINDOW_SEQ = SEQ_WIDTH'(WINDOW);
+
+  logic [SEQ_WIDTH-1:0] behind_expected;
+  logic [SEQ_WIDTH-1:0] ahead_of_expected;
+
+  assign behind_expected   = expected_seq - release_seq;
+  assign ahead_of_expected = highest_seq - expected_seq;
+
+  // Every property is evaluated once at time zero, with random register values and
+  // before the testbench drives the reset, so that instant is skipped.
+
+  // The raw CRC is ready in the cycle of the decoder's result
+  a_crc_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) result_valid |-> $past(
+      crc_last_stage
+  ));
+
+  // Corrected beats: a flit's beats are there once its verdict is out, and the next verdict
+  // finds the stream idle
+  a_beats_present :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      stream_active || disposition.valid |-> beat_valid);
+  a_ready_only_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      beat_ready == (stream_active || disposition.valid));
+  a_stream_free :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      disposition.valid |-> !stream_active);
+
+  // Nothing but a good payload flit is written to the hold buffer
+  a_write_good_only :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      disposition.valid && disposition.write |-> report.received && !report.bad_flit);
+  a_write_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      write_valid |-> stream_write || disposition.write);
+  a_write_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      write_valid && !write_last |=> write_valid && !write_first && $stable(
+      write_seq
+  ));
+  a_write_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      write_valid && write_first |-> (write_seq - release_seq) < WINDOW_SEQ);
+
+  // Drop and restart never meet a flit being written
+  a_drop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      drop_beyond_gap |-> !write_valid && !stream_write);
+  a_restart_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      session_restart |-> !write_valid && !stream_write && session_end);
+
+  // R <= E <= H within one window
+  a_expected_window :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) behind_expected <= WINDOW_SEQ);
+  a_highest_window :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      ahead_of_expected <= WINDOW_SEQ);
+  a_expected_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !held[slot_t'(expected_seq)]);
+  a_queue_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (pending & ~marked) == '0);
+
+  // Link control out is always legal, and taken at most once per flit
+  a_lc_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tx_lc_kind != LC_NONE);
+  a_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tx_lc_taken |=> !tx_lc_taken);
+
+  // Link control in only from good idle and payload flits
+  a_rx_lc_good :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rx_lc_valid |-> good_traffic);
+
+endmodule
+
+bind um_rx_checker um_rx_checker_checker u_checker (
+    .clk,
+    .rst_n,
+    .result_valid(fec_in.result_valid),
+    .crc_last_stage(u_crc.accumulator_last),
+    .beat_valid(fec_in.beat_valid),
+    .beat_ready(fec_in.beat_ready),
+    .beat_last(fec_in.beat_last),
+    .stream_active,
+    .stream_write,
+    .disposition,
+    .report,
+    .write_valid(hold.write_valid),
+    .write_first(hold.write_first),
+    .write_last(hold.write_last),
+    .write_seq(hold.write_seq),
+    .drop_beyond_gap(hold.drop_beyond_gap),
+    .session_restart(hold.session_restart),
+    .session_end(link.session_end),
+    .release_seq(hold.release_seq),
+    .expected_seq,
+    .highest_seq(u_verdict.highest_seq),
+    .held(u_verdict.held),
+    .marked,
+    .pending,
+    .tx_lc_kind(tx_lc.kind),
+    .tx_lc_taken(tx_lc.taken),
+    .rx_lc_valid(rx_lc.valid),
+    .good_traffic(rx_status.good_traffic)
+);

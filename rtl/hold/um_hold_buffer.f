@@ -1,0 +1,1 @@
+um_hold_buffer.sv

@@ -1,0 +1,314 @@
+// Hold buffer: good payload flits wait in the slot of their sequence number until every
+// earlier one has arrived, and leave in order from R one beat per cycle. A flit that
+// arrives as the next in order while the release path is idle passes its beats straight to
+// the output as they are written. R advances only when the last beat of a release has been
+// read, so a slot is never written while it is still being read.
+module um_hold_buffer
+  import um_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS   = SEQ_WIDTH,
+    parameter int unsigned HOLD_FLITS = HOLD_DEPTH,
+    parameter int unsigned FLIT_BEATS = BEATS_PER_FLIT
+) (
+    input logic clk,
+    input logic rst_n,
+    um_hold_if.hold hold,
+    um_release_if.source release_out,
+    um_link_status_if.consumer link,
+    output logic [5:0] occupancy
+);
+
+  localparam int unsigned SLOT_BITS = $clog2(HOLD_FLITS);
+  localparam int unsigned BEAT_BITS = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1;
+  localparam int unsigned ROWS = HOLD_FLITS * FLIT_BEATS;
+  localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned OUTPUT_DEPTH = 3;
+  localparam int unsigned COUNT_BITS = 2;
+  localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+
+  typedef logic [SLOT_BITS-1:0] slot_t;
+  typedef logic [BEAT_BITS-1:0] beat_t;
+  typedef logic [ROW_BITS-1:0] row_t;
+
+  typedef struct packed {
+    logic [BEAT_WIDTH-1:0]         data;
+    logic                          first;
+    logic                          last;
+    logic [RECORD_COUNT_WIDTH-1:0] record_count;
+    directory_t                    directory;
+  } out_beat_t;
+
+  // Slots
+  logic       [        HOLD_FLITS-1:0] slot_valid;
+  logic       [RECORD_COUNT_WIDTH-1:0] slot_record_count    [  HOLD_FLITS];
+  directory_t                          slot_directory       [  HOLD_FLITS];
+
+  // Write side
+  logic       [          SEQ_BITS-1:0] write_seq;
+  slot_t                               write_slot;
+  beat_t                               write_beat;
+  logic                                write_active;
+  logic       [          SEQ_BITS-1:0] write_active_seq;
+  beat_t                               write_count;
+  logic                                writing_release;
+
+  // Release side
+  logic       [          SEQ_BITS-1:0] release_seq;
+  slot_t                               release_slot;
+  logic                                release_active;
+  beat_t                               release_beat;
+  logic                                release_stored;
+  logic                                release_start;
+  logic                                release_busy;
+  beat_t                               fetch_beat;
+  logic                                fetch_stored;
+  logic                                fetch_in_ram;
+  logic                                fetch_ram;
+  logic                                fetch_bypass;
+  logic                                fetch;
+  logic                                fetch_last;
+  logic                                read_landing;
+  logic                                read_first;
+  logic                                read_last;
+  logic       [RECORD_COUNT_WIDTH-1:0] read_record_count;
+  directory_t                          read_directory;
+  logic       [        BEAT_WIDTH-1:0] read_data;
+
+  // Output queue
+  out_beat_t                           out_entry            [OUTPUT_DEPTH];
+  logic       [        COUNT_BITS-1:0] out_count;
+  logic       [        COUNT_BITS-1:0] out_read;
+  logic       [        COUNT_BITS-1:0] out_write;
+  logic                                out_push;
+  logic                                out_pop;
+  out_beat_t                           out_incoming;
+
+  // Gap search
+  logic       [        HOLD_FLITS-1:0] present;
+  logic       [        HOLD_FLITS-1:0] present_from_release;
+  logic       [           SLOT_BITS:0] gap_distance;
+  logic       [        HOLD_FLITS-1:0] contiguous;
+
+  logic       [                   5:0] held_count;
+
+  function automatic row_t row_of(input slot_t slot, input beat_t beat);
+    return row_t'(slot) * row_t'(FLIT_BEATS) + row_t'(beat);
+  endfunction
+
+  function automatic beat_t next_beat(input beat_t beat);
+    return (beat == LAST_BEAT) ? '0 : beat + 1'b1;
+  endfunction
+
+  function automatic logic [COUNT_BITS-1:0] next_index(input logic [COUNT_BITS-1:0] index);
+    return (index == COUNT_BITS'(OUTPUT_DEPTH - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // Write side
+  assign write_seq  = hold.write_seq[SEQ_BITS-1:0];
+  assign write_slot = slot_t'(write_seq);
+  assign write_beat = hold.write_first ? '0 : write_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_active <= 1'b0;
+      write_count  <= '0;
+    end else if (hold.write_valid) begin
+      write_active <= !hold.write_last;
+      write_count  <= next_beat(write_beat);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold.write_valid && hold.write_first) begin
+      write_active_seq <= write_seq;
+      slot_record_count[write_slot] <= hold.write_record_count;
+      slot_directory[write_slot] <= hold.write_directory;
+    end
+  end
+
+  // Release start: a stored flit, or the next in order while it is being written
+  assign release_slot = slot_t'(release_seq);
+  assign release_start = !release_active && (slot_valid[release_slot] ||
+      (write_active && write_active_seq == release_seq) ||
+      (hold.write_valid && hold.write_first && write_seq == release_seq));
+  assign release_busy = release_active || release_start;
+  assign writing_release = hold.write_valid && write_seq == release_seq && release_busy;
+
+  // Each beat of the release comes from the RAM once written, or straight from the write
+  // port in the cycle it is written. A bypass waits while a read is landing so that one
+  // beat at most enters the output queue per cycle.
+  assign fetch_beat = release_active ? release_beat : '0;
+  assign fetch_stored = release_active ? release_stored : slot_valid[release_slot];
+  assign fetch_in_ram = fetch_stored ||
+      (write_active && write_active_seq == release_seq && fetch_beat < write_count);
+  assign fetch_ram = release_busy && fetch_in_ram &&
+      (32'(out_count) + 32'(read_landing) < OUTPUT_DEPTH);
+  assign fetch_bypass = writing_release && !fetch_in_ram && write_beat == fetch_beat &&
+      !read_landing && (32'(out_count) < OUTPUT_DEPTH);
+  assign fetch = fetch_ram || fetch_bypass;
+  assign fetch_last = fetch_beat == LAST_BEAT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_seq    <= '0;
+      release_active <= 1'b0;
+      release_beat   <= '0;
+      release_stored <= 1'b0;
+    end else begin
+      if (release_busy) begin
+        release_stored <= fetch_stored || (writing_release && hold.write_last);
+        if (fetch && fetch_last) begin
+          release_active <= 1'b0;
+          release_beat   <= '0;
+          release_seq    <= release_seq + 1'b1;
+        end else begin
+          release_active <= 1'b1;
+          release_beat   <= fetch ? next_beat(fetch_beat) : fetch_beat;
+        end
+      end
+      if (hold.session_restart) begin
+        release_seq <= '0;
+      end
+    end
+  end
+
+  // Slot valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+    end else begin
+      if (hold.drop_beyond_gap) begin
+        slot_valid <= slot_valid & contiguous;
+      end
+      if (release_start) begin
+        slot_valid[release_slot] <= 1'b0;
+      end
+      if (hold.write_valid && hold.write_last && !writing_release) begin
+        slot_valid[write_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Flit store
+  um_ram_2p #(
+      .WORDS(ROWS),
+      .WIDTH(BEAT_WIDTH)
+  ) u_store (
+      .clk,
+      .write_enable (hold.write_valid),
+      .write_address(row_of(write_slot, write_beat)),
+      .write_data   (hold.write_data),
+      .write_mask   ('1),
+      .read_enable  (fetch_ram),
+      .read_address (row_of(release_slot, fetch_beat)),
+      .read_data
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_landing <= 1'b0;
+    end else begin
+      read_landing <= fetch_ram;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_ram) begin
+      read_first <= fetch_beat == '0;
+      read_last <= fetch_last;
+      read_record_count <= slot_record_count[release_slot];
+      read_directory <= slot_directory[release_slot];
+    end
+  end
+
+  // Output queue
+  always_comb begin
+    if (read_landing) begin
+      out_incoming = '{
+          data: read_data,
+          first: read_first,
+          last: read_last,
+          record_count: read_record_count,
+          directory: read_directory
+      };
+    end else begin
+      out_incoming = '{
+          data: hold.write_data,
+          first: fetch_beat == '0,
+          last: fetch_last,
+          record_count: hold.write_record_count,
+          directory: hold.write_directory
+      };
+    end
+  end
+
+  assign out_push = read_landing || fetch_bypass;
+  assign out_pop  = release_out.valid && release_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_count <= '0;
+      out_read  <= '0;
+      out_write <= '0;
+    end else begin
+      out_count <= out_count + COUNT_BITS'(out_push) - COUNT_BITS'(out_pop);
+      if (out_push) out_write <= next_index(out_write);
+      if (out_pop) out_read <= next_index(out_read);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) begin
+      out_entry[out_write] <= out_incoming;
+    end
+  end
+
+  assign release_out.valid = out_count != '0;
+  assign release_out.data = out_entry[out_read].data;
+  assign release_out.first = out_entry[out_read].first;
+  assign release_out.last = out_entry[out_read].last;
+  assign release_out.record_count = out_entry[out_read].record_count;
+  assign release_out.directory = out_entry[out_read].directory;
+
+  // Slots contiguous from R survive a drop
+  always_comb begin
+    present = slot_valid;
+    if (release_active) present[release_slot] = 1'b1;
+    present_from_release = HOLD_FLITS'({present, present} >> release_slot);
+    gap_distance = (SLOT_BITS + 1)'(HOLD_FLITS);
+    for (int offset = HOLD_FLITS - 1; offset >= 0; offset--) begin
+      if (!present_from_release[offset]) gap_distance = (SLOT_BITS + 1)'(offset);
+    end
+    for (int unsigned slot = 0; slot < HOLD_FLITS; slot++) begin
+      contiguous[slot] = {1'b0, slot_t'(slot) - release_slot} < gap_distance;
+    end
+  end
+
+  // Status
+  always_comb begin
+    held_count = '0;
+    for (int unsigned slot = 0; slot < HOLD_FLITS; slot++) begin
+      held_count += 6'(slot_valid[slot]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy  <= '0;
+      hold.empty <= 1'b1;
+    end else begin
+      occupancy <= held_count + 6'(release_active) +
+          6'(write_active && !(release_active && write_active_seq == release_seq));
+      hold.empty <= !(|slot_valid) && !release_busy && !out_push && out_count == '0 &&
+          !write_active && !hold.write_valid;
+    end
+  end
+
+  always_comb begin
+    hold.release_seq = '0;
+    hold.release_seq[SEQ_BITS-1:0] = release_seq;
+    hold.slot_valid = '0;
+    hold.slot_valid[HOLD_FLITS-1:0] = slot_valid;
+  end
+
+endmodule

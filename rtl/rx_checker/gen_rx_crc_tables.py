@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Write um_rx_crc_table_pkg.sv, the CRC-64/XZ constants of the receive checker.
+
+Run from any folder: python3 rtl/rx_checker/gen_rx_crc_tables.py
+
+The register is the reflected CRC register (bit i is the coefficient of x^(63-i)).
+A matrix is kept as a list of columns, each column an int over the output bits.
+"""
+
+from pathlib import Path
+
+POLY_REFLECTED = 0xC96C5795D7870F42
+MASK64 = (1 << 64) - 1
+CRC_BITS = 64
+BEAT_BITS = 256
+BEAT_BYTES = BEAT_BITS // 8
+FLIT_BEATS = 8
+COVERED_BYTES = 242
+TAIL_BYTES = FLIT_BEATS * BEAT_BYTES - COVERED_BYTES
+FLIT_BYTES = 256
+OUTPUT = Path(__file__).resolve().parent / "um_rx_crc_table_pkg.sv"
+
+
+def bit_step(state):
+    """One register shift, the product by x modulo P."""
+    return (state >> 1) ^ (POLY_REFLECTED if state & 1 else 0)
+
+
+def register_run(state, data):
+    """Reflected CRC register over bytes, without initial value or final XOR."""
+    for byte in data:
+        state ^= byte
+        for _ in range(8):
+            state = bit_step(state)
+    return state
+
+
+def crc64_xz(data):
+    return register_run(MASK64, data) ^ MASK64
+
+
+def apply(columns, vector):
+    result = 0
+    index = 0
+    while vector:
+        if vector & 1:
+            result ^= columns[index]
+        vector >>= 1
+        index += 1
+    return result
+
+
+def invert(columns):
+    size = len(columns)
+    rows = []
+    for row in range(size):
+        bits = 0
+        for column in range(size):
+            if (columns[column] >> row) & 1:
+                bits |= 1 << column
+        rows.append(bits | (1 << (size + row)))
+    for pivot in range(size):
+        found = next(r for r in range(pivot, size) if (rows[r] >> pivot) & 1)
+        rows[pivot], rows[found] = rows[found], rows[pivot]
+        for r in range(size):
+            if r != pivot and (rows[r] >> pivot) & 1:
+                rows[r] ^= rows[pivot]
+    inverse = [0] * size
+    for row in range(size):
+        for column in range(size):
+            if (rows[row] >> (size + column)) & 1:
+                inverse[column] |= 1 << row
+    return inverse
+
+
+def rows_of(columns, input_bits):
+    """Row i: the input bits that feed output bit i."""
+    rows = []
+    for row in range(CRC_BITS):
+        bits = 0
+        for column in range(input_bits):
+            if (columns[column] >> row) & 1:
+                bits |= 1 << column
+        rows.append(bits)
+    return rows
+
+
+def zero_bytes(count):
+    return [register_run(1 << bit, bytes(count)) for bit in range(CRC_BITS)]
+
+
+def main():
+    # Beat matrix: data bit j of a beat, from a zero register
+    beat_columns = []
+    for bit in range(BEAT_BITS):
+        data = (1 << bit).to_bytes(BEAT_BYTES, "little")
+        beat_columns.append(register_run(0, data))
+    shift_columns = zero_bytes(BEAT_BYTES)
+    # Beat 7 runs over its 14 bytes past the CRC range as if they were zero, which
+    # leaves the register 14 zero bytes too far; the tail matrix takes them back.
+    tail_columns = invert(zero_bytes(TAIL_BYTES))
+    first_constant = apply(shift_columns, MASK64)
+
+    # Fix-up: entry p is x^(8(249 - p)) mod P, the weight of flit byte p in the CRC
+    # register after byte 241 (x^64 of the byte's own shift-in, then 241 - p bytes).
+    one = 1 << (CRC_BITS - 1)
+    powers = [one]
+    for _ in range(1, FLIT_BYTES):
+        state = powers[-1]
+        for _ in range(8):
+            state = bit_step(state)
+        powers.append(state)
+    fixup = []
+    for position in range(FLIT_BYTES):
+        if position < COVERED_BYTES:
+            fixup.append(powers[COVERED_BYTES + 7 - position])
+        else:
+            fixup.append(0)
+
+    # Self-check against the plain CRC
+    import random
+
+    rng = random.Random(1)
+    for _ in range(20):
+        flit = bytearray(rng.getrandbits(8) for _ in range(FLIT_BYTES))
+        state = None
+        for beat in range(FLIT_BEATS):
+            chunk = bytearray(flit[BEAT_BYTES * beat : BEAT_BYTES * (beat + 1)])
+            if beat == FLIT_BEATS - 1:
+                for index in range(COVERED_BYTES - BEAT_BYTES * beat, BEAT_BYTES):
+                    chunk[index] = 0
+            data = int.from_bytes(chunk, "little")
+            shifted = first_constant if state is None else apply(shift_columns, state)
+            state = shifted ^ apply(beat_columns, data)
+        raw = apply(tail_columns, state) ^ MASK64
+        assert raw == crc64_xz(bytes(flit[:COVERED_BYTES]))
+        position = rng.randrange(COVERED_BYTES)
+        value = rng.randrange(1, 256)
+        fixed = bytearray(flit)
+        fixed[position] ^= value
+        weight = 0
+        for bit in range(8):
+            if (value >> bit) & 1:
+                term = fixup[position]
+                for _ in range(7 - bit):
+                    term = bit_step(term)
+                weight ^= term
+        assert raw ^ weight == crc64_xz(bytes(fixed[:COVERED_BYTES]))
+    assert crc64_xz(b"123456789") == 0x995DC9BBDF1939FA
+
+    lines = [
+        "// Generated by rtl/rx_checker/gen_rx_crc_tables.py, do not edit",
+        "// CRC-64/XZ constants of the receive checker, reflected register (bit i is x^(63-i))",
+        "package um_rx_crc_table_pkg;",
+        "",
+        f"  localparam logic [63:0] RX_CRC_FIRST_CONSTANT = 64'h{first_constant:016X};",
+        "",
+        "  // Row i holds the input bits that feed register bit i",
+        "  localparam logic [255:0] RX_CRC_BEAT_ROWS[64] = '{",
+    ]
+    beat_rows = rows_of(beat_columns, BEAT_BITS)
+    lines += [f"      256'h{row:064X}," for row in beat_rows]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += ["  };", "", "  localparam logic [63:0] RX_CRC_SHIFT_ROWS[64] = '{"]
+    lines += [f"      64'h{row:016X}," for row in rows_of(shift_columns, CRC_BITS)]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += ["  };", "", "  localparam logic [63:0] RX_CRC_TAIL_ROWS[64] = '{"]
+    lines += [f"      64'h{row:016X}," for row in rows_of(tail_columns, CRC_BITS)]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [
+        "  };",
+        "",
+        "  // Entry p is x^(8(249-p)) mod P for flit bytes 0-241 and zero past them",
+        "  localparam logic [63:0] RX_CRC_FIXUP[256] = '{",
+    ]
+    lines += [f"      64'h{value:016X}," for value in fixup]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += ["  };", "", "endpackage", ""]
+    OUTPUT.write_text("\n".join(lines))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,84 @@
+// Link control to send next: a pending go-back NAK for E, then the lowest queued selective
+// NAK unless the two flits before both carried a NAK, then the ACK of E - 1. The choice is
+// registered, so it trails the receiver state by one cycle. The sequencer takes at most one
+// choice per flit, so a choice is never taken twice.
+module um_lc_select
+  import um_pkg::*;
+  import um_rx_check_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     clear,
+    input  logic     [SEQ_WIDTH-1:0] expected_seq,
+    input  window_t                  pending,
+    input  logic                     goback_pending,
+    input  logic                     taken,
+    output lc_kind_e                 kind,
+    output logic     [SEQ_WIDTH-1:0] seq,
+    output window_t                  unqueue_mask,
+    output logic                     goback_taken,
+    output logic                     nak_sent,
+    output logic                     goback_sent
+);
+
+  logic     [          1:0] nak_history;
+  slot_t                    oldest_distance;
+  lc_kind_e                 kind_next;
+  logic     [SEQ_WIDTH-1:0] seq_next;
+  logic                     carries_nak;
+  logic     [SEQ_WIDTH-1:0] offer_distance;
+
+  assign oldest_distance = first_set_from(pending, slot_t'(expected_seq));
+
+  always_comb begin
+    if (goback_pending) begin
+      kind_next = LC_GOBACK;
+      seq_next  = expected_seq;
+    end else if (pending != '0 && nak_history != 2'b11) begin
+      kind_next = LC_NAK;
+      seq_next  = expected_seq + SEQ_WIDTH'(oldest_distance);
+    end else begin
+      kind_next = LC_ACK;
+      seq_next  = expected_seq - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kind <= LC_ACK;
+      seq  <= '1;
+    end else begin
+      kind <= kind_next;
+      seq  <= seq_next;
+    end
+  end
+
+  // Taken choice
+  assign carries_nak = kind == LC_NAK || kind == LC_GOBACK;
+  assign goback_taken = taken && kind == LC_GOBACK;
+  // A choice made just before E moved may name a number now behind E, whose slot already
+  // stands for a number 32 further on, so the dequeue is limited to the window.
+  assign offer_distance = seq - expected_seq;
+  assign unqueue_mask = (taken && kind == LC_NAK && offer_distance < SEQ_WIDTH'(WINDOW)) ? slot_bit(
+      slot_t'(seq)
+  ) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      nak_history <= '0;
+    end else if (taken) begin
+      nak_history <= {nak_history[0], carries_nak};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nak_sent    <= 1'b0;
+      goback_sent <= 1'b0;
+    end else begin
+      nak_sent    <= taken && kind == LC_NAK;
+      goback_sent <= goback_taken;
+    end
+  end
+
+endmodule
