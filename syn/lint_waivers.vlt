@@ -3,3 +3,20 @@
 // The IHP SRAM models are read only for their ports in the synthesis build.
 // They are PDK files that we do not edit, so their own style warnings are off.
 lint_off -file "*/libs.ref/sg13g2_sram/verilog/*"
+
+// The package names every field, code and offset of the documented format and
+// register map, and each build uses only part of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/um_pkg.sv"
+
+// The distributor frames flits by its own slot counter. first and last are
+// checked against it by the bound checkers only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_tx_beat_if.sv" -match "*'first'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_tx_beat_if.sv" -match "*'last'*"
+
+// Lane numbers per physical lane are kept on the interface for the bound
+// checker and the testbench, which compare them with the reversal decision.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_lane_status_if.sv" -match "*'lane_number'*"
+
+// The receive checker keeps its own copy of the held set, so the hold
+// buffer's slot_valid is read only by the bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_hold_if.sv" -match "*'slot_valid'*"

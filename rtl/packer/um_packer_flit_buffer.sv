@@ -73,6 +73,9 @@ module um_packer_flit_buffer
   always_ff @(posedge clk) begin
     if (plan.valid) begin
       plan_q.buffer         <= plan.buffer;
+      plan_q.first_class    <= plan.first_class;
+      plan_q.second_class   <= plan.second_class;
+      plan_q.second_entry   <= plan.second_entry;
       plan_q.first_offset   <= plan.first_offset;
       plan_q.first_dwords   <= plan.first_dwords;
       plan_q.write_start    <= plan.write_start;
