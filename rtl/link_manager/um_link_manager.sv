@@ -71,6 +71,7 @@ module um_link_manager
   logic                                train_expired;
   logic                                far_ready_or_up;
   logic                                far_gone;
+  logic                                far_restarted;
   logic                                retrain_trigger;
   logic                                restart_now;
   logic                                fatal_now;
@@ -154,6 +155,9 @@ module um_link_manager
     far_ready_or_up = (far_ready_valid && far_ready) || (far_state_valid && far_state == LINK_UP);
     far_gone = far_state_valid && far_state inside {LINK_DISABLED, LINK_LOCK, LINK_EXCHANGE,
         LINK_RETRAIN, LINK_FAILED};
+    // A far end that fell back while we check will not finish its check with us
+    far_restarted = far_state_valid && far_state inside {LINK_DISABLED, LINK_LOCK,
+        LINK_RETRAIN, LINK_FAILED};
     retrain_trigger = escalate_q || lost_active || degrade_event || far_gone || retrain_request;
     restart_now = link_restart && state != LINK_DISABLED && !restart_pending;
     fatal_now = fatal_q && !restart_pending && !(state inside {LINK_DISABLED, LINK_FAILED});
@@ -181,7 +185,7 @@ module um_link_manager
         end
       end
       LINK_CHECK: begin
-        if (lost_active || train_expired) begin
+        if (lost_active || train_expired || far_restarted) begin
           next_state = LINK_LOCK;
         end else if (good_traffic_q || (own_passed && far_ready_or_up)) begin
           next_state = LINK_UP;

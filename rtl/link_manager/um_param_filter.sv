@@ -1,9 +1,10 @@
 // Far-end parameter blocks, used only once two consecutive blocks agree.
 // Every param_valid block is compared with the one before it. While
 // require_usable is set (outside up) a block whose state is not exchange,
-// check or up breaks the chain and is not kept. The lane mask, session flag
-// and expected number are taken together, from a pair that agrees on all
-// three, and the state and ready bit each from a pair that agrees on it.
+// check or up breaks the chain for the lane mask, session flag and expected
+// number, which are taken together from a pair that agrees on all three. The
+// state and ready bit are taken from any two consecutive blocks that agree on
+// them, so a far end that fell back to lock is seen in check too.
 module um_param_filter
   import um_pkg::*;
 (
@@ -30,6 +31,9 @@ module um_param_filter
   param_block_t previous;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         previous_valid;
+  link_state_e  previous_state;
+  logic         previous_ready;
+  logic         previous_any_valid;
   logic         usable;
   logic         keep;
   logic         exchange_agree;
@@ -71,6 +75,19 @@ module um_param_filter
     end
   end
 
+  // Last block of any state
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      previous_any_valid <= 1'b0;
+      previous_state     <= LINK_DISABLED;
+      previous_ready     <= 1'b0;
+    end else if (param_valid) begin
+      previous_any_valid <= 1'b1;
+      previous_state     <= param.state;
+      previous_ready     <= param.ready;
+    end
+  end
+
   // State and ready
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -78,12 +95,12 @@ module um_param_filter
       far_state       <= LINK_DISABLED;
       far_ready_valid <= 1'b0;
       far_ready       <= 1'b0;
-    end else if (param_valid && keep && previous_valid) begin
-      if (previous.state == param.state) begin
+    end else if (param_valid && previous_any_valid) begin
+      if (previous_state == param.state) begin
         far_state_valid <= 1'b1;
         far_state       <= param.state;
       end
-      if (previous.ready == param.ready) begin
+      if (previous_ready == param.ready) begin
         far_ready_valid <= 1'b1;
         far_ready       <= param.ready;
       end

@@ -664,6 +664,21 @@ async def check_timeout(dut):
     assert 3000 <= env2.now - start_time <= 3004
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def check_sees_far_lock(dut):
+    """A side in check goes back to lock once two far blocks show lock, well before its time-out."""
+    env = await start(dut)
+    env.flit_error_rate = 1.0
+    env.far.train_timeout = 10**9
+    await env.wait_state(CHECK, 12 * BLOCK_PERIOD)
+    mark = env.now
+    env.far_rx.dead = 0xF
+    env.far.enter(LOCK)
+    await env.wait_state(LOCK, 4 * BLOCK_PERIOD)
+    assert env.now - mark <= 3 * BLOCK_PERIOD + 16, env.now - mark
+    assert not env.link_ups
+
+
 async def expect_retrain(env, trigger, label):
     mark = env.now
     trigger()
