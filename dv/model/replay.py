@@ -1,0 +1,318 @@
+"""Receiver and transmitter replay decisions, event by event.
+
+Time is in cycles and passed in by the caller. Sequence arithmetic is
+modulo 1,024 with the half-range rule.
+"""
+
+from collections import deque
+
+from .flit import KIND_ACK, KIND_GOBACK, KIND_NAK
+
+SEQ_SPACE = 1024
+HALF = 512
+RETRY_DEPTH = 64
+HOLD_DEPTH = 32
+
+
+def seq_add(a, b):
+    return (a + b) % SEQ_SPACE
+
+
+def seq_diff(a, b):
+    """(a - b) mod 1024."""
+    return (a - b) % SEQ_SPACE
+
+
+def at_or_after(a, b):
+    return seq_diff(a, b) < HALF
+
+
+def after(a, b):
+    return a != b and at_or_after(a, b)
+
+
+class ReceiverModel:
+    """E, H, R, the hold buffer, NAK marks and the queue of link control to send."""
+
+    def __init__(self, round_trip=160, nak_timeout=512, auto_release=True):
+        self.round_trip = round_trip
+        self.nak_timeout = nak_timeout
+        self.auto_release = auto_release
+        self.reset()
+
+    def reset(self):
+        self.E = 0
+        self.H = 0
+        self.R = 0
+        self.held = set()
+        self.released = []
+        self.nak_time = {}
+        self.nak_queue = deque()
+        self.goback_pending = None
+        self.goback_sent_for = None
+        self.bad_in_row = 0
+        self.nak_history = []  # the last two flits' link control kinds
+        self.timer_start = None
+        self.counters = {
+            "accepted": 0,
+            "duplicates": 0,
+            "hold_overflows": 0,
+            "naks": 0,
+            "gobacks": 0,
+        }
+
+    # helpers
+    def missing(self):
+        return self.E != self.H or self.E in self.nak_time
+
+    def _nak(self, seq, now):
+        self.nak_time[seq] = now
+        if seq not in self.nak_queue:
+            self.nak_queue.append(seq)
+        if seq == self.E:
+            self.timer_start = now
+
+    def _goback(self):
+        if self.goback_sent_for != self.E:
+            self.goback_pending = self.E
+
+    def _advance(self, now):
+        self.E = seq_add(self.E, 1)
+        while self.E in self.held:
+            self.held.discard(self.E)
+            self.E = seq_add(self.E, 1)
+        for seq in list(self.nak_time):
+            if not at_or_after(seq, self.E):
+                del self.nak_time[seq]
+        self.nak_queue = deque(s for s in self.nak_queue if at_or_after(s, self.E))
+        if after(self.E, self.H):
+            self.H = self.E
+        self.timer_start = now
+        if self.auto_release:
+            self.release_to(self.E)
+
+    def release_to(self, seq):
+        while self.R != seq and at_or_after(seq, self.R):
+            self.released.append(self.R)
+            self.R = seq_add(self.R, 1)
+
+    # events
+    def good_payload(self, seq, now=0):
+        """Returns 'accept', 'hold', 'overflow' or 'duplicate'."""
+        self.bad_in_row = 0
+        if seq == self.E:
+            self.counters["accepted"] += 1
+            self._advance(now)
+            return "accept"
+        if after(seq, self.E):
+            if seq_diff(seq, self.R) >= HOLD_DEPTH:
+                self.counters["hold_overflows"] += 1
+                self._goback()
+                return "overflow"
+            if seq in self.held:
+                self.counters["duplicates"] += 1
+                return "duplicate"
+            self.held.add(seq)
+            self.counters["accepted"] += 1
+            if at_or_after(seq, self.H):
+                number = self.H
+                while number != seq:
+                    if number not in self.nak_time:
+                        self._nak(number, now)
+                    number = seq_add(number, 1)
+                self.H = seq_add(seq, 1)
+            return "hold"
+        self.counters["duplicates"] += 1
+        return "duplicate"
+
+    def good_idle(self, announced, now=0):
+        self.bad_in_row = 0
+        if seq_diff(announced, self.R) > HOLD_DEPTH:
+            self._goback()
+        elif after(announced, self.H):
+            number = self.H
+            while number != announced:
+                if number not in self.nak_time:
+                    self._nak(number, now)
+                number = seq_add(number, 1)
+            self.H = announced
+        for seq in list(self.nak_time):
+            if at_or_after(seq, announced):
+                del self.nak_time[seq]
+        self.nak_queue = deque(s for s in self.nak_queue if not at_or_after(s, announced))
+
+    def bad_flit(self, now=0):
+        self.bad_in_row += 1
+        k = self.bad_in_row
+        if self.E in self.nak_time and now - self.nak_time[self.E] >= self.round_trip:
+            self._nak(self.E, now)
+            return self.E
+        candidate = seq_add(self.H, k - 1)
+        if candidate not in self.nak_time and seq_diff(candidate, self.R) < HOLD_DEPTH:
+            self._nak(candidate, now)
+            return candidate
+        return None
+
+    def tick(self, now):
+        """NAK retry timer: NAK E again when it expires with E missing."""
+        if not self.missing():
+            self.timer_start = None
+            return None
+        if self.timer_start is None:
+            self.timer_start = now
+        if now - self.timer_start >= self.nak_timeout:
+            self._nak(self.E, now)
+            return self.E
+        return None
+
+    def next_link_control(self):
+        """(kind, seq) for the next outgoing idle or payload flit."""
+        if self.goback_pending is not None and self.goback_pending == self.E:
+            self.goback_pending = None
+            self.goback_sent_for = self.E
+            self.counters["gobacks"] += 1
+            choice = (KIND_GOBACK, self.E)
+        elif self.nak_queue and not (
+            len(self.nak_history) == 2 and all(k in (KIND_NAK, KIND_GOBACK) for k in self.nak_history)
+        ):
+            self.counters["naks"] += 1
+            choice = (KIND_NAK, self.nak_queue.popleft())
+        else:
+            choice = (KIND_ACK, seq_diff(self.E, 1))
+        self.nak_history = (self.nak_history + [choice[0]])[-2:]
+        return choice
+
+
+class TransmitterModel:
+    """A, N, the retry buffer, selective and go-back replays and the replay timer."""
+
+    def __init__(self, round_trip=160, replay_timeout=1024, escalate=8):
+        self.round_trip = round_trip
+        self.replay_timeout = replay_timeout
+        self.escalate = escalate
+        self.reset()
+
+    def reset(self):
+        self.A = 0
+        self.N = 0
+        self.retry = {}
+        self.selective = deque()
+        self.goback_from = None
+        self.goback_next = None
+        self.replayed_at = {}
+        self.replay_count = 0
+        self.timer_start = None
+        self.escalations = 0
+        self.counters = {
+            "ignored": 0,
+            "protocol_errors": 0,
+            "replays_selective": 0,
+            "replays_goback": 0,
+            "timeouts": 0,
+        }
+
+    @property
+    def outstanding(self):
+        return seq_diff(self.N, self.A)
+
+    def _free_to(self, new_a):
+        while self.A != new_a:
+            self.retry.pop(self.A, None)
+            self.A = seq_add(self.A, 1)
+        self.selective = deque(s for s in self.selective if at_or_after(s, self.A))
+        if self.goback_next is not None and not at_or_after(self.goback_next, self.A):
+            self.goback_next = self.A if self.A != self.N else None
+
+    def receive(self, kind, seq, now=0):
+        """Apply a received ACK, NAK or go-back. Returns what was done."""
+        distance = seq_diff(seq, self.A)
+        window = self.outstanding
+        if kind == KIND_ACK:
+            if distance < window:
+                self._free_to(seq_add(seq, 1))
+                self.timer_start = now
+                self.replay_count = 0
+                return "freed"
+            if seq == seq_diff(self.A, 1):
+                return "nothing"
+            if seq == self.N:
+                self.counters["protocol_errors"] += 1
+                return "protocol_error"
+            self.counters["ignored"] += 1
+            return "ignored"
+        if kind == KIND_NAK and distance < window:
+            if seq in self.selective:
+                return "repeat"
+            last = self.replayed_at.get(seq)
+            if last is not None and now - last < self.round_trip:
+                return "repeat"
+            self.selective.append(seq)
+            return "queued"
+        if kind == KIND_GOBACK and distance < window:
+            if self.goback_from == seq and self.goback_next is not None:
+                return "repeat"
+            self._free_to(seq)
+            self.goback_from = seq
+            self.goback_next = seq
+            self.selective = deque(s for s in self.selective if not at_or_after(s, seq))
+            self.counters["replays_goback"] += 1
+            return "goback"
+        self.counters["ignored"] += 1
+        return "ignored"
+
+    def link_up(self, far_expected):
+        """Free every flit before the far end's expected number and go back from it."""
+        if at_or_after(far_expected, self.A) and seq_diff(far_expected, self.A) <= self.outstanding:
+            self._free_to(far_expected)
+        if self.outstanding:
+            self.goback_from = self.A
+            self.goback_next = self.A
+            self.counters["replays_goback"] += 1
+
+    def tick(self, now):
+        if not self.outstanding:
+            self.timer_start = None
+            return None
+        if self.timer_start is None:
+            self.timer_start = now
+        if now - self.timer_start >= self.replay_timeout:
+            self.counters["timeouts"] += 1
+            self.timer_start = now
+            self.goback_from = self.A
+            self.goback_next = self.A
+            self.counters["replays_goback"] += 1
+            return "timeout"
+        return None
+
+    def _count_replay(self, seq):
+        if seq == self.A:
+            self.replay_count += 1
+            if self.replay_count >= self.escalate:
+                self.escalations += 1
+                self.replay_count = 0
+                return True
+        return False
+
+    def next_flit(self, payload_ready, now=0):
+        """('replay', seq), ('payload', seq) or ('idle', N) at a flit boundary."""
+        if self.goback_next is not None:
+            seq = self.goback_next
+            nxt = seq_add(seq, 1)
+            self.goback_next = nxt if nxt != self.N else None
+            self.replayed_at[seq] = now
+            self._count_replay(seq)
+            return ("replay", seq)
+        if self.selective:
+            seq = self.selective.popleft()
+            self.replayed_at[seq] = now
+            self.counters["replays_selective"] += 1
+            self._count_replay(seq)
+            return ("replay", seq)
+        if payload_ready and self.outstanding < RETRY_DEPTH:
+            seq = self.N
+            self.retry[seq] = now
+            self.N = seq_add(self.N, 1)
+            if self.timer_start is None:
+                self.timer_start = now
+            return ("payload", seq)
+        return ("idle", self.N)

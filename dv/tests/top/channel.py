@@ -1,0 +1,429 @@
+"""Lane channel between two links, and the lane monitor that checks every flit on it."""
+
+import random
+from collections import deque
+
+import reedsolo
+
+import modelpath  # noqa: F401
+from model import fec, flit, framing, lanes
+from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_IDLE, TYPE_PAYLOAD
+from model.replay import ReceiverModel, at_or_after, seq_add, seq_diff
+
+MASK64 = (1 << 64) - 1
+LANE_LATENCY = 40
+MAX_SKEW = 16
+
+STATE_CHECK = 3
+STATE_UP = 4
+
+
+class Direction:
+    """One direction of the channel: per-lane delay lines, skew, reversal, errors and dead lanes."""
+
+    def __init__(self, name, rng, latency=LANE_LATENCY, skew=(0, 0, 0, 0), reversed_lanes=False):
+        self.name = name
+        self.rng = rng
+        self.skew = list(skew)
+        self.reversed = reversed_lanes
+        self.lines = [deque([(0, 1)] * (latency + skew[lane])) for lane in range(4)]
+        self.masks = {}
+        self.bit_error_rate = [0.0] * 4
+        self.countdown = [None] * 4
+        self.dead = {}  # lane -> set of "valid", "detect", "noise"
+        self.cycle = 0
+        self.bits_flipped = 0
+
+    def set_bit_error_rate(self, rate, lanes_hit=(0, 1, 2, 3)):
+        for lane in range(4):
+            self.bit_error_rate[lane] = rate if lane in lanes_hit else 0.0
+            self.countdown[lane] = self._gap(lane) if self.bit_error_rate[lane] else None
+
+    def _gap(self, lane):
+        rate = self.bit_error_rate[lane]
+        # geometric gap between bit errors
+        return int(self.rng.expovariate(rate)) if rate else None
+
+    def add_mask(self, cycle, lane, mask):
+        key = (cycle, lane)
+        self.masks[key] = self.masks.get(key, 0) ^ (mask & MASK64)
+
+    def kill(self, lane, how=("valid", "detect")):
+        self.dead[lane] = set(how)
+
+    def revive(self, lane):
+        self.dead.pop(lane, None)
+
+    def push(self, words, idle):
+        """Take the transmitter's words of this cycle. Returns the cycle number used as key."""
+        cycle = self.cycle
+        for lane in range(4):
+            countdown = self.countdown[lane]
+            if countdown is not None:
+                mask = 0
+                while countdown < 64:
+                    mask |= 1 << countdown
+                    countdown += 1 + self._gap(lane)
+                self.countdown[lane] = countdown - 64
+                if mask:
+                    self.add_mask(cycle, lane, mask)
+            self.lines[lane].append((words[lane], cycle, idle >> lane & 1))
+        self.cycle += 1
+        return cycle
+
+    def pop(self):
+        """Words for the receiver: (data as 256-bit int, valid mask, signal detect mask)."""
+        data = 0
+        valid = 0
+        detect = 0
+        for lane in range(4):
+            entry = self.lines[lane].popleft()
+            if len(entry) == 2:
+                word, mask, idle = 0, 0, 1
+            else:
+                word, cycle, idle = entry
+                mask = self.masks.pop((cycle, lane), 0)
+                if mask:
+                    self.bits_flipped += bin(mask).count("1")
+            word ^= mask
+            out_lane = 3 - lane if self.reversed else lane
+            how = self.dead.get(lane)
+            lane_valid = 1
+            lane_detect = 1
+            if how:
+                if "noise" in how:
+                    word = self.rng.getrandbits(64)
+                if "valid" in how:
+                    lane_valid = 0
+                if "detect" in how:
+                    lane_detect = 0
+            data |= word << (64 * out_lane)
+            valid |= lane_valid << out_lane
+            detect |= lane_detect << out_lane
+        return data, valid, detect
+
+
+class MonitorError(AssertionError):
+    pass
+
+
+class LaneMonitor:
+    """Checks one direction at the transmitter's lanes and judges each flit as the receiver must.
+
+    `tx` names the sending side and `rx` the receiving side. `peer` is the
+    monitor of the opposite direction, which delivers the ACKs and NAKs that
+    this transmitter receives.
+    """
+
+    GALOIS_SAMPLE = 16
+
+    def __init__(self, name, channel, log, grace=64, check_galois=None):
+        self.name = name
+        self.channel = channel
+        self.log = log
+        self.grace = grace
+        self.check_galois = check_galois
+        self.deframer = lanes.Deframer()
+        self.codec = reedsolo.RSCodec(nsym=2, fcr=0, prim=0x11D, generator=2, c_exp=8)
+        self.peer = None
+        self.policies = []
+        self.errors = []
+        self.galois_rows = {0: [], 1: [], 2: []}
+        self.correction_rows = []
+        self.word_cycles = None
+        self.cycle = 0
+        self.counts = {
+            "flits": 0,
+            "payload": 0,
+            "idle": 0,
+            "control": 0,
+            "new_payload": 0,
+            "replayed": 0,
+            "bad": 0,
+            "uncorrectable": 0,
+            "crc_errors": 0,
+            "corrected_bytes": 0,
+            "acks": 0,
+            "naks": 0,
+            "gobacks": 0,
+            "naks_delivered": 0,
+            "gobacks_delivered": 0,
+            "max_outstanding": 0,
+            "session_resets": 0,
+        }
+        self.payload_times = []
+        self.events = []
+        self.far_block = None
+        self.state = None
+        self.receiver = ReceiverModel(auto_release=True)
+        self.new_session()
+
+    # sequence and session tracking
+    def new_session(self):
+        self.next_seq = 0
+        self.acked = 0  # A: the oldest unacknowledged as delivered to the transmitter
+        self.ack_times = deque()
+        self.sent_payload = {}
+        self.acked_early = 0
+        self.decoder = framing.FlitDecoder()
+        self.wire_messages = [[] for _ in range(4)]
+        self.last_ack = None
+        self.session = None
+
+    def fail(self, text):
+        message = f"{self.name} cycle {self.cycle}: {text}"
+        self.errors.append(message)
+        self.log.error(message)
+
+    def observe(self, words, idle, cycle):
+        self.cycle = cycle
+        for event in self.deframer.push(words, idle):
+            if event[0] == "block":
+                self._block(event[1], event[2])
+            elif event[0] == "flit":
+                active = event[3]
+                words_per_flit = 32 // len(active)
+                self._flit(event[1], active, list(range(cycle - words_per_flit + 1, cycle + 1)))
+
+    def _block(self, lane, block):
+        if block.reserved:
+            self.fail(f"block on lane {lane} has reserved bits {block.reserved:#x}")
+        if block.lane != lane:
+            self.fail(f"transmit lane {lane} sends lane number {block.lane}")
+        previous = self.session
+        self.session = block.session
+        self.state = block.state
+        if previous == 1 and block.session == 0:
+            self.counts["session_resets"] += 1
+            self.new_session()
+            self.session = 0
+            if self.peer is not None:
+                self.peer.receiver_session_end()
+        # link-up frees flits before the far end's advertised expected number
+        if self.peer is not None and block.state in (2, 3):
+            self.peer.far_expected(block.expected_seq, self.cycle)
+
+    def receiver_session_end(self):
+        self.receiver = ReceiverModel(auto_release=True)
+
+    def far_expected(self, expected, cycle):
+        """The far end's expected number as advertised in its blocks."""
+        if at_or_after(expected, self.acked) and seq_diff(expected, self.acked) <= seq_diff(
+            self.next_seq, self.acked
+        ):
+            self.ack_times.append((cycle + LANE_LATENCY, expected))
+            self._early(expected)
+
+    def _error_pattern(self, active, cycles):
+        words_per_flit = 32 // len(active)
+        stamps = cycles[-words_per_flit:]
+        masks = [[self.channel.masks.get((cycle, lane), 0) for cycle in stamps] for lane in active]
+        if not any(any(row) for row in masks):
+            return None
+        return lanes.unstripe(masks)
+
+    def _flit(self, clean, active, cycles):
+        counts = self.counts
+        counts["flits"] += 1
+        self._check_encoding(clean)
+        parsed = flit.parse_flit(clean)
+        info = {"parsed": parsed, "active": active, "cycles": list(cycles[-32 // len(active) :])}
+        for policy in self.policies:
+            policy(self, info)
+        pattern = self._error_pattern(active, cycles)
+        if pattern is None:
+            judged = flit.Judgement(True, False, False, [], clean)
+        else:
+            received = bytes(a ^ b for a, b in zip(clean, pattern))
+            judged = flit.check_flit(received)
+            self._check_correction(received, judged)
+        arrival = cycles[-1] + LANE_LATENCY
+        if not judged.good:
+            counts["bad"] += 1
+            counts["uncorrectable"] += judged.uncorrectable
+            counts["crc_errors"] += judged.crc_error
+        else:
+            counts["corrected_bytes"] += len(judged.corrected_positions)
+        kind = parsed.flit_type
+        if kind == TYPE_CONTROL:
+            counts["control"] += 1
+            if parsed.seq or parsed.records or parsed.link_control.encode() or any(parsed.payload_dwords):
+                self.fail("control flit with non-zero fields")
+            return
+        if kind not in (TYPE_PAYLOAD, TYPE_IDLE):
+            self.fail(f"reserved flit type {kind}")
+            return
+        control = parsed.link_control
+        if control.kind == 0:
+            self.fail(f"{'payload' if kind == TYPE_PAYLOAD else 'idle'} flit with link control kind none")
+        self._check_link_control(control, arrival)
+        if judged.good and self.peer is not None:
+            self.peer.deliver_link_control(control, arrival)
+        if kind == TYPE_IDLE:
+            counts["idle"] += 1
+            if parsed.records or any(parsed.payload_dwords):
+                self.fail("idle flit with records or payload")
+            if parsed.seq != self.next_seq:
+                self.fail(f"idle announces {parsed.seq}, next payload number is {self.next_seq}")
+            if judged.good:
+                self.receiver.good_idle(parsed.seq, arrival)
+            else:
+                self.receiver.bad_flit(arrival)
+            return
+        counts["payload"] += 1
+        self._payload(parsed, clean, arrival, cycles[0] + LANE_LATENCY)
+        if judged.good:
+            self.receiver.good_payload(parsed.seq, arrival)
+        else:
+            self.receiver.bad_flit(arrival)
+
+    def _payload(self, parsed, clean, arrival, first_word):
+        seq = parsed.seq
+        body = clean[0:2] + clean[6:242]
+        self._retire_acks(first_word)
+        if seq == self.next_seq:
+            self.counts["new_payload"] += 1
+            self.payload_times.append(arrival)
+            self.sent_payload[seq] = body
+            self.next_seq = seq_add(seq, 1)
+            outstanding = seq_diff(self.next_seq, self.acked_early)
+            self.counts["max_outstanding"] = max(self.counts["max_outstanding"], outstanding)
+            if outstanding > 64:
+                self.fail(f"{outstanding} flits outstanding (A={self.acked_early}, N={self.next_seq})")
+            self._decode_wire(parsed)
+            return
+        self.counts["replayed"] += 1
+        if seq_diff(seq, self.acked) >= seq_diff(self.next_seq, self.acked):
+            self.fail(f"payload {seq} replayed after its ACK or never sent (A={self.acked}, N={self.next_seq})")
+            return
+        if self.sent_payload.get(seq) != body:
+            self.fail(f"replay of {seq} differs from the original")
+
+    def _decode_wire(self, parsed):
+        records = framing.read_directory(parsed.payload_dwords, parsed.records)
+        try:
+            committed = self.decoder.decode(records, parsed.payload_dwords)
+        except framing.DecodeError as error:
+            self.fail(f"flit {parsed.seq} breaks the decoding rules: {error}")
+            return
+        count = len(records)
+        last = framing.last_data_dword(count)
+        raw = parsed.raw
+        for index in range(count, 16):
+            if raw[241 - index] and 241 - index > 6 + 4 * last + 3:
+                self.fail(f"flit {parsed.seq} directory byte {index} not zero")
+        for msg_class, dwords in committed:
+            self.wire_messages[msg_class].append(dwords)
+
+    def _early(self, new_acked):
+        if at_or_after(new_acked, self.acked_early) and seq_diff(new_acked, self.acked_early) <= seq_diff(
+            self.next_seq, self.acked_early
+        ):
+            self.acked_early = new_acked
+
+    def _retire_acks(self, now):
+        while self.ack_times and self.ack_times[0][0] + self.grace <= now:
+            _, new_acked = self.ack_times.popleft()
+            if at_or_after(new_acked, self.acked) and seq_diff(new_acked, self.acked) <= seq_diff(
+                self.next_seq, self.acked
+            ):
+                self.acked = new_acked
+
+    def deliver_link_control(self, control, arrival):
+        """A good flit from the far end carried this link control to our transmitter."""
+        if control.kind == KIND_ACK:
+            window = seq_diff(self.next_seq, self.acked)
+            if seq_diff(control.seq, self.acked) < window:
+                self.ack_times.append((arrival, seq_add(control.seq, 1)))
+                self._early(seq_add(control.seq, 1))
+        elif control.kind == KIND_GOBACK:
+            self.counts["gobacks_delivered"] += 1
+            window = seq_diff(self.next_seq, self.acked)
+            if seq_diff(control.seq, self.acked) < window:
+                self.ack_times.append((arrival, control.seq))
+                self._early(control.seq)
+        elif control.kind == KIND_NAK:
+            self.counts["naks_delivered"] += 1
+
+    def _check_link_control(self, control, arrival):
+        """The receiver of this direction's far end sends link control about our flits."""
+        # this monitor's flits carry the link control of the transmitting side's receiver,
+        # which is judged by the peer monitor
+        peer = self.peer
+        if peer is None:
+            return
+        receiver = peer.receiver
+        if control.kind == KIND_ACK:
+            self.counts["acks"] += 1
+            if not at_or_after(receiver.E, seq_add(control.seq, 1)):
+                self.fail(f"ACK {control.seq} before flit {control.seq} was received in order (E={receiver.E})")
+        elif control.kind == KIND_NAK:
+            self.counts["naks"] += 1
+        elif control.kind == KIND_GOBACK:
+            self.counts["gobacks"] += 1
+
+    def _check_encoding(self, clean):
+        if fec.rs_encode_flit(clean) != clean:
+            self.fail("check symbols wrong")
+        if not flit.parse_flit(clean).crc_ok:
+            self.fail("CRC wrong")
+        for index in range(3):
+            positions = fec.CODEWORD_INDICES[index]
+            codeword = bytes(clean[p] for p in positions)
+            if bytes(self.codec.encode(codeword[:-2])) != codeword:
+                self.fail(f"codeword {index} check symbols disagree with reedsolo")
+        if self.counts["flits"] % self.GALOIS_SAMPLE == 1:
+            for index in range(3):
+                self.galois_rows[index].append([clean[p] for p in fec.CODEWORD_INDICES[index]])
+
+    def _check_correction(self, received, judged):
+        for index in range(3):
+            positions = fec.CODEWORD_INDICES[index]
+            codeword = bytes(received[p] for p in positions)
+            try:
+                reference = bytes(self.codec.decode(codeword)[1])
+                reference_ok = True
+            except reedsolo.ReedSolomonError:
+                reference_ok = False
+            ours_ok = not judged_uncorrectable(received, index)
+            if ours_ok != reference_ok:
+                self.fail(f"codeword {index}: model and reedsolo disagree on correctability")
+            elif ours_ok and bytes(judged.flit[p] for p in positions) != reference:
+                self.fail(f"codeword {index}: model and reedsolo correct differently")
+            self.correction_rows.append((index, list(codeword), ours_ok))
+
+    def finish_galois(self):
+        """Cross-check sampled flits and every correction with galois."""
+        if self.check_galois is None:
+            return
+        self.check_galois(self)
+
+
+def judged_uncorrectable(received, index):
+    positions = fec.CODEWORD_INDICES[index]
+    return not fec.decode_codeword([received[p] for p in positions])[2]
+
+
+def galois_checker():
+    import numpy as np
+
+    from model.references import galois_rs
+
+    field, code = galois_rs()
+
+    def check(monitor):
+        for index, rows in monitor.galois_rows.items():
+            if not rows:
+                continue
+            array = np.array(rows)
+            if not np.array_equal(np.array(code.encode(field(array[:, :-2]))), array):
+                monitor.fail(f"codeword {index} check symbols disagree with galois")
+        for index, codeword, ours_ok in monitor.correction_rows[:200]:
+            decoded, count = code.decode(field(codeword), output="codeword", errors=True)
+            galois_ok = int(count) > 0 or (int(count) == 0 and fec.syndromes(codeword) == (0, 0))
+            if galois_ok != ours_ok:
+                monitor.fail(f"codeword {index}: model and galois disagree on correctability")
+            elif ours_ok and [int(v) for v in np.array(decoded)] != fec.decode_codeword(codeword)[0]:
+                monitor.fail(f"codeword {index}: model and galois correct differently")
+
+    return check

@@ -1,0 +1,382 @@
+"""Top-level environment: two links (or one looped back), lane channel, message traffic and scoreboard."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from channel import LANE_LATENCY, Direction, LaneMonitor, galois_checker
+
+CLOCK_NS = 12.5
+LENGTH = os.environ.get("UM_TOP_LENGTH", "short")
+LONG = LENGTH == "long"
+
+# registers
+REG_ID = 0x000
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_LANE_STATUS = 0x010
+REG_OCCUPANCY = 0x038
+REG_COUNTERS = 0x060
+COUNTER_NAMES = [
+    "FLITS_SENT",
+    "FLITS_RECEIVED",
+    "UNCORRECTABLE",
+    "CRC_ERRORS",
+    "DUPLICATES",
+    "HOLD_OVERFLOWS",
+    "NAKS_SENT",
+    "GOBACKS_SENT",
+    "REPLAYS_SELECTIVE",
+    "REPLAYS_GOBACK",
+    "REPLAY_TIMEOUTS",
+    "ESCALATIONS",
+    "IGNORED",
+    "PROTOCOL_ERRORS",
+    "INGRESS_DROPS",
+    "INGRESS_ABORTS",
+    "RETRY_DISCARDED",
+    "RETRAINS",
+    "DEGRADES",
+    "SESSION_ENDS",
+]
+
+
+class TestFailure(AssertionError):
+    __test__ = False
+
+
+def random_pauses(rng, rate):
+    while True:
+        yield 1 if rng.random() < rate else 0
+
+
+def set_signal(handle, value):
+    handle.value = value
+
+
+class Side:
+    """One link instance: message ports, registers and the scoreboard of what it sent."""
+
+    def __init__(self, env, prefix):
+        dut = env.dut
+        self.env = env
+        self.prefix = prefix
+        self.name = prefix.rstrip("_").upper()
+        self.rst_n = getattr(dut, f"{prefix}rst_n")
+        self.tx_data = getattr(dut, f"{prefix}phy_tx_data")
+        self.tx_idle = getattr(dut, f"{prefix}phy_tx_idle")
+        self.rx_data = getattr(dut, f"{prefix}phy_rx_data")
+        self.rx_valid = getattr(dut, f"{prefix}phy_rx_valid")
+        self.signal_detect = getattr(dut, f"{prefix}phy_signal_detect")
+        self.sources = []
+        self.sinks = []
+        for index in range(4):
+            source = AxiStreamSource(
+                AxiStreamBus.from_prefix(dut, f"{prefix}s_axis{index}"),
+                dut.clk,
+                self.rst_n,
+                reset_active_level=False,
+            )
+            sink = AxiStreamSink(
+                AxiStreamBus.from_prefix(dut, f"{prefix}m_axis{index}"),
+                dut.clk,
+                self.rst_n,
+                reset_active_level=False,
+            )
+            source.log.setLevel("WARNING")
+            sink.log.setLevel("WARNING")
+            self.sources.append(source)
+            self.sinks.append(sink)
+        self._apb = None
+        # scoreboard: what this side's sources sent, per class, and what the far end delivered
+        self.sent = [[] for _ in range(4)]
+        self.delivered = [[] for _ in range(4)]
+        self.delivered_bytes = []  # (cycle, bytes) at this side's sinks
+        self.sent_count = [0] * 4
+        self.lost_ok = [0] * 4  # messages allowed to be lost at a session end
+        self.gaps_allowed = 0
+        self.gaps = [0] * 4
+        self.skipped = [0] * 4
+        self.queued = [0] * 4
+        self.flushed = 0
+        self.peer = None
+
+    @property
+    def apb(self):
+        # made on first use: an idle master still costs a trigger every cycle
+        if self._apb is None:
+            dut = self.env.dut
+            self._apb = ApbMaster(ApbBus.from_prefix(dut, f"{self.prefix}apb"), dut.clk)
+            self._apb.log.setLevel("WARNING")
+        return self._apb
+
+    async def read(self, address):
+        data = await self.apb.read(address)
+        return data if isinstance(data, int) else int.from_bytes(data, "little")
+
+    async def write(self, address, value):
+        await self.apb.write(address, value)
+
+    async def counters(self):
+        values = {}
+        for index, name in enumerate(COUNTER_NAMES):
+            values[name] = await self.read(REG_COUNTERS + 4 * index)
+        return values
+
+    def set_backpressure(self, rate, rng):
+        for sink in self.sinks:
+            if rate:
+                sink.set_pause_generator(random_pauses(random.Random(rng.random()), rate))
+            else:
+                sink.clear_pause_generator()
+
+    def set_source_pauses(self, rate, rng):
+        for source in self.sources:
+            if rate:
+                source.set_pause_generator(random_pauses(random.Random(rng.random()), rate))
+            else:
+                source.clear_pause_generator()
+
+
+class Env:
+    """Clock, resets, the channel loop and the checks shared by every top-level test."""
+
+    def __init__(self, dut, mode="pair", seed=1, skew=None, reversed_lanes=(False, False), latency=LANE_LATENCY):
+        self.dut = dut
+        self.mode = mode
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.cycle = 0
+        self.a = Side(self, "a_")
+        self.b = Side(self, "b_") if mode == "pair" else self.a
+        self.a.peer = self.b
+        self.b.peer = self.a
+        skew = skew or ((0, 0, 0, 0), (0, 0, 0, 0))
+        self.ab = Direction("A->B", random.Random(seed + 1), latency, skew[0], reversed_lanes[0])
+        self.ba = Direction("B->A", random.Random(seed + 2), latency, skew[1], reversed_lanes[1]) if mode == "pair" else None
+        check = galois_checker()
+        self.mon_ab = LaneMonitor("A->B" if mode == "pair" else "A->A", self.ab, self.log, check_galois=check)
+        if mode == "pair":
+            self.mon_ba = LaneMonitor("B->A", self.ba, self.log, check_galois=check)
+            self.mon_ab.peer = self.mon_ba
+            self.mon_ba.peer = self.mon_ab
+        else:
+            self.mon_ba = self.mon_ab
+            self.mon_ab.peer = self.mon_ab
+        self.failures = []
+        self.max_cycles = None
+        self.in_reset = {self.a.name: True, self.b.name: True}
+        self.hold_rx = {self.a.name: False, self.b.name: False}
+        self.scoreboard_tasks = []
+
+    # bring-up
+    async def start(self, release_a=0, release_b=0, max_cycles=200_000):
+        dut = self.dut
+        self.max_cycles = max_cycles
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        sides = [self.a] if self.mode == "loop" else [self.a, self.b]
+        for side in sides:
+            bus = ApbBus.from_prefix(dut, f"{side.prefix}apb")
+            bus.psel.value = 0
+            bus.penable.value = 0
+            side.rst_n.value = 0
+            side.rx_data.value = 0
+            side.rx_valid.value = 0
+            side.signal_detect.value = 0
+        cocotb.start_soon(self._channel_loop())
+        for side in sides:
+            for index in range(4):
+                cocotb.start_soon(self._collect(side, index))
+        await self.cycles(4)
+        releases = sorted([(release_a, self.a)] + ([] if self.mode == "loop" else [(release_b, self.b)]), key=lambda r: r[0])
+        elapsed = 0
+        for when, side in releases:
+            if when > elapsed:
+                await self.cycles(when - elapsed)
+                elapsed = when
+            await self.release(side)
+
+    async def release(self, side):
+        await FallingEdge(self.dut.clk)
+        side.rst_n.value = 1
+        self.in_reset[side.name] = False
+
+    async def reset(self, side, cycles=8):
+        await FallingEdge(self.dut.clk)
+        side.rst_n.value = 0
+        self.in_reset[side.name] = True
+        await self.cycles(cycles)
+        await self.release(side)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def _channel_loop(self):
+        dut = self.dut
+        pair = self.mode == "pair"
+        a, b = self.a, self.b
+        last_a = (None, None, None)
+        last_b = (None, None, None)
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if self.max_cycles is not None and self.cycle > self.max_cycles:
+                self.fail(f"watchdog: {self.max_cycles} cycles")
+                raise TestFailure(f"watchdog: test still running after {self.max_cycles} cycles")
+            a_data = a.tx_data.value.to_unsigned()
+            a_idle = a.tx_idle.value.to_unsigned()
+            a_words = tuple((a_data >> (64 * lane)) & 0xFFFFFFFFFFFFFFFF for lane in range(4))
+            cycle = self.ab.push(a_words, a_idle)
+            self.mon_ab.observe(a_words, a_idle, cycle)
+            out = self.ab.pop()
+            if pair:
+                b_data = b.tx_data.value.to_unsigned()
+                b_idle = b.tx_idle.value.to_unsigned()
+                b_words = tuple((b_data >> (64 * lane)) & 0xFFFFFFFFFFFFFFFF for lane in range(4))
+                cycle = self.ba.push(b_words, b_idle)
+                self.mon_ba.observe(b_words, b_idle, cycle)
+                back = self.ba.pop()
+                last_b = self._drive(b, out, last_b)
+                last_a = self._drive(a, back, last_a)
+            else:
+                last_a = self._drive(a, out, last_a)
+
+    def _drive(self, side, values, last):
+        data, valid, detect = values
+        side.rx_data.value = data
+        if valid != last[1]:
+            side.rx_valid.value = valid
+        if detect != last[2]:
+            side.signal_detect.value = detect
+        return values
+
+    def fail(self, text):
+        self.failures.append(text)
+        self.log.error(text)
+
+    # traffic
+    def message(self, rng, size):
+        return bytes(rng.getrandbits(8) for _ in range(size))
+
+    def send(self, side, msg_class, data):
+        def complete(frame):
+            # a frame cut short by a reset of its own side was never sent
+            if self.in_reset[side.name]:
+                side.flushed += 1
+            else:
+                side.sent[msg_class].append(data)
+
+        side.queued[msg_class] += 1
+        side.sources[msg_class].send_nowait(AxiStreamFrame(data, tx_complete=complete))
+
+    async def _collect(self, side, index):
+        sink = side.sinks[index]
+        far = side.peer
+        while True:
+            frame = await sink.recv()
+            data = bytes(frame.tdata)
+            side.delivered_bytes.append((self.cycle, len(data)))
+            expected = far.sent[index]
+            got = side.delivered[index]
+            got.append(data)
+            pointer = side.pointer[index] if hasattr(side, "pointer") else 0
+            if not hasattr(side, "pointer"):
+                side.pointer = [0] * 4
+            if pointer < len(expected) and data == expected[pointer]:
+                side.pointer[index] = pointer + 1
+                continue
+            # a session end may lose a run of messages, never reorder or repeat them
+            if far.gaps_allowed > far.gaps[index] and data in expected[pointer:]:
+                found = expected.index(data, pointer)
+                far.gaps[index] += 1
+                far.skipped[index] += found - pointer
+                side.pointer[index] = found + 1
+                self.log.info(f"{side.name} class {index}: messages {pointer}..{found - 1} lost at a session end")
+                continue
+            self.fail(
+                f"{side.name} class {index}: delivered message {len(got) - 1} ({len(data)} bytes) is not "
+                f"message {pointer} sent by {far.name} ({len(expected)} sent)"
+            )
+
+    async def traffic(self, side, count, sizes=(8, 512), classes=(0, 1, 2, 3), gap=0):
+        """Queue `count` random messages per class on `side` and return."""
+        rng = self.rng
+        for _ in range(count):
+            for msg_class in classes:
+                if isinstance(sizes, (list, tuple)) and len(sizes) == 2 and sizes[0] < sizes[1]:
+                    size = 4 * rng.randint(sizes[0] // 4, sizes[1] // 4)
+                else:
+                    size = sizes[0]
+                self.send(side, msg_class, self.message(rng, size))
+
+    def up_flits(self):
+        return [m.counts["idle"] + m.counts["payload"] for m in (self.mon_ab, self.mon_ba)]
+
+    async def wait_link_up(self, limit=25_000, since=(0, 0)):
+        """Wait for idle or payload flits both ways, which only an up side sends, after `since`."""
+        start = self.cycle
+        while True:
+            up_ab, up_ba = (now - before for now, before in zip(self.up_flits(), since))
+            if up_ab > 0 and up_ba > 0:
+                return self.cycle - start
+            if self.cycle - start > limit:
+                raise TestFailure(
+                    f"link not up after {limit} cycles (flits A->B {self.mon_ab.counts['flits']}, "
+                    f"control {self.mon_ab.counts['control']}; B->A {self.mon_ba.counts['flits']})"
+                )
+            await self.cycles(64)
+
+    async def drain(self, limit=100_000):
+        """Wait until every sent message is delivered."""
+        start = self.cycle
+        sides = [self.a] if self.mode == "loop" else [self.a, self.b]
+        while True:
+            pending = sum(
+                side.queued[c] - len(side.peer.delivered[c]) - side.skipped[c] - side.lost_ok[c]
+                for side in sides
+                for c in range(4)
+            ) - sum(side.flushed for side in sides)
+            if pending <= 0:
+                return self.cycle - start
+            if self.cycle - start > limit:
+                detail = ", ".join(
+                    f"{side.name}{c}:{len(side.peer.delivered[c])}/{len(side.sent[c])}"
+                    for side in sides
+                    for c in range(4)
+                )
+                raise TestFailure(f"{pending} messages not delivered after {limit} cycles ({detail})")
+            await self.cycles(64)
+
+    def check(self):
+        """End-of-test checks: monitor errors, wire streams, galois cross-check."""
+        monitors = [self.mon_ab] if self.mode == "loop" else [self.mon_ab, self.mon_ba]
+        for monitor in monitors:
+            monitor.finish_galois()
+            self.failures += monitor.errors
+        pairs = [(self.mon_ab, self.a)] if self.mode == "loop" else [(self.mon_ab, self.a), (self.mon_ba, self.b)]
+        for monitor, side in pairs:
+            for msg_class in range(4):
+                wire = [b"".join(d.to_bytes(4, "little") for d in dwords) for dwords in monitor.wire_messages[msg_class]]
+                sent = side.sent[msg_class]
+                if wire != sent[: len(wire)] and not side.gaps_allowed:
+                    first = next(i for i, (w, s) in enumerate(zip(wire + [None], sent + [None])) if w != s)
+                    self.fail(f"{monitor.name} class {msg_class}: wire message {first} differs from the message sent")
+        if self.failures:
+            raise TestFailure(f"{len(self.failures)} failures, first: {self.failures[0]}")
+
+    def summary(self):
+        parts = []
+        for monitor in [self.mon_ab] if self.mode == "loop" else [self.mon_ab, self.mon_ba]:
+            c = monitor.counts
+            parts.append(
+                f"{monitor.name}: flits {c['flits']} payload {c['new_payload']}+{c['replayed']} replayed, "
+                f"idle {c['idle']}, bad {c['bad']}, corrected bytes {c['corrected_bytes']}, "
+                f"NAKs {c['naks']}, go-backs {c['gobacks']}, max outstanding {c['max_outstanding']}"
+            )
+        return "; ".join(parts)

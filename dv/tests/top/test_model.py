@@ -1,0 +1,573 @@
+"""Reference model checks: CRC, RS against reedsolo and galois, framing, lanes, replay rules."""
+
+import random
+
+import numpy as np
+import pytest
+import reedsolo
+
+from model import crc as crc_module
+from model import fec, flit, framing, lanes, references, replay
+from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, LinkControl
+
+SEED = 20261220
+
+
+@pytest.fixture(scope="module")
+def galois_rs():
+    return references.galois_rs()
+
+
+@pytest.fixture(scope="module")
+def codec():
+    return reedsolo.RSCodec(nsym=2, fcr=0, prim=0x11D, generator=2, c_exp=8)
+
+
+def random_flit(rng):
+    payload = [rng.getrandbits(32) for _ in range(59)]
+    control = LinkControl(rng.randrange(4), rng.randrange(1024), tuple(rng.randrange(32) for _ in range(4)))
+    return flit.build_flit(rng.randrange(1024), rng.randrange(3), control, payload, rng.randrange(16))
+
+
+def generic_crc8(data, poly=0x07):
+    crc = 0
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = ((crc << 1) ^ poly) & 0xFF if crc & 0x80 else (crc << 1) & 0xFF
+    return crc
+
+
+# CRC
+
+
+def test_crc64_xz_check_value():
+    assert crc_module.crc64_xz(b"123456789") == 0x995DC9BBDF1939FA
+
+
+def test_crc64_bitwise_agrees():
+    rng = random.Random(SEED)
+    for _ in range(20):
+        data = bytes(rng.getrandbits(8) for _ in range(242))
+        crc = (1 << 64) - 1
+        for byte in data:
+            crc ^= byte
+            for _ in range(8):
+                crc = (crc >> 1) ^ 0xC96C5795D7870F42 if crc & 1 else crc >> 1
+        assert crc_module.crc64_xz(data) == crc ^ ((1 << 64) - 1)
+
+
+def test_crc8_block():
+    assert generic_crc8(b"123456789") == 0xF4
+    rng = random.Random(SEED)
+    for _ in range(200):
+        value = rng.getrandbits(56)
+        assert crc_module.crc8_block(value) == generic_crc8(value.to_bytes(7, "big"))
+
+
+# Reed-Solomon
+
+
+def test_rs_parity_against_reedsolo_and_galois(codec, galois_rs):
+    field, code = galois_rs
+    rng = random.Random(SEED)
+    messages = {0: [], 1: [], 2: []}
+    for _ in range(60):
+        encoded = random_flit(rng)
+        for index in range(3):
+            positions = fec.CODEWORD_INDICES[index]
+            codeword = [encoded[p] for p in positions]
+            assert positions[-2:] == list(fec.CHECK_POSITIONS[index])
+            assert list(codec.encode(bytes(codeword[:-2]))) == codeword
+            messages[index].append(codeword)
+    for index, rows in messages.items():
+        array = np.array(rows)
+        reference = code.encode(field(array[:, :-2]))
+        assert np.array_equal(np.array(reference), array)
+
+
+def test_codeword_lengths():
+    assert [len(c) for c in fec.CODEWORD_INDICES] == [86, 85, 85]
+
+
+def test_single_error_per_codeword_corrected(codec, galois_rs):
+    field, code = galois_rs
+    rng = random.Random(SEED + 1)
+    for _ in range(40):
+        clean = random_flit(rng)
+        received = bytearray(clean)
+        hits = []
+        for index in range(3):
+            if rng.random() < 0.8:
+                position = rng.choice(fec.CODEWORD_INDICES[index])
+                received[position] ^= rng.randrange(1, 256)
+                hits.append(position)
+        result = fec.rs_decode_flit(bytes(received))
+        assert not result.any_uncorrectable
+        assert result.flit == clean
+        assert sorted(result.corrected_positions) == sorted(hits)
+        for index in range(3):
+            codeword = bytes(received[p] for p in fec.CODEWORD_INDICES[index])
+            assert codec.decode(codeword)[1] == bytes(clean[p] for p in fec.CODEWORD_INDICES[index])
+            decoded, count = code.decode(field(list(codeword)), output="codeword", errors=True)
+            assert bytes(np.array(decoded).astype(np.uint8)) == bytes(
+                clean[p] for p in fec.CODEWORD_INDICES[index]
+            )
+
+
+def test_double_errors_agree_with_references(codec, galois_rs):
+    """Two errors in one codeword: our verdict and correction match galois and reedsolo."""
+    field, code = galois_rs
+    rng = random.Random(SEED + 2)
+    outcomes = {"uncorrectable": 0, "miscorrected": 0}
+    for _ in range(300):
+        index = rng.randrange(3)
+        length = len(fec.CODEWORD_INDICES[index])
+        message = [rng.getrandbits(8) for _ in range(length - 2)]
+        codeword = message + fec.rs_parity(message)
+        first, second = rng.sample(range(length), 2)
+        codeword[first] ^= rng.randrange(1, 256)
+        codeword[second] ^= rng.randrange(1, 256)
+        fixed, position, ok = fec.decode_codeword(codeword)
+        decoded, count = code.decode(field(codeword), output="codeword", errors=True)
+        try:
+            reference = list(codec.decode(bytes(codeword))[1])
+            reedsolo_ok = True
+        except reedsolo.ReedSolomonError:
+            reedsolo_ok = False
+        # galois reports 0 errors and leaves the word alone when only one
+        # syndrome is non-zero, so a non-codeword with count 0 is a failure
+        galois_ok = int(count) > 0 or (int(count) == 0 and fec.syndromes(codeword) == (0, 0))
+        assert ok == galois_ok
+        assert ok == reedsolo_ok
+        if ok:
+            assert fixed == [int(v) for v in np.array(decoded)]
+            assert fixed == reference
+            outcomes["miscorrected"] += 1
+        else:
+            outcomes["uncorrectable"] += 1
+    assert outcomes["uncorrectable"] and outcomes["miscorrected"]
+
+
+def burst_positions(length, start, burst):
+    return [start + i for i in range(burst)] if burst <= length else []
+
+
+@pytest.mark.parametrize("width", [4, 2, 1])
+def test_17_bit_bursts_every_offset_every_lane(width):
+    rng = random.Random(SEED + width)
+    clean = random_flit(rng)
+    striped = lanes.stripe(clean, width)
+    lane_bits = 64 * len(striped[0])
+    for slot in range(width):
+        for offset in range(lane_bits - 17 + 1):
+            pattern = (1 | (1 << 16) | (rng.getrandbits(17))) & 0x1FFFF
+            damaged = [list(words) for words in striped]
+            stream = 0
+            for index, word in enumerate(damaged[slot]):
+                stream |= word << (64 * index)
+            stream ^= pattern << offset
+            damaged[slot] = [(stream >> (64 * i)) & lanes.MASK64 for i in range(len(striped[0]))]
+            result = fec.rs_decode_flit(lanes.unstripe(damaged))
+            assert not result.any_uncorrectable, (slot, offset)
+            assert result.flit == clean, (slot, offset)
+
+
+def test_24_bit_bursts():
+    """Byte-aligned 24-bit bursts are corrected; some unaligned ones are not."""
+    rng = random.Random(SEED + 24)
+    clean = random_flit(rng)
+    striped = lanes.stripe(clean, 4)
+    failures = 0
+    for offset in range(0, 512 - 24):
+        damaged = [list(words) for words in striped]
+        stream = sum(word << (64 * i) for i, word in enumerate(damaged[0]))
+        stream ^= ((1 << 24) - 1) << offset
+        damaged[0] = [(stream >> (64 * i)) & lanes.MASK64 for i in range(8)]
+        result = fec.rs_decode_flit(lanes.unstripe(damaged))
+        good = not result.any_uncorrectable and result.flit == clean
+        if offset % 8 == 0:
+            assert good, offset
+        elif not good:
+            failures += 1
+    assert failures > 0
+
+
+def test_judgement_crc_catches_miscorrection():
+    rng = random.Random(SEED + 5)
+    clean = random_flit(rng)
+    seen_crc_error = False
+    for _ in range(400):
+        received = bytearray(clean)
+        for position in rng.sample(fec.CODEWORD_INDICES[0], 2):
+            received[position] ^= rng.randrange(1, 256)
+        judgement = flit.check_flit(bytes(received))
+        assert not judgement.good
+        seen_crc_error |= judgement.crc_error
+    assert seen_crc_error
+
+
+# Flit fields
+
+
+def test_flit_fields_round_trip():
+    rng = random.Random(SEED + 6)
+    for _ in range(50):
+        payload = [rng.getrandbits(32) for _ in range(59)]
+        control = LinkControl(rng.randrange(4), rng.randrange(1024), tuple(rng.randrange(32) for _ in range(4)))
+        seq, kind, count = rng.randrange(1024), rng.randrange(4), rng.randrange(16)
+        raw = flit.build_flit(seq, kind, control, payload, count)
+        parsed = flit.parse_flit(raw)
+        assert (parsed.seq, parsed.flit_type, parsed.records) == (seq, kind, count)
+        assert parsed.link_control == control
+        assert parsed.payload_dwords == payload
+        assert parsed.crc_ok
+        assert flit.check_flit(raw).good
+    header = flit.flit_header(0x2AB, 1, 5)
+    assert header == 0x2AB | (1 << 10) | (5 << 12)
+    assert LinkControl(KIND_NAK, 5, (1, 2, 3, 4)).encode() == 2 | 5 << 2 | 1 << 12 | 2 << 17 | 3 << 22 | 4 << 27
+
+
+# Framing
+
+
+def random_messages(rng, count):
+    return [
+        (rng.randrange(4), [rng.getrandbits(32) for _ in range(rng.randint(2, 128))])
+        for _ in range(count)
+    ]
+
+
+def run_round_trip(rng, messages, abort_rate=0.0, force_pad_rate=0.0, **params):
+    encoder = framing.FramingEncoder(rng, **params)
+    decoder = framing.FlitDecoder()
+    delivered = [[] for _ in range(4)]
+    pending = list(messages)
+    flits = 0
+    while True:
+        while pending and rng.random() < 0.7:
+            msg_class, dwords = pending.pop(0)
+            abort_after = rng.randint(1, len(dwords)) if rng.random() < abort_rate else None
+            encoder.offer(msg_class, dwords, abort_after)
+        built = encoder.next_flit(force_pad=rng.random() < force_pad_rate)
+        if built is None:
+            if not pending:
+                break
+            continue
+        records, payload = built
+        raw = flit.build_flit(flits % 1024, flit.TYPE_PAYLOAD, LinkControl(KIND_ACK), payload, len(records))
+        parsed = flit.parse_flit(raw)
+        assert parsed.records == len(records)
+        assert framing.read_directory(parsed.payload_dwords, parsed.records) == records
+        for msg_class, dwords in decoder.decode(records, parsed.payload_dwords):
+            delivered[msg_class].append(dwords)
+        flits += 1
+    for msg_class in range(4):
+        assert delivered[msg_class] == encoder.ended[msg_class]
+        sent = [d for c, d in messages if c == msg_class]
+        expected = [d for d in sent if not any(d is a for a in encoder.aborted[msg_class])]
+        assert encoder.ended[msg_class] == expected[: len(encoder.ended[msg_class])]
+    return encoder, flits
+
+
+@pytest.mark.parametrize("case", range(6))
+def test_directory_round_trip(case):
+    rng = random.Random(SEED + 100 + case)
+    encoder, flits = run_round_trip(
+        rng,
+        random_messages(rng, 400),
+        abort_rate=0.05,
+        force_pad_rate=0.05,
+        pause_rate=0.1 * (case % 3),
+        switch_rate=0.15,
+        pad_rate=0.03,
+    )
+    assert flits > 50
+    assert sum(len(e) for e in encoder.ended) > 300
+
+
+def test_directory_round_trip_short_messages():
+    rng = random.Random(SEED + 7)
+    messages = [(rng.randrange(4), [rng.getrandbits(32) for _ in range(2)]) for _ in range(300)]
+    run_round_trip(rng, messages)
+
+
+def test_pause_at_dword_57():
+    encoder = framing.FramingEncoder(random.Random(1), pause_rate=0, switch_rate=0, pad_rate=0)
+    message = list(range(1, 118))
+    encoder.offer(0, message)
+    decoder = framing.FlitDecoder()
+    built = [encoder.next_flit() for _ in range(2)]
+    assert built[0][0] == [framing.start(0)]
+    assert built[1][0] == [framing.PAUSE, framing.position(57)]
+    encoder.offer(1, [7, 8])
+    third = encoder.next_flit()
+    assert third[0][0] == framing.start(0)
+    committed = []
+    for records, payload in built + [third]:
+        committed += decoder.decode(records, payload)
+    assert committed[0] == (0, message)
+
+
+def test_start_record_pauses_open_segment():
+    decoder = framing.FlitDecoder()
+    data = list(range(1, 60))
+    first = framing.place_directory([framing.start(1), framing.position(1, 0)], data[:58])
+    assert decoder.decode([framing.start(1), framing.position(1, 0)], first) == [(1, [1, 2])]
+    assert decoder.open_segment == 0
+    second = framing.place_directory([framing.start(2), framing.position(2, 3)], [9, 9, 9] + [0] * 55)
+    assert decoder.decode([framing.start(2), framing.position(2, 3)], second) == [(2, [9, 9, 9])]
+    assert decoder.messages[0] == list(range(3, 59))
+    assert decoder.open_segment == 3
+
+
+def place(records, dwords=()):
+    return records, framing.place_directory(records, list(dwords) or [1] * 58)
+
+
+ERROR_CASES = {
+    "reserved": ([framing.start(0), framing.Record(0, 59)], framing.MALFORMED),
+    "start_not_first": ([framing.start(0), framing.position(3), framing.start(1)], framing.MALFORMED),
+    "out_of_order": ([framing.start(0), framing.position(10, 1), framing.position(5)], framing.MALFORMED),
+    "beyond_area": ([framing.start(0), framing.position(58)], framing.MALFORMED),
+    "pause_last": ([framing.start(0), framing.position(3, 1), framing.PAUSE], framing.MALFORMED),
+    "pause_then_pad": ([framing.start(0), framing.position(3, 1), framing.PAUSE, framing.PAD], framing.MALFORMED),
+    "pad_not_last": ([framing.start(0), framing.position(3, 1), framing.PAD, framing.position(9)], framing.MALFORMED),
+    "pad_without_position": ([framing.start(0), framing.PAD], framing.MALFORMED),
+    "pad_at_last": ([framing.start(0), framing.position(57, 1), framing.PAD], framing.MALFORMED),
+    "short_message": ([framing.start(0), framing.position(0, 1), framing.position(57)], framing.BAD_LENGTH),
+    "no_open_segment": ([framing.position(5, 1), framing.position(57)], framing.NO_MESSAGE),
+    "no_records_no_open": ([], framing.NO_MESSAGE),
+}
+
+
+@pytest.mark.parametrize("name", sorted(ERROR_CASES))
+def test_decoding_errors(name):
+    records, cause = ERROR_CASES[name]
+    decoder = framing.FlitDecoder()
+    with pytest.raises(framing.DecodeError) as error:
+        decoder.decode(*place(records))
+    assert error.value.cause == cause
+    assert decoder.messages == [None] * 4
+
+
+def test_message_past_128_dwords():
+    decoder = framing.FlitDecoder()
+    decoder.decode(*place([framing.start(0)], [1] * 58))
+    decoder.decode([], [1] * 59)
+    with pytest.raises(framing.DecodeError) as error:
+        decoder.decode([], [1] * 59)
+    assert error.value.cause == framing.BAD_LENGTH
+
+
+def test_abort_discards():
+    decoder = framing.FlitDecoder()
+    records = [framing.start(2), framing.ABORT, framing.position(4, 1), framing.position(57)]
+    assert decoder.decode(*place(records)) == [(1, [1] * 53)]
+    assert decoder.messages == [None] * 4
+
+
+def test_pad_closes_flit():
+    decoder = framing.FlitDecoder()
+    records = [framing.start(3), framing.position(4, 0), framing.PAD]
+    assert decoder.decode(*place(records, [5] * 5)) == [(3, [5] * 5)]
+    assert decoder.open_segment is None
+
+
+# Lanes
+
+
+@pytest.mark.parametrize("width", [4, 2, 1])
+def test_stripe_round_trip(width):
+    rng = random.Random(SEED + 8)
+    raw = random_flit(rng)
+    striped = lanes.stripe(raw, width)
+    assert len(striped) == width and len(striped[0]) == 32 // width
+    assert striped[0][0] & 0xFF == raw[0]
+    if width > 1:
+        assert striped[1][0] & 0xFF == raw[1]
+    assert lanes.unstripe(striped) == raw
+
+
+def test_three_consecutive_lane_bytes_in_three_codewords():
+    for width in (4, 2, 1):
+        for slot in range(width):
+            positions = [b * width + slot for b in range(256 // width)]
+            for i in range(len(positions) - 2):
+                assert len({p % 3 for p in positions[i : i + 3]}) == 3
+
+
+def test_keystream_recurrence():
+    for lane in range(4):
+        words = lanes.keystream_words(lane)
+        bits = [(words[i // 64] >> (i % 64)) & 1 for i in range(64 * 8)]
+        seed = 0x15A3C6B ^ (lane << 22)
+        assert bits[:25] == [(seed >> i) & 1 for i in range(25)]
+        # Fibonacci LFSR written independently: state holds k[n..n+24]
+        state = seed
+        for n in range(len(bits) - 25):
+            new = ((state >> 12) ^ (state >> 5) ^ (state >> 1) ^ state) & 1
+            state = (state >> 1) | (new << 24)
+            assert bits[n + 25] == new
+    assert lanes.keystream_words(0) != lanes.keystream_words(1)
+
+
+def test_align_block_fields():
+    block = lanes.AlignBlock(lane=2, state=4, ready=1, lane_good=0b1011, expected_seq=777, session=1)
+    word = block.encode()
+    assert word & 0xFFFFFF == 0xC53A9E
+    assert (word >> 24) & 3 == 2 and (word >> 26) & 7 == 4 and (word >> 29) & 1 == 1
+    assert (word >> 30) & 0xF == 0b1011 and (word >> 34) & 0x3FF == 777 and (word >> 44) & 1 == 1
+    assert lanes.AlignBlock.valid(word)
+    assert lanes.AlignBlock.decode(word) == block
+    assert not lanes.AlignBlock.valid(word ^ (1 << 40))
+
+
+@pytest.mark.parametrize("width,active", [(4, [0, 1, 2, 3]), (2, [2, 3]), (1, [1])])
+def test_lane_stream_round_trip(width, active):
+    rng = random.Random(SEED + width)
+    flits = [random_flit(rng) for _ in range(3 * 1024 * width // 32 + 5)]
+    transmitter = lanes.LaneTransmitter(width, active, lanes.AlignBlock(state=4, session=1))
+    deframer = lanes.Deframer()
+    idle = sum(1 << lane for lane in range(4) if lane not in active)
+    received = []
+    # two periods of filler first so the lanes lock
+    for cycle in lanes.LaneTransmitter(width, active).words([bytes(256)] * (2 * 1024 * width // 32)):
+        deframer.push(cycle, idle)
+    transmitter.position = deframer.locks[active[0]].position
+    for cycle in transmitter.words(flits):
+        for event in deframer.push(cycle, idle):
+            if event[0] == "flit":
+                received.append(event[1])
+    assert received == flits
+
+
+def test_block_lock_needs_two_blocks_and_misses_unlock():
+    lock = lanes.BlockLock(miss_limit=2)
+    block = lanes.AlignBlock(lane=1).encode()
+    assert lock.push(block) is None
+    for _ in range(1024):
+        lock.push(0)
+    assert lock.push(block)[0] == "block" and lock.locked and lock.lane_number == 1
+    for _ in range(2):
+        for _ in range(1024):
+            lock.push(0)
+        assert lock.push(0)[0] == "miss"
+    assert not lock.locked
+
+
+# Replay decisions
+
+
+def test_receiver_selective_nak_once_and_ack_every_third():
+    receiver = replay.ReceiverModel()
+    for seq in range(5):
+        assert receiver.good_payload(seq) == "accept"
+    assert receiver.next_link_control() == (KIND_ACK, 4)
+    # 5, 6, 7 lost; 8 arrives
+    assert receiver.good_payload(8) == "hold"
+    assert receiver.H == 9
+    sent = [receiver.next_link_control() for _ in range(5)]
+    assert sent == [(KIND_NAK, 5), (KIND_NAK, 6), (KIND_ACK, 4), (KIND_NAK, 7), (KIND_ACK, 4)]
+    assert receiver.good_payload(9) == "hold"
+    assert receiver.next_link_control() == (KIND_ACK, 4)
+    for seq in (5, 6, 7):
+        receiver.good_payload(seq)
+    assert receiver.E == 10 and receiver.next_link_control() == (KIND_ACK, 9)
+
+
+def test_receiver_bad_flits_nak_h_plus_k():
+    receiver = replay.ReceiverModel(round_trip=160)
+    for seq in range(3):
+        receiver.good_payload(seq, now=0)
+    assert receiver.bad_flit(now=10) == 3
+    assert receiver.bad_flit(now=18) == 4
+    receiver.good_payload(5, now=26)
+    assert receiver.H == 6 and set(receiver.nak_time) == {3, 4}
+    # the replay of 3 is bad a round trip later: NAK 3 again
+    assert receiver.bad_flit(now=200) == 3
+    # an idle announcing 5 clears nothing below it, announcing 4 would clear 4
+    receiver.good_idle(6, now=210)
+    assert 3 in receiver.nak_time
+
+
+def test_receiver_idle_clears_marks_of_numbers_never_sent():
+    receiver = replay.ReceiverModel()
+    receiver.good_payload(0)
+    receiver.bad_flit(now=5)  # NAKs 1, which was really an idle
+    receiver.good_idle(1, now=13)
+    assert 1 not in receiver.nak_time and not receiver.nak_queue
+    assert not receiver.missing()
+
+
+def test_receiver_overflow_goback_once_per_e():
+    receiver = replay.ReceiverModel()
+    receiver.good_payload(0)
+    assert receiver.good_payload(40) == "overflow"
+    assert receiver.good_payload(41) == "overflow"
+    kinds = [receiver.next_link_control() for _ in range(3)]
+    assert kinds.count((KIND_GOBACK, 1)) == 1
+    assert receiver.good_payload(0) == "duplicate"
+
+
+def test_receiver_nak_timer():
+    receiver = replay.ReceiverModel(nak_timeout=512)
+    receiver.good_payload(0, now=0)
+    receiver.good_payload(2, now=8)
+    assert receiver.next_link_control() == (KIND_NAK, 1)
+    assert receiver.tick(300) is None
+    assert receiver.tick(8 + 512) == 1
+
+
+def test_transmitter_window_rules():
+    tx = replay.TransmitterModel(round_trip=160)
+    for _ in range(10):
+        assert tx.next_flit(True)[0] == "payload"
+    assert tx.receive(KIND_ACK, 3, now=0) == "freed" and tx.A == 4
+    assert tx.receive(KIND_ACK, 3) == "nothing"
+    assert tx.receive(KIND_ACK, 10) == "protocol_error"
+    assert tx.receive(KIND_ACK, 500) == "ignored"
+    assert tx.receive(KIND_NAK, 6, now=10) == "queued"
+    assert tx.receive(KIND_NAK, 6, now=12) == "repeat"
+    assert tx.next_flit(True, now=20) == ("replay", 6)
+    assert tx.receive(KIND_NAK, 6, now=100) == "repeat"
+    assert tx.receive(KIND_NAK, 6, now=200) == "queued"
+    assert tx.receive(KIND_GOBACK, 5, now=210) == "goback"
+    assert tx.A == 5 and not tx.selective
+    assert tx.receive(KIND_GOBACK, 5, now=215) == "repeat"
+    assert [tx.next_flit(True)[1] for _ in range(5)] == [5, 6, 7, 8, 9]
+    assert tx.next_flit(True) == ("payload", 10)
+    assert tx.receive(KIND_NAK, 11) == "ignored"
+
+
+def test_transmitter_64_outstanding_and_wrap():
+    tx = replay.TransmitterModel()
+    tx.A = tx.N = 1000
+    sent = [tx.next_flit(True) for _ in range(70)]
+    assert [kind for kind, _ in sent].count("payload") == 64
+    assert tx.outstanding == 64 and sent[-1] == ("idle", (1000 + 64) % 1024)
+    assert tx.receive(KIND_GOBACK, 1020) == "goback"
+    replayed = [tx.next_flit(True)[1] for _ in range(44)]
+    assert replayed == [(1020 + i) % 1024 for i in range(44)]
+    assert tx.receive(KIND_ACK, 5) == "freed" and tx.A == 6
+
+
+def test_transmitter_timeout_and_escalation():
+    tx = replay.TransmitterModel(replay_timeout=1024, escalate=3)
+    tx.next_flit(True, now=0)
+    assert tx.tick(1023) is None
+    assert tx.tick(1024) == "timeout"
+    tx.next_flit(True, now=1025)
+    for now in (3000, 5000):
+        tx.tick(now)
+        tx.next_flit(False, now=now)
+    assert tx.escalations == 1
+
+
+def test_link_up_frees_before_far_expected():
+    tx = replay.TransmitterModel()
+    for _ in range(8):
+        tx.next_flit(True)
+    tx.link_up(5)
+    assert tx.A == 5
+    assert [tx.next_flit(False)[1] for _ in range(3)] == [5, 6, 7]

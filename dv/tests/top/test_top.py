@@ -1,0 +1,528 @@
+"""Top-level tests: one link looped back, and two links through the lane channel."""
+
+import fcntl
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+HERE = Path(__file__).resolve().parent
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
+
+import modelpath  # noqa: E402,F401
+
+from env import LONG, LENGTH, REG_CTRL, REG_ID, Env, TestFailure  # noqa: E402
+from model.flit import TYPE_PAYLOAD  # noqa: E402
+
+SEED = 20261220
+RESET_OFFSET = int(os.environ.get("UM_RESET_OFFSET", "0"))
+THROUGHPUT_SIZES = (64, 68, 100, 132, 196, 228, 260, 512)
+RAW_BYTES_PER_CYCLE = 4 * 8
+
+
+def log_length(dut):
+    dut._log.info(f"run length: {LENGTH} (set UM_TOP_LENGTH=long for the full length)")
+
+
+# Loopback
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def loop_bringup_traffic(dut):
+    """One link talking to itself: it locks on its own blocks, checks, goes up and delivers
+    every class's messages back to its own outputs in order."""
+    log_length(dut)
+    env = Env(dut, mode="loop", seed=SEED)
+    await env.start(max_cycles=120_000)
+    took = await env.wait_link_up()
+    dut._log.info(f"loopback up after {took} cycles")
+    env.a.set_backpressure(0.2, env.rng)
+    await env.traffic(env.a, 40 if LONG else 12)
+    await env.drain(limit=60_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Pair bring-up and error-free traffic
+
+
+async def pair_up(dut, offset=0, seed=SEED, max_cycles=150_000, **channel):
+    env = Env(dut, mode="pair", seed=seed, **channel)
+    await env.start(release_a=0, release_b=offset, max_cycles=max_cycles)
+    took = await env.wait_link_up(limit=25_000 + offset)
+    dut._log.info(f"link up {took} cycles after the first release (B released {offset} cycles after A)")
+    return env
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def pair_bringup(dut):
+    """Sides released from reset UM_RESET_OFFSET cycles apart come up and pass traffic both ways."""
+    log_length(dut)
+    env = await pair_up(
+        dut,
+        offset=RESET_OFFSET,
+        skew=((0, 5, 16, 9), (16, 0, 3, 11)),
+        reversed_lanes=(True, False),
+    )
+    identity = await env.a.read(REG_ID)
+    if identity != 0x554D4C4C:
+        env.fail(f"ID reads {identity:#x}")
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 6)
+    await env.drain(limit=40_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def pair_traffic_x4(dut):
+    """Random 8-512 byte messages on all classes both ways, source pauses and output backpressure."""
+    log_length(dut)
+    env = await pair_up(dut, skew=((3, 0, 12, 7), (0, 16, 2, 5)))
+    for side in (env.a, env.b):
+        side.set_backpressure(0.3, env.rng)
+        side.set_source_pauses(0.2, env.rng)
+    count = 60 if LONG else 20
+    await env.traffic(env.a, count)
+    await env.traffic(env.b, count)
+    await env.drain(limit=200_000)
+    if env.mon_ab.counts["bad"] or env.mon_ab.counts["replayed"] or env.mon_ba.counts["replayed"]:
+        env.fail(f"replays on an error-free channel: {env.summary()}")
+    dut._log.info(env.summary())
+    env.check()
+
+
+async def first_cycle_access(env, side, message):
+    """Reset `side` and offer an APB read and an AXI message in the first cycle after reset."""
+    from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    await env.cycles(10)
+    apb = side.apb.bus
+    # the source restarts with the reset release and drives the message in the first cycle
+    env.send(side, 0, message)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+    # setup phase in the first cycle after reset
+    apb.psel.value = 1
+    apb.penable.value = 0
+    apb.pwrite.value = 0
+    apb.paddr.value = REG_ID
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    apb.penable.value = 1
+    await ReadOnly()
+    ready = int(apb.pready.value)
+    data = apb.prdata.value.to_unsigned()
+    await FallingEdge(dut.clk)
+    apb.psel.value = 0
+    apb.penable.value = 0
+    if not ready:
+        env.fail("APB access phase in the second cycle after reset without pready")
+    elif data != 0x554D4C4C:
+        env.fail(f"ID read in the first cycle after reset returns {data:#x}")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def pair_reset_under_traffic(dut):
+    """Reset B under traffic, then an APB access and an AXI message offered in the first cycle after."""
+    log_length(dut)
+    env = await pair_up(dut)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.traffic(env.a, 10)
+    await env.traffic(env.b, 10)
+    await env.cycles(1500)
+    # queue B's first-cycle message ahead of the reset release so its source offers it at once
+    await first_cycle_access(env, env.b, env.message(env.rng, 64))
+    await env.cycles(2 * 1025)
+    await env.wait_link_up(since=env.up_flits())
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 6)
+    await env.drain(limit=80_000)
+    last = env.b.sent[0][-1] if env.b.sent[0] else None
+    if last is None or last not in env.a.delivered[0]:
+        env.fail("message offered in the first cycle after reset was not delivered")
+    dut._log.info(env.summary())
+    env.check()
+
+
+async def measure(env, sizes, classes, warm, window):
+    """Saturate A->B with messages of `size` bytes and return delivered bytes per raw lane byte."""
+    side = env.a
+    start_bytes = len(env.b.delivered_bytes)
+    per_class = max(4, (window + warm) * RAW_BYTES_PER_CYCLE // (sizes * len(classes)) + 8)
+    await env.traffic(side, per_class, sizes=(sizes,), classes=classes)
+    await env.cycles(warm)
+    begin = env.cycle
+    await env.cycles(window)
+    end = env.cycle
+    delivered = sum(n for cycle, n in env.b.delivered_bytes[start_bytes:] if begin < cycle <= end)
+    await env.drain(limit=100_000)
+    return delivered / (RAW_BYTES_PER_CYCLE * (end - begin))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def pair_throughput(dut):
+    """Error-free x4 throughput at each message size on all classes, and one class at 64 bytes."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=400_000)
+    warm, window = (2000, 8000) if LONG else (1000, 2500)
+    results = {}
+    for size in THROUGHPUT_SIZES:
+        results[size] = await measure(env, size, (0, 1, 2, 3), warm, window)
+        dut._log.info(f"make test ({LENGTH}): x4 {size}-byte messages on all classes: {100 * results[size]:.1f}% of raw")
+    single = await measure(env, 64, (0,), warm, window)
+    dut._log.info(
+        f"make test ({LENGTH}): x4 64-byte messages on class 0 alone: {100 * single:.1f}% of raw "
+        "(the specification states about 84%)"
+    )
+    lines = " ".join(f"{size}B={100 * value:.1f}%" for size, value in results.items())
+    dut._log.info(f"make test ({LENGTH}): throughput summary {lines}, single class 64B={100 * single:.1f}%")
+    write_result("throughput", f"{lines} single64={100 * single:.1f}% window={window}")
+    for size, value in results.items():
+        if value < 0.90:
+            env.fail(f"x4 {size}-byte throughput {100 * value:.1f}% is below the 90% target")
+    env.check()
+
+
+def write_result(name, text):
+    path = Path(os.environ.get("UM_TOP_RESULTS", HERE.parent.parent.parent / "build" / "top" / "results.txt"))
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a", encoding="utf-8") as handle:
+        handle.write(f"{name} ({LENGTH}): {text}\n")
+
+
+# Errors, replays and lane faults
+
+
+def corrupt_codeword(monitor, info, codeword=0, count=2):
+    """Make the flit uncorrectable: `count` byte errors in one codeword, on the channel."""
+    active = info["active"]
+    width = len(active)
+    for position in (codeword, codeword + 3)[:count]:
+        slot = position % width
+        lane_byte = position // width
+        cycle = info["cycles"][lane_byte // 8]
+        monitor.channel.add_mask(cycle, active[slot], 0xFF << (8 * (lane_byte % 8)))
+
+
+class FlitCorrupter:
+    """Corrupts payload flit `seq` on its first `times` transmissions."""
+
+    def __init__(self, seq, times=1):
+        self.seq = seq
+        self.times = times
+        self.hits = []
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if parsed.flit_type == TYPE_PAYLOAD and parsed.seq == self.seq and len(self.hits) < self.times:
+            corrupt_codeword(monitor, info)
+            self.hits.append(info["cycles"][-1] + 40)
+
+
+def replay_arrivals(monitor, seq):
+    return [t for s, t in monitor.payload_log if s == seq]
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def pair_uncorrectable_flit(dut):
+    """One uncorrectable payload flit in steady traffic: one selective replay within 160 cycles."""
+    log_length(dut)
+    env = await pair_up(dut)
+    corrupter = FlitCorrupter(seq=40)
+    env.mon_ab.policies.append(corrupter)
+    env.mon_ab.payload_log = []
+    env.mon_ab.policies.append(lambda m, info: m.payload_log.append((info["parsed"].seq, info["cycles"][-1] + 40))
+                               if info["parsed"].flit_type == TYPE_PAYLOAD else None)
+    await env.traffic(env.a, 30, sizes=(64, 256))
+    await env.drain(limit=60_000)
+    arrivals = replay_arrivals(env.mon_ab, 40)
+    if len(corrupter.hits) != 1 or len(arrivals) != 2:
+        env.fail(f"flit 40 sent {len(arrivals)} times, corrupted {len(corrupter.hits)} times, expected 2 and 1")
+    else:
+        latency = arrivals[1] - arrivals[0]
+        dut._log.info(f"make test ({LENGTH}): replay latency lane to lane {latency} cycles at x4")
+        write_result("replay_latency", f"{latency} cycles lane to lane")
+        # the specification's 160 cycles run to the first released beat, so the lane figure
+        # leaves one flit time for the receive pipeline
+        if latency + 8 > 160:
+            env.fail(f"replayed flit arrives {latency} cycles after the failed one")
+    if env.mon_ab.counts["gobacks_delivered"] or env.mon_ba.counts["gobacks"]:
+        env.fail("go-back NAK for a single lost flit")
+    env.check()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def pair_corrupted_replay(dut):
+    """The replay of a lost flit is corrupted too: at most one go-back, no retrain, streams intact."""
+    log_length(dut)
+    env = await pair_up(dut)
+    corrupter = FlitCorrupter(seq=50, times=2)
+    env.mon_ab.policies.append(corrupter)
+    await env.traffic(env.a, 40, sizes=(64, 512))
+    await env.traffic(env.b, 10)
+    await env.drain(limit=80_000)
+    if env.mon_ba.counts["gobacks"] > 1:
+        env.fail(f"{env.mon_ba.counts['gobacks']} go-back NAKs for one corrupted replay")
+    retrains = (await env.a.counters())["RETRAINS"]
+    if retrains:
+        env.fail(f"{retrains} retrains for one corrupted replay")
+    dut._log.info(env.summary())
+    env.check()
+
+
+class BurstSweep:
+    """One 17-bit burst per payload flit, sweeping every bit offset of every lane."""
+
+    def __init__(self, step=1, length=17):
+        self.offset = 0
+        self.lane = 0
+        self.step = step
+        self.length = length
+        self.done = False
+        self.count = 0
+
+    def __call__(self, monitor, info):
+        if self.done or info["parsed"].flit_type != TYPE_PAYLOAD:
+            return
+        active = info["active"]
+        cycles = info["cycles"]
+        bits = 64 * len(cycles)
+        pattern = (1 << self.length) - 1
+        stream = pattern << self.offset
+        for index, cycle in enumerate(cycles):
+            mask = (stream >> (64 * index)) & ((1 << 64) - 1)
+            if mask:
+                monitor.channel.add_mask(cycle, active[self.lane], mask)
+        self.count += 1
+        self.offset += self.step
+        if self.offset > bits - self.length:
+            self.offset = 0
+            self.lane += 1
+            if self.lane == len(active):
+                self.done = True
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def pair_bursts_17(dut):
+    """17-bit bursts at every offset of every lane at x4 are corrected: no NAK, no replay."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=400_000)
+    sweep = BurstSweep(step=1 if LONG else 5)
+    env.mon_ab.policies.append(sweep)
+    while not sweep.done:
+        await env.traffic(env.a, 8, sizes=(256, 512))
+        await env.cycles(1500)
+        if env.failures:
+            break
+    await env.drain(limit=60_000)
+    dut._log.info(f"{sweep.count} bursts (offset step {sweep.step}); {env.summary()}")
+    if env.mon_ab.counts["bad"]:
+        env.fail(f"{env.mon_ab.counts['bad']} flits judged bad by the model")
+    if env.mon_ab.counts["replayed"] or env.mon_ba.counts["naks"] or env.mon_ba.counts["gobacks"]:
+        env.fail(f"replay on corrected bursts: {env.summary()}")
+    env.check()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def pair_ber_1e4(dut):
+    """Random bit errors at 1e-4 per lane: 90% of the error-free throughput, 95% of replays selective."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=600_000)
+    warm, window = (2000, 40_000) if LONG else (1000, 6000)
+    clean = await measure(env, 256, (0, 1, 2, 3), warm, window)
+    env.ab.set_bit_error_rate(1e-4)
+    env.ba.set_bit_error_rate(1e-4)
+    noisy = await measure(env, 256, (0, 1, 2, 3), warm, window)
+    selective = env.mon_ab.counts["naks_delivered"]
+    goback = env.mon_ab.counts["gobacks_delivered"]
+    fraction = selective / (selective + goback) if selective + goback else 1.0
+    text = (
+        f"error-free {100 * clean:.1f}%, at 1e-4 {100 * noisy:.1f}% ({100 * noisy / clean:.1f}% of error-free), "
+        f"selective {selective} go-back {goback}, bad flits {env.mon_ab.counts['bad']}"
+    )
+    dut._log.info(f"make test ({LENGTH}): {text}")
+    write_result("ber_1e-4", text)
+    if noisy < 0.9 * clean:
+        env.fail(f"throughput at 1e-4 is {100 * noisy / clean:.1f}% of error-free")
+    if fraction < 0.95:
+        env.fail(f"only {100 * fraction:.1f}% of replays selective")
+    env.check()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def pair_lane_death_mid_replay(dut):
+    """Lane 3 of A->B dies while a replay is outstanding: the link retrains to x2 and loses nothing."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=400_000)
+    corrupter = FlitCorrupter(seq=30)
+
+    def kill_after(monitor, info):
+        if corrupter.hits and not getattr(kill_after, "done", False):
+            monitor.channel.kill(3, ("valid", "detect", "noise"))
+            kill_after.done = True
+
+    env.mon_ab.policies += [corrupter, kill_after]
+    await env.traffic(env.a, 40, sizes=(64, 512))
+    await env.traffic(env.b, 20)
+    await env.drain(limit=150_000)
+    widths = {len(env.mon_ab.deframer.active or ())}
+    if widths != {2}:
+        env.fail(f"A->B runs at width {widths} after lane 3 died, expected 2")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def pair_far_reset(dut):
+    """B is reset under traffic: A ends its session, both come back up, each stream has at most one gap."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=400_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.traffic(env.a, 20)
+    await env.traffic(env.b, 20)
+    await env.cycles(2000)
+    await env.reset(env.b)
+    await env.cycles(2 * 1025)
+    await env.wait_link_up(since=env.up_flits())
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 6)
+    await env.drain(limit=100_000)
+    counters = await env.a.counters()
+    if counters["SESSION_ENDS"] != 1:
+        env.fail(f"A counts {counters['SESSION_ENDS']} session ends after B's reset, expected 1")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def pair_seq_wrap_replay(dut):
+    """Flits 1022, 1023 and 0 are lost around the sequence wrap and replayed in order."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=600_000)
+    for seq in (1022, 1023, 0):
+        env.mon_ab.policies.append(FlitCorrupter(seq=seq))
+    while env.mon_ab.counts["new_payload"] < 1040:
+        await env.traffic(env.a, 20, sizes=(480, 512))
+        await env.cycles(2000)
+        if env.failures:
+            break
+    await env.drain(limit=100_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
+# pytest entry points
+
+PAIR_SOURCES = ["dv/tb/um_pair_tb.sv"]
+LOOP_SOURCES = ["dv/tb/um_loop_tb.sv"]
+
+
+def rtl_sources(root):
+    filelist = root / "um_link.f"
+    if filelist.is_file():
+        return [], ["um_link.f"]
+    units = sorted(p for p in root.glob("*/*.sv") if p.parent.name not in ("if", "lib"))
+    packages = [p for p in units if p.name.endswith("_pkg.sv")]
+    ordered = [root / "um_pkg.sv"] + packages + sorted((root / "if").glob("*.sv")) + sorted((root / "lib").glob("*.sv"))
+    ordered += [p for p in units if not p.name.endswith(("_checker.sv", "_pkg.sv"))] + [root / "um_link.sv"]
+    ordered += [p for p in units if p.name.endswith("_checker.sv")]
+    return [str(p.relative_to(root)) for p in ordered], []
+
+
+def run_top(name, toplevel, sources, testcase, extra_env=None):
+    sys.path.append(str(HERE.parent.parent))
+    import cocotb_run
+    from cocotb_tools.runner import get_runner
+
+    root = cocotb_run.rtl_root()
+    rtl, filelists = rtl_sources(root)
+    files = [root / p for p in rtl] + [cocotb_run.REPO_ROOT / p for p in sources]
+    list_args = []
+    for path in filelists:
+        list_args += ["-F", str(root / path)]
+    build_dir = cocotb_run.build_root() / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    # xdist workers share one build per testbench, so the build runs under a lock
+    with open(build_dir.parent / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = build_dir / "inputs.stamp"
+        inputs = "\n".join(f"{p}:{p.stat().st_mtime_ns}" for p in files + [root / f for f in filelists])
+        if not stamp.is_file() or stamp.read_text() != inputs or not (build_dir / toplevel).is_file():
+            runner.build(
+                sources=files,
+                hdl_toplevel=toplevel,
+                build_args=cocotb_run.BUILD_ARGS + ["-Wno-fatal", "-CFLAGS", "-O2"] + list_args,
+                build_dir=build_dir,
+                timescale=cocotb_run.TIMESCALE,
+                waves=False,
+            )
+            stamp.write_text(inputs)
+    # only this folder: dv/ holds folders that shadow installed packages
+    env = {"PYTHONPATH": str(HERE)}
+    env.update(extra_env or {})
+    test_dir = build_dir / f"run_{testcase}{'_' + '_'.join(extra_env.values()) if extra_env else ''}"
+    test_dir.mkdir(exist_ok=True)
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
+        test_module="test_top",
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        seed=cocotb_run.DEFAULT_SEED,
+        extra_env=env,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{cocotb_run.DEFAULT_SEED}"],
+        timescale=cocotb_run.TIMESCALE,
+    )
+    check_results(results)
+
+
+def check_results(results):
+    import xml.etree.ElementTree as tree
+
+    root = tree.parse(results).getroot()
+    cases = list(root.iter("testcase"))
+    if not cases:
+        raise AssertionError("no cocotb test ran")
+    for case in cases:
+        for child in case:
+            if child.tag in ("failure", "error"):
+                raise AssertionError(f"{case.get('name')}: {child.get('message')}")
+
+
+def test_loop_bringup_traffic():
+    run_top("top_loop", "um_loop_tb", LOOP_SOURCES, "loop_bringup_traffic")
+
+
+@pytest.mark.parametrize("offset", [0, 1000, 3000])
+def test_pair_bringup(offset):
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, "pair_bringup", {"UM_RESET_OFFSET": str(offset)})
+
+
+PAIR_TESTS = [
+    "pair_traffic_x4",
+    "pair_reset_under_traffic",
+    "pair_throughput",
+    "pair_uncorrectable_flit",
+    "pair_corrupted_replay",
+    "pair_bursts_17",
+    "pair_ber_1e4",
+    "pair_lane_death_mid_replay",
+    "pair_far_reset",
+    "pair_seq_wrap_replay",
+]
+
+
+@pytest.mark.parametrize("testcase", PAIR_TESTS)
+def test_pair(testcase):
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase)
