@@ -1,0 +1,278 @@
+Protocol models
+===============
+
+The ACK/NAK replay protocol and the link-up and session rules are checked
+in Murphi with rumur before the replay and hold RTL is written. There are
+two models in ``model/``. ``replay_link.m`` works at the level of flits and
+parameter blocks. ``replay_pipeline.m`` works cycle by cycle on the two
+places where a pipeline reads protocol state and writes it later.
+``model/run.sh`` (``make model``) generates, compiles and runs each one
+with a 300 second limit. It fails on a build error, a time-out or any
+violated property.
+
+Message-level model
+-------------------
+
+Side X transmits payload flits to side Y, and Y returns link control in
+idle flits. Data in the other direction is left out, because the rules
+are symmetric and a second data stream multiplies the states. Each
+direction is a bounded in-order channel that can lose a flit, corrupt it
+(the receiver sees a bad flit and runs the bad-flit rule) or delay it by
+any amount within its depth. A corrupted parameter block is dropped. The
+two-consecutive-blocks rule is abstracted: a block that arrives is taken
+as agreed.
+
+The receiver keeps E, H, the hold slots, one NAK mark per number, the
+pending NAKs, the go-back-sent flag for the current E and the count k of
+bad flits in a row. Release is immediate, so R equals E. The transmitter
+keeps A, N, the retry entries, the selective queue, a "replayed less than
+a round trip ago" mark per number, the go-back in progress and the replay
+count. The round trip, the NAK retry timer, the replay timer and the aging
+of replay marks are nondeterministic events. The link manager on each side
+runs lock, exchange, check and up with the session flag, the far end's
+last block and the heard flag of a new session. Lane loss while up,
+escalation, a training timeout and one reset of either side are events.
+
+A ghost scoreboard tags every accepted message. Every delivery must be
+the next tag, or skip only tags that a session end or reset discarded and
+counted.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Constant
+     - replay run
+     - session run
+   * - Sequence space (half range)
+     - 8 (4)
+     - 8 (4)
+   * - Retry depth, hold depth
+     - 3, 2
+     - 3, 2
+   * - Channel depth per direction
+     - 1
+     - 1
+   * - Messages
+     - 3, starting at 6 so the numbers wrap
+     - 2, from reset
+   * - Escalation threshold, bad-run saturation
+     - 2, 2
+     - 2, 2
+   * - Channel faults
+     - corruption
+     - loss
+   * - Retrain causes
+     - escalation, training timeout
+     - escalation, training timeout, lane loss while up
+   * - Resets
+     - none
+     - one, of either side
+
+The session run is the same file with its constants changed by
+``run.sh``. Both runs were cut to fit the time limit. Runs of the replay
+configuration with two-flit channels, with loss as well as corruption, or
+with lane loss did not finish within 300 seconds. They explored 7 to 13
+million states with no safety violation, and rumur checks liveness only
+after the search ends, so progress was not checked there. With one-flit
+channels a flit can still be delayed while the far end sends, which is
+where most collisions come from.
+
+Cycle-level model
+-----------------
+
+The replay controller picks go-back, selective, new or idle at a flit
+boundary from its registers as they stood at the start of the cycle,
+while an ACK, selective NAK or go-back NAK decoded in the same cycle
+updates them. The retry buffer has two slots indexed by sequence number
+modulo the depth, and a replay read lasts two cycles. A new payload flit
+stalls while its slot is being read. This is the only stall.
+
+The receive checker computes a verdict in V1 from E, the hold slots and
+the release path, and writes it in V2. V2's write is forwarded to V1. This
+is the only bypass. Release of one flit takes two cycles, and E advances
+when it ends. A verdict can follow the previous one by one cycle, which is
+harder than the eight-cycle flit time of the design.
+
+Properties
+----------
+
+Both models check:
+
+* No loss, duplication or reordering: every delivery is the next tag, and
+  a skipped tag must have been discarded and counted at a session end or
+  reset.
+* A retry entry is freed only after the message it holds was delivered,
+  which covers freeing by ACK, go-back NAK and the far end's E at link-up.
+* N - A never exceeds the retry depth, and retry entries are exactly the
+  window A to N - 1.
+* A flit that a state does not expect stops the run (an ACK at or beyond
+  N, a go-back NAK outside A to N, an idle announcing a number behind E,
+  a payload flit from Y, link-up without the far end's E, a far end's E
+  outside the retry window, a write to a hold or retry slot in use, a
+  replay of a freed slot).
+* Progress, with rumur's liveness property: from every reachable state a
+  state can be reached where both sides are up, every message was
+  accepted, the retry buffer is empty and every message was delivered or
+  counted lost. For the cycle model, every sent flit is acknowledged and
+  no read is in progress. This is reachability, not fairness, so a
+  livelock under endless faults is not excluded. Deadlock detection is
+  set to ``stuck``.
+
+Results
+-------
+
+The runs used eight threads on a shared 8-thread machine under a load of
+about 20. The replay run is close to the limit, and on a two-core machine it will pass
+it, so ``make model`` stays out of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - replay
+     - 4,503,574
+     - 32,508,587
+     - 194 s
+     - no error
+   * - session
+     - 135,279
+     - 786,037
+     - 4 s
+     - no error
+   * - pipeline
+     - 747,040
+     - 11,329,376
+     - 61 s
+     - no error
+
+What the models leave out
+-------------------------
+
+* Data from Y to X, and the link control that X sends to Y.
+* Credits, message framing, widths and lane degrade, FEC and the CRC.
+* Timing: a round trip, the timers and the lock time are events, not
+  counts. The lock guard time is assumed longer than the channel
+  latency.
+* The two-consecutive-blocks rule and a block that passes its CRC-8
+  while corrupted.
+* Release latency. The hold buffer releases at once in the message
+  model.
+* Replay marks age together: one "round trip passes" event clears every
+  mark, so a state where one replay is older than a round trip and
+  another is not is left out.
+* The fatal state and software restart.
+* The replay run has no loss, no lane loss and no reset. The session run
+  has no corruption and two messages.
+* The cycle model has no NAK marks, H or link training.
+
+Rules the specification must state
+----------------------------------
+
+Receiver:
+
+1. A bad flit NAKs H + k - 1 only while that number is within half the
+   sequence space above E. k saturates.
+2. The go-back-sent flag and a pending go-back NAK are cleared when E
+   advances.
+3. Pending link control is sent in this order: go-back NAK, the lowest
+   pending selective NAK, then the ACK.
+4. At a retrain the receiver drops every held flit (all are beyond a gap
+   once E has advanced over the contiguous ones), sets H to E and clears
+   the NAK marks, the pending NAKs, the go-back-sent flag and k.
+5. The NAK retry timer NAKs E again whenever E differs from H.
+6. Flits that arrive in lock or exchange are dropped. In check a good idle
+   or payload flit takes the side up and is then processed as in up.
+
+Transmitter:
+
+7. A selective NAK outside A to N - 1, one for a flit already queued or
+   replayed less than a round trip ago, or one covered by the go-back in
+   progress is ignored and counted. It is never an error, because the
+   bad-flit rule can name a number at or past N.
+8. An ACK of A - 1 is a repeat. An ACK at or beyond N is a protocol
+   error.
+9. An ACK that frees past the next number of a go-back moves that number
+   to A, and ends the go-back when it reaches N.
+10. A go-back NAK frees the flits before it and drops every queued
+    selective replay. A go-back that starts counts once as a replay of A,
+    and so does a selective replay of A and a replay-timer go-back. The
+    link-up go-back does not count. The count is cleared by an ACK that
+    frees flits and at every retrain. The replay timer restarts when a
+    go-back starts, so it does not expire during one.
+11. A retrain clears the go-back, the selective queue, the replay marks
+    and the replay count, and keeps the retry entries, A and N.
+12. A new payload flit waits while its retry slot is still being read by
+    a replay, and a freed slot is not rewritten before its read ends.
+
+Link manager:
+
+13. The far end's block fields are forgotten on entering lock.
+14. Exchange completes only on a far block that shows exchange. The
+    session flags are compared against that block. A side with a session
+    that sees none ends its session. A side without a session waits until
+    the far end shows none.
+15. A side in check that receives a block showing lock retrains. A block
+    showing exchange is ignored there.
+16. A side that is up retrains on a block showing lock or exchange and
+    ignores every other block field.
+17. Lock lasts longer than the channel latency, so nothing sent before a
+    side entered lock reaches either side after that side has locked.
+18. A side that stays in exchange or check past the training timeout
+    retrains. Without this, lost exchange blocks can leave one side in
+    exchange and the other in check for ever (the checker reports this as
+    a liveness failure).
+
+Rule 17 alone removes counterexamples 2 and 3. With it in place, the
+session run also passes when exchange completes on any far block past
+lock (731,212 states), so rule 14 is a choice that keeps stale check
+blocks out of the session decision rather than a necessity. The session
+run also passes without the heard flag of rule 19 (281,383 states), so no
+case was found that needs it once rules 14 and 17 hold. It is kept as
+the plan states it. Without the wait in rule 14 (a side without a session
+proceeding on the far end's session flag), the checker fails, see
+counterexample 5.
+19. At link-up without a session a side starts one at zero and accepts no
+    message until a good idle or payload flit has arrived. At link-up
+    with a session the far end's E must lie in A to N, the transmitter
+    frees the flits before it and starts an uncounted go-back from it.
+
+Counterexamples
+---------------
+
+Each of these was a rule as first written that the checker broke. Each
+is a directed top-level test.
+
+1. Out-of-window NAK. Payloads 6, 7 and 0 are sent with 7 corrupted and
+   0 lost, followed by two corrupted idle flits. The receiver NAKs 2
+   while N is 1, and at this sequence space that number reads as behind
+   A. Fixed by rules 1 and 7.
+2. Stale check block ends a live session. At the first link-up Y goes up
+   and retrains before X is up. X goes up on Y's idle flit, Y joins on X's
+   payload flits, and then X retrains and reads Y's older check block
+   (no session). X ends its session and restarts at 0 while Y is at E = 2,
+   so X's next messages would be dropped as duplicates. Fixed by rule 14.
+3. Stale payload after a far-end reset. Y is reset while X's payload 0 is
+   in flight behind an exchange block. Y reaches check and goes up into
+   a new session on that payload, while X ends its old session and
+   restarts at 0. X's idle then announces a number behind Y's E. Fixed by
+   rule 17.
+4. Go-back overtaken by an ACK (cycle model). A go-back NAK for 0 with one
+   flit outstanding, then ACK 0 before the replay starts. The go-back's
+   next number reaches N but the go-back stays active, and the next flit
+   boundary replays a freed slot. Fixed by rule 9.
+5. Reset side joins the old session. During a retrain Y is reset after
+   sending its exchange block. Y, without a session, proceeds on X's
+   session flag, and X goes up with Y's E = 0, which is outside its retry
+   window. Fixed by the wait in rule 14.
+6. Retry slot rewritten during a replay (cycle model). Flits 0 and 1 are
+   outstanding, a selective NAK for 0 starts its two-cycle read, ACK 1
+   frees both, and new flit 2 is written into slot 0 while 0 is still
+   being read. Fixed by rule 12.
+7. Lost exchange block (liveness). During a retrain after escalation,
+   Y's exchange block is corrupted while Y moves on to check on X's
+   exchange block. X then sees only Y's check blocks and waits in
+   exchange for ever. Fixed by rule 18.

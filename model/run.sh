@@ -1,0 +1,46 @@
+#!/bin/sh
+# Generate, compile and run every protocol model, 300 s limit each.
+set -u
+top=$(cd "$(dirname "$0")/.." && pwd)
+build=$top/build/model
+mkdir -p "$build"
+status=0
+
+# name, source, then sed expressions that set the run's constants
+run() {
+  name=$1
+  src=$2
+  shift 2
+  sed "$@" "$src" > "$build/$name.m"
+  if [ "$*" != "-e " ] && cmp -s "$src" "$build/$name.m"; then
+    echo "$name: constants not set"
+    status=1
+    return
+  fi
+  if ! rumur --deadlock-detection stuck -o "$build/$name.c" "$build/$name.m" \
+    || ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+    echo "$name: build failed"
+    status=1
+    return
+  fi
+  timeout 300 "$build/$name" > "$build/$name.log" 2>&1
+  rc=$?
+  summary=$(grep -E "states, .* rules fired" "$build/$name.log" | tail -n 1)
+  if [ $rc -eq 0 ] && grep -q "No error found" "$build/$name.log"; then
+    echo "$name: pass,$summary"
+  else
+    echo "$name: FAIL (exit $rc),$summary"
+    status=1
+  fi
+}
+
+run replay "$top/model/replay_link.m" -e ''
+run session "$top/model/replay_link.m" \
+  -e 's/^  RESETS      : 0;/  RESETS      : 1;/' \
+  -e 's/^  FROM_RESET  : false;/  FROM_RESET  : true;/' \
+  -e 's/^  LANE_LOSS   : false;/  LANE_LOSS   : true;/' \
+  -e 's/^  CORRUPTION  : true;/  CORRUPTION  : false;/' \
+  -e 's/^  LOSS        : false;/  LOSS        : true;/' \
+  -e 's/^  MESSAGES    : 3;/  MESSAGES    : 2;/'
+run pipeline "$top/model/replay_pipeline.m" -e ''
+exit $status
