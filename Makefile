@@ -78,8 +78,33 @@ mutants:
 	@$(call require_files,dv/mutants/run.py dv/mutants/mutants.csv)
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv
 
-coverage formal synth pnr:
+coverage:
+	@$(call require_tools,verilator verilator_coverage $(PYTHON))
+	@$(call require_files,dv/cover/report.py dv/cover/um_cover_points.sv dv/cover/exclusions.txt)
+	mkdir -p $(BUILD)/coverage
+	find $(BUILD)/coverage -maxdepth 1 -name '*.dat' -delete
+	find $(BUILD)/coverage -name coverage.dat -delete
+	status=0; \
+	$(PYTHON) dv/cover/report.py --baseline & baseline=$$!; \
+	UM_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) dv/tests || status=1; \
+	wait $$baseline || status=1; \
+	$(PYTHON) dv/cover/report.py || status=1; \
+	exit $$status
+
+formal:
 	@echo "ERROR: make $@ is not built yet" >&2; exit 1
+
+synth:
+	@$(call require_tools,yosys openroad sta iverilog vvp)
+	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc $(SRAM_MODELS))
+	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
+	  bash syn/run_synth.sh
+
+pnr:
+	@$(call require_tools,yosys openroad)
+	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc syn/pdn.tcl)
+	UM_FILELIST=$(FILELIST) UM_PNR_BUILD=$(CURDIR)/$(BUILD)/pnr PDK_ROOT=$(PDK_ROOT) \
+	  bash syn/run_pnr.sh
 
 clean:
 	rm -rf $(BUILD)

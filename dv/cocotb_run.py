@@ -21,6 +21,15 @@ BUILD_ARGS = [
 
 TIMESCALE = ("1ns", "1ps")
 
+# UM_COVERAGE=1 counts lines, branches and the cover points, builds apart from the normal
+# builds and leaves each run's counts in build/coverage/<name>.dat
+COVERAGE = os.environ.get("UM_COVERAGE") == "1"
+COVERAGE_ROOT = REPO_ROOT / "build" / "coverage"
+COVER_POINT_ARGS = ["-v", str(REPO_ROOT / "dv" / "cover" / "um_cover_points.sv")]
+if COVERAGE:
+    # The PDK macro models trip MULTIDRIVEN only in a coverage build, past their file waiver
+    BUILD_ARGS += ["--coverage-line", "--coverage-user", "-Wno-MULTIDRIVEN"] + COVER_POINT_ARGS
+
 
 class BuildError(RuntimeError):
     """The design or testbench did not compile."""
@@ -37,6 +46,8 @@ def build_root() -> Path:
     override = os.environ.get("UM_RTL_ROOT")
     if override:
         return Path(override).resolve().parent / "sim"
+    if COVERAGE:
+        return COVERAGE_ROOT / "sim"
     return REPO_ROOT / "build" / "sim"
 
 
@@ -83,7 +94,17 @@ def run(
     for path in filelists:
         list_args += ["-F", str(root / path)]
 
+    base_args = BUILD_ARGS
     build_dir = build_root() / name
+    if COVERAGE:
+        # The cover points bind into um_link and need the package, which unit builds may lack
+        if "um_link.sv" not in [Path(path).name for path in rtl] and "um_link.f" not in filelists:
+            base_args = [arg for arg in BUILD_ARGS if arg not in COVER_POINT_ARGS]
+        # cases that share a build keep their counts apart
+        label = name
+        if isinstance(testcase, str) and not name.endswith(testcase):
+            label = f"{name}-{testcase}"
+        plusargs = [f"+verilator+coverage+file+{COVERAGE_ROOT / label}.dat"] + list(plusargs)
     runner = get_runner("verilator")
     try:
         runner.build(
@@ -91,7 +112,7 @@ def run(
             hdl_toplevel=toplevel,
             parameters=parameters or {},
             defines=defines or {},
-            build_args=BUILD_ARGS + list_args + list(build_args),
+            build_args=base_args + list_args + list(build_args),
             build_dir=build_dir,
             timescale=TIMESCALE,
             waves=False,

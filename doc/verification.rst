@@ -1,0 +1,288 @@
+Verification
+============
+
+Umangite-LL is verified in simulation with cocotb 2.1 on Verilator. Every unit has its own
+testbench with a Python model of its neighbours, and the top level runs two links back to back
+through a Python lane channel, or one link looped back on itself. Expected values come from the
+specification, through the reference model in ``dv/model`` and the per-unit models, and from
+``reedsolo`` and ``galois`` for the FEC. The ACK/NAK protocol itself is checked in Murphi before
+simulation (:doc:`protocol_model`).
+
+Every test starts the design from random initial state (``--x-initial unique`` and
+``+verilator+rand+reset+2``) with assertions on, uses fixed seeds and ends with a check. A cocotb
+time-out ends a hung test as a failure. The unit tests bind the checkers of ``dv/checkers`` into
+their unit. The top-level builds do not take ``dv/checkers`` yet, so only the unit tests run those
+assertions. ``make test`` runs all the tests in parallel with pytest.
+
+Reference model
+---------------
+
+``dv/model`` is a transaction-level model of the lane format and the replay decisions, written
+from the specification. It works on whole flits and on events, never on cycles.
+
+============  ===================================================================================
+File          Contents
+============  ===================================================================================
+crc.py        CRC-64/XZ from its table, built from the polynomial, and the block CRC-8
+fec.py        GF(2^8) tables from ``0x11D``, the three interleaved codewords, encoding and
+              single-byte correction
+flit.py       building, parsing and judging a flit (header, link control, CRC, FEC)
+framing.py    the receiver's directory decoding rules and a random encoder that only produces
+              legal flits
+lanes.py      striping at x4, x2 and x1, the scrambler keystream, alignment blocks, block lock and
+              a deframer for a transmitter's lane words
+replay.py     the receiver rules (E, H, R, NAK marks, go-back once per E, NAK retry timer) and the
+              transmitter rules (A, N, selective queue, go-back, replay timer, escalation), event
+              by event with the time passed in by the caller
+============  ===================================================================================
+
+``dv/tests/top/test_model.py`` checks the model against the independent references: the CRC
+check value and a bitwise CRC, RS parity and single corrections against ``reedsolo`` and
+``galois``, double errors decided as both references decide, 17-bit bursts at every offset of
+every lane, directory round trips and decoding errors, and the replay rules on small cases.
+
+At the top level the lane monitor (``dv/tests/top/channel.py``) deframes each transmitter's lane
+words with ``lanes.py``, checks every flit's encoding against ``reedsolo`` (and a sample against
+``galois``), judges it as the receiver must after the channel's errors, and runs
+``replay.ReceiverModel`` to check the link control that comes back. The scoreboard in
+``env.py`` compares each class's delivered messages with the sent ones.
+
+Note that the unit testbenches carry their own models (``*_model.py`` beside each test) rather
+than importing ``dv/model``. They were also written from the specification, but they are not the
+one shared model that the top level uses.
+
+Unit tests
+----------
+
+Each unit test lives in ``dv/tests/unit/<unit>/`` with its SystemVerilog wrapper.
+
+============  ===========================  ==========================================================
+Unit          Test file                    What is checked
+============  ===========================  ==========================================================
+lib           test_lib.py                  RAM wrappers against a masked-write model, behavioural
+                                           and PDK macro builds, synchronizer latency and reset
+packer        test_packer.py               every flit decoded with the directory rules: random
+                                           sizes, source pauses, credit starvation, bad ``TKEEP``
+                                           and long messages, short messages, backpressure, session
+                                           end and reset under traffic, first cycle after reset,
+                                           throughput
+sequencer     test_sequencer.py            sequence numbers, link-control merge and CRC at x4, x2,
+                                           x1, full retry window, replay offers, mode changes,
+                                           control mode, reset under traffic
+tx_lanes      test_tx_lanes.py             FEC parity against ``reedsolo`` and ``galois``, striping
+                                           and lane subsets, alignment blocks, scrambler, random
+                                           configurations, reset under traffic
+rx_aligner    test_rx_aligner.py,          lock, lane order and reversal, deskew up to 16 cycles
+              test_lanes_loopback.py       and beyond, block errors, lane drops, width changes,
+                                           reset under traffic. The loopback test joins the
+                                           transmit lanes to the aligner at x4, x2 and x1
+fec_decoder   test_fec_decoder.py          single errors, check and header bytes, double errors
+                                           against ``reedsolo``, bursts up to 24 bits, per-lane
+                                           counts for every lane map, backpressure, reset
+rx_checker    test_rx_checker.py           a cycle model of the receiver rules: CRC fix-up at
+                                           every byte, NAKs and ACKs, bad-flit rule, NAK retry
+                                           timer, go-back once per E, idle marks, control and
+                                           reserved flits, retrain and session end, random closed
+                                           loop, reset
+replay        test_replay.py               transmitter model at full size and at the formal sizes
+                                           (4-bit numbers, 4 slots): full buffer, replay freed in
+                                           the same cycle, go-back overtaken by an ACK, ignored
+                                           repeats, escalation, replay timer, link-up across the
+                                           wrap, wrap during a go-back, retrain, session end, reset
+hold          test_hold_buffer.py          in-order release against random arrival orders, bypass
+                                           timing, full buffer, drop beyond a gap, session restart,
+                                           wraps, reset under traffic, at full and small sizes
+unpacker      test_unpacker.py             the framing model: random traffic with pauses, aborts
+                                           and pads, full directory, long stalls, credit grants,
+                                           every fatal cause, session end, reset, throughput
+link_manager  test_link_manager.py         a far end written from the specification: bring-up,
+                                           reversed lanes, differing masks, far reset, sessions,
+                                           check time-out, every retrain trigger, degrade, fatal and
+                                           restart, disable, random disturbances
+registers     test_registers.py            the register model through ``cocotbext-apb``: reset
+                                           values, strobes, unmapped addresses, every counter and
+                                           interrupt cause, saturation, the requests that meet,
+                                           first cycle after reset, random traffic
+============  ===========================  ==========================================================
+
+Top-level tests
+---------------
+
+``dv/tests/top/test_top.py`` drives the message ports with ``cocotbext-axi`` and the registers
+with ``cocotbext-apb``. The pair testbench (``dv/tb/um_pair_tb.sv``) joins two links through the
+lane channel, which adds 40 cycles of latency, up to 16 cycles of skew, lane reversal, random and
+burst bit errors and dead lanes. ``UM_TOP_LENGTH=long`` runs the long versions.
+
+==========================  =====================================================================
+Test                        What is checked
+==========================  =====================================================================
+loop_bringup_traffic        one link looped back locks, checks, goes up and delivers its own
+                            messages in order
+pair_bringup                sides released 0, 1,000 and 3,000 cycles apart come up with skew and
+                            reversed lanes, and pass traffic both ways
+pair_traffic_x4             random 8-512 byte messages on all classes with pauses and
+                            backpressure, and no replay on a clean channel
+pair_reset_under_traffic    reset of one side under traffic, then an APB access and a message in
+                            the first cycle after reset
+pair_throughput             error-free x4 throughput per message size, and one class alone
+pair_uncorrectable_flit     one selective replay within the specification's release latency
+pair_corrupted_replay       the replayed flit is lost too: at most one go-back, no retrain
+pair_bursts_17              17-bit bursts on every lane are corrected with no replay
+pair_ber_1e4                bit error rate 1e-4: throughput and share of selective replays
+pair_lane_death_mid_replay  a lane dies during a replay: retrain to x2, nothing lost
+pair_far_reset              a far-end reset ends the session, and both sides come back
+pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in order
+==========================  =====================================================================
+
+Cover points
+------------
+
+``dv/cover/um_cover_points.sv`` is bound into ``um_link`` and reads only the interfaces and
+nets of ``um_link`` itself, never the inside of a unit. It contains one ``cover property`` per
+row below. The received flit type and link-control kind are taken from the decoder's result and
+delayed two cycles to line up with the receive checker's verdict.
+
+=====================================  ==============================================================
+Cover point                            Hit when
+=====================================  ==============================================================
+rx_payload_good, rx_payload_bad        a payload flit is judged good (``rx_status.good_traffic``)
+                                       or bad (``rx_status.bad_flit``)
+rx_idle_good, rx_idle_bad              the same for an idle flit
+rx_control_good, rx_control_bad        the same for a control flit (``rx_status.good_control``)
+tx_lc_none, tx_lc_ack, tx_lc_nak,      beat 0 of a flit taken on ``tx_beat`` carries that kind
+tx_lc_goback
+rx_lc_none                             a good control flit carries kind none
+rx_lc_ack, rx_lc_nak, rx_lc_goback     ``rx_lc`` delivers that kind from a good flit
+replay_selective                       a flit is replayed for a selective NAK
+replay_goback_nak                      a go-back replay starts the cycle after a go-back NAK arrives
+replay_timeout                         the replay timer expires
+replay_escalation                      the replay count asks for a retrain (``alarm.escalate``)
+replay_across_wrap                     a replay starts while ``N`` has wrapped past the replayed
+                                       number
+retry_full                             64 flits are outstanding
+hold_1, hold_16, hold_32               the hold buffer holds 1, 16 or 32 flits
+hold_overflow                          a payload flit is dropped because the hold buffer is full
+record_position, record_reserved,      a flit released to the unpacker has a record with that code
+record_pause, record_abort,
+record_pad, record_start
+message_three_flits                    a released payload flit has no records, so its open message
+                                       started in an earlier flit and ends in a later one
+state_disabled ... state_failed        ``link.state`` enters each of the seven link states
+width_x4, width_x2, width_x1           the link is up at that width
+lane_reversal                          the link is up with the receive lanes reversed
+degrade                                a lane is marked bad
+session_ended                          ``link.session_end`` is asserted
+fatal_error                            any fatal cause is raised (``alarm.fatal``)
+tx_seq_wrap, rx_seq_wrap               ``N`` or ``E`` passes from 1023 to 0 without a session end
+credit_grant_wrap                      a grant counter of any class wraps from 31
+credit_receive_wrap                    a received credit counter of any class wraps
+=====================================  ==============================================================
+
+``record_reserved`` and ``fatal_error`` are reached at the top level only by a test that forges a
+flit with a good CRC (a malformed directory, a bad length or a credit step above 16 units). The
+lane channel can already rewrite a flit into a valid one (``forge_link_control``), but no test
+forges a directory or a credit counter yet. ``state_disabled`` needs a test that clears
+``CTRL.ENABLE``, and ``degrade`` and ``width_x1`` need more corrected bytes or dead lanes than the
+current tests produce.
+
+Coverage
+--------
+
+``make coverage`` runs every unit and top-level test with ``UM_COVERAGE=1``, which makes
+``dv/cocotb_run.py`` add ``--coverage-line`` and ``--coverage-user`` to each build, build under
+``build/coverage/sim`` and write each run's counts to ``build/coverage/<name>.dat``. The
+top-level builds also take the cover points. At the same time ``dv/cover/report.py --baseline``
+builds ``um_link`` with its cover points alone and runs it for no cycle, which lists every
+coverage point of the shipped design with a count of zero. The report then merges the runs with
+``verilator_coverage``, adds up each point over its instances and tests, and keeps only the
+baseline's points in ``rtl/``. Points of a unit that no test built therefore count as missed.
+
+Line coverage counts Verilator's line points (each process or function block and each case
+item), and branch coverage its branch points (each arm of an ``if`` and of a ``?:``, including an
+implicit ``else``). The target is 90% of each over the whole of ``rtl/``, after exclusions, and
+every cover point hit at least once. The report prints a table per unit folder, writes every
+missed point to ``build/coverage/missed.txt`` and annotated sources to
+``build/coverage/annotated``, and fails if a target is missed or an exclusion no longer matches
+anything.
+
+Exclusions are listed with their reasons in ``dv/cover/exclusions.txt``:
+
+* Verilator 5.052 never counts an ``if`` or case arm that leaves its function with a
+  ``return``, even when it runs. We checked this on a small function whose arms return. Such
+  arms (the width decoders in the lane units and ``mask_width`` in the link manager) are
+  excluded. They are exercised by the unit tests of every width.
+* The constant functions that build the GF(2^8) log table and the syndrome weight and member
+  tables run only at elaboration, so they have no run-time count.
+
+No package function is counted by Verilator at all (its points are inlined into the callers), so
+none needed an exclusion.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+One run of ``make coverage`` on 8 cores (pytest took 812 s, all 147 tests passed) merged 77
+unit runs and 14 top-level runs. The second pair of columns is the same run's unit data alone,
+reported by ``dv/cover/report.py --unit-only``. The row "top" is ``rtl/um_link.sv``. The cover
+points are bound into ``um_link``, which no unit test builds, so the unit runs alone hit none of
+them.
+
+============  ===============  ===============  ===============  ===============
+Unit          Lines, all       Branches, all    Lines, units     Branches, units
+============  ===============  ===============  ===============  ===============
+fec_decoder   35/35 (100%)     50/50 (100%)     35/35 (100%)     50/50 (100%)
+hold          20/20 (100%)     48/48 (100%)     20/20 (100%)     48/48 (100%)
+lib           5/5 (100%)       10/10 (100%)     5/5 (100%)       10/10 (100%)
+link_manager  76/78 (97.4%)    78/81 (96.3%)    74/78 (94.9%)    78/81 (96.3%)
+packer        68/72 (94.4%)    126/134 (94.0%)  68/72 (94.4%)    126/134 (94.0%)
+registers     44/44 (100%)     20/20 (100%)     44/44 (100%)     20/20 (100%)
+replay        52/53 (98.1%)    107/112 (95.5%)  51/53 (96.2%)    107/112 (95.5%)
+rx_aligner    79/79 (100%)     73/76 (96.1%)    79/79 (100%)     73/76 (96.1%)
+rx_checker    66/66 (100%)     90/94 (95.7%)    66/66 (100%)     89/94 (94.7%)
+sequencer     47/47 (100%)     72/72 (100%)     47/47 (100%)     72/72 (100%)
+tx_lanes      51/51 (100%)     34/34 (100%)     51/51 (100%)     34/34 (100%)
+unpacker      96/96 (100%)     148/148 (100%)   96/96 (100%)     148/148 (100%)
+top           1/1 (100%)       0/0              0/1 (0%)         0/0
+total         640/647 (98.9%)  856/879 (97.4%)  636/647 (98.3%)  855/879 (97.3%)
+============  ===============  ===============  ===============  ===============
+
+Line and branch coverage pass. The target fails on the cover points: 40 of 49 were hit, and
+``degrade``, ``fatal_error``, ``record_abort``, ``record_reserved``, ``replay_escalation``,
+``retry_full``, ``state_disabled``, ``state_failed`` and ``width_x1`` were not. The unit tests
+check each of these events in their own unit.
+
+Most of the 30 missed points fall into three groups:
+
+* A timer or limit register written as zero, which the specification treats as one (the replay,
+  NAK retry and round-trip times, the escalation limit, ``CHECK_PASS`` and ``CTRL.LANES``). No
+  test writes zero to them.
+* The saturation of the link manager's state timer, the replay timer, the replay count and the
+  degrade count.
+* The packer arbiter's early flit close, abort and trap paths (12 points).
+
+The rest are single cases: a lane waiting for its second block that sees a valid block at the
+wrong place or none at the right one, x1 on lane 3, an idle flit numbered before ``E``, an idle
+flit beyond the window after the go-back was already sent, a dropped prefetch in the retry buffer,
+and the wrap of the aligner's block position.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.csv`` to a copy of ``rtl/`` and runs the
+test named in the row, which must fail. The 30 rows were drawn with ``shuf`` across the units by
+``dv/mutants/draw.py``, 16 of them in control logic, each with one operator from a fixed list (an
+inverted condition, a changed comparison, ``&&`` to ``||``, ``+`` to ``-``, a swapped constant, an
+off-by-one, a dropped reset value or a stuck enable). A mutant checks that the unit test notices a
+one-line fault in the logic it claims to cover, where coverage only shows that the line ran. A
+survivor needs a new test, or a proof that it is equivalent, and at most two may be waived with a
+reason.
+
+Not verified yet
+----------------
+
+* Formal proofs of the replay controller and hold buffer (``make formal`` is not built).
+* No top-level test forges a flit from the far end, so the fatal errors, a reserved record and a
+  credit step above 16 units are checked only in the unpacker's unit test.
+* No top-level test clears ``CTRL.ENABLE``, reaches x1 or degrades a lane by its error count.
+* A reserved flit type with a good CRC is checked only in the receive checker's unit test.
+* The bound checkers of ``dv/checkers`` do not run at the top level.
+* The gate-level check and ``make pnr`` are outside this plan.
