@@ -20,7 +20,16 @@ REG_ID = 0x000
 REG_CTRL = 0x008
 REG_STATUS = 0x00C
 REG_LANE_STATUS = 0x010
+REG_IRQ_STATUS = 0x014
+REG_REPLAY_TIMER = 0x020
+REG_ROUND_TRIP = 0x024
+REG_LIMITS = 0x028
+REG_DEGRADE_WINDOW = 0x02C
+REG_DEGRADE_THRESHOLD = 0x030
+REG_TRAIN_TIMEOUT = 0x034
 REG_OCCUPANCY = 0x038
+REG_LANE_CORRECTED = 0x040
+REG_LANE_BLOCK_ERRORS = 0x050
 REG_COUNTERS = 0x060
 COUNTER_NAMES = [
     "FLITS_SENT",
@@ -44,6 +53,49 @@ COUNTER_NAMES = [
     "DEGRADES",
     "SESSION_ENDS",
 ]
+
+
+IRQ_CAUSES = [
+    "LINK_UP",
+    "LINK_DOWN",
+    "RETRAIN",
+    "DEGRADE",
+    "FATAL",
+    "FAR_RESET",
+    "INGRESS",
+    "UNCORRECTABLE",
+    "ESCALATION",
+    "PROTOCOL",
+    "HOLD_OVERFLOW",
+]
+STATE_NAMES = ["disabled", "lock", "exchange", "check", "up", "retrain", "failed"]
+STATE_UP = 4
+WIDTH_CODES = {0: 0, 1: 1, 2: 2, 3: 4}
+
+
+def decode_status(value):
+    """STATUS fields, with the widths as lane counts and the maps as lists of logical lanes."""
+    tx_width = WIDTH_CODES[(value >> 3) & 3]
+    rx_width = WIDTH_CODES[(value >> 5) & 3]
+    return {
+        "state": value & 7,
+        "tx_width": tx_width,
+        "rx_width": rx_width,
+        "session": (value >> 7) & 1,
+        "confirmed": (value >> 8) & 1,
+        "reversed": (value >> 9) & 1,
+        "tx_map": [(value >> (16 + 2 * slot)) & 3 for slot in range(tx_width)],
+        "rx_map": [(value >> (24 + 2 * slot)) & 3 for slot in range(rx_width)],
+    }
+
+
+def decode_lane_status(value):
+    return {
+        "locked": value & 0xF,
+        "rx_good": (value >> 4) & 0xF,
+        "far_good": (value >> 8) & 0xF,
+        "degraded": (value >> 12) & 0xF,
+    }
 
 
 class TestFailure(AssertionError):
@@ -128,6 +180,16 @@ class Side:
             values[name] = await self.read(REG_COUNTERS + 4 * index)
         return values
 
+    async def status(self):
+        return decode_status(await self.read(REG_STATUS))
+
+    async def lane_status(self):
+        return decode_lane_status(await self.read(REG_LANE_STATUS))
+
+    async def irq_causes(self):
+        value = await self.read(REG_IRQ_STATUS)
+        return {name for bit, name in enumerate(IRQ_CAUSES) if value >> bit & 1}
+
     def set_backpressure(self, rate, rng):
         for sink in self.sinks:
             if rate:
@@ -178,7 +240,6 @@ class Env:
     async def start(self, release_a=0, release_b=0, max_cycles=200_000):
         dut = self.dut
         self.max_cycles = max_cycles
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
         sides = [self.a] if self.mode == "loop" else [self.a, self.b]
         for side in sides:
             bus = ApbBus.from_prefix(dut, f"{side.prefix}apb")
@@ -188,6 +249,9 @@ class Env:
             side.rx_data.value = 0
             side.rx_valid.value = 0
             side.signal_detect.value = 0
+        # Reset is low before the first rising edge, so the bound checkers never sample
+        # the random initial state as if it were out of reset
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         cocotb.start_soon(self._channel_loop())
         for side in sides:
             for index in range(4):
@@ -212,6 +276,46 @@ class Env:
         self.in_reset[side.name] = True
         await self.cycles(cycles)
         await self.release(side)
+
+    async def reset_both(self, cycles=8):
+        """Hold both sides in reset together, then release them in the same cycle."""
+        await FallingEdge(self.dut.clk)
+        for side in (self.a, self.b):
+            side.rst_n.value = 0
+            self.in_reset[side.name] = True
+        await self.cycles(cycles)
+        await FallingEdge(self.dut.clk)
+        for side in (self.a, self.b):
+            side.rst_n.value = 1
+            self.in_reset[side.name] = False
+
+    async def wait_up_both(self, limit=30_000, step=128):
+        """Poll STATUS until both sides are up with a confirmed session."""
+        start = self.cycle
+        while True:
+            a = await self.a.status()
+            b = await self.b.status()
+            if a["state"] == STATE_UP and b["state"] == STATE_UP and a["confirmed"] and b["confirmed"]:
+                return self.cycle - start
+            if self.cycle - start > limit:
+                raise TestFailure(
+                    f"link not up with a confirmed session after {limit} cycles "
+                    f"(A {STATE_NAMES[a['state']]} confirmed {a['confirmed']}, "
+                    f"B {STATE_NAMES[b['state']]} confirmed {b['confirmed']})"
+                )
+            await self.cycles(step)
+
+    def check_tail_delivered(self, side, marks, what):
+        """Every message `side` sent from index marks[c] on was delivered, in order, at the end of the stream."""
+        for msg_class in range(4):
+            tail = side.sent[msg_class][marks[msg_class] :]
+            got = side.peer.delivered[msg_class]
+            if tail and got[len(got) - len(tail) :] != tail:
+                missing = sum(1 for message in tail if message not in got)
+                self.fail(
+                    f"{side.name} class {msg_class}: {missing} of the {len(tail)} messages sent {what} "
+                    f"were not delivered"
+                )
 
     async def cycles(self, count):
         for _ in range(count):
@@ -362,7 +466,10 @@ class Env:
         pairs = [(self.mon_ab, self.a)] if self.mode == "loop" else [(self.mon_ab, self.a), (self.mon_ba, self.b)]
         for monitor, side in pairs:
             for msg_class in range(4):
-                wire = [b"".join(d.to_bytes(4, "little") for d in dwords) for dwords in monitor.wire_messages[msg_class]]
+                wire = [
+                    b"".join(d.to_bytes(4, "little") for d in dwords)
+                    for dwords in monitor.wire_before[msg_class] + monitor.wire_messages[msg_class]
+                ]
                 sent = side.sent[msg_class]
                 if wire != sent[: len(wire)] and not side.gaps_allowed:
                     first = next(i for i, (w, s) in enumerate(zip(wire + [None], sent + [None])) if w != s)

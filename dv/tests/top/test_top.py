@@ -20,6 +20,7 @@ from model.flit import TYPE_PAYLOAD  # noqa: E402
 SEED = 20261220
 RESET_OFFSET = int(os.environ.get("UM_RESET_OFFSET", "0"))
 THROUGHPUT_SIZES = (64, 68, 100, 132, 196, 228, 260, 512)
+RECEIVE_PIPELINE = 9
 RAW_BYTES_PER_CYCLE = 4 * 8
 
 
@@ -251,9 +252,9 @@ async def pair_uncorrectable_flit(dut):
         latency = arrivals[1] - arrivals[0]
         dut._log.info(f"make test ({LENGTH}): replay latency lane to lane {latency} cycles at x4")
         write_result("replay_latency", f"{latency} cycles lane to lane")
-        # the specification's 160 cycles run to the first released beat, so the lane figure
-        # leaves one flit time for the receive pipeline
-        if latency + 8 > 160:
+        # The 160 cycles run to the first released beat, which comes the specification's
+        # receive pipeline (3 + 3 + 2 + 1 cycles) after the replayed flit's last lane word
+        if latency + RECEIVE_PIPELINE > 160:
             env.fail(f"replayed flit arrives {latency} cycles after the failed one")
     if env.mon_ab.counts["gobacks_delivered"] or env.mon_ba.counts["gobacks"]:
         env.fail("go-back NAK for a single lost flit")
@@ -422,8 +423,10 @@ async def pair_seq_wrap_replay(dut):
 
 # pytest entry points
 
-PAIR_SOURCES = ["dv/tb/um_pair_tb.sv"]
-LOOP_SOURCES = ["dv/tb/um_loop_tb.sv"]
+# The bound checkers of every unit ride along, so their assertions run at the top level too
+CHECKERS = sorted(str(p.relative_to(HERE.parent.parent.parent)) for p in (HERE.parent.parent / "checkers").glob("*.sv"))
+PAIR_SOURCES = CHECKERS + ["dv/tb/um_pair_tb.sv"]
+LOOP_SOURCES = CHECKERS + ["dv/tb/um_loop_tb.sv"]
 
 
 def rtl_sources(root):
