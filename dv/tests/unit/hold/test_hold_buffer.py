@@ -296,6 +296,85 @@ async def drop_beyond_gap(dut):
     assert bench.released[-2:] == [5, 6]
 
 
+async def advance_to_slot(bench, slot):
+    """Release flits in order until R sits at the given slot."""
+    count = (slot - bench.next_out) % bench.hold_flits
+    bench.ready_rate = 1.0
+    bench.queue = [(bench.next_out + step) % bench.space for step in range(count)]
+    await bench.drain()
+    assert bench.dut_release == bench.next_out and bench.dut_release % bench.hold_flits == slot
+
+
+async def hold_then_drop(bench, offsets, kept):
+    """Hold flits at these offsets from R with the output stalled, then drop beyond the gap."""
+    start = bench.next_out
+    bench.ready_rate = 0.0
+    bench.queue = [(start + offset) % bench.space for offset in offsets]
+    await bench.run(len(offsets) * bench.flit_beats + 10)
+    assert not bench.queue and bench.writing is None
+    bench.commands[bench.cycle + 1] = "drop"
+    await bench.run(2)
+    expected = {(start + offset) % bench.space for offset in kept}
+    assert set(bench.flits) == expected
+    # the flit at R is being read out, so its slot is already clear
+    mask = 0
+    for seq in expected:
+        if 0 < bench.offset(seq) < bench.hold_flits:
+            mask |= 1 << (seq % bench.hold_flits)
+    assert int(bench.dut.slot_valid.value) == mask, (
+        f"slots {int(bench.dut.slot_valid.value):#x} after the drop, expected {mask:#x}"
+    )
+    missing = [offset for offset in range(max(offsets) + 1) if offset not in kept]
+    bench.ready_rate = 1.0
+    bench.queue = [(start + offset) % bench.space for offset in missing]
+    await bench.drain()
+    assert bench.released[-(max(offsets) + 1):] == [
+        (start + offset) % bench.space for offset in range(max(offsets) + 1)
+    ]
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def drop_across_slot_wrap(dut):
+    """A drop with R two slots below the wrap keeps the run through slot 0 and drops the rest."""
+    bench = await started(dut, SEED + 6)
+    hold = bench.hold_flits
+    await advance_to_slot(bench, hold - 2)
+    if hold >= 8:
+        # slots hold-2, hold-1, 0, 1 held, a gap at slot 2, then slots 3 and 4
+        await hold_then_drop(bench, offsets=[0, 1, 2, 3, 5, 6], kept=[0, 1, 2, 3])
+    else:
+        # slots hold-2, hold-1 and 0 held, then the gap
+        await hold_then_drop(bench, offsets=[0, 1, 2], kept=[0, 1, 2])
+    # slot 0 beyond the gap: slots hold-2, 0 and 1 held, the gap at slot hold-1
+    await advance_to_slot(bench, hold - 2)
+    await hold_then_drop(bench, offsets=[0, 2, 3], kept=[0])
+    assert bench.empty
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def occupancy_behind_gap(dut):
+    """Occupancy counts every flit held behind a gap at R, the one in slot 0 included."""
+    bench = await started(dut, SEED + 7)
+    hold = bench.hold_flits
+    await advance_to_slot(bench, hold - 2)
+    start = bench.next_out
+    for offset in range(1, hold):
+        bench.queue = [(start + offset) % bench.space]
+        await bench.run(bench.flit_beats + 4)
+        assert not bench.queue and bench.writing is None
+        assert len(bench.flits) == offset
+        for _ in range(3):
+            await bench.tick()
+            assert int(dut.occupancy.value) == offset, (
+                f"occupancy {int(dut.occupancy.value)} with {offset} flits held, "
+                f"slots {int(dut.slot_valid.value):#x}"
+            )
+    bench.queue = [start]
+    await bench.drain()
+    assert bench.released[-hold:] == [(start + offset) % bench.space for offset in range(hold)]
+    assert int(dut.occupancy.value) == 0 and bench.empty
+
+
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def session_restart(dut):
     """R returns to zero on a restart given while empty; numbering starts again at 0."""

@@ -775,6 +775,43 @@ async def reset_under_traffic(dut):
     assert env.stats["replays"] > 50
 
 
+EVENT_OUTPUTS = ("event_selective", "event_goback", "event_timeout", "event_escalation",
+                 "event_ignored", "event_protocol_error", "event_discarded", "event_other",
+                 "escalate")
+
+
+def assert_events_quiet(dut, when):
+    raised = {name: int(getattr(dut, name).value) for name in EVENT_OUTPUTS}
+    raised = {name: value for name, value in raised.items() if value}
+    assert not raised, f"{when}: events {raised} with no traffic"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def events_quiet_after_reset(dut):
+    # the first cycle after rst_n rises shows the reset values, and the statistics count in it
+    env = make_env(dut, 1515)
+    await env.start()
+    for length in (0, 400, 53):
+        if length:
+            env.write_rate = 1.0
+            env.lc_rate = 0.3
+            await env.run(length)
+            await env.reset(cycles=2 + length % 3)
+        assert_events_quiet(dut, "first cycle after reset")
+        env.write_rate = 0.0
+        env.lc_rate = 0.0
+        for _ in range(2 * env.beats):
+            await env.tick()
+            assert_events_quiet(dut, f"cycle {env.cycle} after reset")
+        assert env.model.outstanding() == 0
+    env.write_rate = 1.0
+    env.lc_rate = 0.3
+    await env.run(300)
+    await env.drain()
+    env.report()
+    assert env.stats["writes"] > 50
+
+
 # Runner
 
 RTL = [
@@ -806,6 +843,7 @@ FULL_SIZE_TESTS = [
     "retrain_clears_replays",
     "session_end_under_traffic",
     "reset_under_traffic",
+    "events_quiet_after_reset",
 ]
 
 SMALL_TESTS = [
@@ -820,6 +858,7 @@ SMALL_TESTS = [
     "sequence_wrap_during_goback",
     "session_end_under_traffic",
     "reset_under_traffic",
+    "events_quiet_after_reset",
 ]
 
 
