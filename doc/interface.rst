@@ -80,7 +80,10 @@ PHY
 The transmitter sends one word per cycle on each lane in use, with an alignment block every
 1,025th cycle. The receive words must be aligned to the transmitter's words. ``phy_rx_valid``
 must be high on every cycle of a lane in use. The PHY model may add any fixed latency and up to
-16 cycles of skew between lanes.
+16 cycles of skew between lanes. A lane whose far transmitter is idle carries no blocks and does
+not lock, so the block does not rely on signal detect falling for it. With every lane working,
+two instances come up within 25,000 cycles after the later of them leaves reset (the top-level
+testbench checks this bound).
 
 Registers
 ---------
@@ -125,9 +128,12 @@ Offset   Register               Access  Reset       Fields
 =======  =====================  ======  ==========  ===============================================
 
 STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` in bits
-``2i+1:2i`` of the field. The widths use the codes 0 none, 1 x1, 2 x2, 3 x4. Changes to
-``CTRL.LANES`` take effect at the next lock. Timer and limit registers take effect at once. A
-timer or limit of zero is treated as one.
+``2i+1:2i`` of the field. The widths use the codes 0 none, 1 x1, 2 x2, 3 x4, and read none from
+lock until the next check. FAR_GOOD is the far end's mask that the current lane choice was made
+from. Changes to ``CTRL.LANES`` take effect at the next lock, and a value of zero is treated as
+all four lanes. Timer and limit registers take effect at once. A timer or limit of zero is
+treated as one, and reads back as zero. A write with every ``apb_pstrb`` bit low has no effect,
+and any write with at least one strobe clears a whole counter.
 
 Counters
 ~~~~~~~~
@@ -173,7 +179,7 @@ Bit  Cause                Set when
 2    RETRAIN              a retrain starts
 3    DEGRADE              a lane is marked bad
 4    FATAL                the link enters the failed state
-5    FAR_RESET            the session ends because the far end was reset
+5    FAR_RESET            the session ends in exchange because the far end was reset
 6    INGRESS              a message is dropped or aborted at ingress
 7    UNCORRECTABLE        a flit has an uncorrectable codeword
 8    ESCALATION           the replay count asks for a retrain

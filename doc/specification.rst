@@ -211,7 +211,8 @@ Striping
 ~~~~~~~~
 
 The link runs at width ``W`` of 4, 2 or 1 lanes. Active lane slot ``i`` (0 to ``W - 1``) is a
-logical lane chosen by the link manager (see `Lane choice`_). Flit byte ``k`` goes to active
+logical lane chosen by the link manager (see `Lane choice`_), and the slots take the chosen lanes
+in ascending order (at x2 on lanes 2-3, slot 0 is lane 2). Flit byte ``k`` goes to active
 slot ``k mod W``, and each lane packs its bytes into 64-bit words in order, the first byte in
 bits 7:0. A flit therefore takes 8 lane words at x4, 16 at x2 and 32 at x1. Any three
 consecutive bytes on one lane fall into three different codewords at every width, so a burst of
@@ -225,10 +226,12 @@ statistic at the receiver are indexed by that logical number.
 Alignment blocks and framing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every 1,025th cycle every transmitting lane sends an alignment block at once. The 1,024 words
-between two blocks carry whole flits (128 at x4, 64 at x2, 32 at x1), and the first flit starts
-in the word after a block, so block lock also gives flit framing. There is no other gap in a
-lane's word stream.
+Every 1,025th cycle every transmitting lane sends an alignment block at once. The block counter
+runs freely from reset. The 1,024 words between two blocks carry whole flits (128 at x4, 64 at
+x2, 32 at x1), and a flit slot starts at a word index that is a multiple of the flit's length in
+words, so the first flit starts in the word after a block and block lock also gives flit
+framing. There is no other gap in a lane's word stream. A lane that is switched off (disabled
+state, or not in the active set) goes idle at once, even within a flit.
 
 The block is one unscrambled 64-bit word:
 
@@ -270,8 +273,9 @@ The PHY delivers each lane's words aligned to the transmitter's 64-bit words, wi
 ``phy_rx_valid`` high for every word. A lane searches for a valid block (marker and CRC-8
 correct) at every word while unlocked, and locks when a second valid block with the same lane
 number arrives exactly 1,025 words after the first. Once locked, it checks the block only at its
-expected position. A block with a wrong marker or CRC-8 there is a miss and is counted as a
-block error of that lane. ``LIMITS.LOCK_MISS`` consecutive misses unlock the lane, as does
+expected position. A block with a wrong marker, a wrong CRC-8 or a different lane number there
+is a miss and is counted as a block error of that lane. While unlocked, a valid block at any
+other position restarts the search from that block. ``LIMITS.LOCK_MISS`` consecutive misses unlock the lane, as does
 signal detect low or ``phy_rx_valid`` low on any cycle. A locked lane takes the parameter block
 only from blocks with a correct marker and CRC-8.
 
@@ -281,9 +285,13 @@ than straight, and the straight order otherwise. A locked lane that does not fit
 order is not usable. Logical lane ``n`` is good when a usable physical lane carries it, that
 lane is locked and its signal detect is high.
 
-The receiver deskews the active lanes by their blocks, up to 16 cycles between the earliest
-and the latest lane, and rebuilds 256-bit beats at the current width. Skew beyond 16 cycles
-leaves the late lanes unusable.
+Each lane is descrambled before deskew, with the lane number it read and from its own block.
+The receiver then deskews the active lanes to the latest of them, up to 16 cycles between the
+earliest and the latest lane, and rebuilds 256-bit beats at the current width. A lane that
+trails another usable lane by more than 16 words is unusable. Flits are delivered only while
+every active lane is good and the lane set has been stable for three cycles. Once a flit has
+started it is delivered whole, so a lane lost within a flit gives a bad flit rather than a short
+one.
 
 Reliability protocol
 --------------------
@@ -335,21 +343,39 @@ control flit while up                                    ignored
 reserved flit type with a good CRC                       counted as a protocol error, otherwise handled as a bad flit
 =======================================================  =======================================================================
 
-"In a row" counts bad flits since the last good flit. ``E`` is missing when ``E != H`` or ``E``
-is marked NAKed. The NAK retry timer (``REPLAY_TIMER.NAK``, 512 cycles by default) runs while
-``E`` is missing and restarts whenever ``E`` is NAKed or advances. The link control of every good
-idle and payload flit, duplicates included, goes to the replay controller and the credit
-manager.
+The details below were settled with the protocol model (:doc:`protocol_model`) and the
+design.
+
+* ``k`` counts bad flits since the last good idle or payload flit and stops at 32. A bad flit
+  leaves ``H`` unchanged. In the check state bad flits are only counted.
+* The bad-flit rule NAKs ``H + k - 1`` only while it is less than 32 after ``R``, and so always
+  within half the sequence space above ``E``.
+* "NAKed at least ``T`` ago" is measured from the last time the number was marked. ``T`` comes
+  from the receive width (the x1 value when there is none).
+* A payload flit with ``s - R >= 32`` is an overflow even when ``s = E``. An idle announcing
+  ``n`` with ``n - R > 32`` causes a go-back NAK and clears no marks. An idle announcing a number
+  before ``R`` changes nothing.
+* When a held flit arrives, its queued NAK is dropped and its mark stays until ``E`` passes it.
+* The go-back-sent flag and a pending go-back NAK are cleared when ``E`` advances.
+* ``E`` is missing when ``E != H`` or ``E`` is marked NAKed. The NAK retry timer
+  (``REPLAY_TIMER.NAK``, 512 cycles by default) runs only while up and ``E`` is missing, and
+  restarts whenever ``E`` is NAKed (selective or go-back), advances or stops being missing.
+* The link control of every good idle and payload flit, duplicates and overflow drops included,
+  goes to the replay controller and the credit manager. A flit judged while the link manager
+  disables reception, or in the cycle of a retrain or session end, is dropped without a verdict.
 
 A number is NAKed by marking it and queuing it. Marks and queued NAKs below ``E`` are dropped
 as ``E`` advances. The link control of each outgoing idle or payload flit is chosen in this
 order:
 
 1. a pending go-back NAK for the current ``E``,
-2. the oldest queued selective NAK, unless the two previous flits both carried a NAK,
+2. the lowest queued selective NAK (in sequence order from ``E``), unless the two previous flits
+   both carried a NAK of either kind,
 3. otherwise an ACK of ``E - 1``.
 
-So queued NAKs may take consecutive flits, and an ACK goes out at least every third flit.
+So queued NAKs may take consecutive flits, and an ACK goes out at least every third flit. The
+choice is registered, so a flit sent in the cycle after ``E`` moves may carry the previous ACK,
+which is harmless.
 
 Transmitter rules
 ~~~~~~~~~~~~~~~~~
@@ -374,26 +400,59 @@ replays of flit ``A`` reach ``LIMITS.ESCALATE`` ask the link manager to retrain.
 ==============================================  ===============================================================
 
 The replay timer (``REPLAY_TIMER.REPLAY``, 1,024 cycles by default) runs while the link is up
-and flits are outstanding. At every flit boundary the transmitter sends, in this order: the next
-flit of a go-back replay, a queued selective replay, a new payload flit (if ``N - A < 64``), or
-an idle flit. Replayed flits get fresh link control, CRC and FEC. A retry slot is freed only by
-an ACK, a go-back NAK, or the far end's expected number at link-up, and it is never rewritten
-while a replay of it is being read.
+and flits are outstanding, and restarts on an ACK that frees flits and on every go-back start. At
+every flit boundary the transmitter sends, in this order: the next flit of a go-back replay, a
+queued selective replay, a new payload flit (if ``N - A < 64``), or an idle flit. Replayed flits
+get fresh link control, CRC and FEC. A retry slot is freed only by an ACK, a go-back NAK, or the
+far end's expected number at link-up, and it is never rewritten while a replay of it is being
+read. A new payload flit waits while its slot is still being read.
+
+These details were settled with the protocol model and the design:
+
+* Ignored and counted (``IGNORED``): a selective NAK outside ``A .. N-1``, one for a flit that is
+  queued, recently replayed or covered by the go-back in progress, a repeat of the go-back in
+  progress (same starting number), and any other ACK or NAK outside the window. An ACK of
+  ``A - 1`` is not counted. An ACK at or after ``N`` in the half-range sense is a protocol error.
+* A go-back replays up to the current ``N``, so a flit written after the NAK is included. An ACK
+  that frees past the go-back's next number moves that number to ``A``, and the go-back ends
+  when it reaches ``N``. Queued selective replays of freed flits are dropped.
+* The replay count of ``A`` goes up once for every go-back started by a NAK or the timer, and for
+  every selective replay of ``A``. The go-back at link-up does not count. The count is cleared
+  by an ACK that frees flits, a retrain and a session end, and stops at 15. The escalation pulse
+  comes once, as the count reaches ``LIMITS.ESCALATE``.
+* Every replay start marks its flit with the time, for the "recently replayed" rule. The offered
+  selective replay is the lowest queued number from ``A``.
+* A retrain clears the go-back, the selective queue, the replay marks and the count, and keeps
+  the retry entries, ``A`` and ``N``.
+* At link-up the far end's expected number must lie in ``A .. N``. Otherwise it is a protocol
+  error, nothing is freed, and the go-back starts from ``A``.
+* Link control that arrives in the cycle of a link-up, retrain or session end is dropped and not
+  counted.
 
 Credits
 -------
 
 Each class has 128 rows (4 KB) in the far receive buffer. The credit counters in link control
 are cumulative counts of granted credit units modulo 32, one unit being 8 rows. At the start of
-a session the receiver's counters are zero, it grants 16 units at once (counter 16), and it
-grants one more unit for every 8 rows read out of its buffer. The transmitter adds
+a session the receiver's counters are zero. It grants the space that is neither held nor
+granted, in units of 8 rows, so with an empty buffer it grants 16 units at once (counter 16).
+A row is counted when its first dword arrives, aborted messages included, and freed when it is
+read out of the buffer into the class's output FIFO. The transmitter adds
 ``(counter - last counter seen) mod 32`` units to its available rows on every good idle or
 payload flit. At most 16 units are ever outstanding, so the difference is unambiguous however
 many flits were lost, and replayed flits need no special handling. Both counters restart from
 zero at the start of each session and keep running across a retrain.
 
-A receiver that sees a counter step of more than 16 units, or receives a row of a class that has
-no granted row left, raises a fatal error.
+A transmitter that sees a counter step of more than 16 units, or one that would take its
+available rows above 128, raises a fatal error (``CREDIT_OVERFLOW``). A receiver that receives a
+row of a class that has no granted row left raises a fatal error (``BEYOND_CREDIT``).
+
+The packer consumes exactly ``ceil(d/8)`` rows for a message of ``d`` dwords sent, including an
+aborted one, and none for a message dropped at ingress.
+
+One class alone waits for its credit to come back over the whole loop: the packer's flit buffer,
+both pipelines, the lanes twice, the receive buffer and the next outgoing flit. The 84% figure
+above assumes a loop of about 136 cycles, and the measured figure is given in the README.
 
 Link management
 ---------------
@@ -425,9 +484,13 @@ lanes marked bad for degrade.
 Exchange
 ~~~~~~~~
 
-A field of the far end's parameter block is used only when two consecutive blocks agree on it,
-and in exchange only blocks whose state field is exchange, check or up are used. Once two such
-blocks agree, the session rule is applied:
+A field of the far end's parameter block is used only when two consecutive blocks agree on it.
+The lane mask, session flag and expected number are taken together, from two consecutive blocks
+that agree on all three and whose state field is exchange, check or up (outside up, a block in
+any other state breaks the chain). The state and ready fields are taken from any two consecutive
+blocks that agree on them. Everything taken from the far end is forgotten on entering lock and
+on entering up. Once the lane mask, session and expected number are known, the session rule is
+applied:
 
 * If this side has a session and the far end has none, the far end was reset. This side ends its
   session (see `Sessions`_) and goes on.
@@ -437,8 +500,15 @@ blocks agree, the session rule is applied:
 * Otherwise the side goes on.
 
 Going on means that the width and lane sets are chosen and the side moves to check. The
-training time-out (``TRAIN_TIMEOUT``, 16,384 cycles by default) returns exchange and check to
-lock. Loss of a lane in the frozen mask also returns to lock.
+training time-out (``TRAIN_TIMEOUT``, 16,384 cycles by default) runs from entering exchange
+through check and returns the side to lock. Loss or degrade of a lane in the frozen mask also
+returns to lock.
+
+The design also accepts check and up blocks here, so that a side that enters exchange just
+after the far end left it is not held until its time-out. The protocol model was checked both
+with this rule and with exchange completing only on a block that shows exchange (see
+:doc:`protocol_model`). Both pass once lock lasts longer than the channel latency, which it does
+here, since lock takes at least two block periods and the channel about 40 cycles.
 
 Lane choice
 ~~~~~~~~~~~
@@ -462,7 +532,8 @@ Check and link-up
 ~~~~~~~~~~~~~~~~~
 
 In check the transmitter sends control flits at the chosen width, and the receiver counts good
-control flits in a row. After ``LIMITS.CHECK_PASS`` of them the side's own check has passed and
+control flits in a row (a bad flit restarts the count). A side in check returns to lock when the
+far end's blocks show lock, retrain, disabled or failed. After ``LIMITS.CHECK_PASS`` of them the side's own check has passed and
 its blocks carry ``ready``. A side goes up when its own check has passed and the far end's
 blocks report ready or the up state, or when it receives a good idle or payload flit, which only
 an up side sends.
@@ -475,8 +546,11 @@ Retrain
 ~~~~~~~
 
 A side that is up retrains on replay escalation, on loss of lock, signal detect or receive valid
-on an active lane, on a degrade decision, when the far end's blocks show lock, exchange, retrain,
-disabled or failed, or on ``CTRL.RETRAIN``. A side in check that loses an active lane returns to
+on an active lane, on a degrade decision, when the far end's blocks (two agreeing, received
+while up) show lock, exchange, retrain, disabled or failed, or on ``CTRL.RETRAIN``. The retrain
+state lasts two block periods (2,050 cycles) and then the side enters lock. Every entry to
+retrain, and every fall back from exchange or check to lock, drops the held flits beyond the
+gap and clears the NAK state. A side in check that loses an active lane returns to
 lock. A retrain keeps the retry buffer, the sequence numbers, the credit counters and the
 released and contiguous held flits, drops held flits beyond the first gap, clears the NAK marks
 and sets ``H = E``. It resumes with the go-back replay at link-up, so no message is lost or
@@ -488,8 +562,9 @@ Degrade
 The receiver counts, per logical lane, the bytes corrected in flits that passed the CRC plus
 eight for each block error, over a window of ``DEGRADE_WINDOW`` cycles (65,536 by default).
 When a lane's count exceeds ``DEGRADE_THRESHOLD`` (2,048 by default) within one window, the lane
-is marked bad and the link retrains without it. Marks are cleared by a link restart or by
-disabling the link. At a random bit error rate of 1e-4 a lane carries about 0.05 corrected
+is marked bad and the link retrains without it. The counts restart at the end of every window,
+and at most one lane is marked per cycle. Marks are cleared by a link restart or by disabling
+the link. At a random bit error rate of 1e-4 a lane carries about 0.05 corrected
 bytes per flit at x4, or about 420 per default window, so the default does not trip. Corrections
 in flits that fail the CRC are not counted, because a lane that delivers noise makes the
 decoder miscorrect bytes on the healthy lanes too.
@@ -507,10 +582,15 @@ error that sends both sides back to exchange finds one side with a session and t
 without, and the side with the session ends it, but it has accepted nothing, so nothing is lost.
 
 A side ends its session when it finds that the far end was reset, on ``CTRL.RESTART``, and on a
-fatal error followed by a restart. It waits until its hold buffer has released its contiguous
-flits, then in one step discards and counts the retry buffer, discards the packer's flit buffers
+fatal error followed by a restart. A restart, or setting ``CTRL.ENABLE`` again, holds the side in
+lock until the session has ended. The side waits until its hold buffer has released its
+contiguous flits and reception has been off for 31 cycles (so that no flit is still in the
+receive pipeline), then in one step discards and counts the retry buffer, discards the packer's flit buffers
 and any partial message (draining its source to ``TLAST``), drops the partial messages at the
-unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero.
+unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero. Its
+blocks show no session from that cycle on. Complete messages already in the receive buffer are
+still delivered. A session that has been confirmed stays confirmed across a retrain, so the
+ports keep accepting messages while the link retrains.
 
 Errors
 ------
@@ -536,8 +616,34 @@ far-end reset                                       session ended, retry buffer 
 ==================================================  ========================================================
 
 On a fatal error the link enters the failed state, ``FATAL_CAUSE`` records the cause and the
-interrupt cause is set. The message in which the error was found and every message still open
-are discarded. Software restarts the link with ``CTRL.RESTART``.
+interrupt cause is set. A flit whose directory breaks the decoding rules is rejected whole
+before any of its data, so no message that ends in it is delivered, and every message still
+open is discarded. Messages committed in earlier flits are still delivered. The causes are
+``BAD_LENGTH`` for a message that ends with fewer than 2 dwords or grows past 128 (an aborted
+message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
+record, ``MALFORMED`` for every other decoding error, and the two credit causes above. Fatal
+errors are ignored while a restart is pending and while disabled. Software restarts the link
+with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+
+Latencies
+---------
+
+The measured pipeline latencies of the design, at x4, are below. The budgets are 6 cycles from a
+flit's first beat chosen at the sequencer to its first lane word, 3 cycles from link control
+decided to beat 0 on the lanes, and 10 cycles from a flit's last word at the lanes to its verdict
+and first released beat.
+
+==========================================================  ==========
+Step                                                        Cycles
+==========================================================  ==========
+flit chosen at the sequencer to beat 0 offered              4
+beat taken by the lane distributor to its first lane word   2
+link control chosen to beat 0 on the lanes                  2
+last lane word to the last beat at the FEC decoder          3 or less
+last beat to the FEC decode result                          3
+decode result to the verdict                                2
+verdict to the first released beat (bypass)                 1
+==========================================================  ==========
 
 Performance
 -----------
