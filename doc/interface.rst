@@ -131,8 +131,10 @@ STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` i
 ``2i+1:2i`` of the field. The widths use the codes 0 none, 1 x1, 2 x2, 3 x4, and read none from
 lock until the next check. FAR_GOOD is the far end's mask that the current lane choice was made
 from. Changes to ``CTRL.LANES`` take effect at the next lock, and a value of zero is treated as
-all four lanes. Timer and limit registers take effect at once. A timer or limit of zero is
-treated as one, and reads back as zero. A write with every ``apb_pstrb`` bit low has no effect,
+all four lanes (it reads back as zero). Timer and limit registers take effect at once. A timer or
+limit of zero is treated as one, and reads back as zero. Such small values are accepted but
+not useful: a training time-out of one cycle keeps the link from coming up, and a replay time-out
+of one cycle makes it retrain over and over. A write with every ``apb_pstrb`` bit low has no effect,
 and any write with at least one strobe clears a whole counter.
 
 Counters
@@ -204,8 +206,9 @@ CTRL.RESTART under traffic                                 the session ends as s
                                                            already received are delivered
 CTRL.RESTART while a restart is in progress                no further effect
 CTRL.RETRAIN while not up                                  ignored
-CTRL.ENABLE cleared under traffic                          the link goes to disabled at once. It is treated
-                                                           as a restart when it is set again
+CTRL.ENABLE cleared under traffic                          the link is in disabled, with every lane idle,
+                                                           within 4 cycles of the write. Setting it again
+                                                           is treated as a restart
 LANES or timer write while the link runs                   LANES at the next lock, the rest at once
 a fatal error in the cycle of CTRL.RESTART                 the restart wins. The error is counted in
                                                            FATAL_CAUSE, which the restart then clears

@@ -316,7 +316,11 @@ NAKed", and a flit replayed less than ``T`` ago is "recently replayed".
 Receiver rules
 ~~~~~~~~~~~~~~
 
-The receiver judges each flit a few cycles after its last word. A flit is bad when a codeword
+The receiver judges each flit slot a few cycles after its last word, in the check and up states
+only, and counts bad flits there. Flit slots that carry filler, for example before the far end
+starts its control flits, are judged and counted as CRC errors. A far end that falls silent is
+seen as bad flits until its lanes lose lock, which takes ``LIMITS.LOCK_MISS`` block periods when
+signal detect stays high. A flit is bad when a codeword
 is uncorrectable or the CRC fails. A bad flit is never written anywhere and its link control is
 not used. In the check state only control flits are counted. Idle and payload flits are handled
 as below in the check and up states, and the first good one in the check state also takes the
@@ -417,7 +421,7 @@ These details were settled with the protocol model and the design:
   that frees past the go-back's next number moves that number to ``A``, and the go-back ends
   when it reaches ``N``. Queued selective replays of freed flits are dropped.
 * The replay count of ``A`` goes up once for every go-back started by a NAK or the timer, and for
-  every selective replay of ``A``. The go-back at link-up does not count. The count is cleared
+  every selective replay of ``A``. The replay that brings the count to the limit is still sent. The go-back at link-up does not count. The count is cleared
   by an ACK that frees flits, a retrain and a session end, and stops at 15. The escalation pulse
   comes once, as the count reaches ``LIMITS.ESCALATE``.
 * Every replay start marks its flit with the time, for the "recently replayed" rule. The offered
@@ -560,7 +564,8 @@ Degrade
 ~~~~~~~
 
 The receiver counts, per logical lane, the bytes corrected in flits that passed the CRC plus
-eight for each block error, over a window of ``DEGRADE_WINDOW`` cycles (65,536 by default).
+eight for each block error (a block error is counted only while the lane is locked, so a lane
+that stops receiving blocks adds ``LIMITS.LOCK_MISS`` of them before it unlocks), over a window of ``DEGRADE_WINDOW`` cycles (65,536 by default).
 When a lane's count exceeds ``DEGRADE_THRESHOLD`` (2,048 by default) within one window, the lane
 is marked bad and the link retrains without it. The counts restart at the end of every window,
 and at most one lane is marked per cycle. Marks are cleared by a link restart or by disabling

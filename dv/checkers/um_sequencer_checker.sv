@@ -31,6 +31,7 @@ module um_sequencer_checker
     input logic                      beat_last,
     input logic     [BEAT_WIDTH-1:0] beat_data,
     input tx_mode_e                  tx_mode,
+    input logic                      session_end,
 
     // Internal
     input logic                            entry_last,
@@ -158,9 +159,10 @@ module um_sequencer_checker
   replay_first_beat_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) replay_start |=> replay_beat_valid);
 
+  // A session end discards the packer's flit buffers, so an offered flit may vanish then
   packer_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flit_valid && !(flit_ready && flit_last) |=> flit_valid);
+      flit_valid && !(flit_ready && flit_last) && !session_end |=> flit_valid);
 
   packer_last_on_beat_7 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,6 +218,7 @@ bind um_sequencer um_sequencer_checker u_sequencer_checker (
     .beat_last(beat_out.last),
     .beat_data(beat_out.data),
     .tx_mode(link.tx_mode),
+    .session_end(link.session_end),
     .entry_last(u_select.entry_last),
     .buffer_write(u_merge.in_valid),
     .buffer_write_last(u_merge.in_last),

@@ -7,6 +7,7 @@ import reedsolo
 
 import modelpath  # noqa: F401
 from model import fec, flit, framing, lanes
+from model.crc import crc64_xz
 from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_IDLE, TYPE_PAYLOAD
 from model.replay import ReceiverModel, at_or_after, seq_add, seq_diff
 
@@ -31,6 +32,8 @@ class Direction:
         self.bit_error_rate = [0.0] * 4
         self.countdown = [None] * 4
         self.dead = {}  # lane -> set of "valid", "detect", "noise"
+        self.block_faults = {}  # lane -> predicate on the block, or None for every block
+        self.blocks_corrupted = 0
         self.cycle = 0
         self.bits_flipped = 0
 
@@ -54,6 +57,13 @@ class Direction:
     def revive(self, lane):
         self.dead.pop(lane, None)
 
+    def corrupt_blocks(self, lane, when=None):
+        """Break the marker of every alignment block sent on `lane` (or those for which `when` holds)."""
+        self.block_faults[lane] = when
+
+    def heal_blocks(self, lane):
+        self.block_faults.pop(lane, None)
+
     def push(self, words, idle):
         """Take the transmitter's words of this cycle. Returns the cycle number used as key."""
         cycle = self.cycle
@@ -67,6 +77,12 @@ class Direction:
                 self.countdown[lane] = countdown - 64
                 if mask:
                     self.add_mask(cycle, lane, mask)
+            if lane in self.block_faults and lanes.AlignBlock.valid(words[lane]):
+                when = self.block_faults[lane]
+                if when is None or when(lanes.AlignBlock.decode(words[lane])):
+                    # one marker bit, so the block fails its marker and its CRC-8
+                    self.add_mask(cycle, lane, 1)
+                    self.blocks_corrupted += 1
             self.lines[lane].append((words[lane], cycle, idle >> lane & 1))
         self.cycle += 1
         return cycle
@@ -156,10 +172,14 @@ class LaneMonitor:
         self.far_block = None
         self.state = None
         self.receiver = ReceiverModel(auto_release=True)
+        self.wire_before = [[] for _ in range(4)]
         self.new_session()
 
     # sequence and session tracking
     def new_session(self):
+        # messages of earlier sessions stay on record for the end-of-test stream check
+        for msg_class, messages in enumerate(getattr(self, "wire_messages", [[]] * 4)):
+            self.wire_before[msg_class] += messages
         self.next_seq = 0
         self.acked = 0  # A: the oldest unacknowledged as delivered to the transmitter
         self.ack_times = deque()
@@ -169,6 +189,7 @@ class LaneMonitor:
         self.wire_messages = [[] for _ in range(4)]
         self.last_ack = None
         self.session = None
+        self.up_seen = False
 
     def fail(self, text):
         message = f"{self.name} cycle {self.cycle}: {text}"
@@ -193,7 +214,9 @@ class LaneMonitor:
         previous = self.session
         self.session = block.session
         self.state = block.state
-        if previous == 1 and block.session == 0:
+        # a short session can end before any of its blocks shows it, so idle or payload flits since
+        # the last session start also count as a session
+        if block.session == 0 and (previous == 1 or self.up_seen):
             self.counts["session_resets"] += 1
             self.new_session()
             self.session = 0
@@ -253,12 +276,15 @@ class LaneMonitor:
         if kind not in (TYPE_PAYLOAD, TYPE_IDLE):
             self.fail(f"reserved flit type {kind}")
             return
+        self.up_seen = True
         control = parsed.link_control
         if control.kind == 0:
             self.fail(f"{'payload' if kind == TYPE_PAYLOAD else 'idle'} flit with link control kind none")
         self._check_link_control(control, arrival)
         if judged.good and self.peer is not None:
-            self.peer.deliver_link_control(control, arrival)
+            # a flit rewritten on the channel delivers its rewritten link control
+            received = control if pattern is None else flit.parse_flit(judged.flit).link_control
+            self.peer.deliver_link_control(received, arrival)
         if kind == TYPE_IDLE:
             counts["idle"] += 1
             if parsed.records or any(parsed.payload_dwords):
@@ -397,6 +423,41 @@ class LaneMonitor:
         if self.check_galois is None:
             return
         self.check_galois(self)
+
+
+def apply_flit_pattern(monitor, info, pattern):
+    """XOR a 256-byte pattern onto a flit observed by `monitor` while its words are still on the channel."""
+    active = info["active"]
+    words = lanes.stripe(pattern, len(active))
+    for slot, lane in enumerate(active):
+        for index, cycle in enumerate(info["cycles"]):
+            if words[slot][index]:
+                monitor.channel.add_mask(cycle, lane, words[slot][index])
+
+
+def forge_link_control(monitor, info, kind, seq):
+    """Rewrite the link control of an observed idle or payload flit into a valid flit with ACK, NAK or
+    go-back `seq`, keeping its credits. The scrambler is additive, so the XOR of the two clean flits
+    applied on the lanes gives the receiver exactly the rewritten flit with a good CRC and FEC."""
+    parsed = info["parsed"]
+    clean = parsed.raw
+    control = flit.LinkControl(kind, seq, parsed.link_control.credits)
+    body = bytearray(clean[:242])
+    body[2:6] = control.encode().to_bytes(4, "little")
+    body += crc64_xz(bytes(body)).to_bytes(8, "little") + bytes(6)
+    forged = fec.rs_encode_flit(bytes(body))
+    apply_flit_pattern(monitor, info, bytes(a ^ b for a, b in zip(clean, forged)))
+    return forged
+
+
+def fail_crc(monitor, info, position=3):
+    """Make an observed flit fail only its CRC: one changed byte with the check symbols recomputed, so
+    every codeword arrives clean."""
+    clean = info["parsed"].raw
+    changed = bytearray(clean)
+    changed[position] ^= 0x01
+    changed = fec.rs_encode_flit(bytes(changed))
+    apply_flit_pattern(monitor, info, bytes(a ^ b for a, b in zip(clean, changed)))
 
 
 def judged_uncorrectable(received, index):

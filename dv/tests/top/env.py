@@ -277,17 +277,22 @@ class Env:
         await self.cycles(cycles)
         await self.release(side)
 
-    async def reset_both(self, cycles=8):
-        """Hold both sides in reset together, then release them in the same cycle."""
+    async def reset_both(self, cycles=8, stagger=0):
+        """Hold both sides in reset together, then release A, and B `stagger` cycles later."""
         await FallingEdge(self.dut.clk)
         for side in (self.a, self.b):
             side.rst_n.value = 0
             self.in_reset[side.name] = True
         await self.cycles(cycles)
-        await FallingEdge(self.dut.clk)
-        for side in (self.a, self.b):
-            side.rst_n.value = 1
-            self.in_reset[side.name] = False
+        if not stagger:
+            await FallingEdge(self.dut.clk)
+            for side in (self.a, self.b):
+                side.rst_n.value = 1
+                self.in_reset[side.name] = False
+            return
+        await self.release(self.a)
+        await self.cycles(stagger)
+        await self.release(self.b)
 
     async def wait_up_both(self, limit=30_000, step=128):
         """Poll STATUS until both sides are up with a confirmed session."""

@@ -441,7 +441,19 @@ def rtl_sources(root):
     return [str(p.relative_to(root)) for p in ordered], []
 
 
-def run_top(name, toplevel, sources, testcase, extra_env=None):
+def build_inputs(root, files, filelists):
+    """Every source with its modification time, the RTL files behind a file list included."""
+    inputs = list(files)
+    for name in filelists:
+        listed = root / name
+        inputs.append(listed)
+        for line in listed.read_text().split():
+            if not line.startswith(("-", "+", "//")):
+                inputs.append(listed.parent / line)
+    return "\n".join(f"{p}:{p.stat().st_mtime_ns}" for p in inputs)
+
+
+def run_top(name, toplevel, sources, testcase, extra_env=None, test_module="test_top"):
     sys.path.append(str(HERE.parent.parent))
     import cocotb_run
     from cocotb_tools.runner import get_runner
@@ -459,7 +471,7 @@ def run_top(name, toplevel, sources, testcase, extra_env=None):
     with open(build_dir.parent / f"{name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = build_dir / "inputs.stamp"
-        inputs = "\n".join(f"{p}:{p.stat().st_mtime_ns}" for p in files + [root / f for f in filelists])
+        inputs = build_inputs(root, files, filelists)
         if not stamp.is_file() or stamp.read_text() != inputs or not (build_dir / toplevel).is_file():
             runner.build(
                 sources=files,
@@ -478,7 +490,7 @@ def run_top(name, toplevel, sources, testcase, extra_env=None):
     results = runner.test(
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
-        test_module="test_top",
+        test_module=test_module,
         testcase=testcase,
         build_dir=build_dir,
         test_dir=test_dir,

@@ -1,0 +1,1058 @@
+"""Directed top-level corner cases: resets and restarts, late and dead lanes, degrade, lost link control."""
+
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
+
+import modelpath  # noqa: E402,F401
+
+from channel import LANE_LATENCY, fail_crc, forge_link_control  # noqa: E402
+from env import (  # noqa: E402
+    REG_COUNTERS,
+    REG_CTRL,
+    REG_DEGRADE_THRESHOLD,
+    REG_DEGRADE_WINDOW,
+    REG_LANE_BLOCK_ERRORS,
+    REG_LIMITS,
+    REG_OCCUPANCY,
+    REG_REPLAY_TIMER,
+    REG_ROUND_TRIP,
+    REG_TRAIN_TIMEOUT,
+    STATE_NAMES,
+    Env,
+    TestFailure,
+)
+from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
+from model.replay import at_or_after, seq_add, seq_diff  # noqa: E402
+from test_top import SEED, FlitCorrupter, corrupt_codeword  # noqa: E402
+
+CTRL_RUN = 0xF1
+CTRL_RESTART = 0xF3
+CTRL_RETRAIN = 0xF5
+STATE_EXCHANGE = 2
+STATE_UP = 4
+COUNTER_SESSION_ENDS = 19
+COUNTER_DEGRADES = 18
+
+
+def limits(escalate=8, lock_miss=4, check_pass=4, pause_timeout=16):
+    return escalate | lock_miss << 4 | check_pass << 8 | pause_timeout << 16
+
+
+def marks(side):
+    return [len(sent) for sent in side.sent]
+
+
+async def start_pair(dut, seed, max_cycles, setup=None, up_limit=30_000, **channel):
+    env = Env(dut, mode="pair", seed=seed, **channel)
+    if setup is not None:
+        setup(env)
+    await env.start(max_cycles=max_cycles)
+    took = await env.wait_up_both(limit=up_limit)
+    dut._log.info(f"link up with a confirmed session {took} cycles after the checks began")
+    return env
+
+
+async def counter(side, index):
+    return await side.read(REG_COUNTERS + 4 * index)
+
+
+async def wait_for(env, condition, limit, what):
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            raise TestFailure(f"{what} not seen within {limit} cycles")
+        await env.cycles(1)
+    return env.cycle - start
+
+
+async def wait_counter(env, side, index, at_least, limit, what, step=64):
+    start = env.cycle
+    while await counter(side, index) < at_least:
+        if env.cycle - start > limit:
+            raise TestFailure(f"{what} not seen within {limit} cycles")
+        await env.cycles(step)
+    return env.cycle - start
+
+
+async def wait_state(env, side, condition, limit, what, step=16):
+    start = env.cycle
+    while not condition((await side.status())["state"]):
+        if env.cycle - start > limit:
+            raise TestFailure(f"{what} not seen within {limit} cycles")
+        await env.cycles(step)
+    return env.cycle - start
+
+
+def up_flits(monitor):
+    return monitor.counts["idle"] + monitor.counts["payload"]
+
+
+async def first_up_side(env, limit=30_000):
+    """The first side whose transmitter sends an idle or payload flit, which only an up side does."""
+    base_ab, base_ba = up_flits(env.mon_ab), up_flits(env.mon_ba)
+    await wait_for(
+        env,
+        lambda: up_flits(env.mon_ab) > base_ab or up_flits(env.mon_ba) > base_ba,
+        limit,
+        "an idle or payload flit",
+    )
+    return env.a if up_flits(env.mon_ab) > base_ab else env.b
+
+
+async def check_same_width(env, label, allowed=(2, 4)):
+    a = await env.a.status()
+    b = await env.b.status()
+    widths = {a["tx_width"], a["rx_width"], b["tx_width"], b["rx_width"]}
+    dut = env.dut
+    dut._log.info(f"{label}: A {a}, B {b}")
+    if len(widths) != 1 or widths.pop() not in allowed:
+        env.fail(
+            f"{label}: widths differ or are not in {allowed}: A tx {a['tx_width']} rx {a['rx_width']}, "
+            f"B tx {b['tx_width']} rx {b['rx_width']}"
+        )
+    if a["tx_map"] != b["rx_map"] or b["tx_map"] != a["rx_map"]:
+        env.fail(
+            f"{label}: lane maps disagree: A tx {a['tx_map']} rx {a['rx_map']}, "
+            f"B tx {b['tx_map']} rx {b['rx_map']}"
+        )
+    return a, b
+
+
+async def check_outputs_in_reset(env, side, after=2):
+    """Sample the ports `after` cycles into a reset of `side`: nothing accepted or offered, lanes idle."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    await env.cycles(after)
+    await ReadOnly()
+    prefix = side.prefix
+    seen = {
+        "phy_tx_idle": int(side.tx_idle.value),
+        "phy_tx_data": int(side.tx_data.value.to_unsigned() != 0),
+        "apb_pready": int(getattr(dut, f"{prefix}apb_pready").value),
+        "irq": int(getattr(dut, f"{prefix}irq").value),
+    }
+    for index in range(4):
+        seen[f"s_axis{index}_tready"] = int(getattr(dut, f"{prefix}s_axis{index}_tready").value)
+        seen[f"m_axis{index}_tvalid"] = int(getattr(dut, f"{prefix}m_axis{index}_tvalid").value)
+    if env.in_reset[side.name] is not True:
+        env.fail(f"{side.name} left reset before its outputs were sampled")
+    wrong = {name: value for name, value in seen.items() if value != (0xF if name == "phy_tx_idle" else 0)}
+    if wrong:
+        env.fail(f"{side.name} in reset drives {wrong}")
+
+
+def message_lost_check(env, side, counters, what):
+    """A side whose stream lost messages must have counted discarded flits or messages."""
+    lost = sum(side.skipped)
+    if lost and not (counters["RETRY_DISCARDED"] or counters["INGRESS_DROPS"]):
+        env.fail(f"{side.name} lost {lost} messages {what} but counts no discarded flit or message")
+
+
+# Second plan review, case 1
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_short_reset_under_traffic(dut):
+    """A is reset for four cycles while B keeps sending. B must end its session and count it, both sides
+    come back up, and every message A offered after its reset and every message B offered in the new
+    session is delivered once. One run of each stream may be lost at the session end."""
+    env = await start_pair(dut, seed=SEED + 1, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 16)
+    await env.cycles(1000)
+    at_reset_b = marks(env.b)
+    reset_cycle = env.cycle
+    cocotb.start_soon(check_outputs_in_reset(env, env.a))
+    await env.reset(env.a, cycles=4)
+    after_reset_a = marks(env.a)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 4)
+    await wait_for(env, lambda: env.mon_ba.counts["session_resets"], 20_000, "B's blocks without a session")
+    dut._log.info(f"B's blocks show no session {env.cycle - reset_cycle} cycles after A's reset")
+    at_end_b = marks(env.b)
+    took = await env.wait_up_both(limit=35_000)
+    dut._log.info(f"up again {took} cycles after that")
+    new_session_b = marks(env.b)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters {a}")
+    dut._log.info(f"B counters {b}")
+    if b["SESSION_ENDS"] != 1:
+        env.fail(f"B counts {b['SESSION_ENDS']} session ends after A's reset, expected 1")
+    if "FAR_RESET" not in await env.b.irq_causes():
+        env.fail("B's FAR_RESET interrupt cause is not set after A's reset")
+    if a["SESSION_ENDS"]:
+        env.fail(f"A counts {a['SESSION_ENDS']} session ends, but it had no session after its reset")
+    env.check_tail_delivered(env.a, after_reset_a, "after A's reset ended")
+    env.check_tail_delivered(env.b, new_session_b, "in the new session")
+    message_lost_check(env, env.b, b, "at its session end")
+    # the specification allows the loss of messages unacknowledged at the reset; B also takes
+    # messages until it finds the reset, and those are lost with its retry buffer
+    late = [
+        sum(1 for index in range(at_reset_b[c], at_end_b[c]) if env.b.sent[c][index] not in env.a.delivered[c])
+        for c in range(4)
+    ]
+    dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}, of which B took {late} after A's reset")
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Second plan review, case 3
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_late_lane_lock(dut):
+    """B's transmit lane 3 sends broken blocks from reset, so A's receive lane 3 locks late. It is healed
+    first as A leaves lock, then, after a reset of both sides, so that its second good block lands
+    when A's four-block-period lock guard runs out. Both sides must agree on one width and come up."""
+    env = Env(dut, mode="pair", seed=SEED + 2)
+    env.ba.corrupt_blocks(3)
+    await env.start(max_cycles=60_000)
+
+    # heal as A leaves lock
+    await wait_state(env, env.a, lambda state: state not in (0, 1), 20_000, "A leaving lock")
+    env.ba.heal_blocks(3)
+    took = await env.wait_up_both(limit=25_000)
+    dut._log.info(f"round 1: up {took} cycles after lane 3 healed as A left lock")
+    await check_same_width(env, "round 1")
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=15_000)
+
+    # heal about when A's lock guard expires
+    env.ba.corrupt_blocks(3)
+    await env.reset_both()
+    start = env.cycle
+    while not (await env.a.lane_status())["rx_good"]:
+        if env.cycle - start > 10_000:
+            raise TestFailure("no receive lane of A good after the second reset")
+        await env.cycles(16)
+    # blocks go out on every lane at once, so the third block after the first good lane is the one
+    # whose successor, four periods after that lane became good, locks lane 3
+    await env.cycles(2 * 1025 + 512)
+    env.ba.heal_blocks(3)
+    took = await env.wait_up_both(limit=25_000)
+    dut._log.info(f"round 2: up {took} cycles after lane 3 healed near A's lock guard")
+    await check_same_width(env, "round 2")
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=15_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Second plan review, case 4
+
+
+async def expect_lanes(env, label, a_mask, b_mask, dead_a, dead_b):
+    """x2 with A sending on its lanes 2-3 and receiving on 0-1, reversed both ways, the frozen masks
+    seen as FAR_GOOD at the far end, and the dead physical lanes never locked. RX_GOOD and LOCKED
+    are live, and the far transmitter's unused lanes go idle from check on, so only the active
+    lanes are required there."""
+    a, b = await check_same_width(env, label, allowed=(2,))
+    lanes_a = await env.a.lane_status()
+    lanes_b = await env.b.lane_status()
+    env.dut._log.info(f"{label}: lane status A {lanes_a}, B {lanes_b}")
+    expected = {
+        "A TX_MAP": (a["tx_map"], [2, 3]),
+        "A RX_MAP": (a["rx_map"], [0, 1]),
+        "B TX_MAP": (b["tx_map"], [0, 1]),
+        "B RX_MAP": (b["rx_map"], [2, 3]),
+        "A REVERSED": (a["reversed"], 1),
+        "B REVERSED": (b["reversed"], 1),
+        "A FAR_GOOD": (lanes_a["far_good"], b_mask),
+        "B FAR_GOOD": (lanes_b["far_good"], a_mask),
+        "A RX_GOOD on lanes 0-1": (lanes_a["rx_good"] & 0x3, 0x3),
+        "B RX_GOOD on lanes 2-3": (lanes_b["rx_good"] & 0xC, 0xC),
+        "A LOCKED on its dead lanes": (lanes_a["locked"] & dead_a, 0),
+        "B LOCKED on its dead lanes": (lanes_b["locked"] & dead_b, 0),
+    }
+    for name, (seen, wanted) in expected.items():
+        if seen != wanted:
+            env.fail(f"{label}: {name} reads {seen}, expected {wanted}")
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_reversed_dead_lane(dut):
+    """Reversed wiring both ways and the path from A's transmit lane 0 dead: x2, A sending on its lanes 2-3
+    and receiving on 0-1. Then, from a reset of both sides, the return path of that connection (B's
+    transmit lane 3) dead too: still x2 with the same lanes, never x1."""
+
+    def setup(env):
+        env.ab.kill(0)
+
+    env = await start_pair(dut, seed=SEED + 3, max_cycles=60_000, setup=setup, reversed_lanes=(True, True))
+    # B's physical lane 3 carries A's lane 0 and A's physical lane 0 carries B's lane 3
+    await expect_lanes(env, "one way dead", a_mask=0xF, b_mask=0xE, dead_a=0, dead_b=0x8)
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=15_000)
+
+    env.ba.kill(3)
+    await env.reset_both()
+    took = await env.wait_up_both(limit=30_000)
+    dut._log.info(f"up {took} cycles after the reset with both directions of the connection dead")
+    await expect_lanes(env, "both ways dead", a_mask=0x7, b_mask=0xE, dead_a=0x1, dead_b=0x8)
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=15_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Second plan review, case 5
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_noise_lane_degrade(dut):
+    """A->B lane 1 turns to noise (random words, valid and signal detect high) at x4 under traffic. Only
+    B's lane 1 is marked degraded, the link retrains at x2 on lanes 2-3 towards B, and nothing is lost.
+
+    Registers are set on both sides to keep the run short and to let the degrade count decide:
+    every flit fails with a noise lane, so only block errors count (8 each, one per block period).
+    With the default window and threshold that can never cross (64 blocks give 512 of 2,048), so the
+    window is 16,384 cycles and the threshold 16, crossed at the third block error, and the threshold
+    returns to its default once the lane is marked. LOCK_MISS is 15
+    so that the lane stays locked until then (at the default 4 the lane unlocks first whenever a
+    window boundary falls among the first errors), and ESCALATE is 15 with a 1,000-cycle round trip
+    and long replay and NAK timers so that replay escalation does not retrain first."""
+    env = await start_pair(dut, seed=SEED + 4, max_cycles=60_000)
+    for side in (env.a, env.b):
+        await side.write(REG_LIMITS, limits(escalate=15, lock_miss=15))
+        await side.write(REG_DEGRADE_WINDOW, 16_384)
+        await side.write(REG_DEGRADE_THRESHOLD, 16)
+        await side.write(REG_ROUND_TRIP, 1000 | 208 << 10 | 304 << 20)
+        await side.write(REG_REPLAY_TIMER, 8000 | 4000 << 16)
+    await env.traffic(env.a, 10)
+    await env.traffic(env.b, 10)
+    await env.cycles(400)
+    env.ab.kill(1, ("noise",))
+    took = await wait_counter(env, env.b, COUNTER_DEGRADES, 1, 15_000, "a degrade at B")
+    dut._log.info(f"B degraded a lane {took} cycles after the noise began")
+    # lanes outside the new active set go idle and miss their blocks, so the threshold goes back
+    # to its default before they can cross it
+    for side in (env.a, env.b):
+        await side.write(REG_DEGRADE_THRESHOLD, 2048)
+    took = await env.wait_up_both(limit=30_000)
+    dut._log.info(f"up again {took} cycles later")
+    a, b = await check_same_width(env, "after degrade", allowed=(2,))
+    if a["tx_map"] != [2, 3]:
+        env.fail(f"A transmits on {a['tx_map']} after lane 1 was degraded, expected [2, 3]")
+    lanes_a = await env.a.lane_status()
+    lanes_b = await env.b.lane_status()
+    if lanes_b["degraded"] != 0b0010:
+        env.fail(f"B LANE_STATUS.DEGRADED reads {lanes_b['degraded']:#x}, expected 0x2")
+    if lanes_a["degraded"]:
+        env.fail(f"A LANE_STATUS.DEGRADED reads {lanes_a['degraded']:#x}, expected 0")
+    block_errors = [await env.b.read(REG_LANE_BLOCK_ERRORS + 4 * lane) for lane in range(4)]
+    dut._log.info(f"B block errors per logical lane {block_errors}")
+    if block_errors[1] < 3 or block_errors[2] or block_errors[3]:
+        env.fail(f"B block errors {block_errors}: expected at least 3 on lane 1 and none on lanes 2-3")
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=30_000)
+    a_counters = await env.a.counters()
+    b_counters = await env.b.counters()
+    dut._log.info(f"A counters {a_counters}")
+    dut._log.info(f"B counters {b_counters}")
+    if b_counters["DEGRADES"] != 1 or a_counters["DEGRADES"]:
+        env.fail(f"DEGRADES A {a_counters['DEGRADES']} B {b_counters['DEGRADES']}, expected 0 and 1")
+    if "DEGRADE" not in await env.b.irq_causes():
+        env.fail("B's DEGRADE interrupt cause is not set")
+    final = (await env.b.lane_status())["degraded"]
+    if final != 0b0010:
+        env.fail(f"B LANE_STATUS.DEGRADED reads {final:#x} at the end, expected 0x2")
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Second plan review, case 6
+
+
+async def drop_after_first_up(env, label, towards_first):
+    """Drop lane 0 of one direction for 300 cycles as soon as the first side goes up. Returns the first
+    side and whether the other side sent an idle or payload flit (so went up) before the drop ended."""
+    first = await first_up_side(env)
+    other = first.peer
+    other_monitor = env.mon_ab if other is env.a else env.mon_ba
+    if towards_first:
+        direction = env.ba if first is env.a else env.ab
+    else:
+        direction = env.ab if first is env.a else env.ba
+    direction.kill(0)
+    base = up_flits(other_monitor)
+    env.dut._log.info(f"{label}: {first.name} up first at cycle {env.cycle}, lane 0 of {direction.name} dropped")
+    await env.cycles(300)
+    direction.revive(0)
+    other_up = up_flits(other_monitor) > base
+    took = await env.wait_up_both(limit=30_000)
+    env.dut._log.info(f"{label}: {other.name} {'went' if other_up else 'did not go'} up; up again {took} cycles later")
+    await env.drain(limit=15_000)
+    return first, other_up
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_error_after_first_up(dut):
+    """At the first link-up a lane is dropped for 300 cycles just after the first side goes up and before
+    the other confirms: first the lane carrying the first side's idle flits, then, after a reset of
+    both sides, a lane towards the first side. B leaves reset 500 cycles after A, so that the sides
+    do not see each other's ready blocks at once. Messages are offered from the first cycle, and none
+    accepted at either port may be lost. When the other side never went up, the first side had the
+    only session when both went back to exchange, so it must have ended it."""
+    env = Env(dut, mode="pair", seed=SEED + 5)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.start(release_a=0, release_b=500, max_cycles=60_000)
+    for label, towards_first in (("round 1", False), ("round 2", True)):
+        if label == "round 2":
+            # the counters restart with the reset
+            await env.traffic(env.a, 3)
+            await env.traffic(env.b, 3)
+            await env.reset_both(stagger=500)
+        first, other_up = await drop_after_first_up(env, label, towards_first)
+        ends = {side.name: await counter(side, COUNTER_SESSION_ENDS) for side in (env.a, env.b)}
+        dut._log.info(f"{label}: session ends {ends}")
+        if not other_up and ends[first.name] != 1:
+            env.fail(
+                f"{label}: {first.name} had the only session when both went back to exchange, "
+                f"but counts {ends[first.name]} session ends"
+            )
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Requirements corner case: an ACK or NAK lost inside a flit that fails the CRC
+
+
+class LinkControlLoser:
+    """Makes B->A flits that carry a NAK or go-back fail their CRC, the first `limit` of them, or every
+    one while active."""
+
+    def __init__(self, limit=None):
+        self.limit = limit
+        self.active = True
+        self.hits = []
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if not self.active or parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        if self.limit is not None and len(self.hits) >= self.limit:
+            return
+        control = parsed.link_control
+        if control.kind in (KIND_NAK, KIND_GOBACK):
+            fail_crc(monitor, info)
+            self.hits.append((control.kind, control.seq, monitor.cycle))
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_lost_nak(dut):
+    """A->B payload flits are lost while the B->A flits carrying the NAKs for them fail their CRC: first
+    the first two such flits (repaired by the re-NAK), then every one for 3,000 cycles (repaired by
+    A's replay timer). Streams stay intact and A counts each flit that failed its CRC."""
+    env = await start_pair(dut, seed=SEED + 6, max_cycles=60_000)
+    before = await env.a.counters()
+
+    gap = FlitCorrupter(seq=40)
+    loser = LinkControlLoser(limit=2)
+    env.mon_ab.policies.append(gap)
+    env.mon_ba.policies.append(loser)
+    await env.traffic(env.a, 14, sizes=(64, 512))
+    await env.traffic(env.b, 6)
+    await env.drain(limit=20_000)
+    if not gap.hits or len(loser.hits) < 1:
+        env.fail(f"phase 1 did not happen: gap {gap.hits}, lost link control {loser.hits}")
+    dut._log.info(f"phase 1: lost link control {loser.hits}")
+    middle = await env.a.counters()
+
+    target = seq_add(env.mon_ab.next_seq, 20)
+    gap2 = FlitCorrupter(seq=target)
+    loser2 = LinkControlLoser()
+    env.mon_ab.policies.append(gap2)
+    env.mon_ba.policies.append(loser2)
+    await env.traffic(env.a, 14, sizes=(64, 512))
+    await env.traffic(env.b, 6)
+    await wait_for(env, lambda: gap2.hits, 10_000, f"payload flit {target}")
+    await env.cycles(3000)
+    loser2.active = False
+    await env.drain(limit=20_000)
+    after = await env.a.counters()
+    dut._log.info(f"phase 2: {len(loser2.hits)} flits with lost link control, first {loser2.hits[:4]}")
+    dut._log.info(f"A counters {after}")
+    if not loser2.hits:
+        env.fail("phase 2 lost no NAK")
+    if "UNCORRECTABLE" not in await env.b.irq_causes():
+        env.fail("B's UNCORRECTABLE interrupt cause is not set after two uncorrectable flits")
+    if after["REPLAY_TIMEOUTS"] <= middle["REPLAY_TIMEOUTS"]:
+        env.fail("every NAK of phase 2 was lost, yet A counted no replay time-out")
+    crc_failures = after["CRC_ERRORS"] - before["CRC_ERRORS"]
+    if crc_failures != len(loser.hits) + len(loser2.hits):
+        injected = len(loser.hits) + len(loser2.hits)
+        env.fail(f"A counts {crc_failures} CRC errors for {injected} flits that failed their CRC")
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Protocol model counterexamples
+
+
+class TailCorrupter:
+    """Once armed, corrupts the last two payload flits before the first idle flit, and `idles` idle
+    flits from there. The payload flits have gone past the monitor but are still on the channel."""
+
+    def __init__(self, idles=6):
+        self.armed = False
+        self.recent = deque(maxlen=2)
+        self.idles = idles
+        self.hit_payloads = []
+        self.hit_idles = 0
+        self.done = False
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if not self.armed or self.done:
+            return
+        if parsed.flit_type == TYPE_PAYLOAD:
+            self.recent.append(info)
+            self.hit_idles = 0
+            return
+        if parsed.flit_type != TYPE_IDLE or len(self.recent) < 2:
+            return
+        if not self.hit_payloads:
+            for earlier in self.recent:
+                if earlier["cycles"][0] < monitor.cycle - 39:
+                    return
+            for earlier in self.recent:
+                corrupt_codeword(monitor, earlier)
+                self.hit_payloads.append(earlier["parsed"].seq)
+        corrupt_codeword(monitor, info)
+        self.hit_idles += 1
+        if self.hit_idles == self.idles:
+            self.done = True
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex1_out_of_window_nak(dut):
+    """Counterexample 1: the last two payload flits of a burst across the sequence wrap are lost and the
+    idle flits after them are corrupted, so B's bad-flit rule NAKs numbers at or past A's N. A ignores
+    and counts them (IGNORED), counts no protocol error, does not retrain, and the streams are intact.
+    The model's lost flit is a corrupted one here, since the channel delivers every word."""
+    env = await start_pair(dut, seed=SEED + 71, max_cycles=60_000)
+    await env.traffic(env.a, 110, sizes=(480, 512))
+    await env.drain(limit=20_000)
+    start = env.mon_ab.next_seq
+    tail = TailCorrupter()
+    env.mon_ab.policies.append(tail)
+    naks = []
+    env.mon_ba.policies.append(
+        lambda monitor, info: naks.append(info["parsed"].link_control.seq)
+        if info["parsed"].link_control.kind == KIND_NAK and info["parsed"].flit_type in (TYPE_IDLE, TYPE_PAYLOAD)
+        else None
+    )
+    # about enough 496-byte messages on four classes to end the burst just past the wrap
+    flits = seq_diff(1, start)
+    per_class = max(1, (flits * 232 + 4 * 496 - 1) // (4 * 496))
+    tail.armed = True
+    await env.traffic(env.a, per_class, sizes=(496,))
+    await env.drain(limit=20_000)
+    await env.cycles(1500)
+    end = env.mon_ab.next_seq
+    beyond = [seq for seq in naks if at_or_after(seq, end) and seq_diff(seq, end) < 64]
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(
+        f"burst {start}..{end - 1}, corrupted payloads {tail.hit_payloads} and {tail.hit_idles} idles, "
+        f"NAKs at or past N={end}: {beyond}; A IGNORED {a['IGNORED']} PROTOCOL_ERRORS {a['PROTOCOL_ERRORS']}"
+    )
+    if len(tail.hit_payloads) != 2 or not beyond:
+        env.fail(f"scenario not reached: corrupted {tail.hit_payloads}, NAKs past N {beyond}")
+    if a["IGNORED"] < len(beyond):
+        env.fail(f"A ignored {a['IGNORED']} ACKs and NAKs, but {len(beyond)} NAKs at or past N reached it")
+    for name in ("PROTOCOL_ERRORS", "RETRAINS", "ESCALATIONS"):
+        if a[name] or b[name]:
+            env.fail(f"{name}: A {a[name]} B {b[name]}, expected 0")
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex2_stale_check_block(dut):
+    """Counterexample 2 (approximation): at the first link-up the first side up loses a receive lane and
+    retrains while its idle flits take the other side up. Once both are up and confirmed the other side
+    retrains (CTRL.RETRAIN) under traffic. That retrain must end no session, and no message is lost.
+    The channel cannot hold an old check block back, so whether a stale block is ever read is left to
+    the timing of the design."""
+    env = Env(dut, mode="pair", seed=SEED + 72)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.start(max_cycles=60_000)
+    first = await first_up_side(env)
+    other = first.peer
+    towards_first = env.ba if first is env.a else env.ab
+    towards_first.kill(0)
+    await env.cycles(300)
+    towards_first.revive(0)
+    await env.wait_up_both(limit=30_000)
+    await env.drain(limit=15_000)
+    ends = [await counter(side, COUNTER_SESSION_ENDS) for side in (env.a, env.b)]
+    dut._log.info(f"{first.name} was up first; session ends so far A {ends[0]} B {ends[1]}")
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 6)
+    await env.cycles(300)
+    await other.write(REG_CTRL, CTRL_RETRAIN)
+    await env.cycles(600)
+    took = await env.wait_up_both(limit=30_000)
+    dut._log.info(f"{other.name} retrained; up again after {took} cycles")
+    await env.drain(limit=20_000)
+    after = [await counter(side, COUNTER_SESSION_ENDS) for side in (env.a, env.b)]
+    if after != ends:
+        env.fail(f"session ends went from {ends} to {after} over a retrain of a confirmed link")
+    retrains = (await other.counters())["RETRAINS"]
+    if not retrains:
+        env.fail(f"{other.name} counts no retrain after CTRL.RETRAIN")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex3_stale_payload_after_reset(dut):
+    """Counterexample 3 (approximation): B is reset for one cycle while A's payload flits are on the
+    channel. B must lock and train before it takes any flit, so it never goes up on a payload of the
+    old session. A ends its session, and every message of the new session is delivered once."""
+    env = await start_pair(dut, seed=SEED + 73, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    seen = []
+    env.mon_ab.policies.append(
+        lambda monitor, info: seen.append(info["parsed"].seq) if info["parsed"].flit_type == TYPE_PAYLOAD else None
+    )
+    await env.traffic(env.a, 16)
+    await env.traffic(env.b, 6)
+    # reset in the cycle that the 30th payload flit's last word leaves A
+    await wait_for(env, lambda: len(seen) >= 30, 5_000, "30 A->B payload flits")
+    await env.reset(env.b, cycles=1)
+    after_reset_b = marks(env.b)
+    await env.traffic(env.b, 2)
+    took = await env.wait_up_both(limit=35_000)
+    dut._log.info(f"up again {took} cycles after B's reset (payload {seen[-1]} was in flight)")
+    new_session_a = marks(env.a)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    if a["SESSION_ENDS"] != 1 or b["SESSION_ENDS"]:
+        env.fail(f"session ends A {a['SESSION_ENDS']} B {b['SESSION_ENDS']}, expected 1 and 0")
+    if a["PROTOCOL_ERRORS"] or b["PROTOCOL_ERRORS"]:
+        env.fail(f"protocol errors A {a['PROTOCOL_ERRORS']} B {b['PROTOCOL_ERRORS']}")
+    env.check_tail_delivered(env.b, after_reset_b, "after B's reset ended")
+    env.check_tail_delivered(env.a, new_session_a, "in the new session")
+    message_lost_check(env, env.a, a, "at its session end")
+    dut._log.info(env.summary())
+    env.check()
+
+
+class GobackBeforeAck:
+    """For an A->B payload flit sent with nothing else outstanding, rewrites the B->A flit just before the
+    one that first ACKs it into a go-back NAK for it, so the go-back reaches A one flit time before
+    the ACK that frees the flit."""
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.target = None
+        self.previous = None
+        self.forged = []
+        self.sent = {}
+        self.ack_words = {}
+        self.replay_words = {}
+
+    def transmit(self, monitor, info):
+        parsed = info["parsed"]
+        if parsed.flit_type != TYPE_PAYLOAD:
+            return
+        self.sent[parsed.seq] = self.sent.get(parsed.seq, 0) + 1
+        if parsed.seq != monitor.next_seq:
+            self.replay_words.setdefault(parsed.seq, info["cycles"][0])
+        isolated = parsed.seq == monitor.next_seq and monitor.acked_early == monitor.next_seq
+        if isolated and len(self.forged) < self.limit:
+            self.target = parsed.seq
+
+    def receive(self, monitor, info):
+        parsed = info["parsed"]
+        if parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            self.previous = None
+            return
+        control = parsed.link_control
+        if self.target is not None and control.kind == KIND_ACK and control.seq == self.target:
+            previous = self.previous
+            if previous is not None and previous["cycles"][0] >= monitor.cycle - 39:
+                old = previous["parsed"].link_control
+                if old.kind == KIND_ACK and old.seq == seq_add(self.target, -1):
+                    forge_link_control(monitor, previous, KIND_GOBACK, self.target)
+                    self.forged.append(self.target)
+                    self.ack_words[self.target] = info["cycles"][-1]
+            self.target = None
+        self.previous = info
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex4_goback_overtaken_by_ack(dut):
+    """Counterexample 4: with one flit outstanding, a go-back NAK for it reaches A and the ACK that frees
+    it follows one flit time later. A must end the go-back, replay the flit at most once, never start
+    that replay after the ACK was applied, and end with an empty retry buffer. The go-back is written
+    into a B->A flit on the channel, since B's receiver would not send it."""
+    env = await start_pair(dut, seed=SEED + 74, max_cycles=40_000)
+    forger = GobackBeforeAck(limit=4)
+    env.mon_ab.policies.append(forger.transmit)
+    env.mon_ba.policies.append(forger.receive)
+    for _ in range(8):
+        env.send(env.a, 0, env.message(env.rng, 64))
+        await env.cycles(500)
+    await env.drain(limit=10_000)
+    occupancy = await env.a.read(REG_OCCUPANCY)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"forged go-backs for {forger.forged}; transmissions {forger.sent}; B DUPLICATES {b['DUPLICATES']}")
+    if len(forger.forged) < 3:
+        env.fail(f"only {len(forger.forged)} go-backs placed ahead of their ACK")
+    for seq in forger.forged:
+        if forger.sent.get(seq, 0) > 2:
+            env.fail(f"flit {seq} sent {forger.sent[seq]} times after one go-back overtaken by its ACK")
+        # A replay chosen after the ACK was applied would leave A later than the ACK's last lane word
+        # plus the channel, the 10-cycle receive budget, one cycle of registered choice and the 6-cycle
+        # transmit budget
+        if seq in forger.replay_words:
+            late = forger.replay_words[seq] - (forger.ack_words[seq] + LANE_LATENCY)
+            dut._log.info(f"replay of {seq} leaves A {late} cycles after its ACK reached A")
+            if late > 10 + 1 + 6:
+                env.fail(f"replay of {seq} starts {late} cycles after the ACK that freed it reached A")
+    if occupancy & 0x7F:
+        env.fail(f"A's OCCUPANCY shows {occupancy & 0x7F} retry flits outstanding at the end")
+    for name in ("PROTOCOL_ERRORS", "RETRAINS"):
+        if a[name] or b[name]:
+            env.fail(f"{name}: A {a[name]} B {b[name]}, expected 0")
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex5_reset_side_joins_old_session(dut):
+    """Counterexample 5: A retrains under traffic (CTRL.RETRAIN) and B is reset right after it sends its
+    first exchange block. B, with no session, must wait in exchange until A shows none. A ends its
+    session and counts it, both come back up, and the new session delivers every message once."""
+    env = await start_pair(dut, seed=SEED + 75, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.traffic(env.a, 8)
+    await env.traffic(env.b, 8)
+    await env.cycles(600)
+    await env.a.write(REG_CTRL, CTRL_RETRAIN)
+    await wait_state(env, env.b, lambda state: state != STATE_UP, 5_000, "B leaving up")
+    await wait_for(env, lambda: env.mon_ba.state == STATE_EXCHANGE, 15_000, "an exchange block from B")
+    await env.reset(env.b, cycles=4)
+    after_reset_b = marks(env.b)
+    took = await env.wait_up_both(limit=35_000)
+    dut._log.info(f"up again {took} cycles after B's reset")
+    new_session_a = marks(env.a)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters {a}")
+    if a["SESSION_ENDS"] != 1 or b["SESSION_ENDS"]:
+        env.fail(f"session ends A {a['SESSION_ENDS']} B {b['SESSION_ENDS']}, expected 1 and 0")
+    if "FAR_RESET" not in await env.a.irq_causes():
+        env.fail("A's FAR_RESET interrupt cause is not set after B's reset")
+    if a["PROTOCOL_ERRORS"] or b["PROTOCOL_ERRORS"]:
+        env.fail(f"protocol errors A {a['PROTOCOL_ERRORS']} B {b['PROTOCOL_ERRORS']}")
+    env.check_tail_delivered(env.b, after_reset_b, "after B's reset ended")
+    env.check_tail_delivered(env.a, new_session_a, "in the new session")
+    message_lost_check(env, env.a, a, "at its session end")
+    dut._log.info(env.summary())
+    env.check()
+
+
+class AckHold:
+    """Holds A's window open: B->A ACKs are rewritten to repeat the first one until 64 flits are
+    outstanding, then one flit is rewritten into a selective NAK of the oldest, and the next flit
+    carries B's true ACK, which frees all 64 while that replay is read."""
+
+    def __init__(self, transmit_monitor):
+        self.transmit_monitor = transmit_monitor
+        self.armed = False
+        self.held = None
+        self.nak = None
+        self.forged = 0
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if not self.armed or self.nak is not None or parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        control = parsed.link_control
+        if self.held is None:
+            if control.kind == KIND_ACK:
+                self.held = control.seq
+            return
+        outstanding = seq_diff(self.transmit_monitor.next_seq, seq_add(self.held, 1))
+        if outstanding >= 64:
+            self.nak = seq_add(self.held, 1)
+            forge_link_control(monitor, info, KIND_NAK, self.nak)
+            return
+        if control.kind == KIND_ACK and control.seq != self.held:
+            forge_link_control(monitor, info, KIND_ACK, self.held)
+            self.forged += 1
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex6_slot_rewritten_during_replay(dut):
+    """Counterexample 6: A's window is filled to 64 by holding back B's ACKs on the channel, a selective
+    NAK of the oldest flit follows, and the next flit's ACK frees all 64, so new flit N+64 takes the
+    retry slot that the replay is reading. The replay must match the original and the new flit must
+    carry its own messages. The replay timer is raised on A so that the held ACKs do not end in a
+    replay time-out."""
+    env = await start_pair(dut, seed=SEED + 76, max_cycles=40_000)
+    await env.a.write(REG_REPLAY_TIMER, 4096 | 512 << 16)
+    hold = AckHold(env.mon_ab)
+    env.mon_ba.policies.append(hold)
+    await env.traffic(env.a, 30, sizes=(480, 512))
+    await env.cycles(200)
+    hold.armed = True
+    await wait_for(env, lambda: hold.nak is not None, 10_000, "a full retry window")
+    slot_flit = seq_add(hold.nak, 64)
+    replays = []
+    env.mon_ab.policies.append(
+        lambda monitor, info: replays.append((info["parsed"].seq, monitor.cycle))
+        if info["parsed"].flit_type == TYPE_PAYLOAD and info["parsed"].seq in (hold.nak, slot_flit)
+        else None
+    )
+    await env.drain(limit=20_000)
+    occupancy = await env.a.read(REG_OCCUPANCY)
+    a = await env.a.counters()
+    dut._log.info(
+        f"held ACK {hold.held} over {hold.forged} flits, NAKed {hold.nak}, flits {hold.nak} and {slot_flit} on the "
+        f"wire at {replays}; max outstanding {env.mon_ab.counts['max_outstanding']}"
+    )
+    if env.mon_ab.counts["max_outstanding"] != 64:
+        env.fail(f"the window reached {env.mon_ab.counts['max_outstanding']} flits, expected 64")
+    if occupancy & 0x7F:
+        env.fail(f"A's OCCUPANCY shows {occupancy & 0x7F} retry flits outstanding at the end")
+    if a["PROTOCOL_ERRORS"] or a["RETRAINS"]:
+        env.fail(f"A counts protocol errors {a['PROTOCOL_ERRORS']} retrains {a['RETRAINS']}")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_cex7_lost_exchange_block(dut):
+    """Counterexample 7: A escalates (ESCALATE set to 3, one flit corrupted four times) and both sides
+    retrain. Every block B sends in exchange is broken on the channel, so A sees only B's check blocks.
+    The link must come back up, with no session ended and nothing lost. TRAIN_TIMEOUT is 8,192 on both
+    sides to keep the run short, in case A has to wait for it."""
+    env = await start_pair(dut, seed=SEED + 77, max_cycles=60_000)
+    for side in (env.a, env.b):
+        await side.write(REG_TRAIN_TIMEOUT, 8192)
+    await env.a.write(REG_LIMITS, limits(escalate=3))
+    corrupter = FlitCorrupter(seq=30, times=4)
+    env.mon_ab.policies.append(corrupter)
+    await env.traffic(env.a, 12, sizes=(64, 512))
+    await env.traffic(env.b, 4)
+    await wait_state(env, env.a, lambda state: state != STATE_UP, 15_000, "A leaving up")
+    for lane in range(4):
+        env.ba.corrupt_blocks(lane, when=lambda block: block.state == STATE_EXCHANGE)
+    took = await env.wait_up_both(limit=35_000)
+    for lane in range(4):
+        env.ba.heal_blocks(lane)
+    dut._log.info(f"up again {took} cycles after A left up; {env.ba.blocks_corrupted} exchange blocks of B broken")
+    await env.drain(limit=20_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters {a}")
+    if not env.ba.blocks_corrupted:
+        env.fail("no exchange block of B was broken")
+    if not a["ESCALATIONS"]:
+        env.fail("A did not escalate")
+    causes = await env.a.irq_causes()
+    if not {"ESCALATION", "RETRAIN", "LINK_DOWN", "LINK_UP"} <= causes:
+        env.fail(f"A's interrupt causes after an escalation are {sorted(causes)}")
+    if a["SESSION_ENDS"] or b["SESSION_ENDS"]:
+        env.fail(f"session ends A {a['SESSION_ENDS']} B {b['SESSION_ENDS']} over a retrain")
+    dut._log.info(env.summary())
+    env.check()
+
+
+# Requirements corner case: far-end reset under traffic at x2, and a restart
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_far_reset_x2(dut):
+    """With A->B lane 3 dead the link runs at x2. B is reset under traffic: A ends its session and
+    counts it, both come back up at x2, and every message of the new session is delivered once."""
+
+    def setup(env):
+        env.ab.kill(3)
+
+    env = await start_pair(dut, seed=SEED + 8, max_cycles=60_000, setup=setup)
+    await check_same_width(env, "before the reset", allowed=(2,))
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.traffic(env.a, 10)
+    await env.traffic(env.b, 10)
+    await env.cycles(1000)
+    await env.reset(env.b, cycles=8)
+    after_reset_b = marks(env.b)
+    took = await env.wait_up_both(limit=35_000)
+    dut._log.info(f"up again {took} cycles after B's reset")
+    new_session_a = marks(env.a)
+    await check_same_width(env, "after the reset", allowed=(2,))
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    if a["SESSION_ENDS"] != 1 or b["SESSION_ENDS"]:
+        env.fail(f"session ends A {a['SESSION_ENDS']} B {b['SESSION_ENDS']}, expected 1 and 0")
+    if "FAR_RESET" not in await env.a.irq_causes():
+        env.fail("A's FAR_RESET interrupt cause is not set after B's reset")
+    env.check_tail_delivered(env.b, after_reset_b, "after B's reset ended")
+    env.check_tail_delivered(env.a, new_session_a, "in the new session")
+    message_lost_check(env, env.a, a, "at its session end")
+    dut._log.info(env.summary())
+    env.check()
+
+
+async def restart_with_first_cycle_access(env, side, message):
+    """Write CTRL.RESTART, then in the next cycle start an APB read of CTRL and offer `message` on class 3."""
+    dut = env.dut
+    apb = side.apb.bus
+    source = side.sources[3]
+    tvalid = getattr(dut, f"{side.prefix}s_axis3_tvalid")
+    if not source.idle():
+        raise TestFailure("class 3 source busy before the restart")
+    await FallingEdge(dut.clk)
+    apb.psel.value = 1
+    apb.penable.value = 0
+    apb.pwrite.value = 1
+    apb.paddr.value = REG_CTRL
+    apb.pwdata.value = CTRL_RESTART
+    apb.pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    apb.penable.value = 1
+    # the source takes the message at the edge that ends the write and drives it in the next cycle
+    env.send(side, 3, message)
+    await ReadOnly()
+    write_ready = int(apb.pready.value)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    apb.penable.value = 0
+    apb.pwrite.value = 0
+    apb.pstrb.value = 0
+    await ReadOnly()
+    offered = int(tvalid.value)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    apb.penable.value = 1
+    await ReadOnly()
+    read_ready = int(apb.pready.value)
+    data = apb.prdata.value.to_unsigned()
+    await FallingEdge(dut.clk)
+    apb.psel.value = 0
+    apb.penable.value = 0
+    if not write_ready:
+        env.fail("CTRL.RESTART write without pready")
+    if not offered:
+        env.fail("class 3 message not offered in the first cycle after the restart write")
+    if not read_ready:
+        env.fail("APB read started in the first cycle after the restart without pready")
+    elif data != CTRL_RUN:
+        env.fail(f"CTRL read in the first cycle after the restart returns {data:#x}, expected {CTRL_RUN:#x}")
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_restart_first_cycle(dut):
+    """CTRL.RESTART on A under traffic, with an APB read of CTRL and a class 3 message offered in the first
+    cycle after the write. The read returns CTRL with RESTART clear, A keeps its counters, both sides
+    end their sessions (B as a far-end reset), and the message is delivered once, or is discarded and
+    counted if A took it before its session ended."""
+    env = await start_pair(dut, seed=SEED + 9, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.traffic(env.a, 10, classes=(0, 1, 2))
+    await env.traffic(env.b, 10)
+    await env.cycles(800)
+    before = await env.a.counters()
+    special = env.message(env.rng, 96)
+    dut._log.info(f"CTRL.RESTART setup phase at cycle {env.cycle + 1}, time {(env.cycle + 1) * 12.5:.0f} ns")
+    await restart_with_first_cycle_access(env, env.a, special)
+    took = await env.wait_up_both(limit=35_000)
+    dut._log.info(f"up again {took} cycles after the restart")
+    new_session = (marks(env.a), marks(env.b))
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters before {before}")
+    dut._log.info(f"A counters after {a}")
+    if a["SESSION_ENDS"] != before["SESSION_ENDS"] + 1:
+        env.fail(f"A's session ends went from {before['SESSION_ENDS']} to {a['SESSION_ENDS']} over CTRL.RESTART")
+    if a["FLITS_SENT"] < before["FLITS_SENT"]:
+        env.fail("A's counters were cleared by CTRL.RESTART")
+    if b["SESSION_ENDS"] != 1:
+        env.fail(f"B counts {b['SESSION_ENDS']} session ends after A's restart, expected 1")
+    if "FAR_RESET" not in await env.b.irq_causes():
+        env.fail("B's FAR_RESET interrupt cause is not set after A's restart")
+    delivered = env.b.delivered[3].count(special)
+    accepted = special in env.a.sent[3]
+    dut._log.info(f"restart-cycle message: accepted {accepted}, delivered {delivered} times")
+    if not delivered:
+        if not accepted:
+            env.fail("the message offered after the restart was neither taken nor delivered")
+        elif a["INGRESS_DROPS"] == before["INGRESS_DROPS"] and a["RETRY_DISCARDED"] == before["RETRY_DISCARDED"]:
+            env.fail("the message offered after the restart was taken, not delivered and not counted")
+    env.check_tail_delivered(env.a, new_session[0], "in the new session")
+    env.check_tail_delivered(env.b, new_session[1], "in the new session")
+    dut._log.info(f"{STATE_NAMES[(await env.a.status())['state']]}; {env.summary()}")
+    env.check()
+
+
+# pytest entry points
+
+def run_corners(testcase):
+    """Runs one test of this file on the shared pair build, bound checkers included."""
+    from test_top import PAIR_SOURCES, run_top
+
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_corners")
+
+
+CORNER_TESTS = [
+    "corners_short_reset_under_traffic",
+    "corners_late_lane_lock",
+    "corners_reversed_dead_lane",
+    "corners_noise_lane_degrade",
+    "corners_error_after_first_up",
+    "corners_lost_nak",
+    "corners_cex1_out_of_window_nak",
+    "corners_cex2_stale_check_block",
+    "corners_cex3_stale_payload_after_reset",
+    "corners_cex4_goback_overtaken_by_ack",
+    "corners_cex5_reset_side_joins_old_session",
+    "corners_cex6_slot_rewritten_during_replay",
+    "corners_cex7_lost_exchange_block",
+    "corners_far_reset_x2",
+    "corners_restart_first_cycle",
+]
+
+
+@pytest.mark.parametrize("testcase", CORNER_TESTS)
+def test_corners(testcase):
+    run_corners(testcase)
+
