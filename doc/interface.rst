@@ -204,6 +204,8 @@ CTRL.RESTART under traffic                                 the session ends as s
                                                            acknowledged by the far end and partial messages
                                                            are discarded and counted. Complete messages
                                                            already received are delivered
+message offered between a CTRL.RESTART write and the       taken, then discarded at the session end and
+session end                                                counted in INGRESS_DROPS
 CTRL.RESTART while a restart is in progress                no further effect
 CTRL.RETRAIN while not up                                  ignored
 CTRL.ENABLE cleared under traffic                          the link is in disabled, with every lane idle,

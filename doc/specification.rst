@@ -25,8 +25,10 @@ interrupt is low. The first cycle after ``rst_n`` rises is an ordinary cycle, so
 offered in it is taken.
 
 A reset clears the session. The far end learns of it through the session rules below and ends
-its own session, so messages that were unacknowledged at either end when the reset came are lost
-and counted there. Software can also restart the link with ``CTRL.RESTART``, which ends the
+its own session, which takes several block periods (its lanes must first lose lock). Every
+message that the far end had not had acknowledged when its session ended is lost and counted
+there, including messages it accepted after the reset. Everything the reset side held is lost
+too, including messages it had acknowledged but not yet delivered. Software can also restart the link with ``CTRL.RESTART``, which ends the
 session in the same way without resetting the registers or counters.
 
 Flit format

@@ -1,0 +1,122 @@
+Design review
+=============
+
+The plan was reviewed before design work started, by reviewers who had not written it and who
+worked concrete cases through it. A second review of the plan followed. Each row below is a
+fault that the reviewers could show with a failing case, what was changed, and the test or run
+that covers it now. A row whose test is listed as a known issue in :doc:`known_issues` is not yet
+shown to hold on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A cut-through packer writes the record count in beat 0 before the flit's last message
+       boundary is known, so the count no longer matches the records and the receiver splits
+       messages in the wrong places.
+     - high
+     - The packer completes each flit in a double flit buffer before the sequencer takes it.
+     - ``test_packer`` (every flit's directory decoded, random sizes), top ``pair_traffic_x4`` with the lane monitor's checks
+   * - 2
+     - A source that drops ``TVALID`` inside a message cannot be encoded, because a pad after
+       its dwords has no position record in front.
+     - high
+     - Pause record before a position record, classes interleave at segment boundaries, and a
+       pad only after a position record.
+     - ``test_packer[source_pauses]``, ``test_unpacker[random_traffic]``, top ``pair_traffic_x4`` (random source pauses on all classes)
+   * - 3
+     - One 256-bit port each way on the receive message buffer caps four classes of 68-byte
+       messages at 71% of the raw bandwidth.
+     - high
+     - 512-bit words in two-port macros, a word of staging per class, masked half-word writes
+       and a small output FIFO per class.
+     - ``test_unpacker[throughput]``, top ``pair_throughput`` at 64 to 512 bytes against 90%
+   * - 4
+     - One class alone at 64-byte messages can keep only about 114 rows in flight under the
+       16-row start rule, so it gets about 84% of raw.
+     - medium
+     - The single-class claim is withdrawn. The specification states the figure.
+     - top ``pair_throughput`` reports the one-class figure. It is below the stated 84% and listed in :doc:`known_issues`
+   * - 5
+     - Each error was NAKed twice, and a two-flit burst missed the 160-cycle release limit.
+     - medium
+     - Each missing number is NAKed once, the k-th bad flit in a row NAKs ``H + k - 1``, NAKs may
+       take consecutive flits with an ACK at least every third flit, and a good idle clears the
+       marks of numbers never sent.
+     - ``test_rx_checker`` (``gap_naks_and_acks``, ``bad_flit_rule_and_renak``), top ``events_boundary_burst`` (both replays within 160 cycles)
+   * - 6
+     - A corrupted replay set off a go-back NAK per following flit, each restarting the go-back,
+       until the replay count forced a retrain.
+     - high
+     - One go-back NAK per value of ``E``, repeats ignored at the transmitter and not counted
+       toward escalation, and a bad flit one round trip after a NAK re-NAKs the oldest missing
+       flit.
+     - top ``pair_corrupted_replay`` (at most one go-back, no retrain), ``test_replay[repeats_ignored_not_counted]``
+   * - 7
+     - At the first link-up one side could end the other's session because a block still said
+       "no session" after the other side went up.
+     - high
+     - Session flags are compared only in exchange against the session held when training
+       began, parameters are used after two agreeing blocks, a good idle or payload flit takes a
+       side in check up, and the far end's number and flag are ignored while up.
+     - top ``pair_bringup`` at 0, 1,000 and 3,000 cycles apart, ``test_link_manager`` (``far_reset``, ``exchange_ignores_training_blocks``), the session run of ``make model``. A corrupted block that passes its CRC-8 is not tested (:doc:`known_issues`)
+   * - 8
+     - The 24-bit burst claim was wrong, since lane bytes ``j`` and ``j + 3`` share a codeword.
+     - medium
+     - 17 bits at any alignment, 24 bits only byte-aligned.
+     - ``test_fec_decoder`` (17 bits at every offset, 18 to 24 bits), ``test_model``, top ``pair_bursts_17``
+   * - 9
+     - After a replay at full load the hold buffer keeps about one round trip of backlog.
+     - medium
+     - No design change. It cannot overflow the hold buffer. The latency target is measured with
+       no other replay outstanding and the loaded latency is reported as a distribution.
+     - top ``pair_ber_1e4``. The occupancy and latency distribution are not reported yet (:doc:`known_issues`)
+   * - 10
+     - A side that was reset relocks, goes up on the far end's next payload flit and so shows a
+       session. The far end later retrains, finds sessions on both sides, keeps its old one and
+       drops the reset side's new flits as duplicates, for ever.
+     - high
+     - A side without a session stays in exchange until the far end also advertises none.
+     - top ``corners_short_reset_under_traffic`` and ``corners_cex5_reset_side_joins_old_session``, ``test_link_manager`` (``side_without_session_waits``), the session run of ``make model``
+   * - 11
+     - A flit filled exactly by an open segment leaves that class first in the next flit, so a
+       stall of that source blocks every other class. A continuation with exactly 59 dwords left
+       cannot end at all.
+     - high
+     - A start record may appear while a segment is open and pauses its message without data.
+       The packer pauses at dword 57 when exactly 59 dwords remain.
+     - ``test_packer[source_pauses]``, ``test_model`` directory round trips, ``test_unpacker[random_traffic]``
+   * - 12
+     - The lane-good mask could change during exchange, so the two sides chose different widths
+       and hung in check.
+     - high
+     - The advertised mask is frozen on entry to exchange, only far-end blocks sent in exchange
+       or later are used, and the check time-out returns to lock.
+     - top ``corners_late_lane_lock``, ``test_link_manager`` (``widths_differ``, ``check_timeout``)
+   * - 13
+     - With reversed lanes the AND of two masks indexed by local lane can select a dead lane or
+       fall to x1 although x2 works both ways.
+     - high
+     - Masks are indexed by the lane number received in the block, and each direction takes its
+       lanes from its own receiver's mask at the narrower of the two widths.
+     - top ``corners_reversed_dead_lane``, ``test_link_manager`` (``reversed_lanes``)
+   * - 14
+     - A lane that delivers noise makes the decoder miscorrect bytes on every lane, so the
+       healthy lanes cross the degrade threshold too and the link goes down.
+     - high
+     - Corrections count only in flits that pass the CRC, and block errors add to the lane's
+       count.
+     - top ``corners_noise_lane_degrade``, ``test_link_manager`` (``degrade``)
+   * - 15
+     - An error right after the first link-up sends both sides back to exchange with a session on
+       one side only, and that side discards messages it had accepted.
+     - high
+     - A new session sends only idle flits and accepts no message until a good idle or payload
+       flit confirms it.
+     - top ``corners_error_after_first_up``, ``test_link_manager`` (``new_session_confirmation``)
