@@ -92,10 +92,13 @@ coverage:
 	exit $$status
 
 formal:
-	@echo "ERROR: make $@ is not built yet" >&2; exit 1
+	@$(call require_tools,sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator $(PYTHON))
+	@$(call require_files,formal/run.py formal/twins.py formal/replay.sby formal/hold.sby)
+	mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp $(PYTHON) formal/run.py --jobs 2 --build $(BUILD)/formal
 
 synth:
-	@$(call require_tools,yosys openroad sta iverilog vvp)
+	@$(call require_tools,yosys openroad iverilog vvp)
 	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc $(SRAM_MODELS))
 	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
 	  bash syn/run_synth.sh

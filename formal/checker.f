@@ -1,0 +1,1 @@
+um_replay_checker.sv

@@ -1,0 +1,60 @@
+# Retry buffer and replay controller at 4-bit numbers, 4 slots and 2 beats per flit
+[tasks]
+control
+data
+data_unit
+progress
+cover
+
+[options]
+control: mode prove
+control: timeout 420
+data: mode prove
+data: timeout 420
+data_unit: mode bmc
+data_unit: depth 16
+data_unit: timeout 300
+progress: mode bmc
+progress: depth 20
+progress: timeout 300
+cover: mode cover
+cover: depth 20
+cover: timeout 300
+
+[engines]
+control: abc --keep-going pdr
+data: abc --keep-going pdr
+data_unit: abc bmc3
+progress: abc bmc3
+cover: smtbmc yices
+
+[script]
+control: read_slang -D UM_FORMAL -F replay.f -F checker.f --top um_replay_formal -G CHECK_DATA=0 -G CHECK_PROGRESS=0
+control: prep -top um_replay_formal
+data: read_slang -D UM_FORMAL -F buffer.f --top um_retry_buffer_formal -G DATA_MASK=256'h1
+data: prep -top um_retry_buffer_formal
+data_unit: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_PROGRESS=0 -G DATA_MASK=256'h1
+data_unit: prep -top um_replay_formal
+progress: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_DATA=0
+progress: prep -top um_replay_formal
+cover: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G DATA_MASK=256'h1
+cover: prep -top um_replay_formal
+
+[files]
+replay.f
+checker.f
+buffer.f
+../rtl/um_pkg.sv
+../rtl/if/um_retry_if.sv
+../rtl/if/um_rx_lc_if.sv
+../rtl/if/um_alarm_if.sv
+../rtl/if/um_link_status_if.sv
+../rtl/lib/um_ram_1p.sv
+../rtl/replay/um_retry_buffer.sv
+../rtl/replay/um_replay_queue.sv
+../rtl/replay/um_replay_controller.sv
+../rtl/replay/um_replay.sv
+../dv/checkers/um_replay_checker.sv
+um_replay_props.sv
+um_replay_formal.sv
+um_retry_buffer_formal.sv

@@ -1,0 +1,36 @@
+// Simulation twins of the hold buffer proofs, bound into the unit for the Verilator check
+bind um_hold_buffer um_hold_buffer_props #(
+    .SEQ_BITS  (SEQ_BITS),
+    .HOLD_FLITS(HOLD_FLITS),
+    .FLIT_BEATS(FLIT_BEATS)
+) u_formal_props (
+    .clk,
+    .rst_n,
+    .write_valid(hold.write_valid),
+    .write_data(hold.write_data),
+    .write_first(hold.write_first),
+    .write_last(hold.write_last),
+    .write_seq(hold.write_seq[SEQ_BITS-1:0]),
+    .write_record_count(hold.write_record_count),
+    .write_directory(hold.write_directory),
+    .drop_beyond_gap(hold.drop_beyond_gap),
+    .session_restart(hold.session_restart),
+    .release_seq(release_seq),
+    .slot_valid(slot_valid),
+    .empty(hold.empty),
+    .out_valid(release_out.valid),
+    .out_ready(release_out.ready),
+    .out_data(release_out.data),
+    .out_first(release_out.first),
+    .out_last(release_out.last),
+    .out_record_count(release_out.record_count),
+    .out_directory(release_out.directory),
+    .occupancy,
+    .release_active,
+    .bypass(fetch_bypass),
+    .ram_write(u_store.write_enable),
+    .ram_write_address(u_store.write_address),
+    .ram_read(u_store.read_enable),
+    .ram_read_address(u_store.read_address),
+    .track_choice(SEQ_BITS'(5))
+);

@@ -1,0 +1,153 @@
+// Proof top for the retry buffer and replay controller, flat ports left free for the solver
+module um_replay_formal
+  import um_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS = 4,
+    parameter int unsigned RETRY_FLITS = 4,
+    parameter int unsigned FLIT_BEATS = 2,
+    parameter int unsigned PROGRESS_BOUND = 5,
+    parameter bit CHECK_CONTROL = 1'b1,
+    parameter bit CHECK_DATA = 1'b1,
+    parameter bit CHECK_PROGRESS = 1'b1,
+    parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         write_valid,
+    input  logic                         write_first,
+    input  logic                         write_last,
+    input  logic        [BEAT_WIDTH-1:0] write_data,
+    input  logic                         replay_start,
+    input  logic                         replay_beat_ready,
+    input  logic                         lc_valid,
+    input  lc_kind_e                     lc_kind,
+    input  logic        [  SEQ_BITS-1:0] lc_seq,
+    input  link_state_e                  link_state,
+    input  link_width_e                  tx_width,
+    input  logic                         link_up,
+    input  logic        [  SEQ_BITS-1:0] far_expected_seq,
+    input  logic                         retrain,
+    input  logic                         session_end,
+    input  logic        [          15:0] replay_timeout,
+    input  logic        [           9:0] round_trip,
+    input  logic        [           3:0] escalation_limit,
+    input  logic        [  SEQ_BITS-1:0] track_choice,
+    output logic        [ SEQ_WIDTH-1:0] next_seq,
+    output logic                         full,
+    output logic                         replay_pending,
+    output logic        [ SEQ_WIDTH-1:0] replay_seq,
+    output logic                         replay_beat_valid,
+    output logic        [BEAT_WIDTH-1:0] replay_beat_data,
+    output logic                         replay_beat_last,
+    output logic                         escalate,
+    output logic        [           6:0] outstanding,
+    output um_events_t                   events
+);
+
+  um_retry_if retry ();
+  um_rx_lc_if rx_lc ();
+  um_alarm_if alarm ();
+  um_link_status_if link ();
+  um_config_t config_regs;
+
+  // Sequencer
+  assign retry.write_valid = write_valid;
+  assign retry.write_first = write_first;
+  assign retry.write_last = write_last;
+  assign retry.write_data = write_data;
+  assign retry.replay_start = replay_start;
+  assign retry.replay_beat_ready = replay_beat_ready;
+  assign next_seq = retry.next_seq;
+  assign full = retry.full;
+  assign replay_pending = retry.replay_pending;
+  assign replay_seq = retry.replay_seq;
+  assign replay_beat_valid = retry.replay_beat_valid;
+  assign replay_beat_data = retry.replay_beat_data;
+  assign replay_beat_last = retry.replay_beat_last;
+
+  // Receive checker, link manager and registers. Numbers above SEQ_BITS are zero, as the
+  // unit ignores them.
+  always_comb begin
+    rx_lc.valid = lc_valid;
+    rx_lc.link_ctrl = '0;
+    rx_lc.link_ctrl.kind = lc_kind;
+    rx_lc.link_ctrl.seq = SEQ_WIDTH'(lc_seq);
+
+    link.state = link_state;
+    link.tx_mode = TX_MODE_FLITS;
+    link.tx_lanes = '0;
+    link.tx_lanes.width = tx_width;
+    link.rx_lanes = '0;
+    link.tx_lane_enable = '0;
+    link.local_param = '0;
+    link.rx_enable = 1'b1;
+    link.accept_messages = 1'b1;
+    link.link_up = link_up;
+    link.far_expected_seq = SEQ_WIDTH'(far_expected_seq);
+    link.retrain = retrain;
+    link.session_end = session_end;
+
+    config_regs = '0;
+    config_regs.replay_timeout = replay_timeout;
+    config_regs.round_trip_x4 = round_trip;
+    config_regs.round_trip_x2 = round_trip;
+    config_regs.round_trip_x1 = round_trip;
+    config_regs.escalation_limit = escalation_limit;
+  end
+
+  assign alarm.fatal = '0;
+  assign escalate = alarm.escalate;
+
+  um_replay #(
+      .SEQ_BITS(SEQ_BITS),
+      .RETRY_FLITS(RETRY_FLITS),
+      .FLIT_BEATS(FLIT_BEATS)
+  ) u_dut (
+      .clk,
+      .rst_n,
+      .retry,
+      .rx_lc,
+      .alarm,
+      .link,
+      .config_regs,
+      .events,
+      .outstanding
+  );
+
+  um_replay_props #(
+      .SEQ_BITS(SEQ_BITS),
+      .FLIT_BEATS(FLIT_BEATS),
+      .PROGRESS_BOUND(PROGRESS_BOUND),
+      .CHECK_CONTROL(CHECK_CONTROL),
+      .CHECK_DATA(CHECK_DATA),
+      .CHECK_PROGRESS(CHECK_PROGRESS),
+      .DATA_MASK(DATA_MASK)
+  ) u_props (
+      .clk,
+      .rst_n,
+      .write_valid,
+      .write_first,
+      .write_last,
+      .write_data,
+      .next_seq(SEQ_BITS'(next_seq)),
+      .full,
+      .replay_pending,
+      .replay_seq(SEQ_BITS'(replay_seq)),
+      .replay_start,
+      .replay_beat_valid,
+      .replay_beat_ready,
+      .replay_beat_data,
+      .replay_beat_last,
+      .outstanding,
+      .lc_valid,
+      .lc_kind,
+      .lc_seq,
+      .link_up,
+      .far_expected_seq,
+      .retrain,
+      .session_end,
+      .timer_expired(u_dut.u_controller.timer_expired),
+      .track_choice
+  );
+
+endmodule

@@ -1,0 +1,135 @@
+// Proof top for the retry store alone. The replay controller is replaced by a window model
+// that allows what the controller proof shows it does: A moves forward inside the window, N
+// steps after each whole flit, both return to zero at a session end, and an offer lies in
+// A..N-1.
+module um_retry_buffer_formal
+  import um_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS = 4,
+    parameter int unsigned RETRY_FLITS = 4,
+    parameter int unsigned FLIT_BEATS = 2,
+    parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  write_valid,
+    input logic                  write_first,
+    input logic                  write_last,
+    input logic [BEAT_WIDTH-1:0] write_data,
+    input logic                  replay_pending,
+    input logic [  SEQ_BITS-1:0] replay_seq,
+    input logic                  replay_start,
+    input logic                  replay_beat_ready,
+    input logic [  SEQ_BITS-1:0] free_count,
+    input logic                  session_end,
+    input logic [  SEQ_BITS-1:0] track_choice
+);
+
+  localparam logic [SEQ_BITS-1:0] Depth = SEQ_BITS'(RETRY_FLITS);
+
+  logic                  replay_beat_valid;
+  logic [BEAT_WIDTH-1:0] replay_beat_data;
+  logic                  replay_beat_last;
+  logic                  slot_busy;
+  logic                  full;
+
+  // Window model
+  logic [  SEQ_BITS-1:0] oldest;
+  logic [  SEQ_BITS-1:0] next;
+  logic [  SEQ_BITS-1:0] window;
+  logic [  SEQ_BITS-1:0] freed;
+  logic                  write_open;
+  logic                  write_abandoned;
+
+  assign window = next - oldest;
+  assign freed  = (free_count <= window) ? free_count : window;
+  assign full   = window == Depth || slot_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      oldest          <= '0;
+      next            <= '0;
+      write_open      <= 1'b0;
+      write_abandoned <= 1'b0;
+    end else begin
+      if (session_end) begin
+        oldest <= '0;
+        next   <= '0;
+      end else begin
+        oldest <= oldest + freed;
+        if (write_valid && write_last && !write_abandoned) begin
+          next <= next + 1'b1;
+        end
+      end
+      if (write_valid) begin
+        write_open <= !write_last;
+      end
+      if (write_valid && write_last) begin
+        write_abandoned <= 1'b0;
+      end else if (session_end && (write_open || (write_valid && write_first))) begin
+        write_abandoned <= 1'b1;
+      end
+    end
+  end
+
+  um_retry_buffer #(
+      .SEQ_BITS(SEQ_BITS),
+      .RETRY_FLITS(RETRY_FLITS),
+      .FLIT_BEATS(FLIT_BEATS)
+  ) u_dut (
+      .clk,
+      .rst_n,
+      .write_valid,
+      .write_first,
+      .write_data,
+      .next_seq(next),
+      .replay_pending,
+      .replay_seq,
+      .replay_start,
+      .replay_beat_valid,
+      .replay_beat_ready,
+      .replay_beat_data,
+      .replay_beat_last,
+      .slot_busy
+  );
+
+  // The controller's offer lies inside the window (proved there as offer_inside_window)
+  env_offer_inside_window :
+  assume property (@(posedge clk) !rst_n || !replay_pending || (replay_seq - oldest) < window);
+
+  um_replay_props #(
+      .SEQ_BITS(SEQ_BITS),
+      .FLIT_BEATS(FLIT_BEATS),
+      .CHECK_CONTROL(1'b0),
+      .CHECK_DATA(1'b1),
+      .CHECK_PROGRESS(1'b0),
+      .DATA_MASK(DATA_MASK)
+  ) u_props (
+      .clk,
+      .rst_n,
+      .write_valid,
+      .write_first,
+      .write_last,
+      .write_data,
+      .next_seq(next),
+      .full,
+      .replay_pending,
+      .replay_seq,
+      .replay_start,
+      .replay_beat_valid,
+      .replay_beat_ready,
+      .replay_beat_data,
+      .replay_beat_last,
+      .outstanding(7'(window)),
+      .lc_valid(1'b0),
+      .lc_kind(LC_NONE),
+      .lc_seq('0),
+      .link_up(1'b0),
+      .far_expected_seq('0),
+      .retrain(1'b0),
+      .session_end,
+      .timer_expired(1'b0),
+      .track_choice
+  );
+
+endmodule
