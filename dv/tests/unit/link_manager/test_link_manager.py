@@ -634,6 +634,24 @@ async def new_session_confirmation(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def far_number_with_ready(dut):
+    """Link-up uses the expected number of the block pair that also brought the far ready."""
+    env = await start(dut, far=FarEnd(expected_seq=0x155))
+    env.suppress_traffic_to_dut = True
+    await env.wait_state(CHECK, 8 * BLOCK_PERIOD)
+    env.far_block_override = Block(CHECK, 0, 0xF, 0x155, 0)
+    await env.run(2 * BLOCK_PERIOD)
+    assert env.dut_state == CHECK
+    assert Block.unpack(int(dut.local_param.value)).ready == 1
+
+    # The far end's number changes in the same blocks that first report ready
+    env.far_block_override = Block(CHECK, 1, 0xF, 0x2AA, 0)
+    await env.wait_state(UP, 3 * BLOCK_PERIOD)
+    await env.run(2)
+    assert env.link_ups == [(env.link_ups[0][0], 0x2AA)], env.link_ups
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def check_timeout(dut):
     """A check that never passes returns to lock at the training time-out, with a retrain pulse."""
     env = await start(dut)

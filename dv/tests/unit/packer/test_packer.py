@@ -367,6 +367,23 @@ async def short_messages(dut):
     await traffic(dut, 21, 200, sizes=[8, 12, 16, 20, 24, 28, 32])
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def refill_behind_last_beat(dut):
+    # Two whole flits wait at the output. Seven beats of the first are taken and its last
+    # beat is held while the next flit, with twelve records, fills in behind it up to a
+    # message end two dwords past what the beats taken have freed.
+    rng = random.Random(51)
+    sizes = [232, 232] + [8] * 10 + [16, 128, 64, 64]
+    sources = [Source(0, rng, [Message(0, i, size, rng) for i, size in enumerate(sizes)])]
+    sources += [Source(cls, rng, []) for cls in range(1, CLASSES)]
+    harness = Harness(dut, 51, sources, Credit(rng, 128, (1, 1)))
+    harness.ready_now = lambda: int(60 <= harness.cycle < 67 or harness.cycle >= 107)
+    await harness.start()
+    await harness.run_until_done(2000)
+    harness.check_streams()
+    assert harness.decoder.flits >= 4
+
+
 async def interrupted(dut, seed, kind):
     """Session end or reset in the middle of traffic, then traffic again."""
     rng = random.Random(seed)
@@ -532,6 +549,7 @@ CASES = [
     "bad_keep_and_long",
     "backpressure",
     "short_messages",
+    "refill_behind_last_beat",
     "session_end_under_traffic",
     "reset_under_traffic",
     "first_cycle_after_reset",
