@@ -38,6 +38,8 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) formal
+	$(MAKE) coverage
 	$(MAKE) mutants
 
 lint:

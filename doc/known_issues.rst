@@ -14,7 +14,7 @@ Figures
 
    * - Item
      - Reason
-   * - One class alone at 64-byte messages delivers @SINGLE@ of the raw x4 bandwidth (``make
+   * - One class alone at 64-byte messages delivers 68.2% of the raw x4 bandwidth (``make
        test``), against the specification's estimate of about 84%. This is not a target.
      - The credit loop is longer than the 136 cycles the estimate assumed. A row's credit leaves
        the transmitter when the beat enters the packer and comes back only when the row is read
@@ -28,7 +28,8 @@ Figures
        flit's last word at the receiving lanes, plus the receive pipeline of the specification's
        latency table. The released beat itself is not observed.
      - The hold buffer's output is internal to ``um_link``.
-@MORE_FIGURES@
+   * - @SYNTH_ISSUE@
+     - @SYNTH_REASON@
 
 Checks
 ------
@@ -39,7 +40,49 @@ Checks
 
    * - Item
      - Reason
-@CHECKS@
+   * - The equivalence of mutant M001 (a forced ``patch`` in the packer arbiter) was shown by a
+       SymbiYosys miter of the two arbiters inside the packer, proved with ``abc pdr`` in 44
+       minutes, not by eqy or mcy. Its proof files are not part of the project.
+     - eqy's partitions cannot see the reachable-state argument the proof needs. M005 was proved
+       with eqy. Both rows are waived in the mutant table with their reasons, which uses both of
+       the waivers allowed.
+   * - The mutant test for M003 (the packer's early pause when a message end fits only without
+       its records) reaches that corner through exact cycle timing.
+     - A change in the packer's pipeline timing could make the test miss the corner without
+       failing. The corner is not reached by the random tests.
+   * - The formal proofs compare data on a few bits only (bit 0 of each beat in the retry
+       buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
+       the simulation twins.
+     - Full-width solver runs stalled near depth 9.
+   * - Tying the retry buffer's ``slot_busy`` guard to zero survives every replay proof, because
+       at the proof size (2 beats per flit) the read ring holds a whole slot and the hazard cannot
+       arise.
+     - Only a full-size directed unit test can reach it, and none does yet.
+   * - Not proved formally: the selective replay queue (order and "recently replayed"),
+       escalation counting, the replay timer and hold-buffer progress. The go-back start bound is
+       proved to depth 20 only.
+     - These are covered by the unit simulations.
+   * - A parameter block corrupted so that it still passes its CRC-8 is not tested.
+     - The two-agreeing-blocks rule is meant to absorb it, but no test forges such a block.
+   * - The bit error rate run does not report the hold-buffer occupancy or the replay latency
+       distribution under sustained errors.
+     - Not written yet. The release latency is measured for one and for two failed flits only.
+   * - The top-level burst sweep steps 5 bit offsets at x4 in the default short length. Every
+       offset at x4, x2 and x1 is covered by the FEC decoder's unit test and the model tests.
+     - CI time.
+   * - ``galois`` checks one flit in 16 at the top level (``reedsolo`` checks every flit).
+     - Simulation speed.
+   * - The scoreboard's "freed only after its ACK" check allows 64 cycles after the ACK reaches
+       the lanes, since the ACK's path inside the transmitter is not visible at the ports.
+     - The specification gives pipeline latencies, but not the ACK's path to the retry buffer.
+   * - Each unit test carries its own Python model rather than importing the reference model in
+       ``dv/model``.
+     - The models were written from the specification at the same time as the units.
+   * - The FEC decoder's overflow assertion has not been shown to fire on a deliberate overflow.
+     - No negative test.
+   * - The unit tests of the sequencer use one Verilator build per test, so they take about
+       100 seconds of CPU more than they need.
+     - CI time only.
 
 Features not built yet
 ----------------------

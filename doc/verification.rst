@@ -10,9 +10,9 @@ simulation (:doc:`protocol_model`).
 
 Every test starts the design from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on, uses fixed seeds and ends with a check. A cocotb
-time-out ends a hung test as a failure. The unit tests bind the checkers of ``dv/checkers`` into
-their unit. The top-level builds do not take ``dv/checkers`` yet, so only the unit tests run those
-assertions. ``make test`` runs all the tests in parallel with pytest.
+time-out ends a hung test as a failure. The checkers of ``dv/checkers`` are bound into their unit in
+the unit tests and in every top-level build, so each unit's assertions also run with two links
+back to back. ``make test`` runs all the tests in parallel with pytest.
 
 Reference model
 ---------------
@@ -134,6 +134,17 @@ pair_far_reset              a far-end reset ends the session, and both sides com
 pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in order
 ==========================  =====================================================================
 
+``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the
+protocol model's counterexamples: a short reset of one side under traffic, a lane that locks
+late, reversed wiring with a dead lane, a lane that delivers noise, an error right after the
+first link-up, a NAK lost in a flit that fails the CRC, each counterexample of
+:doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, and a restart with
+an access in the first cycle after it. ``dv/tests/top/test_events.py`` drives the events that the
+other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
+restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
+buffer, zero written to every timer and limit, and a burst across a flit boundary with the
+release latency of both replayed flits.
+
 Cover points
 ------------
 
@@ -178,13 +189,6 @@ credit_grant_wrap                      a grant counter of any class wraps from 3
 credit_receive_wrap                    a received credit counter of any class wraps
 =====================================  ==============================================================
 
-``record_reserved`` and ``fatal_error`` are reached at the top level only by a test that forges a
-flit with a good CRC (a malformed directory, a bad length or a credit step above 16 units). The
-lane channel can already rewrite a flit into a valid one (``forge_link_control``), but no test
-forges a directory or a credit counter yet. ``state_disabled`` needs a test that clears
-``CTRL.ENABLE``, and ``degrade`` and ``width_x1`` need more corrected bytes or dead lanes than the
-current tests produce.
-
 Coverage
 --------
 
@@ -220,49 +224,31 @@ none needed an exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` on 8 cores (pytest took 812 s, all 147 tests passed) merged 77
-unit runs and 14 top-level runs. The second pair of columns is the same run's unit data alone,
-reported by ``dv/cover/report.py --unit-only``. The row "top" is ``rtl/um_link.sv``. The cover
-points are bound into ``um_link``, which no unit test builds, so the unit runs alone hit none of
-them.
+One run of ``make coverage`` on 8 cores (176 tests passed in 533 s) merged 80 unit runs and 40
+top-level runs. The row "top" is ``rtl/um_link.sv``.
 
-============  ===============  ===============  ===============  ===============
-Unit          Lines, all       Branches, all    Lines, units     Branches, units
-============  ===============  ===============  ===============  ===============
-fec_decoder   35/35 (100%)     50/50 (100%)     35/35 (100%)     50/50 (100%)
-hold          20/20 (100%)     48/48 (100%)     20/20 (100%)     48/48 (100%)
-lib           5/5 (100%)       10/10 (100%)     5/5 (100%)       10/10 (100%)
-link_manager  76/78 (97.4%)    78/81 (96.3%)    74/78 (94.9%)    78/81 (96.3%)
-packer        68/72 (94.4%)    126/134 (94.0%)  68/72 (94.4%)    126/134 (94.0%)
-registers     44/44 (100%)     20/20 (100%)     44/44 (100%)     20/20 (100%)
-replay        52/53 (98.1%)    107/112 (95.5%)  51/53 (96.2%)    107/112 (95.5%)
-rx_aligner    79/79 (100%)     73/76 (96.1%)    79/79 (100%)     73/76 (96.1%)
-rx_checker    66/66 (100%)     90/94 (95.7%)    66/66 (100%)     89/94 (94.7%)
-sequencer     47/47 (100%)     72/72 (100%)     47/47 (100%)     72/72 (100%)
-tx_lanes      51/51 (100%)     34/34 (100%)     51/51 (100%)     34/34 (100%)
-unpacker      96/96 (100%)     148/148 (100%)   96/96 (100%)     148/148 (100%)
-top           1/1 (100%)       0/0              0/1 (0%)         0/0
-total         640/647 (98.9%)  856/879 (97.4%)  636/647 (98.3%)  855/879 (97.3%)
-============  ===============  ===============  ===============  ===============
+============  ===============  ===============
+Unit          Lines            Branches
+============  ===============  ===============
+fec_decoder   35/35 (100%)     50/50 (100%)
+hold          20/20 (100%)     48/48 (100%)
+lib           5/5 (100%)       10/10 (100%)
+link_manager  77/78 (98.7%)    79/81 (97.5%)
+packer        68/72 (94.4%)    126/134 (94.0%)
+registers     44/44 (100%)     20/20 (100%)
+replay        52/53 (98.1%)    107/112 (95.5%)
+rx_aligner    79/79 (100%)     73/76 (96.1%)
+rx_checker    66/66 (100%)     90/94 (95.7%)
+sequencer     47/47 (100%)     72/72 (100%)
+tx_lanes      51/51 (100%)     34/34 (100%)
+unpacker      96/96 (100%)     148/148 (100%)
+top           1/1 (100%)       0/0
+total         641/647 (99.1%)  857/879 (97.5%)
+============  ===============  ===============
 
-Line and branch coverage pass. The target fails on the cover points: 40 of 49 were hit, and
-``degrade``, ``fatal_error``, ``record_abort``, ``record_reserved``, ``replay_escalation``,
-``retry_full``, ``state_disabled``, ``state_failed`` and ``width_x1`` were not. The unit tests
-check each of these events in their own unit.
-
-Most of the 30 missed points fall into three groups:
-
-* A timer or limit register written as zero, which the specification treats as one (the replay,
-  NAK retry and round-trip times, the escalation limit, ``CHECK_PASS`` and ``CTRL.LANES``). No
-  test writes zero to them.
-* The saturation of the link manager's state timer, the replay timer, the replay count and the
-  degrade count.
-* The packer arbiter's early flit close, abort and trap paths (12 points).
-
-The rest are single cases: a lane waiting for its second block that sees a valid block at the
-wrong place or none at the right one, x1 on lane 3, an idle flit numbered before ``E``, an idle
-flit beyond the window after the go-back was already sent, a dropped prefetch in the retry buffer,
-and the wrap of the aligner's block position.
+All 49 cover points were hit. Of the 28 missed points, 12 are the packer arbiter's early flit
+close, abort and trap paths, and most of the rest are the saturation of timers and counts that
+no test runs long enough to reach.
 
 Mutants
 -------
@@ -276,13 +262,23 @@ one-line fault in the logic it claims to cover, where coverage only shows that t
 survivor needs a new test, or a proof that it is equivalent, and at most two may be waived with a
 reason.
 
+Formal proofs
+-------------
+
+``make formal`` proves the replay controller, the retry buffer and the hold buffer with
+SymbiYosys at 4-bit sequence numbers, 4-flit buffers and 2 beats per flit. Each property is a
+one-expression clocked assertion for the proof and has a concurrent SVA twin that runs in
+Verilator. The replay properties (a slot freed only by an ACK, a go-back NAK or link-up, never
+more than the depth outstanding, no slot overwritten while valid or read, go-back order, offers
+inside the window) are proved unbounded with ``abc pdr``, and the hold-buffer properties (release
+in strict order, nothing released twice or lost, never more than the depth held, no write to a
+busy slot, the bypass only for ``R``) by k-induction. The go-back start bound is proved to depth
+20. The limits of the proofs are listed in :doc:`known_issues`.
+
 Not verified yet
 ----------------
 
-* Formal proofs of the replay controller and hold buffer (``make formal`` is not built).
-* No top-level test forges a flit from the far end, so the fatal errors, a reserved record and a
-  credit step above 16 units are checked only in the unpacker's unit test.
-* No top-level test clears ``CTRL.ENABLE``, reaches x1 or degrades a lane by its error count.
 * A reserved flit type with a good CRC is checked only in the receive checker's unit test.
-* The bound checkers of ``dv/checkers`` do not run at the top level.
-* The gate-level check and ``make pnr`` are outside this plan.
+* A parameter block that is corrupted but passes its CRC-8.
+* The gate-level check of ``make synth`` covers reset only, not traffic.
+* The items listed in :doc:`known_issues`.

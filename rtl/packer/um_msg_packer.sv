@@ -28,6 +28,8 @@ module um_msg_packer
   logic       [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data;
   logic       [       NUM_CLASSES-1:0][1:0]                 pop_count;
   logic       [       NUM_CLASSES-1:0]                      drop_event;
+  logic       [       NUM_CLASSES-1:0]                      drop_event_q;
+  logic       [       NUM_CLASSES-1:0]                      abort_event_q;
   logic       [       NUM_CLASSES-1:0]                      abort_event;
   logic       [       NUM_CLASSES-1:0]                      message_taken;
   logic       [       NUM_CLASSES-1:0]                      message_cancelled;
@@ -111,8 +113,8 @@ module um_msg_packer
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       in_flight_next = in_flight_next + PENDING_WIDTH'(message_taken[c])
           - PENDING_WIDTH'(message_cancelled[c]);
-      drops_pending_next = drops_pending_next + PENDING_WIDTH'(drop_event[c]);
-      aborts_pending_next = aborts_pending_next + PENDING_WIDTH'(abort_event[c]);
+      drops_pending_next = drops_pending_next + PENDING_WIDTH'(drop_event_q[c]);
+      aborts_pending_next = aborts_pending_next + PENDING_WIDTH'(abort_event_q[c]);
     end
     if (flit_taken) begin
       in_flight_next = in_flight_next - PENDING_WIDTH'(taken_message_ends);
@@ -123,15 +125,21 @@ module um_msg_packer
     end
   end
 
+  // The drop and abort decisions come from TKEEP at the port, so they are registered
+  // before the counters to keep the port path short
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight_q      <= '0;
       drops_pending_q  <= '0;
       aborts_pending_q <= '0;
+      drop_event_q     <= '0;
+      abort_event_q    <= '0;
     end else begin
       in_flight_q      <= in_flight_next;
       drops_pending_q  <= drops_pending_next;
       aborts_pending_q <= aborts_pending_next;
+      drop_event_q     <= drop_event;
+      abort_event_q    <= abort_event;
     end
   end
 

@@ -1,0 +1,96 @@
+# OpenROAD flow configuration for one um_link instance on IHP SG13G2
+
+export DESIGN_NAME = um_link
+export DESIGN_NICKNAME = um_link
+export PLATFORM = ihp-sg13g2
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PROJECT_DIR := $(abspath $(SYN_DIR)/..)
+
+# Sources
+# The file list holds one path per line, relative to the list itself, as
+# Verilator and slang read it with -F.
+UM_FILELIST ?= $(PROJECT_DIR)/rtl/um_link.f
+ifeq ($(wildcard $(UM_FILELIST)),)
+  $(error file list $(UM_FILELIST) not found)
+endif
+UM_FILELIST_DIR := $(patsubst %/,%,$(dir $(abspath $(UM_FILELIST))))
+UM_SOURCES := $(shell awk '!/^[[:space:]]*($$|\/\/|\#)/ {print $$1}' $(UM_FILELIST))
+ifneq ($(filter -% +%,$(UM_SOURCES)),)
+  $(error $(UM_FILELIST) holds options, only source paths are supported)
+endif
+export VERILOG_FILES = $(foreach file,$(UM_SOURCES),$(if $(filter /%,$(file)),$(file),$(abspath $(UM_FILELIST_DIR)/$(file))))
+export VERILOG_DEFINES = -D UM_SRAM_MACROS
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Units keep their hierarchy and everything below a unit is flattened into it.
+# This gives per-unit results and a netlist from which each unit can be laid
+# out alone.
+UM_UNITS = um_msg_packer um_sequencer um_tx_lanes um_rx_aligner um_fec_decoder \
+  um_rx_checker um_replay um_hold_buffer um_msg_unpacker um_link_manager um_registers
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = $(UM_UNITS)
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+
+# The flow counts constant tables as memories. The largest are the receive CRC
+# fix-up tables (256 x 64 bits), which become logic, so the limit is raised to
+# their size. make synth checks separately that no writable array is larger
+# than 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 16384
+export TMPDIR = /tmp
+
+# SRAM macros
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+
+# Corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# Layout
+# The whole design is far past the 40,000 cells that route in a session, so
+# make pnr lays out one unit at a time (UM_UNIT) from the hierarchical netlist
+# of make synth, with this configuration and the same SDC for every unit. The
+# die for the whole design (no UM_UNIT) has not been run.
+UM_UNIT ?=
+ifneq ($(UM_UNIT),)
+  export DESIGN_NAME = $(UM_UNIT)
+  export DESIGN_NICKNAME = $(UM_UNIT)
+endif
+
+export PDN_TCL = $(SYN_DIR)/pdn.tcl
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+export UM_MACRO_CHANNEL = 60
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+
+# I/O pins on the top and bottom edges only
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+
+# Units with SRAM macros get a fixed die around their macro columns
+ifeq ($(UM_UNIT),um_replay)
+  export DIE_AREA = 0 0 1560 1580
+  export CORE_AREA = 20 20 1540 1560
+else ifeq ($(UM_UNIT),um_hold_buffer)
+  export DIE_AREA = 0 0 1460 1720
+  export CORE_AREA = 20 20 1440 1700
+else ifeq ($(UM_UNIT),um_msg_unpacker)
+  export DIE_AREA = 0 0 2700 2700
+  export CORE_AREA = 20 20 2680 2680
+else ifeq ($(UM_UNIT),)
+  export DIE_AREA = 0 0 4400 3400
+  export CORE_AREA = 20 20 4380 3380
+else
+  export CORE_UTILIZATION = 40
+  export CORE_ASPECT_RATIO = 1
+endif

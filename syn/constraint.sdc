@@ -1,0 +1,32 @@
+# Umangite-LL timing constraints, one clock at 80 MHz
+
+set clk_period 12.5
+set clk_port [get_ports clk]
+create_clock -name clk -period $clk_period $clk_port
+
+# Port budget
+# The neighbouring logic on the message, register and PHY ports runs on the
+# same clock, so we give it 40% of the period on either side of the boundary
+# (max delays of 5.0 ns) and assume 5% of the period (0.625 ns) as its fastest
+# clock-to-output or shortest path to a flop (min delays).
+set io_max_delay [expr {0.40 * $clk_period}]
+set io_min_delay [expr {0.05 * $clk_period}]
+set data_inputs [lsearch -all -inline -not -exact [all_inputs] $clk_port]
+
+set_input_delay -max $io_max_delay -clock clk $data_inputs
+set_input_delay -min $io_min_delay -clock clk $data_inputs
+set_output_delay -max $io_max_delay -clock clk [all_outputs]
+set_output_delay -min $io_min_delay -clock clk [all_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.01 [all_outputs]
+
+# Signal detect
+# phy_signal_detect comes from the PHY's analog detector with no timing
+# relation to clk, so only its path into the synchronizer's first stage is
+# cut. Every other path, including the second stage, stays timed. A unit laid
+# out alone has no such port.
+set detect_ports [get_ports -quiet phy_signal_detect*]
+if {[llength $detect_ports] > 0} {
+  set_false_path -from $detect_ports -to [get_cells {u_signal_detect_sync.first_stage*}]
+}

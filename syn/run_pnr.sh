@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# make pnr: each unit of um_link through the OpenROAD flow, with its SRAM macros
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+build=${UM_PNR_BUILD:-$root/build/pnr}
+syn_build=${UM_SYN_BUILD:-$root/build/syn}
+filelist=$(realpath -m "${UM_FILELIST:-$root/rtl/um_link.f}")
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+pdk_root=${PDK_ROOT:-/opt/pdk}
+units=${UM_PNR_UNITS:-um_msg_packer um_sequencer um_tx_lanes um_rx_aligner um_fec_decoder \
+um_rx_checker um_replay um_hold_buffer um_msg_unpacker um_link_manager um_registers}
+jobs=${UM_PNR_JOBS:-1}
+export TMPDIR=/tmp
+
+fail() {
+  echo "ERROR: $*" >&2
+  exit 1
+}
+
+for tool in yosys openroad klayout; do
+  command -v $tool >/dev/null || fail "$tool not found on PATH"
+done
+[ -f "$filelist" ] || fail "$filelist not found"
+mkdir -p "$build" "$syn_build"
+
+# Synthesis is shared with make synth, so an up-to-date netlist is reused
+echo "pnr: synthesis in $syn_build, log $build/synth.log"
+timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  UM_FILELIST="$filelist" WORK_HOME="$syn_build" synth >"$build/synth.log" 2>&1 \
+  || { tail -30 "$build/synth.log" >&2; fail "synthesis failed"; }
+[ -f "$syn_build/results/ihp-sg13g2/um_link/base/1_2_yosys.v" ] || fail "no netlist in $syn_build"
+
+# Every unit starts from this copy, so a new synthesis during the run does not mix versions
+netlist=$build/um_link_netlist.v
+cp -p "$syn_build/results/ihp-sg13g2/um_link/base/1_2_yosys.v" "$netlist"
+
+sram_lib=$pdk_root/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+cell_lib=$flow_home/platforms/ihp-sg13g2/lib
+slow_libs="$cell_lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+fast_libs="$cell_lib/sg13g2_stdcell_fast_1p32V_m40C.lib"
+for macro in RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist; do
+  slow_libs+=" $sram_lib/${macro}_slow_1p08V_125C.lib"
+  fast_libs+=" $sram_lib/${macro}_fast_1p32V_m55C.lib"
+done
+
+# One unit from floorplan to final report, then its checks
+lay_out_unit() {
+  local unit=$1
+  local work=$build/$unit
+  local dirs=ihp-sg13g2/$unit/base
+  mkdir -p "$work"
+  rm -f "$work/pnr_report.txt"
+  echo "pnr: $unit started, log $work/flow.log"
+  if ! timeout 14400 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    UM_FILELIST="$filelist" UM_UNIT="$unit" WORK_HOME="$work" SYNTH_NETLIST_FILES="$netlist" \
+    finish >"$work/flow.log" 2>&1; then
+    echo "PNR FAIL $unit: layout flow failed, see $work/flow.log" >"$work/pnr_report.txt"
+  elif ! UM_RESULTS=$work/results/$dirs UM_DRC_REPORT=$work/reports/$dirs/5_route_drc.rpt \
+    UM_ROUTE_LOG=$work/logs/$dirs/5_2_route.log UM_SDC=$work/results/$dirs/6_final.sdc \
+    UM_SLOW_LIBS=$slow_libs UM_FAST_LIBS=$fast_libs UM_PNR_REPORT=$work/pnr_report.txt \
+    UM_UNIT=$unit timeout 1800 openroad -no_splash -exit "$root/syn/pnr_check.tcl" \
+    >"$work/check.log" 2>&1; then
+    echo "PNR FAIL $unit: checks failed to run, see $work/check.log" >"$work/pnr_report.txt"
+  fi
+  [ -f "$work/pnr_report.txt" ] || echo "PNR FAIL $unit: no report" >"$work/pnr_report.txt"
+  tail -1 "$work/pnr_report.txt"
+}
+export -f lay_out_unit
+export build root flow_home filelist netlist slow_libs fast_libs
+
+echo $units | tr ' ' '\n' | xargs -P "$jobs" -I{} bash -c 'lay_out_unit {}'
+
+# Summary
+summary=$build/pnr_summary.txt
+: >"$summary"
+for unit in $units; do
+  cat "$build/$unit/pnr_report.txt" >>"$summary"
+  echo >>"$summary"
+done
+cat "$summary"
+failed=$(grep -c '^PNR FAIL' "$summary" || true)
+passed=$(grep -c '^PNR PASS' "$summary" || true)
+echo "pnr: $passed units passed, $failed failed, summary $summary"
+[ "$failed" -eq 0 ] && [ "$passed" -eq "$(echo $units | wc -w)" ]
