@@ -28,8 +28,22 @@ Figures
        flit's last word at the receiving lanes, plus the receive pipeline of the specification's
        latency table. The released beat itself is not observed.
      - The hold buffer's output is internal to ``um_link``.
-   * - @SYNTH_ISSUE@
-     - @SYNTH_REASON@
+   * - ``make synth`` measured a worst setup slack of -0.010 ns at the slow corner, without wire
+       delay, on one endpoint: ``s_axis0_tkeep`` through the packer's length check into its drop
+       counter, with 40% of the period given to the logic outside the port. The drop and abort
+       decisions are now registered before the counters. The synthesis run after that change did
+       not finish in this session, so closure at 80 MHz is not shown.
+     - One attempt so far. The next worst paths have 0.8 ns of slack, and the worst
+       register-to-register path 1.9 ns, before wire delay.
+   * - ``make pnr`` has routed only the link manager (no DRC violation, setup and hold slack
+       positive at the slow and fast corners). The units with SRAM macros and the other units
+       have not been laid out. The whole design is about 400,000 cells, so it is laid out unit by
+       unit from one configuration and one constraint file.
+     - The layouts of the units with macros were still running.
+   * - The design is about 400,000 cells after synthesis, much of it buffers (164,000) and flops
+       (46,000) in the packer's and unpacker's staging, the FEC decoder's double flit buffer and
+       the deskew FIFOs.
+     - Area has not been worked on.
 
 Checks
 ------

@@ -104,6 +104,6 @@ Other checks, each from its own target:
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin |
 | `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make model` | the Murphi models pass (replay run 4.5 million states, session run, pipeline run) |
-| `make synth` | @SYNTH@ |
-| `make pnr` | @PNR@ |
+| `make synth` | 401,561 cells, 9.15 mm² with the 32 SRAM macros. At the slow corner without wire delay the worst setup slack was -0.010 ns at one endpoint (a port path into the packer's drop counter), since registered. The run after that change did not finish in time, see known issues. The gate-level reset check passes |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells. The link manager is routed with no DRC violation and positive setup and hold slack at both corners. The other units are not laid out yet |
 
