@@ -74,13 +74,24 @@ export UM_MACRO_CHANNEL = 60
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
+# A few cells that the global router leaves overflowing are left to the
+# detailed router, whose DRC count make pnr checks.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
+  -allow_congestion -verbose
+
 # I/O pins on the top and bottom edges only
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 
 # Units with SRAM macros get a fixed die around their macro columns
 ifeq ($(UM_UNIT),um_replay)
-  export DIE_AREA = 0 0 1560 1580
-  export CORE_AREA = 20 20 1540 1560
+  export DIE_AREA = 0 0 1600 1760
+  export CORE_AREA = 20 20 1580 1740
+  # The retry buffer macros have 64-bit ports, twice the nets per channel of
+  # the others. With 60 um channels and Metal5 as the top routing layer the
+  # global router could not clear the overflow over and beside the column,
+  # so this unit gets wider channels and TopMetal1 for signals.
+  export UM_MACRO_CHANNEL = 80
+  export MAX_ROUTING_LAYER = TopMetal1
 else ifeq ($(UM_UNIT),um_hold_buffer)
   export DIE_AREA = 0 0 1460 1720
   export CORE_AREA = 20 20 1440 1700
