@@ -125,6 +125,8 @@ Offset   Register               Access  Reset       Fields
 0x050    LANE_BLOCK_ERRORS0-3   RC      0           alignment block misses per logical lane, at
                                                     0x050 + 4n
 0x060    counters               RC      0           see the counter table
+0x0B0    LANE_UNCORRECTABLE0-3  RC      0           rejected flits charged per logical lane, at
+                                                    0x0B0 + 4n
 =======  =====================  ======  ==========  ===============================================
 
 STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` in bits
@@ -137,10 +139,15 @@ not useful: a training time-out of one cycle keeps the link from coming up, and 
 of one cycle makes it retrain over and over. A write with every ``apb_pstrb`` bit low has no effect,
 and any write with at least one strobe clears a whole counter.
 
+``LANE_UNCORRECTABLE`` n counts the flits that were rejected for an uncorrectable codeword or a
+CRC failure and in which the FEC decoder corrected at least one byte on logical lane n. The rule,
+with worked examples, is in the section on bad flits per lane in :doc:`specification`.
+
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits and saturates at all ones. Counter ``i`` is at ``0x060 + 4i``.
+Every counter is 32 bits and saturates at all ones. Counter ``i`` is at ``0x060 + 4i``, and the
+last one (19) is at ``0x0AC``, just below ``LANE_UNCORRECTABLE0``.
 
 ===  ==================  ===============================================================
 i    Name                Counts

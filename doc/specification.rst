@@ -605,7 +605,7 @@ Errors
 ==================================================  ========================================================
 Error                                               What the block does
 ==================================================  ========================================================
-uncorrectable codeword or CRC failure               the flit is bad (receiver rules), counted
+uncorrectable codeword or CRC failure               the flit is bad (receiver rules), counted per link and lane
 duplicate payload flit                              data dropped, link control used, counted
 hold buffer overflow                                flit dropped, one go-back NAK per ``E``, counted
 ACK or NAK outside the window                       ignored, counted
@@ -631,6 +631,53 @@ message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segmen
 record, ``MALFORMED`` for every other decoding error, and the two credit causes above. Fatal
 errors are ignored while a restart is pending and while disabled. Software restarts the link
 with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+
+Bad flits per lane
+~~~~~~~~~~~~~~~~~~
+
+Besides the link-wide ``UNCORRECTABLE`` and ``CRC_ERRORS`` counters, the receiver counts bad
+flits per logical lane (``LANE_UNCORRECTABLE0-3``). An uncorrectable codeword cannot be located,
+so the charge comes from what the decoder did locate in the same flit. A flit that is rejected by
+the receiver because it has an uncorrectable codeword or fails the CRC after correction adds one
+to the count of every active lane on which the FEC decoder corrected at least one byte in that
+flit. A rejected flit with no corrected byte is charged to no lane and is counted only by the
+link-wide counters.
+
+A lane is charged at most once per flit, however many of its bytes were corrected, and one flit
+charges at most three lanes because each codeword has at most one corrected byte. The lanes are
+logical lane numbers after reversal, as for ``LANE_CORRECTED``: flit byte ``k`` was received on
+active slot ``k mod W``, and the slot's logical lane is the one in ``STATUS.RX_MAP``.
+
+Bad flits are counted under the same condition as ``UNCORRECTABLE`` and ``CRC_ERRORS``, which is
+every flit slot judged in the check or up state. Flits dropped without a verdict (see `Receiver
+rules`_) are not counted. The type field of a bad flit cannot be trusted, so payload, idle and
+control flits and filler slots all count alike. A reserved flit type with a good CRC is a
+protocol error rather than a rejected flit in this sense, and is charged to no lane. A per-lane
+count goes up in the same cycle as the link-wide counter of its flit.
+
+For example, at x4 lane bytes ``j`` to ``j + 3`` of lane 2 are flit bytes ``4j + 2``,
+``4j + 6``, ``4j + 10`` and ``4j + 14``. A 4-byte burst there puts two errors into one codeword
+(``4j + 2`` and ``4j + 14`` are 12 apart) and one error into each of the other two, and those
+two are located and corrected on lane 2. With ``j = 5`` and error values of ``0x01`` the burst
+hits flit bytes 22, 26, 30 and 34. Codeword 1 (bytes 22 and 34) is uncorrectable, bytes 26 and
+30 are corrected, and the flit adds one to ``UNCORRECTABLE`` and to ``LANE_UNCORRECTABLE2`` and
+to no other lane. Had the syndromes of codeword 1 pointed at a valid position instead, that byte
+would have been miscorrected, the CRC would have rejected the flit (``CRC_ERRORS``), and the
+lane of the miscorrected byte would have been charged as well as lane 2.
+
+Two errors in one codeword and nothing else are charged to no lane when the codeword is found
+uncorrectable. Errors of ``0x01`` in flit bytes 0 and 3 (codeword 0, lanes 0 and 3 at x4) do
+this, and the flit adds one to ``UNCORRECTABLE`` only. When the single-error locator does find
+a position, the decoder miscorrects that byte and the CRC rejects the flit, which is then
+charged to the lane of that position. Errors of ``0x03`` in byte 0 and ``0x05`` in byte 3 point
+the locator at flit byte 6, so the flit adds one to ``CRC_ERRORS`` and to
+``LANE_UNCORRECTABLE2``, although lanes 0 and 3 carried the errors.
+
+Note that a miscorrection charges the lane of the byte that the decoder changed, which need not
+be a lane that carried an error. A single flit's charge therefore does not identify the faulty
+lane. Over many flits the counts point at a noisy lane, but a lane that delivers noise also
+charges healthy lanes through miscorrections, which is why the degrade count leaves bad flits
+out.
 
 Latencies
 ---------
