@@ -223,8 +223,10 @@ package um_pkg;
   localparam logic [15:0] DEFAULT_DEGRADE_THRESHOLD = 16'd2048;
   localparam logic [19:0] DEFAULT_TRAIN_TIMEOUT = 20'd16384;
 
-  // Statistics events, one cycle each, to the registers
+  // Statistics events, one cycle each, to the registers. Fields are added at the top, which
+  // keeps the bit offsets that the unit testbenches decode.
   typedef struct packed {
+    logic [NUM_LANES-1:0]      lane_uncorrectable;
     logic [NUM_LANES-1:0][1:0] lane_corrected;
     logic [NUM_LANES-1:0]      lane_block_error;
     logic                      flit_sent;
@@ -287,6 +289,7 @@ package um_pkg;
   localparam logic [11:0] REG_LANE_BLOCK_ERRORS = 12'h050;
   localparam logic [11:0] REG_COUNTERS = 12'h060;
   localparam int unsigned NUM_COUNTERS = 20;
+  localparam logic [11:0] REG_LANE_UNCORRECTABLE = 12'h0B0;
   localparam logic [31:0] BLOCK_ID = 32'h554D4C4C;
   localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
 

@@ -17,6 +17,13 @@ module um_registers_checker
     input logic [NUM_IRQ_CAUSES-1:0] irq_enable
 );
 
+  // The counter words are decoded as one run from LANE_CORRECTED0 to LANE_UNCORRECTABLE3
+  if (REG_LANE_BLOCK_ERRORS != REG_LANE_CORRECTED + 12'(4 * NUM_LANES) ||
+      REG_COUNTERS != REG_LANE_BLOCK_ERRORS + 12'(4 * NUM_LANES) ||
+      REG_LANE_UNCORRECTABLE != REG_COUNTERS + 12'(4 * NUM_COUNTERS)) begin : g_counter_run
+    $error("counter registers are not contiguous");
+  end
+
   // APB protocol
   ready_in_access_only :
   assert property (@(posedge clk) apb_pready |-> apb_psel && apb_penable && rst_n);

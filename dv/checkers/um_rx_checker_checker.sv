@@ -103,6 +103,14 @@ module um_rx_checker_checker
   a_taken_once :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tx_lc_taken |=> !tx_lc_taken);
 
+  // A lane is charged only for a rejected flit, and such a flit credits no corrected bytes
+  a_lane_charge_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      report.lane_uncorrectable != '0 |-> report.uncorrectable || report.crc_error);
+  a_lane_charge_not_credited :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      report.lane_uncorrectable != '0 |-> report.lane_corrected == '0);
+
   // Link control in only from good idle and payload flits
   a_rx_lc_good :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rx_lc_valid |-> good_traffic);

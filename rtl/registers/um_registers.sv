@@ -33,7 +33,8 @@ module um_registers
 
   localparam int unsigned WORD_WIDTH = APB_ADDR_WIDTH - 2;
   localparam int unsigned LANE_COUNTERS = 2 * NUM_LANES;
-  localparam int unsigned ALL_COUNTERS = LANE_COUNTERS + NUM_COUNTERS;
+  localparam int unsigned LANE_UNCORRECTABLE = LANE_COUNTERS + NUM_COUNTERS;
+  localparam int unsigned ALL_COUNTERS = LANE_UNCORRECTABLE + NUM_LANES;
   localparam int unsigned AMOUNT_WIDTH = 7;
   localparam logic [WORD_WIDTH-1:0] FIRST_COUNTER_WORD = REG_LANE_CORRECTED[APB_ADDR_WIDTH-1:2];
   localparam logic [WORD_WIDTH-1:0] LAST_COUNTER_WORD = FIRST_COUNTER_WORD
@@ -225,12 +226,13 @@ module um_registers
       .irq
   );
 
-  // Counters: lane corrected, lane block errors, then the counter table
+  // Counters: lane corrected, lane block errors, the counter table, then lane uncorrectable
   always_comb begin
     counter_amount = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       counter_amount[lane] = AMOUNT_WIDTH'(events.lane_corrected[lane]);
       counter_amount[NUM_LANES+lane] = AMOUNT_WIDTH'(events.lane_block_error[lane]);
+      counter_amount[LANE_UNCORRECTABLE+lane] = AMOUNT_WIDTH'(events.lane_uncorrectable[lane]);
     end
     counter_amount[LANE_COUNTERS+FLITS_SENT] = AMOUNT_WIDTH'(events.flit_sent);
     counter_amount[LANE_COUNTERS+FLITS_RECEIVED] = AMOUNT_WIDTH'(events.flit_received);

@@ -19,6 +19,7 @@ package um_rx_check_pkg;
     logic                      bad_flit;
     logic                      corrected_valid;
     logic [NUM_LANES-1:0][1:0] lane_corrected;
+    logic [NUM_LANES-1:0]      lane_uncorrectable;
     logic                      received;
     logic                      uncorrectable;
     logic                      crc_error;

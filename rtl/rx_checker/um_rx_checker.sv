@@ -201,6 +201,7 @@ module um_rx_checker
   always_comb begin
     events = '0;
     events.lane_corrected = report.lane_corrected;
+    events.lane_uncorrectable = report.lane_uncorrectable;
     events.flit_received = report.received;
     events.flit_uncorrectable = report.uncorrectable;
     events.flit_crc_error = report.crc_error;

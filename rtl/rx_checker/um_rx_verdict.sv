@@ -76,6 +76,7 @@ module um_rx_verdict
   flit_header_t                                            header;
   link_ctrl_t                                              link_ctrl;
   logic                                                    crc_passed;
+  logic            [                   NUM_LANES-1:0]      lanes_corrected;
   logic                                                    bad;
   logic            [                   SEQ_WIDTH-1:0]      from_expected;
   logic            [                   SEQ_WIDTH-1:0]      from_release;
@@ -119,6 +120,13 @@ module um_rx_verdict
   assign link_ctrl = link_ctrl_t'({v0_header[5], v0_header[4], v0_header[3], v0_header[2]});
   assign crc_passed = !v0_uncorrectable && crc_match;
   assign bad = !crc_passed || header.flit_type == FLIT_RESERVED;
+
+  // Lanes with a corrected byte, charged when the flit is rejected
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lanes_corrected[lane] = v0_lane_corrected[lane] != '0;
+    end
+  end
 
   assign from_expected = header.seq - expected_seq;
   assign from_release = header.seq - release_seq;
@@ -184,6 +192,7 @@ module um_rx_verdict
         report_next.bad_flit = 1'b1;
         report_next.uncorrectable = v0_uncorrectable;
         report_next.crc_error = !v0_uncorrectable && !crc_match;
+        report_next.lane_uncorrectable = crc_passed ? '0 : lanes_corrected;
         report_next.protocol_error = crc_passed;
         // Bad flits take part in the rules only once the link is up
         if (v0_up) begin
