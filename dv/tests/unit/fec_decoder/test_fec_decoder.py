@@ -492,6 +492,34 @@ async def lane_counts_every_map(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def lane_charge_examples(dut):
+    """The decoder's side of the bad-flit charge examples: which lanes had a corrected byte."""
+    bench = await started(dut, SEED + 10)
+    rng = bench.rng
+    lane_map = [0, 1, 2, 3]
+    bench.set_lanes(4, lane_map)
+    cases = [
+        # 4-byte burst on lane bytes 5-8 of lane 2: codeword 1 takes two errors
+        ({22: 0x01, 26: 0x01, 30: 0x01, 34: 0x01}, [0, 0, 2, 0], ["fixed", "uncorrectable", "fixed"]),
+        # two errors in codeword 0 found uncorrectable
+        ({0: 0x01, 3: 0x01}, [0, 0, 0, 0], ["uncorrectable", "clean", "clean"]),
+        # two errors in codeword 0 miscorrected at flit byte 6, on lane 2
+        ({0: 0x03, 3: 0x05}, [0, 0, 1, 0], ["fixed", "clean", "clean"]),
+    ]
+    flits = []
+    for errors, counts, kinds in cases:
+        raw = bytearray(random_flit(rng))
+        for position, value in errors.items():
+            raw[position] ^= value
+        flit = Expected(raw, 4, lane_map, f"example {sorted(errors)}")
+        assert flit.counts == counts, flit.note
+        assert [kind for kind, _, _ in flit.verdicts] == kinds, flit.note
+        flits.append(flit)
+    assert flits[2].verdicts[0][1] == 6
+    assert await bench.run(flits) == len(flits)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def backpressure_at_the_limit(dut):
     """The sink stalls as long as it may at every width; it is forced only on the rewrite cycle."""
     bench = await started(dut, SEED + 7)

@@ -69,6 +69,7 @@ STATUS = Packed(
 )
 EVENTS = Packed(
     [
+        ("lane_uncorrectable", 4),
         ("lane_corrected", 8),
         ("lane_block_error", 4),
         ("flit_sent", 1),
@@ -161,6 +162,7 @@ COUNTER_EVENTS = [
 LANE_CORRECTED = 0x040
 LANE_BLOCK_ERRORS = 0x050
 COUNTERS = 0x060
+LANE_UNCORRECTABLE = 0x0B0
 
 IRQ_NAMES = [
     "LINK_UP",
@@ -185,6 +187,7 @@ def all_counter_addresses():
     addresses = [LANE_CORRECTED + 4 * lane for lane in range(4)]
     addresses += [LANE_BLOCK_ERRORS + 4 * lane for lane in range(4)]
     addresses += [counter_address(index) for index in range(len(COUNTER_NAMES))]
+    addresses += [LANE_UNCORRECTABLE + 4 * lane for lane in range(4)]
     return addresses
 
 
@@ -305,6 +308,7 @@ class RegisterModel:
         for lane in range(4):
             amounts[LANE_CORRECTED + 4 * lane] = fields["lane_corrected"] >> (2 * lane) & 3
             amounts[LANE_BLOCK_ERRORS + 4 * lane] = fields["lane_block_error"] >> lane & 1
+            amounts[LANE_UNCORRECTABLE + 4 * lane] = fields["lane_uncorrectable"] >> lane & 1
         for index, name in enumerate(COUNTER_EVENTS):
             amounts[counter_address(index)] = fields[name]
         for address, amount in amounts.items():

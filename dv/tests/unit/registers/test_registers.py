@@ -18,6 +18,7 @@ from reg_model import (
     IRQ_NAMES,
     LANE_BLOCK_ERRORS,
     LANE_CORRECTED,
+    LANE_UNCORRECTABLE,
     LINK_CHECK,
     LINK_DISABLED,
     LINK_EXCHANGE,
@@ -229,13 +230,14 @@ async def byte_strobes(dut):
 async def unmapped_addresses(dut):
     """Unmapped addresses read zero, change nothing and set pslverr; bits 1:0 are ignored."""
     harness, apb = await start(dut)
-    for address in (0x03C, 0x0B0, 0x0B4, 0x100, 0x7FC, 0xFFC):
+    for address in (0x03C, 0x0C0, 0x0C4, 0x100, 0x7FC, 0xFFC):
         assert await read(apb, address, error=True) == 0
         await apb.write(address, MASK32, error_expected=True)
     for address, (name, _, reset, _) in REGISTERS.items():
         assert await read(apb, address) == reset, name
     assert await read(apb, 0x001) == 0x554D4C4C
     assert await read(apb, 0x0AF) == 0
+    assert await read(apb, 0x0BF) == 0
     await apb.write(0x032, 0x1234)
     assert await read(apb, 0x030) == 0x1234
     harness.done()
@@ -263,6 +265,55 @@ async def counters_count_their_events(dut):
     # Any write clears
     await apb.write(LANE_CORRECTED + 12, 0xFFFFFFFF)
     assert await read(apb, LANE_CORRECTED + 12) == 0
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lane_uncorrectable_counts(dut):
+    """LANE_UNCORRECTABLE0-3 at 0x0B0 + 4n: one per flagged lane, clear, meet rules, saturation."""
+    harness, apb = await start(dut)
+    lanes = [0b0100] * 3 + [0b1011] * 2 + [0b0000, 0b1111]
+    harness.events_now = [EVENTS.pack(lane_uncorrectable=mask) for mask in lanes]
+    for _ in range(len(lanes) + 2):
+        await RisingEdge(dut.clk)
+    for lane in range(4):
+        expected = sum(mask >> lane & 1 for mask in lanes)
+        assert await read(apb, LANE_UNCORRECTABLE + 4 * lane) == expected, f"lane {lane}"
+    for address in all_counter_addresses():
+        if not LANE_UNCORRECTABLE <= address < LANE_UNCORRECTABLE + 16:
+            assert await read(apb, address) == 0, f"0x{address:03x} moved"
+
+    # The counter table keeps its place: SESSION_ENDS stays at 0x0AC
+    harness.events_now = [EVENTS.pack(session_end=1)]
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    assert await read(apb, 0x0AC) == 1
+    assert await read(apb, LANE_UNCORRECTABLE) == 3
+
+    # A write clears one lane only
+    await apb.write(LANE_UNCORRECTABLE + 8, 0x1, strb=0b0001)
+    assert await read(apb, LANE_UNCORRECTABLE + 8) == 0
+    assert await read(apb, LANE_UNCORRECTABLE + 12) == 3
+
+    # Read and clear in the increment cycle
+    address = LANE_UNCORRECTABLE + 4
+    harness.on_access(address, EVENTS.pack(lane_uncorrectable=0b0010))
+    assert await read(apb, address) == 3
+    assert await read(apb, address) == 4
+    harness.on_access(address, EVENTS.pack(lane_uncorrectable=0b0010))
+    await apb.write(address, 0)
+    assert await read(apb, address) == 1
+
+    # Saturation
+    address = LANE_UNCORRECTABLE + 12
+    index = all_counter_addresses().index(address)
+    await FallingEdge(dut.clk)
+    dut.u_registers.g_counter[index].u_counter.value.value = 0xFFFFFFFE
+    harness.model.counters[address] = 0xFFFFFFFE
+    harness.events_now = [EVENTS.pack(lane_uncorrectable=0b1000)] * 4
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    assert await read(apb, address) == MASK32
     harness.done()
 
 
@@ -457,7 +508,7 @@ async def random_traffic(dut):
     harness, apb = await start(dut, seed=77)
     rng = random.Random(2027)
     harness.random_events = 0.05
-    addresses = list(REGISTERS) + all_counter_addresses() + [0x03C, 0x0B0, 0x400]
+    addresses = list(REGISTERS) + all_counter_addresses() + [0x03C, 0x0C0, 0x400]
     for step in range(1500):
         if step % 50 == 0:
             harness.status = rng.getrandbits(STATUS.width) & ~(7 << STATUS.offsets["state"])

@@ -246,6 +246,7 @@ class ReceiverModel:
             "bad_flit": 0,
             "corrected_valid": 0,
             "lane_corrected": [0, 0, 0, 0],
+            "lane_uncorrectable": [0, 0, 0, 0],
             "received": 0,
             "uncorrectable": 0,
             "crc_error": 0,
@@ -260,6 +261,9 @@ class ReceiverModel:
         report["corrected_valid"] = int(passed)
         if passed:
             report["lane_corrected"] = list(received.lanes)
+        else:
+            # A rejected flit is charged to every lane with a corrected byte
+            report["lane_uncorrectable"] = [int(count > 0) for count in received.lanes]
         bad = not passed or received.type == TYPE_RESERVED
         if bad:
             report["bad_flit"] = 1

@@ -43,6 +43,7 @@ LOOP_DELAY = 120
 
 # um_events_t, most significant field first
 EVENT_FIELDS = [
+    ("lane_uncorrectable", 4),
     ("lane_corrected", 8),
     ("lane_block_error", 4),
     ("flit_sent", 1),
@@ -79,6 +80,10 @@ def split_events(value):
 
 def pack2(values):
     return sum((v & 3) << (2 * i) for i, v in enumerate(values))
+
+
+def pack1(values):
+    return sum((v & 1) << i for i, v in enumerate(values))
 
 
 class Bench:
@@ -301,6 +306,7 @@ class Bench:
             "bad_flit": int(dut.bad_flit.value),
             "corrected_valid": int(dut.corrected_valid.value),
             "lane_corrected": int(dut.lane_corrected.value),
+            "lane_uncorrectable": events["lane_uncorrectable"],
             "received": events["flit_received"],
             "uncorrectable": events["flit_uncorrectable"],
             "crc_error": events["flit_crc_error"],
@@ -314,13 +320,14 @@ class Bench:
         if report:
             want.update(report)
             want["lane_corrected"] = pack2(report["lane_corrected"])
+            want["lane_uncorrectable"] = pack1(report["lane_uncorrectable"])
             self.reports.append(report)
         assert got == want, f"cycle {c}: verdict outputs {got} expected {want}"
         assert events["lane_corrected"] == want["lane_corrected"]
         lc_event = self.expected_lc_events.pop(c, (0, 0))
         assert (events["nak_sent"], events["goback_sent"]) == lc_event, f"cycle {c}: lc events"
         others = {k: v for k, v in events.items() if k not in (
-            "lane_corrected", "flit_received", "flit_uncorrectable", "flit_crc_error",
+            "lane_corrected", "lane_uncorrectable", "flit_received", "flit_uncorrectable", "flit_crc_error",
             "flit_duplicate", "hold_overflow", "protocol_error", "nak_sent", "goback_sent")}
         assert not any(others.values()), f"cycle {c}: foreign event fields {others}"
 
@@ -607,6 +614,50 @@ async def idle_marks_and_control(dut):
     bench.send(flit(bench, TYPE_PAYLOAD, 0))
     await bench.drain()
     assert bench.model.E == 1 and not bench.model.marks
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def lane_charge_on_rejected_flits(dut):
+    """Rejected flits charge the lanes with a corrected byte, in check and up, of every type."""
+    bench = await started(dut, SEED + 9)
+    bench.take_rate = 0.5
+
+    def slot(flit_type, seq, kind, lanes):
+        good = make_flit(bench.rng, flit_type, seq, LC_ACK, bench.rng.randrange(SEQ_SPACE))
+        errors = [(100, 0x5A)] if kind in ("unc", "crc") else []
+        corrections = [(6, 0x21)] if kind == "fixed" else []
+        return Received(good, corrections, errors, kind == "unc", lanes)
+
+    bench.send(slot(TYPE_PAYLOAD, 0, "clean", [0, 0, 0, 0]))
+    # Burst on lane 2: two bytes corrected there, the third codeword uncorrectable
+    bench.send(slot(TYPE_PAYLOAD, 1, "unc", [0, 0, 2, 0]))
+    # Double error miscorrected onto lane 2, caught by the CRC
+    bench.send(slot(TYPE_PAYLOAD, 1, "crc", [0, 0, 1, 0]))
+    # Nothing located: no lane
+    bench.send(slot(TYPE_PAYLOAD, 1, "unc", [0, 0, 0, 0]))
+    bench.send(slot(TYPE_PAYLOAD, 1, "crc", [0, 0, 0, 0]))
+    # Flits that pass the CRC, a reserved type included, credit their lanes and charge none
+    bench.send(slot(TYPE_PAYLOAD, 1, "fixed", [1, 0, 1, 0]))
+    bench.send(slot(TYPE_RESERVED, 0, "clean", [3, 0, 0, 0]))
+    bench.send(slot(TYPE_IDLE, 2, "crc", [0, 3, 0, 1]))
+    await bench.drain()
+
+    # In check, control flits count as well
+    bench.state = STATE_CHECK
+    bench.send(slot(TYPE_CONTROL, 0, "unc", [0, 0, 0, 3]))
+    await bench.drain()
+
+    # Without reception a slot gets no verdict
+    bench.rx_enable = 0
+    bench.send(slot(TYPE_CONTROL, 0, "unc", [1, 1, 1, 1]))
+    await bench.drain()
+
+    charged = [sum(r["lane_uncorrectable"][lane] for r in bench.reports) for lane in range(4)]
+    assert charged == [0, 1, 2, 2], charged
+    rejected = sum(r["uncorrectable"] + r["crc_error"] for r in bench.reports)
+    assert rejected == 6, rejected
+    corrected = [sum(r["lane_corrected"][lane] for r in bench.reports) for lane in range(4)]
+    assert corrected == [4, 0, 1, 0], corrected
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
