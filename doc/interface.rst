@@ -139,9 +139,9 @@ not useful: a training time-out of one cycle keeps the link from coming up, and 
 of one cycle makes it retrain over and over. A write with every ``apb_pstrb`` bit low has no effect,
 and any write with at least one strobe clears a whole counter.
 
-``LANE_UNCORRECTABLE`` n counts the flits that were rejected for an uncorrectable codeword or a
-CRC failure and in which the FEC decoder corrected at least one byte on logical lane n. The rule,
-with worked examples, is in the section on bad flits per lane in :doc:`specification`.
+``LANE_UNCORRECTABLE0-3`` count, per logical lane, the flits rejected for an uncorrectable
+codeword or a CRC failure in which the FEC decoder corrected at least one byte on that lane. The
+rule and worked examples are in :doc:`specification`, section Bad flits per lane.
 
 Counters
 ~~~~~~~~
