@@ -3,7 +3,7 @@
 from dataclasses import dataclass
 
 from .crc import crc64_xz
-from .fec import rs_decode_flit, rs_encode_flit
+from .fec import CODEWORD_INDICES, CODEWORDS, decode_codeword, rs_decode_flit, rs_encode_flit
 
 FLIT_BYTES = 256
 PAYLOAD_BYTE = 6
@@ -11,6 +11,7 @@ PAYLOAD_DWORDS = 59
 CRC_BYTE = 242
 FEC_BYTE = 250
 SEQ_MASK = 0x3FF
+NUM_LANES = 4
 
 TYPE_PAYLOAD = 0
 TYPE_IDLE = 1
@@ -126,3 +127,109 @@ def check_flit(received):
         decoded.flit[CRC_BYTE:FEC_BYTE], "little"
     )
     return Judgement(crc_ok, False, not crc_ok, decoded.corrected_positions, decoded.flit)
+
+
+# Codeword outcomes
+CLEAN = "clean"
+CORRECTED = "corrected"
+MISCORRECTED = "miscorrected"
+UNCORRECTABLE = "uncorrectable"
+UNDETECTED = "undetected"
+
+
+@dataclass
+class LaneJudgement:
+    """A received flit judged with its lanes: codeword outcomes, verdict and the per-lane counts."""
+
+    judgement: Judgement
+    codewords: list
+    changed_by_lane: tuple
+    lane_corrected: tuple
+    lane_uncorrectable: tuple
+
+    @property
+    def rejected(self):
+        return not self.judgement.good
+
+    def counters(self):
+        """Increments of the receiver's registers for this one flit."""
+        return {
+            "UNCORRECTABLE": int(self.judgement.uncorrectable),
+            "CRC_ERRORS": int(self.judgement.crc_error),
+            "LANE_CORRECTED": self.lane_corrected,
+            "LANE_UNCORRECTABLE": self.lane_uncorrectable,
+        }
+
+
+def error_pattern(errors):
+    """A 256-byte error pattern from a dict of flit byte to error value, or the pattern itself."""
+    if isinstance(errors, dict):
+        pattern = bytearray(FLIT_BYTES)
+        for position, value in errors.items():
+            pattern[position] ^= value
+        return bytes(pattern)
+    if len(errors) != FLIT_BYTES:
+        raise FlitError("error pattern must be 256 bytes")
+    return bytes(errors)
+
+
+def lane_of(position, lane_map):
+    """Logical lane that carried flit byte `position`, with lane_map[slot] the logical lane of each active slot."""
+    return lane_map[position % len(lane_map)]
+
+
+def judge_lanes(clean, errors, lane_map):
+    """Judge `clean` received with `errors` over the active lanes `lane_map` and charge the lanes.
+
+    A rejected flit (an uncorrectable codeword, or a CRC failure after correction) adds one to
+    every lane on which the decoder changed at least one byte, miscorrections included. A good
+    flit adds its corrected bytes to each lane's corrected count instead.
+    """
+    if len(lane_map) not in (1, 2, 4) or len(set(lane_map)) != len(lane_map):
+        raise FlitError(f"lane map {lane_map} is not a width of 1, 2 or 4")
+    pattern = error_pattern(errors)
+    received = bytes(a ^ b for a, b in zip(clean, pattern))
+    judged = check_flit(received)
+
+    # A correction that removes exactly the error at its position is a true one. An error
+    # pattern that is itself a codeword (as from crc_only_pattern) is undetected instead.
+    outcomes = []
+    for index in range(CODEWORDS):
+        positions = CODEWORD_INDICES[index]
+        fixed, position, ok = decode_codeword([received[p] for p in positions])
+        if not ok:
+            outcomes.append(UNCORRECTABLE)
+        elif position is None:
+            hit = any(pattern[p] for p in positions)
+            outcomes.append(UNDETECTED if hit else CLEAN)
+        else:
+            change = fixed[position] ^ received[positions[position]]
+            outcomes.append(CORRECTED if change == pattern[positions[position]] else MISCORRECTED)
+
+    changed = [0] * NUM_LANES
+    for position in judged.corrected_positions:
+        changed[lane_of(position, lane_map)] += 1
+    if judged.good:
+        corrected = tuple(changed)
+        charged = (0,) * NUM_LANES
+    else:
+        corrected = (0,) * NUM_LANES
+        charged = tuple(int(count > 0) for count in changed)
+    return LaneJudgement(judged, outcomes, tuple(changed), corrected, charged)
+
+
+def crc_only_pattern(position, value=0x01):
+    """Error pattern that changes one byte and the check symbols with it, so that every codeword
+    arrives clean and only the CRC fails."""
+    if position >= FEC_BYTE:
+        raise FlitError("the changed byte must lie before the check symbols")
+    pattern = bytearray(FLIT_BYTES)
+    pattern[position] = value
+    return rs_encode_flit(bytes(pattern))
+
+
+def lane_burst(lane_map, lane, first_byte, values):
+    """Errors on consecutive bytes of one logical lane, starting at its lane byte `first_byte`."""
+    width = len(lane_map)
+    slot = lane_map.index(lane)
+    return {(first_byte + offset) * width + slot: value for offset, value in enumerate(values) if value}

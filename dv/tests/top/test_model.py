@@ -571,3 +571,146 @@ def test_link_up_frees_before_far_expected():
     tx.link_up(5)
     assert tx.A == 5
     assert [tx.next_flit(False)[1] for _ in range(3)] == [5, 6, 7]
+
+
+# Bad flits per lane
+
+
+def bitwise_crc64_xz(data):
+    crc = (1 << 64) - 1
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ 0xC96C5795D7870F42 if crc & 1 else crc >> 1
+    return crc ^ ((1 << 64) - 1)
+
+
+def reference_charge(codec, clean, errors, lane_map):
+    """The lane charge worked out with reedsolo and a bitwise CRC, apart from the model."""
+    received = bytearray(a ^ b for a, b in zip(clean, flit.error_pattern(errors)))
+    corrected = bytearray(received)
+    uncorrectable = False
+    for index in range(3):
+        positions = fec.CODEWORD_INDICES[index]
+        try:
+            fixed = codec.decode(bytes(received[p] for p in positions))[1]
+        except reedsolo.ReedSolomonError:
+            uncorrectable = True
+            continue
+        for position, value in zip(positions, fixed):
+            corrected[position] = value
+    changed = [position for position in range(256) if corrected[position] != received[position]]
+    crc_ok = bitwise_crc64_xz(bytes(corrected[:242])) == int.from_bytes(corrected[242:250], "little")
+    rejected = uncorrectable or not crc_ok
+    lanes_changed = [0] * 4
+    for position in changed:
+        lanes_changed[lane_map[position % len(lane_map)]] += 1
+    if rejected:
+        return uncorrectable, not uncorrectable and not crc_ok, (0,) * 4, tuple(int(n > 0) for n in lanes_changed)
+    return False, False, tuple(lanes_changed), (0,) * 4
+
+
+@pytest.fixture(scope="module")
+def clean_flit():
+    return random_flit(random.Random(SEED + 30))
+
+
+def test_lane_charge_burst_example(clean_flit):
+    """Four bytes of 0x01 on lane 2 at x4 from lane byte 5: codeword 1 uncorrectable, lane 2 charged."""
+    lane_map = [0, 1, 2, 3]
+    errors = flit.lane_burst(lane_map, 2, 5, [0x01] * 4)
+    assert sorted(errors) == [22, 26, 30, 34]
+    judged = flit.judge_lanes(clean_flit, errors, lane_map)
+    assert judged.codewords == [flit.CORRECTED, flit.UNCORRECTABLE, flit.CORRECTED]
+    assert judged.counters() == {
+        "UNCORRECTABLE": 1,
+        "CRC_ERRORS": 0,
+        "LANE_CORRECTED": (0, 0, 0, 0),
+        "LANE_UNCORRECTABLE": (0, 0, 1, 0),
+    }
+
+
+def test_lane_charge_double_error_examples(clean_flit):
+    """Two errors in codeword 0 and nothing else: charged to no lane when uncorrectable, and to the
+    lane of the miscorrected byte otherwise."""
+    lane_map = [0, 1, 2, 3]
+    judged = flit.judge_lanes(clean_flit, {0: 0x01, 3: 0x01}, lane_map)
+    assert judged.codewords == [flit.UNCORRECTABLE, flit.CLEAN, flit.CLEAN]
+    assert judged.counters()["UNCORRECTABLE"] == 1 and judged.lane_uncorrectable == (0, 0, 0, 0)
+
+    judged = flit.judge_lanes(clean_flit, {0: 0x03, 3: 0x05}, lane_map)
+    assert judged.codewords == [flit.MISCORRECTED, flit.CLEAN, flit.CLEAN]
+    assert judged.judgement.corrected_positions == [6]
+    assert judged.counters() == {
+        "UNCORRECTABLE": 0,
+        "CRC_ERRORS": 1,
+        "LANE_CORRECTED": (0, 0, 0, 0),
+        "LANE_UNCORRECTABLE": (0, 0, 1, 0),
+    }
+
+
+def test_lane_charge_once_per_lane(clean_flit):
+    """A CRC failure alone is charged to no lane, and with three bytes corrected on lane 1 it charges
+    lane 1 once."""
+    lane_map = [0, 1, 2, 3]
+    alone = flit.judge_lanes(clean_flit, flit.crc_only_pattern(7), lane_map)
+    assert alone.codewords == [flit.CLEAN, flit.UNDETECTED, flit.CLEAN]
+    assert alone.judgement.crc_error and alone.lane_uncorrectable == (0, 0, 0, 0)
+    pattern = bytearray(flit.crc_only_pattern(7))
+    for position, value in flit.lane_burst(lane_map, 1, 20, [0x11, 0x22, 0x33]).items():
+        pattern[position] ^= value
+    judged = flit.judge_lanes(clean_flit, bytes(pattern), lane_map)
+    assert judged.codewords == [flit.CORRECTED] * 3
+    assert judged.judgement.crc_error and not judged.judgement.uncorrectable
+    assert judged.changed_by_lane == (0, 3, 0, 0)
+    assert judged.lane_uncorrectable == (0, 1, 0, 0) and judged.lane_corrected == (0, 0, 0, 0)
+
+
+def test_lane_charge_good_flit_counts_corrections(clean_flit):
+    lane_map = [0, 1, 2, 3]
+    judged = flit.judge_lanes(clean_flit, flit.lane_burst(lane_map, 3, 40, [0xFF, 0x80, 0x01]), lane_map)
+    assert judged.judgement.good and judged.judgement.flit == clean_flit
+    assert judged.lane_corrected == (0, 0, 0, 3) and judged.lane_uncorrectable == (0, 0, 0, 0)
+    clean = flit.judge_lanes(clean_flit, {}, lane_map)
+    assert clean.codewords == [flit.CLEAN] * 3 and clean.counters()["LANE_CORRECTED"] == (0, 0, 0, 0)
+
+
+def test_lane_charge_x2_on_lanes_2_3(clean_flit):
+    """At x2 on lanes 2-3 slot 0 is lane 2: flit bytes 0 and 3 are on lanes 2 and 3."""
+    lane_map = [2, 3]
+    judged = flit.judge_lanes(clean_flit, {0: 0x01, 3: 0x01}, lane_map)
+    assert judged.judgement.uncorrectable and judged.lane_uncorrectable == (0, 0, 0, 0)
+    errors = flit.lane_burst(lane_map, 3, 5, [0x01] * 4)
+    assert sorted(errors) == [11, 13, 15, 17]
+    judged = flit.judge_lanes(clean_flit, errors, lane_map)
+    # 11 and 17 share codeword 2, 13 and 15 are corrected on lane 3
+    assert judged.codewords == [flit.CORRECTED, flit.CORRECTED, flit.UNCORRECTABLE]
+    assert judged.lane_uncorrectable == (0, 0, 0, 1)
+
+
+@pytest.mark.parametrize("lane_map", [[0, 1, 2, 3], [0, 1], [2, 3], [1]])
+def test_lane_charge_against_reedsolo(codec, lane_map):
+    """Random byte errors: the model's verdict and lane counts match reedsolo and a bitwise CRC."""
+    rng = random.Random(SEED + 31 + len(lane_map))
+    outcomes = {"good": 0, "uncorrectable": 0, "crc": 0, "several lanes": 0}
+    for _ in range(300):
+        clean = random_flit(rng)
+        errors = {rng.randrange(256): rng.randrange(1, 256) for _ in range(rng.randint(1, 6))}
+        judged = flit.judge_lanes(clean, errors, lane_map)
+        uncorrectable, crc_error, corrected, charged = reference_charge(codec, clean, errors, lane_map)
+        assert judged.judgement.uncorrectable == uncorrectable
+        assert judged.judgement.crc_error == crc_error
+        assert judged.lane_corrected == corrected
+        assert judged.lane_uncorrectable == charged
+        assert sum(charged) <= 3
+        assert all(charged[lane] == 0 for lane in range(4) if lane not in lane_map)
+        if not judged.rejected:
+            outcomes["good"] += 1
+        elif uncorrectable:
+            outcomes["uncorrectable"] += 1
+        else:
+            outcomes["crc"] += 1
+        outcomes["several lanes"] += sum(charged) > 1
+    assert outcomes["good"] and outcomes["uncorrectable"] and outcomes["crc"]
+    if len(lane_map) > 1:
+        assert outcomes["several lanes"]
