@@ -195,8 +195,12 @@ async def param_single_forged_block(dut):
         else:
             await env.reset_both()
         await forged_bring_up(env, forger)
-        took = await env.wait_up_both(limit=30_000)
-        dut._log.info(f"{label}: up {took} cycles after A entered exchange, forged {len(forger.forged)} blocks")
+        path = await state_path(env, env.a, 30_000)
+        await env.wait_up_both(limit=10_000)
+        dut._log.info(f"{label}: forged {len(forger.forged)} blocks, A's states from exchange {path}")
+        narrow_checks = [entry for entry in path if entry[1] == "check" and entry[2] != (4, 4)]
+        if narrow_checks:
+            env.fail(f"{label}: A checked at a width other than x4 after one forged block: {narrow_checks}")
         if len(forger.forged) != len(lanes):
             env.fail(f"{label}: {len(forger.forged)} blocks forged, expected {len(lanes)}")
         await expect_x4(env, label)
