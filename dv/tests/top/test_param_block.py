@@ -218,8 +218,8 @@ async def param_two_forged_blocks(dut):
     """B's first two blocks in exchange or check are replaced on every lane by blocks that advertise
     lane-good 0x3 and pass their CRC-8. They agree, so A takes B's mask as 0x3 and goes to check at x2 on lanes
     0-1, while B, which got A's true mask, checks at x4. Neither check can pass. The sides must not go
-    up at different widths, must return to lock (B loses its lanes 2-3 when A idles them, or the
-    training time-out runs out) and come up at x4 from the true blocks, with traffic intact."""
+    up at different widths. A must go back through lock to a new exchange (any of the specification's
+    ways out of check will do) and both come up at x4 from the true blocks, with traffic intact."""
     env = Env(dut, mode="pair", seed=SEED + 51)
     seen = up_flits_by_width(env)
     forger = BlockForger(env.ba, [0, 1, 2, 3], {"lane_good": 0x3}, periods=2)
