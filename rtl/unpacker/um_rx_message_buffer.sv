@@ -1,8 +1,9 @@
 // Receive message buffer of the unpacker.
 // Word writes from the router pass through a short queue into a two-port RAM of 256 words of
-// two rows each (64 words per class), and a write that carries a commit moves its class's
-// committed end once the word is in the RAM. The read side fetches up to two committed rows
-// per cycle into a small FIFO per class, which feeds that class's output.
+// two rows each (64 words per class), with the rows' last and dword-count bits in a slice above
+// the data. A write that carries a commit moves its class's committed end once the word is in
+// the RAM. The read side fetches up to two committed rows per cycle into a four-row FIFO per
+// class, which feeds that class's output.
 module um_rx_message_buffer
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -25,18 +26,21 @@ module um_rx_message_buffer
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned EgressDepth = 4;
   localparam int unsigned EgressCountWidth = $clog2(EgressDepth + 1);
+  localparam int unsigned EgressIndexWidth = $clog2(EgressDepth);
+  localparam int unsigned MetaWidth = ROWS_PER_WORD * $bits(row_meta_t);
+  // The row metadata takes one more 32-bit macro slice, most of which stays unused
+  localparam int unsigned MetaSliceWidth = 32;
+  localparam int unsigned RamWidth = WORD_WIDTH + MetaSliceWidth;
 
   // Write queue
   word_write_t                                                   write_head;
   logic                                                          write_valid;
   logic        [     QueueCountWidth-1:0]                        queue_count;
   logic        [BUFFER_ADDRESS_WIDTH-1:0]                        write_address;
-  logic        [          WORD_WIDTH-1:0]                        write_mask;
+  logic        [            RamWidth-1:0]                        write_data;
+  logic        [            RamWidth-1:0]                        write_mask;
 
   logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
-
-  // Row bookkeeping
-  row_meta_t   [       ROWS_PER_WORD-1:0]                        meta_store    [BUFFER_WORDS];
 
   // Read request
   logic        [         NUM_CLASSES-1:0]                        request;
@@ -46,18 +50,25 @@ module um_rx_message_buffer
   logic        [         CLASS_WIDTH-1:0]                        last_grant;
   logic                                                          read_enable;
   logic        [BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
-  logic        [          WORD_WIDTH-1:0]                        read_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Spare bits of the metadata slice
+  logic        [            RamWidth-1:0]                        read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read in flight
   logic                                                          fetch_valid;
   logic        [         CLASS_WIDTH-1:0]                        fetch_class;
   logic                                                          fetch_two;
-  logic                                                          fetch_upper;
+  logic        [    EgressIndexWidth-1:0]                        fetch_slot;
   row_meta_t   [       ROWS_PER_WORD-1:0]                        fetch_meta;
 
+  // Output FIFOs
+  egress_row_t [       ROWS_PER_WORD-1:0]                        fetch_rows;
+  egress_row_t [         NUM_CLASSES-1:0][      EgressDepth-1:0] egress_store;
+  logic        [         NUM_CLASSES-1:0][ EgressIndexWidth-1:0] egress_head;
   logic        [         NUM_CLASSES-1:0][ EgressCountWidth-1:0] egress_count;
   logic        [         NUM_CLASSES-1:0][                  1:0] egress_push;
-  egress_row_t [         NUM_CLASSES-1:0][                  1:0] egress_data;
+  logic        [         NUM_CLASSES-1:0][      EgressDepth-1:0] egress_write;
 
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
@@ -76,32 +87,30 @@ module um_rx_message_buffer
   // Room for the two writes a cycle can bring
   assign queue_has_room = queue_count <= QueueCountWidth'(QueueDepth - 2);
 
+  // RAM word: rows, then each row's metadata
   assign write_address = {write_head.msg_class, write_head.word};
-  assign write_mask = {{ROW_WIDTH{write_head.mask[1]}}, {ROW_WIDTH{write_head.mask[0]}}};
+  assign write_data = {(MetaSliceWidth - MetaWidth)'(0), write_head.meta, write_head.data};
+  assign write_mask = {
+    (MetaSliceWidth - MetaWidth)'(0),
+    {$bits(row_meta_t) {write_head.mask[1]}},
+    {$bits(row_meta_t) {write_head.mask[0]}},
+    {ROW_WIDTH{write_head.mask[1]}},
+    {ROW_WIDTH{write_head.mask[0]}}
+  };
 
   um_ram_2p #(
       .WORDS(BUFFER_WORDS),
-      .WIDTH(WORD_WIDTH)
+      .WIDTH(RamWidth)
   ) u_ram (
       .clk,
       .write_enable(write_valid),
       .write_address,
-      .write_data  (write_head.data),
+      .write_data,
       .write_mask,
       .read_enable,
       .read_address,
       .read_data
   );
-
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      for (int half = 0; half < ROWS_PER_WORD; half++) begin
-        if (write_head.mask[half]) begin
-          meta_store[write_address][half] <= write_head.meta[half];
-        end
-      end
-    end
-  end
 
   // Committed rows become readable once their last word is written
   always_ff @(posedge clk) begin
@@ -156,7 +165,7 @@ module um_rx_message_buffer
       fetch_valid <= 1'b0;
       fetch_class <= '0;
       fetch_two <= 1'b0;
-      fetch_upper <= 1'b0;
+      fetch_slot <= '0;
     end else begin
       fetch_valid <= read_enable;
       if (read_enable) begin
@@ -165,43 +174,65 @@ module um_rx_message_buffer
         last_grant <= grant_class;
         fetch_class <= grant_class;
         fetch_two <= two_rows[grant_class];
-        fetch_upper <= read_pointer[grant_class][0];
+        fetch_slot <= read_pointer[grant_class][EgressIndexWidth-1:0];
+      end
+    end
+  end
+
+  assign fetch_meta = read_data[WORD_WIDTH+:MetaWidth];
+
+  // Output FIFOs
+  // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
+  // pushed since reset. Each slot then takes its data from one half of the RAM word only.
+  always_comb begin
+    for (int half = 0; half < ROWS_PER_WORD; half++) begin
+      fetch_rows[half].meta = fetch_meta[half];
+      fetch_rows[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      egress_push[c]  = '0;
+      egress_write[c] = '0;
+      if (fetch_valid && fetch_class == CLASS_WIDTH'(c)) begin
+        egress_push[c] = {fetch_two, 1'b1};
+        egress_write[c][fetch_slot] = 1'b1;
+        if (fetch_two) begin
+          egress_write[c][fetch_slot+EgressIndexWidth'(1)] = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_enable) begin
-      fetch_meta <= meta_store[read_address];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int slot = 0; slot < EgressDepth; slot++) begin
+        if (egress_write[c][slot]) begin
+          egress_store[c][slot] <= fetch_rows[slot%ROWS_PER_WORD];
+        end
+      end
     end
   end
 
-  // Output FIFOs
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    always_comb begin
-      egress_push[c] = '0;
-      if (fetch_valid && fetch_class == CLASS_WIDTH'(c)) begin
-        egress_push[c] = {fetch_two, 1'b1};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      egress_head  <= '0;
+      egress_count <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        egress_head[c] <= egress_head[c] + EgressIndexWidth'(out_valid[c] && out_ready[c]);
+        egress_count[c] <= egress_count[c] + EgressCountWidth'(egress_push[c][0]) +
+            EgressCountWidth'(egress_push[c][1]) - EgressCountWidth'(out_valid[c] && out_ready[c]);
       end
-      egress_data[c][0].meta = fetch_meta[fetch_upper];
-      egress_data[c][0].data = read_data[fetch_upper*ROW_WIDTH+:ROW_WIDTH];
-      egress_data[c][1].meta = fetch_meta[1];
-      egress_data[c][1].data = read_data[ROW_WIDTH+:ROW_WIDTH];
     end
+  end
 
-    um_unpack_fifo #(
-        .WIDTH($bits(egress_row_t)),
-        .DEPTH(EgressDepth)
-    ) u_egress_fifo (
-        .clk,
-        .rst_n,
-        .push_valid(egress_push[c]),
-        .push_data(egress_data[c]),
-        .pop(out_valid[c] && out_ready[c]),
-        .head(out_row[c]),
-        .not_empty(out_valid[c]),
-        .count(egress_count[c])
-    );
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      out_valid[c] = egress_count[c] != '0;
+      out_row[c]   = egress_store[c][egress_head[c]];
+    end
   end
 
 endmodule
