@@ -64,42 +64,41 @@ module um_unpack_router
     logic [ROW_POINTER_WIDTH-1:0] commit_pointer;
   } effect_t;
 
-  class_state_t [NUM_CLASSES-1:0]                     state;
-  class_state_t [NUM_CLASSES-1:0]                     next_state;
-  row_t         [NUM_CLASSES-1:0][1:0]                staging;
+  class_state_t [NUM_CLASSES-1:0]                      state;
+  class_state_t [NUM_CLASSES-1:0]                      next_state;
+  row_t         [NUM_CLASSES-1:0][1:0]                 staging;
 
-  row_t                                               window;
-  class_state_t                                       state_a;
-  class_state_t                                       state_b;
-  effect_t                                            effect_a;
-  effect_t                                            effect_b;
-  row_t                                               rotated_a;
-  row_t                                               rotated_b;
-  logic                                               stall;
-  logic                                               try_a;
-  logic                                               try_b;
-  logic                                               bad_a;
-  logic                                               bad_b;
-  logic                                               apply_a;
-  logic                                               apply_b;
-  logic                                               defer_b;
-  logic         [            1:0]                     pushes_a;
-  logic         [            1:0]                     pushes_b;
-  logic                                               token_error;
-  row_t         [NUM_CLASSES-1:0]                     piece_rows;
-  row_t         [NUM_CLASSES-1:0]                     merged_row;
-  logic         [NUM_CLASSES-1:0][1:0][ROW_WIDTH-1:0] first_data;
-  logic         [NUM_CLASSES-1:0]                     class_spills;
-  logic         [NUM_CLASSES-1:0]                     takes_a;
-  logic         [NUM_CLASSES-1:0]                     takes_b;
-  word_write_t                                        first_a;
-  word_write_t                                        second_a;
-  word_write_t                                        first_b;
-  word_write_t                                        second_b;
-  logic                                               push_first_a;
-  logic                                               push_second_a;
-  logic                                               push_first_b;
-  logic                                               push_second_b;
+  row_t                                                window;
+  class_state_t                                        state_a;
+  class_state_t                                        state_b;
+  effect_t                                             effect_a;
+  effect_t                                             effect_b;
+  row_t                                                rotated_a;
+  row_t                                                rotated_b;
+  logic                                                stall;
+  logic                                                try_a;
+  logic                                                try_b;
+  logic                                                bad_a;
+  logic                                                bad_b;
+  logic                                                apply_a;
+  logic                                                apply_b;
+  logic                                                defer_b;
+  logic         [            1:0]                      pushes_a;
+  logic         [            1:0]                      pushes_b;
+  logic                                                token_error;
+  row_t         [NUM_CLASSES-1:0]                      piece_rows;
+  logic         [NUM_CLASSES-1:0][1:0][ROW_DWORDS-1:0] staging_write;
+  logic         [NUM_CLASSES-1:0]                      class_spills;
+  logic         [NUM_CLASSES-1:0]                      takes_a;
+  logic         [NUM_CLASSES-1:0]                      takes_b;
+  word_write_t                                         first_a;
+  word_write_t                                         second_a;
+  word_write_t                                         first_b;
+  word_write_t                                         second_b;
+  logic                                                push_first_a;
+  logic                                                push_second_a;
+  logic                                                push_first_b;
+  logic                                                push_second_b;
 
   function automatic effect_t evaluate(logic [PIECE_LENGTH_WIDTH-1:0] piece_length, close_e close,
                                        class_state_t current, logic no_credit);
@@ -191,6 +190,20 @@ module um_unpack_router
     return (TotalWidth'(fill) + piece_length) > TotalWidth'(ROW_DWORDS);
   endfunction
 
+  // Word of a first write: the staged dwords below the fill position, the piece from there on.
+  // A row that the write mask leaves out just carries the piece.
+  function automatic row_t [1:0] first_word(row_t [1:0] staged, row_t rotated, logic upper,
+                                            logic [SLOT_WIDTH-1:0] fill);
+    row_t [1:0] word;
+    for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+      logic below_fill;
+      below_fill = SLOT_WIDTH'(slot) < fill;
+      word[0][slot] = (upper || below_fill) ? staged[0][slot] : rotated[slot];
+      word[1][slot] = (upper && below_fill) ? staged[1][slot] : rotated[slot];
+    end
+    return word;
+  endfunction
+
   function automatic row_t rotate(row_t source, logic [SLOT_WIDTH-1:0] amount);
     row_t result;
     for (int slot = 0; slot < ROW_DWORDS; slot++) begin
@@ -239,35 +252,35 @@ module um_unpack_router
   end
 
   // Staging rows per class
+  // The piece lands from the fill position of the current row on, and a spill fills the other
+  // row from its first dword.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic upper;
       takes_a[c] = apply_a && in_piece_a.msg_class == CLASS_WIDTH'(c);
       takes_b[c] = apply_b && in_piece_b.msg_class == CLASS_WIDTH'(c);
       piece_rows[c] = takes_a[c] ? rotated_a : rotated_b;
       class_spills[c] =
           spills_of(state[c].fill, takes_a[c] ? in_piece_a.length : in_piece_b.length);
-      upper = state[c].row[0];
-      for (int slot = 0; slot < ROW_DWORDS; slot++) begin
-        merged_row[c][slot] = (SLOT_WIDTH'(slot) >= state[c].fill) ? piece_rows[c][slot] :
-            staging[c][upper][slot];
-      end
-      if (upper) begin
-        first_data[c][1] = merged_row[c];
-        first_data[c][0] = staging[c][0];
-      end else begin
-        first_data[c][1] = class_spills[c] ? piece_rows[c] : staging[c][1];
-        first_data[c][0] = merged_row[c];
+      for (int half = 0; half < 2; half++) begin
+        for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+          if (1'(half) == state[c].row[0]) begin
+            staging_write[c][half][slot] = SLOT_WIDTH'(slot) >= state[c].fill;
+          end else begin
+            staging_write[c][half][slot] = class_spills[c];
+          end
+          staging_write[c][half][slot] &= takes_a[c] || takes_b[c];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (takes_a[c] || takes_b[c]) begin
-        staging[c][state[c].row[0]] <= merged_row[c];
-        if (class_spills[c]) begin
-          staging[c][!state[c].row[0]] <= piece_rows[c];
+      for (int half = 0; half < 2; half++) begin
+        for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+          if (staging_write[c][half][slot]) begin
+            staging[c][half][slot] <= piece_rows[c][slot];
+          end
         end
       end
     end
@@ -315,7 +328,8 @@ module um_unpack_router
     first_a.meta = effect_a.first_meta;
     first_a.commit = effect_a.first_commit;
     first_a.commit_pointer = effect_a.commit_pointer;
-    first_a.data = first_data[in_piece_a.msg_class];
+    first_a.data =
+        first_word(staging[in_piece_a.msg_class], rotated_a, state_a.row[0], state_a.fill);
 
     first_b.msg_class = in_piece_b.msg_class;
     first_b.word = state_b.row[ROW_POINTER_WIDTH-2:1];
@@ -323,7 +337,8 @@ module um_unpack_router
     first_b.meta = effect_b.first_meta;
     first_b.commit = effect_b.first_commit;
     first_b.commit_pointer = effect_b.commit_pointer;
-    first_b.data = first_data[in_piece_b.msg_class];
+    first_b.data =
+        first_word(staging[in_piece_b.msg_class], rotated_b, state_b.row[0], state_b.fill);
 
     // A second write holds only the last row, the lower row of the next word
     second_a = first_a;
