@@ -33,7 +33,7 @@ module um_msg_unpacker_checker
     input logic         [            1:0]                        plan_count,
     input logic                                                  plan_push,
     input logic                                                  plan_pop,
-    input logic         [            2:0]                        queue_count,
+    input logic         [            1:0]                        queue_count,
     input logic         [            1:0]                        queue_push,
     input logic                                                  queue_pop,
     input logic         [NUM_CLASSES-1:0][                  2:0] egress_count,
@@ -50,7 +50,7 @@ module um_msg_unpacker_checker
 
   localparam int unsigned BeatFifoDepth = 4;
   localparam int unsigned PlanFifoDepth = 2;
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned EgressDepth = 4;
 
   logic [BEAT_INDEX_WIDTH-1:0] release_beat;

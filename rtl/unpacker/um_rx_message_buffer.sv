@@ -22,7 +22,7 @@ module um_rx_message_buffer
     output egress_row_t [NUM_CLASSES-1:0]                        out_row
 );
 
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 3;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned EgressDepth = 4;
   localparam int unsigned EgressCountWidth = $clog2(EgressDepth + 1);
@@ -84,8 +84,9 @@ module um_rx_message_buffer
       .count(queue_count)
   );
 
-  // Room for the two writes a cycle can bring
-  assign queue_has_room = queue_count <= QueueCountWidth'(QueueDepth - 2);
+  // Room for the two writes a cycle can bring. The head goes to the RAM in every cycle that the
+  // queue holds a word, so a queue that is not full can take two more.
+  assign queue_has_room = queue_count < QueueCountWidth'(QueueDepth);
 
   // RAM word: rows, then each row's metadata
   assign write_address = {write_head.msg_class, write_head.word};

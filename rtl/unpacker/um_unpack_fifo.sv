@@ -16,17 +16,25 @@ module um_unpack_fifo #(
     output logic [CountWidth-1:0]            count
 );
 
+  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(DEPTH - 1);
+
   logic [     WIDTH-1:0] storage      [DEPTH];
   logic [IndexWidth-1:0] write_index;
   logic [IndexWidth-1:0] read_index;
   logic [IndexWidth-1:0] second_index;
+  logic [IndexWidth-1:0] third_index;
   logic [CountWidth-1:0] push_count;
 
-  if (DEPTH != (1 << IndexWidth) || DEPTH < 2) begin : g_depth_check
-    $error("um_unpack_fifo: DEPTH must be a power of two, at least 2");
+  if (DEPTH < 2) begin : g_depth_check
+    $error("um_unpack_fifo: DEPTH must be at least 2");
   end
 
-  assign second_index = write_index + IndexWidth'(1);
+  function automatic logic [IndexWidth-1:0] next_index(logic [IndexWidth-1:0] index);
+    return (index == LastIndex) ? '0 : index + IndexWidth'(1);
+  endfunction
+
+  assign second_index = next_index(write_index);
+  assign third_index = next_index(second_index);
   assign push_count = CountWidth'(push_valid[0]) + CountWidth'(push_valid[1]);
   assign head = storage[read_index];
   assign not_empty = count != '0;
@@ -38,9 +46,13 @@ module um_unpack_fifo #(
       read_index <= '0;
       count <= '0;
     end else begin
-      write_index <= write_index + IndexWidth'(push_count);
+      if (push_valid[1]) begin
+        write_index <= third_index;
+      end else if (push_valid[0]) begin
+        write_index <= second_index;
+      end
       if (pop) begin
-        read_index <= read_index + IndexWidth'(1);
+        read_index <= next_index(read_index);
       end
       count <= count + push_count - CountWidth'(pop);
     end
