@@ -241,4 +241,44 @@ module um_pair_tb
       .irq(b_irq)
   );
 
+  // Hold buffer probes, read by the testbench for occupancy and release times
+  logic [SEQ_WIDTH:0] a_hold_occupancy;
+  logic a_release_start;
+  logic [BEAT_WIDTH-1:0] a_release_beat;
+  logic [SEQ_WIDTH:0] b_hold_occupancy;
+  logic b_release_start;
+  logic [BEAT_WIDTH-1:0] b_release_beat;
+
+  um_hold_probe u_probe_a (
+      .clk(clk),
+      .rst_n(a_rst_n),
+      .write_valid(u_link_a.hold.write_valid),
+      .write_first(u_link_a.hold.write_first),
+      .write_seq(u_link_a.hold.write_seq),
+      .release_valid(u_link_a.released.valid),
+      .release_ready(u_link_a.released.ready),
+      .release_first(u_link_a.released.first),
+      .release_last(u_link_a.released.last),
+      .release_data(u_link_a.released.data),
+      .occupancy(a_hold_occupancy),
+      .release_start(a_release_start),
+      .release_beat(a_release_beat)
+  );
+
+  um_hold_probe u_probe_b (
+      .clk(clk),
+      .rst_n(b_rst_n),
+      .write_valid(u_link_b.hold.write_valid),
+      .write_first(u_link_b.hold.write_first),
+      .write_seq(u_link_b.hold.write_seq),
+      .release_valid(u_link_b.released.valid),
+      .release_ready(u_link_b.released.ready),
+      .release_first(u_link_b.released.first),
+      .release_last(u_link_b.released.last),
+      .release_data(u_link_b.released.data),
+      .occupancy(b_hold_occupancy),
+      .release_start(b_release_start),
+      .release_beat(b_release_beat)
+  );
+
 endmodule

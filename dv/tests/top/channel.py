@@ -25,6 +25,7 @@ class Direction:
     def __init__(self, name, rng, latency=LANE_LATENCY, skew=(0, 0, 0, 0), reversed_lanes=False):
         self.name = name
         self.rng = rng
+        self.latency = latency
         self.skew = list(skew)
         self.reversed = reversed_lanes
         self.lines = [deque([(0, 1)] * (latency + skew[lane])) for lane in range(4)]
@@ -187,6 +188,8 @@ class LaneMonitor:
         self.acked_early = 0
         self.decoder = framing.FlitDecoder()
         self.wire_messages = [[] for _ in range(4)]
+        # first failed copy of each payload flit not yet released, as the receiver's PHY saw it
+        self.failed_at = {}
         self.last_ack = None
         self.session = None
         self.up_seen = False
@@ -262,6 +265,8 @@ class LaneMonitor:
             self._check_correction(received, judged)
         arrival = cycles[-1] + LANE_LATENCY
         if not judged.good:
+            if parsed.flit_type == TYPE_PAYLOAD:
+                self._failed(parsed.seq, active, cycles[-1])
             counts["bad"] += 1
             counts["uncorrectable"] += judged.uncorrectable
             counts["crc_errors"] += judged.crc_error
@@ -302,6 +307,15 @@ class LaneMonitor:
             self.receiver.good_payload(parsed.seq, arrival)
         else:
             self.receiver.bad_flit(arrival)
+
+    def _failed(self, seq, active, last_word):
+        """Keep the cycle in which the last word of a lost flit was at the receiver's PHY inputs. The
+        testbench's cycle count runs one ahead of the channel's."""
+        receiver = self.receiver
+        if not at_or_after(seq, receiver.E) or seq in receiver.held or seq in self.failed_at:
+            return
+        skew = max(self.channel.skew[lane] for lane in active)
+        self.failed_at[seq] = last_word + 1 + self.channel.latency + skew
 
     def _payload(self, parsed, clean, arrival, first_word):
         seq = parsed.seq

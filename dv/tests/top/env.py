@@ -205,6 +205,57 @@ class Side:
                 source.clear_pause_generator()
 
 
+class HoldProbe:
+    """Hold-buffer occupancy and released flits of one receiving side, from the testbench probe on
+    um_link's hold and released interfaces. `monitor` watches the direction into this side."""
+
+    def __init__(self, env, side, monitor):
+        dut = env.dut
+        self.env = env
+        self.name = side.name
+        self.monitor = monitor
+        self.occupancy = getattr(dut, f"{side.prefix}hold_occupancy")
+        self.start = getattr(dut, f"{side.prefix}release_start")
+        self.beat = getattr(dut, f"{side.prefix}release_beat")
+        self.released = 0
+        self.unknown = 0
+        self.latencies = []  # (sequence number, cycles from the lost copy's last word)
+        self.restart()
+
+    def restart(self):
+        self.peak = 0
+        self.total = 0
+        self.samples = 0
+
+    def sample(self, cycle):
+        occupancy = self.occupancy.value.to_unsigned()
+        self.total += occupancy
+        self.samples += 1
+        if occupancy > self.peak:
+            self.peak = occupancy
+        if not self.start.value:
+            return
+        beat = self.beat.value.to_unsigned().to_bytes(32, "little")
+        seq = int.from_bytes(beat[0:2], "little") & 0x3FF
+        monitor = self.monitor
+        sent = monitor.sent_payload.get(seq)
+        # header and payload bytes only, since a replay carries fresh link control
+        if sent is None:
+            self.unknown += 1
+            return
+        if sent[0:2] != beat[0:2] or sent[2:28] != beat[6:32]:
+            self.env.fail(f"{self.name} released a first beat for flit {seq} that differs from the flit sent")
+            return
+        self.released += 1
+        failed = monitor.failed_at.pop(seq, None)
+        if failed is not None:
+            self.latencies.append((seq, cycle - failed))
+
+    @property
+    def mean(self):
+        return self.total / self.samples if self.samples else 0.0
+
+
 class Env:
     """Clock, resets, the channel loop and the checks shared by every top-level test."""
 
@@ -235,6 +286,7 @@ class Env:
         self.in_reset = {self.a.name: True, self.b.name: True}
         self.hold_rx = {self.a.name: False, self.b.name: False}
         self.scoreboard_tasks = []
+        self.probes = []
 
     # bring-up
     async def start(self, release_a=0, release_b=0, max_cycles=200_000):
@@ -355,6 +407,8 @@ class Env:
                 last_a = self._drive(a, back, last_a)
             else:
                 last_a = self._drive(a, out, last_a)
+            for probe in self.probes:
+                probe.sample(self.cycle)
 
     def _drive(self, side, values, last):
         data, valid, detect = values
@@ -364,6 +418,12 @@ class Env:
         if detect != last[2]:
             side.signal_detect.value = detect
         return values
+
+    def watch_hold(self):
+        """Starts the hold-buffer probes of both sides (pair testbench only) and returns them as (A, B)."""
+        if not self.probes:
+            self.probes = [HoldProbe(self, self.a, self.mon_ba), HoldProbe(self, self.b, self.mon_ab)]
+        return tuple(self.probes)
 
     def fail(self, text):
         self.failures.append(text)

@@ -36,7 +36,7 @@ from model import fec, framing  # noqa: E402
 from model.crc import crc64_xz  # noqa: E402
 from model.flit import TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
 from model.replay import seq_add  # noqa: E402
-from test_top import RECEIVE_PIPELINE, SEED, FlitCorrupter, corrupt_codeword  # noqa: E402
+from test_top import RELEASE_LIMIT, SEED, FlitCorrupter, corrupt_codeword  # noqa: E402
 
 REG_FATAL_CAUSE = 0x01C
 CTRL_RUN = 0xF1
@@ -835,10 +835,10 @@ class BoundaryBurst:
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def events_boundary_burst(dut):
     """A burst wipes the last word of one A->B payload flit and the first word of the next at x4. Both
-    flits are lost and replayed selectively, and each replayed flit's first released beat comes within
-    the specification's 160 cycles of its failed copy's last word, measured as in the single-flit
-    test (arrival on the lanes plus the receive pipeline)."""
+    flits are lost and replayed selectively, and the first beat of each replay leaves B's hold buffer
+    within the specification's 160 cycles of its lost copy's last word at B's PHY inputs."""
     env = await start_pair(dut, seed=SEED + 109, max_cycles=100_000)
+    _, probe = env.watch_hold()
     burst = BoundaryBurst(seq=40)
     log = []
     env.mon_ab.policies.append(burst)
@@ -855,13 +855,19 @@ async def events_boundary_burst(dut):
     else:
         for seq in burst.pair:
             arrivals = [t for s, t in log if s == seq]
+            released = [latency for number, latency in probe.latencies if number == seq]
             if len(arrivals) != 2:
                 env.fail(f"flit {seq} sent {len(arrivals)} times, expected the lost copy and one replay")
                 continue
-            latency = arrivals[1] - arrivals[0] + RECEIVE_PIPELINE
-            dut._log.info(f"flit {seq}: replay released about {latency} cycles after the lost copy's last word")
-            if latency > 160:
-                env.fail(f"flit {seq}: replay released about {latency} cycles after the lost copy, limit 160")
+            if len(released) != 1:
+                env.fail(f"the replay of flit {seq} was seen leaving B's hold buffer {len(released)} times, expected once")
+                continue
+            dut._log.info(
+                f"flit {seq}: replay released {released[0]} cycles after the lost copy's last word at B's PHY "
+                f"inputs ({arrivals[1] - arrivals[0]} lane to lane)"
+            )
+            if released[0] > RELEASE_LIMIT:
+                env.fail(f"flit {seq}: replay released {released[0]} cycles after the lost copy, limit {RELEASE_LIMIT}")
     if env.mon_ab.counts["gobacks_delivered"] or env.mon_ba.counts["gobacks"]:
         env.fail("go-back NAK for a two-flit burst")
     dut._log.info(env.summary())

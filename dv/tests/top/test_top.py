@@ -20,8 +20,8 @@ from model.flit import TYPE_PAYLOAD  # noqa: E402
 SEED = 20261220
 RESET_OFFSET = int(os.environ.get("UM_RESET_OFFSET", "0"))
 THROUGHPUT_SIZES = (64, 68, 100, 132, 196, 228, 260, 512)
-RECEIVE_PIPELINE = 9
 RAW_BYTES_PER_CYCLE = 4 * 8
+RELEASE_LIMIT = 160
 
 
 def log_length(dut):
@@ -235,9 +235,11 @@ def replay_arrivals(monitor, seq):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def pair_uncorrectable_flit(dut):
-    """One uncorrectable payload flit in steady traffic: one selective replay within 160 cycles."""
+    """One uncorrectable payload flit in steady traffic: one selective replay, whose first beat leaves
+    B's hold buffer within 160 cycles of the lost copy's last word at B's PHY inputs."""
     log_length(dut)
     env = await pair_up(dut)
+    _, probe = env.watch_hold()
     corrupter = FlitCorrupter(seq=40)
     env.mon_ab.policies.append(corrupter)
     env.mon_ab.payload_log = []
@@ -246,16 +248,21 @@ async def pair_uncorrectable_flit(dut):
     await env.traffic(env.a, 30, sizes=(64, 256))
     await env.drain(limit=60_000)
     arrivals = replay_arrivals(env.mon_ab, 40)
+    released = [latency for seq, latency in probe.latencies if seq == 40]
     if len(corrupter.hits) != 1 or len(arrivals) != 2:
         env.fail(f"flit 40 sent {len(arrivals)} times, corrupted {len(corrupter.hits)} times, expected 2 and 1")
+    elif len(released) != 1:
+        env.fail(f"the replay of flit 40 was seen leaving B's hold buffer {len(released)} times, expected once")
     else:
-        latency = arrivals[1] - arrivals[0]
-        dut._log.info(f"make test ({LENGTH}): replay latency lane to lane {latency} cycles at x4")
-        write_result("replay_latency", f"{latency} cycles lane to lane")
-        # The 160 cycles run to the first released beat, which comes the specification's
-        # receive pipeline (3 + 3 + 2 + 1 cycles) after the replayed flit's last lane word
-        if latency + RECEIVE_PIPELINE > 160:
-            env.fail(f"replayed flit arrives {latency} cycles after the failed one")
+        latency = released[0]
+        lane = arrivals[1] - arrivals[0]
+        dut._log.info(
+            f"make test ({LENGTH}): replay of flit 40 released {latency} cycles after the lost copy's last "
+            f"word at B's PHY inputs ({lane} lane to lane)"
+        )
+        write_result("replay_latency", f"{latency} cycles to the released beat, {lane} lane to lane")
+        if latency > RELEASE_LIMIT:
+            env.fail(f"replay of flit 40 released {latency} cycles after the lost copy, limit {RELEASE_LIMIT}")
     if env.mon_ab.counts["gobacks_delivered"] or env.mon_ba.counts["gobacks"]:
         env.fail("go-back NAK for a single lost flit")
     env.check()
@@ -425,7 +432,7 @@ async def pair_seq_wrap_replay(dut):
 
 # The bound checkers of every unit ride along, so their assertions run at the top level too
 CHECKERS = sorted(str(p.relative_to(HERE.parent.parent.parent)) for p in (HERE.parent.parent / "checkers").glob("*.sv"))
-PAIR_SOURCES = CHECKERS + ["dv/tb/um_pair_tb.sv"]
+PAIR_SOURCES = CHECKERS + ["dv/tb/um_hold_probe.sv", "dv/tb/um_pair_tb.sv"]
 LOOP_SOURCES = CHECKERS + ["dv/tb/um_loop_tb.sv"]
 
 
