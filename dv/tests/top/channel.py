@@ -132,8 +132,6 @@ class LaneMonitor:
     this transmitter receives.
     """
 
-    GALOIS_SAMPLE = 16
-
     def __init__(self, name, channel, log, grace=64, check_galois=None):
         self.name = name
         self.channel = channel
@@ -145,8 +143,9 @@ class LaneMonitor:
         self.peer = None
         self.policies = []
         self.errors = []
-        self.galois_rows = {0: [], 1: [], 2: []}
-        self.correction_rows = []
+        # codewords for galois, kept once each (runs of idle flits repeat them)
+        self.galois_rows = {0: set(), 1: set(), 2: set()}
+        self.correction_rows = {}
         self.word_cycles = None
         self.cycle = 0
         self.counts = {
@@ -262,7 +261,7 @@ class LaneMonitor:
         else:
             received = bytes(a ^ b for a, b in zip(clean, pattern))
             judged = flit.check_flit(received)
-            self._check_correction(received, judged)
+            self._check_correction(received, clean, judged)
         arrival = cycles[-1] + LANE_LATENCY
         if not judged.good:
             if parsed.flit_type == TYPE_PAYLOAD:
@@ -412,11 +411,9 @@ class LaneMonitor:
             codeword = bytes(clean[p] for p in positions)
             if bytes(self.codec.encode(codeword[:-2])) != codeword:
                 self.fail(f"codeword {index} check symbols disagree with reedsolo")
-        if self.counts["flits"] % self.GALOIS_SAMPLE == 1:
-            for index in range(3):
-                self.galois_rows[index].append([clean[p] for p in fec.CODEWORD_INDICES[index]])
+            self.galois_rows[index].add(codeword)
 
-    def _check_correction(self, received, judged):
+    def _check_correction(self, received, clean, judged):
         for index in range(3):
             positions = fec.CODEWORD_INDICES[index]
             codeword = bytes(received[p] for p in positions)
@@ -430,10 +427,12 @@ class LaneMonitor:
                 self.fail(f"codeword {index}: model and reedsolo disagree on correctability")
             elif ours_ok and bytes(judged.flit[p] for p in positions) != reference:
                 self.fail(f"codeword {index}: model and reedsolo correct differently")
-            self.correction_rows.append((index, list(codeword), ours_ok))
+            # galois takes the codewords that were hit, since it is slow
+            if any(received[p] != clean[p] for p in positions):
+                self.correction_rows[(index, codeword)] = ours_ok
 
     def finish_galois(self):
-        """Cross-check sampled flits and every correction with galois."""
+        """Cross-check every encoded codeword and every correction with galois."""
         if self.check_galois is None:
             return
         self.check_galois(self)
@@ -480,25 +479,57 @@ def judged_uncorrectable(received, index):
 
 
 def galois_checker():
+    import time
+
     import numpy as np
 
     from model.references import galois_rs
 
     field, code = galois_rs()
+    # Per codeword, galois takes about 2 ms to encode and 40 ms to decode when it calculates in
+    # Python, and 10 ms to decode once compiled, but compiling costs about 25 s. We compile only
+    # when that is cheaper for the rows at hand.
+    compiled = []
+
+    def choose_mode(encodes, decodes):
+        if compiled or 0.002 * encodes + 0.040 * decodes < 25 + 0.010 * decodes:
+            return
+        field.compile("jit-lookup")
+        compiled.append(True)
 
     def check(monitor):
+        started = time.monotonic()
+        encodes = sum(len(rows) for rows in monitor.galois_rows.values())
+        choose_mode(encodes, len(monitor.correction_rows))
+
+        # encoding
         for index, rows in monitor.galois_rows.items():
             if not rows:
                 continue
-            array = np.array(rows)
-            if not np.array_equal(np.array(code.encode(field(array[:, :-2]))), array):
-                monitor.fail(f"codeword {index} check symbols disagree with galois")
-        for index, codeword, ours_ok in monitor.correction_rows[:200]:
-            decoded, count = code.decode(field(codeword), output="codeword", errors=True)
-            galois_ok = int(count) > 0 or (int(count) == 0 and fec.syndromes(codeword) == (0, 0))
-            if galois_ok != ours_ok:
-                monitor.fail(f"codeword {index}: model and galois disagree on correctability")
-            elif ours_ok and [int(v) for v in np.array(decoded)] != fec.decode_codeword(codeword)[0]:
-                monitor.fail(f"codeword {index}: model and galois correct differently")
+            array = np.array([list(row) for row in sorted(rows)])
+            encoded = np.array(code.encode(field(array[:, :-2])))
+            for row in np.flatnonzero((encoded != array).any(axis=1))[:3]:
+                monitor.fail(f"codeword {index} check symbols disagree with galois: {bytes(array[row]).hex()}")
+
+        # corrections, batched by codeword length
+        by_length = {}
+        for (index, codeword), ours_ok in monitor.correction_rows.items():
+            by_length.setdefault(len(codeword), []).append((index, codeword, ours_ok))
+        for rows in by_length.values():
+            array = np.array([list(codeword) for _, codeword, _ in rows])
+            decoded, counts = code.decode(field(array), output="codeword", errors=True)
+            decoded = np.array(decoded)
+            for (index, codeword, ours_ok), fixed, count in zip(rows, decoded, np.array(counts)):
+                count = int(count)
+                galois_ok = count > 0 or (count == 0 and fec.syndromes(codeword) == (0, 0))
+                if galois_ok != ours_ok:
+                    monitor.fail(f"codeword {index}: model and galois disagree on correctability")
+                elif ours_ok and [int(v) for v in fixed] != fec.decode_codeword(codeword)[0]:
+                    monitor.fail(f"codeword {index}: model and galois correct differently")
+        monitor.galois_summary = (
+            f"{encodes} codewords encoded and {len(monitor.correction_rows)} corrections checked with galois "
+            f"in {time.monotonic() - started:.1f} s{' (compiled)' if compiled else ''}"
+        )
+        monitor.log.info(f"{monitor.name}: {monitor.galois_summary}")
 
     return check

@@ -490,7 +490,9 @@ def run_top(name, toplevel, sources, testcase, extra_env=None, test_module="test
             )
             stamp.write_text(inputs)
     # only this folder: dv/ holds folders that shadow installed packages
-    env = {"PYTHONPATH": str(HERE)}
+    # cocotb would rewrite the asserts of every module, galois's numba kernels included, which
+    # numba then cannot compile
+    env = {"PYTHONPATH": str(HERE), "COCOTB_REWRITE_ASSERTION_FILES": "test_*.py"}
     env.update(extra_env or {})
     test_dir = build_dir / f"run_{testcase}{'_' + '_'.join(extra_env.values()) if extra_env else ''}"
     test_dir.mkdir(exist_ok=True)
