@@ -32,7 +32,7 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal synth pnr clean
+.PHONY: ci lint test elab model mutants coverage formal synth pnr perf clean
 
 ci:
 	$(MAKE) lint
@@ -70,6 +70,15 @@ elab:
 	  UM_ELAB_DIR=$(BUILD)/elab timeout 600 yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl \
 	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/elab.log | head -20 >&2; exit 1; }
 	@grep '^ELAB PASS' $(BUILD)/elab/elab.log
+
+# Long bit error rate run outside CI, its report in build/perf/report.txt
+perf:
+	@$(call require_tools,verilator $(PYTHON))
+	mkdir -p $(BUILD)/perf
+	rm -f $(BUILD)/perf/report.txt
+	UM_PERF=1 UM_PERF_REPORT=$(CURDIR)/$(BUILD)/perf/report.txt \
+	  $(PYTHON) -m pytest dv/tests/top/test_top.py -k test_perf -s 2>&1 | tee $(BUILD)/perf/run.log
+	@cat $(BUILD)/perf/report.txt
 
 model:
 	@$(call require_files,model/run.sh)

@@ -166,9 +166,14 @@ class LaneMonitor:
             "gobacks_delivered": 0,
             "max_outstanding": 0,
             "session_resets": 0,
+            "selective_replays": 0,
+            "goback_replays": 0,
+            "goback_flits": 0,
         }
         self.payload_times = []
         self.events = []
+        # losses, replays and NAKs of this direction's payload flits, for the go-back log
+        self.recent = deque(maxlen=64)
         self.far_block = None
         self.state = None
         self.receiver = ReceiverModel(auto_release=True)
@@ -187,6 +192,9 @@ class LaneMonitor:
         self.acked_early = 0
         self.decoder = framing.FlitDecoder()
         self.wire_messages = [[] for _ in range(4)]
+        self.nak_requests = set()
+        self.goback_starts = set()
+        self.goback_next = None
         # first failed copy of each payload flit not yet released, as the receiver's PHY saw it
         self.failed_at = {}
         self.last_ack = None
@@ -285,6 +293,8 @@ class LaneMonitor:
         if control.kind == 0:
             self.fail(f"{'payload' if kind == TYPE_PAYLOAD else 'idle'} flit with link control kind none")
         self._check_link_control(control, arrival)
+        if self.peer is not None and control.kind in (KIND_NAK, KIND_GOBACK):
+            self.peer.recent.append((arrival, "NAK" if control.kind == KIND_NAK else "go-back NAK", control.seq, judged.good))
         if judged.good and self.peer is not None:
             # a flit rewritten on the channel delivers its rewritten link control
             received = control if pattern is None else flit.parse_flit(judged.flit).link_control
@@ -301,6 +311,8 @@ class LaneMonitor:
                 self.receiver.bad_flit(arrival)
             return
         counts["payload"] += 1
+        if parsed.seq != self.next_seq or not judged.good:
+            self.recent.append((arrival, "replay" if parsed.seq != self.next_seq else "new", parsed.seq, judged.good))
         self._payload(parsed, clean, arrival, cycles[0] + LANE_LATENCY)
         if judged.good:
             self.receiver.good_payload(parsed.seq, arrival)
@@ -321,6 +333,8 @@ class LaneMonitor:
         body = clean[0:2] + clean[6:242]
         self._retire_acks(first_word)
         if seq == self.next_seq:
+            if self.goback_next == seq:
+                self.goback_next = None
             self.counts["new_payload"] += 1
             self.payload_times.append(arrival)
             self.sent_payload[seq] = body
@@ -332,11 +346,40 @@ class LaneMonitor:
             self._decode_wire(parsed)
             return
         self.counts["replayed"] += 1
+        self._classify_replay(seq)
         if seq_diff(seq, self.acked) >= seq_diff(self.next_seq, self.acked):
             self.fail(f"payload {seq} replayed after its ACK or never sent (A={self.acked}, N={self.next_seq})")
             return
         if self.sent_payload.get(seq) != body:
             self.fail(f"replay of {seq} differs from the original")
+
+    def _classify_replay(self, seq):
+        """Counts a replayed flit as part of a go-back or as a selective replay. A go-back starts at a
+        delivered go-back NAK, or at A with no selective NAK for it (the replay timer), and owns every
+        later replay up to N, since covered selective replays are dropped."""
+        counts = self.counts
+        running = self.goback_next
+        if running is not None and seq_diff(seq, running) < seq_diff(self.next_seq, running):
+            counts["goback_flits"] += 1
+        elif seq in self.goback_starts or (seq == self.acked and seq not in self.nak_requests):
+            self._log_goback(seq)
+            counts["goback_replays"] += 1
+            counts["goback_flits"] += 1
+            self.goback_starts.discard(seq)
+        else:
+            counts["selective_replays"] += 1
+            self.nak_requests.discard(seq)
+            return
+        self.goback_next = seq_add(seq, 1)
+        if self.goback_next == self.next_seq:
+            self.goback_next = None
+
+    def _log_goback(self, seq):
+        since = self.cycle + LANE_LATENCY - 800
+        events = ", ".join(
+            f"{cycle} {what} {number}{'' if good else ' (bad)'}" for cycle, what, number, good in self.recent if cycle >= since
+        )
+        self.log.info(f"{self.name}: go-back replay from {seq} at {self.cycle + LANE_LATENCY}, after: {events}")
 
     def _decode_wire(self, parsed):
         records = framing.read_directory(parsed.payload_dwords, parsed.records)
@@ -381,8 +424,11 @@ class LaneMonitor:
             if seq_diff(control.seq, self.acked) < window:
                 self.ack_times.append((arrival, control.seq))
                 self._early(control.seq)
+                self.goback_starts.add(control.seq)
         elif control.kind == KIND_NAK:
             self.counts["naks_delivered"] += 1
+            if seq_diff(control.seq, self.acked) < seq_diff(self.next_seq, self.acked):
+                self.nak_requests.add(control.seq)
 
     def _check_link_control(self, control, arrival):
         """The receiver of this direction's far end sends link control about our flits."""

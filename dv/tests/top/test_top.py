@@ -3,6 +3,7 @@
 import fcntl
 import os
 import sys
+import time
 from pathlib import Path
 
 import cocotb
@@ -22,6 +23,7 @@ RESET_OFFSET = int(os.environ.get("UM_RESET_OFFSET", "0"))
 THROUGHPUT_SIZES = (64, 68, 100, 132, 196, 228, 260, 512)
 RAW_BYTES_PER_CYCLE = 4 * 8
 RELEASE_LIMIT = 160
+PERF = os.environ.get("UM_PERF") == "1"
 
 
 def log_length(dut):
@@ -340,30 +342,224 @@ async def pair_bursts_17(dut):
     env.check()
 
 
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def pair_ber_1e4(dut):
-    """Random bit errors at 1e-4 per lane: 90% of the error-free throughput, 95% of replays selective."""
-    log_length(dut)
-    env = await pair_up(dut, max_cycles=600_000)
-    warm, window = (2000, 40_000) if LONG else (1000, 6000)
-    clean = await measure(env, 256, (0, 1, 2, 3), warm, window)
+class Feeder:
+    """Keeps every class of both sides supplied with messages of one size."""
+
+    def __init__(self, env, size, depth=4):
+        self.env = env
+        self.size = size
+        self.depth = depth
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env = self.env
+        while self.running:
+            for side in (env.a, env.b):
+                for msg_class in range(4):
+                    while side.sources[msg_class].count() < self.depth:
+                        env.send(side, msg_class, env.rng.randbytes(self.size))
+            await env.cycles(16)
+
+
+class Window:
+    """Delivered bytes and monitor counts of both directions between two points of a run."""
+
+    def __init__(self, env):
+        self.env = env
+        self.begin = env.cycle
+        self.marks = [len(env.b.delivered_bytes), len(env.a.delivered_bytes)]
+        self.counts_before = [dict(env.mon_ab.counts), dict(env.mon_ba.counts)]
+        self.counts_after = None
+
+    def close(self):
+        env = self.env
+        self.end = env.cycle
+        self.cycles = self.end - self.begin
+        self.throughput = []
+        for side, mark in zip((env.b, env.a), self.marks):
+            delivered = sum(n for cycle, n in side.delivered_bytes[mark:] if self.begin < cycle <= self.end)
+            self.throughput.append(delivered / (RAW_BYTES_PER_CYCLE * self.cycles))
+        self.counts_after = [dict(env.mon_ab.counts), dict(env.mon_ba.counts)]
+        return self
+
+    def count(self, direction, name):
+        """`name` counted by the monitor of one direction (0 for A->B) in the window, or so far while it
+        is open."""
+        now = (self.env.mon_ab.counts, self.env.mon_ba.counts)[direction]
+        if self.counts_after is not None:
+            now = self.counts_after[direction]
+        return now[name] - self.counts_before[direction].get(name, 0)
+
+    def replays(self, direction):
+        return self.count(direction, "selective_replays") + self.count(direction, "goback_replays")
+
+
+def percentile(values, share):
+    ordered = sorted(values)
+    return ordered[min(len(ordered) - 1, int(share * len(ordered)))] if ordered else None
+
+
+async def ber_run(env, size, clean_cycles, noisy_done, noisy_limit, step=1000):
+    """Saturates both directions with `size`-byte messages on every class, measures an error-free
+    window of `clean_cycles`, then a window at a bit error rate of 1e-4 on every lane both ways that
+    runs in steps until `noisy_done(window)` or `noisy_limit` cycles. Returns both windows and how far
+    each side's counters moved over the noisy one (the register reads add a few cycles at each end)."""
+    probes = env.watch_hold()
+    feeder = Feeder(env, size)
+    await env.cycles(2000)
+    clean = Window(env)
+    await env.cycles(clean_cycles)
+    clean.close()
+
     env.ab.set_bit_error_rate(1e-4)
     env.ba.set_bit_error_rate(1e-4)
-    noisy = await measure(env, 256, (0, 1, 2, 3), warm, window)
-    selective = env.mon_ab.counts["naks_delivered"]
-    goback = env.mon_ab.counts["gobacks_delivered"]
-    fraction = selective / (selective + goback) if selective + goback else 1.0
-    text = (
-        f"error-free {100 * clean:.1f}%, at 1e-4 {100 * noisy:.1f}% ({100 * noisy / clean:.1f}% of error-free), "
-        f"selective {selective} go-back {goback}, bad flits {env.mon_ab.counts['bad']}"
+    await env.cycles(2000)
+    before = (await env.a.counters(), await env.b.counters())
+    for probe in probes:
+        probe.restart()
+        probe.latencies.clear()
+    noisy = Window(env)
+    while not noisy_done(noisy) and env.cycle - noisy.begin < noisy_limit:
+        await env.cycles(step)
+    noisy.close()
+    noisy.hold = {probe.name: (probe.peak, probe.mean, probe.samples) for probe in probes}
+    after = (await env.a.counters(), await env.b.counters())
+    counters = tuple({name: end[name] - start[name] for name in end} for start, end in zip(before, after))
+
+    feeder.running = False
+    env.ab.set_bit_error_rate(0)
+    env.ba.set_bit_error_rate(0)
+    await env.drain(limit=200_000)
+    return clean, noisy, counters
+
+
+def ber_report(env, clean, noisy, counters, pooled):
+    """Lines of text per direction, and the failures against the targets. With `pooled` the selective
+    share is checked over both directions together, otherwise in each direction."""
+    lines = []
+    failures = []
+    names = ("A->B", "B->A")
+    for direction, (name, probe) in enumerate(zip(names, (env.probes[1], env.probes[0]))):
+        transmitter = counters[direction]
+        receiver = counters[1 - direction]
+        selective = noisy.count(direction, "selective_replays")
+        goback = noisy.count(direction, "goback_replays")
+        replays = selective + goback
+        share = selective / replays if replays else None
+        ratio = noisy.throughput[direction] / clean.throughput[direction]
+        latencies = [latency for _, latency in probe.latencies]
+        peak, mean, samples = noisy.hold[probe.name]
+        lines += [
+            f"{name}: throughput error-free {100 * clean.throughput[direction]:.2f}% of raw over "
+            f"{clean.cycles} cycles, at 1e-4 {100 * noisy.throughput[direction]:.2f}% over {noisy.cycles} "
+            f"cycles, {100 * ratio:.1f}% of error-free (target 90%)",
+            f"{name}: flits {noisy.count(direction, 'flits')}, bad {noisy.count(direction, 'bad')}, "
+            f"uncorrectable {noisy.count(direction, 'uncorrectable')}, CRC errors "
+            f"{noisy.count(direction, 'crc_errors')}, corrected bytes {noisy.count(direction, 'corrected_bytes')}",
+            f"{name}: replays selective {selective}, go-back {goback} ({noisy.count(direction, 'goback_flits')} "
+            f"flits), selective share "
+            + (f"{100 * share:.1f}%" if share is not None else "undefined")
+            + f" (target 95%); NAKs sent selective {noisy.count(1 - direction, 'naks')}, go-back "
+            f"{noisy.count(1 - direction, 'gobacks')}",
+            f"{name}: design counters REPLAYS_SELECTIVE {transmitter['REPLAYS_SELECTIVE']}, REPLAYS_GOBACK "
+            f"{transmitter['REPLAYS_GOBACK']}, REPLAY_TIMEOUTS {transmitter['REPLAY_TIMEOUTS']}, NAKS_SENT "
+            f"{receiver['NAKS_SENT']}, GOBACKS_SENT {receiver['GOBACKS_SENT']}, UNCORRECTABLE "
+            f"{receiver['UNCORRECTABLE']}, CRC_ERRORS {receiver['CRC_ERRORS']}, HOLD_OVERFLOWS "
+            f"{receiver['HOLD_OVERFLOWS']}, RETRAINS {receiver['RETRAINS']}",
+            f"{name}: hold buffer at {probe.name} largest {peak} flits, mean {mean:.2f} over {samples} cycles",
+        ]
+        if latencies:
+            lines.append(
+                f"{name}: release latency of {len(latencies)} flits lost in the window, lost copy's last word at "
+                f"the PHY inputs to the replay's first released beat: median {percentile(latencies, 0.5)}, 99th "
+                f"percentile {percentile(latencies, 0.99)}, largest {max(latencies)}, smallest {min(latencies)} "
+                f"cycles, {sum(1 for value in latencies if value > RELEASE_LIMIT)} above {RELEASE_LIMIT}"
+            )
+        else:
+            lines.append(f"{name}: no release latency measured")
+        if ratio < 0.90:
+            failures.append(f"{name} throughput at 1e-4 is {100 * ratio:.1f}% of error-free, target 90%")
+        if not pooled and share is not None and share < 0.95:
+            failures.append(f"{name}: only {100 * share:.1f}% of replays selective, target 95%")
+        if probe.unknown:
+            failures.append(f"{name}: {probe.unknown} released flits not known to the model")
+    selective = sum(noisy.count(direction, "selective_replays") for direction in (0, 1))
+    replays = noisy.replays(0) + noisy.replays(1)
+    share = selective / replays if replays else None
+    lines.append(
+        f"both directions: {replays} replays, {selective} selective, share "
+        + (f"{100 * share:.1f}%" if share is not None else "undefined")
     )
-    dut._log.info(f"make test ({LENGTH}): {text}")
-    write_result("ber_1e-4", text)
-    if noisy < 0.9 * clean:
-        env.fail(f"throughput at 1e-4 is {100 * noisy / clean:.1f}% of error-free")
-    if fraction < 0.95:
-        env.fail(f"only {100 * fraction:.1f}% of replays selective")
+    if pooled and share is not None and share < 0.95:
+        failures.append(f"only {100 * share:.1f}% of the replays of both directions selective, target 95%")
+    return lines, failures
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def pair_ber_1e4(dut):
+    """Random bit errors at 1e-4 per lane both ways, traffic on all classes both ways: each direction keeps
+    90% of its error-free throughput and 95% of the replays are selective."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=600_000)
+    clean, noisy, counters = await ber_run(
+        env, 256, 20_000 if LONG else 6_000, lambda window: False, 120_000 if LONG else 40_000
+    )
+    lines, failures = ber_report(env, clean, noisy, counters, pooled=True)
+    for line in lines:
+        dut._log.info(f"make test ({LENGTH}): {line}")
+    replays = noisy.replays(0) + noisy.replays(1)
+    write_result("ber_1e-4", f"{replays} replays; " + "; ".join(lines))
+    # At 20 replays a single go-back already sits at the 95% limit, so a share taken from fewer
+    # says nothing. We ask for twice that over both directions, which is also why the share is
+    # pooled here. The 40,000-cycle window gives about 60.
+    if replays < BER_REPLAY_FLOOR:
+        env.fail(f"{replays} replays over both directions, fewer than the {BER_REPLAY_FLOOR} the share needs")
+    for text in failures:
+        env.fail(text)
     env.check()
+
+
+BER_REPLAY_FLOOR = 40
+PERF_UNCORRECTABLE = 200
+
+
+@cocotb.test(timeout_time=40, timeout_unit="sec")
+async def pair_ber_perf(dut):
+    """The bit error rate case of make perf: runs until each direction has had 200 uncorrectable flits and
+    writes its figures to the perf report."""
+    env = await pair_up(dut, max_cycles=2_000_000)
+    started = time.monotonic()
+
+    def enough(window):
+        return min(window.count(0, "uncorrectable"), window.count(1, "uncorrectable")) >= PERF_UNCORRECTABLE
+
+    clean, noisy, counters = await ber_run(env, 256, 40_000, enough, 1_500_000, step=2000)
+    lines, failures = ber_report(env, clean, noisy, counters, pooled=False)
+    uncorrectable = [noisy.count(direction, "uncorrectable") for direction in (0, 1)]
+    if min(uncorrectable) < PERF_UNCORRECTABLE:
+        failures.append(f"run ended with {uncorrectable} uncorrectable flits (A->B, B->A), fewer than {PERF_UNCORRECTABLE}")
+    try:
+        env.check()
+    except TestFailure as error:
+        failures.append(str(error))
+    lines.append(
+        f"galois: {getattr(env.mon_ab, 'galois_summary', 'not run')}; {getattr(env.mon_ba, 'galois_summary', 'not run')}"
+    )
+    lines.append(f"simulated {env.cycle} cycles in {time.monotonic() - started:.0f} s of wall time after link-up")
+    lines += [f"FAIL {text}" for text in failures] or ["PASS"]
+    path = Path(os.environ.get("UM_PERF_REPORT", HERE.parent.parent.parent / "build" / "perf" / "report.txt"))
+    path.parent.mkdir(parents=True, exist_ok=True)
+    title = [
+        "make perf: bit error rate 1e-4 per lane at x4, 256-byte messages on every class both ways",
+        "hold occupancy: flits from their first beat on um_link's hold interface to their last beat on its "
+        "released interface, sampled every cycle by the testbench probe",
+    ]
+    path.write_text("".join(f"{line}\n" for line in title + lines))
+    for line in lines:
+        dut._log.info(line)
+    if failures:
+        raise TestFailure(f"{len(failures)} failures, first: {failures[0]}")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -550,3 +746,10 @@ PAIR_TESTS = [
 @pytest.mark.parametrize("testcase", PAIR_TESTS)
 def test_pair(testcase):
     run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase)
+
+
+# make perf sets UM_PERF=1, and only then is the long run collected
+if PERF:
+
+    def test_perf():
+        run_top("top_pair", "um_pair_tb", PAIR_SOURCES, "pair_ber_perf")
