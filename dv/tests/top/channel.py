@@ -25,6 +25,7 @@ class Direction:
     def __init__(self, name, rng, latency=LANE_LATENCY, skew=(0, 0, 0, 0), reversed_lanes=False):
         self.name = name
         self.rng = rng
+        self.latency = latency
         self.skew = list(skew)
         self.reversed = reversed_lanes
         self.lines = [deque([(0, 1)] * (latency + skew[lane])) for lane in range(4)]
@@ -131,8 +132,6 @@ class LaneMonitor:
     this transmitter receives.
     """
 
-    GALOIS_SAMPLE = 16
-
     def __init__(self, name, channel, log, grace=64, check_galois=None):
         self.name = name
         self.channel = channel
@@ -144,8 +143,9 @@ class LaneMonitor:
         self.peer = None
         self.policies = []
         self.errors = []
-        self.galois_rows = {0: [], 1: [], 2: []}
-        self.correction_rows = []
+        # codewords for galois, kept once each (runs of idle flits repeat them)
+        self.galois_rows = {0: set(), 1: set(), 2: set()}
+        self.correction_rows = {}
         self.word_cycles = None
         self.cycle = 0
         self.counts = {
@@ -166,9 +166,14 @@ class LaneMonitor:
             "gobacks_delivered": 0,
             "max_outstanding": 0,
             "session_resets": 0,
+            "selective_replays": 0,
+            "goback_replays": 0,
+            "goback_flits": 0,
         }
         self.payload_times = []
         self.events = []
+        # losses, replays and NAKs of this direction's payload flits, for the go-back log
+        self.recent = deque(maxlen=64)
         self.far_block = None
         self.state = None
         self.receiver = ReceiverModel(auto_release=True)
@@ -187,6 +192,11 @@ class LaneMonitor:
         self.acked_early = 0
         self.decoder = framing.FlitDecoder()
         self.wire_messages = [[] for _ in range(4)]
+        self.nak_requests = set()
+        self.goback_starts = set()
+        self.goback_next = None
+        # first failed copy of each payload flit not yet released, as the receiver's PHY saw it
+        self.failed_at = {}
         self.last_ack = None
         self.session = None
         self.up_seen = False
@@ -259,9 +269,11 @@ class LaneMonitor:
         else:
             received = bytes(a ^ b for a, b in zip(clean, pattern))
             judged = flit.check_flit(received)
-            self._check_correction(received, judged)
+            self._check_correction(received, clean, judged)
         arrival = cycles[-1] + LANE_LATENCY
         if not judged.good:
+            if parsed.flit_type == TYPE_PAYLOAD:
+                self._failed(parsed.seq, active, cycles[-1])
             counts["bad"] += 1
             counts["uncorrectable"] += judged.uncorrectable
             counts["crc_errors"] += judged.crc_error
@@ -281,6 +293,8 @@ class LaneMonitor:
         if control.kind == 0:
             self.fail(f"{'payload' if kind == TYPE_PAYLOAD else 'idle'} flit with link control kind none")
         self._check_link_control(control, arrival)
+        if self.peer is not None and control.kind in (KIND_NAK, KIND_GOBACK):
+            self.peer.recent.append((arrival, "NAK" if control.kind == KIND_NAK else "go-back NAK", control.seq, judged.good))
         if judged.good and self.peer is not None:
             # a flit rewritten on the channel delivers its rewritten link control
             received = control if pattern is None else flit.parse_flit(judged.flit).link_control
@@ -297,17 +311,30 @@ class LaneMonitor:
                 self.receiver.bad_flit(arrival)
             return
         counts["payload"] += 1
+        if parsed.seq != self.next_seq or not judged.good:
+            self.recent.append((arrival, "replay" if parsed.seq != self.next_seq else "new", parsed.seq, judged.good))
         self._payload(parsed, clean, arrival, cycles[0] + LANE_LATENCY)
         if judged.good:
             self.receiver.good_payload(parsed.seq, arrival)
         else:
             self.receiver.bad_flit(arrival)
 
+    def _failed(self, seq, active, last_word):
+        """Keep the cycle in which the last word of a lost flit was at the receiver's PHY inputs. The
+        testbench's cycle count runs one ahead of the channel's."""
+        receiver = self.receiver
+        if not at_or_after(seq, receiver.E) or seq in receiver.held or seq in self.failed_at:
+            return
+        skew = max(self.channel.skew[lane] for lane in active)
+        self.failed_at[seq] = last_word + 1 + self.channel.latency + skew
+
     def _payload(self, parsed, clean, arrival, first_word):
         seq = parsed.seq
         body = clean[0:2] + clean[6:242]
         self._retire_acks(first_word)
         if seq == self.next_seq:
+            if self.goback_next == seq:
+                self.goback_next = None
             self.counts["new_payload"] += 1
             self.payload_times.append(arrival)
             self.sent_payload[seq] = body
@@ -319,11 +346,40 @@ class LaneMonitor:
             self._decode_wire(parsed)
             return
         self.counts["replayed"] += 1
+        self._classify_replay(seq)
         if seq_diff(seq, self.acked) >= seq_diff(self.next_seq, self.acked):
             self.fail(f"payload {seq} replayed after its ACK or never sent (A={self.acked}, N={self.next_seq})")
             return
         if self.sent_payload.get(seq) != body:
             self.fail(f"replay of {seq} differs from the original")
+
+    def _classify_replay(self, seq):
+        """Counts a replayed flit as part of a go-back or as a selective replay. A go-back starts at a
+        delivered go-back NAK, or at A with no selective NAK for it (the replay timer), and owns every
+        later replay up to N, since covered selective replays are dropped."""
+        counts = self.counts
+        running = self.goback_next
+        if running is not None and seq_diff(seq, running) < seq_diff(self.next_seq, running):
+            counts["goback_flits"] += 1
+        elif seq in self.goback_starts or (seq == self.acked and seq not in self.nak_requests):
+            self._log_goback(seq)
+            counts["goback_replays"] += 1
+            counts["goback_flits"] += 1
+            self.goback_starts.discard(seq)
+        else:
+            counts["selective_replays"] += 1
+            self.nak_requests.discard(seq)
+            return
+        self.goback_next = seq_add(seq, 1)
+        if self.goback_next == self.next_seq:
+            self.goback_next = None
+
+    def _log_goback(self, seq):
+        since = self.cycle + LANE_LATENCY - 800
+        events = ", ".join(
+            f"{cycle} {what} {number}{'' if good else ' (bad)'}" for cycle, what, number, good in self.recent if cycle >= since
+        )
+        self.log.info(f"{self.name}: go-back replay from {seq} at {self.cycle + LANE_LATENCY}, after: {events}")
 
     def _decode_wire(self, parsed):
         records = framing.read_directory(parsed.payload_dwords, parsed.records)
@@ -368,8 +424,11 @@ class LaneMonitor:
             if seq_diff(control.seq, self.acked) < window:
                 self.ack_times.append((arrival, control.seq))
                 self._early(control.seq)
+                self.goback_starts.add(control.seq)
         elif control.kind == KIND_NAK:
             self.counts["naks_delivered"] += 1
+            if seq_diff(control.seq, self.acked) < seq_diff(self.next_seq, self.acked):
+                self.nak_requests.add(control.seq)
 
     def _check_link_control(self, control, arrival):
         """The receiver of this direction's far end sends link control about our flits."""
@@ -398,11 +457,9 @@ class LaneMonitor:
             codeword = bytes(clean[p] for p in positions)
             if bytes(self.codec.encode(codeword[:-2])) != codeword:
                 self.fail(f"codeword {index} check symbols disagree with reedsolo")
-        if self.counts["flits"] % self.GALOIS_SAMPLE == 1:
-            for index in range(3):
-                self.galois_rows[index].append([clean[p] for p in fec.CODEWORD_INDICES[index]])
+            self.galois_rows[index].add(codeword)
 
-    def _check_correction(self, received, judged):
+    def _check_correction(self, received, clean, judged):
         for index in range(3):
             positions = fec.CODEWORD_INDICES[index]
             codeword = bytes(received[p] for p in positions)
@@ -416,10 +473,12 @@ class LaneMonitor:
                 self.fail(f"codeword {index}: model and reedsolo disagree on correctability")
             elif ours_ok and bytes(judged.flit[p] for p in positions) != reference:
                 self.fail(f"codeword {index}: model and reedsolo correct differently")
-            self.correction_rows.append((index, list(codeword), ours_ok))
+            # galois takes the codewords that were hit, since it is slow
+            if any(received[p] != clean[p] for p in positions):
+                self.correction_rows[(index, codeword)] = ours_ok
 
     def finish_galois(self):
-        """Cross-check sampled flits and every correction with galois."""
+        """Cross-check every encoded codeword and every correction with galois."""
         if self.check_galois is None:
             return
         self.check_galois(self)
@@ -466,25 +525,57 @@ def judged_uncorrectable(received, index):
 
 
 def galois_checker():
+    import time
+
     import numpy as np
 
     from model.references import galois_rs
 
     field, code = galois_rs()
+    # Per codeword, galois takes about 2 ms to encode and 40 ms to decode when it calculates in
+    # Python, and 10 ms to decode once compiled, but compiling costs about 25 s. We compile only
+    # when that is cheaper for the rows at hand.
+    compiled = []
+
+    def choose_mode(encodes, decodes):
+        if compiled or 0.002 * encodes + 0.040 * decodes < 25 + 0.010 * decodes:
+            return
+        field.compile("jit-lookup")
+        compiled.append(True)
 
     def check(monitor):
+        started = time.monotonic()
+        encodes = sum(len(rows) for rows in monitor.galois_rows.values())
+        choose_mode(encodes, len(monitor.correction_rows))
+
+        # encoding
         for index, rows in monitor.galois_rows.items():
             if not rows:
                 continue
-            array = np.array(rows)
-            if not np.array_equal(np.array(code.encode(field(array[:, :-2]))), array):
-                monitor.fail(f"codeword {index} check symbols disagree with galois")
-        for index, codeword, ours_ok in monitor.correction_rows[:200]:
-            decoded, count = code.decode(field(codeword), output="codeword", errors=True)
-            galois_ok = int(count) > 0 or (int(count) == 0 and fec.syndromes(codeword) == (0, 0))
-            if galois_ok != ours_ok:
-                monitor.fail(f"codeword {index}: model and galois disagree on correctability")
-            elif ours_ok and [int(v) for v in np.array(decoded)] != fec.decode_codeword(codeword)[0]:
-                monitor.fail(f"codeword {index}: model and galois correct differently")
+            array = np.array([list(row) for row in sorted(rows)])
+            encoded = np.array(code.encode(field(array[:, :-2])))
+            for row in np.flatnonzero((encoded != array).any(axis=1))[:3]:
+                monitor.fail(f"codeword {index} check symbols disagree with galois: {bytes(array[row]).hex()}")
+
+        # corrections, batched by codeword length
+        by_length = {}
+        for (index, codeword), ours_ok in monitor.correction_rows.items():
+            by_length.setdefault(len(codeword), []).append((index, codeword, ours_ok))
+        for rows in by_length.values():
+            array = np.array([list(codeword) for _, codeword, _ in rows])
+            decoded, counts = code.decode(field(array), output="codeword", errors=True)
+            decoded = np.array(decoded)
+            for (index, codeword, ours_ok), fixed, count in zip(rows, decoded, np.array(counts)):
+                count = int(count)
+                galois_ok = count > 0 or (count == 0 and fec.syndromes(codeword) == (0, 0))
+                if galois_ok != ours_ok:
+                    monitor.fail(f"codeword {index}: model and galois disagree on correctability")
+                elif ours_ok and [int(v) for v in fixed] != fec.decode_codeword(codeword)[0]:
+                    monitor.fail(f"codeword {index}: model and galois correct differently")
+        monitor.galois_summary = (
+            f"{encodes} codewords encoded and {len(monitor.correction_rows)} corrections checked with galois "
+            f"in {time.monotonic() - started:.1f} s{' (compiled)' if compiled else ''}"
+        )
+        monitor.log.info(f"{monitor.name}: {monitor.galois_summary}")
 
     return check
