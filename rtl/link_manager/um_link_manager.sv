@@ -314,6 +314,7 @@ module um_link_manager
       .param(param_q),
       .require_usable(state != LINK_UP),
       .clear(enter_lock || going_up),
+      .clear_state(state == LINK_EXCHANGE && next_state == LINK_CHECK),
       .exchange_valid(far_valid),
       .far_lane_good,
       .far_session,

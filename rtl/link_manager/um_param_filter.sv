@@ -1,10 +1,10 @@
 // Far-end parameter blocks, used only once two consecutive blocks agree.
-// Every param_valid block is compared with the one before it. While
-// require_usable is set (outside up) a block whose state is not exchange,
-// check or up breaks the chain for the lane mask, session flag and expected
-// number, which are taken together from a pair that agrees on all three. The
-// state and ready bit are taken from any two consecutive blocks that agree on
-// them, so a far end that fell back to lock is seen in check too.
+// Outside up, a block whose state is not exchange, check or up breaks the
+// chain for the lane mask, session flag and expected number, which are taken
+// together from one agreeing pair. The state and ready bit come from any two
+// consecutive blocks, so a far end that fell back to lock is seen in check.
+// They are forgotten on entering check, because a far end that locked late
+// can complete our exchange one period after its lock blocks last agreed.
 module um_param_filter
   import um_pkg::*;
 (
@@ -15,6 +15,7 @@ module um_param_filter
     input param_block_t param,
     input logic         require_usable,
     input logic         clear,
+    input logic         clear_state,
 
     output logic                        exchange_valid,
     output logic        [NUM_LANES-1:0] far_lane_good,
@@ -77,7 +78,7 @@ module um_param_filter
 
   // Last block of any state
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear || clear_state) begin
       previous_any_valid <= 1'b0;
       previous_state     <= LINK_DISABLED;
       previous_ready     <= 1'b0;
@@ -90,7 +91,7 @@ module um_param_filter
 
   // State and ready
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || clear || clear_state) begin
       far_state_valid <= 1'b0;
       far_state       <= LINK_DISABLED;
       far_ready_valid <= 1'b0;

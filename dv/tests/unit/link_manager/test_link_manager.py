@@ -16,6 +16,7 @@ from link_model import (
     FAILED,
     FLIT_CYCLES,
     LOCK,
+    LOCK_CYCLES,
     RETRAIN,
     RETRAIN_CYCLES,
     SETTLE_CYCLES,
@@ -200,6 +201,7 @@ class Env:
         self.rst_n = 1
         self.config_dirty = False
         self.far_block_override = None
+        self.far_blocks = []
 
     def write(self, name, value):
         if self.written.get(name) != value:
@@ -302,6 +304,7 @@ class Env:
             self.to_far.append((now + LATENCY, "block", Block.unpack(int(dut.local_param.value))))
         if now % BLOCK_PERIOD == FAR_BLOCK_PHASE and self.far.state != DISABLED:
             block = self.far_block_override or self.far.block()
+            self.far_blocks.append((now, block))
             self.to_dut.append((now + LATENCY, "block", block))
 
         # Flits at the width of each transmitter
@@ -695,6 +698,32 @@ async def check_sees_far_lock(dut):
     await env.wait_state(LOCK, 4 * BLOCK_PERIOD)
     assert env.now - mark <= 3 * BLOCK_PERIOD + 16, env.now - mark
     assert not env.link_ups
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def check_after_late_far_lock(dut):
+    """The far end locks late and spends one block period in exchange. Its earlier lock blocks
+    agreed, but that state is older than the DUT's check, so the DUT goes from check to up."""
+    env = await start(dut)
+    env.far_rx.dead = 0xF
+    await env.wait_state(EXCHANGE, 6 * BLOCK_PERIOD)
+    await env.run(3 * BLOCK_PERIOD)
+    assert env.dut_state == EXCHANGE and env.far.state == LOCK
+
+    # The far lanes come good just after its own block, so it sends exactly one exchange block
+    good_phase = (FAR_BLOCK_PHASE + 280) % BLOCK_PERIOD
+    release = (good_phase - LOCK_CYCLES - 1) % BLOCK_PERIOD
+    await env.run(BLOCK_PERIOD, until=lambda: env.now % BLOCK_PERIOD == release)
+    env.far_rx.dead = 0
+    mark = env.now
+    await bring_up(env, limit=8 * BLOCK_PERIOD)
+    far_states = [block.state for when, block in env.far_blocks if when > mark]
+    names = [STATE_NAMES[state] for state in far_states]
+    assert far_states.count(EXCHANGE) == 1, names
+    assert far_states[far_states.index(EXCHANGE) - 1 : far_states.index(EXCHANGE) + 2] == [LOCK, EXCHANGE, CHECK], names
+    states = env.states_since(mark)
+    assert states == [CHECK, UP], [STATE_NAMES[state] for state in states]
+    assert len(env.link_ups) == 1
 
 
 async def expect_retrain(env, trigger, label):
