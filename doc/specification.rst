@@ -388,22 +388,22 @@ Transmitter rules
 
 For a received ACK or NAK number ``x``, let ``d = (x - A) mod 1024`` and ``o = N - A``.
 
-==============================================  ===============================================================
-Event                                           Transmitter action
-==============================================  ===============================================================
-ACK ``x`` with ``d < o``                        free every flit up to ``x`` (``A = x + 1``), restart the replay
-                                                timer, clear the replay count
-ACK ``x = A - 1``                               nothing
-ACK ``x = N``                                   protocol error, counted, otherwise ignored
-selective NAK ``x`` with ``d < o``              queue ``x`` for one replay unless it is queued or recently
-                                                replayed. Nothing is freed
-go-back NAK ``x`` with ``d < o``                free every flit before ``x``, replay ``x .. N-1`` in order, drop
-                                                queued selective replays that it covers. A repeat for the
-                                                go-back in progress (same ``x``) is ignored
-any other ACK or NAK                            ignored and counted
-replay timer expires with flits outstanding     go-back replay from ``A``, counted as a replay time-out
-replays of flit ``A`` reach ``LIMITS.ESCALATE`` ask the link manager to retrain. Ignored repeats do not count
-==============================================  ===============================================================
+================================================  ===============================================================
+Event                                             Transmitter action
+================================================  ===============================================================
+ACK ``x`` with ``d < o``                          free every flit up to ``x`` (``A = x + 1``), restart the replay
+                                                  timer, clear the replay count
+ACK ``x = A - 1``                                 nothing
+ACK ``x = N``                                     protocol error, counted, otherwise ignored
+selective NAK ``x`` with ``d < o``                queue ``x`` for one replay unless it is queued or recently
+                                                  replayed. Nothing is freed
+go-back NAK ``x`` with ``d < o``                  free every flit before ``x``, replay ``x .. N-1`` in order, drop
+                                                  queued selective replays that it covers. A repeat for the
+                                                  go-back in progress (same ``x``) is ignored
+any other ACK or NAK                              ignored and counted
+replay timer expires with flits outstanding       go-back replay from ``A``, counted as a replay time-out
+replays of flit ``A`` reach ``LIMITS.ESCALATE``   ask the link manager to retrain. Ignored repeats do not count
+================================================  ===============================================================
 
 The replay timer (``REPLAY_TIMER.REPLAY``, 1,024 cycles by default) runs while the link is up
 and flits are outstanding, and restarts on an ACK that frees flits and on every go-back start. At
@@ -490,12 +490,23 @@ lanes marked bad for degrade.
 Exchange
 ~~~~~~~~
 
+Every transmitting lane carries the same parameter block in a block period, and the receiver
+takes one of them per period. The first good block of a period (correct marker, CRC-8 and lane
+number at the lane's block position) opens a window of 18 cycles, which covers the 16-cycle skew
+limit. At the end of the window the receiver takes the block of the lowest-numbered logical lane
+that is good at that moment and delivered a good block in the window. Blocks on the other lanes
+are neither compared nor used. A period in which no good lane delivered a good block yields no
+block, and the next block taken counts as consecutive to the last one. For example, while lane 0
+is good, a block altered on lane 2 alone is never used, even when it passes its CRC-8, and a
+block altered the same way on all four lanes is taken from lane 0.
+
 A field of the far end's parameter block is used only when two consecutive blocks agree on it.
 The lane mask, session flag and expected number are taken together, from two consecutive blocks
 that agree on all three and whose state field is exchange, check or up (outside up, a block in
 any other state breaks the chain). The state and ready fields are taken from any two consecutive
 blocks that agree on them. Everything taken from the far end is forgotten on entering lock and
-on entering up. Once the lane mask, session and expected number are known, the session rule is
+on entering up, and the state and ready fields are also forgotten on entering check (see `Check
+and link-up`_). Once the lane mask, session and expected number are known, the session rule is
 applied:
 
 * If this side has a session and the far end has none, the far end was reset. This side ends its
@@ -538,15 +549,45 @@ Check and link-up
 ~~~~~~~~~~~~~~~~~
 
 In check the transmitter sends control flits at the chosen width, and the receiver counts good
-control flits in a row (a bad flit restarts the count). A side in check returns to lock when the
-far end's blocks show lock, retrain, disabled or failed. After ``LIMITS.CHECK_PASS`` of them the side's own check has passed and
-its blocks carry ``ready``. A side goes up when its own check has passed and the far end's
-blocks report ready or the up state, or when it receives a good idle or payload flit, which only
-an up side sends.
+control flits in a row (a bad flit restarts the count). After ``LIMITS.CHECK_PASS`` of them the
+side's own check has passed and its blocks carry ``ready``. A side goes up when its own check has
+passed and the far end's blocks report ready or the up state, or when it receives a good idle or
+payload flit, which only an up side sends.
+
+A side in check returns to lock when the far end's blocks show lock, retrain, disabled or
+failed. A block that shows exchange does not end the check. The far end's state and ready fields
+are forgotten on entering check, so only two consecutive blocks received in check can end it or
+report ready. A state agreed before check can be out of date. For example, B locks late and A
+waits in exchange, receiving B's lock blocks, which agree. B then spends one block period in
+exchange, and A completes its exchange on B's one exchange block and the check block after it.
+Neither of the last two pairs agrees on the state, so without this rule A would still read B's
+state as lock and leave check at once.
 
 At link-up the transmitter frees every flit before the far end's advertised expected number
 (taken from its blocks in exchange or check) and starts a go-back replay from it. While up, the
 far end's advertised number and session flag are ignored.
+
+Widths that differ
+~~~~~~~~~~~~~~~~~~
+
+The two sides normally choose the same width, because they use the same two masks. They can
+differ when one side has taken a wrong mask, for example from two agreeing blocks that were
+altered on every lane and still pass their CRC-8. Each side then checks at its own width, its
+control flits reach the far receiver at the wrong width and fail the FEC or the CRC, and neither
+check passes. The lane sets are not chosen again in check, and the far end's blocks show check,
+which does not end a check, so both sides stay in check until one of them reaches its training
+time-out. That side returns to lock for one cycle, because its lanes are still good, and moves on
+to exchange. Its blocks never show lock twice in a row, so the far end stays in check. The side
+takes the far end's lane mask afresh from two agreeing blocks, which the far end sends from
+check, and returns to check with new lane sets. Once the new width matches the far end's, both
+checks pass and the link comes up. Otherwise the other side reaches its own time-out and does the
+same.
+
+Example: A entered exchange first, and two altered blocks on all lanes then tell A that B
+receives only lanes 0-1. A checks at x2 on lanes 0-1 while B, which has A's true mask, checks at
+x4. A's time-out expires first (16,384 cycles after it entered exchange, by default). A goes
+through lock to a new exchange, takes B's true mask from B's check blocks and checks at x4, and
+then both sides come up at x4.
 
 Retrain
 ~~~~~~~
