@@ -567,27 +567,38 @@ At link-up the transmitter frees every flit before the far end's advertised expe
 (taken from its blocks in exchange or check) and starts a go-back replay from it. While up, the
 far end's advertised number and session flag are ignored.
 
-Widths that differ
-~~~~~~~~~~~~~~~~~~
+Lane sets that differ
+~~~~~~~~~~~~~~~~~~~~~
 
-The two sides normally choose the same width, because they use the same two masks. They can
+The two sides normally choose the same lanes, because they use the same two masks. They can
 differ when one side has taken a wrong mask, for example from two agreeing blocks that were
-altered on every lane and still pass their CRC-8. Each side then checks at its own width, its
-control flits reach the far receiver at the wrong width and fail the FEC or the CRC, and neither
-check passes. The lane sets are not chosen again in check, and the far end's blocks show check,
-which does not end a check, so both sides stay in check until one of them reaches its training
-time-out. That side returns to lock for one cycle, because its lanes are still good, and moves on
-to exchange. Its blocks never show lock twice in a row, so the far end stays in check. The side
-takes the far end's lane mask afresh from two agreeing blocks, which the far end sends from
-check, and returns to check with new lane sets. Once the new width matches the far end's, both
-checks pass and the link comes up. Otherwise the other side reaches its own time-out and does the
-same.
+altered on every lane and still pass their CRC-8. Each side then checks with its own lane sets,
+its control flits reach the far receiver at the wrong width or on the wrong lanes and fail the
+FEC or the CRC, and neither check passes. The lane sets are not chosen again in check, and a far
+end in check does not end a check. The lanes end it instead.
 
-Example: A entered exchange first, and two altered blocks on all lanes then tell A that B
-receives only lanes 0-1. A checks at x2 on lanes 0-1 while B, which has A's true mask, checks at
-x4. A's time-out expires first (16,384 cycles after it entered exchange, by default). A goes
-through lock to a new exchange, takes B's true mask from B's check blocks and checks at x4, and
-then both sides come up at x4.
+At least one side has active receive lanes that the other side does not transmit on (the wider
+side, when the widths differ). Those lanes carry no blocks, because a side in check idles every
+lane outside its transmit set. They unlock after ``LIMITS.LOCK_MISS`` missed blocks (at once, if
+the PHY drops signal detect on an idle lane), and the loss of an active lane returns this first
+side to lock. Two of its lock blocks, received in check, return the other side to lock as well.
+The other side moves on to exchange in the next cycle, because its own lanes are still good, and
+from then on sends blocks on every allowed lane. The lost lanes relock on them, and the first
+side moves to exchange with every allowed lane good. Both sides then choose their lanes again
+from the true masks. The training time-out ends a check that nothing else ends first.
+
+The first side's relock races the four block periods after which lock moves on without every
+allowed lane. Up to two block periods pass before the other side has two lock blocks, and up to
+two more before the lost lanes have received two blocks, so the lanes can miss the 4,100 cycles.
+The first side then freezes a narrower mask and the link comes up at the narrower width, which
+both sides agree on, until the next retrain.
+
+Example: A and B leave reset together, A enters exchange first, and two altered blocks on all
+lanes then tell A that B receives only lanes 0-1. A checks at x2 on lanes 0-1 and B at x4. Lanes
+2-3 carry no blocks from A, so B unlocks them after four missed blocks and returns to lock. About
+two block periods later A has seen two of B's lock blocks and goes through lock to exchange, and
+B's lanes 2-3 relock on A's blocks just inside B's four block periods in lock. Both sides check
+at x4 and come up.
 
 Retrain
 ~~~~~~~
