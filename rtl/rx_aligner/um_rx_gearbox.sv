@@ -155,12 +155,13 @@ module um_rx_gearbox
   assign slot_active = word_flit && data_word;
   assign slot_continues = slot_active && ((word_index & word_mask) != word_mask);
 
+  // The beat register doubles as the staging of a part beat. Consumers sample beat_data only with
+  // beat_valid, in the cycle after its last word was merged, so it needs no copy of its own.
   always_ff @(posedge clk) begin
     partial <= merged;
-    if (beat_complete) begin
-      beat_data <= merged;
-    end
   end
+
+  assign beat_data = partial;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
