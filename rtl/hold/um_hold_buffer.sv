@@ -70,6 +70,7 @@ module um_hold_buffer
   logic                                read_landing;
   logic                                read_first;
   logic                                read_last;
+  slot_t                               read_slot;
   logic       [RECORD_COUNT_WIDTH-1:0] read_record_count;
   directory_t                          read_directory;
   logic       [        BEAT_WIDTH-1:0] read_data;
@@ -215,11 +216,16 @@ module um_hold_buffer
   always_ff @(posedge clk) begin
     if (fetch_ram) begin
       read_first <= fetch_beat == '0;
-      read_last <= fetch_last;
-      read_record_count <= slot_record_count[release_slot];
-      read_directory <= slot_directory[release_slot];
+      read_last  <= fetch_last;
+      read_slot  <= release_slot;
     end
   end
+
+  // We look the sideband up as the beat lands rather than copying it at the read. The slot
+  // cannot be rewritten in between, because any other flit for it lies a whole buffer ahead of
+  // R, outside the receive checker's window.
+  assign read_record_count = slot_record_count[read_slot];
+  assign read_directory = slot_directory[read_slot];
 
   // Output queue
   always_comb begin
