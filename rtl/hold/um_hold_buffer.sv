@@ -70,7 +70,7 @@ module um_hold_buffer
   logic                                read_landing;
   logic                                read_first;
   logic                                read_last;
-  slot_t                               read_slot;
+  logic       [        HOLD_FLITS-1:0] read_select;
   logic       [RECORD_COUNT_WIDTH-1:0] read_record_count;
   directory_t                          read_directory;
   logic       [        BEAT_WIDTH-1:0] read_data;
@@ -216,16 +216,25 @@ module um_hold_buffer
   always_ff @(posedge clk) begin
     if (fetch_ram) begin
       read_first <= fetch_beat == '0;
-      read_last  <= fetch_last;
-      read_slot  <= release_slot;
+      read_last <= fetch_last;
+      read_select <= '0;
+      read_select[release_slot] <= 1'b1;
     end
   end
 
   // We look the sideband up as the beat lands rather than copying it at the read. The slot
   // cannot be rewritten in between, because any other flit for it lies a whole buffer ahead of
-  // R, outside the receive checker's window.
-  assign read_record_count = slot_record_count[read_slot];
-  assign read_directory = slot_directory[read_slot];
+  // R, outside the receive checker's window. The one-hot select keeps the lookup an AND-OR.
+  always_comb begin
+    read_record_count = '0;
+    read_directory = '0;
+    for (int unsigned slot = 0; slot < HOLD_FLITS; slot++) begin
+      if (read_select[slot]) begin
+        read_record_count = read_record_count | slot_record_count[slot];
+        read_directory = read_directory | slot_directory[slot];
+      end
+    end
+  end
 
   // Output queue
   always_comb begin
