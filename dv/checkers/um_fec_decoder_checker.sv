@@ -68,63 +68,86 @@ module um_fec_decoder_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Input framing
   a_first_starts_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> !in_flit);
+  assert property (@(posedge clk) disable iff (!checking) in_valid && in_first |-> !in_flit);
   a_beat_inside_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_first |-> in_flit);
+  assert property (@(posedge clk) disable iff (!checking) in_valid && !in_first |-> in_flit);
   a_last_is_beat_seven :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       in_valid |-> in_last == (in_beat == BEAT_INDEX_WIDTH'(LAST_BEAT)));
 
   // Raw tap
   a_raw_tap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       raw_valid == in_valid && (!in_valid ||
       (raw_data == in_data && raw_first == in_first && raw_last == in_last)));
 
   // One result per flit, a fixed time after its last raw beat
   a_result_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       in_valid && in_last |-> ##RESULT_LATENCY result_valid);
   a_result_only_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) result_valid |-> $past(
       in_valid && in_last, RESULT_LATENCY
   ));
 
   // A correction names a byte of its own codeword; no correction carries a value of zero
   for (genvar codeword = 0; codeword < FEC_CODEWORDS; codeword++) begin : g_result
     a_fixed_in_codeword :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         result_valid && result_fixed[codeword] |->
         32'(result_position[codeword]) % FEC_CODEWORDS == codeword &&
         result_value[codeword] != 8'd0);
     a_unfixed_is_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         result_valid && !result_fixed[codeword] |->
         result_value[codeword] == 8'd0 && result_position[codeword] == 8'd0);
   end
 
   // Buffer: a beat never lands on a slot whose earlier beat is still untaken
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       in_valid |-> !slot_full[write_half][in_beat] || same_slot_taken);
   a_results_fit_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) results_waiting <= 2'(HALVES));
+  assert property (@(posedge clk) disable iff (!checking) results_waiting <= 2'(HALVES));
 
   // Corrected beats: in flit order, from the cycle of their result on, held until taken
   a_beat_after_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid |-> results_waiting != '0 || result_valid);
   a_beat_framing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid |-> beat_first == (read_beat == '0) &&
       beat_last == (read_beat == BEAT_INDEX_WIDTH'(LAST_BEAT)));
   a_beat_slot_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid |-> slot_full[read_half][read_beat]);
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid && !beat_ready |=> beat_valid && $stable(
       beat_data
   ) && $stable(

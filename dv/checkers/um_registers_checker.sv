@@ -24,32 +24,57 @@ module um_registers_checker
     $error("counter registers are not contiguous");
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // APB protocol
   ready_in_access_only :
-  assert property (@(posedge clk) apb_pready |-> apb_psel && apb_penable && rst_n);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      apb_pready |-> apb_psel && apb_penable && rst_n);
   ready_in_every_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!checking) apb_psel && apb_penable |-> apb_pready);
   error_with_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!reset_seen) apb_pslverr |-> apb_pready);
   read_data_quiet :
-  assert property (@(posedge clk) !(apb_pready && !apb_pwrite) |-> apb_prdata == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !(apb_pready && !apb_pwrite) |-> apb_prdata == '0);
   enable_after_setup :
-  assume property (@(posedge clk) disable iff (!rst_n)
+  assume property (@(posedge clk) disable iff (!checking)
       apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
   // Reset
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && !irq);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !apb_pready && !irq);
 
   // Pulses last one cycle
   restart_single :
-  assert property (@(posedge clk) disable iff (!rst_n) link_restart |=> !link_restart);
+  assert property (@(posedge clk) disable iff (!checking) link_restart |=> !link_restart);
   retrain_single :
-  assert property (@(posedge clk) disable iff (!rst_n) retrain_request |=> !retrain_request);
+  assert property (@(posedge clk) disable iff (!checking) retrain_request |=> !retrain_request);
 
   // Level interrupt
   irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (!checking) irq == |(irq_status & irq_enable));
 
 endmodule
 

@@ -149,124 +149,147 @@ module um_replay_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Window
   window_bounded :
-  assert property (@(posedge clk) !rst_n || window_count <= Depth);
+  assert property (@(posedge clk) !checking || window_count <= Depth);
 
   full_at_depth :
-  assert property (@(posedge clk) !rst_n || window_count != Depth || full);
+  assert property (@(posedge clk) !checking || window_count != Depth || full);
 
   freed_only_by_ack_goback_or_link_up :
-  assert property (@(posedge clk) !rst_n || oldest == oldest_before || free_allowed);
+  assert property (@(posedge clk) !checking || oldest == oldest_before || free_allowed);
 
   freed_inside_old_window :
   assert property (@(posedge clk)
-      !rst_n || !free_allowed || oldest == '0 || (oldest - oldest_before) <= window_before);
+      !checking || !free_allowed || oldest == '0 || (oldest - oldest_before) <= window_before);
 
   // Writes: a slot is written only while it is being filled, never while valid or read
   write_starts_outside_window :
-  assert property (@(posedge clk) !rst_n || !(write_valid && write_first) || window_count < Depth);
+  assert property (@(posedge clk) !checking || !(write_valid && write_first) || window_count < Depth);
 
   write_not_into_read_slot :
   assert property (@(posedge clk)
-      !rst_n || !(write_valid && write_first)
+      !checking || !(write_valid && write_first)
       || !(stream_reading && SlotBits'(stream_seq) == SlotBits'(next)));
 
   ram_write_only_while_filling :
-  assert property (@(posedge clk) !rst_n || !ram_write || filling[ram_slot]);
+  assert property (@(posedge clk) !checking || !ram_write || filling[ram_slot]);
 
   ram_write_not_under_stream :
   assert property (@(posedge clk)
-      !rst_n || !ram_write || !(stream_reading && ram_slot == SlotBits'(stream_seq)));
+      !checking || !ram_write || !(stream_reading && ram_slot == SlotBits'(stream_seq)));
 
   ram_write_not_into_window :
   assert property (@(posedge clk)
-      !rst_n || !ram_write || !ram_slot_in_window
+      !checking || !ram_write || !ram_slot_in_window
       || (ram_slot == SlotBits'(next - 1'b1) && filling[ram_slot]));
 
   ram_read_after_queued_write :
-  assert property (@(posedge clk) !rst_n || !read_go || !read_hazard);
+  assert property (@(posedge clk) !checking || !read_go || !read_hazard);
 
   write_buffer_no_overflow :
-  assert property (@(posedge clk) !rst_n || !(write_count == 2'd2 && write_push && !ram_write));
+  assert property (@(posedge clk) !checking || !(write_count == 2'd2 && write_push && !ram_write));
 
   write_framing :
   assert property (@(posedge clk)
-      !rst_n || !write_valid
+      !checking || !write_valid
       || ((write_first == (write_beats == '0)) && (write_last == (write_beats == LastWriteBeat))));
 
   write_flags_qualified :
-  assert property (@(posedge clk) !rst_n || write_valid || !(write_first || write_last));
+  assert property (@(posedge clk) !checking || write_valid || !(write_first || write_last));
 
   // Offer and stream
   offer_inside_window :
   assert property (@(posedge clk)
-      !rst_n || !replay_pending || (replay_seq - oldest) < window_count);
+      !checking || !replay_pending || (replay_seq - oldest) < window_count);
 
   goback_offer_is_next :
   assert property (@(posedge clk)
-      !rst_n || !(replay_pending && offer_goback) || (goback_active && replay_seq == goback_next));
+      !checking || !(replay_pending && offer_goback) || (goback_active && replay_seq == goback_next));
 
   goback_next_inside_window :
   assert property (@(posedge clk)
-      !rst_n || !goback_active || (goback_next - oldest) < window_count);
+      !checking || !goback_active || (goback_next - oldest) < window_count);
 
   start_only_when_offered :
-  assert property (@(posedge clk) !rst_n || !replay_start || replay_pending);
+  assert property (@(posedge clk) !checking || !replay_start || replay_pending);
 
   start_at_flit_boundary :
   assert property (@(posedge clk)
-      !rst_n || !replay_start || !stream_active
+      !checking || !replay_start || !stream_active
       || (replay_beat_valid && replay_beat_ready && replay_beat_last));
 
   replay_beats_contiguous :
-  assert property (@(posedge clk) !rst_n || !stream_active || replay_beat_valid);
+  assert property (@(posedge clk) !checking || !stream_active || replay_beat_valid);
 
   replay_beats_only_in_stream :
-  assert property (@(posedge clk) !rst_n || stream_active || !replay_beat_valid);
+  assert property (@(posedge clk) !checking || stream_active || !replay_beat_valid);
 
   replay_last_on_final_beat :
   assert property (@(posedge clk)
-      !rst_n || !replay_beat_valid || (replay_beat_last == (stream_beat == LastBeat)));
+      !checking || !replay_beat_valid || (replay_beat_last == (stream_beat == LastBeat)));
 
   ring_accounting :
   assert property (@(posedge clk)
-      !rst_n || stream_active || 4'(prefetch_issued) == 4'(ring_reserved));
+      !checking || stream_active || 4'(prefetch_issued) == 4'(ring_reserved));
 
   ring_accounting_stream :
   assert property (@(posedge clk)
-      !rst_n || !stream_active
+      !checking || !stream_active
       || 4'(stream_issued - stream_word) + 4'(prefetch_issued) == 4'(ring_reserved));
 
   prefetch_after_stream_reads :
-  assert property (@(posedge clk) !rst_n || !stream_reading || prefetch_issued == '0);
+  assert property (@(posedge clk) !checking || !stream_reading || prefetch_issued == '0);
 
   // Events and escalation
   escalate_is_counted :
-  assert property (@(posedge clk) !rst_n || escalate == events.replay_escalation);
+  assert property (@(posedge clk) !checking || escalate == events.replay_escalation);
 
   events_own_fields_only :
-  assert property (@(posedge clk) !rst_n || other_events == '0);
+  assert property (@(posedge clk) !checking || other_events == '0);
 
   // Properties over more than one cycle. The formal front end takes one expression per
   // assertion, so these stay in simulation only.
 `ifndef UM_FORMAL
   replay_first_beat_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |=> replay_beat_valid);
+  assert property (@(posedge clk) disable iff (!checking) replay_start |=> replay_beat_valid);
 
   queue_empty_after_goback :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(goback_active) |-> queued == '0);
+  assert property (@(posedge clk) disable iff (!checking) $rose(goback_active) |-> queued == '0);
 
   discard_only_at_session_end :
-  assert property (@(posedge clk) disable iff (!rst_n) events.retry_discarded != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) events.retry_discarded != '0 |-> $past(
       session_end
   ));
 
   abandoned_write_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) write_abandoned |-> !$past(write_last));
+  assert property (@(posedge clk) disable iff (!checking) write_abandoned |-> !$past(write_last));
 
   count_cleared_by_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       ack_in_window && !link_up && !retrain && !session_end |=> replay_count == '0);
 `endif
 

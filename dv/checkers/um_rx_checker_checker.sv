@@ -41,79 +41,95 @@ module um_rx_checker_checker
   assign behind_expected   = expected_seq - release_seq;
   assign ahead_of_expected = highest_seq - expected_seq;
 
-  // Every property is evaluated once at time zero, with random register values and
-  // before the testbench drives the reset, so that instant is skipped.
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
 
   // The raw CRC is ready in the cycle of the decoder's result
   a_crc_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) result_valid |-> $past(
-      crc_last_stage
-  ));
+  assert property (@(posedge clk) disable iff (!checking) result_valid |-> $past(crc_last_stage));
 
   // Corrected beats: a flit's beats are there once its verdict is out, and the next verdict
   // finds the stream idle
   a_beats_present :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       stream_active || disposition.valid |-> beat_valid);
   a_ready_only_streaming :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_ready == (stream_active || disposition.valid));
   a_stream_free :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      disposition.valid |-> !stream_active);
+  assert property (@(posedge clk) disable iff (!checking) disposition.valid |-> !stream_active);
 
   // Nothing but a good payload flit is written to the hold buffer
   a_write_good_only :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       disposition.valid && disposition.write |-> report.received && !report.bad_flit);
   a_write_streaming :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid |-> stream_write || disposition.write);
   a_write_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && !write_last |=> write_valid && !write_first && $stable(
       write_seq
   ));
   a_write_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && write_first |-> (write_seq - release_seq) < WINDOW_SEQ);
 
   // Drop and restart never meet a flit being written
   a_drop_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       drop_beyond_gap |-> !write_valid && !stream_write);
   a_restart_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       session_restart |-> !write_valid && !stream_write && session_end);
 
   // R <= E <= H within one window
   a_expected_window :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) behind_expected <= WINDOW_SEQ);
+  assert property (@(posedge clk) disable iff (!checking) behind_expected <= WINDOW_SEQ);
   a_highest_window :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      ahead_of_expected <= WINDOW_SEQ);
+  assert property (@(posedge clk) disable iff (!checking) ahead_of_expected <= WINDOW_SEQ);
   a_expected_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !held[slot_t'(expected_seq)]);
+  assert property (@(posedge clk) disable iff (!checking) !held[slot_t'(expected_seq)]);
   a_queue_marked :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (pending & ~marked) == '0);
+  assert property (@(posedge clk) disable iff (!checking) (pending & ~marked) == '0);
 
   // Link control out is always legal, and taken at most once per flit
   a_lc_kind :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tx_lc_kind != LC_NONE);
+  assert property (@(posedge clk) disable iff (!checking) tx_lc_kind != LC_NONE);
   a_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) tx_lc_taken |=> !tx_lc_taken);
+  assert property (@(posedge clk) disable iff (!checking) tx_lc_taken |=> !tx_lc_taken);
 
   // A lane is charged only for a rejected flit, and such a flit credits no corrected bytes
   a_lane_charge_rejected :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       report.lane_uncorrectable != '0 |-> report.uncorrectable || report.crc_error);
   a_lane_charge_not_credited :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       report.lane_uncorrectable != '0 |-> report.lane_corrected == '0);
 
   // Link control in only from good idle and payload flits
   a_rx_lc_good :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) rx_lc_valid |-> good_traffic);
+  assert property (@(posedge clk) disable iff (!checking) rx_lc_valid |-> good_traffic);
 
 endmodule
 

@@ -82,12 +82,35 @@ module um_sequencer_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Distributor handshake: no hole, stable beats, whole flits
   no_hole :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_ready |-> beat_valid);
+  assert property (@(posedge clk) disable iff (!checking) beat_ready |-> beat_valid);
 
   beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid && !beat_ready && !beat_first |=>
       beat_valid && !beat_first && $stable(
       beat_last
@@ -97,7 +120,7 @@ module um_sequencer_checker
 
   // Beat 0 waits only while its mode allows it, and carries the live link control
   first_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid && !beat_ready && beat_first |=>
       (tx_mode != $past(
       tx_mode
@@ -106,92 +129,92 @@ module um_sequencer_checker
   )));
 
   flit_framing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_take |-> (beat_first == (out_index == '0)) && (beat_last == (out_index == LastBeat)));
 
   flit_mode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_take && beat_first |->
       (header.flit_type == FLIT_CONTROL) ? (tx_mode inside {TX_MODE_CONTROL, TX_MODE_FLITS})
                                          : (tx_mode == TX_MODE_FLITS));
 
   control_flit_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_valid && beat_first && header.flit_type == FLIT_CONTROL |->
       header.seq == '0 && header.record_count == '0 && link_ctrl == '0);
 
   // Link control is taken exactly at beat 0 of idle and payload flits
   taken_at_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       lc_taken |-> beat_take && beat_first && header.flit_type != FLIT_CONTROL);
 
   taken_every_flit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       beat_take && beat_first && header.flit_type != FLIT_CONTROL |-> lc_taken);
 
   link_ctrl_kind_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) lc_taken |-> link_ctrl.kind != LC_NONE);
+  assert property (@(posedge clk) disable iff (!checking) lc_taken |-> link_ctrl.kind != LC_NONE);
 
   // Retry writes: eight contiguous beats, never into a full window
   write_framing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid |->
       (write_first == (write_index == '0)) && (write_last == (write_index == LastBeat)));
 
   write_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid && !write_last |=> write_valid);
+  assert property (@(posedge clk) disable iff (!checking) write_valid && !write_last |=> write_valid);
 
   write_flags_qualified :
-  assert property (@(posedge clk) disable iff (!rst_n) (write_first || write_last) |-> write_valid);
+  assert property (@(posedge clk) disable iff (!checking) (write_first || write_last) |-> write_valid);
 
   write_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) write_first |-> !full);
+  assert property (@(posedge clk) disable iff (!checking) write_first |-> !full);
 
   // Replay offers
   replay_start_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> replay_pending);
+  assert property (@(posedge clk) disable iff (!checking) replay_start |-> replay_pending);
 
   replay_beat_last_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       replay_beat_valid && replay_beat_ready |-> replay_beat_last == entry_last);
 
   // Neighbour contracts the sequencer relies on
   replay_first_beat_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |=> replay_beat_valid);
+  assert property (@(posedge clk) disable iff (!checking) replay_start |=> replay_beat_valid);
 
   // A session end discards the packer's flit buffers, so an offered flit may vanish then
   packer_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       flit_valid && !(flit_ready && flit_last) && !session_end |=> flit_valid);
 
   packer_last_on_beat_7 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       flit_valid && flit_ready |-> flit_last == write_last);
 
   // Output buffer and bookkeeping
   buffer_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       buffer_count <= (BEAT_INDEX_WIDTH + 1)'(BEATS_PER_FLIT));
 
   buffer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       buffer_write && buffer_count == (BEAT_INDEX_WIDTH + 1)'(BEATS_PER_FLIT) |-> beat_take);
 
   crc_with_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       buffer_write && buffer_write_last |-> crc_ready);
 
   owed_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> owed != '0);
+  assert property (@(posedge clk) disable iff (!checking) beat_take |-> owed != '0);
 
   first_beat_of_staged_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take && beat_first |-> staged_valid);
+  assert property (@(posedge clk) disable iff (!checking) beat_take && beat_first |-> staged_valid);
 
   events_own_field_only :
-  assert property (@(posedge clk) disable iff (!rst_n) other_events == '0);
+  assert property (@(posedge clk) disable iff (!checking) other_events == '0);
 
   flit_sent_on_new_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       events.flit_sent |-> beat_take && beat_first && header.flit_type == FLIT_PAYLOAD);
 
 endmodule

@@ -66,29 +66,52 @@ module um_tx_lanes_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Handshake
   no_hole :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_start |-> in_valid)
+  assert property (@(posedge clk) disable iff (!checking) slot_start |-> in_valid)
   else $error("flit slot started with no beat from the sequencer");
 
   first_at_slot_start :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_start && in_valid |-> in_first)
+  assert property (@(posedge clk) disable iff (!checking) slot_start && in_valid |-> in_first)
   else $error("beat taken at a slot start is not a first beat");
 
   beat_within_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_start |-> in_valid && !in_first)
+  assert property (@(posedge clk) disable iff (!checking) beat_start |-> in_valid && !in_first)
   else $error("beat missing or out of order inside a flit");
 
   last_on_eighth_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> in_last == (beats_taken == 4'd7))
+  assert property (@(posedge clk) disable iff (!checking) take |-> in_last == (beats_taken == 4'd7))
   else $error("last does not mark beat 7");
 
   ready_only_in_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> slot_start || beat_start)
+  assert property (@(posedge clk) disable iff (!checking) in_ready |-> slot_start || beat_start)
   else $error("ready outside a beat slot");
 
   middle_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       in_valid && !in_ready && !in_first |=> in_valid && $stable(
       in_data
   ) && $stable(
@@ -98,7 +121,7 @@ module um_tx_lanes_checker
 
   // Block timing
   position_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> position == (($past(
+  assert property (@(posedge clk) disable iff (!checking) 1'b1 |=> position == (($past(
       position
   ) == LAST_POSITION) ? '0 : $past(
       position
@@ -107,17 +130,17 @@ module um_tx_lanes_checker
 
   for (genvar p = 0; p < NUM_LANES; p++) begin : g_lane
     idle_lane_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) phy_tx_idle[p] |-> phy_tx_data[p] == '0)
+    assert property (@(posedge clk) disable iff (!checking) phy_tx_idle[p] |-> phy_tx_data[p] == '0)
     else $error("idle lane %0d carries data", p);
 
     block_contents :
-    assert property (@(posedge clk) disable iff (!rst_n) block_out && !phy_tx_idle[p] |->
+    assert property (@(posedge clk) disable iff (!checking) block_out && !phy_tx_idle[p] |->
         phy_tx_data[p][23:0] == BLOCK_MARKER && phy_tx_data[p][25:24] == 2'(p) &&
         phy_tx_data[p][55:45] == '0)
     else $error("alignment block on lane %0d is malformed", p);
 
     block_period :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         block_out && !phy_tx_idle[p] && block_seen[p] |-> since_block[p] == BLOCK_PERIOD)
     else $error("lane %0d blocks are not %0d cycles apart", p, BLOCK_PERIOD);
   end
