@@ -321,6 +321,8 @@ class Env:
     async def start(self, cycles_in_reset=3, training=True):
         global CLOCK_STARTED
         if not CLOCK_STARTED:
+            # reset low by the first rising edge
+            self.dut.rst_n.value = 0
             Clock(self.dut.clk, 10, unit="ns").start()
             CLOCK_STARTED = True
         await self.reset(cycles_in_reset)
