@@ -116,42 +116,42 @@ module um_hold_buffer_formal
   // Helper invariants for the k-induction proof of the released contents. They tie the
   // unit's release path, output queue and store to the ghost in the property module.
   if (CHECK_DATA) begin : g_lemmas
-    localparam int unsigned OutDepth = 3;
-    localparam int unsigned BeatBits = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1;
-    localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
-    localparam logic [SEQ_BITS-1:0] Depth = SEQ_BITS'(HOLD_FLITS);
+    localparam int unsigned OUT_DEPTH = 3;
+    localparam int unsigned BEAT_BITS = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1;
+    localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+    localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(HOLD_FLITS);
 
     typedef logic [$clog2(HOLD_FLITS)-1:0] slot_t;
 
-    logic [SEQ_BITS-1:0] track_seq;
-    logic                track_held;
-    logic                track_open;
-    logic [SEQ_BITS-1:0] entry_seq    [OutDepth];
-    logic [BeatBits-1:0] entry_beat   [OutDepth];
-    logic [SEQ_BITS-1:0] landing_seq;
-    logic [BeatBits-1:0] landing_beat;
-    logic [SEQ_BITS-1:0] after_seq;
-    logic [BeatBits-1:0] after_beat;
-    logic [         1:0] entry_index  [OutDepth];
-    logic [SEQ_BITS-1:0] lasts_queued;
+    logic [ SEQ_BITS-1:0] track_seq;
+    logic                 track_held;
+    logic                 track_open;
+    logic [ SEQ_BITS-1:0] entry_seq    [OUT_DEPTH];
+    logic [BEAT_BITS-1:0] entry_beat   [OUT_DEPTH];
+    logic [ SEQ_BITS-1:0] landing_seq;
+    logic [BEAT_BITS-1:0] landing_beat;
+    logic [ SEQ_BITS-1:0] after_seq;
+    logic [BEAT_BITS-1:0] after_beat;
+    logic [          1:0] entry_index  [OUT_DEPTH];
+    logic [ SEQ_BITS-1:0] lasts_queued;
 
     assign track_seq  = u_props.track_seq;
-    assign track_held = u_props.track_live && (track_seq - u_dut.release_seq) < Depth;
+    assign track_held = u_props.track_live && (track_seq - u_dut.release_seq) < DEPTH;
     assign track_open = u_props.write_open && u_props.write_open_seq == track_seq;
 
     // Number and beat of each queued beat, continuing from the ghost's output position
     always_comb begin
-      logic [SEQ_BITS-1:0] seq;
-      logic [BeatBits-1:0] beat;
+      logic [ SEQ_BITS-1:0] seq;
+      logic [BEAT_BITS-1:0] beat;
       seq = u_props.out_seq;
       beat = u_props.out_beat;
       lasts_queued = '0;
-      for (int k = 0; k < OutDepth; k++) begin
-        entry_index[k] = 2'((32'(u_dut.out_read) + k) % OutDepth);
+      for (int k = 0; k < OUT_DEPTH; k++) begin
+        entry_index[k] = 2'((32'(u_dut.out_read) + k) % OUT_DEPTH);
         entry_seq[k]   = seq;
         entry_beat[k]  = beat;
         if (k < 32'(u_dut.out_count)) begin
-          if (beat == LastBeat) begin
+          if (beat == LAST_BEAT) begin
             seq = seq + 1'b1;
             beat = '0;
             lasts_queued = lasts_queued + 1'b1;
@@ -163,7 +163,7 @@ module um_hold_buffer_formal
       landing_seq  = seq;
       landing_beat = beat;
       if (u_dut.read_landing) begin
-        if (beat == LastBeat) begin
+        if (beat == LAST_BEAT) begin
           seq  = seq + 1'b1;
           beat = '0;
         end else begin
@@ -177,8 +177,8 @@ module um_hold_buffer_formal
     // Output queue pointers
     lemma_queue_pointers :
     assert property (@(posedge clk)
-        !rst_n || (32'(u_dut.out_read) < OutDepth && 32'(u_dut.out_count) <= OutDepth
-        && 32'(u_dut.out_write) == (32'(u_dut.out_read) + 32'(u_dut.out_count)) % OutDepth));
+        !rst_n || (32'(u_dut.out_read) < OUT_DEPTH && 32'(u_dut.out_count) <= OUT_DEPTH
+        && 32'(u_dut.out_write) == (32'(u_dut.out_read) + 32'(u_dut.out_count)) % OUT_DEPTH));
 
     // Writer agreement
     lemma_write_open :
@@ -205,7 +205,7 @@ module um_hold_buffer_formal
         !rst_n || !u_props.write_open
         || (u_props.present[slot_t'(u_props.write_open_seq)]
         && !u_dut.slot_valid[slot_t'(u_props.write_open_seq)]
-        && (u_props.write_open_seq - u_dut.release_seq) < Depth));
+        && (u_props.write_open_seq - u_dut.release_seq) < DEPTH));
 
     lemma_release_slot_clear :
     assert property (@(posedge clk)
@@ -245,13 +245,13 @@ module um_hold_buffer_formal
     lemma_present_tracked :
     assert property (@(posedge clk)
         !rst_n || !(u_props.present[slot_t'(track_seq)]
-        && (track_seq - u_dut.release_seq) < Depth) || u_props.track_live);
+        && (track_seq - u_dut.release_seq) < DEPTH) || u_props.track_live);
 
     lemma_track_beats :
     assert property (@(posedge clk)
         !rst_n || !track_held
-        || u_props.track_beats == (track_open ? (BeatBits + 1)'(u_props.write_beat)
-                                              : (BeatBits + 1)'(FLIT_BEATS)));
+        || u_props.track_beats == (track_open ? (BEAT_BITS + 1)'(u_props.write_beat)
+                                              : (BEAT_BITS + 1)'(FLIT_BEATS)));
 
     for (genvar beat = 0; beat < FLIT_BEATS; beat++) begin : g_store
       lemma_store_holds_track :
@@ -270,12 +270,12 @@ module um_hold_buffer_formal
         & DIRECTORY_MASK) == '0));
 
     // Queued and landing beats of the tracked flit
-    for (genvar k = 0; k < OutDepth; k++) begin : g_queue
+    for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_queue
       lemma_queue_framing :
       assert property (@(posedge clk)
           !rst_n || k >= 32'(u_dut.out_count)
           || (u_dut.out_entry[entry_index[k]].first == (entry_beat[k] == '0)
-          && u_dut.out_entry[entry_index[k]].last == (entry_beat[k] == LastBeat)));
+          && u_dut.out_entry[entry_index[k]].last == (entry_beat[k] == LAST_BEAT)));
 
       lemma_queue_holds_track :
       assert property (@(posedge clk)
@@ -294,7 +294,7 @@ module um_hold_buffer_formal
     assert property (@(posedge clk)
         !rst_n || !u_dut.read_landing
         || (u_dut.read_first == (landing_beat == '0)
-        && u_dut.read_last == (landing_beat == LastBeat)));
+        && u_dut.read_last == (landing_beat == LAST_BEAT)));
 
     lemma_landing_holds_track :
     assert property (@(posedge clk)

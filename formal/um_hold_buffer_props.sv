@@ -13,9 +13,9 @@ module um_hold_buffer_props
     // Property groups: slots, order and handshake, and the released contents
     parameter bit CHECK_CONTROL = 1'b1,
     parameter bit CHECK_DATA = 1'b1,
-    localparam int unsigned SlotBits = (HOLD_FLITS > 1) ? $clog2(HOLD_FLITS) : 1,
-    localparam int unsigned BeatBits = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1,
-    localparam int unsigned RowBits = (HOLD_FLITS * FLIT_BEATS > 1) ? $clog2(
+    localparam int unsigned SLOT_BITS = (HOLD_FLITS > 1) ? $clog2(HOLD_FLITS) : 1,
+    localparam int unsigned BEAT_BITS = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1,
+    localparam int unsigned ROW_BITS = (HOLD_FLITS * FLIT_BEATS > 1) ? $clog2(
         HOLD_FLITS * FLIT_BEATS
     ) : 1
 ) (
@@ -47,31 +47,31 @@ module um_hold_buffer_props
     input logic       [                   5:0] occupancy,
 
     // Internal release state and RAM ports
-    input logic               release_active,
-    input logic               bypass,
-    input logic               ram_write,
-    input logic [RowBits-1:0] ram_write_address,
-    input logic               ram_read,
-    input logic [RowBits-1:0] ram_read_address,
+    input logic                release_active,
+    input logic                bypass,
+    input logic                ram_write,
+    input logic [ROW_BITS-1:0] ram_write_address,
+    input logic                ram_read,
+    input logic [ROW_BITS-1:0] ram_read_address,
 
     // Sequence number whose flit the data ghost follows, taken while in reset
     input logic [SEQ_BITS-1:0] track_choice
 );
 
-  localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
-  localparam logic [SEQ_BITS-1:0] Depth = SEQ_BITS'(HOLD_FLITS);
+  localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+  localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(HOLD_FLITS);
 
-  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [SLOT_BITS-1:0] slot_t;
 
   function automatic slot_t slot_of(input logic [SEQ_BITS-1:0] seq);
     return slot_t'(seq);
   endfunction
 
   // Write framing as the receive checker produces it
-  logic [BeatBits-1:0] write_beat;
-  logic                write_open;
-  logic [SEQ_BITS-1:0] write_open_seq;
-  logic [BeatBits-1:0] write_index;
+  logic [BEAT_BITS-1:0] write_beat;
+  logic                 write_open;
+  logic [ SEQ_BITS-1:0] write_open_seq;
+  logic [BEAT_BITS-1:0] write_index;
 
   assign write_index = write_first ? '0 : write_beat;
 
@@ -159,7 +159,7 @@ module um_hold_buffer_props
   // Data ghost of one number, kept from its first beat until it leaves the output
   logic       [          SEQ_BITS-1:0] track_seq;
   logic                                track_live;
-  logic       [            BeatBits:0] track_beats;
+  logic       [           BEAT_BITS:0] track_beats;
   logic       [        BEAT_WIDTH-1:0] track_data         [FLIT_BEATS];
   logic       [RECORD_COUNT_WIDTH-1:0] track_record_count;
   directory_t                          track_directory;
@@ -169,7 +169,7 @@ module um_hold_buffer_props
 
   // Output flits counted from R's reset value
   logic       [          SEQ_BITS-1:0] out_seq;
-  logic       [          BeatBits-1:0] out_beat;
+  logic       [         BEAT_BITS-1:0] out_beat;
   logic                                out_take;
   logic                                out_tracked;
 
@@ -177,10 +177,10 @@ module um_hold_buffer_props
   assign out_tracked = out_valid && out_seq == track_seq;
   assign track_writing = write_valid && (write_first ? write_seq == track_seq
                                                      : write_open && write_open_seq == track_seq);
-  assign track_complete = track_beats == (BeatBits + 1)'(FLIT_BEATS);
+  assign track_complete = track_beats == (BEAT_BITS + 1)'(FLIT_BEATS);
   assign track_dropped = drop_beyond_gap && present[slot_of(
       track_seq
-  )] && (track_seq - release_seq) < Depth && !survives[slot_of(
+  )] && (track_seq - release_seq) < DEPTH && !survives[slot_of(
       track_seq
   )];
 
@@ -209,7 +209,7 @@ module um_hold_buffer_props
     end else begin
       if (track_writing) begin
         track_live  <= 1'b1;
-        track_beats <= write_first ? (BeatBits + 1)'(1) : track_beats + 1'b1;
+        track_beats <= write_first ? (BEAT_BITS + 1)'(1) : track_beats + 1'b1;
       end
       if (out_tracked && out_take && out_last) begin
         track_live <= 1'b0;
@@ -270,7 +270,7 @@ module um_hold_buffer_props
   env_write_framing :
   assume property (@(posedge clk)
       !rst_n || !write_valid
-      || (write_first == !write_open && write_last == (write_index == LastBeat)));
+      || (write_first == !write_open && write_last == (write_index == LAST_BEAT)));
 
   env_write_number_held :
   assume property (@(posedge clk)
@@ -278,7 +278,7 @@ module um_hold_buffer_props
 
   env_write_inside_hold_window :
   assume property (@(posedge clk)
-      !rst_n || !(write_valid && write_first) || (write_seq - release_seq) < Depth);
+      !rst_n || !(write_valid && write_first) || (write_seq - release_seq) < DEPTH);
 
   env_write_new_number :
   assume property (@(posedge clk) !rst_n || !(write_valid && write_first) || !present[slot_of(
@@ -299,7 +299,7 @@ module um_hold_buffer_props
     held_flit_kept :
     assert property (@(posedge clk) !rst_n || !(present[slot_of(
         track_seq
-    )] && track_live && track_complete) || (track_seq - release_seq) >= Depth ||
+    )] && track_live && track_complete) || (track_seq - release_seq) >= DEPTH ||
         track_seq == release_seq || slot_valid[slot_of(
         track_seq
     )]);
@@ -332,7 +332,7 @@ module um_hold_buffer_props
     output_framing :
     assert property (@(posedge clk)
         !rst_n || !out_valid
-        || (out_first == (out_beat == '0) && out_last == (out_beat == LastBeat)));
+        || (out_first == (out_beat == '0) && out_last == (out_beat == LAST_BEAT)));
   end
 
   if (CHECK_DATA) begin : g_data
@@ -372,7 +372,7 @@ module um_hold_buffer_props
 
   env_write_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_first == !write_open && write_last == (write_index == LastBeat));
+      write_valid |-> write_first == !write_open && write_last == (write_index == LAST_BEAT));
 
   env_write_number_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -380,7 +380,7 @@ module um_hold_buffer_props
 
   env_write_inside_hold_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid && write_first |-> (write_seq - release_seq) < Depth);
+      write_valid && write_first |-> (write_seq - release_seq) < DEPTH);
 
   env_write_new_number :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -406,7 +406,7 @@ module um_hold_buffer_props
     held_flit_kept :
     assert property (@(posedge clk) disable iff (!rst_n) present[slot_of(
         track_seq
-    )] && track_live && track_complete && (track_seq - release_seq) < Depth &&
+    )] && track_live && track_complete && (track_seq - release_seq) < DEPTH &&
         track_seq != release_seq |-> slot_valid[slot_of(
         track_seq
     )]);
@@ -444,7 +444,7 @@ module um_hold_buffer_props
 
     output_framing :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid |-> out_first == (out_beat == '0) && out_last == (out_beat == LastBeat));
+        out_valid |-> out_first == (out_beat == '0) && out_last == (out_beat == LAST_BEAT));
   end
 
   if (CHECK_DATA) begin : g_data

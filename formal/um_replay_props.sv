@@ -14,7 +14,7 @@ module um_replay_props
     // Data bits compared by the ghost. Every bit takes the same path through the buffer, so a
     // proof may compare a few bits of each half of the RAM word.
     parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1,
-    localparam int unsigned BeatBits = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1
+    localparam int unsigned BEAT_BITS = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,7 +51,7 @@ module um_replay_props
     input logic [SEQ_BITS-1:0] track_choice
 );
 
-  localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
+  localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
 
   // Window as seen at the ports
   logic [SEQ_BITS-1:0] window;
@@ -72,17 +72,17 @@ module um_replay_props
   assign commands = link_up || retrain || session_end;
 
   // Sequencer framing
-  logic [BeatBits-1:0] write_beat;
-  logic                write_open;
-  logic                write_abandoned;
-  logic                stream_active;
-  logic [BeatBits-1:0] stream_beat;
-  logic                beat_take;
-  logic                stream_ends;
-  logic                flit_boundary;
+  logic [BEAT_BITS-1:0] write_beat;
+  logic                 write_open;
+  logic                 write_abandoned;
+  logic                 stream_active;
+  logic [BEAT_BITS-1:0] stream_beat;
+  logic                 beat_take;
+  logic                 stream_ends;
+  logic                 flit_boundary;
 
   assign beat_take = replay_beat_valid && replay_beat_ready;
-  assign stream_ends = stream_active && beat_take && stream_beat == LastBeat;
+  assign stream_ends = stream_active && beat_take && stream_beat == LAST_BEAT;
   assign flit_boundary = !stream_active || stream_ends;
 
   always_ff @(posedge clk) begin
@@ -321,7 +321,7 @@ module um_replay_props
   env_write_framing :
   assume property (@(posedge clk)
       !rst_n || !write_valid
-      || (write_first == (write_beat == '0) && write_last == (write_beat == LastBeat)));
+      || (write_first == (write_beat == '0) && write_last == (write_beat == LAST_BEAT)));
 
   env_write_starts_when_not_full :
   assume property (@(posedge clk) !rst_n || !(write_valid && write_first) || !full);
@@ -357,7 +357,7 @@ module um_replay_props
 
     last_on_final_beat :
     assert property (@(posedge clk)
-        !rst_n || !replay_beat_valid || replay_beat_last == (stream_beat == LastBeat));
+        !rst_n || !replay_beat_valid || replay_beat_last == (stream_beat == LAST_BEAT));
 
     // Go-back order
     goback_start_in_order :
@@ -380,7 +380,7 @@ module um_replay_props
 
   cover_data_compared :
   cover property (@(posedge clk)
-      rst_n && replay_beat_valid && track_streamed && stream_beat == LastBeat);
+      rst_n && replay_beat_valid && track_streamed && stream_beat == LAST_BEAT);
 
   cover_wait_at_bound :
   cover property (@(posedge clk) rst_n && goback_wait == 8'(PROGRESS_BOUND));
@@ -399,7 +399,7 @@ module um_replay_props
 
   env_write_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_first == (write_beat == '0) && write_last == (write_beat == LastBeat));
+      write_valid |-> write_first == (write_beat == '0) && write_last == (write_beat == LAST_BEAT));
 
   env_write_starts_when_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_first |-> !full);
@@ -437,7 +437,7 @@ module um_replay_props
 
     last_on_final_beat :
     assert property (@(posedge clk) disable iff (!rst_n)
-        replay_beat_valid |-> replay_beat_last == (stream_beat == LastBeat));
+        replay_beat_valid |-> replay_beat_last == (stream_beat == LAST_BEAT));
 
     goback_start_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)

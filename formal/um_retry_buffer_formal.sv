@@ -25,7 +25,7 @@ module um_retry_buffer_formal
     input logic [  SEQ_BITS-1:0] track_choice
 );
 
-  localparam logic [SEQ_BITS-1:0] Depth = SEQ_BITS'(RETRY_FLITS);
+  localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(RETRY_FLITS);
 
   logic                  replay_beat_valid;
   logic [BEAT_WIDTH-1:0] replay_beat_data;
@@ -43,7 +43,7 @@ module um_retry_buffer_formal
 
   assign window = next - oldest;
   assign freed  = (free_count <= window) ? free_count : window;
-  assign full   = window == Depth || slot_busy;
+  assign full   = window == DEPTH || slot_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

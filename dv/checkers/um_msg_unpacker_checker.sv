@@ -48,10 +48,10 @@ module um_msg_unpacker_checker
     input word_write_t  [            1:0]                        push_entry
 );
 
-  localparam int unsigned BeatFifoDepth = 4;
-  localparam int unsigned PlanFifoDepth = 2;
-  localparam int unsigned QueueDepth = 3;
-  localparam int unsigned EgressDepth = 4;
+  localparam int unsigned BEAT_FIFO_DEPTH = 4;
+  localparam int unsigned PLAN_FIFO_DEPTH = 2;
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned EGRESS_DEPTH = 4;
 
   logic [BEAT_INDEX_WIDTH-1:0] release_beat;
 
@@ -111,20 +111,20 @@ module um_msg_unpacker_checker
         tvalid[c] && tready[c] |-> egress_count[c] != '0);
     assert property (@(posedge clk) disable iff (!rst_n)
         4'(egress_count[c]) + 4'(egress_push[c][0]) + 4'(egress_push[c][1]) -
-        4'(tvalid[c] && tready[c]) <= 4'(EgressDepth));
+        4'(tvalid[c] && tready[c]) <= 4'(EGRESS_DEPTH));
   end
 
   // Beat FIFO, plan FIFO and write queue
   assert property (@(posedge clk) disable iff (!rst_n) beat_pop |-> beat_count != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_push |-> beat_count < 3'(BeatFifoDepth) || beat_pop);
+      beat_push |-> beat_count < 3'(BEAT_FIFO_DEPTH) || beat_pop);
   assert property (@(posedge clk) disable iff (!rst_n) plan_pop |-> plan_count != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_push |-> plan_count < 2'(PlanFifoDepth) || plan_pop);
+      plan_push |-> plan_count < 2'(PLAN_FIFO_DEPTH) || plan_pop);
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       4'(queue_count) + 4'(queue_push[0]) + 4'(queue_push[1]) - 4'(queue_pop) <=
-      4'(QueueDepth));
+      4'(QUEUE_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) queue_push[1] |-> queue_push[0]);
 
   // A commit comes only from an ending record of its class

@@ -5,14 +5,14 @@ module um_replay_checker
     parameter int unsigned SEQ_BITS = SEQ_WIDTH,
     parameter int unsigned RETRY_FLITS = RETRY_DEPTH,
     parameter int unsigned FLIT_BEATS = BEATS_PER_FLIT,
-    localparam int unsigned SlotBits = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1,
-    localparam int unsigned SlotWords = FLIT_BEATS / 2,
-    localparam int unsigned WordBits = (SlotWords > 1) ? $clog2(SlotWords) : 1,
-    localparam int unsigned WordCountBits = $clog2(SlotWords + 1),
-    localparam int unsigned AddressBits = (RETRY_FLITS * SlotWords > 1) ? $clog2(
-        RETRY_FLITS * SlotWords
+    localparam int unsigned SLOT_BITS = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1,
+    localparam int unsigned SLOT_WORDS = FLIT_BEATS / 2,
+    localparam int unsigned WORD_BITS = (SLOT_WORDS > 1) ? $clog2(SLOT_WORDS) : 1,
+    localparam int unsigned WORD_COUNT_BITS = $clog2(SLOT_WORDS + 1),
+    localparam int unsigned ADDRESS_BITS = (RETRY_FLITS * SLOT_WORDS > 1) ? $clog2(
+        RETRY_FLITS * SLOT_WORDS
     ) : 1,
-    localparam int unsigned BeatBits = $clog2(FLIT_BEATS)
+    localparam int unsigned BEAT_BITS = $clog2(FLIT_BEATS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,22 +49,22 @@ module um_replay_checker
     input logic                write_abandoned,
 
     // Buffer
-    input logic                     ram_enable,
-    input logic                     ram_write_enable,
-    input logic [  AddressBits-1:0] ram_address,
-    input logic                     stream_active,
+    input logic                       ram_enable,
+    input logic                       ram_write_enable,
+    input logic [   ADDRESS_BITS-1:0] ram_address,
+    input logic                       stream_active,
     // Only the slot bits of the stream's number are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [     SEQ_BITS-1:0] stream_seq,
+    input logic [       SEQ_BITS-1:0] stream_seq,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [     BeatBits-1:0] stream_beat,
-    input logic [WordCountBits-1:0] stream_issued,
-    input logic [WordCountBits-1:0] prefetch_issued,
-    input logic [              2:0] ring_reserved,
-    input logic [              1:0] write_count,
-    input logic                     write_push,
-    input logic                     read_hazard,
-    input logic                     read_go,
+    input logic [      BEAT_BITS-1:0] stream_beat,
+    input logic [WORD_COUNT_BITS-1:0] stream_issued,
+    input logic [WORD_COUNT_BITS-1:0] prefetch_issued,
+    input logic [                2:0] ring_reserved,
+    input logic [                1:0] write_count,
+    input logic                       write_push,
+    input logic                       read_hazard,
+    input logic                       read_go,
 
     // Queue
     input logic [RETRY_FLITS-1:0] queued,
@@ -74,42 +74,42 @@ module um_replay_checker
     input um_events_t events
 );
 
-  localparam logic [SEQ_BITS-1:0] Depth = SEQ_BITS'(RETRY_FLITS);
-  localparam logic [WordCountBits-1:0] AllWords = WordCountBits'(SlotWords);
-  localparam logic [BeatBits:0] LastWriteBeat = (BeatBits + 1)'(FLIT_BEATS - 1);
-  localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
+  localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(RETRY_FLITS);
+  localparam logic [WORD_COUNT_BITS-1:0] ALL_WORDS = WORD_COUNT_BITS'(SLOT_WORDS);
+  localparam logic [BEAT_BITS:0] LAST_WRITE_BEAT = (BEAT_BITS + 1)'(FLIT_BEATS - 1);
+  localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
 
-  logic       [     SlotBits-1:0] ram_slot;
-  logic       [     WordBits-1:0] ram_word;
-  logic                           ram_write;
-  logic       [     SlotBits-1:0] ram_slot_offset;
-  logic                           ram_slot_in_window;
-  logic       [  RETRY_FLITS-1:0] filling;
-  logic                           stream_reading;
-  logic       [WordCountBits-1:0] stream_word;
-  logic       [     SEQ_BITS-1:0] oldest_before;
-  logic       [     SEQ_BITS-1:0] window_before;
-  logic                           free_allowed;
-  logic                           ack_in_window;
-  logic                           goback_in_window;
-  logic                           link_up_in_window;
-  logic       [       BeatBits:0] write_beats;
-  um_events_t                     other_events;
+  logic       [      SLOT_BITS-1:0] ram_slot;
+  logic       [      WORD_BITS-1:0] ram_word;
+  logic                             ram_write;
+  logic       [      SLOT_BITS-1:0] ram_slot_offset;
+  logic                             ram_slot_in_window;
+  logic       [    RETRY_FLITS-1:0] filling;
+  logic                             stream_reading;
+  logic       [WORD_COUNT_BITS-1:0] stream_word;
+  logic       [       SEQ_BITS-1:0] oldest_before;
+  logic       [       SEQ_BITS-1:0] window_before;
+  logic                             free_allowed;
+  logic                             ack_in_window;
+  logic                             goback_in_window;
+  logic                             link_up_in_window;
+  logic       [        BEAT_BITS:0] write_beats;
+  um_events_t                       other_events;
 
   always_comb begin
-    if (SlotWords > 1) begin
-      ram_slot = SlotBits'(ram_address >> WordBits);
-      ram_word = WordBits'(ram_address);
+    if (SLOT_WORDS > 1) begin
+      ram_slot = SLOT_BITS'(ram_address >> WORD_BITS);
+      ram_word = WORD_BITS'(ram_address);
     end else begin
-      ram_slot = SlotBits'(ram_address);
+      ram_slot = SLOT_BITS'(ram_address);
       ram_word = '0;
     end
     ram_write = ram_enable & ram_write_enable;
-    ram_slot_offset = ram_slot - SlotBits'(oldest);
+    ram_slot_offset = ram_slot - SLOT_BITS'(oldest);
     ram_slot_in_window = SEQ_BITS'(ram_slot_offset) < window_count;
-    stream_reading = stream_active & (stream_issued != AllWords);
+    stream_reading = stream_active & (stream_issued != ALL_WORDS);
     stream_word = '0;
-    for (int bit_index = 1; bit_index < BeatBits; bit_index++) begin
+    for (int bit_index = 1; bit_index < BEAT_BITS; bit_index++) begin
       stream_word[bit_index-1] = stream_beat[bit_index];
     end
     ack_in_window = rx_valid & (rx_kind == LC_ACK) & ((rx_seq - oldest) < window_count);
@@ -134,11 +134,11 @@ module um_replay_checker
       free_allowed <= 1'b0;
       write_beats <= '0;
     end else begin
-      if (ram_write && ram_word == WordBits'(SlotWords - 1)) begin
+      if (ram_write && ram_word == WORD_BITS'(SLOT_WORDS - 1)) begin
         filling[ram_slot] <= 1'b0;
       end
       if (write_valid && write_first) begin
-        filling[SlotBits'(next)] <= 1'b1;
+        filling[SLOT_BITS'(next)] <= 1'b1;
       end
       oldest_before <= oldest;
       window_before <= window_count;
@@ -174,10 +174,10 @@ module um_replay_checker
 
   // Window
   window_bounded :
-  assert property (@(posedge clk) !checking || window_count <= Depth);
+  assert property (@(posedge clk) !checking || window_count <= DEPTH);
 
   full_at_depth :
-  assert property (@(posedge clk) !checking || window_count != Depth || full);
+  assert property (@(posedge clk) !checking || window_count != DEPTH || full);
 
   freed_only_by_ack_goback_or_link_up :
   assert property (@(posedge clk) !checking || oldest == oldest_before || free_allowed);
@@ -188,24 +188,24 @@ module um_replay_checker
 
   // Writes: a slot is written only while it is being filled, never while valid or read
   write_starts_outside_window :
-  assert property (@(posedge clk) !checking || !(write_valid && write_first) || window_count < Depth);
+  assert property (@(posedge clk) !checking || !(write_valid && write_first) || window_count < DEPTH);
 
   write_not_into_read_slot :
   assert property (@(posedge clk)
       !checking || !(write_valid && write_first)
-      || !(stream_reading && SlotBits'(stream_seq) == SlotBits'(next)));
+      || !(stream_reading && SLOT_BITS'(stream_seq) == SLOT_BITS'(next)));
 
   ram_write_only_while_filling :
   assert property (@(posedge clk) !checking || !ram_write || filling[ram_slot]);
 
   ram_write_not_under_stream :
   assert property (@(posedge clk)
-      !checking || !ram_write || !(stream_reading && ram_slot == SlotBits'(stream_seq)));
+      !checking || !ram_write || !(stream_reading && ram_slot == SLOT_BITS'(stream_seq)));
 
   ram_write_not_into_window :
   assert property (@(posedge clk)
       !checking || !ram_write || !ram_slot_in_window
-      || (ram_slot == SlotBits'(next - 1'b1) && filling[ram_slot]));
+      || (ram_slot == SLOT_BITS'(next - 1'b1) && filling[ram_slot]));
 
   ram_read_after_queued_write :
   assert property (@(posedge clk) !checking || !read_go || !read_hazard);
@@ -216,7 +216,7 @@ module um_replay_checker
   write_framing :
   assert property (@(posedge clk)
       !checking || !write_valid
-      || ((write_first == (write_beats == '0)) && (write_last == (write_beats == LastWriteBeat))));
+      || ((write_first == (write_beats == '0)) && (write_last == (write_beats == LAST_WRITE_BEAT))));
 
   write_flags_qualified :
   assert property (@(posedge clk) !checking || write_valid || !(write_first || write_last));
@@ -250,7 +250,7 @@ module um_replay_checker
 
   replay_last_on_final_beat :
   assert property (@(posedge clk)
-      !checking || !replay_beat_valid || (replay_beat_last == (stream_beat == LastBeat)));
+      !checking || !replay_beat_valid || (replay_beat_last == (stream_beat == LAST_BEAT)));
 
   ring_accounting :
   assert property (@(posedge clk)

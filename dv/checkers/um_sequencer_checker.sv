@@ -44,9 +44,9 @@ module um_sequencer_checker
     input um_events_t                      events
 );
 
-  localparam int unsigned LinkCtrlLow = LINK_CTRL_BYTE * 8;
-  localparam int unsigned LinkCtrlWidth = LINK_CTRL_BYTES * 8;
-  localparam logic [BEAT_INDEX_WIDTH-1:0] LastBeat = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
+  localparam int unsigned LINK_CTRL_LOW = LINK_CTRL_BYTE * 8;
+  localparam int unsigned LINK_CTRL_WIDTH = LINK_CTRL_BYTES * 8;
+  localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
 
   logic                                beat_take;
   flit_header_t                        header;
@@ -58,11 +58,11 @@ module um_sequencer_checker
 
   assign beat_take = beat_valid & beat_ready;
   assign header = beat_data[$bits(flit_header_t)-1:0];
-  assign link_ctrl = beat_data[LinkCtrlLow+:LinkCtrlWidth];
+  assign link_ctrl = beat_data[LINK_CTRL_LOW+:LINK_CTRL_WIDTH];
 
   always_comb begin
     data_without_link_ctrl = beat_data;
-    data_without_link_ctrl[LinkCtrlLow+:LinkCtrlWidth] = '0;
+    data_without_link_ctrl[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] = '0;
     other_events = events;
     other_events.flit_sent = 1'b0;
   end
@@ -130,7 +130,7 @@ module um_sequencer_checker
 
   flit_framing :
   assert property (@(posedge clk) disable iff (!checking)
-      beat_take |-> (beat_first == (out_index == '0)) && (beat_last == (out_index == LastBeat)));
+      beat_take |-> (beat_first == (out_index == '0)) && (beat_last == (out_index == LAST_BEAT)));
 
   flit_mode :
   assert property (@(posedge clk) disable iff (!checking)
@@ -159,7 +159,7 @@ module um_sequencer_checker
   write_framing :
   assert property (@(posedge clk) disable iff (!checking)
       write_valid |->
-      (write_first == (write_index == '0)) && (write_last == (write_index == LastBeat)));
+      (write_first == (write_index == '0)) && (write_last == (write_index == LAST_BEAT)));
 
   write_contiguous :
   assert property (@(posedge clk) disable iff (!checking) write_valid && !write_last |=> write_valid);

@@ -50,35 +50,35 @@ module um_cover_points
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned NumStates = int'(LINK_FAILED) + 1;
+  localparam int unsigned NUM_STATES = int'(LINK_FAILED) + 1;
 
-  logic                             tx_first_taken;
+  logic                              tx_first_taken;
   /* verilator lint_off UNUSEDSIGNAL */
-  flit_header_t                     result_flit_header;
-  link_ctrl_t                       result_link_ctrl;
+  flit_header_t                      result_flit_header;
+  link_ctrl_t                        result_link_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  flit_type_e                       verdict_type            [2];
-  lc_kind_e                         verdict_kind            [2];
-  logic                             history_valid;
-  link_state_e                      previous_state;
-  logic             [SEQ_WIDTH-1:0] previous_next_seq;
-  logic             [SEQ_WIDTH-1:0] previous_expected;
-  logic                             previous_session_end;
-  credit_counters_t                 previous_grant;
-  credit_counters_t                 last_received_credit;
-  logic                             received_credit_valid;
-  logic                             grant_restart_pending;
-  logic                             goback_received;
-  logic             [NumStates-1:0] state_entered;
-  logic                             grant_wrapped;
-  logic                             received_credit_wrapped;
-  logic                             directory_taken;
-  logic                             has_position;
-  logic                             has_reserved;
-  logic                             has_pause;
-  logic                             has_abort;
-  logic                             has_pad;
-  logic                             has_start;
+  flit_type_e                        verdict_type            [2];
+  lc_kind_e                          verdict_kind            [2];
+  logic                              history_valid;
+  link_state_e                       previous_state;
+  logic             [ SEQ_WIDTH-1:0] previous_next_seq;
+  logic             [ SEQ_WIDTH-1:0] previous_expected;
+  logic                              previous_session_end;
+  credit_counters_t                  previous_grant;
+  credit_counters_t                  last_received_credit;
+  logic                              received_credit_valid;
+  logic                              grant_restart_pending;
+  logic                              goback_received;
+  logic             [NUM_STATES-1:0] state_entered;
+  logic                              grant_wrapped;
+  logic                              received_credit_wrapped;
+  logic                              directory_taken;
+  logic                              has_position;
+  logic                              has_reserved;
+  logic                              has_pause;
+  logic                              has_abort;
+  logic                              has_pad;
+  logic                              has_start;
 
   // Sent link control
   assign tx_first_taken = tx_beat_valid && tx_beat_ready && tx_beat_first;

@@ -2,15 +2,15 @@
 module um_ram_1p #(
     parameter int unsigned WORDS = 256,
     parameter int unsigned WIDTH = 64,
-    localparam int unsigned AddressWidth = (WORDS > 1) ? $clog2(WORDS) : 1
+    localparam int unsigned ADDRESS_WIDTH = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
-    input  logic                    clk,
-    input  logic                    enable,
-    input  logic                    write_enable,
-    input  logic [AddressWidth-1:0] address,
-    input  logic [       WIDTH-1:0] write_data,
-    input  logic [       WIDTH-1:0] write_mask,
-    output logic [       WIDTH-1:0] read_data
+    input  logic                     clk,
+    input  logic                     enable,
+    input  logic                     write_enable,
+    input  logic [ADDRESS_WIDTH-1:0] address,
+    input  logic [        WIDTH-1:0] write_data,
+    input  logic [        WIDTH-1:0] write_mask,
+    output logic [        WIDTH-1:0] read_data
 );
 
   // An access with enable high either writes the masked bits (write_enable
@@ -19,26 +19,26 @@ module um_ram_1p #(
 
 `ifdef UM_SRAM_MACROS
 
-  localparam int unsigned MacroWords = 256;
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroCount = WIDTH / MacroWidth;
+  localparam int unsigned MACRO_WORDS = 256;
+  localparam int unsigned MACRO_WIDTH = 64;
+  localparam int unsigned MACRO_COUNT = WIDTH / MACRO_WIDTH;
 
-  if (WORDS == MacroWords && WIDTH % MacroWidth == 0) begin : g_macros
+  if (WORDS == MACRO_WORDS && WIDTH % MACRO_WIDTH == 0) begin : g_macros
     logic read_enable;
 
     assign read_enable = enable & ~write_enable;
 
-    for (genvar slice = 0; slice < MacroCount; slice++) begin : g_slice
+    for (genvar slice = 0; slice < MACRO_COUNT; slice++) begin : g_slice
       RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
           .A_CLK(clk),
           .A_MEN(enable),
           .A_WEN(write_enable),
           .A_REN(read_enable),
           .A_ADDR(address),
-          .A_DIN(write_data[slice*MacroWidth+:MacroWidth]),
+          .A_DIN(write_data[slice*MACRO_WIDTH+:MACRO_WIDTH]),
           .A_DLY(1'b1),
-          .A_DOUT(read_data[slice*MacroWidth+:MacroWidth]),
-          .A_BM(write_mask[slice*MacroWidth+:MacroWidth]),
+          .A_DOUT(read_data[slice*MACRO_WIDTH+:MACRO_WIDTH]),
+          .A_BM(write_mask[slice*MACRO_WIDTH+:MACRO_WIDTH]),
           .A_BIST_CLK(1'b0),
           .A_BIST_EN(1'b0),
           .A_BIST_MEN(1'b0),

@@ -2,16 +2,16 @@
 module um_ram_2p #(
     parameter int unsigned WORDS = 256,
     parameter int unsigned WIDTH = 32,
-    localparam int unsigned AddressWidth = (WORDS > 1) ? $clog2(WORDS) : 1
+    localparam int unsigned ADDRESS_WIDTH = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
-    input  logic                    clk,
-    input  logic                    write_enable,
-    input  logic [AddressWidth-1:0] write_address,
-    input  logic [       WIDTH-1:0] write_data,
-    input  logic [       WIDTH-1:0] write_mask,
-    input  logic                    read_enable,
-    input  logic [AddressWidth-1:0] read_address,
-    output logic [       WIDTH-1:0] read_data
+    input  logic                     clk,
+    input  logic                     write_enable,
+    input  logic [ADDRESS_WIDTH-1:0] write_address,
+    input  logic [        WIDTH-1:0] write_data,
+    input  logic [        WIDTH-1:0] write_mask,
+    input  logic                     read_enable,
+    input  logic [ADDRESS_WIDTH-1:0] read_address,
+    output logic [        WIDTH-1:0] read_data
 );
 
   // read_data follows a read enable by one cycle and holds until the next
@@ -22,12 +22,12 @@ module um_ram_2p #(
 
 `ifdef UM_SRAM_MACROS
 
-  localparam int unsigned MacroWords = 256;
-  localparam int unsigned MacroWidth = 32;
-  localparam int unsigned MacroCount = WIDTH / MacroWidth;
+  localparam int unsigned MACRO_WORDS = 256;
+  localparam int unsigned MACRO_WIDTH = 32;
+  localparam int unsigned MACRO_COUNT = WIDTH / MACRO_WIDTH;
 
-  if (WORDS == MacroWords && WIDTH % MacroWidth == 0) begin : g_macros
-    for (genvar slice = 0; slice < MacroCount; slice++) begin : g_slice
+  if (WORDS == MACRO_WORDS && WIDTH % MACRO_WIDTH == 0) begin : g_macros
+    for (genvar slice = 0; slice < MACRO_COUNT; slice++) begin : g_slice
       // Port A writes, port B reads. Both *_DLY inputs must be tied high.
       RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
           .A_CLK(clk),
@@ -35,13 +35,13 @@ module um_ram_2p #(
           .A_WEN(write_enable),
           .A_REN(1'b0),
           .A_ADDR(write_address),
-          .A_DIN(write_data[slice*MacroWidth+:MacroWidth]),
+          .A_DIN(write_data[slice*MACRO_WIDTH+:MACRO_WIDTH]),
           .A_DLY(1'b1),
           // Port A only writes, so its read data is left open
           /* verilator lint_off PINCONNECTEMPTY */
           .A_DOUT(),
           /* verilator lint_on PINCONNECTEMPTY */
-          .A_BM(write_mask[slice*MacroWidth+:MacroWidth]),
+          .A_BM(write_mask[slice*MACRO_WIDTH+:MACRO_WIDTH]),
           .A_BIST_CLK(1'b0),
           .A_BIST_EN(1'b0),
           .A_BIST_MEN(1'b0),
@@ -57,7 +57,7 @@ module um_ram_2p #(
           .B_ADDR(read_address),
           .B_DIN('0),
           .B_DLY(1'b1),
-          .B_DOUT(read_data[slice*MacroWidth+:MacroWidth]),
+          .B_DOUT(read_data[slice*MACRO_WIDTH+:MACRO_WIDTH]),
           .B_BM('0),
           .B_BIST_CLK(1'b0),
           .B_BIST_EN(1'b0),

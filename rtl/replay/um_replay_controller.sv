@@ -63,8 +63,8 @@ module um_replay_controller
     output logic [6:0] event_discarded
 );
 
-  localparam logic [SEQ_BITS-1:0] HalfRange = SEQ_BITS'(1) << (SEQ_BITS - 1);
-  localparam logic [3:0] CountMax = '1;
+  localparam logic [SEQ_BITS-1:0] HALF_RANGE = SEQ_BITS'(1) << (SEQ_BITS - 1);
+  localparam logic [3:0] COUNT_MAX = '1;
 
   // Window and go-back
   logic [SEQ_BITS-1:0] oldest;
@@ -153,7 +153,7 @@ module um_replay_controller
 
   assign ack_frees = is_ack & in_window;
   assign ack_repeat = is_ack & (rx_seq == oldest - 1'b1);
-  assign ack_error = is_ack & ~in_window & ~ack_repeat & ((rx_seq - next) < HalfRange);
+  assign ack_error = is_ack & ~in_window & ~ack_repeat & ((rx_seq - next) < HALF_RANGE);
 
   assign nak_covered = goback_active & ((rx_seq - goback_next) < (next - goback_next));
   assign nak_queues = is_nak & in_window & ~lookup_queued & ~lookup_recent & ~nak_covered
@@ -249,8 +249,8 @@ module um_replay_controller
     count_sum = 5'(replay_count) + 5'(count_increment);
     if (ack_frees || retrain || session_end) begin
       count_next = '0;
-    end else if (count_sum > 5'(CountMax)) begin
-      count_next = CountMax;
+    end else if (count_sum > 5'(COUNT_MAX)) begin
+      count_next = COUNT_MAX;
     end else begin
       count_next = count_sum[3:0];
     end

@@ -7,7 +7,7 @@ module um_replay_queue
 #(
     parameter int unsigned SEQ_BITS = SEQ_WIDTH,
     parameter int unsigned RETRY_FLITS = RETRY_DEPTH,
-    localparam int unsigned SlotBits = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1
+    localparam int unsigned SLOT_BITS = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,29 +46,29 @@ module um_replay_queue
 );
 
   // A stamp must outlive the longest round trip plus one full sweep of the slots
-  localparam int unsigned StampBits = $clog2(1024 + RETRY_FLITS);
+  localparam int unsigned STAMP_BITS = $clog2(1024 + RETRY_FLITS);
 
-  logic [    StampBits-1:0] now;
-  logic [    StampBits-1:0] stamp        [RETRY_FLITS];
-  logic [     SlotBits-1:0] sweep_slot;
+  logic [   STAMP_BITS-1:0] now;
+  logic [   STAMP_BITS-1:0] stamp        [RETRY_FLITS];
+  logic [    SLOT_BITS-1:0] sweep_slot;
   logic                     sweep_clear;
   logic [2*RETRY_FLITS-1:0] queued_twice;
   logic [  RETRY_FLITS-1:0] rotated;
-  logic [     SlotBits-1:0] first_offset;
+  logic [    SLOT_BITS-1:0] first_offset;
   logic                     first_found;
 
   // The slot is the low bits of the number
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SlotBits-1:0] slot_of(input logic [SEQ_BITS-1:0] seq);
-    return SlotBits'(seq);
+  function automatic logic [SLOT_BITS-1:0] slot_of(input logic [SEQ_BITS-1:0] seq);
+    return SLOT_BITS'(seq);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic young(input logic [StampBits-1:0] stamp_value,
-                                 input logic [StampBits-1:0] time_now, input logic [9:0] limit);
-    logic [StampBits-1:0] age;
+  function automatic logic young(input logic [STAMP_BITS-1:0] stamp_value,
+                                 input logic [STAMP_BITS-1:0] time_now, input logic [9:0] limit);
+    logic [STAMP_BITS-1:0] age;
     age = time_now - stamp_value;
-    return age < StampBits'(limit);
+    return age < STAMP_BITS'(limit);
   endfunction
 
   // Time and sweep
@@ -135,14 +135,14 @@ module um_replay_queue
 
   // Oldest queued flit: rotate so that bit 0 is slot A, then take the lowest set bit
   assign queued_twice = {queued, queued};
-  assign rotated = queued_twice[(SlotBits+1)'(slot_of(oldest_seq))+:RETRY_FLITS];
+  assign rotated = queued_twice[(SLOT_BITS+1)'(slot_of(oldest_seq))+:RETRY_FLITS];
 
   always_comb begin
     first_offset = '0;
     first_found  = 1'b0;
     for (int bit_index = RETRY_FLITS - 1; bit_index >= 0; bit_index--) begin
       if (rotated[bit_index]) begin
-        first_offset = SlotBits'(bit_index);
+        first_offset = SLOT_BITS'(bit_index);
         first_found  = 1'b1;
       end
     end

@@ -33,62 +33,62 @@ module um_retry_buffer
     output logic slot_busy
 );
 
-  localparam int unsigned SlotBits = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1;
-  localparam int unsigned SlotWords = FLIT_BEATS / 2;
-  localparam int unsigned WordBits = (SlotWords > 1) ? $clog2(SlotWords) : 1;
-  localparam int unsigned WordCountBits = $clog2(SlotWords + 1);
-  localparam int unsigned WordShift = (SlotWords > 1) ? WordBits : 0;
-  localparam int unsigned RamWords = RETRY_FLITS * SlotWords;
-  localparam int unsigned AddressBits = (RamWords > 1) ? $clog2(RamWords) : 1;
-  localparam int unsigned BeatBits = $clog2(FLIT_BEATS);
-  localparam int unsigned WordWidth = 2 * BEAT_WIDTH;
+  localparam int unsigned SLOT_BITS = (RETRY_FLITS > 1) ? $clog2(RETRY_FLITS) : 1;
+  localparam int unsigned SLOT_WORDS = FLIT_BEATS / 2;
+  localparam int unsigned WORD_BITS = (SLOT_WORDS > 1) ? $clog2(SLOT_WORDS) : 1;
+  localparam int unsigned WORD_COUNT_BITS = $clog2(SLOT_WORDS + 1);
+  localparam int unsigned WORD_SHIFT = (SLOT_WORDS > 1) ? WORD_BITS : 0;
+  localparam int unsigned RAM_WORDS = RETRY_FLITS * SLOT_WORDS;
+  localparam int unsigned ADDRESS_BITS = (RAM_WORDS > 1) ? $clog2(RAM_WORDS) : 1;
+  localparam int unsigned BEAT_BITS = $clog2(FLIT_BEATS);
+  localparam int unsigned WORD_WIDTH = 2 * BEAT_WIDTH;
 
   // Ring of words read ahead of the stream, and words prefetched for an offer
-  localparam int unsigned RingWords = 3;
-  localparam int unsigned RingBits = 2;
-  localparam int unsigned PrefetchWords = (SlotWords > 1) ? 2 : 1;
-  localparam int unsigned WriteDepth = 2;
+  localparam int unsigned RING_WORDS = 3;
+  localparam int unsigned RING_BITS = 2;
+  localparam int unsigned PREFETCH_WORDS = (SLOT_WORDS > 1) ? 2 : 1;
+  localparam int unsigned WRITE_DEPTH = 2;
 
-  localparam logic [BeatBits-1:0] LastBeat = BeatBits'(FLIT_BEATS - 1);
-  localparam logic [WordCountBits-1:0] AllWords = WordCountBits'(SlotWords);
-  localparam logic [WordCountBits-1:0] AllPrefetch = WordCountBits'(PrefetchWords);
-  localparam logic [RingBits:0] RingFull = (RingBits + 1)'(RingWords);
+  localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+  localparam logic [WORD_COUNT_BITS-1:0] ALL_WORDS = WORD_COUNT_BITS'(SLOT_WORDS);
+  localparam logic [WORD_COUNT_BITS-1:0] ALL_PREFETCH = WORD_COUNT_BITS'(PREFETCH_WORDS);
+  localparam logic [RING_BITS:0] RING_FULL = (RING_BITS + 1)'(RING_WORDS);
 
-  function automatic logic [RingBits-1:0] ring_add(input logic [RingBits-1:0] index,
-                                                   input logic [RingBits-1:0] amount);
-    logic [RingBits:0] sum;
+  function automatic logic [RING_BITS-1:0] ring_add(input logic [RING_BITS-1:0] index,
+                                                    input logic [RING_BITS-1:0] amount);
+    logic [RING_BITS:0] sum;
     sum = index + amount;
-    if (sum >= (RingBits + 1)'(RingWords)) begin
-      sum = sum - (RingBits + 1)'(RingWords);
+    if (sum >= (RING_BITS + 1)'(RING_WORDS)) begin
+      sum = sum - (RING_BITS + 1)'(RING_WORDS);
     end
-    return sum[RingBits-1:0];
+    return sum[RING_BITS-1:0];
   endfunction
 
-  function automatic logic [RingBits-1:0] ring_sub(input logic [RingBits-1:0] index,
-                                                   input logic [RingBits-1:0] amount);
-    logic [RingBits:0] difference;
-    difference = {1'b0, index} + (RingBits + 1)'(RingWords) - {1'b0, amount};
-    if (difference >= (RingBits + 1)'(RingWords)) begin
-      difference = difference - (RingBits + 1)'(RingWords);
+  function automatic logic [RING_BITS-1:0] ring_sub(input logic [RING_BITS-1:0] index,
+                                                    input logic [RING_BITS-1:0] amount);
+    logic [RING_BITS:0] difference;
+    difference = {1'b0, index} + (RING_BITS + 1)'(RING_WORDS) - {1'b0, amount};
+    if (difference >= (RING_BITS + 1)'(RING_WORDS)) begin
+      difference = difference - (RING_BITS + 1)'(RING_WORDS);
     end
-    return difference[RingBits-1:0];
+    return difference[RING_BITS-1:0];
   endfunction
 
   // Only the slot bits of the number address the RAM, and a word count never reaches a whole
   // slot where it is used as an address
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [AddressBits-1:0] word_address(input logic [SEQ_BITS-1:0] seq,
-                                                          input logic [WordCountBits-1:0] word);
-    logic [SlotBits-1:0] slot;
-    slot = SlotBits'(seq);
-    return (AddressBits'(slot) << WordShift) | AddressBits'(word);
+  function automatic logic [ADDRESS_BITS-1:0] word_address(input logic [SEQ_BITS-1:0] seq,
+                                                           input logic [WORD_COUNT_BITS-1:0] word);
+    logic [SLOT_BITS-1:0] slot;
+    slot = SLOT_BITS'(seq);
+    return (ADDRESS_BITS'(slot) << WORD_SHIFT) | ADDRESS_BITS'(word);
   endfunction
 
   // Word index of a beat: the beat number without its lowest bit
-  function automatic logic [WordCountBits-1:0] word_of_beat(input logic [BeatBits-1:0] beat);
-    logic [WordCountBits-1:0] word;
+  function automatic logic [WORD_COUNT_BITS-1:0] word_of_beat(input logic [BEAT_BITS-1:0] beat);
+    logic [WORD_COUNT_BITS-1:0] word;
     word = '0;
-    for (int bit_index = 1; bit_index < BeatBits; bit_index++) begin
+    for (int bit_index = 1; bit_index < BEAT_BITS; bit_index++) begin
       word[bit_index-1] = beat[bit_index];
     end
     return word;
@@ -96,77 +96,77 @@ module um_retry_buffer
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RAM port
-  logic                     ram_enable;
-  logic                     ram_write_enable;
-  logic [  AddressBits-1:0] ram_address;
-  logic [    WordWidth-1:0] ram_write_data;
-  logic [    WordWidth-1:0] ram_read_data;
+  logic                       ram_enable;
+  logic                       ram_write_enable;
+  logic [   ADDRESS_BITS-1:0] ram_address;
+  logic [     WORD_WIDTH-1:0] ram_write_data;
+  logic [     WORD_WIDTH-1:0] ram_read_data;
 
   // Write side
-  logic [     SEQ_BITS-1:0] write_seq;
-  logic [     BeatBits-1:0] write_beat;
-  logic [     BeatBits-1:0] write_index;
-  logic [   BEAT_WIDTH-1:0] even_beat;
-  logic                     write_push;
-  logic [  AddressBits-1:0] push_address;
-  logic [    WordWidth-1:0] write_buffer_data    [WriteDepth];
-  logic [  AddressBits-1:0] write_buffer_address [WriteDepth];
-  logic [              1:0] write_count;
-  logic                     write_pop;
-  logic                     write_must_go;
+  logic [       SEQ_BITS-1:0] write_seq;
+  logic [      BEAT_BITS-1:0] write_beat;
+  logic [      BEAT_BITS-1:0] write_index;
+  logic [     BEAT_WIDTH-1:0] even_beat;
+  logic                       write_push;
+  logic [   ADDRESS_BITS-1:0] push_address;
+  logic [     WORD_WIDTH-1:0] write_buffer_data    [WRITE_DEPTH];
+  logic [   ADDRESS_BITS-1:0] write_buffer_address [WRITE_DEPTH];
+  logic [                1:0] write_count;
+  logic                       write_pop;
+  logic                       write_must_go;
 
   // Stream
-  logic                     stream_active;
-  logic [     SEQ_BITS-1:0] stream_seq;
-  logic [     BeatBits-1:0] stream_beat;
-  logic [WordCountBits-1:0] stream_issued;
-  logic                     beat_take;
-  logic                     stream_end;
-  logic                     head_consume;
+  logic                       stream_active;
+  logic [       SEQ_BITS-1:0] stream_seq;
+  logic [      BEAT_BITS-1:0] stream_beat;
+  logic [WORD_COUNT_BITS-1:0] stream_issued;
+  logic                       beat_take;
+  logic                       stream_end;
+  logic                       head_consume;
 
   // Prefetch
-  logic [     SEQ_BITS-1:0] prefetch_seq;
-  logic [WordCountBits-1:0] prefetch_issued;
-  logic                     prefetch_match;
-  logic                     prefetch_drop;
+  logic [       SEQ_BITS-1:0] prefetch_seq;
+  logic [WORD_COUNT_BITS-1:0] prefetch_issued;
+  logic                       prefetch_match;
+  logic                       prefetch_drop;
 
   // Ring
-  logic [    WordWidth-1:0] ring_data            [ RingWords];
-  logic [    RingWords-1:0] ring_filled;
-  logic [     RingBits-1:0] ring_head;
-  logic [     RingBits-1:0] ring_tail;
-  logic [       RingBits:0] ring_reserved;
-  logic                     inflight_valid;
-  logic                     inflight_prefetch;
-  logic [     RingBits-1:0] inflight_index;
-  logic                     inflight_keep;
-  logic                     head_ready;
-  logic [    WordWidth-1:0] head_data;
+  logic [     WORD_WIDTH-1:0] ring_data            [ RING_WORDS];
+  logic [     RING_WORDS-1:0] ring_filled;
+  logic [      RING_BITS-1:0] ring_head;
+  logic [      RING_BITS-1:0] ring_tail;
+  logic [        RING_BITS:0] ring_reserved;
+  logic                       inflight_valid;
+  logic                       inflight_prefetch;
+  logic [      RING_BITS-1:0] inflight_index;
+  logic                       inflight_keep;
+  logic                       head_ready;
+  logic [     WORD_WIDTH-1:0] head_data;
 
   // This cycle's view after a start or an end
-  logic                     view_active;
-  logic [     SEQ_BITS-1:0] view_seq;
-  logic [WordCountBits-1:0] view_issued;
+  logic                       view_active;
+  logic [       SEQ_BITS-1:0] view_seq;
+  logic [WORD_COUNT_BITS-1:0] view_issued;
   // Not needed when a slot holds a single word
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WordCountBits-1:0] view_consumed;
+  logic [WORD_COUNT_BITS-1:0] view_consumed;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WordCountBits-1:0] view_prefetch_issued;
-  logic [     RingBits-1:0] view_tail;
-  logic [       RingBits:0] view_reserved;
-  logic [     RingBits-1:0] drop_words;
+  logic [WORD_COUNT_BITS-1:0] view_prefetch_issued;
+  logic [      RING_BITS-1:0] view_tail;
+  logic [        RING_BITS:0] view_reserved;
+  logic [      RING_BITS-1:0] drop_words;
 
   // Read choice
-  logic                     stream_wants;
-  logic                     stream_urgent;
-  logic                     prefetch_wants;
-  logic [  AddressBits-1:0] read_address;
-  logic                     read_hazard;
-  logic                     read_room;
-  logic                     read_go;
-  logic                     stream_read;
-  logic                     prefetch_read;
-  logic                     write_go;
+  logic                       stream_wants;
+  logic                       stream_urgent;
+  logic                       prefetch_wants;
+  logic [   ADDRESS_BITS-1:0] read_address;
+  logic                       read_hazard;
+  logic                       read_room;
+  logic                       read_go;
+  logic                       stream_read;
+  logic                       prefetch_read;
+  logic                       write_go;
 
   // Write staging
   assign write_index  = write_first ? '0 : write_beat;
@@ -192,7 +192,7 @@ module um_retry_buffer
   end
 
   // Write buffer, entry 0 is the oldest
-  assign write_must_go = write_count == 2'(WriteDepth);
+  assign write_must_go = write_count == 2'(WRITE_DEPTH);
   assign write_pop = write_go;
 
   always_ff @(posedge clk) begin
@@ -221,11 +221,11 @@ module um_retry_buffer
 
   // Stream and prefetch bookkeeping
   assign beat_take = replay_beat_valid & replay_beat_ready;
-  assign stream_end = beat_take & (stream_beat == LastBeat);
+  assign stream_end = beat_take & (stream_beat == LAST_BEAT);
   assign head_consume = beat_take & stream_beat[0];
   assign prefetch_match = replay_pending & (prefetch_seq == replay_seq);
   assign prefetch_drop = (prefetch_issued != '0) & ~prefetch_match;
-  assign drop_words = prefetch_drop ? RingBits'(prefetch_issued) : '0;
+  assign drop_words = prefetch_drop ? RING_BITS'(prefetch_issued) : '0;
 
   // A start takes over the prefetched words when they belong to the started flit
   always_comb begin
@@ -239,24 +239,24 @@ module um_retry_buffer
       view_active = stream_active & ~stream_end;
       view_seq = stream_seq;
       view_issued = stream_issued;
-      view_consumed = word_of_beat(stream_beat) + WordCountBits'(head_consume);
+      view_consumed = word_of_beat(stream_beat) + WORD_COUNT_BITS'(head_consume);
       view_prefetch_issued = prefetch_drop ? '0 : prefetch_issued;
     end
     view_tail = ring_sub(ring_tail, drop_words);
-    view_reserved = ring_reserved - (RingBits + 1)'(drop_words) - (RingBits + 1)'(head_consume);
+    view_reserved = ring_reserved - (RING_BITS + 1)'(drop_words) - (RING_BITS + 1)'(head_consume);
   end
 
   // Read choice. Stream reads that keep beats flowing go ahead of queued writes, every other
   // read waits for the write buffer to drain.
-  assign stream_wants = view_active & (view_issued != AllWords);
-  if (SlotWords > 1) begin : g_urgent
-    assign stream_urgent = stream_wants & ((view_issued - view_consumed) <= WordCountBits'(1));
+  assign stream_wants = view_active & (view_issued != ALL_WORDS);
+  if (SLOT_WORDS > 1) begin : g_urgent
+    assign stream_urgent = stream_wants & ((view_issued - view_consumed) <= WORD_COUNT_BITS'(1));
   end else begin : g_urgent_single
     // One word per slot: its read is always the next one the stream needs
     assign stream_urgent = stream_wants;
   end
   assign prefetch_wants = ~replay_start & replay_pending & ~stream_wants
-      & (view_prefetch_issued != AllPrefetch);
+      & (view_prefetch_issued != ALL_PREFETCH);
 
   always_comb begin
     if (stream_wants) begin
@@ -265,14 +265,14 @@ module um_retry_buffer
       read_address = word_address(replay_seq, view_prefetch_issued);
     end
     read_hazard = 1'b0;
-    for (int entry = 0; entry < WriteDepth; entry++) begin
+    for (int entry = 0; entry < WRITE_DEPTH; entry++) begin
       if (2'(entry) < write_count && write_buffer_address[entry] == read_address) begin
         read_hazard = 1'b1;
       end
     end
   end
 
-  assign read_room = view_reserved < RingFull;
+  assign read_room = view_reserved < RING_FULL;
   assign read_go = read_room & ~read_hazard & ((stream_urgent & ~write_must_go)
       | ((stream_wants | prefetch_wants) & (write_count == '0)));
   assign write_go = (write_count != '0) & ~read_go;
@@ -286,15 +286,15 @@ module um_retry_buffer
   assign ram_write_data = write_buffer_data[0];
 
   um_ram_1p #(
-      .WORDS(RamWords),
-      .WIDTH(WordWidth)
+      .WORDS(RAM_WORDS),
+      .WIDTH(WORD_WIDTH)
   ) u_ram (
       .clk,
       .enable(ram_enable),
       .write_enable(ram_write_enable),
       .address(ram_address),
       .write_data(ram_write_data),
-      .write_mask({WordWidth{1'b1}}),
+      .write_mask({WORD_WIDTH{1'b1}}),
       .read_data(ram_read_data)
   );
 
@@ -314,20 +314,20 @@ module um_retry_buffer
       inflight_prefetch <= 1'b0;
       inflight_index    <= '0;
     end else begin
-      for (int entry = 0; entry < RingWords; entry++) begin
-        if (ring_sub(RingBits'(entry), view_tail) < drop_words) begin
+      for (int entry = 0; entry < RING_WORDS; entry++) begin
+        if (ring_sub(RING_BITS'(entry), view_tail) < drop_words) begin
           ring_filled[entry] <= 1'b0;
         end
       end
       if (head_consume) begin
         ring_filled[ring_head] <= 1'b0;
-        ring_head <= ring_add(ring_head, RingBits'(1));
+        ring_head <= ring_add(ring_head, RING_BITS'(1));
       end
       if (inflight_keep) begin
         ring_filled[inflight_index] <= 1'b1;
       end
-      ring_tail <= read_go ? ring_add(view_tail, RingBits'(1)) : view_tail;
-      ring_reserved <= view_reserved + (RingBits + 1)'(read_go);
+      ring_tail <= read_go ? ring_add(view_tail, RING_BITS'(1)) : view_tail;
+      ring_reserved <= view_reserved + (RING_BITS + 1)'(read_go);
       inflight_valid <= read_go;
       inflight_prefetch <= ~stream_wants;
       inflight_index <= view_tail;
@@ -351,14 +351,14 @@ module um_retry_buffer
       prefetch_issued <= '0;
     end else begin
       stream_active <= view_active;
-      stream_issued <= view_issued + WordCountBits'(stream_read);
+      stream_issued <= view_issued + WORD_COUNT_BITS'(stream_read);
       if (replay_start) begin
         stream_seq  <= replay_seq;
         stream_beat <= '0;
       end else if (beat_take) begin
         stream_beat <= stream_beat + 1'b1;
       end
-      prefetch_issued <= view_prefetch_issued + WordCountBits'(prefetch_read);
+      prefetch_issued <= view_prefetch_issued + WORD_COUNT_BITS'(prefetch_read);
       if (prefetch_read && view_prefetch_issued == '0) begin
         prefetch_seq <= replay_seq;
       end
@@ -367,12 +367,12 @@ module um_retry_buffer
 
   // Stream beats
   assign replay_beat_valid = stream_active & head_ready;
-  assign replay_beat_data = stream_beat[0] ? head_data[WordWidth-1:BEAT_WIDTH]
+  assign replay_beat_data = stream_beat[0] ? head_data[WORD_WIDTH-1:BEAT_WIDTH]
                                            : head_data[BEAT_WIDTH-1:0];
-  assign replay_beat_last = stream_active & (stream_beat == LastBeat);
+  assign replay_beat_last = stream_active & (stream_beat == LAST_BEAT);
 
   // A new flit must not be written into the slot the stream still reads
-  assign slot_busy = stream_active & (stream_issued != AllWords)
-      & (SlotBits'(stream_seq) == SlotBits'(next_seq));
+  assign slot_busy = stream_active & (stream_issued != ALL_WORDS)
+      & (SLOT_BITS'(stream_seq) == SLOT_BITS'(next_seq));
 
 endmodule

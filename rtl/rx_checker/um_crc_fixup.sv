@@ -17,18 +17,18 @@ module um_crc_fixup
     output logic                          crc_match
 );
 
-  localparam int unsigned CrcWidth = 64;
+  localparam int unsigned CRC_WIDTH = 64;
 
-  logic [CrcWidth-1:0] weight;
-  logic [CrcWidth-1:0] received_fix;
-  logic [CrcWidth-1:0] computed_fixed;
-  logic [CrcWidth-1:0] received_fixed;
+  logic [CRC_WIDTH-1:0] weight;
+  logic [CRC_WIDTH-1:0] received_fix;
+  logic [CRC_WIDTH-1:0] computed_fixed;
+  logic [CRC_WIDTH-1:0] received_fixed;
 
   // Product of a byte value and a power of x, modulo P, in the reflected register
-  function automatic logic [CrcWidth-1:0] byte_times(input logic [7:0] value,
-                                                     input logic [CrcWidth-1:0] power);
-    logic [CrcWidth-1:0] term;
-    logic [CrcWidth-1:0] sum;
+  function automatic logic [CRC_WIDTH-1:0] byte_times(input logic [7:0] value,
+                                                      input logic [CRC_WIDTH-1:0] power);
+    logic [CRC_WIDTH-1:0] term;
+    logic [CRC_WIDTH-1:0] sum;
     term = power;
     sum  = '0;
     for (int bit_index = 7; bit_index >= 0; bit_index--) begin

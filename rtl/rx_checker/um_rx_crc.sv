@@ -17,39 +17,39 @@ module um_rx_crc
     output logic [          63:0] crc_received
 );
 
-  localparam int unsigned CrcWidth = 64;
-  localparam int unsigned Slices = 4;
-  localparam int unsigned SliceWidth = BEAT_WIDTH / Slices;
-  localparam int unsigned LastBeatCovered = (CRC_COVERED_BYTES % BEAT_BYTES) * 8;
-  localparam int unsigned CrcFieldLow = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam int unsigned CRC_WIDTH = 64;
+  localparam int unsigned SLICES = 4;
+  localparam int unsigned SLICE_WIDTH = BEAT_WIDTH / SLICES;
+  localparam int unsigned LAST_BEAT_COVERED = (CRC_COVERED_BYTES % BEAT_BYTES) * 8;
+  localparam int unsigned CRC_FIELD_LOW = (CRC_BYTE % BEAT_BYTES) * 8;
 
-  logic [BEAT_WIDTH-1:0]               covered;
-  logic [    Slices-1:0][CrcWidth-1:0] partial_next;
-  logic [    Slices-1:0][CrcWidth-1:0] partial;
-  logic                                partial_valid;
-  logic                                partial_first;
-  logic                                partial_last;
-  logic [  CrcWidth-1:0]               shifted;
-  logic [  CrcWidth-1:0]               accumulator_next;
-  logic [  CrcWidth-1:0]               accumulator;
-  logic                                accumulator_last;
-  logic [  CrcWidth-1:0]               received_field;
-  logic [  CrcWidth-1:0]               untailed;
+  logic [BEAT_WIDTH-1:0]                covered;
+  logic [    SLICES-1:0][CRC_WIDTH-1:0] partial_next;
+  logic [    SLICES-1:0][CRC_WIDTH-1:0] partial;
+  logic                                 partial_valid;
+  logic                                 partial_first;
+  logic                                 partial_last;
+  logic [ CRC_WIDTH-1:0]                shifted;
+  logic [ CRC_WIDTH-1:0]                accumulator_next;
+  logic [ CRC_WIDTH-1:0]                accumulator;
+  logic                                 accumulator_last;
+  logic [ CRC_WIDTH-1:0]                received_field;
+  logic [ CRC_WIDTH-1:0]                untailed;
 
   // Bytes past the CRC range in the last beat count as zero
   always_comb begin
     covered = raw_data;
     if (raw_last) begin
-      covered[BEAT_WIDTH-1:LastBeatCovered] = '0;
+      covered[BEAT_WIDTH-1:LAST_BEAT_COVERED] = '0;
     end
   end
 
   // Stage 1, beat matrix in four slices
   always_comb begin
-    for (int slice = 0; slice < Slices; slice++) begin
-      for (int row = 0; row < CrcWidth; row++) begin
-        partial_next[slice][row] = ^(covered[slice*SliceWidth+:SliceWidth]
-                                     & RX_CRC_BEAT_ROWS[row][slice*SliceWidth+:SliceWidth]);
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int row = 0; row < CRC_WIDTH; row++) begin
+        partial_next[slice][row] = ^(covered[slice*SLICE_WIDTH+:SLICE_WIDTH]
+                                     & RX_CRC_BEAT_ROWS[row][slice*SLICE_WIDTH+:SLICE_WIDTH]);
       end
     end
   end
@@ -71,17 +71,17 @@ module um_rx_crc
       partial <= partial_next;
     end
     if (raw_valid && raw_last) begin
-      received_field <= raw_data[CrcFieldLow+:CrcWidth];
+      received_field <= raw_data[CRC_FIELD_LOW+:CRC_WIDTH];
     end
   end
 
   // Stage 2, running register
   always_comb begin
-    for (int row = 0; row < CrcWidth; row++) begin
+    for (int row = 0; row < CRC_WIDTH; row++) begin
       shifted[row] = ^(accumulator & RX_CRC_SHIFT_ROWS[row]);
     end
     accumulator_next = partial_first ? RX_CRC_FIRST_CONSTANT : shifted;
-    for (int slice = 0; slice < Slices; slice++) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
       accumulator_next ^= partial[slice];
     end
   end
@@ -102,7 +102,7 @@ module um_rx_crc
 
   // Stage 3, back over the tail and final XOR
   always_comb begin
-    for (int row = 0; row < CrcWidth; row++) begin
+    for (int row = 0; row < CRC_WIDTH; row++) begin
       untailed[row] = ^(accumulator & RX_CRC_TAIL_ROWS[row]);
     end
   end

@@ -14,24 +14,24 @@ module um_crc64_pipe
     output logic [          63:0] crc
 );
 
-  localparam int unsigned CrcWidth = 64;
-  localparam int unsigned Slices = 4;
-  localparam int unsigned SliceWidth = BEAT_WIDTH / Slices;
+  localparam int unsigned CRC_WIDTH = 64;
+  localparam int unsigned SLICES = 4;
+  localparam int unsigned SLICE_WIDTH = BEAT_WIDTH / SLICES;
 
-  logic [  Slices-1:0][CrcWidth-1:0] partial_next;
-  logic [  Slices-1:0][CrcWidth-1:0] partial;
-  logic                              partial_valid;
-  logic                              partial_first;
-  logic [CrcWidth-1:0]               carry;
-  logic [CrcWidth-1:0]               accumulator_next;
-  logic [CrcWidth-1:0]               accumulator;
+  logic [   SLICES-1:0][CRC_WIDTH-1:0] partial_next;
+  logic [   SLICES-1:0][CRC_WIDTH-1:0] partial;
+  logic                                partial_valid;
+  logic                                partial_first;
+  logic [CRC_WIDTH-1:0]                carry;
+  logic [CRC_WIDTH-1:0]                accumulator_next;
+  logic [CRC_WIDTH-1:0]                accumulator;
 
   // Stage 1, four slices of the beat matrix
   always_comb begin
-    for (int slice = 0; slice < Slices; slice++) begin
-      for (int row = 0; row < CrcWidth; row++) begin
-        partial_next[slice][row] = ^(in_data[slice*SliceWidth+:SliceWidth]
-                                     & CRC_BEAT_ROWS[row][slice*SliceWidth+:SliceWidth]);
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int row = 0; row < CRC_WIDTH; row++) begin
+        partial_next[slice][row] = ^(in_data[slice*SLICE_WIDTH+:SLICE_WIDTH]
+                                     & CRC_BEAT_ROWS[row][slice*SLICE_WIDTH+:SLICE_WIDTH]);
       end
     end
   end
@@ -54,11 +54,11 @@ module um_crc64_pipe
 
   // Stage 2, shift the running value by one beat and add the slices
   always_comb begin
-    for (int row = 0; row < CrcWidth; row++) begin
+    for (int row = 0; row < CRC_WIDTH; row++) begin
       carry[row] = ^(accumulator & CRC_SHIFT_ROWS[row]);
     end
     accumulator_next = partial_first ? CRC_FIRST_CONSTANT : carry;
-    for (int slice = 0; slice < Slices; slice++) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
       accumulator_next ^= partial[slice];
     end
   end

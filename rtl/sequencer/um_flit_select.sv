@@ -1,6 +1,6 @@
 // Flit boundary decision and beat fetch of the transmit sequencer.
 // We count the beats the distributor is still owed and predict, from the lane width,
-// the earliest cycle its next slot can start. The next flit is chosen DecisionLead
+// the earliest cycle its next slot can start. The next flit is chosen DECISION_LEAD
 // cycles before that, so replay offers and link control are sampled as late as the
 // pipeline allows. The chosen flit is then fetched one beat per cycle from the replay
 // stream, from the packer (written to the retry buffer on the way) or from the local
@@ -40,18 +40,18 @@ module um_flit_select
   // Beat 0 is in the output buffer three cycles after the decision. The fourth cycle is
   // margin for one bubble in a replay stream, which the CRC of beat 7 would otherwise
   // turn into a hole at x4.
-  localparam int unsigned DecisionLead = 4;
+  localparam int unsigned DECISION_LEAD = 4;
 
   // Half a flit owed means the previous flit has started, so only the newest flit can
   // be waiting for its first beat to be taken
-  localparam int unsigned OwedLimit = BEATS_PER_FLIT / 2;
-  localparam int unsigned OwedWidth = 5;
-  localparam int unsigned DueWidth = 7;
-  localparam int unsigned LinkCtrlLow = LINK_CTRL_BYTE * 8;
-  localparam int unsigned LinkCtrlWidth = LINK_CTRL_BYTES * 8;
-  localparam int unsigned TailLow = (CRC_BYTE % BEAT_BYTES) * 8;
-  localparam logic [BEAT_INDEX_WIDTH-1:0] LastBeat = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
-  localparam logic [OwedWidth-1:0] FlitBeats = OwedWidth'(BEATS_PER_FLIT);
+  localparam int unsigned OWED_LIMIT = BEATS_PER_FLIT / 2;
+  localparam int unsigned OWED_WIDTH = 5;
+  localparam int unsigned DUE_WIDTH = 7;
+  localparam int unsigned LINK_CTRL_LOW = LINK_CTRL_BYTE * 8;
+  localparam int unsigned LINK_CTRL_WIDTH = LINK_CTRL_BYTES * 8;
+  localparam int unsigned TAIL_LOW = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
+  localparam logic [OWED_WIDTH-1:0] FLIT_BEATS = OWED_WIDTH'(BEATS_PER_FLIT);
 
   typedef enum logic [1:0] {
     SOURCE_LOCAL  = 2'd0,
@@ -65,19 +65,19 @@ module um_flit_select
     logic [BEAT_WIDTH-1:0] cleared;
     cleared = data;
     if (first) begin
-      cleared[LinkCtrlLow+:LinkCtrlWidth] = '0;
+      cleared[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] = '0;
     end
     if (last) begin
-      cleared[BEAT_WIDTH-1:TailLow] = '0;
+      cleared[BEAT_WIDTH-1:TAIL_LOW] = '0;
     end
     return cleared;
   endfunction
 
   // Decision state
-  logic         [       OwedWidth-1:0] owed;
-  logic         [       OwedWidth-1:0] owed_next;
-  logic         [        DueWidth-1:0] due;
-  logic         [        DueWidth-1:0] due_next;
+  logic         [      OWED_WIDTH-1:0] owed;
+  logic         [      OWED_WIDTH-1:0] owed_next;
+  logic         [       DUE_WIDTH-1:0] due;
+  logic         [       DUE_WIDTH-1:0] due_next;
   logic         [                 1:0] pace_shift;
   logic                                staged_valid;
   flit_type_e                          staged_type;
@@ -140,7 +140,7 @@ module um_flit_select
 
   assign entry_valid = fetch_active & source_valid;
   assign entry_first = fetch_count == '0;
-  assign entry_last = fetch_count == LastBeat;
+  assign entry_last = fetch_count == LAST_BEAT;
   assign entry_data = clear_framing(source_data, entry_first, entry_last);
   assign entry_drop = fetch_drop | discard;
   assign retry.replay_beat_ready = rst_n & fetch_active & (fetch_source == SOURCE_REPLAY);
@@ -156,8 +156,8 @@ module um_flit_select
 
   assign fetch_free = ~fetch_active | (entry_valid & entry_last);
   // No port takes a transfer while in reset, and the first cycle after it is ordinary
-  assign decide = rst_n & fetch_free & (owed <= OwedWidth'(OwedLimit))
-      & (due <= DueWidth'(DecisionLead));
+  assign decide = rst_n & fetch_free & (owed <= OWED_WIDTH'(OWED_LIMIT))
+      & (due <= DUE_WIDTH'(DECISION_LEAD));
   assign flits_mode = tx_mode == TX_MODE_FLITS;
   assign packer_ready = flit_in.valid & ~retry.full;
   assign pick_replay = flits_mode & retry.replay_pending;
@@ -191,7 +191,7 @@ module um_flit_select
   assign packer_index = packer_active ? packer_count : '0;
 
   always_comb begin
-    packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LastBeat);
+    packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LAST_BEAT);
     if (packer_index == '0) begin
       packer_beat[SEQ_WIDTH-1:0] = retry.next_seq;
     end
@@ -199,7 +199,7 @@ module um_flit_select
 
   assign retry.write_valid = packer_take;
   assign retry.write_first = packer_take & (packer_index == '0);
-  assign retry.write_last  = packer_take & (packer_index == LastBeat);
+  assign retry.write_last  = packer_take & (packer_index == LAST_BEAT);
   assign retry.write_data  = packer_beat;
 
   always_ff @(posedge clk) begin
@@ -210,7 +210,7 @@ module um_flit_select
     end else begin
       hold_valid <= packer_take;
       if (packer_take) begin
-        packer_active <= packer_index != LastBeat;
+        packer_active <= packer_index != LAST_BEAT;
         packer_count  <= packer_index + 1'b1;
       end
     end
@@ -261,16 +261,16 @@ module um_flit_select
   always_comb begin
     owed_next = owed;
     if (decide) begin
-      owed_next = owed_next + FlitBeats;
+      owed_next = owed_next + FLIT_BEATS;
     end
     if (discard) begin
-      owed_next = owed_next - FlitBeats;
+      owed_next = owed_next - FLIT_BEATS;
     end
     if (beat_taken) begin
       owed_next = owed_next - 1'b1;
     end
     if (beat_taken) begin
-      due_next = ((DueWidth'(owed_next) + 1'b1) << pace_shift) - 1'b1;
+      due_next = ((DUE_WIDTH'(owed_next) + 1'b1) << pace_shift) - 1'b1;
     end else begin
       due_next = (due == '0) ? '0 : due - 1'b1;
     end

@@ -29,13 +29,13 @@ module um_lc_merge
     output logic flit_sent
 );
 
-  localparam int unsigned Depth = BEATS_PER_FLIT;
-  localparam int unsigned IndexWidth = $clog2(Depth);
-  localparam int unsigned PointerWidth = IndexWidth + 1;
-  localparam int unsigned CrcWidth = 64;
-  localparam int unsigned CrcLow = (CRC_BYTE % BEAT_BYTES) * 8;
-  localparam int unsigned LinkCtrlLow = LINK_CTRL_BYTE * 8;
-  localparam int unsigned LinkCtrlWidth = $bits(link_ctrl_t);
+  localparam int unsigned DEPTH = BEATS_PER_FLIT;
+  localparam int unsigned INDEX_WIDTH = $clog2(DEPTH);
+  localparam int unsigned POINTER_WIDTH = INDEX_WIDTH + 1;
+  localparam int unsigned CRC_WIDTH = 64;
+  localparam int unsigned CRC_LOW = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam int unsigned LINK_CTRL_LOW = LINK_CTRL_BYTE * 8;
+  localparam int unsigned LINK_CTRL_WIDTH = $bits(link_ctrl_t);
 
   typedef struct packed {
     logic [BEAT_WIDTH-1:0] data;
@@ -45,19 +45,19 @@ module um_lc_merge
     logic                  is_new;
   } entry_t;
 
-  entry_t                        entries           [Depth];
-  entry_t                        head;
-  entry_t                        incoming;
-  logic       [PointerWidth-1:0] write_pointer;
-  logic       [PointerWidth-1:0] read_pointer;
-  logic       [PointerWidth-1:0] newest_pointer;
-  logic                          newest_waiting;
-  logic                          not_empty;
-  logic                          mode_allows;
-  logic                          carries_link_ctrl;
-  link_ctrl_t                    link_ctrl;
-  logic       [    CrcWidth-1:0] correction_next;
-  logic       [    CrcWidth-1:0] correction;
+  entry_t                         entries           [DEPTH];
+  entry_t                         head;
+  entry_t                         incoming;
+  logic       [POINTER_WIDTH-1:0] write_pointer;
+  logic       [POINTER_WIDTH-1:0] read_pointer;
+  logic       [POINTER_WIDTH-1:0] newest_pointer;
+  logic                           newest_waiting;
+  logic                           not_empty;
+  logic                           mode_allows;
+  logic                           carries_link_ctrl;
+  link_ctrl_t                     link_ctrl;
+  logic       [    CRC_WIDTH-1:0] correction_next;
+  logic       [    CRC_WIDTH-1:0] correction;
 
   // Buffer write, with the CRC placed into beat 7
   always_comb begin
@@ -69,13 +69,13 @@ module um_lc_merge
         is_new: in_new
     };
     if (in_last) begin
-      incoming.data[CrcLow+:CrcWidth] = in_crc;
+      incoming.data[CRC_LOW+:CRC_WIDTH] = in_crc;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      entries[write_pointer[IndexWidth-1:0]] <= incoming;
+      entries[write_pointer[INDEX_WIDTH-1:0]] <= incoming;
     end
   end
 
@@ -108,7 +108,7 @@ module um_lc_merge
   end
 
   // Head of the buffer. A flit starts only in a slot of the right mode.
-  assign head = entries[read_pointer[IndexWidth-1:0]];
+  assign head = entries[read_pointer[INDEX_WIDTH-1:0]];
   assign not_empty = write_pointer != read_pointer;
   assign carries_link_ctrl = head.flit_type != FLIT_CONTROL;
 
@@ -134,16 +134,16 @@ module um_lc_merge
   always_comb begin
     beat_out.data = head.data;
     if (head.first && carries_link_ctrl) begin
-      beat_out.data[LinkCtrlLow+:LinkCtrlWidth] = link_ctrl;
+      beat_out.data[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] = link_ctrl;
     end
     if (head.last) begin
-      beat_out.data[CrcLow+:CrcWidth] = head.data[CrcLow+:CrcWidth] ^ correction;
+      beat_out.data[CRC_LOW+:CRC_WIDTH] = head.data[CRC_LOW+:CRC_WIDTH] ^ correction;
     end
   end
 
   // CRC contribution of the link control, added when beat 7 leaves
   always_comb begin
-    for (int row = 0; row < CrcWidth; row++) begin
+    for (int row = 0; row < CRC_WIDTH; row++) begin
       correction_next[row] = ^(link_ctrl & CRC_LINK_CTRL_ROWS[row]);
     end
   end

@@ -25,24 +25,24 @@ module um_credit_manager
     output logic                                                      credit_overflow
 );
 
-  localparam int unsigned UnitWidth = CREDIT_COUNTER_WIDTH;
-  localparam int unsigned SumWidth = ROW_COUNT_WIDTH + 1;
-  localparam int unsigned UnitShift = $clog2(ROWS_PER_CREDIT);
+  localparam int unsigned UNIT_WIDTH = CREDIT_COUNTER_WIDTH;
+  localparam int unsigned SUM_WIDTH = ROW_COUNT_WIDTH + 1;
+  localparam int unsigned UNIT_SHIFT = $clog2(ROWS_PER_CREDIT);
 
-  logic             [NUM_CLASSES-1:0][ SumWidth-1:0] ungranted;
-  logic             [NUM_CLASSES-1:0][UnitWidth-1:0] new_units;
-  credit_counters_t                                  last_seen;
-  logic             [NUM_CLASSES-1:0][UnitWidth-1:0] step;
-  logic             [NUM_CLASSES-1:0][ SumWidth-1:0] stepped;
-  logic             [NUM_CLASSES-1:0]                class_overflow;
+  logic             [NUM_CLASSES-1:0][ SUM_WIDTH-1:0] ungranted;
+  logic             [NUM_CLASSES-1:0][UNIT_WIDTH-1:0] new_units;
+  credit_counters_t                                   last_seen;
+  logic             [NUM_CLASSES-1:0][UNIT_WIDTH-1:0] step;
+  logic             [NUM_CLASSES-1:0][ SUM_WIDTH-1:0] stepped;
+  logic             [NUM_CLASSES-1:0]                 class_overflow;
 
   // Grants
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      ungranted[c] = SumWidth'(ROWS_PER_CLASS) - SumWidth'(credit_rows[c]) -
-          SumWidth'(rows_held[c]);
+      ungranted[c] = SUM_WIDTH'(ROWS_PER_CLASS) - SUM_WIDTH'(credit_rows[c]) -
+          SUM_WIDTH'(rows_held[c]);
       // A negative value would mean more rows out than the buffer has; grant nothing then
-      new_units[c] = ungranted[c][SumWidth-1] ? '0 : UnitWidth'(ungranted[c] >> UnitShift);
+      new_units[c] = ungranted[c][SUM_WIDTH-1] ? '0 : UNIT_WIDTH'(ungranted[c] >> UNIT_SHIFT);
     end
   end
 
@@ -53,7 +53,7 @@ module um_credit_manager
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         credit_rows[c] <= credit_rows[c] - ROW_COUNT_WIDTH'(row_open[c]) +
-            (ROW_COUNT_WIDTH'(new_units[c]) << UnitShift);
+            (ROW_COUNT_WIDTH'(new_units[c]) << UNIT_SHIFT);
         grant_counter[c] <= grant_counter[c] + new_units[c];
       end
     end
@@ -63,11 +63,11 @@ module um_credit_manager
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       step[c] = link_control_credit[c] - last_seen[c];
-      stepped[c] = SumWidth'(rows_available[c]) - SumWidth'(row_consume[c]) +
-          (SumWidth'(step[c]) << UnitShift);
+      stepped[c] = SUM_WIDTH'(rows_available[c]) - SUM_WIDTH'(row_consume[c]) +
+          (SUM_WIDTH'(step[c]) << UNIT_SHIFT);
       class_overflow[c] = link_control_valid &&
-          (step[c] > UnitWidth'(CREDITS_PER_CLASS) ||
-           stepped[c] > SumWidth'(ROWS_PER_CLASS));
+          (step[c] > UNIT_WIDTH'(CREDITS_PER_CLASS) ||
+           stepped[c] > SUM_WIDTH'(ROWS_PER_CLASS));
     end
   end
 

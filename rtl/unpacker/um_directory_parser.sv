@@ -20,57 +20,57 @@ module um_directory_parser
     output logic                                idle
 );
 
-  localparam int unsigned PlanWidth = $bits(flit_plan_t);
-  localparam int unsigned PlanDepth = 2;
-  localparam int unsigned CodeWidth = 6;
-  localparam logic [CodeWidth-1:0] LastDword = CodeWidth'(PAYLOAD_DWORDS - 1);
+  localparam int unsigned PLAN_WIDTH = $bits(flit_plan_t);
+  localparam int unsigned PLAN_DEPTH = 2;
+  localparam int unsigned CODE_WIDTH = 6;
+  localparam logic [CODE_WIDTH-1:0] LAST_DWORD = CODE_WIDTH'(PAYLOAD_DWORDS - 1);
 
   // Stage 1: captured directory
-  logic                                                    capture_valid;
-  logic       [   RECORD_COUNT_WIDTH-1:0]                  captured_count;
-  directory_t                                              captured_directory;
+  logic                                                     capture_valid;
+  logic       [    RECORD_COUNT_WIDTH-1:0]                  captured_count;
+  directory_t                                               captured_directory;
 
   // Record classes
-  logic       [          MAX_RECORDS-1:0]                  present;
-  logic       [          MAX_RECORDS-1:0]                  is_position;
-  logic       [          MAX_RECORDS-1:0]                  is_reserved;
-  logic       [          MAX_RECORDS-1:0]                  is_pause;
-  logic       [          MAX_RECORDS-1:0]                  is_abort;
-  logic       [          MAX_RECORDS-1:0]                  is_pad;
-  logic       [          MAX_RECORDS-1:0]                  is_start;
-  logic       [          MAX_RECORDS-1:0]                  record_error;
-  logic       [            CodeWidth-1:0]                  last_data_dword;
-  logic       [     RECORD_COUNT_WIDTH:0]                  directory_dwords;
-  logic       [          MAX_RECORDS-1:0][            3:0] position_index;
-  logic       [          MAX_RECORDS-1:0]                  tail_closed;
+  logic       [           MAX_RECORDS-1:0]                  present;
+  logic       [           MAX_RECORDS-1:0]                  is_position;
+  logic       [           MAX_RECORDS-1:0]                  is_reserved;
+  logic       [           MAX_RECORDS-1:0]                  is_pause;
+  logic       [           MAX_RECORDS-1:0]                  is_abort;
+  logic       [           MAX_RECORDS-1:0]                  is_pad;
+  logic       [           MAX_RECORDS-1:0]                  is_start;
+  logic       [           MAX_RECORDS-1:0]                  record_error;
+  logic       [            CODE_WIDTH-1:0]                  last_data_dword;
+  logic       [      RECORD_COUNT_WIDTH:0]                  directory_dwords;
+  logic       [           MAX_RECORDS-1:0][            3:0] position_index;
+  logic       [           MAX_RECORDS-1:0]                  tail_closed;
 
   // Stage 2: classified directory
-  logic                                                    classified_valid;
-  logic       [          MAX_RECORDS-1:0]                  classified_position;
-  logic       [          MAX_RECORDS-1:0][            3:0] classified_index;
-  logic       [          MAX_RECORDS-1:0][  CodeWidth-1:0] classified_code;
-  logic       [          MAX_RECORDS-1:0][CLASS_WIDTH-1:0] classified_class;
-  close_e     [          MAX_RECORDS-1:0]                  classified_close;
-  logic                                                    classified_malformed;
-  logic                                                    classified_start;
-  logic       [          CLASS_WIDTH-1:0]                  classified_start_class;
-  logic       [WINDOW_POSITION_WIDTH-1:0]                  classified_data_end;
-  logic                                                    classified_pad;
-  logic                                                    classified_tail_closed;
+  logic                                                     classified_valid;
+  logic       [           MAX_RECORDS-1:0]                  classified_position;
+  logic       [           MAX_RECORDS-1:0][            3:0] classified_index;
+  logic       [           MAX_RECORDS-1:0][ CODE_WIDTH-1:0] classified_code;
+  logic       [           MAX_RECORDS-1:0][CLASS_WIDTH-1:0] classified_class;
+  close_e     [           MAX_RECORDS-1:0]                  classified_close;
+  logic                                                     classified_malformed;
+  logic                                                     classified_start;
+  logic       [           CLASS_WIDTH-1:0]                  classified_start_class;
+  logic       [ WINDOW_POSITION_WIDTH-1:0]                  classified_data_end;
+  logic                                                     classified_pad;
+  logic                                                     classified_tail_closed;
 
   // Open segment left by the previous flit
-  logic                                                    open_segment;
-  logic       [          CLASS_WIDTH-1:0]                  open_class;
+  logic                                                     open_segment;
+  logic       [           CLASS_WIDTH-1:0]                  open_class;
 
   // Compacted position records
-  logic       [         MAX_SEGMENTS-1:0]                  closing_found;
-  logic       [         MAX_SEGMENTS-1:0][  CodeWidth-1:0] closing_code;
-  logic       [         MAX_SEGMENTS-1:0][CLASS_WIDTH-1:0] closing_class;
-  close_e     [         MAX_SEGMENTS-1:0]                  closing_close;
-  logic       [          CLASS_WIDTH-1:0]                  first_class;
-  logic       [          CLASS_WIDTH-1:0]                  tail_class;
-  flit_plan_t                                              new_plan;
-  logic       [$clog2(PlanDepth + 1)-1:0]                  plan_count;
+  logic       [          MAX_SEGMENTS-1:0]                  closing_found;
+  logic       [          MAX_SEGMENTS-1:0][ CODE_WIDTH-1:0] closing_code;
+  logic       [          MAX_SEGMENTS-1:0][CLASS_WIDTH-1:0] closing_class;
+  close_e     [          MAX_SEGMENTS-1:0]                  closing_close;
+  logic       [           CLASS_WIDTH-1:0]                  first_class;
+  logic       [           CLASS_WIDTH-1:0]                  tail_class;
+  flit_plan_t                                               new_plan;
+  logic       [$clog2(PLAN_DEPTH + 1)-1:0]                  plan_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,7 +89,7 @@ module um_directory_parser
 
   // Record classes and the data area
   assign directory_dwords = ((RECORD_COUNT_WIDTH + 1)'(captured_count) + 5'd3) >> 2;
-  assign last_data_dword  = LastDword - CodeWidth'(directory_dwords);
+  assign last_data_dword  = LAST_DWORD - CODE_WIDTH'(directory_dwords);
 
   always_comb begin
     for (int r = 0; r < MAX_RECORDS; r++) begin
@@ -106,10 +106,10 @@ module um_directory_parser
   // Rule checks, one per record
   always_comb begin
     for (int r = 0; r < MAX_RECORDS; r++) begin
-      logic [CodeWidth-1:0] code;
-      logic                 previous_is_position;
-      logic [CodeWidth-1:0] previous_code;
-      logic                 next_is_position;
+      logic [CODE_WIDTH-1:0] code;
+      logic                  previous_is_position;
+      logic [CODE_WIDTH-1:0] previous_code;
+      logic                  next_is_position;
       code = captured_directory[r].code;
       previous_is_position = 1'b0;
       previous_code = '0;
@@ -257,8 +257,8 @@ module um_directory_parser
   end
 
   um_unpack_fifo #(
-      .WIDTH(PlanWidth),
-      .DEPTH(PlanDepth)
+      .WIDTH(PLAN_WIDTH),
+      .DEPTH(PLAN_DEPTH)
   ) u_plan_fifo (
       .clk,
       .rst_n,

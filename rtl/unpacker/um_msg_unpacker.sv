@@ -24,9 +24,9 @@ module um_msg_unpacker
     output um_events_t events
 );
 
-  localparam int unsigned BeatFifoDepth = 4;
-  localparam int unsigned MaxPlansOutstanding = 3;
-  localparam int unsigned KeepBytesPerDword = 4;
+  localparam int unsigned BEAT_FIFO_DEPTH = 4;
+  localparam int unsigned MAX_PLANS_OUTSTANDING = 3;
+  localparam int unsigned KEEP_BYTES_PER_DWORD = 4;
 
   logic                                                  release_taken;
   logic                                                  session_pending;
@@ -81,8 +81,8 @@ module um_msg_unpacker
   end
 
   // Release port
-  assign release_in.ready = rst_n && beat_count < 3'(BeatFifoDepth) &&
-      plans_outstanding < 3'(MaxPlansOutstanding) && !session_restart;
+  assign release_in.ready = rst_n && beat_count < 3'(BEAT_FIFO_DEPTH) &&
+      plans_outstanding < 3'(MAX_PLANS_OUTSTANDING) && !session_restart;
   assign release_taken = release_in.valid && release_in.ready;
 
   um_directory_parser u_parser (
@@ -211,7 +211,7 @@ module um_msg_unpacker
       if (out_row[c].meta.dwords == '0) begin
         egress.tkeep[c] = '1;
       end else begin
-        egress.tkeep[c] = KEEP_WIDTH'((64'(1) << (KeepBytesPerDword * out_row[c].meta.dwords)) - 1);
+        egress.tkeep[c] = KEEP_WIDTH'((64'(1) << (KEEP_BYTES_PER_DWORD * out_row[c].meta.dwords)) - 1);
       end
     end
   end

@@ -22,57 +22,57 @@ module um_rx_message_buffer
     output egress_row_t [NUM_CLASSES-1:0]                        out_row
 );
 
-  localparam int unsigned QueueDepth = 3;
-  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned EgressDepth = 4;
-  localparam int unsigned EgressCountWidth = $clog2(EgressDepth + 1);
-  localparam int unsigned EgressIndexWidth = $clog2(EgressDepth);
-  localparam int unsigned MetaWidth = ROWS_PER_WORD * $bits(row_meta_t);
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned EGRESS_DEPTH = 4;
+  localparam int unsigned EGRESS_COUNT_WIDTH = $clog2(EGRESS_DEPTH + 1);
+  localparam int unsigned EGRESS_INDEX_WIDTH = $clog2(EGRESS_DEPTH);
+  localparam int unsigned META_WIDTH = ROWS_PER_WORD * $bits(row_meta_t);
   // The row metadata takes one more 32-bit macro slice, most of which stays unused
-  localparam int unsigned MetaSliceWidth = 32;
-  localparam int unsigned RamWidth = WORD_WIDTH + MetaSliceWidth;
+  localparam int unsigned META_SLICE_WIDTH = 32;
+  localparam int unsigned RAM_WIDTH = WORD_WIDTH + META_SLICE_WIDTH;
 
   // Write queue
-  word_write_t                                                   write_head;
-  logic                                                          write_valid;
-  logic        [     QueueCountWidth-1:0]                        queue_count;
-  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        write_address;
-  logic        [            RamWidth-1:0]                        write_data;
-  logic        [            RamWidth-1:0]                        write_mask;
+  word_write_t                                                    write_head;
+  logic                                                           write_valid;
+  logic        [   QUEUE_COUNT_WIDTH-1:0]                         queue_count;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                         write_address;
+  logic        [           RAM_WIDTH-1:0]                         write_data;
+  logic        [           RAM_WIDTH-1:0]                         write_mask;
 
-  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
+  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end;
 
   // Read request
-  logic        [         NUM_CLASSES-1:0]                        request;
-  logic        [         NUM_CLASSES-1:0]                        two_rows;
-  logic        [         NUM_CLASSES-1:0]                        grant;
-  logic        [         CLASS_WIDTH-1:0]                        grant_class;
-  logic        [         CLASS_WIDTH-1:0]                        last_grant;
-  logic                                                          read_enable;
-  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
+  logic        [         NUM_CLASSES-1:0]                         request;
+  logic        [         NUM_CLASSES-1:0]                         two_rows;
+  logic        [         NUM_CLASSES-1:0]                         grant;
+  logic        [         CLASS_WIDTH-1:0]                         grant_class;
+  logic        [         CLASS_WIDTH-1:0]                         last_grant;
+  logic                                                           read_enable;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                         read_address;
   /* verilator lint_off UNUSEDSIGNAL */
   // Spare bits of the metadata slice
-  logic        [            RamWidth-1:0]                        read_data;
+  logic        [           RAM_WIDTH-1:0]                         read_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read in flight
-  logic                                                          fetch_valid;
-  logic        [         CLASS_WIDTH-1:0]                        fetch_class;
-  logic                                                          fetch_two;
-  logic        [    EgressIndexWidth-1:0]                        fetch_slot;
-  row_meta_t   [       ROWS_PER_WORD-1:0]                        fetch_meta;
+  logic                                                           fetch_valid;
+  logic        [         CLASS_WIDTH-1:0]                         fetch_class;
+  logic                                                           fetch_two;
+  logic        [  EGRESS_INDEX_WIDTH-1:0]                         fetch_slot;
+  row_meta_t   [       ROWS_PER_WORD-1:0]                         fetch_meta;
 
   // Output FIFOs
-  egress_row_t [       ROWS_PER_WORD-1:0]                        fetch_rows;
-  egress_row_t [         NUM_CLASSES-1:0][      EgressDepth-1:0] egress_store;
-  logic        [         NUM_CLASSES-1:0][ EgressIndexWidth-1:0] egress_head;
-  logic        [         NUM_CLASSES-1:0][ EgressCountWidth-1:0] egress_count;
-  logic        [         NUM_CLASSES-1:0][                  1:0] egress_push;
-  logic        [         NUM_CLASSES-1:0][      EgressDepth-1:0] egress_write;
+  egress_row_t [       ROWS_PER_WORD-1:0]                         fetch_rows;
+  egress_row_t [         NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_store;
+  logic        [         NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
+  logic        [         NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
+  logic        [         NUM_CLASSES-1:0][                   1:0] egress_push;
+  logic        [         NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
 
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
-      .DEPTH(QueueDepth)
+      .DEPTH(QUEUE_DEPTH)
   ) u_write_queue (
       .clk,
       .rst_n,
@@ -86,13 +86,13 @@ module um_rx_message_buffer
 
   // Room for the two writes a cycle can bring. The head goes to the RAM in every cycle that the
   // queue holds a word, so a queue that is not full can take two more.
-  assign queue_has_room = queue_count < QueueCountWidth'(QueueDepth);
+  assign queue_has_room = queue_count < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH);
 
   // RAM word: rows, then each row's metadata
   assign write_address = {write_head.msg_class, write_head.word};
-  assign write_data = {(MetaSliceWidth - MetaWidth)'(0), write_head.meta, write_head.data};
+  assign write_data = {(META_SLICE_WIDTH - META_WIDTH)'(0), write_head.meta, write_head.data};
   assign write_mask = {
-    (MetaSliceWidth - MetaWidth)'(0),
+    (META_SLICE_WIDTH - META_WIDTH)'(0),
     {$bits(row_meta_t) {write_head.mask[1]}},
     {$bits(row_meta_t) {write_head.mask[0]}},
     {ROW_WIDTH{write_head.mask[1]}},
@@ -101,7 +101,7 @@ module um_rx_message_buffer
 
   um_ram_2p #(
       .WORDS(BUFFER_WORDS),
-      .WIDTH(RamWidth)
+      .WIDTH(RAM_WIDTH)
   ) u_ram (
       .clk,
       .write_enable(write_valid),
@@ -126,17 +126,17 @@ module um_rx_message_buffer
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic [ROW_POINTER_WIDTH-1:0] available;
-      logic [EgressCountWidth:0]    reserved;
+      logic [EGRESS_COUNT_WIDTH:0]    reserved;
       logic [BUFFER_ADDRESS_WIDTH-1:0] address;
       available = committed_end[c] - read_pointer[c];
       two_rows[c] = !read_pointer[c][0] && available >= ROW_POINTER_WIDTH'(2);
-      reserved = (EgressCountWidth + 1)'(egress_count[c]) +
+      reserved = (EGRESS_COUNT_WIDTH + 1)'(egress_count[c]) +
           ((fetch_valid && fetch_class == CLASS_WIDTH'(c)) ?
-          (EgressCountWidth + 1)'(fetch_two ? 2 : 1) : '0);
+          (EGRESS_COUNT_WIDTH + 1)'(fetch_two ? 2 : 1) : '0);
       address = {CLASS_WIDTH'(c), read_pointer[c][ROW_POINTER_WIDTH-2:1]};
       request[c] = available != '0 &&
-          reserved + (EgressCountWidth + 1)'(two_rows[c] ? 2 : 1) <=
-          (EgressCountWidth + 1)'(EgressDepth) &&
+          reserved + (EGRESS_COUNT_WIDTH + 1)'(two_rows[c] ? 2 : 1) <=
+          (EGRESS_COUNT_WIDTH + 1)'(EGRESS_DEPTH) &&
           !(write_valid && write_address == address);
     end
   end
@@ -175,12 +175,12 @@ module um_rx_message_buffer
         last_grant <= grant_class;
         fetch_class <= grant_class;
         fetch_two <= two_rows[grant_class];
-        fetch_slot <= read_pointer[grant_class][EgressIndexWidth-1:0];
+        fetch_slot <= read_pointer[grant_class][EGRESS_INDEX_WIDTH-1:0];
       end
     end
   end
 
-  assign fetch_meta = read_data[WORD_WIDTH+:MetaWidth];
+  assign fetch_meta = read_data[WORD_WIDTH+:META_WIDTH];
 
   // Output FIFOs
   // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
@@ -200,7 +200,7 @@ module um_rx_message_buffer
         egress_push[c] = {fetch_two, 1'b1};
         egress_write[c][fetch_slot] = 1'b1;
         if (fetch_two) begin
-          egress_write[c][fetch_slot+EgressIndexWidth'(1)] = 1'b1;
+          egress_write[c][fetch_slot+EGRESS_INDEX_WIDTH'(1)] = 1'b1;
         end
       end
     end
@@ -208,7 +208,7 @@ module um_rx_message_buffer
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int slot = 0; slot < EgressDepth; slot++) begin
+      for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
         if (egress_write[c][slot]) begin
           egress_store[c][slot] <= fetch_rows[slot%ROWS_PER_WORD];
         end
@@ -222,9 +222,9 @@ module um_rx_message_buffer
       egress_count <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        egress_head[c] <= egress_head[c] + EgressIndexWidth'(out_valid[c] && out_ready[c]);
-        egress_count[c] <= egress_count[c] + EgressCountWidth'(egress_push[c][0]) +
-            EgressCountWidth'(egress_push[c][1]) - EgressCountWidth'(out_valid[c] && out_ready[c]);
+        egress_head[c] <= egress_head[c] + EGRESS_INDEX_WIDTH'(out_valid[c] && out_ready[c]);
+        egress_count[c] <= egress_count[c] + EGRESS_COUNT_WIDTH'(egress_push[c][0]) +
+            EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(out_valid[c] && out_ready[c]);
       end
     end
   end

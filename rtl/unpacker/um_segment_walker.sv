@@ -32,9 +32,9 @@ module um_segment_walker
     output logic                        idle
 );
 
-  localparam int unsigned BeatFifoDepth = 4;
-  localparam int unsigned PositionWidth = WINDOW_POSITION_WIDTH;
-  localparam int unsigned CarryBits = 16;
+  localparam int unsigned BEAT_FIFO_DEPTH = 4;
+  localparam int unsigned POSITION_WIDTH = WINDOW_POSITION_WIDTH;
+  localparam int unsigned CARRY_BITS = 16;
 
   typedef struct packed {
     logic                  last;
@@ -47,8 +47,8 @@ module um_segment_walker
 
   logic        [   BEAT_INDEX_WIDTH-1:0] beat_index;
   logic        [SEGMENT_INDEX_WIDTH-1:0] segment_index;
-  logic        [      PositionWidth-1:0] position;
-  logic        [          CarryBits-1:0] carried_bytes;
+  logic        [     POSITION_WIDTH-1:0] position;
+  logic        [         CARRY_BITS-1:0] carried_bytes;
   logic                                  flit_started;
   logic                                  flit_discard;
 
@@ -58,23 +58,23 @@ module um_segment_walker
   logic                                  report_error;
   segment_t                              segment_a;
   segment_t                              segment_b;
-  logic        [      PositionWidth-1:0] window_end;
+  logic        [     POSITION_WIDTH-1:0] window_end;
   logic                                  closes_a;
   logic                                  closes_b;
   logic                                  room_for_b;
   logic                                  take_b;
-  logic        [      PositionWidth-1:0] end_a;
-  logic        [      PositionWidth-1:0] end_b;
+  logic        [     POSITION_WIDTH-1:0] end_a;
+  logic        [     POSITION_WIDTH-1:0] end_b;
   logic                                  window_done;
   logic                                  flit_done;
-  logic        [      PositionWidth-1:0] next_position;
+  logic        [     POSITION_WIDTH-1:0] next_position;
   piece_t                                piece_a;
   piece_t                                piece_b;
   logic                                  load_output;
 
   um_unpack_fifo #(
       .WIDTH($bits(beat_entry_t)),
-      .DEPTH(BeatFifoDepth)
+      .DEPTH(BEAT_FIFO_DEPTH)
   ) u_beat_fifo (
       .clk,
       .rst_n,
@@ -119,11 +119,11 @@ module um_segment_walker
 
   always_comb begin
     if (window_done) begin
-      next_position = window_end + PositionWidth'(1);
+      next_position = window_end + POSITION_WIDTH'(1);
     end else if (take_b) begin
-      next_position = segment_b.last_position + PositionWidth'(1);
+      next_position = segment_b.last_position + POSITION_WIDTH'(1);
     end else begin
-      next_position = segment_a.last_position + PositionWidth'(1);
+      next_position = segment_a.last_position + POSITION_WIDTH'(1);
     end
   end
 
@@ -141,7 +141,7 @@ module um_segment_walker
 
     piece_b.valid = !discard_now && take_b && !segment_b.discard;
     piece_b.msg_class = segment_b.msg_class;
-    piece_b.first_slot = SLOT_WIDTH'(segment_a.last_position + PositionWidth'(1));
+    piece_b.first_slot = SLOT_WIDTH'(segment_a.last_position + POSITION_WIDTH'(1));
     piece_b.length = PIECE_LENGTH_WIDTH'(end_b - segment_a.last_position);
     piece_b.close = closes_b ? segment_b.close : CLOSE_NONE;
   end
@@ -151,7 +151,7 @@ module um_segment_walker
     if (!rst_n) begin
       beat_index <= '0;
       segment_index <= '0;
-      position <= PositionWidth'(WINDOW_OFFSET);
+      position <= POSITION_WIDTH'(WINDOW_OFFSET);
       flit_started <= 1'b0;
       flit_discard <= 1'b0;
     end else if (go) begin
@@ -161,7 +161,7 @@ module um_segment_walker
       if (flit_done) begin
         beat_index <= '0;
         segment_index <= '0;
-        position <= PositionWidth'(WINDOW_OFFSET);
+        position <= POSITION_WIDTH'(WINDOW_OFFSET);
         flit_started <= 1'b0;
       end else begin
         flit_started <= 1'b1;
@@ -179,7 +179,7 @@ module um_segment_walker
 
   always_ff @(posedge clk) begin
     if (beat_pop) begin
-      carried_bytes <= beat_head.data[BEAT_WIDTH-1-:CarryBits];
+      carried_bytes <= beat_head.data[BEAT_WIDTH-1-:CARRY_BITS];
     end
   end
 
@@ -208,7 +208,7 @@ module um_segment_walker
 
   always_ff @(posedge clk) begin
     if (load_output) begin
-      out_window <= {beat_head.data[BEAT_WIDTH-CarryBits-1:0], carried_bytes};
+      out_window <= {beat_head.data[BEAT_WIDTH-CARRY_BITS-1:0], carried_bytes};
     end
   end
 

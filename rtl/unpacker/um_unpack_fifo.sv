@@ -2,40 +2,40 @@
 module um_unpack_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
-    localparam int unsigned IndexWidth = $clog2(DEPTH),
-    localparam int unsigned CountWidth = $clog2(DEPTH + 1)
+    localparam int unsigned INDEX_WIDTH = $clog2(DEPTH),
+    localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // push_valid[1] is only set together with push_valid[0]
-    input  logic [           1:0]            push_valid,
-    input  logic [           1:0][WIDTH-1:0] push_data,
-    input  logic                             pop,
-    output logic [     WIDTH-1:0]            head,
-    output logic                             not_empty,
-    output logic [CountWidth-1:0]            count
+    input  logic [            1:0]            push_valid,
+    input  logic [            1:0][WIDTH-1:0] push_data,
+    input  logic                              pop,
+    output logic [      WIDTH-1:0]            head,
+    output logic                              not_empty,
+    output logic [COUNT_WIDTH-1:0]            count
 );
 
-  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(DEPTH - 1);
+  localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(DEPTH - 1);
 
-  logic [     WIDTH-1:0] storage      [DEPTH];
-  logic [IndexWidth-1:0] write_index;
-  logic [IndexWidth-1:0] read_index;
-  logic [IndexWidth-1:0] second_index;
-  logic [IndexWidth-1:0] third_index;
-  logic [CountWidth-1:0] push_count;
+  logic [      WIDTH-1:0] storage      [DEPTH];
+  logic [INDEX_WIDTH-1:0] write_index;
+  logic [INDEX_WIDTH-1:0] read_index;
+  logic [INDEX_WIDTH-1:0] second_index;
+  logic [INDEX_WIDTH-1:0] third_index;
+  logic [COUNT_WIDTH-1:0] push_count;
 
   if (DEPTH < 2) begin : g_depth_check
     $error("um_unpack_fifo: DEPTH must be at least 2");
   end
 
-  function automatic logic [IndexWidth-1:0] next_index(logic [IndexWidth-1:0] index);
-    return (index == LastIndex) ? '0 : index + IndexWidth'(1);
+  function automatic logic [INDEX_WIDTH-1:0] next_index(logic [INDEX_WIDTH-1:0] index);
+    return (index == LAST_INDEX) ? '0 : index + INDEX_WIDTH'(1);
   endfunction
 
   assign second_index = next_index(write_index);
   assign third_index = next_index(second_index);
-  assign push_count = CountWidth'(push_valid[0]) + CountWidth'(push_valid[1]);
+  assign push_count = COUNT_WIDTH'(push_valid[0]) + COUNT_WIDTH'(push_valid[1]);
   assign head = storage[read_index];
   assign not_empty = count != '0;
 
@@ -54,7 +54,7 @@ module um_unpack_fifo #(
       if (pop) begin
         read_index <= next_index(read_index);
       end
-      count <= count + push_count - CountWidth'(pop);
+      count <= count + push_count - COUNT_WIDTH'(pop);
     end
   end
 

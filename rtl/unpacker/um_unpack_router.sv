@@ -33,16 +33,16 @@ module um_unpack_router
     output word_write_t  [            1:0]                        push_entry
 );
 
-  localparam int unsigned LengthWidth = MESSAGE_LENGTH_WIDTH;
-  localparam int unsigned TotalWidth = SLOT_WIDTH + 1;
-  localparam logic [1:0] LowerRow = 2'b01;
-  localparam logic [1:0] UpperRow = 2'b10;
+  localparam int unsigned LENGTH_WIDTH = MESSAGE_LENGTH_WIDTH;
+  localparam int unsigned TOTAL_WIDTH = SLOT_WIDTH + 1;
+  localparam logic [1:0] LOWER_ROW = 2'b01;
+  localparam logic [1:0] UPPER_ROW = 2'b10;
 
   typedef logic [ROW_DWORDS-1:0][31:0] row_t;
 
   typedef struct packed {
     logic                         open;
-    logic [LengthWidth-1:0]       length;
+    logic [LENGTH_WIDTH-1:0]      length;
     logic [ROW_POINTER_WIDTH-1:0] start_row;
     logic [ROW_POINTER_WIDTH-1:0] row;
     logic [SLOT_WIDTH-1:0]        fill;
@@ -102,27 +102,27 @@ module um_unpack_router
 
   function automatic effect_t evaluate(logic [PIECE_LENGTH_WIDTH-1:0] piece_length, close_e close,
                                        class_state_t current, logic no_credit);
-    effect_t                   effect;
-    logic    [ TotalWidth-1:0] total;
-    logic    [LengthWidth-1:0] length;
-    logic                      upper;
-    logic                      completes;
-    logic                      spills;
-    logic                      ends;
-    logic    [            1:0] mask;
-    logic                      last_upper;
+    effect_t                    effect;
+    logic    [ TOTAL_WIDTH-1:0] total;
+    logic    [LENGTH_WIDTH-1:0] length;
+    logic                       upper;
+    logic                       completes;
+    logic                       spills;
+    logic                       ends;
+    logic    [             1:0] mask;
+    logic                       last_upper;
 
-    total = TotalWidth'(current.fill) + piece_length;
+    total = TOTAL_WIDTH'(current.fill) + piece_length;
     upper = current.row[0];
-    completes = total >= TotalWidth'(ROW_DWORDS);
-    spills = total > TotalWidth'(ROW_DWORDS);
+    completes = total >= TOTAL_WIDTH'(ROW_DWORDS);
+    spills = total > TOTAL_WIDTH'(ROW_DWORDS);
     ends = close == CLOSE_END;
-    length = (current.open ? current.length : '0) + LengthWidth'(piece_length);
+    length = (current.open ? current.length : '0) + LENGTH_WIDTH'(piece_length);
 
     effect.opens_row = current.fill == '0 || spills;
     effect.credit_error = effect.opens_row && no_credit;
-    effect.length_error = length > LengthWidth'(MAX_MESSAGE_DWORDS) ||
-        (ends && length < LengthWidth'(MIN_MESSAGE_DWORDS));
+    effect.length_error = length > LENGTH_WIDTH'(MAX_MESSAGE_DWORDS) ||
+        (ends && length < LENGTH_WIDTH'(MIN_MESSAGE_DWORDS));
     effect.last_dwords = total[SLOT_WIDTH-1:0];
     effect.commit_pointer = current.row + ROW_POINTER_WIDTH'(1) + ROW_POINTER_WIDTH'(spills);
 
@@ -131,20 +131,20 @@ module um_unpack_router
     effect.second_commit = 1'b0;
     effect.next.dirty = '0;
     if (!upper) begin
-      mask = current.dirty | LowerRow | (spills ? UpperRow : 2'b00);
+      mask = current.dirty | LOWER_ROW | (spills ? UPPER_ROW : 2'b00);
       effect.push_first = ends;
       effect.first_commit = ends;
       last_upper = spills;
       effect.next.dirty = ends ? 2'b00 : mask;
     end else begin
-      mask = current.dirty | UpperRow;
+      mask = current.dirty | UPPER_ROW;
       last_upper = 1'b1;
       if (completes) begin
         effect.push_first = 1'b1;
         effect.first_commit = ends && !spills;
         effect.push_second = ends && spills;
         effect.second_commit = ends && spills;
-        effect.next.dirty = (spills && !ends) ? LowerRow : 2'b00;
+        effect.next.dirty = (spills && !ends) ? LOWER_ROW : 2'b00;
       end else begin
         effect.push_first   = ends;
         effect.first_commit = ends;
@@ -187,7 +187,7 @@ module um_unpack_router
 
   function automatic logic spills_of(logic [SLOT_WIDTH-1:0] fill,
                                      logic [PIECE_LENGTH_WIDTH-1:0] piece_length);
-    return (TotalWidth'(fill) + piece_length) > TotalWidth'(ROW_DWORDS);
+    return (TOTAL_WIDTH'(fill) + piece_length) > TOTAL_WIDTH'(ROW_DWORDS);
   endfunction
 
   // Word of a first write: the staged dwords below the fill position, the piece from there on.
@@ -343,7 +343,7 @@ module um_unpack_router
     // A second write holds only the last row, the lower row of the next word
     second_a = first_a;
     second_a.word = first_a.word + CLASS_WORD_WIDTH'(1);
-    second_a.mask = LowerRow;
+    second_a.mask = LOWER_ROW;
     second_a.meta[1] = '0;
     second_a.meta[0].last = 1'b1;
     second_a.meta[0].dwords = effect_a.last_dwords;
@@ -352,7 +352,7 @@ module um_unpack_router
 
     second_b = first_b;
     second_b.word = first_b.word + CLASS_WORD_WIDTH'(1);
-    second_b.mask = LowerRow;
+    second_b.mask = LOWER_ROW;
     second_b.meta[1] = '0;
     second_b.meta[0].last = 1'b1;
     second_b.meta[0].dwords = effect_b.last_dwords;
