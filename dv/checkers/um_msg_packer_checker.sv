@@ -70,9 +70,10 @@ module um_msg_packer_checker
         pop_count[c] <= 2'(entry_valid[c][0]) + 2'(entry_valid[c][1]))
     else $error("class %0d popped an empty skid entry", c);
 
+    // A beat is checked in the cycle after it is taken and its row reported in the one after
     consume_with_beat :
     assert property (@(posedge clk) disable iff (!rst_n) row_consume[c] |-> $past(
-        s_tvalid[c] && s_tready[c]
+        s_tvalid[c] && s_tready[c], 2
     ))
     else $error("class %0d consumed a row without an accepted beat", c);
 

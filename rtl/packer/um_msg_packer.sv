@@ -27,9 +27,9 @@ module um_msg_packer
   beat_info_t [       NUM_CLASSES-1:0][1:0]                 entry_info;
   logic       [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data;
   logic       [       NUM_CLASSES-1:0][1:0]                 pop_count;
+  logic                                                     flush_q;
+  logic                                                     ending;
   logic       [       NUM_CLASSES-1:0]                      drop_event;
-  logic       [       NUM_CLASSES-1:0]                      drop_event_q;
-  logic       [       NUM_CLASSES-1:0]                      abort_event_q;
   logic       [       NUM_CLASSES-1:0]                      abort_event;
   logic       [       NUM_CLASSES-1:0]                      message_taken;
   logic       [       NUM_CLASSES-1:0]                      message_cancelled;
@@ -105,7 +105,10 @@ module um_msg_packer
       .out_last (flit_out.last)
   );
 
-  // Messages held in the packer, dropped as a whole at a session end
+  // Messages held in the packer, dropped as a whole at a session end. A beat taken in the
+  // session-end cycle is checked one cycle later, so its message is counted in the next cycle.
+  assign ending = flush | flush_q;
+
   always_comb begin
     in_flight_next = in_flight_q;
     drops_pending_next = drops_pending_q - PENDING_WIDTH'(drops_pending_q != '0);
@@ -113,33 +116,29 @@ module um_msg_packer
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       in_flight_next = in_flight_next + PENDING_WIDTH'(message_taken[c])
           - PENDING_WIDTH'(message_cancelled[c]);
-      drops_pending_next = drops_pending_next + PENDING_WIDTH'(drop_event_q[c]);
-      aborts_pending_next = aborts_pending_next + PENDING_WIDTH'(abort_event_q[c]);
+      drops_pending_next = drops_pending_next + PENDING_WIDTH'(drop_event[c]);
+      aborts_pending_next = aborts_pending_next + PENDING_WIDTH'(abort_event[c]);
     end
     if (flit_taken) begin
       in_flight_next = in_flight_next - PENDING_WIDTH'(taken_message_ends);
     end
-    if (flush) begin
+    if (ending) begin
       drops_pending_next = drops_pending_next + in_flight_next;
       in_flight_next = '0;
     end
   end
 
-  // The drop and abort decisions come from TKEEP at the port, so they are registered
-  // before the counters to keep the port path short
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight_q      <= '0;
       drops_pending_q  <= '0;
       aborts_pending_q <= '0;
-      drop_event_q     <= '0;
-      abort_event_q    <= '0;
+      flush_q          <= 1'b0;
     end else begin
       in_flight_q      <= in_flight_next;
       drops_pending_q  <= drops_pending_next;
       aborts_pending_q <= aborts_pending_next;
-      drop_event_q     <= drop_event;
-      abort_event_q    <= abort_event;
+      flush_q          <= flush;
     end
   end
 

@@ -1,8 +1,10 @@
-// Ingress of one message class: AXI4-Stream checks and a two-beat skid buffer.
-// Each beat is annotated with its dword count and whether it closes its message
-// (by TLAST or by an abort), so the arbiter never looks at TKEEP. A first beat is
-// taken only with 16 rows of credit, one row is consumed per beat kept, and beats
-// of a dropped or aborted message are discarded up to TLAST.
+// Ingress of one message class: a port register, AXI4-Stream checks and a three-beat skid queue.
+// A beat taken at the port goes straight into a free data slot, and its TKEEP and TLAST into the
+// port register, so no port input passes more than an enable on its way to a flop. The checks run
+// on the registered beat in the next cycle and annotate it with its dword count and whether it
+// closes its message (by TLAST or by an abort), so the arbiter never looks at TKEEP. A first beat
+// is taken only with 16 rows of credit, one row is consumed per beat kept, and beats of a dropped
+// or aborted message are discarded up to TLAST.
 module um_packer_ingress
   import um_pkg::*;
   import um_packer_pkg::*;
@@ -33,51 +35,136 @@ module um_packer_ingress
 );
 
   localparam int unsigned BEAT_COUNT_WIDTH = $clog2(MAX_MESSAGE_BEATS);
+  // The beat in the port register is checked one cycle after it is taken, so the queue needs a
+  // third entry (and slot) to take a beat in every cycle while the arbiter pops one per cycle.
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned SLOT_WIDTH = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
 
-  logic                               in_message_q;
-  logic                               draining_q;
-  logic       [ BEAT_COUNT_WIDTH-1:0] beat_count_q;
-  logic                               consume_q;
-  logic       [                  1:0] count_q;
+  // Port register
+  logic                                               beat_valid_q;
+  logic       [       KEEP_WIDTH-1:0]                 beat_keep_q;
+  logic                                               beat_last_q;
+  logic       [       SLOT_WIDTH-1:0]                 beat_slot_q;
+  logic                                               beat_in_flush_q;
+  logic       [      QUEUE_DEPTH-1:0][BEAT_WIDTH-1:0] slot_data_q;
 
-  logic                               take;
-  logic                               first_beat;
-  logic                               keep_prefix;
-  logic       [DWORD_COUNT_WIDTH-1:0] prefix_dwords;
-  logic       [                  5:0] kept_bytes;
-  logic                               too_short;
-  logic                               push;
-  beat_info_t                         push_info;
-  logic                               in_message_d;
-  logic                               draining_d;
-  logic       [ BEAT_COUNT_WIDTH-1:0] beat_count_d;
-  logic       [                  1:0] count_after_pop;
-  logic       [                  1:0] count_d;
-  logic       [  ROW_COUNT_WIDTH+1:0] rows_committed;
-  logic                               rows_ok;
+  // Checked beats
+  logic       [      QUEUE_DEPTH-1:0]                 queue_valid_q;
+  beat_info_t [      QUEUE_DEPTH-1:0]                 queue_info_q;
+  logic       [      QUEUE_DEPTH-1:0][SLOT_WIDTH-1:0] queue_slot_q;
+  logic       [QUEUE_COUNT_WIDTH-1:0]                 queue_count_q;
 
-  // Ready depends on registered state and the credit input only, never on TVALID
-  assign s_tready = rst_n & accept & (draining_q | (count_q <= 2'd1 & (in_message_q | rows_ok)));
+  // Message state
+  logic                                               source_open_q;
+  logic                                               in_message_q;
+  logic                                               draining_q;
+  logic       [ BEAT_COUNT_WIDTH-1:0]                 beat_count_q;
+  logic                                               consume_q;
+
+  logic                                               take;
+  logic       [      QUEUE_DEPTH-1:0]                 slot_used;
+  logic                                               slot_free;
+  logic       [       SLOT_WIDTH-1:0]                 free_slot;
+  logic                                               space_ok;
+  logic                                               drain_ok;
+  logic                                               ending;
+  logic                                               first_beat;
+  logic                                               keep_prefix;
+  logic       [DWORD_COUNT_WIDTH-1:0]                 prefix_dwords;
+  logic       [                  5:0]                 kept_bytes;
+  logic                                               too_short;
+  logic                                               push;
+  logic                                               push_kept;
+  beat_info_t                                         push_info;
+  logic                                               in_message_d;
+  logic                                               draining_d;
+  logic       [ BEAT_COUNT_WIDTH-1:0]                 beat_count_d;
+  logic       [QUEUE_COUNT_WIDTH-1:0]                 count_after_pop;
+  logic       [      QUEUE_DEPTH-1:0]                 queue_valid_d;
+  beat_info_t [      QUEUE_DEPTH-1:0]                 queue_info_d;
+  logic       [      QUEUE_DEPTH-1:0][SLOT_WIDTH-1:0] queue_slot_d;
+  logic       [  ROW_COUNT_WIDTH+1:0]                 rows_committed;
+  logic                                               rows_ok;
+
+  // Slots held by the queue and the port register
+  always_comb begin
+    slot_used = '0;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      if (queue_valid_q[e]) begin
+        slot_used[queue_slot_q[e]] = 1'b1;
+      end
+    end
+    if (beat_valid_q) begin
+      slot_used[beat_slot_q] = 1'b1;
+    end
+    slot_free = 1'b0;
+    free_slot = '0;
+    for (int s = QUEUE_DEPTH - 1; s >= 0; s--) begin
+      if (!slot_used[s]) begin
+        slot_free = 1'b1;
+        free_slot = SLOT_WIDTH'(s);
+      end
+    end
+  end
+
+  // Ready comes from registered state and the credit input only. A beat that follows a beat
+  // being discarded is taken without space because it is discarded too.
+  assign space_ok = (QUEUE_COUNT_WIDTH + 1)'(queue_count_q) + (QUEUE_COUNT_WIDTH + 1)'(beat_valid_q)
+      <= (QUEUE_COUNT_WIDTH + 1)'(QUEUE_DEPTH - 1);
+  assign drain_ok = draining_q & source_open_q;
+  assign s_tready = rst_n & accept & (drain_ok | (space_ok & (source_open_q | rows_ok)));
   assign take = s_tvalid & s_tready;
-  assign first_beat = ~in_message_q;
   assign row_consume = consume_q;
+
+  // Port register and data slots
+  always_ff @(posedge clk) begin
+    beat_keep_q     <= s_tkeep;
+    beat_last_q     <= s_tlast;
+    beat_slot_q     <= free_slot;
+    beat_in_flush_q <= flush;
+    for (int unsigned s = 0; s < QUEUE_DEPTH; s++) begin
+      if (take && slot_free && free_slot == SLOT_WIDTH'(s)) begin
+        slot_data_q[s] <= s_tdata;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_q  <= 1'b0;
+      source_open_q <= 1'b0;
+    end else begin
+      beat_valid_q <= take;
+      if (take) begin
+        source_open_q <= ~s_tlast;
+      end
+    end
+  end
+
+  // A beat taken in a session-end cycle is checked in the next one, and ends with the session
+  // as if it had been checked in that cycle.
+  assign ending = flush | (beat_valid_q & beat_in_flush_q);
+  assign first_beat = ~in_message_q;
 
   // TKEEP: a run of whole dwords from byte 0
   always_comb begin
     keep_prefix   = 1'b0;
     prefix_dwords = '0;
     for (int unsigned d = 1; d <= BEAT_DWORDS; d++) begin
-      if (s_tkeep == KEEP_WIDTH'((64'(1) << (4 * d)) - 1)) begin
+      if (beat_keep_q == KEEP_WIDTH'((64'(1) << (4 * d)) - 1)) begin
         keep_prefix   = 1'b1;
         prefix_dwords = DWORD_COUNT_WIDTH'(d);
       end
     end
   end
 
+  // Kept bytes, added per dword first
   always_comb begin
     kept_bytes = '0;
-    for (int unsigned b = 0; b < KEEP_WIDTH; b++) begin
-      kept_bytes = kept_bytes + 6'(s_tkeep[b]);
+    for (int unsigned d = 0; d < BEAT_DWORDS; d++) begin
+      kept_bytes = kept_bytes + 6'(6'(beat_keep_q[4*d]) + 6'(beat_keep_q[4*d+1])
+          + 6'(beat_keep_q[4*d+2]) + 6'(beat_keep_q[4*d+3]));
     end
   end
 
@@ -95,22 +182,23 @@ module um_packer_ingress
     message_taken     = 1'b0;
     message_cancelled = 1'b0;
 
-    if (take) begin
+    if (beat_valid_q) begin
       if (draining_q) begin
-        if (s_tlast) begin
+        if (beat_last_q) begin
           draining_d   = 1'b0;
           in_message_d = 1'b0;
         end
-      end else if (s_tlast && first_beat && too_short) begin
+      end else if (beat_last_q && first_beat && too_short) begin
         drop_event = 1'b1;
-      end else if (s_tlast) begin
+      end else if (beat_last_q) begin
         push              = 1'b1;
         push_info.last    = 1'b1;
         push_info.aborted = ~keep_prefix;
         push_info.dwords  = keep_prefix ? prefix_dwords : DWORD_COUNT_WIDTH'(BEAT_DWORDS);
         in_message_d      = 1'b0;
         beat_count_d      = '0;
-      end else if (s_tkeep != '1 || beat_count_q == BEAT_COUNT_WIDTH'(MAX_MESSAGE_BEATS - 1)) begin
+      end else if (beat_keep_q != '1
+          || beat_count_q == BEAT_COUNT_WIDTH'(MAX_MESSAGE_BEATS - 1)) begin
         // The beat that breaks the rules closes the message as its abort carrier
         push              = 1'b1;
         push_info.last    = 1'b1;
@@ -129,39 +217,61 @@ module um_packer_ingress
     end
 
     // A session end discards the rest of a message the source is still sending
-    if (flush && in_message_d && !draining_d) begin
+    if (ending && in_message_d && !draining_d) begin
       draining_d   = 1'b1;
       beat_count_d = '0;
     end
   end
 
-  // Skid buffer
-  assign count_after_pop = count_q - pop_count;
-  assign count_d = flush ? 2'd0 : count_after_pop + 2'(push);
+  assign push_kept = push & ~ending;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      entry_valid <= '0;
-    end else begin
-      if (pop_count == 2'd1) begin
-        entry_valid[0] <= entry_valid[1];
-        entry_info[0]  <= entry_info[1];
-        entry_data[0]  <= entry_data[1];
-        entry_valid[1] <= 1'b0;
-      end else if (pop_count == 2'd2) begin
-        entry_valid <= '0;
+  // Skid queue
+  assign count_after_pop = queue_count_q - QUEUE_COUNT_WIDTH'(pop_count);
+
+  always_comb begin
+    queue_valid_d = '0;
+    queue_info_d  = queue_info_q;
+    queue_slot_d  = queue_slot_q;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int unsigned p = 0; p < QUEUE_DEPTH - e; p++) begin
+        if (pop_count == 2'(p)) begin
+          queue_info_d[e] = queue_info_q[e+p];
+          queue_slot_d[e] = queue_slot_q[e+p];
+        end
       end
-      if (push) begin
-        entry_valid[count_after_pop[0]] <= 1'b1;
-        entry_info[count_after_pop[0]]  <= push_info;
-        entry_data[count_after_pop[0]]  <= s_tdata;
-      end
+      queue_valid_d[e] = QUEUE_COUNT_WIDTH'(e) < count_after_pop;
+    end
+    if (push_kept) begin
+      queue_valid_d[count_after_pop] = 1'b1;
+      queue_info_d[count_after_pop]  = push_info;
+      queue_slot_d[count_after_pop]  = beat_slot_q;
     end
   end
 
-  // Rows left once the beat reported in this cycle is counted
+  always_ff @(posedge clk) begin
+    queue_info_q <= queue_info_d;
+    queue_slot_q <= queue_slot_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      queue_valid_q <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_valid_q <= queue_valid_d;
+      queue_count_q <= count_after_pop + QUEUE_COUNT_WIDTH'(push_kept);
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_entry
+    assign entry_valid[e] = queue_valid_q[e];
+    assign entry_info[e]  = queue_info_q[e];
+    assign entry_data[e]  = slot_data_q[queue_slot_q[e]];
+  end
+
+  // Rows left once the beats reported in this cycle and held in the port register are counted
   assign rows_committed = (ROW_COUNT_WIDTH + 2)'(rows_available)
-      - (ROW_COUNT_WIDTH + 2)'(consume_q);
+      - (ROW_COUNT_WIDTH + 2)'(consume_q) - (ROW_COUNT_WIDTH + 2)'(beat_valid_q);
   assign rows_ok = ~rows_committed[ROW_COUNT_WIDTH+1]
       && rows_committed >= (ROW_COUNT_WIDTH + 2)'(START_CREDIT_ROWS);
 
@@ -171,13 +281,11 @@ module um_packer_ingress
       draining_q   <= 1'b0;
       beat_count_q <= '0;
       consume_q    <= 1'b0;
-      count_q      <= '0;
     end else begin
       in_message_q <= in_message_d;
       draining_q   <= draining_d;
       beat_count_q <= beat_count_d;
-      consume_q    <= push & ~flush;
-      count_q      <= count_d;
+      consume_q    <= push_kept;
     end
   end
 

@@ -436,16 +436,22 @@ async def interrupted(dut, seed, kind):
 @cocotb.test(timeout_time=WATCHDOG_MS * 20, timeout_unit="ms")
 async def session_end_under_traffic(dut):
     harness, _ = await interrupted(dut, 31, "session")
-    # Drops: short messages plus every taken message that was not delivered
-    lost = sum(
-        1
-        for s in harness.sources
-        for m in s.messages
-        if m.outcome == "ok" and m.head_taken and not m.delivered
-    )
-    short = sum(1 for s in harness.sources for m in s.messages if m.outcome == "drop" and m.head_taken)
+    # Drops: short messages plus every taken message that was not delivered. A message that
+    # was to be aborted counts as a drop if the session ended before its abort beat was taken,
+    # and as an abort otherwise, so it is allowed on either side.
+    taken = [m for s in harness.sources for m in s.messages if m.head_taken]
+    lost = sum(1 for m in taken if m.outcome == "ok" and not m.delivered)
+    cut = sum(1 for m in taken if m.outcome == "abort" and not m.delivered)
+    short = sum(1 for m in taken if m.outcome == "drop")
+    delivered_aborts = sum(1 for m in taken if m.outcome == "abort" and m.delivered)
     assert lost > 0, "the session end discarded nothing"
-    assert harness.drops == lost + short, f"{harness.drops} drops, expected {lost} + {short}"
+    assert lost + short <= harness.drops <= lost + short + cut, (
+        f"{harness.drops} drops, expected {lost} + {short} and up to {cut} cut aborts"
+    )
+    assert harness.drops + harness.aborts == lost + short + cut + delivered_aborts, (
+        f"{harness.drops} drops and {harness.aborts} aborts for {lost + short + cut} discarded "
+        f"and {delivered_aborts} aborted messages"
+    )
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 20, timeout_unit="ms")
