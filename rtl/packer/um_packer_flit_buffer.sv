@@ -70,29 +70,29 @@ module um_packer_flit_buffer
     end
   end
 
+  // The fields are read only while plan_q.valid is set, so they are taken in every cycle and
+  // plan.valid does not fan out to them
   always_ff @(posedge clk) begin
-    if (plan.valid) begin
-      plan_q.buffer         <= plan.buffer;
-      plan_q.first_class    <= plan.first_class;
-      plan_q.second_class   <= plan.second_class;
-      plan_q.second_entry   <= plan.second_entry;
-      plan_q.first_offset   <= plan.first_offset;
-      plan_q.first_dwords   <= plan.first_dwords;
-      plan_q.write_start    <= plan.write_start;
-      plan_q.write_dwords   <= plan.write_dwords;
-      plan_q.record_base    <= plan.record_base;
-      plan_q.record_count   <= plan.record_count;
-      plan_q.records        <= plan.records;
-      plan_q.patch          <= plan.patch;
-      plan_q.patch_index    <= plan.patch_index;
-      plan_q.patch_class    <= plan.patch_class;
-      plan_q.message_end    <= plan.message_end;
-      plan_q.close          <= plan.close;
-      plan_q.close_records  <= plan.close_records;
-      plan_q.close_data_end <= plan.close_data_end;
-      first_data_q          <= entry_data[plan.first_class][0];
-      second_data_q         <= entry_data[plan.second_class][plan.second_entry];
-    end
+    plan_q.buffer         <= plan.buffer;
+    plan_q.first_class    <= plan.first_class;
+    plan_q.second_class   <= plan.second_class;
+    plan_q.second_entry   <= plan.second_entry;
+    plan_q.first_offset   <= plan.first_offset;
+    plan_q.first_dwords   <= plan.first_dwords;
+    plan_q.write_start    <= plan.write_start;
+    plan_q.write_dwords   <= plan.write_dwords;
+    plan_q.record_base    <= plan.record_base;
+    plan_q.record_count   <= plan.record_count;
+    plan_q.records        <= plan.records;
+    plan_q.patch          <= plan.patch;
+    plan_q.patch_index    <= plan.patch_index;
+    plan_q.patch_class    <= plan.patch_class;
+    plan_q.message_end    <= plan.message_end;
+    plan_q.close          <= plan.close;
+    plan_q.close_records  <= plan.close_records;
+    plan_q.close_data_end <= plan.close_data_end;
+    first_data_q          <= entry_data[plan.first_class][0];
+    second_data_q         <= entry_data[plan.second_class][plan.second_entry];
   end
 
   // Window alignment: the rest of the first beat, then the second beat

@@ -1,10 +1,9 @@
 // Ingress of one message class: a port register, AXI4-Stream checks and a three-beat skid queue.
-// A beat taken at the port goes straight into a free data slot, and its TKEEP and TLAST into the
-// port register, so no port input passes more than an enable on its way to a flop. The checks run
-// on the registered beat in the next cycle and annotate it with its dword count and whether it
-// closes its message (by TLAST or by an abort), so the arbiter never looks at TKEEP. A first beat
-// is taken only with 16 rows of credit, one row is consumed per beat kept, and beats of a dropped
-// or aborted message are discarded up to TLAST.
+// A taken beat goes straight from the port into a free data slot, with its TKEEP and TLAST in the
+// port register, and is checked from there in the next cycle. The check annotates it with its
+// dword count and whether it closes its message (by TLAST or by an abort), so the arbiter never
+// looks at TKEEP. A first beat needs 16 rows of credit, one row is consumed per beat kept, and
+// beats of a dropped or aborted message are discarded up to TLAST.
 module um_packer_ingress
   import um_pkg::*;
   import um_packer_pkg::*;
@@ -159,12 +158,11 @@ module um_packer_ingress
     end
   end
 
-  // Kept bytes, added per dword first
+  // Kept bytes
   always_comb begin
     kept_bytes = '0;
-    for (int unsigned d = 0; d < BEAT_DWORDS; d++) begin
-      kept_bytes = kept_bytes + 6'(6'(beat_keep_q[4*d]) + 6'(beat_keep_q[4*d+1])
-          + 6'(beat_keep_q[4*d+2]) + 6'(beat_keep_q[4*d+3]));
+    for (int unsigned b = 0; b < KEEP_WIDTH; b++) begin
+      kept_bytes = kept_bytes + 6'(beat_keep_q[b]);
     end
   end
 
@@ -226,7 +224,7 @@ module um_packer_ingress
   assign push_kept = push & ~ending;
 
   // Skid queue
-  assign count_after_pop = queue_count_q - QUEUE_COUNT_WIDTH'(pop_count);
+  assign count_after_pop = queue_count_q - pop_count;
 
   always_comb begin
     queue_valid_d = '0;
