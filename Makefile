@@ -32,7 +32,7 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal synth pnr clean
+.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr clean
 
 ci:
 	$(MAKE) lint
@@ -98,6 +98,12 @@ formal:
 	@$(call require_files,formal/run.py formal/twins.py formal/replay.sby formal/hold.sby)
 	mkdir -p $(BUILD)/formal
 	TMPDIR=/tmp $(PYTHON) formal/run.py --jobs 2 --build $(BUILD)/formal
+
+# Outside CI: the waived packer mutant against the arbiter as built (unbounded, abc pdr)
+equiv:
+	@$(call require_tools,sby yosys yosys-abc $(PYTHON))
+	@$(call require_files,formal/equiv.py formal/patch.sby formal/patch.f formal/um_packer_patch_miter.sv dv/mutants/mutants.csv)
+	TMPDIR=/tmp $(PYTHON) formal/equiv.py M001
 
 synth:
 	@$(call require_tools,yosys openroad iverilog vvp)
