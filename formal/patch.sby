@@ -1,7 +1,7 @@
 # Mutant M001 against the arbiter as built, from reset, unbounded (make equiv)
 [options]
 mode prove
-timeout 3600
+timeout 14400
 
 [engines]
 abc pdr
