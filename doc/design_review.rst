@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work started, by reviewers who had not written it and who
 worked concrete cases through it. A second review of the plan followed. Each row below is a
 fault that the reviewers could show with a failing case, what was changed, and the test or run
-that covers it now. A row whose test is listed as a known issue in :doc:`known_issues` is not yet
-shown to hold on the design.
+that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
+built design, and are kept here in the same form. A row whose test is listed as a known issue in
+:doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -65,7 +66,7 @@ shown to hold on the design.
      - Session flags are compared only in exchange against the session held when training
        began, parameters are used after two agreeing blocks, a good idle or payload flit takes a
        side in check up, and the far end's number and flag are ignored while up.
-     - top ``pair_bringup`` at 0, 1,000 and 3,000 cycles apart, ``test_link_manager`` (``far_reset``, ``exchange_ignores_training_blocks``), the session run of ``make model``. A corrupted block that passes its CRC-8 is not tested (:doc:`known_issues`)
+     - top ``pair_bringup`` at 0, 1,000 and 3,000 cycles apart, ``test_link_manager`` (``far_reset``, ``exchange_ignores_training_blocks``), the session run of ``make model``, top ``param_single_forged_block`` and ``param_two_forged_blocks`` (blocks forged with a good CRC-8)
    * - 8
      - The 24-bit burst claim was wrong, since lane bytes ``j`` and ``j + 3`` share a codeword.
      - medium
@@ -76,7 +77,7 @@ shown to hold on the design.
      - medium
      - No design change. It cannot overflow the hold buffer. The latency target is measured with
        no other replay outstanding and the loaded latency is reported as a distribution.
-     - top ``pair_ber_1e4``. The occupancy and latency distribution are not reported yet (:doc:`known_issues`)
+     - top ``pair_ber_1e4`` and ``make perf``, which reports the occupancy (mean 15.8 of 32 flits at 1e-4 both ways) and the latency distribution. The buffer does overflow when a recovery needs a second round trip, see row 18
    * - 10
      - A side that was reset relocks, goes up on the far end's next payload flit and so shows a
        session. The far end later retrains, finds sessions on both sides, keeps its old one and
@@ -120,3 +121,35 @@ shown to hold on the design.
      - A new session sends only idle flits and accepts no message until a good idle or payload
        flit confirms it.
      - top ``corners_error_after_first_up``, ``test_link_manager`` (``new_session_confirmation``)
+   * - 16
+     - Two errors in one codeword on lanes 0 and 3 (``0x03`` in byte 0, ``0x05`` in byte 3) are
+       miscorrected at byte 6, so the per-lane count of rejected flits charges lane 2, which
+       carried no error.
+     - low
+     - None. An uncorrectable codeword cannot be located, so the charge follows the bytes that
+       the decoder located, and the specification states the limit.
+     - ``test_fec_decoder[lane_charge_examples]``, ``test_rx_checker[lane_charge_on_rejected_flits]``, ``test_model``, top ``test_lane_errors`` at x4 and x2
+   * - 17
+     - The far end locks late and spends one block period in exchange. This side finishes its
+       exchange while the last far state agreed by two blocks is still lock, leaves check three
+       cycles after entering it and comes up about two block periods late.
+     - low
+     - The far state and ready bit are forgotten on entering check, and only blocks received
+       in check can end it.
+     - ``test_link_manager[check_after_late_far_lock]``, top ``bringup_late_far_lock``, the session run of the protocol model with the rule added (run by hand, the committed model acts only on blocks received in check)
+   * - 18
+     - At x4 under full load in both directions, a payload flit is lost and so is the flit that
+       carries its NAK (or its replay is lost too). The NAK retry timer (512 cycles) and the
+       recently-replayed window outlast the 256 cycles that the hold buffer covers, so the
+       buffer overflows and a go-back follows, with a release latency of about 394 cycles.
+     - medium
+     - None yet. The share of selective replays stays above the target (``make perf``: 305 of
+       306 and 294 of 298). Listed in :doc:`known_issues`.
+     - ``make perf``, top ``pair_ber_1e4``
+   * - 19
+     - Two agreeing forged parameter blocks make the sides check at different widths. The wider
+       side's extra lanes relock only about 5 cycles inside the lock limit of four block
+       periods, and had they missed it the link would come up at x2 until the next retrain.
+     - low
+     - None. The specification describes the recovery (Lane sets that differ).
+     - top ``param_two_forged_blocks``

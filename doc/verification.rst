@@ -14,6 +14,13 @@ time-out ends a hung test as a failure. The checkers of ``dv/checkers`` are boun
 the unit tests and in every top-level build, so each unit's assertions also run with two links
 back to back. ``make test`` runs all the tests in parallel with pytest.
 
+Verilator can clock the design at 0 ps before the testbench's first write lands, so a checker
+gated by ``rst_n`` alone could judge random state. Each checker therefore starts checking at the
+first reset it sees (a ``reset_seen`` flag with a declared initial value of zero), and a run that
+never resets its unit ends with an error. The replay, FEC decoder, receive checker, registers,
+sequencer, lane and link manager tests were run on simulator seeds 1 to 20 with this in place
+and passed.
+
 Reference model
 ---------------
 
@@ -26,7 +33,8 @@ File          Contents
 crc.py        CRC-64/XZ from its table, built from the polynomial, and the block CRC-8
 fec.py        GF(2^8) tables from ``0x11D``, the three interleaved codewords, encoding and
               single-byte correction
-flit.py       building, parsing and judging a flit (header, link control, CRC, FEC)
+flit.py       building, parsing and judging a flit (header, link control, CRC, FEC), and the
+              per-lane charge of a rejected flit for given byte errors
 framing.py    the receiver's directory decoding rules and a random encoder that only produces
               legal flits
 lanes.py      striping at x4, x2 and x1, the scrambler keystream, alignment blocks, block lock and
@@ -42,8 +50,8 @@ check value and a bitwise CRC, RS parity and single corrections against ``reedso
 every lane, directory round trips and decoding errors, and the replay rules on small cases.
 
 At the top level the lane monitor (``dv/tests/top/channel.py``) deframes each transmitter's lane
-words with ``lanes.py``, checks every flit's encoding against ``reedsolo`` (and a sample against
-``galois``), judges it as the receiver must after the channel's errors, and runs
+words with ``lanes.py``, checks every flit's encoding against ``reedsolo`` and every encoded and
+every corrected codeword against ``galois`` (in batches at the end of each test), judges it as the receiver must after the channel's errors, and runs
 ``replay.ReceiverModel`` to check the link control that comes back. The scoreboard in
 ``env.py`` compares each class's delivered messages with the sent ones.
 
@@ -56,54 +64,65 @@ Unit tests
 
 Each unit test lives in ``dv/tests/unit/<unit>/`` with its SystemVerilog wrapper.
 
-============  ===========================  ==========================================================
-Unit          Test file                    What is checked
-============  ===========================  ==========================================================
-lib           test_lib.py                  RAM wrappers against a masked-write model, behavioural
-                                           and PDK macro builds, synchronizer latency and reset
-packer        test_packer.py               every flit decoded with the directory rules: random
-                                           sizes, source pauses, credit starvation, bad ``TKEEP``
-                                           and long messages, short messages, backpressure, session
-                                           end and reset under traffic, first cycle after reset,
-                                           throughput
-sequencer     test_sequencer.py            sequence numbers, link-control merge and CRC at x4, x2,
-                                           x1, full retry window, replay offers, mode changes,
-                                           control mode, reset under traffic
-tx_lanes      test_tx_lanes.py             FEC parity against ``reedsolo`` and ``galois``, striping
-                                           and lane subsets, alignment blocks, scrambler, random
-                                           configurations, reset under traffic
-rx_aligner    test_rx_aligner.py,          lock, lane order and reversal, deskew up to 16 cycles
-              test_lanes_loopback.py       and beyond, block errors, lane drops, width changes,
-                                           reset under traffic. The loopback test joins the
-                                           transmit lanes to the aligner at x4, x2 and x1
-fec_decoder   test_fec_decoder.py          single errors, check and header bytes, double errors
-                                           against ``reedsolo``, bursts up to 24 bits, per-lane
-                                           counts for every lane map, backpressure, reset
-rx_checker    test_rx_checker.py           a cycle model of the receiver rules: CRC fix-up at
-                                           every byte, NAKs and ACKs, bad-flit rule, NAK retry
-                                           timer, go-back once per E, idle marks, control and
-                                           reserved flits, retrain and session end, random closed
-                                           loop, reset
-replay        test_replay.py               transmitter model at full size and at the formal sizes
-                                           (4-bit numbers, 4 slots): full buffer, replay freed in
-                                           the same cycle, go-back overtaken by an ACK, ignored
-                                           repeats, escalation, replay timer, link-up across the
-                                           wrap, wrap during a go-back, retrain, session end, reset
-hold          test_hold_buffer.py          in-order release against random arrival orders, bypass
-                                           timing, full buffer, drop beyond a gap, session restart,
-                                           wraps, reset under traffic, at full and small sizes
-unpacker      test_unpacker.py             the framing model: random traffic with pauses, aborts
-                                           and pads, full directory, long stalls, credit grants,
-                                           every fatal cause, session end, reset, throughput
-link_manager  test_link_manager.py         a far end written from the specification: bring-up,
-                                           reversed lanes, differing masks, far reset, sessions,
-                                           check time-out, every retrain trigger, degrade, fatal and
-                                           restart, disable, random disturbances
-registers     test_registers.py            the register model through ``cocotbext-apb``: reset
-                                           values, strobes, unmapped addresses, every counter and
-                                           interrupt cause, saturation, the requests that meet,
-                                           first cycle after reset, random traffic
-============  ===========================  ==========================================================
+============  ============================  ==========================================================
+Unit          Test file                     What is checked
+============  ============================  ==========================================================
+lib           test_lib.py                   RAM wrappers against a masked-write model, behavioural
+                                            and PDK macro builds, synchronizer latency and reset
+packer        test_packer.py                every flit decoded with the directory rules: random
+                                            sizes, source pauses, credit starvation, bad ``TKEEP``
+                                            and long messages, short messages, backpressure, session
+                                            end and reset under traffic, first cycle after reset,
+                                            throughput
+sequencer     test_sequencer.py             sequence numbers, link-control merge and CRC at x4, x2,
+                                            x1, full retry window, replay offers, mode changes,
+                                            control mode, reset under traffic
+tx_lanes      test_tx_lanes.py              FEC parity against ``reedsolo`` and ``galois``, striping
+                                            and lane subsets, alignment blocks, scrambler, random
+                                            configurations, reset under traffic
+rx_aligner    test_rx_aligner.py,           lock, lane order and reversal, deskew up to 16 cycles
+              test_lanes_loopback.py        and beyond, block errors, lane drops, width changes,
+                                            reset under traffic. The loopback test joins the
+                                            transmit lanes to the aligner at x4, x2 and x1
+fec_decoder   test_fec_decoder.py           single errors, check and header bytes, double errors
+                                            against ``reedsolo``, bursts up to 24 bits, per-lane
+                                            counts for every lane map, backpressure, reset, the
+                                            corrected lanes of the specification's bad-flit charge
+                                            examples
+              test_fec_decoder_overflow.py  a sink exactly at the rewrite limit passes, and one
+                                            take late or stalled must stop on ``a_no_overflow``
+                                            at the overrun edge
+rx_checker    test_rx_checker.py            a cycle model of the receiver rules: CRC fix-up at
+                                            every byte, NAKs and ACKs, bad-flit rule, NAK retry
+                                            timer, go-back once per E, idle marks, control and
+                                            reserved flits, retrain and session end, random closed
+                                            loop, reset, the per-lane charge of rejected flits
+replay        test_replay.py                transmitter model at full size and at the formal sizes
+                                            (4-bit numbers, 4 slots): full buffer, replay freed in
+                                            the same cycle, go-back overtaken by an ACK, ignored
+                                            repeats, escalation, replay timer, link-up across the
+                                            wrap, wrap during a go-back, retrain, session end, reset
+              test_retry_slot_busy.py       a slot freed by an ACK or a go-back while its replay is
+                                            read, new flits written at once, every replayed beat
+                                            checked at full size (fails with ``slot_busy`` tied
+                                            to zero on a copy)
+hold          test_hold_buffer.py           in-order release against random arrival orders, bypass
+                                            timing, full buffer, drop beyond a gap, session restart,
+                                            wraps, reset under traffic, at full and small sizes
+unpacker      test_unpacker.py              the framing model: random traffic with pauses, aborts
+                                            and pads, full directory, long stalls, credit grants,
+                                            every fatal cause, session end, reset, throughput
+link_manager  test_link_manager.py          a far end written from the specification: bring-up,
+                                            reversed lanes, differing masks, far reset, sessions,
+                                            check time-out, every retrain trigger, degrade, fatal and
+                                            restart, disable, random disturbances, a far end that
+                                            locks late and spends one period in exchange
+registers     test_registers.py             the register model through ``cocotbext-apb``: reset
+                                            values, strobes, unmapped addresses, every counter and
+                                            interrupt cause, saturation, the requests that meet,
+                                            first cycle after reset, random traffic,
+                                            ``LANE_UNCORRECTABLE0-3``
+============  ============================  ==========================================================
 
 Top-level tests
 ---------------
@@ -125,10 +144,13 @@ pair_traffic_x4             random 8-512 byte messages on all classes with pause
 pair_reset_under_traffic    reset of one side under traffic, then an APB access and a message in
                             the first cycle after reset
 pair_throughput             error-free x4 throughput per message size, and one class alone
-pair_uncorrectable_flit     one selective replay within the specification's release latency
+pair_uncorrectable_flit     one selective replay, released within 160 cycles of the failed flit's
+                            last lane word, taken at the hold buffer's released beat
 pair_corrupted_replay       the replayed flit is lost too: at most one go-back, no retrain
 pair_bursts_17              17-bit bursts on every lane are corrected with no replay
-pair_ber_1e4                bit error rate 1e-4: throughput and share of selective replays
+pair_ber_1e4                bit error rate 1e-4 both ways on all classes: throughput per
+                            direction against its own error-free figure, at least 40 replays,
+                            and the selective share over both directions
 pair_lane_death_mid_replay  a lane dies during a replay: retrain to x2, nothing lost
 pair_far_reset              a far-end reset ends the session, and both sides come back
 pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in order
@@ -143,7 +165,32 @@ an access in the first cycle after it. ``dv/tests/top/test_events.py`` drives th
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
 buffer, zero written to every timer and limit, and a burst across a flit boundary with the
-release latency of both replayed flits.
+release latency of both replayed flits at the released beat.
+
+The release latency is taken from the failed flit's last word at the receiver's PHY inputs to
+the replayed flit's first beat on the hold buffer's release interface inside ``um_link``.
+``dv/tb/um_hold_probe.sv`` reads that interface and the hold buffer's write side by hierarchical
+reference, and the test checks the released beat's header and payload bytes against the
+model's copy of the flit it expects, so the design is not trusted to say which flit it is.
+
+Three more files hold directed tests. ``test_lane_errors.py`` places errors on known lanes at x4
+and x2 (bursts that leave one codeword uncorrectable, double errors that are flagged or
+miscorrected, CRC-only failures, clean lanes) and compares ``LANE_UNCORRECTABLE0-3``,
+``UNCORRECTABLE``, ``CRC_ERRORS`` and ``LANE_CORRECTED0-3`` with the model.
+``test_param_block.py`` forges parameter blocks with a good CRC-8 from the specification's bit
+layout: one forged block must not change the width or the lanes, and two agreeing blocks are
+used as the specification says. ``test_bringup.py`` holds one side in lock while the other is
+in exchange and checks that the near side goes from check to up without returning to exchange.
+
+Long measurement
+~~~~~~~~~~~~~~~~
+
+``make perf`` runs the 1e-4 case both ways at x4 on all four classes until each direction has
+had at least 200 uncorrectable flits, and fails if it never gets there or misses a target. It
+measures the error-free throughput the same way in the same run and writes
+``build/perf/report.txt`` with the throughput against the error-free figure, the selective and
+go-back replays and NAKs, the hold buffer's largest and mean occupancy, and the median, 99th
+percentile and largest release latency per direction. It runs outside CI.
 
 Cover points
 ------------
@@ -279,6 +326,4 @@ Not verified yet
 ----------------
 
 * A reserved flit type with a good CRC is checked only in the receive checker's unit test.
-* A parameter block that is corrupted but passes its CRC-8.
-* The gate-level check of ``make synth`` covers reset only, not traffic.
 * The items listed in :doc:`known_issues`.
