@@ -63,38 +63,57 @@ module um_hold_buffer_checker
     end
   end
 
-  // Every property is evaluated once at time zero, with random register values and
-  // before the testbench drives the reset, so that instant is skipped.
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
 
   // The two RAM ports never meet on one row
   a_no_same_row :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && read_enable |-> write_address != read_address);
 
   // A slot is written only while free: not valid and not read by another release
   a_write_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid |-> !slot_valid[write_slot] &&
       !(release_active && release_slot == write_slot && !writes_release));
   a_write_window :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && write_first |-> write_offset < SEQ_BITS'(HOLD_FLITS));
 
   // Write framing
   a_write_first :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && write_first |-> !write_active);
   a_write_continues :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && !write_first |-> write_active && write_seq == write_active_seq);
 
   // In order: a stored flit starts its release only when it is the flit R
   a_release_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       release_start && slot_valid[release_slot] |-> slot_seq[release_slot] == release_seq);
   a_release_steps :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      !session_restart |=> release_seq == $past(
+  assert property (@(posedge clk) disable iff (!checking) !session_restart |=> release_seq == $past(
       release_seq
   ) || release_seq == $past(
       release_seq
@@ -102,13 +121,13 @@ module um_hold_buffer_checker
 
   // Output beats come in whole flits
   a_out_framing :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       out_valid |-> out_first == (out_beats == '0) &&
       out_last == (out_beats == SEQ_BITS'(FLIT_BEATS - 1)));
 
   // Output handshake
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ) && $stable(
@@ -117,7 +136,7 @@ module um_hold_buffer_checker
       out_last
   ));
   a_out_sideband_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       out_valid && !out_ready && out_first |=> $stable(
       out_record_count
   ) && $stable(
@@ -126,11 +145,11 @@ module um_hold_buffer_checker
 
   // Limits and commands
   a_held_limit :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) occupancy <= 6'(HOLD_FLITS));
+  assert property (@(posedge clk) disable iff (!checking) occupancy <= 6'(HOLD_FLITS));
   a_restart_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) session_restart |-> empty);
+  assert property (@(posedge clk) disable iff (!checking) session_restart |-> empty);
   a_drop_not_writing :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+  assert property (@(posedge clk) disable iff (!checking)
       drop_beyond_gap |-> !write_active && !write_valid);
 
 endmodule

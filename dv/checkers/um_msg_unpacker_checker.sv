@@ -63,24 +63,48 @@ module um_msg_unpacker_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Nothing leaves while in reset
-  assert property (@(posedge clk) !rst_n |-> tvalid == '0 && !release_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !rst_n |-> tvalid == '0 && !release_ready);
 
   // Release beats frame whole flits
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       release_valid && release_ready |-> release_first == (release_beat == '0));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       release_valid && release_ready |-> release_last == (release_beat == '1));
 
   // Fatal causes stay until the session ends
   for (genvar bit_index = 0; bit_index < $bits(fatal_cause_t); bit_index++) begin : g_fatal
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         fatal[bit_index] && !session_end |=> fatal[bit_index]);
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     // Output handshake
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         tvalid[c] && !tready[c] |=> tvalid[c] && $stable(
         tdata[c]
     ) && $stable(
@@ -88,48 +112,48 @@ module um_msg_unpacker_checker
     ) && $stable(
         tlast[c]
     ));
-    assert property (@(posedge clk) disable iff (!rst_n) tvalid[c] && !tlast[c] |-> tkeep[c] == '1);
+    assert property (@(posedge clk) disable iff (!checking) tvalid[c] && !tlast[c] |-> tkeep[c] == '1);
 
     // Buffer occupancy and pointers
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         rows_held[c] <= ROW_POINTER_WIDTH'(ROWS_PER_CLASS));
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         committed_end[c] - read_pointer[c] <= received_end[c] - read_pointer[c]);
 
     // Credit
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         credit_rows[c] <= ROW_COUNT_WIDTH'(ROWS_PER_CLASS));
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         9'(credit_rows[c]) + 9'(rows_held[c]) <= 9'(ROWS_PER_CLASS));
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         rows_available[c] <= ROW_COUNT_WIDTH'(ROWS_PER_CLASS));
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         row_consume[c] |-> rows_available[c] != '0);
 
     // Output FIFO
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         tvalid[c] && tready[c] |-> egress_count[c] != '0);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         4'(egress_count[c]) + 4'(egress_push[c][0]) + 4'(egress_push[c][1]) -
         4'(tvalid[c] && tready[c]) <= 4'(EgressDepth));
   end
 
   // Beat FIFO, plan FIFO and write queue
-  assert property (@(posedge clk) disable iff (!rst_n) beat_pop |-> beat_count != '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking) beat_pop |-> beat_count != '0);
+  assert property (@(posedge clk) disable iff (!checking)
       beat_push |-> beat_count < 3'(BeatFifoDepth) || beat_pop);
-  assert property (@(posedge clk) disable iff (!rst_n) plan_pop |-> plan_count != '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking) plan_pop |-> plan_count != '0);
+  assert property (@(posedge clk) disable iff (!checking)
       plan_push |-> plan_count < 2'(PlanFifoDepth) || plan_pop);
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking) queue_pop |-> queue_count != '0);
+  assert property (@(posedge clk) disable iff (!checking)
       4'(queue_count) + 4'(queue_push[0]) + 4'(queue_push[1]) - 4'(queue_pop) <=
       4'(QueueDepth));
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push[1] |-> queue_push[0]);
+  assert property (@(posedge clk) disable iff (!checking) queue_push[1] |-> queue_push[0]);
 
   // A commit comes only from an ending record of its class
   for (genvar port = 0; port < 2; port++) begin : g_commit
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         queue_push[port] && push_entry[port].commit |->
         (apply_a && class_a == push_entry[port].msg_class && close_a == CLOSE_END) ||
         (apply_b && class_b == push_entry[port].msg_class && close_b == CLOSE_END));

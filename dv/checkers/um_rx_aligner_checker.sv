@@ -41,37 +41,60 @@ module um_rx_aligner_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Flit framing
   first_on_beat_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_first == (beats == '0))
+  assert property (@(posedge clk) disable iff (!checking) beat_valid |-> beat_first == (beats == '0))
   else $error("first does not mark beat 0");
 
   last_on_beat_seven :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_last == (beats == 4'd7))
+  assert property (@(posedge clk) disable iff (!checking) beat_valid |-> beat_last == (beats == 4'd7))
   else $error("last does not mark beat 7");
 
   whole_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flit |-> gap < MAX_BEAT_GAP)
+  assert property (@(posedge clk) disable iff (!checking) in_flit |-> gap < MAX_BEAT_GAP)
   else $error("flit delivery stalled after its first beat");
 
   // Deskew history
   for (genvar p = 0; p < NUM_LANES; p++) begin : g_lane
     delay_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) delay[p] <= SKEW_WIDTH'(MAX_SKEW_CYCLES))
+    assert property (@(posedge clk) disable iff (!checking) delay[p] <= SKEW_WIDTH'(MAX_SKEW_CYCLES))
     else $error("lane %0d deskew delay beyond the history", p);
 
     blocks_line_up :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         deliver && active[p] && aligned_position == '0 |-> aligned_block[p])
     else $error("lane %0d block is not aligned with the slot-0 lane", p);
 
     miss_only_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) block_miss[p] |-> locked[p])
+    assert property (@(posedge clk) disable iff (!checking) block_miss[p] |-> locked[p])
     else $error("block miss on unlocked lane %0d", p);
   end
 
   slot_needs_position :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_active |-> aligned_position != '0)
+  assert property (@(posedge clk) disable iff (!checking) slot_active |-> aligned_position != '0)
   else $error("flit slot over an alignment block");
 
 endmodule

@@ -78,8 +78,9 @@ class RxBench:
         return self.skew[physical]
 
     async def start(self):
-        Clock(self.dut.clk, 10, unit="ns").start()
+        # reset low by the first rising edge
         self.dut.rst_n.value = 0
+        Clock(self.dut.clk, 10, unit="ns").start()
         await self.run(3)
         self.reset = False
 

@@ -51,6 +51,8 @@ class Bench:
 
     async def start(self, clock=True):
         dut = self.dut
+        # reset low by the first rising edge
+        dut.rst_n.value = 0
         if clock:
             Clock(dut.clk, 10, unit="ns").start()
         dut.release_valid.value = 0
@@ -64,7 +66,6 @@ class Bench:
         dut.rx_lc_valid.value = 0
         dut.rx_lc_link_ctrl.value = 0
         dut.session_end.value = 0
-        dut.rst_n.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
