@@ -366,45 +366,70 @@ module um_hold_buffer_props
 
 `else
 
+  // Twins start with the first reset
+  // The proof needs no such flag, because formal_started already holds rst_n low in the first
+  // step and k-induction would see the flag as one more free register.
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Simulation twins. The assumptions are checked as assertions on the testbench.
   env_write_flags_qualified :
-  assert property (@(posedge clk) disable iff (!rst_n) write_first || write_last |-> write_valid);
+  assert property (@(posedge clk) disable iff (!checking) write_first || write_last |-> write_valid);
 
   env_write_framing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid |-> write_first == !write_open && write_last == (write_index == LastBeat));
 
   env_write_number_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && !write_first |-> write_seq == write_open_seq);
 
   env_write_inside_hold_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && write_first |-> (write_seq - release_seq) < Depth);
 
   env_write_new_number :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid && write_first |-> !present[slot_of(
       write_seq
   )]);
 
   env_drop_not_writing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       drop_beyond_gap |-> !write_open && !write_valid);
 
   env_restart_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) session_restart |-> empty && !write_valid);
+  assert property (@(posedge clk) disable iff (!checking) session_restart |-> empty && !write_valid);
 
   if (CHECK_CONTROL) begin : g_control
     release_steps_by_one :
-    assert property (@(posedge clk) disable iff (!rst_n) !session_restart |=> release_seq == $past(
+    assert property (@(posedge clk) disable iff (!checking) !session_restart |=> release_seq == $past(
         release_seq
     ) || release_seq == $past(
         release_seq
     ) + 1'b1);
 
     held_flit_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) present[slot_of(
+    assert property (@(posedge clk) disable iff (!checking) present[slot_of(
         track_seq
     )] && track_live && track_complete && (track_seq - release_seq) < Depth &&
         track_seq != release_seq |-> slot_valid[slot_of(
@@ -412,30 +437,30 @@ module um_hold_buffer_props
     )]);
 
     held_at_most_depth :
-    assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 6'(HOLD_FLITS));
+    assert property (@(posedge clk) disable iff (!checking) occupancy <= 6'(HOLD_FLITS));
 
     write_to_free_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !slot_valid[slot_of(
+    assert property (@(posedge clk) disable iff (!checking) write_valid |-> !slot_valid[slot_of(
         write_seq
     )]);
 
     write_not_under_release :
-    assert property (@(posedge clk) disable iff (!rst_n) write_valid && release_active && slot_of(
+    assert property (@(posedge clk) disable iff (!checking) write_valid && release_active && slot_of(
         write_seq
     ) == slot_of(
         release_seq
     ) |-> write_seq == release_seq);
 
     ram_ports_apart :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         ram_write && ram_read |-> ram_write_address != ram_read_address);
 
     bypass_only_for_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         bypass |-> write_valid && write_seq == release_seq);
 
     output_held_until_taken :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         out_valid && !out_ready |=> out_valid && $stable(
         {out_data, out_first, out_last}
     ) && (!out_first || $stable(
@@ -443,19 +468,19 @@ module um_hold_buffer_props
     )));
 
     output_framing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         out_valid |-> out_first == (out_beat == '0) && out_last == (out_beat == LastBeat));
   end
 
   if (CHECK_DATA) begin : g_data
     release_only_written :
-    assert property (@(posedge clk) disable iff (!rst_n) out_tracked |-> track_live);
+    assert property (@(posedge clk) disable iff (!checking) out_tracked |-> track_live);
 
     release_data_as_written :
-    assert property (@(posedge clk) disable iff (!rst_n) out_tracked |-> data_matches);
+    assert property (@(posedge clk) disable iff (!checking) out_tracked |-> data_matches);
 
     release_sideband_as_written :
-    assert property (@(posedge clk) disable iff (!rst_n) out_tracked |-> sideband_matches);
+    assert property (@(posedge clk) disable iff (!checking) out_tracked |-> sideband_matches);
   end
 
 `endif

@@ -393,64 +393,89 @@ module um_replay_props
 
 `else
 
+  // Twins start with the first reset
+  // The proof needs no such flag, because formal_started already holds rst_n low in the first
+  // step and k-induction would see the flag as one more free register.
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   // Simulation twins. The assumptions are checked as assertions on the testbench.
   env_write_flags_qualified :
-  assert property (@(posedge clk) disable iff (!rst_n) write_first || write_last |-> write_valid);
+  assert property (@(posedge clk) disable iff (!checking) write_first || write_last |-> write_valid);
 
   env_write_framing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       write_valid |-> write_first == (write_beat == '0) && write_last == (write_beat == LastBeat));
 
   env_write_starts_when_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_first |-> !full);
+  assert property (@(posedge clk) disable iff (!checking) write_valid && write_first |-> !full);
 
   env_start_only_when_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> replay_pending);
+  assert property (@(posedge clk) disable iff (!checking) replay_start |-> replay_pending);
 
   env_start_at_flit_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> flit_boundary);
+  assert property (@(posedge clk) disable iff (!checking) replay_start |-> flit_boundary);
 
   if (CHECK_PROGRESS) begin : g_progress
     goback_start_within_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         goback_active && !replay_start && !goback_begins && !commands && !declined
         [* PROGRESS_BOUND + 1] |-> 1'b0);
   end
 
   if (CHECK_CONTROL) begin : g_control
     free_only_by_ack_goback_or_link_up :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         prior_valid && oldest != prior_oldest |-> free_allowed);
 
     next_only_by_written_flit :
-    assert property (@(posedge clk) disable iff (!rst_n) prior_valid |-> next_allowed);
+    assert property (@(posedge clk) disable iff (!checking) prior_valid |-> next_allowed);
 
     start_inside_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         replay_start |-> (replay_seq - oldest) < window);
 
     first_beat_after_start :
-    assert property (@(posedge clk) disable iff (!rst_n) replay_start |=> replay_beat_valid);
+    assert property (@(posedge clk) disable iff (!checking) replay_start |=> replay_beat_valid);
 
     beats_only_in_stream :
-    assert property (@(posedge clk) disable iff (!rst_n) replay_beat_valid |-> stream_active);
+    assert property (@(posedge clk) disable iff (!checking) replay_beat_valid |-> stream_active);
 
     last_on_final_beat :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         replay_beat_valid |-> replay_beat_last == (stream_beat == LastBeat));
 
     goback_start_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         replay_start && goback_active |-> replay_seq == goback_next);
 
     goback_next_inside_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         goback_active |-> (goback_next - oldest) < window);
   end
 
   if (CHECK_DATA) begin : g_data
     replay_data_as_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         replay_beat_valid && track_streamed |-> data_matches);
   end
 
