@@ -38,10 +38,33 @@ module um_msg_packer_checker
     end
   end
 
+  // Checks start with the first reset
+  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
+  // the simulator can clock the design at time zero before the testbench drives rst_n.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
+  // A run without a reset has checked nothing
+  final begin
+    if (!reset_seen) begin
+      $error("no reset seen, so no check ran");
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     // Sources follow the AXI4-Stream rules
     source_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         s_tvalid[c] && !s_tready[c] |=> s_tvalid[c] && $stable(
         s_tdata[c]
     ) && $stable(
@@ -52,7 +75,7 @@ module um_msg_packer_checker
     else $error("class %0d source changed a beat that was not taken", c);
 
     skid_head_stable :
-    assert property (@(posedge clk) disable iff (!rst_n || session_end)
+    assert property (@(posedge clk) disable iff (!checking || session_end)
         entry_valid[c][0] && pop_count[c] == 2'd0 |=> entry_valid[c][0]
         && $stable(
         entry_info[c][0]
@@ -62,29 +85,29 @@ module um_msg_packer_checker
     else $error("class %0d skid head changed without a pop", c);
 
     skid_order :
-    assert property (@(posedge clk) disable iff (!rst_n) entry_valid[c][1] |-> entry_valid[c][0])
+    assert property (@(posedge clk) disable iff (!checking) entry_valid[c][1] |-> entry_valid[c][0])
     else $error("class %0d skid entry 1 valid without entry 0", c);
 
     pop_valid_only :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         pop_count[c] <= 2'(entry_valid[c][0]) + 2'(entry_valid[c][1]))
     else $error("class %0d popped an empty skid entry", c);
 
     // A beat is checked in the cycle after it is taken and its row reported in the one after
     consume_with_beat :
-    assert property (@(posedge clk) disable iff (!rst_n) row_consume[c] |-> $past(
+    assert property (@(posedge clk) disable iff (!checking) row_consume[c] |-> $past(
         s_tvalid[c] && s_tready[c], 2
     ))
     else $error("class %0d consumed a row without an accepted beat", c);
 
     ready_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !s_tready[c])
+    assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_tready[c])
     else $error("class %0d ready in reset", c);
   end
 
   // Flit handshake
   flit_held :
-  assert property (@(posedge clk) disable iff (!rst_n || session_end)
+  assert property (@(posedge clk) disable iff (!checking || session_end)
       flit_valid && !flit_ready |=> flit_valid && $stable(
       flit_data
   ) && $stable(
@@ -93,34 +116,34 @@ module um_msg_packer_checker
   else $error("flit beat changed before it was taken");
 
   flit_whole :
-  assert property (@(posedge clk) disable iff (!rst_n || session_end) mid_flit_q |-> flit_valid)
+  assert property (@(posedge clk) disable iff (!checking || session_end) mid_flit_q |-> flit_valid)
   else $error("flit valid dropped before beat 7");
 
   flit_last_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       flit_valid |-> flit_last == (beat_q == BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1)))
   else $error("flit last is not on beat 7");
 
   header_zero_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       flit_valid && beat_q == '0 |-> flit_data[11:0] == '0 && flit_data[47:16] == '0)
   else $error("flit header carries a sequence number, type or link control");
 
   // Records
   record_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       plan.valid |-> 5'(records_now) + 5'(records_added) <= 5'(MAX_RECORDS))
   else $error("flit grows past %0d records", MAX_RECORDS);
 
   data_inside_area :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       plan.valid && plan.close |-> 7'(plan.close_data_end) <= area_end(
       6'(plan.close_records)
   ))
   else $error("flit data runs into its directory");
 
   write_inside_area :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       plan.valid |-> 7'(plan.write_start) + 7'(plan.write_dwords) <= 7'(PAYLOAD_DWORDS))
   else $error("dwords written past the payload");
 

@@ -118,6 +118,7 @@ class Harness:
     async def start(self, reset_cycles=3):
         # A later run in the same test reuses the clock and resets the packer again
         if getattr(self.dut, "_packer_clock", None) is None:
+            self.dut.rst_n.value = 0
             self.dut._packer_clock = Clock(self.dut.clk, 10, unit="ns")
             self.dut._packer_clock.start()
         else:
