@@ -33,17 +33,34 @@ report=$build/synth_report.txt
 flow_dirs=ihp-sg13g2/$top/base
 netlist=$build/results/$flow_dirs/1_2_yosys.v
 stat=$build/reports/$flow_dirs/synth_stat.txt
+memories=$build/results/$flow_dirs/mem.json
 status=0
 
 # Synthesis
-echo "synth: yosys through the OpenROAD flow, log $build/flow.log"
-timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  WORK_HOME="$build" UM_FILELIST="$filelist" synth >"$build/flow.log" 2>&1 \
-  || { tail -30 "$build/flow.log" >&2; fail "flow synthesis failed"; }
-[ -f "$netlist" ] && [ -f "$stat" ] || fail "synthesis left no netlist or statistics"
+# UM_SYN_REUSE=1 times and reports the netlist already in the build folder
+# instead, and refuses one that is older than any source or flow setting.
+if [ "${UM_SYN_REUSE:-0}" = 1 ]; then
+  [ -f "$netlist" ] && [ -f "$stat" ] && [ -f "$memories" ] \
+    || fail "UM_SYN_REUSE=1 but $build holds no complete synthesis result"
+  sources=("$filelist" "$root/syn/config.mk" "$root/syn/canonicalize.tcl" "$root/syn/constraint.sdc")
+  while read -r source; do
+    sources+=("$(realpath -m "$(dirname "$filelist")/$source")")
+  done < <(awk '!/^[[:space:]]*($|\/\/|#)/ {print $1}' "$filelist")
+  for source in "${sources[@]}"; do
+    [ -f "$source" ] || fail "$source not found"
+    [ "$source" -ot "$netlist" ] || fail "$netlist is older than $source, synthesize again"
+  done
+  echo "synth: reusing $netlist"
+else
+  echo "synth: yosys through the OpenROAD flow, log $build/flow.log"
+  timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$build" UM_FILELIST="$filelist" synth >"$build/flow.log" 2>&1 \
+    || { tail -30 "$build/flow.log" >&2; fail "flow synthesis failed"; }
+  [ -f "$netlist" ] && [ -f "$stat" ] || fail "synthesis left no netlist or statistics"
+fi
 
 # Writable arrays over 4,096 bits belong in the RAM wrappers
-python3 - "$build/results/$flow_dirs/mem.json" <<'PYTHON' || fail "writable memory over 4,096 bits"
+python3 - "$memories" <<'PYTHON' || fail "writable memory over 4,096 bits"
 import json, sys
 
 def value(text):
@@ -68,7 +85,7 @@ PYTHON
   echo "file list $filelist"
   echo
   echo "== Cells and area =="
-  python3 - "$stat" <<'PYTHON'
+  python3 - "$stat" <<'PYTHON' || fail "could not read cell counts and area from $stat"
 import re, sys
 
 modules = {}
@@ -112,7 +129,58 @@ print(columns.format("total", total["cells"], total["buffers"], total["cells"] -
                      total["flops"], total["macros"], f"{total['area']:.0f}"))
 PYTHON
   echo
-} >"$report" || fail "could not read cell counts and area from $stat"
+} >"$report"
+
+# Flop arrays over 1,000 bits
+# Yosys names each flop after its register bit with a suffix for the flop type
+# (u_deskew.history_word[3][503]$_DFFE_PP_). The few it numbers instead are
+# named by the net on their Q pin.
+{
+  echo "== Flop arrays over 1,000 bits =="
+  python3 - "$netlist" <<'PYTHON' || fail "could not group the flops of $netlist by register"
+import re, sys
+from collections import Counter
+
+def register(name):
+    name = name.strip().lstrip("\\").split("$")[0]
+    return re.sub(r"(\s*\[\d+\])+$", "", name).strip()
+
+groups = Counter()
+flops = 0
+module = None
+numbered = False
+for line in open(sys.argv[1]):
+    header = re.match(r"module (\S+?)\(", line)
+    if header:
+        module = header.group(1)
+        continue
+    flop = re.match(r"\s+sg13g2_(?:dfr|sdf)\w*\s+(\S+)\s*\($", line)
+    if flop:
+        flops += 1
+        numbered = re.fullmatch(r"_\d+_", flop.group(1)) is not None
+        if not numbered:
+            groups[(module, register(flop.group(1)))] += 1
+        continue
+    if numbered:
+        pin = re.match(r"\s+\.Q\((.+)\),?\s*$", line)
+        if pin:
+            net = register(pin.group(1))
+            groups[(module, "(unnamed)" if re.fullmatch(r"_\d+_", net) else net)] += 1
+            numbered = False
+        elif line.strip().startswith(");"):
+            sys.exit(f"flop without a Q pin in {module}")
+
+if not flops or sum(groups.values()) != flops:
+    sys.exit("flops in the netlist could not be grouped by register")
+columns = "{:<18} {:>7}  {}"
+print(columns.format("unit", "bits", "register"))
+large = sorted(((bits, module, name) for (module, name), bits in groups.items() if bits > 1000), reverse=True)
+for bits, module, name in large:
+    print(columns.format(module, bits, name))
+print(f"{len(large)} arrays over 1,000 bits hold {sum(entry[0] for entry in large)} of {flops} flops")
+PYTHON
+  echo
+} >>"$report"
 
 # Static timing
 echo "synth: slow-corner timing, log $build/sta.log"
@@ -152,8 +220,9 @@ gate_models=(
 } >>"$report"
 
 # Every section present, timing met and the reset check passed
-for section in "Cells and area" "Setup summary" "Worst setup slack per unit" \
-  "Ten worst setup paths" "Gate-level reset check"; do
+for section in "Cells and area" "Flop arrays over 1,000 bits" "Setup summary" \
+  "Worst setup slack per unit" "Ten worst setup paths" "Unit-to-unit paths" \
+  "Gate-level reset check"; do
   grep -q "^== $section ==" "$report" || { echo "ERROR: report section '$section' missing" >&2; status=1; }
 done
 worst=$(awk '/^worst slack/ {print $3}' "$report")

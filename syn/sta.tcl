@@ -16,7 +16,15 @@ read_verilog $::env(UM_NETLIST)
 link_design $::env(UM_TOP)
 read_sdc -echo $::env(UM_SDC)
 set_dont_use $::env(UM_DONT_USE)
-set cells_before [llength [get_cells -hierarchical *]]
+set cells_before 0
+set netlist_top_cells {}
+foreach cell [get_cells -hierarchical *] {
+  incr cells_before
+  set name [get_full_name $cell]
+  if {[string first / $name] < 0} {
+    dict set netlist_top_cells $name 1
+  }
+}
 set unbuffered_slack [get_property [lindex [find_timing_paths -path_delay max \
   -group_path_count 1 -sort_by_slack] 0] slack]
 
@@ -138,6 +146,90 @@ puts $report "== Ten worst setup paths =="
 puts $report [format "%9s  %s" "slack/ns" "startpoint -> endpoint"]
 foreach row [lrange $rows 0 9] {
   lassign $row unit start end slack
+  puts $report [format "%9.3f  %s -> %s" $slack $start $end]
+}
+puts $report ""
+
+# Unit-to-unit paths
+# A unit laid out alone is timed against the port budget on each side of its
+# boundary, which does not bound a path that is combinational in both
+# neighbours. One path group per capturing unit gives the worst path from
+# each launching unit into each other unit in one search per launching unit.
+set launch_by_unit {}
+foreach cell $launch {
+  dict lappend launch_by_unit [unit_of "[get_full_name $cell]/"] $cell
+}
+dict for {unit cells} $launch_by_unit {
+  group_path -name "into_$unit" -to $cells
+}
+
+# Cells on a path after its launch pin, by unit, and the buffers that
+# repair_design added, which belong to no unit
+proc path_depth {path_end} {
+  global netlist_top_cells
+  set depth {}
+  set inserted 0
+  set points [lrange [get_property $path_end points] 1 end]
+  foreach point $points {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] ne "output"} {
+      continue
+    }
+    set name [get_full_name $pin]
+    set instance [string range $name 0 [expr {[string last / $name] - 1}]]
+    if {[string first / $instance] < 0 && ![dict exists $netlist_top_cells $instance]} {
+      incr inserted
+    } else {
+      dict incr depth [unit_of $name]
+    }
+  }
+  return [list $depth $inserted]
+}
+
+set crossings {}
+foreach unit [lsort [dict keys $launch_by_unit]] {
+  foreach path_end [find_timing_paths -path_delay max -from [dict get $launch_by_unit $unit] \
+    -group_path_count 1 -endpoint_path_count 1] {
+    set end_unit [unit_of [get_full_name [get_property $path_end endpoint]]]
+    if {$end_unit eq $unit || ![dict exists $launch_by_unit $end_unit]} {
+      continue
+    }
+    lassign [path_depth $path_end] depth inserted
+    set between {}
+    dict for {other cells} $depth {
+      if {$other ne $unit && $other ne $end_unit} {
+        lappend between "$other $cells"
+      }
+    }
+    lappend crossings [list $unit $end_unit [get_property $path_end slack] \
+      [expr {[dict exists $depth $unit] ? [dict get $depth $unit] : 0}] \
+      [expr {[llength $between] ? [join $between ", "] : "-"}] \
+      [expr {[dict exists $depth $end_unit] ? [dict get $depth $end_unit] : 0}] $inserted \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+if {[llength $crossings] == 0} {
+  puts "ERROR: no path from one unit into another found"
+  exit 1
+}
+
+puts $report "== Unit-to-unit paths =="
+puts $report "Worst path from each unit into each other unit, worst first. The launch and"
+puts $report "capture columns count the cells on the path in each of the two units, after"
+puts $report "the launching flop or macro. Buffers were added by repair_design and belong"
+puts $report "to no unit. The last column lists the cells in any unit passed through."
+puts $report [format "%-16s %-16s %9s %7s %8s %8s  %s" launch capture "slack/ns" launch capture \
+  buffers through]
+foreach crossing [lsort -real -index 2 $crossings] {
+  lassign $crossing unit end_unit slack from_depth between to_depth inserted
+  puts $report [format "%-16s %-16s %9.3f %7d %8d %8d  %s" $unit $end_unit $slack $from_depth \
+    $to_depth $inserted $between]
+}
+puts $report ""
+puts $report "Ten worst of these, start and end points"
+foreach crossing [lrange [lsort -real -index 2 $crossings] 0 9] {
+  lassign $crossing unit end_unit slack from_depth between to_depth inserted start end
   puts $report [format "%9.3f  %s -> %s" $slack $start $end]
 }
 puts $report ""
