@@ -11,6 +11,8 @@ TOP ?= um_link
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ "$$n" -lt 2 ] && n=2; echo $$n)
 
 BUILD := build
+SYN_REUSE ?= 0
+GATE_NETLIST ?= $(BUILD)/syn/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
 WAIVERS := syn/lint_waivers.vlt
 SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 SRAM_MODELS := \
@@ -32,7 +34,7 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal synth pnr clean
+.PHONY: ci lint test elab model mutants coverage formal synth gate pnr clean
 
 ci:
 	$(MAKE) lint
@@ -103,7 +105,13 @@ synth:
 	@$(call require_tools,yosys openroad iverilog vvp)
 	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc $(SRAM_MODELS))
 	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
-	  bash syn/run_synth.sh
+	  UM_SYN_REUSE=$(SYN_REUSE) bash syn/run_synth.sh
+
+gate:
+	@$(call require_tools,verilator yosys $(PYTHON))
+	@$(call require_files,$(GATE_NETLIST) syn/gate_sim/test_gate.py dv/tb/um_loop_tb.sv $(SRAM_MODELS))
+	UM_GATE_NETLIST=$(GATE_NETLIST) UM_GATE_BUILD=$(CURDIR)/$(BUILD)/gate PDK_ROOT=$(PDK_ROOT) \
+	  timeout 10800 $(PYTHON) -m pytest -p no:cacheprovider -s syn/gate_sim/test_gate.py
 
 pnr:
 	@$(call require_tools,yosys openroad)
