@@ -34,7 +34,7 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal synth gate pnr clean
+.PHONY: ci lint test elab model mutants coverage formal synth pnr clean
 
 ci:
 	$(MAKE) lint
@@ -107,6 +107,7 @@ synth:
 	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
 	  UM_SYN_REUSE=$(SYN_REUSE) bash syn/run_synth.sh
 
+.PHONY: gate
 gate:
 	@$(call require_tools,verilator yosys $(PYTHON))
 	@$(call require_files,$(GATE_NETLIST) syn/gate_sim/test_gate.py dv/tb/um_loop_tb.sv $(SRAM_MODELS))
