@@ -100,7 +100,7 @@ pulse (reads zero), RC read-only counter cleared by any write.
 Offset   Register               Access  Reset       Fields
 =======  =====================  ======  ==========  ===============================================
 0x000    ID                     RO      0x554D4C4C  block identifier
-0x004    VERSION                RO      0x00010000  major 31:16, minor 15:0
+0x004    VERSION                RO      0x00000009  major 31:16, minor 15:0
 0x008    CTRL                   RW      0x000000F1  0 ENABLE (RW, 1), 1 RESTART (W1P),
                                                     2 RETRAIN (W1P), 7:4 LANES (RW, 0xF)
 0x00C    STATUS                 RO      0x00000000  2:0 STATE, 4:3 TX_WIDTH, 6:5 RX_WIDTH,

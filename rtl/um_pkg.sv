@@ -291,7 +291,7 @@ package um_pkg;
   localparam int unsigned NUM_COUNTERS = 20;
   localparam logic [11:0] REG_LANE_UNCORRECTABLE = 12'h0B0;
   localparam logic [31:0] BLOCK_ID = 32'h554D4C4C;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0000_0009;
 
   // Interrupt causes
   localparam int unsigned IRQ_LINK_UP = 0;

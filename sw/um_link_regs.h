@@ -25,7 +25,7 @@
 
 /* Reset values */
 #define UM_ID_VALUE                  0x554D4C4Cu
-#define UM_VERSION_VALUE             0x00010000u
+#define UM_VERSION_VALUE             0x00000009u
 #define UM_CTRL_RESET                0x000000F1u
 #define UM_STATUS_RESET              0x00000000u
 #define UM_LANE_STATUS_RESET         0x00000000u

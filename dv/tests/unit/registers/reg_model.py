@@ -100,7 +100,7 @@ LINK_DISABLED, LINK_LOCK, LINK_EXCHANGE, LINK_CHECK, LINK_UP, LINK_RETRAIN, LINK
 # Offset: (name, access, reset, writable mask)
 REGISTERS = {
     0x000: ("ID", "RO", 0x554D4C4C, 0),
-    0x004: ("VERSION", "RO", 0x00010000, 0),
+    0x004: ("VERSION", "RO", 0x00000009, 0),
     0x008: ("CTRL", "RW", 0x000000F1, 0x000000F1),
     0x00C: ("STATUS", "RO", 0, 0),
     0x010: ("LANE_STATUS", "RO", 0, 0),
