@@ -15,35 +15,61 @@ Figures
    * - Item
      - Reason
    * - One class alone at 64-byte messages delivers 68.2% of the raw x4 bandwidth (``make
-       test``), against the specification's estimate of about 84%. This is not a target.
+       test``, ``pair_throughput``), against the specification's estimate of about 84%. This is
+       not a target.
      - The credit loop is longer than the 136 cycles the estimate assumed. A row's credit leaves
        the transmitter when the beat enters the packer and comes back only when the row is read
        out of the far receive buffer and the next outgoing flit carries the grant, so the packer's
-       flit buffer, both pipelines, the lanes twice and the grant granularity of 8 rows are all in
-       the loop. Traffic on all four classes is not affected.
-   * - The bit error rate run is short by default (2,500 measured cycles, about ten bad flits), so
-       its share of selective replays is not a statistic. ``UM_TOP_LENGTH=long`` runs longer.
-     - CI time. The long run has not been made part of any target.
-   * - The replay release latency is measured from the failed flit's last word to the replayed
-       flit's last word at the receiving lanes, plus the receive pipeline of the specification's
-       latency table. The released beat itself is not observed.
-     - The hold buffer's output is internal to ``um_link``.
-   * - ``make synth`` measured a worst setup slack of -0.010 ns at the slow corner, without wire
-       delay, on one endpoint: ``s_axis0_tkeep`` through the packer's length check into its drop
-       counter, with 40% of the period given to the logic outside the port. The drop and abort
-       decisions are now registered before the counters. The synthesis run after that change did
-       not finish in this session, so closure at 80 MHz is not shown.
-     - One attempt so far. The next worst paths have 0.8 ns of slack, and the worst
-       register-to-register path 1.9 ns, before wire delay.
-   * - ``make pnr`` has routed only the link manager (no DRC violation, setup and hold slack
-       positive at the slow and fast corners). The units with SRAM macros and the other units
-       have not been laid out. The whole design is about 400,000 cells, so it is laid out unit by
-       unit from one configuration and one constraint file.
-     - The layouts of the units with macros were still running.
-   * - The design is about 400,000 cells after synthesis, much of it buffers (164,000) and flops
-       (46,000) in the packer's and unpacker's staging, the FEC decoder's double flit buffer and
-       the deskew FIFOs.
-     - Area has not been worked on.
+       ingress and flit buffer, both pipelines, the lanes twice and the grant granularity of 8
+       rows are all in the loop. Traffic on all four classes is not affected.
+   * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
+       and a go-back, with a release latency of about 394 cycles. ``make perf`` measured 1 and 4
+       go-backs against 305 and 294 selective replays.
+     - The NAK retry timer (512 cycles by default) and the recently-replayed window are longer
+       than the 256 cycles that the hold buffer covers at full x4 load. The behaviour follows the
+       specification and the 95% target is met. A shorter re-NAK under a filling hold buffer
+       has not been designed.
+   * - ``make synth`` has not been run to its end on this version. Its last full run was on the
+       design before the packer's port registers and the unpacker and hold-buffer area cuts:
+       398,160 cells (162,572 synthesis buffers), 46,016 flops, 9.13 mm2 with 32 macros, worst
+       setup slack +0.363 ns at the slow corner without wire delay, no failing endpoint, reset
+       check passed (``make synth SYN_REUSE=1`` on that netlist).
+     - The flow's Yosys step on this version was stopped by its 66-minute limit while the
+       machine ran at a load of 15 to 60 on 8 cores. The changed units were synthesized alone
+       with the flow's settings instead, which is no make target: the packer went from a worst
+       register-to-register slack of +2.33 to +4.05 ns and from +0.32 to +7.30 ns on
+       ``s_tkeep`` (6,981 to 8,207 flops, area +6.3%), and the unpacker from 126,284 to 66,095
+       cells, 12,838 to 10,099 flops and 3.32 to 2.79 mm2 with its macros (now 17), worst slack
+       +2.10 ns. Plain Yosys gives the hold buffer 5,317 to 5,225 flops and the aligner 5,644 to
+       5,388.
+   * - The worst unit-to-unit path of the last full netlist runs from the ``LIMITS`` register in
+       the registers unit into the packer's ingress, +1.751 ns of slack in the whole netlist
+       with 55 cells on the packer side. That side probably exceeds the packer's share under the
+       40% port budget of a unit laid out alone.
+     - The packer now registers its pause time-out limit, which should cut this path, but no
+       full netlist of this version has been timed.
+   * - ``make pnr`` has routed only the link manager to the end (no DRC violation, setup and hold
+       slack positive at both corners). On the design before this version's area cuts, the
+       sequencer and the hold buffer reached detailed routing with -0.050 and -0.020 ns of setup
+       slack at the slow corner after global-route repair. The retry buffer's global route had
+       not cleared its overflow after 21 of 30 extra iterations in two hours (its second
+       attempt). The packer, unpacker, aligner, FEC decoder, receive checker, lane units and
+       registers have not been laid out, and the whole instance did not get through floorplan.
+     - The layouts ran three at a time beside the design work on one 8-core machine and were
+       ended with the session. A run on an idle machine, one unit at a time and starting with
+       the retry buffer, is the next step.
+   * - ``make gate`` has not run to an answer. Verilator had not finished building the
+       398,160-cell netlist after 65 CPU minutes on a loaded machine, and Icarus with the vendor
+       cell models runs it at about two cycles a second against the 6,851 cycles the test needs.
+     - A flat netlist written by Yosys is the next thing to try.
+   * - The block is still large. The hold buffer keeps a 3,968-bit directory and count store per
+       slot that reading beat 7 first would remove (about 3,600 flops). The unpacker's write
+       queue (1,617 bits), the sequencer's output buffer (2,088 bits), the unpacker's beat FIFO
+       (1,028 bits) and the aligner's two word registers (256 bits each) are the other arrays
+       not named in the plan.
+     - Each needs a change of timing and its proofs or tests, which did not fit in this version.
+   * - Release 1.0 is not made, and ``VERSION`` reads 0.9.
+     - Layout closure, the full synthesis of this version and the gate-level test are open.
 
 Checks
 ------
@@ -54,12 +80,13 @@ Checks
 
    * - Item
      - Reason
-   * - The equivalence of mutant M001 (a forced ``patch`` in the packer arbiter) was shown by a
-       SymbiYosys miter of the two arbiters inside the packer, proved with ``abc pdr`` in 44
-       minutes, not by eqy or mcy. Its proof files are not part of the project.
-     - eqy's partitions cannot see the reachable-state argument the proof needs. M005 was proved
-       with eqy. Both rows are waived in the mutant table with their reasons, which uses both of
-       the waivers allowed.
+   * - Mutant M001 (a forced ``patch`` in the packer arbiter) is waived as equivalent by
+       argument. ``make equiv`` runs a SymbiYosys miter of the arbiter as built against the
+       mutated copy, and its only run ended undecided at its time limit (frame 8 reached, no
+       counterexample). M005 was proved with eqy. Both rows are waived in the mutant table,
+       which uses both of the waivers allowed.
+     - The proof spent most of its hour building the model on a loaded machine. It needs a run
+       on an idle machine with the longer limit now set.
    * - The mutant test for M003 (the packer's early pause when a message end fits only without
        its records) reaches that corner through exact cycle timing.
      - A change in the packer's pipeline timing could make the test miss the corner without
@@ -68,32 +95,61 @@ Checks
        buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
        the simulation twins.
      - Full-width solver runs stalled near depth 9.
-   * - Tying the retry buffer's ``slot_busy`` guard to zero survives every replay proof, because
-       at the proof size (2 beats per flit) the read ring holds a whole slot and the hazard cannot
-       arise.
-     - Only a full-size directed unit test can reach it, and none does yet.
+   * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
+       the proof size (2 beats per flit) a slot fits in the read ring.
+     - It is caught in simulation by ``test_retry_slot_busy`` (replayed data) and by
+       ``test_replay[replay_freed_in_same_cycle]`` (bound checker). At the top level the
+       sequencer never overlaps a write with a replay read, so the guard is redundant there.
+   * - Removing ``read_hazard`` from the retry buffer's read start survives every test, including
+       ``test_retry_read_hazard``, which drives the closest approach at full size (the replayed
+       flit's last word lands one cycle before its replay starts).
+     - The guard cannot act while the unit's interface rules hold, because a slot is rewritten only
+       after its replay has read every word, and a just-written flit's last word reaches the RAM
+       before its own replay can need it. SymbiYosys proved the checker's read-after-queued-write
+       property without the guard at 2 and 8 beats per flit, on a copy. The guard is kept.
+   * - In the same 8-beat proof the replay checker's ``ram_write_only_while_filling`` failed at
+       step 52: a session end abandons a flit in slot 0, the new session's flit 0 starts in slot
+       0, and the abandoned flit's last word lands afterwards.
+     - The data stays correct because the write buffer keeps order, so this is a bookkeeping gap
+       in the checker. It has not been seen in simulation and is not fixed.
+   * - Read from the RTL but not tested: a go-back ends when its next number equals the
+       registered ``N``, so an ACK that moves it there in the cycle of a new flit's last beat
+       would leave that flit out of the go-back.
+     - The flit would then be recovered by a later NAK, at the cost of a round trip. No test
+       reaches the case.
    * - Not proved formally: the selective replay queue (order and "recently replayed"),
        escalation counting, the replay timer and hold-buffer progress. The go-back start bound is
        proved to depth 20 only.
      - These are covered by the unit simulations.
-   * - A parameter block corrupted so that it still passes its CRC-8 is not tested.
-     - The two-agreeing-blocks rule is meant to absorb it, but no test forges such a block.
-   * - The bit error rate run does not report the hold-buffer occupancy or the replay latency
-       distribution under sustained errors.
-     - Not written yet. The release latency is measured for one and for two failed flits only.
    * - The top-level burst sweep steps 5 bit offsets at x4 in the default short length. Every
        offset at x4, x2 and x1 is covered by the FEC decoder's unit test and the model tests.
      - CI time.
-   * - ``galois`` checks one flit in 16 at the top level (``reedsolo`` checks every flit).
-     - Simulation speed.
    * - The scoreboard's "freed only after its ACK" check allows 64 cycles after the ACK reaches
        the lanes, since the ACK's path inside the transmitter is not visible at the ports.
      - The specification gives pipeline latencies, but not the ACK's path to the retry buffer.
    * - Each unit test carries its own Python model rather than importing the reference model in
-       ``dv/model``.
+       ``dv/model``. The link manager's far-end model never returns from check to lock on the far
+       end's lock blocks.
      - The models were written from the specification at the same time as the units.
-   * - The FEC decoder's overflow assertion has not been shown to fire on a deliberate overflow.
-     - No negative test.
+   * - ``LANE_UNCORRECTABLE0-3`` charges the lane of a miscorrected byte, which need not be the
+       lane that carried the errors.
+     - An uncorrectable codeword cannot be located. The counts point at a noisy lane only over
+       many flits, as the specification states.
+   * - ``param_two_forged_blocks`` expects the link to come back at x4 after two agreeing forged
+       blocks. That depends on a race of about 5 cycles against the lock limit (specification,
+       Lane sets that differ), so another block phase could legitimately give x2 on both sides.
+     - The test passes at its seed. It should accept any width on which both sides agree.
+   * - The protocol model does not contain the rule that forgets the far state on entering
+       check. The session run was repeated by hand with the rule added (183,989 states, no
+       error), but the committed model is unchanged.
+     - The committed model acts only on blocks received in check, so it never had the fault.
+   * - The decoder's sink limit (a buffered beat must be taken by the cycle its position is
+       rewritten two flits later) is stated only in the bound checker and the unit tests.
+     - The specification does not describe the decoder's output timing.
+   * - ``make perf`` takes about 70 minutes on a loaded 8-core machine (26 minutes of CPU). Its
+       recorded report predates a fix to its counter differences, which changes only the line of
+       design counters.
+     - It runs outside CI.
    * - The unit tests of the sequencer use one Verilator build per test, so they take about
        100 seconds of CPU more than they need.
      - CI time only.

@@ -309,6 +309,12 @@ one-line fault in the logic it claims to cover, where coverage only shows that t
 survivor needs a new test, or a proof that it is equivalent, and at most two may be waived with a
 reason.
 
+Two rows are waived as equivalent. M005 was proved equal at the sequencer's ports with eqy.
+M001 forces the packer arbiter's directory patch, and ``make equiv`` (outside CI) applies it to
+a copy and runs a SymbiYosys miter of the mutated arbiter against the one as built, each with
+its own flit buffer on a shared ingress. Its only run ended undecided at its time limit, so
+M001 rests on the argument in its waiver (:doc:`known_issues`).
+
 Formal proofs
 -------------
 
