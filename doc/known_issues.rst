@@ -48,10 +48,12 @@ Figures
        40% port budget of a unit laid out alone.
      - The packer now registers its pause time-out limit, which should cut this path, but no
        full netlist of this version has been timed.
-   * - ``make pnr`` has routed only the link manager to the end (no DRC violation, setup and hold
-       slack positive at both corners). On the design before this version's area cuts, the
-       sequencer and the hold buffer reached detailed routing with -0.050 and -0.020 ns of setup
-       slack at the slow corner after global-route repair. The retry buffer's global route had
+   * - ``make pnr`` has routed two units to the end, the link manager and the sequencer (no DRC
+       violation, setup and hold slack positive at the slow and fast corners). The sequencer was
+       laid out from the netlist of the design before this version's changes. Its RTL has
+       changed since in parameter names and in the width of the statistics events it drives
+       (four more lane bits, which it leaves at zero). On that netlist the hold buffer reached detailed
+       routing with -0.020 ns of setup slack at the slow corner after global-route repair. The retry buffer's global route had
        not cleared its overflow after 21 of 30 extra iterations in two hours (its second
        attempt). The packer, unpacker, aligner, FEC decoder, receive checker, lane units and
        registers have not been laid out, and the whole instance did not get through floorplan.

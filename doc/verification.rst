@@ -271,31 +271,31 @@ none needed an exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` on 8 cores (176 tests passed in 533 s) merged 80 unit runs and 40
-top-level runs. The row "top" is ``rtl/um_link.sv``.
+One run of ``make coverage`` in CI's script on this version (197 tests passed in 1,749 s on 8
+loaded cores) merged 87 unit runs and 45 top-level runs. The row "top" is ``rtl/um_link.sv``.
 
 ============  ===============  ===============
 Unit          Lines            Branches
 ============  ===============  ===============
 fec_decoder   35/35 (100%)     50/50 (100%)
-hold          20/20 (100%)     48/48 (100%)
+hold          22/22 (100%)     50/50 (100%)
 lib           5/5 (100%)       10/10 (100%)
 link_manager  77/78 (98.7%)    79/81 (97.5%)
-packer        68/72 (94.4%)    126/134 (94.0%)
+packer        88/91 (96.7%)    141/150 (94.0%)
 registers     44/44 (100%)     20/20 (100%)
 replay        52/53 (98.1%)    107/112 (95.5%)
-rx_aligner    79/79 (100%)     73/76 (96.1%)
-rx_checker    66/66 (100%)     90/94 (95.7%)
+rx_aligner    79/79 (100%)     71/74 (95.9%)
+rx_checker    68/68 (100%)     92/96 (95.8%)
 sequencer     47/47 (100%)     72/72 (100%)
 tx_lanes      51/51 (100%)     34/34 (100%)
-unpacker      96/96 (100%)     148/148 (100%)
+unpacker      110/110 (100%)   148/148 (100%)
 top           1/1 (100%)       0/0
-total         641/647 (99.1%)  857/879 (97.5%)
+total         679/684 (99.3%)  874/897 (97.4%)
 ============  ===============  ===============
 
-All 49 cover points were hit. Of the 28 missed points, 12 are the packer arbiter's early flit
-close, abort and trap paths, and most of the rest are the saturation of timers and counts that
-no test runs long enough to reach.
+All 49 cover points were hit. Most of the 28 missed points are the packer arbiter's early flit
+close and abort paths and the saturation of timers and counts that no test runs long enough to
+reach.
 
 Mutants
 -------
