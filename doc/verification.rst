@@ -18,8 +18,8 @@ Verilator can clock the design at 0 ps before the testbench's first write lands,
 gated by ``rst_n`` alone could judge random state. Each checker therefore starts checking at the
 first reset it sees (a ``reset_seen`` flag with a declared initial value of zero), and a run that
 never resets its unit ends with an error. The replay, FEC decoder, receive checker, registers,
-sequencer, lane and link manager tests were run on simulator seeds 1 to 20 with this in place
-and passed.
+sequencer, lane, link manager, hold buffer, unpacker and aligner tests were run on simulator
+seeds 1 to 20 with this in place and passed. The packer's were not swept.
 
 Reference model
 ---------------
