@@ -34,7 +34,7 @@ Figures
        398,160 cells (162,572 synthesis buffers), 46,016 flops, 9.13 mm2 with 32 macros, worst
        setup slack +0.363 ns at the slow corner without wire delay, no failing endpoint, reset
        check passed (``make synth SYN_REUSE=1`` on that netlist).
-     - The flow's Yosys step on this version was stopped by its 66-minute limit while the
+     - The flow's Yosys step on this version was stopped after 66 minutes, unfinished, while the
        machine ran at a load of 15 to 60 on 8 cores. The changed units were synthesized alone
        with the flow's settings instead, which is no make target: the packer went from a worst
        register-to-register slack of +2.33 to +4.05 ns and from +0.32 to +7.30 ns on
