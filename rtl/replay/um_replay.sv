@@ -40,6 +40,9 @@ module um_replay
   logic [   SEQ_BITS-1:0] replay_seq;
   logic                   slot_busy;
   logic [            9:0] round_trip;
+  logic                   window_broken;
+  logic                   window_broken_q;
+  logic                   window_event;
 
   // Queue wiring
   logic                   queue_first_valid;
@@ -185,7 +188,21 @@ module um_replay
     retry.replay_seq[SEQ_BITS-1:0] = replay_seq;
   end
 
-  assign retry.full = (window_count == SEQ_BITS'(RETRY_FLITS)) | slot_busy;
+  // N - A above the depth comes only from an upset of A or N. New flits wait while it lasts,
+  // and it is reported once as a protocol error.
+  assign window_broken = window_count > SEQ_BITS'(RETRY_FLITS);
+  assign retry.full = (window_count >= SEQ_BITS'(RETRY_FLITS)) | slot_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_broken_q <= 1'b0;
+      window_event    <= 1'b0;
+    end else begin
+      window_broken_q <= window_broken;
+      window_event    <= window_broken & ~window_broken_q;
+    end
+  end
+
   assign retry.replay_pending = replay_pending;
   assign outstanding = 7'(window_count);
   assign alarm.escalate = escalate;
@@ -198,7 +215,7 @@ module um_replay
     events.replay_timeout = event_timeout;
     events.replay_escalation = event_escalation;
     events.ack_nak_ignored = event_ignored;
-    events.protocol_error = event_protocol_error;
+    events.protocol_error = event_protocol_error | window_event;
     events.retry_discarded = event_discarded;
   end
 

@@ -4,7 +4,9 @@
 // cycles before that, so replay offers and link control are sampled as late as the
 // pipeline allows. The chosen flit is then fetched one beat per cycle from the replay
 // stream, from the packer (written to the retry buffer on the way) or from the local
-// idle and control generator.
+// idle and control generator. The owed count is set again whenever a first beat leaves
+// and cleared whenever nothing is in flight, so an upset of the framing state costs at
+// most a few slots, and a flush on retrain drops everything that has not been sent.
 module um_flit_select
   import um_pkg::*;
 (
@@ -15,10 +17,12 @@ module um_flit_select
           um_retry_if.sequencer retry,
     input tx_mode_e             tx_mode,
     input link_width_e          tx_width,
+    input logic                 flush,
 
     // Beats leaving on beat_out
     input logic beat_taken,
     input logic first_taken,
+    input logic buffer_empty,
 
     // Entry stage, into the CRC pipeline
     output logic                  entry_valid,
@@ -34,7 +38,10 @@ module um_flit_select
     output logic       [BEAT_WIDTH-1:0] beat_data,
 
     // Drop the flit that was chosen but has not started
-    output logic discard
+    output logic discard,
+
+    // Beats still to enter the output buffer
+    output logic fetching
 );
 
   // Beat 0 is in the output buffer three cycles after the decision. The fourth cycle is
@@ -97,6 +104,7 @@ module um_flit_select
   logic                                fetch_new;
   logic                                fetch_drop;
   logic                                fetch_free;
+  logic                                in_flight;
   logic                                entry_last;
   logic                                entry_drop;
   logic                                source_valid;
@@ -142,7 +150,7 @@ module um_flit_select
   assign entry_first = fetch_count == '0;
   assign entry_last = fetch_count == LAST_BEAT;
   assign entry_data = clear_framing(source_data, entry_first, entry_last);
-  assign entry_drop = fetch_drop | discard;
+  assign entry_drop = fetch_drop | discard | flush;
   assign retry.replay_beat_ready = rst_n & fetch_active & (fetch_source == SOURCE_REPLAY);
 
   // Boundary decision
@@ -156,7 +164,7 @@ module um_flit_select
 
   assign fetch_free = ~fetch_active | (entry_valid & entry_last);
   // No port takes a transfer while in reset, and the first cycle after it is ordinary
-  assign decide = rst_n & fetch_free & (owed <= OWED_WIDTH'(OWED_LIMIT))
+  assign decide = rst_n & ~flush & fetch_free & (owed <= OWED_WIDTH'(OWED_LIMIT))
       & (due <= DUE_WIDTH'(DECISION_LEAD));
   assign flits_mode = tx_mode == TX_MODE_FLITS;
   assign packer_ready = flit_in.valid & ~retry.full;
@@ -251,23 +259,32 @@ module um_flit_select
           fetch_active <= 1'b0;
         end
       end
-      if (discard) begin
+      if (discard || flush) begin
         fetch_drop <= 1'b1;
       end
     end
   end
 
-  // Beats owed to the distributor and the earliest start of the next slot
+  // Beats owed to the distributor and the earliest start of the next slot. No flit can
+  // be decided while one waits for its first beat to be taken, so seven beats are owed
+  // after every first beat.
+  assign fetching  = fetch_active | stage_valid;
+  assign in_flight = fetching | ~buffer_empty;
+
   always_comb begin
     owed_next = owed;
-    if (decide) begin
-      owed_next = owed_next + FLIT_BEATS;
+    if (!in_flight) begin
+      owed_next = '0;
+    end else if (first_taken) begin
+      owed_next = FLIT_BEATS - 1'b1;
+    end else if (beat_taken && owed != '0) begin
+      owed_next = owed - 1'b1;
     end
     if (discard) begin
-      owed_next = owed_next - FLIT_BEATS;
+      owed_next = (owed_next > FLIT_BEATS) ? owed_next - FLIT_BEATS : '0;
     end
-    if (beat_taken) begin
-      owed_next = owed_next - 1'b1;
+    if (decide) begin
+      owed_next = owed_next + FLIT_BEATS;
     end
     if (beat_taken) begin
       due_next = ((DUE_WIDTH'(owed_next) + 1'b1) << pace_shift) - 1'b1;
@@ -277,7 +294,7 @@ module um_flit_select
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       owed         <= '0;
       due          <= '0;
       staged_valid <= 1'b0;
@@ -322,6 +339,6 @@ module um_flit_select
     end
   end
 
-  assign beat_valid = stage_valid & ~stage_drop & ~(discard & stage_newest);
+  assign beat_valid = stage_valid & ~stage_drop & ~(discard & stage_newest) & ~flush;
 
 endmodule

@@ -1,7 +1,9 @@
 // Output buffer of the transmit sequencer, with the late link-control merge.
 // Beats wait here with zero link control. The checker's current choice and the grant
 // counters are placed into beat 0 in the cycle the distributor takes it, and their CRC
-// contribution is added to the CRC field when beat 7 leaves.
+// contribution is added to the CRC field when beat 7 leaves. A retrain flushes the
+// buffer and the flit being fetched once the flit on the lanes is complete, and pointers
+// that claim more beats than the buffer holds empty it at once.
 module um_lc_merge
   import um_pkg::*;
   import um_crc64_table_pkg::*;
@@ -18,6 +20,8 @@ module um_lc_merge
     input logic       [BEAT_WIDTH-1:0] in_data,
     input logic       [          63:0] in_crc,
     input logic                        discard,
+    input logic                        retrain,
+    input logic                        fetching,
 
     input tx_mode_e              tx_mode,
           um_tx_lc_if.sequencer  tx_lc,
@@ -26,7 +30,9 @@ module um_lc_merge
 
     output logic beat_taken,
     output logic first_taken,
-    output logic flit_sent
+    output logic flit_sent,
+    output logic flush,
+    output logic empty
 );
 
   localparam int unsigned DEPTH = BEATS_PER_FLIT;
@@ -53,6 +59,11 @@ module um_lc_merge
   logic       [POINTER_WIDTH-1:0] newest_pointer;
   logic                           newest_waiting;
   logic                           not_empty;
+  logic       [POINTER_WIDTH-1:0] occupancy;
+  logic                           overfull;
+  logic                           sending;
+  logic                           flush_pending;
+  logic                           flush_now;
   logic                           mode_allows;
   logic                           carries_link_ctrl;
   link_ctrl_t                     link_ctrl;
@@ -87,6 +98,9 @@ module um_lc_merge
       read_pointer   <= '0;
       newest_pointer <= '0;
       newest_waiting <= 1'b0;
+    end else if (flush) begin
+      read_pointer   <= write_pointer;
+      newest_waiting <= 1'b0;
     end else begin
       if (first_taken) begin
         newest_waiting <= 1'b0;
@@ -101,7 +115,9 @@ module um_lc_merge
           newest_waiting <= 1'b1;
         end
       end
-      if (beat_taken) begin
+      if (overfull) begin
+        read_pointer <= write_pointer;
+      end else if (beat_taken) begin
         read_pointer <= read_pointer + 1'b1;
       end
     end
@@ -110,6 +126,11 @@ module um_lc_merge
   // Head of the buffer. A flit starts only in a slot of the right mode.
   assign head = entries[read_pointer[INDEX_WIDTH-1:0]];
   assign not_empty = write_pointer != read_pointer;
+  assign empty = ~not_empty;
+
+  // The write pointer never runs more than DEPTH ahead, so a larger count is an upset
+  assign occupancy = write_pointer - read_pointer;
+  assign overfull = occupancy > POINTER_WIDTH'(DEPTH);
   assign carries_link_ctrl = head.flit_type != FLIT_CONTROL;
 
   always_comb begin
@@ -120,7 +141,7 @@ module um_lc_merge
     end
   end
 
-  assign beat_out.valid = rst_n & not_empty & (~head.first | mode_allows);
+  assign beat_out.valid = rst_n & ~flush & ~overfull & not_empty & (~head.first | mode_allows);
   assign beat_out.first = head.first;
   assign beat_out.last = head.last;
   assign beat_taken = beat_out.valid & beat_out.ready;
@@ -138,6 +159,29 @@ module um_lc_merge
     end
     if (head.last) begin
       beat_out.data[CRC_LOW+:CRC_WIDTH] = head.data[CRC_LOW+:CRC_WIDTH] ^ correction;
+    end
+  end
+
+  // Retrain flush. A flit that has started is finished first, unless the next flit is at
+  // the head or nothing more is coming, which happens only after an upset. The flush is
+  // registered to keep it off the decision path, which is safe because no flit can start
+  // while retraining.
+  assign flush_now = (retrain | flush_pending)
+      & (~sending | (not_empty & head.first) | (~not_empty & ~fetching));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sending       <= 1'b0;
+      flush_pending <= 1'b0;
+      flush         <= 1'b0;
+    end else begin
+      if (flush) begin
+        sending <= 1'b0;
+      end else if (beat_taken) begin
+        sending <= ~head.last;
+      end
+      flush_pending <= (retrain | flush_pending) & ~flush_now;
+      flush         <= flush_now;
     end
   end
 

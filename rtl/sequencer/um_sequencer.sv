@@ -3,7 +3,7 @@
 // flit or, outside FLITS mode, a control flit, fetch it one beat per cycle through the
 // CRC pipeline into a small output buffer, and merge the link control into beat 0 as
 // the distributor takes it. New payload flits are written to the retry buffer on the
-// way in.
+// way in. A retrain flushes the output buffer and the flit being fetched.
 module um_sequencer
   import um_pkg::*;
 (
@@ -33,6 +33,9 @@ module um_sequencer
   logic                        beat_taken;
   logic                        first_taken;
   logic                        flit_sent;
+  logic                        buffer_empty;
+  logic                        flush;
+  logic                        fetching;
 
   um_flit_select u_select (
       .clk,
@@ -41,8 +44,10 @@ module um_sequencer
       .retry,
       .tx_mode (link.tx_mode),
       .tx_width(link.tx_lanes.width),
+      .flush,
       .beat_taken,
       .first_taken,
+      .buffer_empty,
       .entry_valid,
       .entry_first,
       .entry_data,
@@ -52,7 +57,8 @@ module um_sequencer
       .beat_type,
       .beat_new,
       .beat_data,
-      .discard
+      .discard,
+      .fetching
   );
 
   um_crc64_pipe u_crc (
@@ -75,13 +81,17 @@ module um_sequencer
       .in_data (beat_data),
       .in_crc  (crc),
       .discard,
+      .retrain (link.retrain),
+      .fetching,
       .tx_mode (link.tx_mode),
       .tx_lc,
       .credit,
       .beat_out,
       .beat_taken,
       .first_taken,
-      .flit_sent
+      .flit_sent,
+      .flush,
+      .empty   (buffer_empty)
   );
 
   // No configuration field applies to the sequencer. Beat 7 is found by counting and

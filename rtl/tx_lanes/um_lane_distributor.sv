@@ -23,6 +23,8 @@ module um_lane_distributor
   logic [NUM_LANES-1:0][LANE_WIDTH-1:0] block;
   logic [NUM_LANES-1:0][LANE_WIDTH-1:0] striped;
   logic [NUM_LANES-1:0][LANE_WIDTH-1:0] lane_word;
+  logic [NUM_LANES-1:0][LANE_WIDTH-1:0] data_q;
+  logic [NUM_LANES-1:0] idle_q;
 
   // Beat byte that lands in byte n of a lane word: W * (8 * word + n) + slot
   function automatic logic [7:0] stripe_byte(input logic [BEAT_WIDTH-1:0] beat,
@@ -70,13 +72,18 @@ module um_lane_distributor
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        phy_tx_data[p] <= '0;
-        phy_tx_idle[p] <= 1'b1;
+        data_q[p] <= '0;
+        idle_q[p] <= 1'b1;
       end else begin
-        phy_tx_data[p] <= lane_on[p] ? lane_word[p] : '0;
-        phy_tx_idle[p] <= !lane_on[p];
+        data_q[p] <= lane_on[p] ? lane_word[p] : '0;
+        idle_q[p] <= !lane_on[p];
       end
     end
+
+    // The flops reset only at the first edge, so the ports are gated to be idle from the first
+    // cycle of reset as well
+    assign phy_tx_data[p] = rst_n ? data_q[p] : '0;
+    assign phy_tx_idle[p] = !rst_n || idle_q[p];
   end
 
 endmodule

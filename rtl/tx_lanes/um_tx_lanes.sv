@@ -2,7 +2,9 @@
 // 1,025th cycle and the flit slots between blocks, each slot aligned to its own length from the word
 // after the block. At a slot start the link mode and lane set are sampled, and a flit slot takes the
 // sequencer's eight beats at the pace of the width. Beats are held one cycle while the check symbols
-// of beat 7 are computed, then striped, scrambled and registered onto the lanes.
+// of beat 7 are computed, then striped, scrambled and registered onto the lanes. Only a first beat
+// starts a slot, and a slot that misses a beat is sent as filler from there on, so framing recovers
+// from a lost or stray beat within one slot.
 module um_tx_lanes
   import um_pkg::*;
 (
@@ -49,6 +51,8 @@ module um_tx_lanes
   // Word in the output stage: 0 is the block, 1 to 1,024 the data words
   logic [BLOCK_COUNTER_WIDTH-1:0] position;
   logic slot_flit;
+  logic slot_abort;
+  logic slot_sending;
   link_width_e slot_width;
   logic [SLOT_INDEX_WIDTH-1:0] slot_mask;
   logic [NUM_LANES-1:0] lane_active;
@@ -63,6 +67,8 @@ module um_tx_lanes
   logic flit_mode;
   logic slot_start;
   logic beat_start;
+  logic beat_missing;
+  logic stray_beat;
   logic take;
   logic [NUM_LANES-1:0] new_active;
   logic [NUM_LANES-1:0][1:0] new_source;
@@ -91,7 +97,12 @@ module um_tx_lanes
       slot_width
   )) == '0);
 
-  assign beat_in.ready = slot_start || beat_start;
+  // A first beat is never taken inside a slot, because it belongs to the next one. A beat that
+  // is not first and arrives outside a flit slot is left over from a broken flit and is dropped.
+  assign beat_missing = beat_start && !slot_abort && !(beat_in.valid && !beat_in.first);
+  assign slot_sending = slot_flit && !slot_abort;
+  assign stray_beat = !slot_boundary && !slot_sending && beat_in.valid && !beat_in.first;
+  assign beat_in.ready = slot_start || (beat_start && !slot_abort && !beat_in.first) || stray_beat;
   assign take = beat_in.ready && beat_in.valid;
 
   // Physical lane of each slot, lowest slot first on a repeated lane
@@ -110,6 +121,7 @@ module um_tx_lanes
     if (!rst_n) begin
       position    <= '0;
       slot_flit   <= 1'b0;
+      slot_abort  <= 1'b0;
       slot_width  <= WIDTH_NONE;
       slot_mask   <= FILLER_SLOT_MASK;
       lane_active <= '0;
@@ -117,7 +129,12 @@ module um_tx_lanes
     end else begin
       position <= next_is_data ? position + 1'b1 : '0;
       if (slot_boundary) begin
-        if (slot_start && beat_in.valid) begin
+        slot_abort <= 1'b0;
+      end else if (beat_missing) begin
+        slot_abort <= 1'b1;
+      end
+      if (slot_boundary) begin
+        if (slot_start && beat_in.valid && beat_in.first) begin
           slot_flit   <= 1'b1;
           slot_width  <= new_width;
           slot_mask   <= new_mask;
@@ -181,7 +198,7 @@ module um_tx_lanes
       .clk,
       .rst_n,
       .block_word,
-      .flit_word(slot_flit),
+      .flit_word(slot_sending),
       .width(slot_width),
       .lane_active,
       .lane_source,

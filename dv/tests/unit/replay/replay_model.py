@@ -8,6 +8,8 @@ leaves open fixed as follows:
   * session end, then retrain, then link-up;
   * a go-back (NAK, time-out or link-up) started in a cycle wins over the advance of a go-back
     replay started in the same cycle, and a freeing ACK moves the go-back's next number to A;
+  * a go-back ends when its next number equals N as it was before the cycle's write, so a flit
+    whose last beat is written in that cycle is not part of it;
   * the timer does not expire in a cycle with a freeing ACK, a go-back NAK or a link command,
     and a selective NAK in an expiry cycle is ignored (the go-back covers it).
 """

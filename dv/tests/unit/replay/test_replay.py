@@ -71,6 +71,7 @@ class Env:
                       "ignored": 0, "protocol": 0, "escalations": 0, "timeouts": 0,
                       "full_cycles": 0, "busy_full": 0, "gobacks": 0}
         self.freed_ok = 0  # highest A the receiver side has allowed, as a count of flits
+        self.starts = []  # (seq, "goback" or "selective") of every replay start
 
     # setup
     async def start(self, reset_cycles=3):
@@ -252,6 +253,8 @@ class Env:
                         limit=self.limit, round_trip=self.round_trip())
         if events["start_kind"] == "goback":
             self.stats["goback_flits"] += 1
+        if start is not None:
+            self.starts.append((start, events["start_kind"]))
         self.expected_events = events
         if TRACE:
             dut._log.info(f"cycle {self.cycle} lc {lc} cmd {command} start {start} wf {write_first} "
@@ -536,6 +539,73 @@ async def goback_overtaken_by_ack(dut):
     await wait_until(env, lambda: not env.model.gb_active, 100, "go-back end")
     await env.drain()
     assert env.stats["goback_flits"] == 1
+    env.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def goback_end_meets_last_beat(dut):
+    # A go-back from A is under way while a new flit is written, and an ACK of every older flit
+    # moves the go-back's next number onto the new flit's number. A flit gets its number, and N
+    # moves past it, at its last beat. So with the ACK at or before the last beat the go-back
+    # reaches N and ends, and the new flit goes out once, as a new flit. With the ACK after it,
+    # N is already past the new flit and the go-back replays it once. Either way the flit stays
+    # in the buffer until its own ACK. The ACK is swept over the cycles around the last beat,
+    # with the go-back only offered and with its first replay being read.
+    env = make_env(dut, 1616)
+    await env.start()
+    env.lc_rate = 0.0
+    env.write_rate = 0.0
+    env.start_rate = 0.0
+    behind = min(3, env.depth - 2)
+    outcomes = []
+    for streaming in (False, True):
+        for offset in range(max(-3, 2 - env.beats), 4):
+            # older flits, then the new flit starts in the cycle the go-back NAK arrives
+            env.write_rate = 1.0
+            await wait_until(env, lambda: env.model.outstanding() == behind, 40 * env.beats,
+                             "older flits")
+            env.write_rate = 0.0
+            await env.run(2)
+            oldest = env.model.A
+            newest = env.model.N
+            first_start = len(env.starts)
+            env.start_rate = 1.0 if streaming else 0.0
+            env.write_rate = 1.0
+            await env.tick(lc=(GOBACK, oldest))
+            env.write_rate = 0.0
+            assert env.write_seq == newest and env.write_index == 1
+
+            # the ACK, offset cycles after the last beat
+            await env.run(env.beats - 2 + offset)
+            assert env.model.gb_active
+            assert env.model.N == (newest if offset <= 0 else env.mask(newest + 1))
+            if offset == 0:
+                assert env.write_index == env.beats - 1, "the ACK misses the last beat"
+                assert env.model.gb_next != newest, "the go-back is already at the new flit"
+            await env.tick(lc=(ACK, newest - 1))
+            assert env.model.A == newest
+            env.start_rate = 1.0
+            await wait_until(env, lambda: not env.model.gb_active and env.stream is None,
+                             20 * env.beats, "go-back end")
+            replays = [seq for seq, kind in env.starts[first_start:] if kind == "goback"]
+            assert replays.count(newest) == (1 if offset > 0 else 0), (
+                f"ACK {offset} cycles after the last beat: go-back replayed {replays}")
+            outcomes.append((streaming, offset, replays.count(newest)))
+
+            # still held: a go-back NAK replays it with its data, and only its ACK frees it
+            await env.run(4)
+            assert env.model.outstanding() == 1 and int(dut.outstanding.value) == 1
+            await env.tick(lc=(GOBACK, newest))
+            await wait_until(env, lambda: not env.model.gb_active and env.stream is None,
+                             20 * env.beats, "replay of the new flit")
+            assert env.starts[-1] == (newest, "goback")
+            await env.tick(lc=(ACK, newest))
+            env.start_rate = 0.0
+            await env.run(2)
+            assert env.model.outstanding() == 0
+    dut._log.info(f"(replay streaming, ACK after the last beat, go-back replays of the new flit): "
+                  f"{outcomes}")
+    await env.drain()
     env.report()
 
 
@@ -826,7 +896,11 @@ RTL = [
     "replay/um_replay_controller.sv",
     "replay/um_replay.sv",
 ]
-TESTBENCH = ["dv/checkers/um_replay_checker.sv", "dv/tests/unit/replay/um_replay_tb.sv"]
+TESTBENCH = [
+    "dv/checkers/um_reset_seen.sv",
+    "dv/checkers/um_replay_checker.sv",
+    "dv/tests/unit/replay/um_replay_tb.sv",
+]
 
 FULL_SIZE_TESTS = [
     "random_x4",
@@ -835,6 +909,7 @@ FULL_SIZE_TESTS = [
     "full_retry_buffer",
     "replay_freed_in_same_cycle",
     "goback_overtaken_by_ack",
+    "goback_end_meets_last_beat",
     "repeats_ignored_not_counted",
     "escalation_at_limit",
     "replay_timer",
@@ -853,6 +928,7 @@ SMALL_TESTS = [
     "full_retry_buffer",
     "replay_freed_in_same_cycle",
     "goback_overtaken_by_ack",
+    "goback_end_meets_last_beat",
     "replay_timer",
     "link_up_with_wrap",
     "sequence_wrap_during_goback",

@@ -1,81 +1,35 @@
 """Replay of a flit whose last RAM word was held in the write buffer behind replay reads."""
 
-import fcntl
-import random
-
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.triggers import FallingEdge, ReadOnly
 
-from cocotb_run import build_root, run
+from retry_bench import ACK, BEATS, DEPTH, NAK, SPACE, RetryBench, run_full_size
 
-ACK, NAK = 1, 2
-LINK_UP = 4
-WIDTH_X4 = 3
-SPACE = 1024
-DEPTH = 64
-BEATS = 8
 SLOT_WORDS = BEATS // 2
 WATCHDOG_US = 4000
 
 
-class Bench:
-    """Sequencer and far receiver around um_replay_tb, with our own record of every flit.
-
-    Inputs are driven at the falling edge, after the outputs of the last rising edge are read.
+class Bench(RetryBench):
+    """Inputs are driven at the falling edge, after the outputs of the last rising edge are read.
     The RAM port of the coming edge is sampled once the inputs have settled. It is only used to
     report how close a round came to the hazard, never as an expected value.
     """
 
     def __init__(self, dut, seed):
-        self.dut = dut
+        super().__init__(dut, seed)
         self.buffer = dut.u_dut.u_buffer
-        self.rng = random.Random(seed)
-        self.cycle = 0
-        self.oldest = 0
-        self.next = 0
-        self.written = {}
-        self.write_beats = None
-        self.write_seq = None
-        self.write_index = 0
         self.write_wanted = False
         self.last_write_cycle = None
-        self.stream = None
-        self.stream_cycle = 0
         self.stalls = set()
         self.start_wanted = None
         self.started = {}
-        self.replayed = []
         self.ram = []
         self.guard_cycles = 0
 
     async def start(self):
-        dut = self.dut
-        dut.rst_n.value = 0
-        for name in ("write_valid", "write_first", "write_last", "replay_start",
-                     "replay_beat_ready", "lc_valid", "link_up", "retrain", "session_end"):
-            getattr(dut, name).value = 0
-        dut.write_data.value = 0
-        dut.lc_kind.value = 0
-        dut.lc_seq.value = 0
-        dut.far_expected_seq.value = 0
-        dut.link_state.value = LINK_UP
-        dut.tx_width.value = WIDTH_X4
-        # no time-out go-back or escalation inside the rounds
-        dut.replay_timeout.value = 0xFFFF
-        dut.round_trip_x4.value = 1
-        dut.round_trip_x2.value = 1
-        dut.round_trip_x1.value = 1
-        dut.escalation_limit.value = 15
-        await Timer(1, unit="ns")
-        Clock(dut.clk, 10, unit="ns").start()
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-
-    def outstanding(self):
-        return (self.next - self.oldest) % SPACE
+        # one-cycle round trips, so the recently-replayed rule never ignores a NAK of the rounds
+        await super().start((1, 1, 1))
 
     def ready(self):
         # beats of the stream are taken every cycle except on the listed stream ages
@@ -172,22 +126,6 @@ class Bench:
         if (int(buffer.read_hazard.value) and int(buffer.read_room.value)
                 and int(buffer.stream_urgent.value) and not int(buffer.write_must_go.value)):
             self.guard_cycles += 1
-
-    def check_replay(self, seq, beats):
-        assert seq in self.written, f"replay of {seq}, which was never written"
-        for index, (got, expected) in enumerate(zip(beats, self.written[seq])):
-            if got != expected:
-                owners = [number for number, flit in self.written.items() if got in flit]
-                raise AssertionError(f"cycle {self.cycle}: beat {index} of the replay of {seq} "
-                                     f"differs from what was written (seen in flits {owners})")
-        self.replayed.append(seq)
-
-    async def until(self, predicate, limit, what):
-        for _ in range(limit):
-            if predicate():
-                return
-            await self.tick()
-        raise AssertionError(f"cycle {self.cycle}: timed out waiting for {what}")
 
     def ram_cycles(self, seq, word, write, after):
         address = (seq % DEPTH) * SLOT_WORDS + word
@@ -301,29 +239,8 @@ async def replay_of_flit_just_written(dut):
         "no replay started right behind the landing of its last word")
 
 
-RTL = [
-    "um_pkg.sv",
-    "if/um_retry_if.sv",
-    "if/um_rx_lc_if.sv",
-    "if/um_alarm_if.sv",
-    "if/um_link_status_if.sv",
-    "lib/um_ram_1p.sv",
-    "replay/um_retry_buffer.sv",
-    "replay/um_replay_queue.sv",
-    "replay/um_replay_controller.sv",
-    "replay/um_replay.sv",
-]
-TESTBENCH = ["dv/checkers/um_replay_checker.sv", "dv/tests/unit/replay/um_replay_tb.sv"]
-
-
 def test_retry_read_hazard():
-    # shares the full-size build with the other replay tests, so workers take turns on it
-    lock_path = build_root() / "replay.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(lock_path, "w", encoding="utf-8") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        run(name="replay", toplevel="um_replay_tb", rtl=RTL, sources=TESTBENCH,
-            testcase="replay_of_flit_just_written")
+    run_full_size("test_retry_read_hazard", "replay_of_flit_just_written")
 
 
 if __name__ == "__main__":

@@ -1,76 +1,28 @@
 """Retry slot freed and reused while a replay of it is still being read, at full size."""
 
-import fcntl
-import random
-
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
-from cocotb_run import build_root, run
+from retry_bench import ACK, BEATS, DEPTH, GOBACK, NAK, SPACE, RetryBench, run_full_size
 
-ACK, NAK, GOBACK = 1, 2, 3
-LINK_UP = 4
-WIDTH_X4 = 3
-SPACE = 1024
-DEPTH = 64
-BEATS = 8
 WATCHDOG_US = 2000
 
 
-class Sequencer:
-    """Sequencer and far receiver around um_replay_tb, with our own record of every flit.
-
-    Inputs are driven at the falling edge and outputs read there, before the inputs change.
-    """
+class Sequencer(RetryBench):
+    """Inputs are driven at the falling edge and outputs read there, before the inputs change."""
 
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.cycle = 0
-        self.oldest = 0
-        self.next = 0
-        self.written = {}
-        self.write_beats = None
-        self.write_seq = None
-        self.write_index = 0
+        super().__init__(dut, seed)
         self.writes_wanted = 0
-        self.stream = None
-        self.stream_cycle = 0
         self.ready_pattern = "x4"
         self.starts_wanted = 0
         self.offers = []
-        self.replayed = []
         self.held_off = 0
         self.wrapped = False
 
     async def start(self):
-        dut = self.dut
-        dut.rst_n.value = 0
-        for name in ("write_valid", "write_first", "write_last", "replay_start",
-                     "replay_beat_ready", "lc_valid", "link_up", "retrain", "session_end"):
-            getattr(dut, name).value = 0
-        dut.write_data.value = 0
-        dut.lc_kind.value = 0
-        dut.lc_seq.value = 0
-        dut.far_expected_seq.value = 0
-        dut.link_state.value = LINK_UP
-        dut.tx_width.value = WIDTH_X4
-        # long timer and top limit, so no time-out go-back or escalation meets the rounds
-        dut.replay_timeout.value = 0xFFFF
-        dut.round_trip_x4.value = 160
-        dut.round_trip_x2.value = 208
-        dut.round_trip_x1.value = 304
-        dut.escalation_limit.value = 15
-        await Timer(1, unit="ns")
-        Clock(dut.clk, 10, unit="ns").start()
-        for _ in range(3):
-            await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-
-    def outstanding(self):
-        return (self.next - self.oldest) % SPACE
+        await super().start((160, 208, 304))
 
     def ready(self):
         age = self.cycle - self.stream_cycle
@@ -172,26 +124,6 @@ class Sequencer:
             self.oldest = (seq + 1) % SPACE
         elif kind == GOBACK:
             self.oldest = seq
-
-    def check_replay(self, seq, beats):
-        assert seq in self.written, f"replay of {seq}, which was never written"
-        for index, (got, expected) in enumerate(zip(beats, self.written[seq])):
-            if got != expected:
-                owners = [number for number, flit in self.written.items() if got in flit]
-                raise AssertionError(f"cycle {self.cycle}: beat {index} of the replay of {seq} "
-                                     f"differs from what was written (seen in flits {owners})")
-        self.replayed.append(seq)
-
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await self.tick()
-
-    async def until(self, predicate, limit, what):
-        for _ in range(limit):
-            if predicate():
-                return
-            await self.tick()
-        raise AssertionError(f"cycle {self.cycle}: timed out waiting for {what}")
 
     async def fill(self):
         self.writes_wanted = DEPTH - self.outstanding()
@@ -301,29 +233,8 @@ async def slot_reused_during_replay(dut):
     dut._log.info(f"{len(bench.replayed)} replays checked")
 
 
-RTL = [
-    "um_pkg.sv",
-    "if/um_retry_if.sv",
-    "if/um_rx_lc_if.sv",
-    "if/um_alarm_if.sv",
-    "if/um_link_status_if.sv",
-    "lib/um_ram_1p.sv",
-    "replay/um_retry_buffer.sv",
-    "replay/um_replay_queue.sv",
-    "replay/um_replay_controller.sv",
-    "replay/um_replay.sv",
-]
-TESTBENCH = ["dv/checkers/um_replay_checker.sv", "dv/tests/unit/replay/um_replay_tb.sv"]
-
-
 def test_retry_slot_busy():
-    # shares the full-size build with the other replay tests, so workers take turns on it
-    lock_path = build_root() / "replay.lock"
-    lock_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(lock_path, "w", encoding="utf-8") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        run(name="replay", toplevel="um_replay_tb", rtl=RTL, sources=TESTBENCH,
-            testcase="slot_reused_during_replay")
+    run_full_size("test_retry_slot_busy", "slot_reused_during_replay")
 
 
 if __name__ == "__main__":

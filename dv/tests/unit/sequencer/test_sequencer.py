@@ -562,7 +562,11 @@ RTL = [
     "sequencer/um_lc_merge.sv",
     "sequencer/um_sequencer.sv",
 ]
-TESTBENCH = ["dv/checkers/um_sequencer_checker.sv", "dv/tests/unit/sequencer/um_sequencer_tb.sv"]
+TESTBENCH = [
+    "dv/checkers/um_reset_seen.sv",
+    "dv/checkers/um_sequencer_checker.sv",
+    "dv/tests/unit/sequencer/um_sequencer_tb.sv",
+]
 
 
 @pytest.mark.parametrize(

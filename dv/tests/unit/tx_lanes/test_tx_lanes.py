@@ -27,6 +27,7 @@ RTL = [
     "tx_lanes/um_tx_lanes.sv",
 ]
 SOURCES = [
+    "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_tx_lanes_checker.sv",
     "dv/tests/unit/tx_lanes/um_tx_lanes_tb.sv",
 ]

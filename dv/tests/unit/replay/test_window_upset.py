@@ -1,0 +1,166 @@
+"""An upset of A or N that leaves N - A above the retry depth."""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from cocotb_run import run
+
+ACK = 1
+LINK_UP = 4
+WIDTH_X4 = 3
+SPACE = 1024
+DEPTH = 64
+BEATS = 8
+WATCHDOG_US = 500
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.protocol_errors = 0
+        self.full_low = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("write_valid", "write_first", "write_last", "replay_start",
+                     "replay_beat_ready", "lc_valid", "link_up", "retrain", "session_end"):
+            getattr(dut, name).value = 0
+        dut.write_data.value = 0
+        dut.lc_kind.value = 0
+        dut.lc_seq.value = 0
+        dut.far_expected_seq.value = 0
+        dut.link_state.value = LINK_UP
+        dut.tx_width.value = WIDTH_X4
+        # no time-out go-back and no escalation during the test
+        dut.replay_timeout.value = 0xFFFF
+        dut.round_trip_x4.value = 160
+        dut.round_trip_x2.value = 208
+        dut.round_trip_x1.value = 304
+        dut.escalation_limit.value = 15
+        await Timer(1, unit="ns")
+        Clock(dut.clk, 10, unit="ns").start()
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def tick(self):
+        await FallingEdge(self.dut.clk)
+        self.protocol_errors += int(self.dut.event_protocol_error.value)
+
+    async def write_flits(self, count):
+        dut = self.dut
+        for _ in range(count):
+            assert not int(dut.full.value), "retry buffer full before the upset"
+            for beat in range(BEATS):
+                dut.write_valid.value = 1
+                dut.write_first.value = int(beat == 0)
+                dut.write_last.value = int(beat == BEATS - 1)
+                dut.write_data.value = beat
+                await self.tick()
+            dut.write_valid.value = 0
+            dut.write_first.value = 0
+            dut.write_last.value = 0
+        for _ in range(4):
+            await self.tick()
+
+    async def ack(self, seq):
+        dut = self.dut
+        dut.lc_valid.value = 1
+        dut.lc_kind.value = ACK
+        dut.lc_seq.value = seq % SPACE
+        await self.tick()
+        dut.lc_valid.value = 0
+        dut.lc_kind.value = 0
+
+    def window(self):
+        # N - A in full, since the outstanding port is only seven bits wide
+        return int(self.dut.u_dut.window_count.value)
+
+    def controller(self):
+        return self.dut.u_dut.u_controller
+
+
+async def hold_broken(bench, cycles):
+    """Full must stay high while N - A is above the depth."""
+    for _ in range(cycles):
+        await bench.tick()
+        assert int(bench.dut.full.value), f"full low with N - A = {bench.window()}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def next_upset(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_flits(3)
+    assert bench.window() == 3
+
+    # N moves 100 on, as if three of its bits flipped
+    upset = (int(bench.controller().next.value) + 100) % SPACE
+    bench.controller().next.value = upset
+    await bench.tick()
+    assert bench.window() == 103
+    await hold_broken(bench, 200)
+    assert bench.protocol_errors == 1, f"{bench.protocol_errors} protocol errors reported"
+
+    # Only a session end repairs N, and the window is usable again after it
+    dut.session_end.value = 1
+    await bench.tick()
+    dut.session_end.value = 0
+    for _ in range(3):
+        await bench.tick()
+    assert bench.window() == 0 and not int(dut.full.value), "session end did not clear the window"
+    await bench.write_flits(2)
+    assert bench.window() == 2
+    assert bench.protocol_errors == 1
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def oldest_upset(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_flits(4)
+    next_seq = int(bench.controller().next.value)
+
+    # A falls 128 behind, so N - A reads 132
+    upset = (int(bench.controller().oldest.value) - 128) % SPACE
+    bench.controller().oldest.value = upset
+    await bench.tick()
+    assert bench.window() == 132
+    await hold_broken(bench, 100)
+    assert bench.protocol_errors == 1, f"{bench.protocol_errors} protocol errors reported"
+
+    # The far end's next ACK of everything it has received repairs A
+    await bench.ack(next_seq - 1)
+    for _ in range(3):
+        await bench.tick()
+    assert bench.window() == 0 and not int(dut.full.value), f"window {bench.window()} after the ACK"
+    await bench.write_flits(2)
+    assert bench.window() == 2
+    assert bench.protocol_errors == 1
+
+
+RTL = [
+    "um_pkg.sv",
+    "if/um_retry_if.sv",
+    "if/um_rx_lc_if.sv",
+    "if/um_alarm_if.sv",
+    "if/um_link_status_if.sv",
+    "lib/um_ram_1p.sv",
+    "replay/um_retry_buffer.sv",
+    "replay/um_replay_queue.sv",
+    "replay/um_replay_controller.sv",
+    "replay/um_replay.sv",
+]
+# The bound checker is left out, because its window assertion fires on the upset by design
+TESTBENCH = ["dv/tests/unit/replay/um_replay_tb.sv"]
+
+
+def test_window_upset():
+    from cocotb_tools.runner import get_results
+
+    results = run(name="replay_window_upset", toplevel="um_replay_tb", rtl=RTL, sources=TESTBENCH,
+                  testcase=["next_upset", "oldest_upset"])
+    _, failures = get_results(results)
+    assert failures == 0, f"{failures} window upset cases failed"
