@@ -4,7 +4,9 @@
 // interleaved codewords are summed and the flit is written into one half of a double buffer.
 // Three cycles after the raw last beat the result carries the single-byte correction of each
 // codeword, the corrected-byte count per logical lane and the corrected header and directory,
-// and from that cycle on the corrected beats of the flit are offered with valid/ready.
+// and from that cycle on the corrected beats of the flit are offered with valid/ready. The
+// aligner's first and last marks frame each flit, and a flit whose beat count disagrees with
+// them is reported uncorrectable.
 module um_fec_decoder
   import um_pkg::*;
 (
@@ -23,6 +25,11 @@ module um_fec_decoder
   logic                                     write_half;
   logic       [  BEAT_INDEX_WIDTH-1:0]      write_beat;
   logic                                     write_last;
+  logic                                     start_misframed;
+  logic                                     end_misframed;
+  logic                                     flit_misframed;
+  logic                                     partial_misframed;
+  logic                                     located_misframed;
 
   logic                                     syndrome_valid;
   logic       [     FEC_CODEWORDS-1:0][7:0] syndrome_s0;
@@ -52,6 +59,10 @@ module um_fec_decoder
   assign fec_out.raw_last = beat_in.last;
 
   // Write position
+  //
+  // The count restarts at every last beat rather than on the first one, to keep a mux off the
+  // syndrome weight select. A count knocked out of step therefore spoils at most the flit it is
+  // in, which the framing check turns into an uncorrectable flit.
   assign write_last = write_beat == BEAT_INDEX_WIDTH'(LAST_BEAT);
 
   always_ff @(posedge clk) begin
@@ -59,8 +70,20 @@ module um_fec_decoder
       write_beat <= '0;
       write_half <= 1'b0;
     end else if (beat_in.valid) begin
-      write_beat <= write_beat + 1'b1;
-      if (write_last) write_half <= !write_half;
+      write_beat <= beat_in.last ? '0 : write_beat + 1'b1;
+      if (beat_in.last) write_half <= !write_half;
+    end
+  end
+
+  // Framing check
+  assign start_misframed = beat_in.first && write_beat != '0;
+  assign end_misframed   = beat_in.last && !write_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flit_misframed <= 1'b0;
+    end else if (beat_in.valid) begin
+      flit_misframed <= !beat_in.last && (start_misframed || (flit_misframed && !beat_in.first));
     end
   end
 
@@ -70,6 +93,7 @@ module um_fec_decoder
       .rst_n,
       .beat_valid(beat_in.valid),
       .beat_data (beat_in.data),
+      .beat_last (beat_in.last),
       .beat_index(write_beat),
       .syndrome_valid,
       .syndrome_s0,
@@ -86,13 +110,15 @@ module um_fec_decoder
   end
 
   always_ff @(posedge clk) begin
-    if (beat_in.valid && write_last) begin
-      partial_half  <= write_half;
-      partial_lanes <= link.rx_lanes;
+    if (beat_in.valid && beat_in.last) begin
+      partial_half      <= write_half;
+      partial_lanes     <= link.rx_lanes;
+      partial_misframed <= flit_misframed || start_misframed || end_misframed;
     end
     if (syndrome_valid) begin
-      located_half  <= partial_half;
-      located_lanes <= partial_lanes;
+      located_half      <= partial_half;
+      located_lanes     <= partial_lanes;
+      located_misframed <= partial_misframed;
     end
   end
 
@@ -163,7 +189,7 @@ module um_fec_decoder
       fec_out.result_fixed <= error_fixed;
       fec_out.result_position <= error_position;
       fec_out.result_value <= error_value;
-      fec_out.result_uncorrectable <= |error_uncorrectable;
+      fec_out.result_uncorrectable <= |error_uncorrectable || located_misframed;
       fec_out.result_lane_corrected <= lane_corrected;
       fec_out.result_header <= fixed_header;
       fec_out.result_directory <= fixed_directory;

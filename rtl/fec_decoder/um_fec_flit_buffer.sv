@@ -50,6 +50,8 @@ module um_fec_flit_buffer
   logic [      BEAT_WIDTH-1:0]                                     read_correction;
   logic [          HALVES-1:0]                                     ready_set;
   logic [          HALVES-1:0]                                     ready_clear;
+  logic                                                            read_idle;
+  logic                                                            read_misdirected;
 
   // Raw store
   always_ff @(posedge clk) begin
@@ -86,6 +88,11 @@ module um_fec_flit_buffer
     ready_clear[read_half] = read_take && read_last;
   end
 
+  // Read position. Flits are read in the order they were written, so a ready half is always
+  // the one being read or the next, and with no half ready the reader waits at beat 0.
+  assign read_idle = half_ready == '0;
+  assign read_misdirected = !half_ready[read_half] && half_ready[!read_half];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_ready <= '0;
@@ -96,6 +103,10 @@ module um_fec_flit_buffer
       if (read_take) begin
         read_beat <= read_beat + 1'b1;
         if (read_last) read_half <= !read_half;
+      end else if (read_idle) begin
+        read_beat <= '0;
+      end else if (read_misdirected) begin
+        read_half <= !read_half;
       end
     end
   end

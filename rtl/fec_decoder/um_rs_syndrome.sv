@@ -2,8 +2,8 @@
 //
 // Each raw beat is weighted byte by byte with alpha^degree of that byte in its codeword, and
 // the weighted bytes and the plain bytes are folded per codeword into one registered partial
-// sum per beat. The next cycle adds the partial sum to the running sum, which restarts on the
-// flit's first beat, so the final S0 and S1 appear one cycle after the last beat.
+// sum per beat. The next cycle adds the partial sum to the running sum, which restarts on beat
+// index 0, so the final S0 and S1 appear one cycle after the beat marked last.
 module um_rs_syndrome
   import um_pkg::*;
 (
@@ -11,6 +11,7 @@ module um_rs_syndrome
     input  logic                             rst_n,
     input  logic                             beat_valid,
     input  logic [      BEAT_WIDTH-1:0]      beat_data,
+    input  logic                             beat_last,
     input  logic [BEAT_INDEX_WIDTH-1:0]      beat_index,
     output logic                             syndrome_valid,
     output logic [   FEC_CODEWORDS-1:0][7:0] syndrome_s0,
@@ -18,7 +19,6 @@ module um_rs_syndrome
 );
 
   localparam int unsigned FIELD_ORDER = 255;
-  localparam int unsigned LAST_BEAT = BEATS_PER_FLIT - 1;
 
   typedef logic [BEATS_PER_FLIT-1:0][BEAT_BYTES-1:0][7:0] weight_table_t;
   typedef logic [BEATS_PER_FLIT-1:0][BEAT_BYTES-1:0][1:0] member_table_t;
@@ -110,7 +110,7 @@ module um_rs_syndrome
     end else begin
       partial_valid <= beat_valid;
       partial_first <= beat_index == '0;
-      partial_last  <= beat_index == BEAT_INDEX_WIDTH'(LAST_BEAT);
+      partial_last  <= beat_last;
     end
   end
 

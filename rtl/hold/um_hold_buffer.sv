@@ -324,6 +324,7 @@ module um_hold_buffer
     hold.release_seq[SEQ_BITS-1:0] = release_seq;
     hold.slot_valid = '0;
     hold.slot_valid[HOLD_FLITS-1:0] = slot_valid;
+    hold.release_active = release_active;
   end
 
 endmodule

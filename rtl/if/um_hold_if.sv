@@ -14,6 +14,7 @@ interface um_hold_if;
   // Release state
   logic       [         SEQ_WIDTH-1:0] release_seq;
   logic       [        HOLD_DEPTH-1:0] slot_valid;
+  logic                                release_active;
   logic                                empty;
 
   // Retrain keeps contiguous flits and drops those beyond a gap
@@ -31,6 +32,7 @@ interface um_hold_if;
       output write_directory,
       input release_seq,
       input slot_valid,
+      input release_active,
       input empty,
       output drop_beyond_gap,
       output session_restart
@@ -45,6 +47,7 @@ interface um_hold_if;
       input write_directory,
       output release_seq,
       output slot_valid,
+      output release_active,
       output empty,
       input drop_beyond_gap,
       input session_restart

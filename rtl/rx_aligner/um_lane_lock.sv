@@ -93,7 +93,7 @@ module um_lane_lock
           end
         end
 
-        default: begin
+        LOCK_LOCKED: begin
           if (position == '0) begin
             if (block_valid && same_number) begin
               misses <= '0;
@@ -104,6 +104,12 @@ module um_lane_lock
               misses <= misses + 4'd1;
             end
           end
+        end
+
+        // The spare code is reached only by an upset, and would otherwise hold the lane unlocked
+        default: begin
+          state  <= LOCK_SEARCH;
+          misses <= '0;
         end
       endcase
     end

@@ -5,4 +5,5 @@ um_crc_fixup.sv
 um_nak_tracker.sv
 um_lc_select.sv
 um_rx_verdict.sv
+um_rx_state_check.sv
 um_rx_checker.sv

@@ -1,7 +1,9 @@
 // Receive checker: CRC over the raw beats with a linear fix-up for the FEC corrections, the
 // receiver rules, the choice of link control to send and the hand-over of good payload
 // flits to the hold buffer. A flit's verdict is out two cycles after the decoder's result,
-// and its corrected beats then go to the hold buffer (or are dropped) one per cycle.
+// and its corrected beats then go to the hold buffer (or are dropped) one per cycle. The
+// receiver state is checked against the hold buffer's every cycle, and a disagreement is
+// raised as a fatal error.
 module um_rx_checker
   import um_pkg::*;
 (
@@ -17,7 +19,8 @@ module um_rx_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input um_config_t config_regs,
     /* verilator lint_on UNUSEDSIGNAL */
-    output um_events_t events
+    output um_events_t events,
+    output fatal_cause_t fatal
 );
 
   import um_rx_check_pkg::*;
@@ -38,6 +41,8 @@ module um_rx_checker
   logic                            nak_sent;
   logic                            goback_sent;
   logic            [SEQ_WIDTH-1:0] expected_seq;
+  logic            [SEQ_WIDTH-1:0] highest_seq;
+  window_t                         held;
   logic            [          9:0] round_trip;
   verdict_report_t                 report;
   disposition_t                    disposition;
@@ -49,6 +54,7 @@ module um_rx_checker
   logic                            stream_now;
   logic                            stream_write_now;
   logic                            drop_waiting;
+  logic                            state_fault;
 
   // Raw CRC and its fix-up
   um_rx_crc u_crc (
@@ -97,6 +103,8 @@ module um_rx_checker
       .hold_unqueue_mask,
       .goback_pending,
       .expected_seq,
+      .highest_seq,
+      .held,
       .report,
       .disposition
   );
@@ -186,6 +194,28 @@ module um_rx_checker
 
   assign hold.drop_beyond_gap = drop_waiting && !stream_write_now;
   assign hold.session_restart = link.session_end;
+
+  // State cross-check, paused while a retrain drops the flits beyond the gap
+  um_rx_state_check u_state_check (
+      .clk,
+      .rst_n,
+      .session_end   (link.session_end),
+      .skip          (link.retrain || drop_waiting || link.session_end),
+      .expected_seq,
+      .highest_seq,
+      .held,
+      .release_seq   (hold.release_seq),
+      .slot_valid    (hold.slot_valid),
+      .release_active(hold.release_active),
+      .write_busy    (stream_now && stream_write_now),
+      .write_slot    (slot_t'(hold.write_seq)),
+      .fault         (state_fault)
+  );
+
+  always_comb begin
+    fatal = '0;
+    fatal.receive_state = state_fault;
+  end
 
   // Link control and status
   assign rx_lc.valid = report.link_ctrl_valid;

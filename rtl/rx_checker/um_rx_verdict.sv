@@ -37,6 +37,8 @@ module um_rx_verdict
 
     // State and verdicts
     output logic            [SEQ_WIDTH-1:0] expected_seq,
+    output logic            [SEQ_WIDTH-1:0] highest_seq,
+    output window_t                         held,
     output verdict_report_t                 report,
     output disposition_t                    disposition
 );
@@ -54,8 +56,6 @@ module um_rx_verdict
   directory_t                                              v0_directory;
 
   // Receiver state
-  logic            [                   SEQ_WIDTH-1:0]      highest_seq;
-  window_t                                                 held;
   logic            [                   SEQ_WIDTH-1:0]      expected_next;
   logic            [                   SEQ_WIDTH-1:0]      highest_next;
   window_t                                                 held_next;

@@ -571,6 +571,7 @@ def test_fec_decoder():
         ],
         sources=[
             "dv/tests/unit/fec_decoder/um_fec_decoder_tb.sv",
+            "dv/checkers/um_reset_seen.sv",
             "dv/checkers/um_fec_decoder_checker.sv",
         ],
         seed=SEED,

@@ -190,6 +190,7 @@ RTL = [
 ]
 TESTBENCH = [
     "dv/tests/unit/fec_decoder/um_fec_decoder_tb.sv",
+    "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_fec_decoder_checker.sv",
 ]
 

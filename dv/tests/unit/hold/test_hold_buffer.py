@@ -441,6 +441,7 @@ def build(name, parameters):
         ],
         sources=[
             "dv/tests/unit/hold/um_hold_buffer_tb.sv",
+            "dv/checkers/um_reset_seen.sv",
             "dv/checkers/um_hold_buffer_checker.sv",
         ],
         parameters=parameters,

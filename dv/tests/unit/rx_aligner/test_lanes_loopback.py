@@ -30,6 +30,7 @@ RTL = sorted(
     key=lambda path: (path != "um_pkg.sv", not path.startswith("if/"), path),
 )
 SOURCES = [
+    "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_tx_lanes_checker.sv",
     "dv/checkers/um_rx_aligner_checker.sv",
     "dv/tests/unit/rx_aligner/um_lanes_loopback_tb.sv",

@@ -31,6 +31,7 @@ RTL = [
     "rx_aligner/um_rx_aligner.sv",
 ]
 SOURCES = [
+    "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_rx_aligner_checker.sv",
     "dv/tests/unit/rx_aligner/um_rx_aligner_tb.sv",
 ]

@@ -40,6 +40,7 @@ WIDTH_CODE = {4: 3, 2: 2, 1: 1}
 ROUND_TRIP = {4: 160, 2: 208, 1: 304}
 RESULT_LATENCY = 3
 LOOP_DELAY = 120
+HOLD_SLOTS = 32
 
 # um_events_t, most significant field first
 EVENT_FIELDS = [
@@ -126,6 +127,7 @@ class Bench:
         self.far_inbox = {}
         self.errors = 0.0
         self.traffic = 0.9
+        self.fault_allowed = False
 
     # Inputs
 
@@ -162,6 +164,8 @@ class Bench:
         dut.beat_first.value = 0
         dut.beat_last.value = 0
         dut.release_seq.value = 0
+        dut.slot_valid.value = 0
+        dut.release_active.value = 0
         dut.hold_empty.value = 1
         dut.tx_lc_taken.value = 0
         dut.link_state.value = STATE_UP
@@ -235,6 +239,8 @@ class Bench:
             self.last_taken = c
         dut.tx_lc_taken.value = self.taken
         dut.release_seq.value = self.release
+        dut.slot_valid.value = sum(1 << (seq % HOLD_SLOTS) for seq in self.stored)
+        dut.release_active.value = 0
         dut.hold_empty.value = int(not self.stored and self.write_active is None)
         dut.link_state.value = self.state
         dut.rx_enable.value = self.rx_enable
@@ -351,6 +357,8 @@ class Bench:
             self.drops.append(c)
             self.stored = {s for s in self.stored if dist(s, self.release) < dist(self.model.E, self.release)}
         assert int(dut.session_restart.value) == int(session_end)
+        if not self.fault_allowed:
+            assert int(dut.fatal.value) == 0, f"cycle {c}: receive state fault"
 
         # Result to V1
         result = self.results.get(c)
@@ -763,10 +771,12 @@ def test_rx_checker():
             "rx_checker/um_nak_tracker.sv",
             "rx_checker/um_lc_select.sv",
             "rx_checker/um_rx_verdict.sv",
+            "rx_checker/um_rx_state_check.sv",
             "rx_checker/um_rx_checker.sv",
         ],
         sources=[
             "dv/tests/unit/rx_checker/um_rx_checker_tb.sv",
+            "dv/checkers/um_reset_seen.sv",
             "dv/checkers/um_rx_checker_checker.sv",
         ],
         seed=SEED,

@@ -33,6 +33,8 @@ module um_rx_checker_tb
     output logic [RECORD_COUNT_WIDTH-1:0]      write_record_count,
     output logic [       MAX_RECORDS-1:0][7:0] write_directory,
     input  logic [         SEQ_WIDTH-1:0]      release_seq,
+    input  logic [        HOLD_DEPTH-1:0]      slot_valid,
+    input  logic                               release_active,
     input  logic                               hold_empty,
     output logic                               drop_beyond_gap,
     output logic                               session_restart,
@@ -61,7 +63,8 @@ module um_rx_checker_tb
     input logic [ 9:0] round_trip_x2,
     input logic [ 9:0] round_trip_x1,
 
-    output logic [$bits(um_events_t)-1:0] events
+    output logic [  $bits(um_events_t)-1:0] events,
+    output logic [$bits(fatal_cause_t)-1:0] fatal
 );
 
   um_fec_rx_if fec_rx ();
@@ -70,8 +73,9 @@ module um_rx_checker_tb
   um_tx_lc_if tx_lc ();
   um_rx_status_if rx_status ();
   um_link_status_if link ();
-  um_config_t config_regs;
-  um_events_t checker_events;
+  um_config_t   config_regs;
+  um_events_t   checker_events;
+  fatal_cause_t checker_fatal;
 
   assign fec_rx.raw_valid = raw_valid;
   assign fec_rx.raw_data = raw_data;
@@ -99,7 +103,8 @@ module um_rx_checker_tb
   assign write_record_count = hold.write_record_count;
   assign write_directory = hold.write_directory;
   assign hold.release_seq = release_seq;
-  assign hold.slot_valid = '0;
+  assign hold.slot_valid = slot_valid;
+  assign hold.release_active = release_active;
   assign hold.empty = hold_empty;
   assign drop_beyond_gap = hold.drop_beyond_gap;
   assign session_restart = hold.session_restart;
@@ -148,9 +153,11 @@ module um_rx_checker_tb
       .rx_status,
       .link,
       .config_regs,
-      .events(checker_events)
+      .events(checker_events),
+      .fatal (checker_fatal)
   );
 
   assign events = checker_events;
+  assign fatal  = checker_fatal;
 
 endmodule
