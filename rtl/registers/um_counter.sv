@@ -10,18 +10,17 @@ module um_counter #(
     output logic [       WIDTH-1:0] value
 );
 
-  logic [WIDTH-1:0] base;
-  logic [  WIDTH:0] sum;
+  logic [WIDTH:0] sum;
 
-  // A clear in the cycle of an increment keeps the increment
-  always_comb begin
-    base = clear ? '0 : value;
-    sum  = {1'b0, base} + (WIDTH + 1)'(amount);
-  end
+  assign sum = {1'b0, value} + (WIDTH + 1)'(amount);
 
+  // A clear in the cycle of an increment keeps the increment. The clear selects after the adder,
+  // which keeps the register write decode off the carry chain.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       value <= '0;
+    end else if (clear) begin
+      value <= WIDTH'(amount);
     end else if (sum[WIDTH]) begin
       value <= '1;
     end else begin

@@ -1,7 +1,8 @@
 // APB4 register block: configuration, status, statistics counters and
-// interrupt causes. Accesses complete in their access phase with no wait
-// state, and read data is taken from the registers in that cycle, so a
-// counter read in the cycle of an increment returns the older value.
+// interrupt causes. Every access takes one wait state. The first access cycle
+// decodes the address, applies any write and registers the read data and
+// error, and the second returns them with pready. A counter read in the first
+// access cycle of an increment returns the older value.
 module um_registers
   import um_pkg::*;
 (
@@ -70,6 +71,11 @@ module um_registers
   logic        [              31:0]                   byte_mask;
   logic        [              31:0]                   read_data;
 
+  // Registered response
+  logic                                               respond;
+  logic                                               respond_error;
+  logic        [              31:0]                   respond_data;
+
   // Registers
   logic                                               ctrl_enable;
   logic        [     NUM_LANES-1:0]                   ctrl_lanes;
@@ -90,8 +96,9 @@ module um_registers
   logic        [  ALL_COUNTERS-1:0][AMOUNT_WIDTH-1:0] counter_amount;
   logic        [  ALL_COUNTERS-1:0][            31:0] counter_value;
 
+  // Only the first access cycle decodes, so every side effect happens once per transfer
   always_comb begin
-    access = rst_n && apb_psel && apb_penable;
+    access = rst_n && apb_psel && apb_penable && !respond;
     write  = access && apb_pwrite;
     word   = apb_paddr[APB_ADDR_WIDTH-1:2];
     for (int lane = 0; lane < 4; lane++) begin
@@ -101,9 +108,23 @@ module um_registers
         || (word >= FIRST_COUNTER_WORD && word <= LAST_COUNTER_WORD);
   end
 
-  assign apb_pready  = access;
-  assign apb_pslverr = access && !mapped;
-  assign apb_prdata  = (access && !apb_pwrite) ? read_data : '0;
+  // Response from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      respond       <= 1'b0;
+      respond_error <= 1'b0;
+      respond_data  <= '0;
+    end else begin
+      respond       <= access;
+      respond_error <= access && !mapped;
+      respond_data  <= (access && !apb_pwrite) ? read_data : '0;
+    end
+  end
+
+  // The response flops still hold their values in the first reset cycle, so rst_n gates them
+  assign apb_pready  = rst_n && respond;
+  assign apb_pslverr = rst_n && respond_error;
+  assign apb_prdata  = rst_n ? respond_data : '0;
 
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
                                         input logic [31:0] mask);

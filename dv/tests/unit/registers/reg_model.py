@@ -62,7 +62,7 @@ STATUS = Packed(
         ("lane_degraded", 4),
         ("session", 1),
         ("session_confirmed", 1),
-        ("fatal_cause", 5),
+        ("fatal_cause", 6),
         ("retry_outstanding", 7),
         ("hold_occupancy", 6),
     ]
@@ -217,6 +217,20 @@ class RegisterModel:
         self.previous_state = LINK_DISABLED
         self.restart = 0
         self.retrain = 0
+        self.response = None
+
+    def respond(self, access, address, writing, status):
+        """APB outputs (pready, pslverr, prdata) in this cycle, and whether this cycle decodes the access.
+
+        Every access takes one wait state. The first access cycle decodes and registers the response,
+        the second shows it with pready.
+        """
+        outputs = (1,) + self.response if self.response else (0, 0, 0)
+        decode = bool(access) and self.response is None
+        self.response = None
+        if decode:
+            self.response = (int(not mapped(address)), 0 if writing else self.read(address, status))
+        return outputs, decode
 
     def read(self, address, status):
         address &= 0xFFC

@@ -6,7 +6,7 @@ import random
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from cocotb_run import rtl_root, run
@@ -42,7 +42,10 @@ CTRL = 0x008
 
 
 class Harness:
-    """Drives status and events on the falling edge and compares every output with the model."""
+    """Drives status and events on the falling edge and compares every output with the model.
+
+    Events queued with on_access land in the first access cycle of a transfer to that address.
+    """
 
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -55,6 +58,9 @@ class Harness:
         self.rst_n = 0
         self.cycles = 0
         self.checked_reads = 0
+        self.transfers = 0
+        self.back_to_back = 0
+        self.first_cycle_decodes = 0
         self.pulses = {"link_restart": 0, "retrain_request": 0}
         self.errors = []
         cocotb.start_soon(self.loop())
@@ -71,19 +77,27 @@ class Harness:
 
     async def loop(self):
         dut = self.dut
+        was_ready = 0
+        was_reset = True
         while True:
             await FallingEdge(dut.clk)
             self.cycles += 1
             dut.rst_n.value = self.rst_n
-            access = (
-                self.rst_n
-                and int(dut.apb_psel.value)
-                and int(dut.apb_penable.value)
-            )
+            selected = int(dut.apb_psel.value)
+            access = self.rst_n and selected and int(dut.apb_penable.value)
             address = int(dut.apb_paddr.value)
             writing = access and int(dut.apb_pwrite.value)
+            expected, decode = (0, 0, 0), False
+            if self.rst_n:
+                expected, decode = self.model.respond(access, address, writing, self.status)
+            if was_ready and selected and not int(dut.apb_penable.value):
+                self.back_to_back += 1
+            was_ready = expected[0]
             events = self.events_now.pop(0) if self.events_now else 0
-            if access and (address & 0xFFC) in self.events_on_access:
+            if decode and was_reset:
+                self.first_cycle_decodes += 1
+            was_reset = not self.rst_n
+            if decode and (address & 0xFFC) in self.events_on_access:
                 events |= self.events_on_access.pop(address & 0xFFC)
             if self.random_events:
                 events |= self.random_event_word()
@@ -92,37 +106,35 @@ class Harness:
             dut.status.value = status
 
             await ReadOnly()
-            self.check(access, writing, address, status)
+            self.check(expected)
             if not self.rst_n:
                 self.model.reset()
                 continue
             write = None
-            if writing:
-                write = (address, int(dut.apb_pwdata.value), int(dut.apb_pstrb.value))
+            if decode:
+                self.transfers += 1
+                if writing:
+                    write = (address, int(dut.apb_pwdata.value), int(dut.apb_pstrb.value))
             self.model.cycle(write, events, status)
 
     def expect(self, condition, message):
         if not condition:
             self.errors.append(f"cycle {self.cycles}: {message}")
 
-    def check(self, access, writing, address, status):
+    def check(self, expected):
         dut = self.dut
         ready = int(dut.apb_pready.value)
         if not self.rst_n:
             self.expect(ready == 0, "pready high in reset")
             self.expect(int(dut.irq.value) == 0, "irq high in reset")
             return
-        self.expect(ready == int(bool(access)), f"pready {ready} with access {access}")
-        if access:
-            self.expect(
-                int(dut.apb_pslverr.value) == int(not mapped(address)),
-                f"pslverr at 0x{address:03x}",
-            )
-            if not writing:
-                expected = self.model.read(address, status)
-                got = int(dut.apb_prdata.value)
-                self.expect(got == expected, f"read 0x{address:03x}: 0x{got:08x} != 0x{expected:08x}")
-                self.checked_reads += 1
+        expected_ready, expected_error, expected_data = expected
+        self.expect(ready == expected_ready, f"pready {ready}, expected {expected_ready}")
+        self.expect(int(dut.apb_pslverr.value) == expected_error, f"pslverr, expected {expected_error}")
+        got = int(dut.apb_prdata.value)
+        self.expect(got == expected_data, f"prdata 0x{got:08x}, expected 0x{expected_data:08x}")
+        if ready and not int(dut.apb_pwrite.value):
+            self.checked_reads += 1
         self.expect(int(dut.irq.value) == self.model.irq(), "irq level")
         self.expect(int(dut.link_restart.value) == self.model.restart, "link_restart pulse")
         self.expect(int(dut.retrain_request.value) == self.model.retrain, "retrain_request pulse")
@@ -378,7 +390,7 @@ async def interrupt_causes(dut):
         harness.status = STATUS.pack(state=state)
 
     async def cycles(count):
-        # apb.write returns in its access phase, so the write lands on the next edge
+        # apb.write returns in its second access cycle, after the write has landed
         for _ in range(count):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -445,6 +457,25 @@ async def interrupt_causes(dut):
     harness.done()
 
 
+async def complete(dut, limit=4):
+    """Hold the access phase until pready, return (first-cycle pready, cycles, prdata), end at the next edge."""
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    first_ready = int(dut.apb_pready.value)
+    cycles = 1
+    while not int(dut.apb_pready.value) and cycles < limit:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        cycles += 1
+    data = int(dut.apb_prdata.value)
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_pstrb.value = 0
+    return first_ready, cycles, data
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_and_first_cycle(dut):
     """No pready during reset, registers back to reset values, an access in the first cycle after reset."""
@@ -469,15 +500,13 @@ async def reset_and_first_cycle(dut):
         await FallingEdge(dut.clk)
         assert int(dut.apb_pready.value) == 0
         assert int(dut.irq.value) == 0
-    # The access phase is completed in the first cycle after reset
+
+    # The held access takes its wait state in the first cycle after reset, then completes
+    await Timer(1, "ns")
     harness.rst_n = 1
-    await FallingEdge(dut.clk)
-    await ReadOnly()
-    assert int(dut.apb_pready.value) == 1
-    assert int(dut.apb_prdata.value) == 0x554D4C4C
-    await RisingEdge(dut.clk)
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
+    first_ready, cycles, data = await complete(dut)
+    assert (first_ready, cycles, data) == (0, 2, 0x554D4C4C)
+    assert harness.first_cycle_decodes == 1
     assert await read(apb, 0x030) == 0x800
     assert await read(apb, IRQ_ENABLE) == 0
     assert await read(apb, counter_address(6)) == 0
@@ -494,11 +523,84 @@ async def reset_and_first_cycle(dut):
     dut.apb_pstrb.value = 0xF
     await RisingEdge(dut.clk)
     dut.apb_penable.value = 1
-    await RisingEdge(dut.clk)
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = 0
+    first_ready, cycles, _ = await complete(dut)
+    assert (first_ready, cycles) == (0, 2)
     assert await read(apb, 0x034) == 0x777
+    assert harness.transfers == 8
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def first_access_after_reset(dut):
+    """A CTRL.RESTART write in the first cycle after reset, followed at once by a read: one wait state each,
+    one pulse, and the read returns CTRL without RESTART."""
+    harness, apb = await start(dut)
+    await FallingEdge(dut.clk)
+    harness.rst_n = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+
+    # Setup phase in the last reset cycle, access phase in the first cycle after it. The short wait
+    # lets the harness drive this falling edge first, so the release lands on the next one.
+    await Timer(1, "ns")
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = CTRL
+    dut.apb_pwdata.value = 0x0000_00F3
+    dut.apb_pstrb.value = 0x1
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    harness.rst_n = 1
+    first_ready, cycles, _ = await complete(dut)
+    assert (first_ready, cycles) == (0, 2)
+    assert harness.first_cycle_decodes == 1
+
+    # Read of CTRL straight after
+    dut.apb_psel.value = 1
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    first_ready, cycles, data = await complete(dut)
+    assert (first_ready, cycles, data) == (0, 2, 0xF1)
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    assert harness.pulses == {"link_restart": 1, "retrain_request": 0}
+    assert harness.back_to_back == 1
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def back_to_back(dut):
+    """Transfers queued without idle cycles: every write, W1C, W1P and counter clear acts exactly once."""
+    harness, apb = await start(dut)
+    harness.events_now = [EVENTS.pack(flit_sent=1, hold_overflow=1)] + [EVENTS.pack(flit_sent=1)] * 4
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+
+    # Each read follows the write before it with no idle cycle
+    apb.write_nowait(0x030, 0x1234)
+    apb.read_nowait(0x030)
+    apb.write_nowait(CTRL, 0x0000_00F7, strb=0x1)
+    apb.read_nowait(CTRL)
+    apb.write_nowait(CTRL, 0x0000_00F5, strb=0x1)
+    apb.read_nowait(counter_address(0))
+    apb.write_nowait(counter_address(0), 0)
+    apb.read_nowait(counter_address(0))
+    apb.read_nowait(IRQ_STATUS)
+    apb.write_nowait(IRQ_STATUS, 1 << 10)
+    apb.read_nowait(IRQ_STATUS)
+    apb.write_nowait(0x03C, MASK32, error_expected=True)
+    apb.read_nowait(0x03C, error_expected=True)
+    apb.read_nowait(0x000)
+    await apb.wait()
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    reads = [int.from_bytes(data, "little") for data, _ in apb.queue_rx]
+    apb.queue_rx.clear()
+    assert reads == [0x1234, 0xF1, 5, 0, 1 << 10, 0, 0, 0x554D4C4C], [hex(value) for value in reads]
+    assert harness.pulses == {"link_restart": 1, "retrain_request": 2}
+    assert harness.transfers == 14
+    assert harness.back_to_back == 13
     harness.done()
 
 
@@ -539,6 +641,7 @@ def test_registers():
         rtl=["um_pkg.sv"] + unit_files("registers"),
         sources=[
             "dv/tests/unit/registers/um_registers_tb.sv",
+            "dv/checkers/um_reset_seen.sv",
             "dv/checkers/um_registers_checker.sv",
         ],
     )
