@@ -1,1 +1,2 @@
+um_reset_seen.sv
 um_replay_checker.sv

@@ -30,6 +30,7 @@ UNITS = {
             "replay/um_replay.sv",
         ],
         "sources": [
+            "dv/checkers/um_reset_seen.sv",
             "dv/checkers/um_replay_checker.sv",
             "dv/tests/unit/replay/um_replay_tb.sv",
             "formal/um_replay_props.sv",
@@ -51,6 +52,7 @@ UNITS = {
             "hold/um_hold_buffer.sv",
         ],
         "sources": [
+            "dv/checkers/um_reset_seen.sv",
             "dv/checkers/um_hold_buffer_checker.sv",
             "dv/tests/unit/hold/um_hold_buffer_tb.sv",
             "formal/um_hold_buffer_props.sv",

@@ -22,6 +22,7 @@ if/um_tx_lc_if.sv
 lib/um_ram_1p.sv
 lib/um_ram_2p.sv
 lib/um_sync.sv
+lib/um_reset_tree.sv
 packer/um_msg_packer.sv
 packer/um_packer_arbiter.sv
 packer/um_packer_flit_buffer.sv
@@ -52,6 +53,7 @@ rx_checker/um_nak_tracker.sv
 rx_checker/um_rx_checker.sv
 rx_checker/um_rx_crc.sv
 rx_checker/um_rx_verdict.sv
+rx_checker/um_rx_state_check.sv
 replay/um_replay.sv
 replay/um_replay_controller.sv
 replay/um_replay_queue.sv

@@ -82,6 +82,23 @@ module um_link
     output logic irq
 );
 
+  // Reset of each unit
+  typedef enum int unsigned {
+    RESET_SIGNAL_DETECT,
+    RESET_PACKER,
+    RESET_SEQUENCER,
+    RESET_TX_LANES,
+    RESET_RX_ALIGNER,
+    RESET_FEC_DECODER,
+    RESET_RX_CHECKER,
+    RESET_REPLAY,
+    RESET_HOLD_BUFFER,
+    RESET_UNPACKER,
+    RESET_LINK_MANAGER,
+    RESET_REGISTERS,
+    RESET_UNITS
+  } reset_index_e;
+
   um_axis_bank_if ingress ();
   um_axis_bank_if egress ();
   um_credit_if credit ();
@@ -97,6 +114,7 @@ module um_link
   um_lane_status_if lane_status ();
   um_rx_status_if rx_status ();
   um_alarm_if alarm ();
+  um_alarm_if unpacker_alarm ();
   um_link_status_if link ();
 
   um_config_t config_regs;
@@ -111,55 +129,74 @@ module um_link
   um_events_t sequencer_events;
   um_events_t aligner_events;
   um_events_t checker_events;
+  fatal_cause_t checker_fatal;
   um_events_t replay_events;
   um_events_t unpacker_events;
   um_events_t manager_events;
   um_events_t events;
+  logic [RESET_UNITS-1:0] unit_rst_n;
+  logic ports_open;
+  logic [NUM_LANES-1:0][LANE_WIDTH-1:0] lanes_tx_data;
+  logic [NUM_LANES-1:0] lanes_tx_idle;
+  logic registers_pready;
+  logic registers_irq;
+
+  // Reset distribution
+  // Every unit leaves and enters reset two cycles after rst_n, and ports_open
+  // holds the ports closed from the cycle rst_n falls until the units are out.
+  um_reset_tree #(
+      .UNITS(RESET_UNITS)
+  ) u_reset_tree (
+      .clk,
+      .rst_n,
+      .unit_rst_n,
+      .ports_open
+  );
 
   // Message ports
   assign ingress.tvalid[0] = s_axis0_tvalid;
   assign ingress.tdata[0] = s_axis0_tdata;
   assign ingress.tkeep[0] = s_axis0_tkeep;
   assign ingress.tlast[0] = s_axis0_tlast;
-  assign s_axis0_tready = ingress.tready[0];
+  assign s_axis0_tready = ingress.tready[0] & ports_open;
 
   assign ingress.tvalid[1] = s_axis1_tvalid;
   assign ingress.tdata[1] = s_axis1_tdata;
   assign ingress.tkeep[1] = s_axis1_tkeep;
   assign ingress.tlast[1] = s_axis1_tlast;
-  assign s_axis1_tready = ingress.tready[1];
+  assign s_axis1_tready = ingress.tready[1] & ports_open;
 
   assign ingress.tvalid[2] = s_axis2_tvalid;
   assign ingress.tdata[2] = s_axis2_tdata;
   assign ingress.tkeep[2] = s_axis2_tkeep;
   assign ingress.tlast[2] = s_axis2_tlast;
-  assign s_axis2_tready = ingress.tready[2];
+  assign s_axis2_tready = ingress.tready[2] & ports_open;
 
   assign ingress.tvalid[3] = s_axis3_tvalid;
   assign ingress.tdata[3] = s_axis3_tdata;
   assign ingress.tkeep[3] = s_axis3_tkeep;
   assign ingress.tlast[3] = s_axis3_tlast;
-  assign s_axis3_tready = ingress.tready[3];
+  assign s_axis3_tready = ingress.tready[3] & ports_open;
 
-  assign m_axis0_tvalid = egress.tvalid[0];
+  assign m_axis0_tvalid = egress.tvalid[0] & ports_open;
   assign m_axis0_tdata = egress.tdata[0];
   assign m_axis0_tkeep = egress.tkeep[0];
   assign m_axis0_tlast = egress.tlast[0];
   assign egress.tready[0] = m_axis0_tready;
 
-  assign m_axis1_tvalid = egress.tvalid[1];
+  assign m_axis1_tvalid = egress.tvalid[1] & ports_open;
   assign m_axis1_tdata = egress.tdata[1];
   assign m_axis1_tkeep = egress.tkeep[1];
   assign m_axis1_tlast = egress.tlast[1];
   assign egress.tready[1] = m_axis1_tready;
 
-  assign m_axis2_tvalid = egress.tvalid[2];
+  assign m_axis2_tvalid = egress.tvalid[2] & ports_open;
   assign m_axis2_tdata = egress.tdata[2];
   assign m_axis2_tkeep = egress.tkeep[2];
   assign m_axis2_tlast = egress.tlast[2];
   assign egress.tready[2] = m_axis2_tready;
 
-  assign m_axis3_tvalid = egress.tvalid[3];
+  assign m_axis3_tvalid = egress.tvalid[3] & ports_open;
   assign m_axis3_tdata = egress.tdata[3];
   assign m_axis3_tkeep = egress.tkeep[3];
   assign m_axis3_tlast = egress.tlast[3];
@@ -171,7 +208,7 @@ module um_link
       .RESET_VALUE('0)
   ) u_signal_detect_sync (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_SIGNAL_DETECT]),
       .async_in(phy_signal_detect),
       .sync_out(signal_detect)
   );
@@ -179,41 +216,45 @@ module um_link
   // Transmit path
   um_msg_packer u_msg_packer (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_PACKER]),
       .ingress,
       .credit,
       .flit_out(packed_flit),
       .link,
       .config_regs,
-      .events  (packer_events)
+      .events(packer_events)
   );
 
   um_sequencer u_sequencer (
       .clk,
-      .rst_n,
-      .flit_in (packed_flit),
+      .rst_n(unit_rst_n[RESET_SEQUENCER]),
+      .flit_in(packed_flit),
       .retry,
       .tx_lc,
       .credit,
       .beat_out(tx_beat),
       .link,
       .config_regs,
-      .events  (sequencer_events)
+      .events(sequencer_events)
   );
 
   um_tx_lanes u_tx_lanes (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_TX_LANES]),
       .beat_in(tx_beat),
       .link,
-      .phy_tx_data,
-      .phy_tx_idle
+      .phy_tx_data(lanes_tx_data),
+      .phy_tx_idle(lanes_tx_idle)
   );
+
+  // Lanes idle until the block is out of reset
+  assign phy_tx_data = ports_open ? lanes_tx_data : '0;
+  assign phy_tx_idle = ports_open ? lanes_tx_idle : '1;
 
   // Receive path
   um_rx_aligner u_rx_aligner (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_RX_ALIGNER]),
       .phy_rx_data,
       .phy_rx_valid,
       .signal_detect,
@@ -221,12 +262,12 @@ module um_link
       .lane_status,
       .link,
       .config_regs,
-      .events  (aligner_events)
+      .events(aligner_events)
   );
 
   um_fec_decoder u_fec_decoder (
       .clk,
-      .rst_n,
+      .rst_n  (unit_rst_n[RESET_FEC_DECODER]),
       .beat_in(rx_beat),
       .fec_out(fec_rx),
       .link
@@ -234,7 +275,7 @@ module um_link
 
   um_rx_checker u_rx_checker (
       .clk,
-      .rst_n,
+      .rst_n (unit_rst_n[RESET_RX_CHECKER]),
       .fec_in(fec_rx),
       .hold,
       .rx_lc,
@@ -242,13 +283,14 @@ module um_link
       .rx_status,
       .link,
       .config_regs,
-      .events(checker_events)
+      .events(checker_events),
+      .fatal (checker_fatal)
   );
 
   // Reliability
   um_replay u_replay (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_REPLAY]),
       .retry,
       .rx_lc,
       .alarm,
@@ -260,30 +302,36 @@ module um_link
 
   um_hold_buffer u_hold_buffer (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_HOLD_BUFFER]),
       .hold,
       .release_out(released),
       .link,
-      .occupancy  (hold_occupancy)
+      .occupancy(hold_occupancy)
   );
 
   um_msg_unpacker u_msg_unpacker (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_UNPACKER]),
       .release_in(released),
       .egress,
       .credit,
       .rx_lc,
-      .alarm,
+      .alarm(unpacker_alarm),
       .link,
       .config_regs,
       .events(unpacker_events)
   );
 
+  // Fatal causes of the unpacker and the receive checker
+  assign alarm.fatal = unpacker_alarm.fatal | checker_fatal;
+
+  // Escalation comes from the replay controller alone
+  assign unpacker_alarm.escalate = 1'b0;
+
   // Control
   um_link_manager u_link_manager (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_LINK_MANAGER]),
       .lane_status,
       .rx_status,
       .alarm,
@@ -307,7 +355,7 @@ module um_link
 
   um_registers u_registers (
       .clk,
-      .rst_n,
+      .rst_n(unit_rst_n[RESET_REGISTERS]),
       .apb_paddr,
       .apb_psel,
       .apb_penable,
@@ -315,14 +363,18 @@ module um_link
       .apb_pwdata,
       .apb_pstrb,
       .apb_pprot,
-      .apb_pready,
+      .apb_pready(registers_pready),
       .apb_prdata,
       .apb_pslverr,
-      .irq,
+      .irq(registers_irq),
       .config_regs,
       .link_restart,
       .retrain_request,
       .status,
       .events
   );
+
+  // Register port closed until the block is out of reset
+  assign apb_pready = registers_pready & ports_open;
+  assign irq = registers_irq & ports_open;
 endmodule

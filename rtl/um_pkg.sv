@@ -184,6 +184,7 @@ package um_pkg;
 
   // Fatal error causes
   typedef struct packed {
+    logic receive_state;
     logic credit_overflow;
     logic row_beyond_credit;
     logic continuation_without_message;

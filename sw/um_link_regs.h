@@ -116,6 +116,7 @@
 #define UM_FATAL_NO_MESSAGE       (1u << 2)
 #define UM_FATAL_BEYOND_CREDIT    (1u << 3)
 #define UM_FATAL_CREDIT_OVERFLOW  (1u << 4)
+#define UM_FATAL_RECEIVE_STATE    (1u << 5)
 
 /* REPLAY_TIMER (cycles) */
 #define UM_REPLAY_TIMER_REPLAY_SHIFT  0u

@@ -25,34 +25,25 @@ module um_registers_checker
   end
 
   // Checks start with the first reset
-  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
-  // the simulator can clock the design at time zero before the testbench drives rst_n.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  logic reset_seen;
   logic checking;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign checking = rst_n && reset_seen;
-
-  // A run without a reset has checked nothing
-  final begin
-    if (!reset_seen) begin
-      $error("no reset seen, so no check ran");
-    end
-  end
+  um_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .checking(checking)
+  );
 
   // APB protocol
   ready_in_access_only :
   assert property (@(posedge clk) disable iff (!reset_seen)
       apb_pready |-> apb_psel && apb_penable && rst_n);
-  ready_in_every_access :
-  assert property (@(posedge clk) disable iff (!checking) apb_psel && apb_penable |-> apb_pready);
+  wait_in_first_access_cycle :
+  assert property (@(posedge clk) disable iff (!checking) apb_psel && !apb_penable |=> !apb_pready);
+  ready_after_wait :
+  assert property (@(posedge clk) disable iff (!checking)
+      apb_psel && apb_penable && !apb_pready |=> apb_pready);
   error_with_ready :
   assert property (@(posedge clk) disable iff (!reset_seen) apb_pslverr |-> apb_pready);
   read_data_quiet :

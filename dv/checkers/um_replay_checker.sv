@@ -78,23 +78,28 @@ module um_replay_checker
   localparam logic [WORD_COUNT_BITS-1:0] ALL_WORDS = WORD_COUNT_BITS'(SLOT_WORDS);
   localparam logic [BEAT_BITS:0] LAST_WRITE_BEAT = (BEAT_BITS + 1)'(FLIT_BEATS - 1);
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+  localparam int unsigned ABANDONED_BITS = 2;
 
-  logic       [      SLOT_BITS-1:0] ram_slot;
-  logic       [      WORD_BITS-1:0] ram_word;
-  logic                             ram_write;
-  logic       [      SLOT_BITS-1:0] ram_slot_offset;
-  logic                             ram_slot_in_window;
-  logic       [    RETRY_FLITS-1:0] filling;
-  logic                             stream_reading;
-  logic       [WORD_COUNT_BITS-1:0] stream_word;
-  logic       [       SEQ_BITS-1:0] oldest_before;
-  logic       [       SEQ_BITS-1:0] window_before;
-  logic                             free_allowed;
-  logic                             ack_in_window;
-  logic                             goback_in_window;
-  logic                             link_up_in_window;
-  logic       [        BEAT_BITS:0] write_beats;
-  um_events_t                       other_events;
+  logic       [      SLOT_BITS-1:0]                     ram_slot;
+  logic       [      WORD_BITS-1:0]                     ram_word;
+  logic                                                 ram_write;
+  logic       [      SLOT_BITS-1:0]                     ram_slot_offset;
+  logic                                                 ram_slot_in_window;
+  logic       [    RETRY_FLITS-1:0]                     filling;
+  logic       [    RETRY_FLITS-1:0]                     filling_next;
+  logic       [    RETRY_FLITS-1:0][ABANDONED_BITS-1:0] abandoned;
+  logic       [    RETRY_FLITS-1:0][ABANDONED_BITS-1:0] abandoned_next;
+  logic                                                 abandoned_bounded;
+  logic                                                 stream_reading;
+  logic       [WORD_COUNT_BITS-1:0]                     stream_word;
+  logic       [       SEQ_BITS-1:0]                     oldest_before;
+  logic       [       SEQ_BITS-1:0]                     window_before;
+  logic                                                 free_allowed;
+  logic                                                 ack_in_window;
+  logic                                                 goback_in_window;
+  logic                                                 link_up_in_window;
+  logic       [        BEAT_BITS:0]                     write_beats;
+  um_events_t                                           other_events;
 
   always_comb begin
     if (SLOT_WORDS > 1) begin
@@ -125,20 +130,44 @@ module um_replay_checker
     other_events.retry_discarded = '0;
   end
 
-  // Slots between their first beat and their last RAM word, and what A may move for
+  // Slots between their first beat and their last RAM word. A session end turns every such
+  // fill into an abandoned one, whose late words still land in order ahead of the next flit in
+  // that slot. A slot can hold two abandoned flits when a new flit starts in the cycle of a
+  // second session end, so they are counted, and a last word ends the oldest of them first.
+  always_comb begin
+    filling_next   = filling;
+    abandoned_next = abandoned;
+    if (ram_write && ram_word == WORD_BITS'(SLOT_WORDS - 1)) begin
+      if (abandoned[ram_slot] != '0) begin
+        abandoned_next[ram_slot] = abandoned[ram_slot] - 1'b1;
+      end else begin
+        filling_next[ram_slot] = 1'b0;
+      end
+    end
+    if (write_valid && write_first) begin
+      filling_next[SLOT_BITS'(next)] = 1'b1;
+    end
+    abandoned_bounded = 1'b1;
+    for (int slot = 0; slot < RETRY_FLITS; slot++) begin
+      if (abandoned[slot] == '1) begin
+        abandoned_bounded = 1'b0;
+      end
+    end
+  end
+
+  // Fill bookkeeping, and what A may move for
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       filling <= '0;
+      abandoned <= '0;
       oldest_before <= '0;
       window_before <= '0;
       free_allowed <= 1'b0;
       write_beats <= '0;
     end else begin
-      if (ram_write && ram_word == WORD_BITS'(SLOT_WORDS - 1)) begin
-        filling[ram_slot] <= 1'b0;
-      end
-      if (write_valid && write_first) begin
-        filling[SLOT_BITS'(next)] <= 1'b1;
+      filling <= session_end ? '0 : filling_next;
+      for (int slot = 0; slot < RETRY_FLITS; slot++) begin
+        abandoned[slot] <= abandoned_next[slot] + ABANDONED_BITS'(session_end && filling_next[slot]);
       end
       oldest_before <= oldest;
       window_before <= window_count;
@@ -150,27 +179,17 @@ module um_replay_checker
   end
 
   // Checks start with the first reset
-  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
-  // the simulator can clock the design at time zero before the testbench drives rst_n.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic reset_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic checking;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign checking = rst_n && reset_seen;
-
-  // A run without a reset has checked nothing
-  final begin
-    if (!reset_seen) begin
-      $error("no reset seen, so no check ran");
-    end
-  end
+  um_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .checking(checking)
+  );
 
   // Window
   window_bounded :
@@ -195,8 +214,13 @@ module um_replay_checker
       !checking || !(write_valid && write_first)
       || !(stream_reading && SLOT_BITS'(stream_seq) == SLOT_BITS'(next)));
 
+  // A late word of a flit abandoned by a session end may still land in its slot
   ram_write_only_while_filling :
-  assert property (@(posedge clk) !checking || !ram_write || filling[ram_slot]);
+  assert property (@(posedge clk)
+      !checking || !ram_write || filling[ram_slot] || abandoned[ram_slot] != '0);
+
+  abandoned_count_bounded :
+  assert property (@(posedge clk) !checking || abandoned_bounded);
 
   ram_write_not_under_stream :
   assert property (@(posedge clk)

@@ -42,27 +42,17 @@ module um_rx_checker_checker
   assign ahead_of_expected = highest_seq - expected_seq;
 
   // Checks start with the first reset
-  // reset_seen starts from its declared zero, which --x-initial unique leaves alone, because
-  // the simulator can clock the design at time zero before the testbench drives rst_n.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic reset_seen;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic checking;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign checking = rst_n && reset_seen;
-
-  // A run without a reset has checked nothing
-  final begin
-    if (!reset_seen) begin
-      $error("no reset seen, so no check ran");
-    end
-  end
+  um_reset_seen u_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen),
+      .checking(checking)
+  );
 
   // The raw CRC is ready in the cycle of the decoder's result
   a_crc_with_result :

@@ -242,6 +242,7 @@ module um_pair_tb
   );
 
   // Hold buffer probes, read by the testbench for occupancy and release times
+  // Each probe is reset with its hold buffer, two cycles after the rst_n of its link.
   logic [SEQ_WIDTH:0] a_hold_occupancy;
   logic a_release_start;
   logic [BEAT_WIDTH-1:0] a_release_beat;
@@ -251,7 +252,7 @@ module um_pair_tb
 
   um_hold_probe u_probe_a (
       .clk(clk),
-      .rst_n(a_rst_n),
+      .rst_n(u_link_a.u_hold_buffer.rst_n),
       .write_valid(u_link_a.hold.write_valid),
       .write_first(u_link_a.hold.write_first),
       .write_seq(u_link_a.hold.write_seq),
@@ -267,7 +268,7 @@ module um_pair_tb
 
   um_hold_probe u_probe_b (
       .clk(clk),
-      .rst_n(b_rst_n),
+      .rst_n(u_link_b.u_hold_buffer.rst_n),
       .write_valid(u_link_b.hold.write_valid),
       .write_first(u_link_b.hold.write_first),
       .write_seq(u_link_b.hold.write_seq),

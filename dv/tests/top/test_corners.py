@@ -26,6 +26,7 @@ from env import (  # noqa: E402
     REG_REPLAY_TIMER,
     REG_ROUND_TRIP,
     REG_TRAIN_TIMEOUT,
+    RESET_DELAY,
     STATE_NAMES,
     Env,
     TestFailure,
@@ -41,6 +42,8 @@ STATE_EXCHANGE = 2
 STATE_UP = 4
 COUNTER_SESSION_ENDS = 19
 COUNTER_DEGRADES = 18
+TRAIN_TIMEOUT_RESET = 0x4000
+TRAIN_TIMEOUT_CHANGED = 0x5000
 
 
 def limits(escalate=8, lock_miss=4, check_pass=4, pause_timeout=16):
@@ -129,9 +132,18 @@ async def check_same_width(env, label, allowed=(2, 4)):
 
 async def check_outputs_in_reset(env, side, after=2):
     """Sample the ports `after` cycles into a reset of `side`: nothing accepted or offered, lanes idle."""
-    dut = env.dut
-    await FallingEdge(dut.clk)
+    await FallingEdge(env.dut.clk)
     await env.cycles(after)
+    wrong = await open_ports(env, side)
+    if env.in_reset[side.name] is not True:
+        env.fail(f"{side.name} left reset before its outputs were sampled")
+    if wrong:
+        env.fail(f"{side.name} in reset drives {wrong}")
+
+
+async def open_ports(env, side):
+    """The ports of `side` that are open in this cycle, with what they drive."""
+    dut = env.dut
     await ReadOnly()
     prefix = side.prefix
     seen = {
@@ -143,11 +155,7 @@ async def check_outputs_in_reset(env, side, after=2):
     for index in range(4):
         seen[f"s_axis{index}_tready"] = int(getattr(dut, f"{prefix}s_axis{index}_tready").value)
         seen[f"m_axis{index}_tvalid"] = int(getattr(dut, f"{prefix}m_axis{index}_tvalid").value)
-    if env.in_reset[side.name] is not True:
-        env.fail(f"{side.name} left reset before its outputs were sampled")
-    wrong = {name: value for name, value in seen.items() if value != (0xF if name == "phy_tx_idle" else 0)}
-    if wrong:
-        env.fail(f"{side.name} in reset drives {wrong}")
+    return {name: value for name, value in seen.items() if value != (0xF if name == "phy_tx_idle" else 0)}
 
 
 def message_lost_check(env, side, counters, what):
@@ -206,6 +214,64 @@ async def corners_short_reset_under_traffic(dut):
         for c in range(4)
     ]
     dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}, of which B took {late} after A's reset")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_one_cycle_reset(dut):
+    """B's rst_n is low at a single clock edge under traffic. Every port of B stays closed from that
+    cycle until the block leaves reset, the registers, link state and buffers of B read their reset
+    values, A ends its session, and every message offered after the reset is delivered once."""
+    env = await start_pair(dut, seed=SEED + 5, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    await env.b.write(REG_TRAIN_TIMEOUT, TRAIN_TIMEOUT_CHANGED)
+    await env.traffic(env.a, 16)
+    await env.traffic(env.b, 16)
+    await env.cycles(1000)
+
+    # One-cycle pulse, with the ports watched until the block is out of reset
+    await FallingEdge(dut.clk)
+    env.b.rst_n.value = 0
+    env.in_reset[env.b.name] = True
+    for cycle in range(RESET_DELAY + 1):
+        wrong = await open_ports(env, env.b)
+        if wrong:
+            env.fail(f"B drives {wrong} in cycle {cycle} of a one-cycle reset")
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if cycle == 0:
+            env.b.rst_n.value = 1
+            env.in_reset[env.b.name] = False
+    after_reset_b = marks(env.b)
+
+    # Reset values
+    timeout = await env.b.read(REG_TRAIN_TIMEOUT)
+    if timeout != TRAIN_TIMEOUT_RESET:
+        env.fail(f"B's TRAIN_TIMEOUT reads {timeout:#x} after the reset, expected {TRAIN_TIMEOUT_RESET:#x}")
+    status = await env.b.status()
+    if status["state"] == STATE_UP or status["session"]:
+        env.fail(f"B is {STATE_NAMES[status['state']]} with session {status['session']} right after its reset")
+    occupancy = await env.b.read(REG_OCCUPANCY)
+    if occupancy:
+        env.fail(f"B's OCCUPANCY reads {occupancy:#x} right after its reset")
+
+    await env.traffic(env.b, 3)
+    took = await env.wait_up_both(limit=35_000)
+    dut._log.info(f"up again {took} cycles after B's one-cycle reset")
+    new_session_a = marks(env.a)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    if a["SESSION_ENDS"] != 1 or b["SESSION_ENDS"]:
+        env.fail(f"session ends A {a['SESSION_ENDS']} B {b['SESSION_ENDS']}, expected 1 and 0")
+    if "FAR_RESET" not in await env.a.irq_causes():
+        env.fail("A's FAR_RESET interrupt cause is not set after B's one-cycle reset")
+    env.check_tail_delivered(env.b, after_reset_b, "after B's reset ended")
+    env.check_tail_delivered(env.a, new_session_a, "in the new session")
+    message_lost_check(env, env.a, a, "at its session end")
     dut._log.info(env.summary())
     env.check()
 
@@ -930,7 +996,7 @@ async def corners_far_reset_x2(dut):
 
 
 async def restart_with_first_cycle_access(env, side, message):
-    """Write CTRL.RESTART, then in the next cycle start an APB read of CTRL and offer `message` on class 3."""
+    """Write CTRL.RESTART, offer `message` on class 3 in the cycle of the pulse and read CTRL right after the write."""
     dut = env.dut
     apb = side.apb.bus
     source = side.sources[3]
@@ -947,30 +1013,37 @@ async def restart_with_first_cycle_access(env, side, message):
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     apb.penable.value = 1
-    # the source takes the message at the edge that ends the write and drives it in the next cycle
+    # The write lands at the end of its first access cycle, and the source takes the message at that
+    # edge, so it is offered in the cycle of the RESTART pulse, the last cycle of the write.
     env.send(side, 3, message)
     await ReadOnly()
+    write_waited = not int(apb.pready.value)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    offered = int(tvalid.value)
     write_ready = int(apb.pready.value)
-    await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     apb.penable.value = 0
     apb.pwrite.value = 0
     apb.pstrb.value = 0
-    await ReadOnly()
-    offered = int(tvalid.value)
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     apb.penable.value = 1
+    await ReadOnly()
+    read_waited = not int(apb.pready.value)
+    await FallingEdge(dut.clk)
     await ReadOnly()
     read_ready = int(apb.pready.value)
     data = apb.prdata.value.to_unsigned()
     await FallingEdge(dut.clk)
     apb.psel.value = 0
     apb.penable.value = 0
+    if not (write_waited and read_waited):
+        env.fail("APB access around CTRL.RESTART without its wait state")
     if not write_ready:
         env.fail("CTRL.RESTART write without pready")
     if not offered:
-        env.fail("class 3 message not offered in the first cycle after the restart write")
+        env.fail("class 3 message not offered in the cycle of the RESTART pulse")
     if not read_ready:
         env.fail("APB read started in the first cycle after the restart without pready")
     elif data != CTRL_RUN:
@@ -979,8 +1052,8 @@ async def restart_with_first_cycle_access(env, side, message):
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def corners_restart_first_cycle(dut):
-    """CTRL.RESTART on A under traffic, with an APB read of CTRL and a class 3 message offered in the first
-    cycle after the write. The read returns CTRL with RESTART clear, A keeps its counters, both sides
+    """CTRL.RESTART on A under traffic, with a class 3 message offered in the cycle of the pulse and an APB
+    read of CTRL in the first cycle after the write. The read returns CTRL with RESTART clear, A keeps its counters, both sides
     end their sessions (B as a far-end reset), and the message is delivered once, or is discarded and
     counted if A took it before its session ended."""
     env = await start_pair(dut, seed=SEED + 9, max_cycles=60_000)
@@ -1035,6 +1108,7 @@ def run_corners(testcase):
 
 CORNER_TESTS = [
     "corners_short_reset_under_traffic",
+    "corners_one_cycle_reset",
     "corners_late_lane_lock",
     "corners_reversed_dead_lane",
     "corners_noise_lane_degrade",

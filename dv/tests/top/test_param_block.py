@@ -1,5 +1,6 @@
 """Parameter blocks forged on the channel so that they pass their CRC-8."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -12,14 +13,19 @@ if str(HERE) not in sys.path:
 
 import modelpath  # noqa: E402,F401
 
-from env import STATE_NAMES, Env, TestFailure  # noqa: E402
+from env import REG_CTRL, STATE_NAMES, Env, TestFailure  # noqa: E402
 from model.flit import TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
-from test_top import SEED  # noqa: E402
+from test_top import RESET_OFFSET, SEED  # noqa: E402
+
+# cycles by which lane 3 from A to B lags the other lanes
+LANE3_SKEW = int(os.environ.get("UM_PARAM_SKEW", "0"))
 
 STATE_LOCK = 1
 STATE_EXCHANGE = 2
 STATE_CHECK = 3
 STATE_UP = 4
+STATE_RETRAIN = 5
+CTRL_RETRAIN = 0xF5
 
 # Alignment block layout: field name, lowest bit, width
 MARKER = 0xC53A9E
@@ -213,17 +219,65 @@ async def param_single_forged_block(dut):
     env.check()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms")
+def mask_width(mask):
+    if mask == 0xF:
+        return 4
+    if mask & 0x3 == 0x3 or mask & 0xC == 0xC:
+        return 2
+    return 1 if mask else 0
+
+
+def lanes_at(mask, width):
+    if width == 4:
+        return [0, 1, 2, 3]
+    if width == 2:
+        return [0, 1] if mask & 0x3 == 0x3 else [2, 3]
+    return [min(lane for lane in range(4) if mask >> lane & 1)]
+
+
+async def agreed_width(env, label):
+    """The width both sides run at. Each side's transmit lanes come from the far mask it reads in
+    LANE_STATUS.FAR_GOOD and its receive lanes from its own mask, which is the far end's FAR_GOOD.
+    Both sides must run at the smaller width of the two masks, on the lanes the lane choice rule
+    gives, so one side's transmit map is the other's receive map."""
+    status = {side.name: await side.status() for side in (env.a, env.b)}
+    far = {side.name: (await side.lane_status())["far_good"] for side in (env.a, env.b)}
+    width = min(mask_width(mask) for mask in far.values())
+    for side in (env.a, env.b):
+        own = far[side.peer.name]
+        mine = status[side.name]
+        env.dut._log.info(f"{label}: {side.name} {mine}, far good {far[side.name]:#x}")
+        expected = (width, width, lanes_at(far[side.name], width), lanes_at(own, width))
+        seen = (mine["tx_width"], mine["rx_width"], mine["tx_map"], mine["rx_map"])
+        if seen != expected:
+            env.fail(f"{label}: {side.name} runs tx x{seen[0]} {seen[2]} rx x{seen[1]} {seen[3]}, expected "
+                     f"x{width} tx {expected[2]} rx {expected[3]} from far good A {far['A']:#x} B {far['B']:#x}")
+    return width, far
+
+
+def widths_since(seen, before):
+    return {name: {w: n - before[name].get(w, 0) for w, n in widths.items() if n > before[name].get(w, 0)}
+            for name, widths in seen.items()}
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
 async def param_two_forged_blocks(dut):
     """B's first two blocks in exchange or check are replaced on every lane by blocks that advertise
-    lane-good 0x3 and pass their CRC-8. They agree, so A takes B's mask as 0x3 and goes to check at x2 on lanes
-    0-1, while B, which got A's true mask, checks at x4. Neither check can pass. The sides must not go
-    up at different widths. A must go back through lock to a new exchange (any of the specification's
-    ways out of check will do) and both come up at x4 from the true blocks, with traffic intact."""
-    env = Env(dut, mode="pair", seed=SEED + 51)
+    lane-good 0x3 and pass their CRC-8. They agree, so A takes B's mask as 0x3 and goes to check at x2 on
+    lanes 0-1, while B, which got A's true mask, checks at x4. Neither check can pass, and A must go back
+    through lock to a new exchange.
+
+    How the link comes back depends on the race that the specification describes (Lane sets that
+    differ). When B's lanes 2-3 relock on A's blocks inside B's four block periods in lock, both sides
+    come up at x4. When one of them misses it, B freezes a mask without it and both come up at x2 on
+    lanes 0-1 until the next retrain. Either outcome passes, provided that both sides run at the width
+    and on the lanes that the two advertised masks give, A's true mask (0xf) is the one B uses, every
+    idle and payload flit is sent at that width, and the traffic is delivered exactly once and in
+    order. After an x2 outcome A retrains, and the link must come back at x4."""
+    env = Env(dut, mode="pair", seed=SEED + 51, skew=((0, 0, 0, LANE3_SKEW), (0, 0, 0, 0)))
     seen = up_flits_by_width(env)
     forger = BlockForger(env.ba, [0, 1, 2, 3], {"lane_good": 0x3}, periods=2)
-    await env.start(max_cycles=100_000)
+    await env.start(release_b=RESET_OFFSET, max_cycles=120_000)
     await forged_bring_up(env, forger)
 
     a = await wait_state(env, env.a, (STATE_CHECK, STATE_UP, STATE_LOCK), 10_000, "A leaving exchange", step=1)
@@ -248,11 +302,35 @@ async def param_two_forged_blocks(dut):
         env.fail(f"A went {' -> '.join(names)} after checking at x2, expected a new exchange")
     took = await env.wait_up_both(limit=10_000)
     dut._log.info(f"both up and confirmed {took} cycles after A went up")
-    await expect_x4(env, "after the forged pair")
+
+    # B's lanes 0-1 never lose A's blocks, and A's lanes never lose B's, so the only narrower
+    # outcome is x2 on lanes 0-1
+    width, far = await agreed_width(env, "after the forged pair")
+    if far["B"] != 0xF or far["A"] & 0x3 != 0x3 or width not in (4, 2):
+        env.fail(f"far good A {far['A']:#x} B {far['B']:#x} at x{width}, expected B's to be 0xf and A's to "
+                 f"hold lanes 0-1")
+    dut._log.info(f"offset {RESET_OFFSET} skew {LANE3_SKEW}: the link came back at x{width}, A reads far good {far['A']:#x}")
     await traffic_round(env, "after the forged pair")
-    narrow = {name: {w: n for w, n in widths.items() if w != 4} for name, widths in seen.items()}
-    if any(narrow.values()):
-        env.fail(f"idle or payload flits sent narrower than x4: {narrow}")
+    other = {name: {w: n for w, n in widths.items() if w != width} for name, widths in seen.items()}
+    if any(other.values()):
+        env.fail(f"idle or payload flits sent at other widths than x{width}: {other}")
+
+    if width != 4:
+        await env.a.write(REG_CTRL, CTRL_RETRAIN)
+        await wait_state(env, env.a, (STATE_RETRAIN,), 100, "A in retrain", step=1)
+        await wait_state(env, env.b, (STATE_RETRAIN, STATE_LOCK), 5_000, "B out of up")
+
+        # let the last x2 flits clear the monitors before counting afresh
+        await env.cycles(64)
+        before = {name: dict(widths) for name, widths in seen.items()}
+        took = await env.wait_up_both(limit=30_000)
+        dut._log.info(f"A retrained and the link came back {took} cycles later")
+        await expect_x4(env, "after the retrain")
+        await traffic_round(env, "after the retrain")
+        narrow = {name: {w: n for w, n in widths.items() if w != 4} for name, widths in widths_since(seen, before).items()}
+        if any(narrow.values()):
+            env.fail(f"idle or payload flits sent narrower than x4 after the retrain: {narrow}")
+
     counters = {side.name: await side.counters() for side in (env.a, env.b)}
     for name, values in counters.items():
         if values["SESSION_ENDS"] or values["PROTOCOL_ERRORS"]:
@@ -263,11 +341,18 @@ async def param_two_forged_blocks(dut):
 
 # pytest entry points
 
-PARAM_TESTS = ["param_single_forged_block", "param_two_forged_blocks"]
+# At the default block phase, lane 3 two cycles late from A to B already makes B's lanes miss the
+# lock limit, so the link comes back at x2 and the retrain path runs too. We give it four.
+PARAM_CASES = [
+    pytest.param("param_single_forged_block", 0, id="param_single_forged_block"),
+    pytest.param("param_two_forged_blocks", 0, id="param_two_forged_blocks"),
+    pytest.param("param_two_forged_blocks", 4, id="param_two_forged_blocks_lane3_late"),
+]
 
 
-@pytest.mark.parametrize("testcase", PARAM_TESTS)
-def test_param_block(testcase):
+@pytest.mark.parametrize("testcase, skew", PARAM_CASES)
+def test_param_block(testcase, skew):
     from test_top import PAIR_SOURCES, run_top
 
-    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_param_block")
+    extra_env = {"UM_PARAM_SKEW": str(skew)} if skew else None
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, extra_env, test_module="test_param_block")

@@ -15,7 +15,7 @@ if str(HERE) not in sys.path:
 
 import modelpath  # noqa: E402,F401
 
-from env import LONG, LENGTH, REG_CTRL, REG_ID, Env, TestFailure  # noqa: E402
+from env import LONG, LENGTH, REG_CTRL, REG_ID, RESET_DELAY, Env, TestFailure  # noqa: E402
 from model.flit import TYPE_PAYLOAD  # noqa: E402
 
 SEED = 20261220
@@ -23,6 +23,9 @@ RESET_OFFSET = int(os.environ.get("UM_RESET_OFFSET", "0"))
 THROUGHPUT_SIZES = (64, 68, 100, 132, 196, 228, 260, 512)
 RAW_BYTES_PER_CYCLE = 4 * 8
 RELEASE_LIMIT = 160
+APB_WAIT_LIMIT = 4
+FIRST_CYCLE_BYTES = 32
+FIRST_CYCLE_LIMIT = 40_000
 PERF = os.environ.get("UM_PERF") == "1"
 
 
@@ -99,38 +102,83 @@ async def pair_traffic_x4(dut):
 
 
 async def first_cycle_access(env, side, message):
-    """Reset `side` and offer an APB read and an AXI message in the first cycle after reset."""
+    """Reset `side` and offer an APB read and a one-beat AXI message in the first cycle after reset.
+    Both must wait with ready low while the block is still in reset. The read must then complete,
+    and the message is taken once when the new session opens ingress."""
     from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
     dut = env.dut
+    apb = side.apb.bus
+    stream = side.sources[0].bus
+    await side.sources[0].wait()
     await FallingEdge(dut.clk)
     side.rst_n.value = 0
     env.in_reset[side.name] = True
     await env.cycles(10)
-    apb = side.apb.bus
-    # the source restarts with the reset release and drives the message in the first cycle
-    env.send(side, 0, message)
     await FallingEdge(dut.clk)
     side.rst_n.value = 1
     env.in_reset[side.name] = False
+
+    # The source only drives after a clock edge, so the testbench drives the message itself. The
+    # source then leaves tvalid alone until the handshake and takes over from there.
+    stream.tdata.value = int.from_bytes(message, "little")
+    stream.tkeep.value = (1 << len(message)) - 1
+    stream.tlast.value = 1
+    stream.tvalid.value = 1
+    side.queued[0] += 1
+    taken = cocotb.start_soon(watch_first_message(env, side, message))
+
     # setup phase in the first cycle after reset
     apb.psel.value = 1
     apb.penable.value = 0
     apb.pwrite.value = 0
     apb.paddr.value = REG_ID
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    apb.penable.value = 1
-    await ReadOnly()
-    ready = int(apb.pready.value)
-    data = apb.prdata.value.to_unsigned()
-    await FallingEdge(dut.clk)
+
+    # Access phase from the second cycle
+    read_at = None
+    data = None
+    for cycle in range(RESET_DELAY + APB_WAIT_LIMIT):
+        await ReadOnly()
+        if cycle > 0 and int(apb.pready.value):
+            read_at = cycle
+            data = apb.prdata.value.to_unsigned()
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if read_at is not None:
+            break
+        apb.penable.value = 1
     apb.psel.value = 0
     apb.penable.value = 0
-    if not ready:
-        env.fail("APB access phase in the second cycle after reset without pready")
+
+    dut._log.info(f"first-cycle read done in cycle {read_at} after reset")
+    if read_at is None:
+        env.fail(f"APB read offered in the first cycle after reset has no pready in {RESET_DELAY + APB_WAIT_LIMIT} cycles")
+    elif read_at < RESET_DELAY:
+        env.fail(f"APB read completed in cycle {read_at} after reset, before the block left reset")
     elif data != 0x554D4C4C:
         env.fail(f"ID read in the first cycle after reset returns {data:#x}")
+    return taken
+
+
+async def watch_first_message(env, side, message, limit=FIRST_CYCLE_LIMIT):
+    """Watch the message offered in the first cycle after reset until its handshake."""
+    from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+    dut = env.dut
+    stream = side.sources[0].bus
+    for cycle in range(limit):
+        await ReadOnly()
+        ready = int(stream.tready.value)
+        if cycle < RESET_DELAY and ready:
+            env.fail(f"s_axis0_tready high in cycle {cycle} after reset, before the block left reset")
+        if ready and int(stream.tvalid.value):
+            side.sent[0].append(message)
+            dut._log.info(f"message offered in the first cycle after reset taken in cycle {cycle}")
+            return cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+    env.fail(f"message offered in the first cycle after reset not taken in {limit} cycles")
+    return None
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -142,16 +190,17 @@ async def pair_reset_under_traffic(dut):
     await env.traffic(env.a, 10)
     await env.traffic(env.b, 10)
     await env.cycles(1500)
-    # queue B's first-cycle message ahead of the reset release so its source offers it at once
-    await first_cycle_access(env, env.b, env.message(env.rng, 64))
+    first = env.message(env.rng, FIRST_CYCLE_BYTES)
+    taken = await first_cycle_access(env, env.b, first)
     await env.cycles(2 * 1025)
     await env.wait_link_up(since=env.up_flits())
     await env.traffic(env.a, 6)
     await env.traffic(env.b, 6)
+    await taken
     await env.drain(limit=80_000)
-    last = env.b.sent[0][-1] if env.b.sent[0] else None
-    if last is None or last not in env.a.delivered[0]:
-        env.fail("message offered in the first cycle after reset was not delivered")
+    copies = env.a.delivered[0].count(first)
+    if copies != 1:
+        env.fail(f"message offered in the first cycle after reset delivered {copies} times")
     dut._log.info(env.summary())
     env.check()
 

@@ -1,4 +1,4 @@
-"""RAM and synchronizer wrappers against a Python model, behavioural and macro builds."""
+"""RAM, synchronizer and reset wrappers against a Python model, behavioural and macro builds."""
 
 import os
 import random
@@ -20,6 +20,8 @@ RAM_2P_WIDTH = 64
 WORDS = 256
 SYNC_WIDTH = 3
 SYNC_RESET_VALUE = 0b101
+RESET_UNITS = 3
+RESET_DELAY = 2
 
 
 class RamModel:
@@ -170,6 +172,37 @@ async def sync_latency_and_reset(dut):
     assert resets == 4
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_tree_random(dut):
+    """Every unit reset follows rst_n two cycles late, and the ports are open only when rst_n has
+    been high in this cycle and the two before it. Most low runs of rst_n are single cycles."""
+    rng = random.Random(SEED + 3)
+    await start(dut)
+
+    history = [0] * (RESET_DELAY + 1)
+    falls = 0
+    for cycle in range(CYCLES):
+        choice = rng.random()
+        if choice < 0.05:
+            rst_n = 0
+        elif choice < 0.1 and history[0]:
+            rst_n = 0
+            falls += 1
+        else:
+            rst_n = 1
+        dut.rst_n.value = rst_n
+        history = [rst_n] + history[:RESET_DELAY]
+
+        await ReadOnly()
+        expected_units = (1 << RESET_UNITS) - 1 if history[RESET_DELAY] else 0
+        assert int(dut.unit_rst_n.value) == expected_units, f"unit resets in cycle {cycle}"
+        assert int(dut.ports_open.value) == int(all(history)), f"ports_open in cycle {cycle}"
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    assert falls > 100
+
+
 def sram_models() -> list[str]:
     pdk_root = Path(os.environ.get("PDK_ROOT", "/opt/pdk"))
     folder = pdk_root / "ihp-sg13g2" / "libs.ref" / "sg13g2_sram" / "verilog"
@@ -182,7 +215,7 @@ def sram_models() -> list[str]:
     return [str(folder / name) for name in names]
 
 
-LIB_RTL = ["lib/um_ram_1p.sv", "lib/um_ram_2p.sv", "lib/um_sync.sv"]
+LIB_RTL = ["lib/um_ram_1p.sv", "lib/um_ram_2p.sv", "lib/um_sync.sv", "lib/um_reset_tree.sv"]
 TESTBENCH = ["dv/tests/unit/lib/um_lib_tb.sv"]
 
 

@@ -1,4 +1,4 @@
-// Test wrapper for the RAM and synchronizer wrappers
+// Test wrapper for the RAM, synchronizer and reset wrappers
 module um_lib_tb (
     input  logic         clk,
     input  logic         rst_n,
@@ -16,7 +16,9 @@ module um_lib_tb (
     input  logic [  7:0] ram_2p_read_address,
     output logic [ 63:0] ram_2p_read_data,
     input  logic [  2:0] sync_in,
-    output logic [  2:0] sync_out
+    output logic [  2:0] sync_out,
+    output logic [  2:0] unit_rst_n,
+    output logic         ports_open
 );
 
   um_ram_1p #(
@@ -54,6 +56,15 @@ module um_lib_tb (
       .rst_n,
       .async_in(sync_in),
       .sync_out
+  );
+
+  um_reset_tree #(
+      .UNITS(3)
+  ) u_reset_tree (
+      .clk,
+      .rst_n,
+      .unit_rst_n,
+      .ports_open
   );
 
 endmodule

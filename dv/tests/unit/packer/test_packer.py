@@ -523,6 +523,7 @@ RTL = [
     "packer/um_msg_packer.sv",
 ]
 SOURCES = [
+    "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_msg_packer_checker.sv",
     "dv/tests/unit/packer/um_msg_packer_tb.sv",
 ]

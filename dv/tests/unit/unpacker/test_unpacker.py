@@ -667,6 +667,7 @@ RTL = [
     "unpacker/um_msg_unpacker.sv",
 ]
 SOURCES = [
+    "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_msg_unpacker_checker.sv",
     "dv/tests/unit/unpacker/um_msg_unpacker_tb.sv",
 ]

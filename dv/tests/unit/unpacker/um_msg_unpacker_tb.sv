@@ -25,7 +25,7 @@ module um_msg_unpacker_tb
     input  logic                                        rx_lc_valid,
     input  logic [                                31:0] rx_lc_link_ctrl,
     // Alarm and link
-    output logic [                                 4:0] fatal,
+    output logic [            $bits(fatal_cause_t)-1:0] fatal,
     input  logic                                        session_end
 );
 
