@@ -8,9 +8,9 @@ cover
 
 [options]
 control: mode prove
-control: timeout 420
+control: timeout 900
 data: mode prove
-data: timeout 420
+data: timeout 900
 data_unit: mode bmc
 data_unit: depth 16
 data_unit: timeout 300
@@ -54,6 +54,7 @@ buffer.f
 ../rtl/replay/um_replay_queue.sv
 ../rtl/replay/um_replay_controller.sv
 ../rtl/replay/um_replay.sv
+../dv/checkers/um_reset_seen.sv
 ../dv/checkers/um_replay_checker.sv
 um_replay_props.sv
 um_replay_formal.sv

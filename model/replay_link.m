@@ -800,6 +800,8 @@ ruleset s : side_t do
     end;
     if link[s].session = link[s].far_sess then
       link[s].state := CHECK;
+      -- forget the far state on entering check
+      undefine link[s].far_state;
     end;
   end;
 

@@ -11,7 +11,11 @@ run() {
   name=$1
   src=$2
   shift 2
-  sed "$@" "$src" > "$build/$name.m"
+  if ! sed "$@" "$src" > "$build/$name.m" || ! [ -s "$build/$name.m" ]; then
+    echo "$name: model source missing or empty"
+    status=1
+    return
+  fi
   if [ "$*" != "-e " ] && cmp -s "$src" "$build/$name.m"; then
     echo "$name: constants not set"
     status=1
@@ -43,4 +47,12 @@ run session "$top/model/replay_link.m" \
   -e 's/^  LOSS        : false;/  LOSS        : true;/' \
   -e 's/^  MESSAGES    : 3;/  MESSAGES    : 2;/'
 run pipeline "$top/model/replay_pipeline.m" -e ''
+run port_flush_in "$top/model/port_flush.m" -e ''
+run port_flush_out "$top/model/port_flush.m" \
+  -e 's/^  INGRESS      : true;/  INGRESS      : false;/'
+run port_flush_late_in "$top/model/port_flush.m" \
+  -e 's/^  LATE_CLOCK   : false;/  LATE_CLOCK   : true; /'
+run port_flush_late_out "$top/model/port_flush.m" \
+  -e 's/^  INGRESS      : true;/  INGRESS      : false;/' \
+  -e 's/^  LATE_CLOCK   : false;/  LATE_CLOCK   : true; /'
 exit $status

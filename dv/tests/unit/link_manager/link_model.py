@@ -16,6 +16,7 @@ DISABLED, LOCK, EXCHANGE, CHECK, UP, RETRAIN, FAILED = range(7)
 STATE_NAMES = ["disabled", "lock", "exchange", "check", "up", "retrain", "failed"]
 USABLE_STATES = (EXCHANGE, CHECK, UP)
 GONE_STATES = (DISABLED, LOCK, EXCHANGE, RETRAIN, FAILED)
+CHECK_ENDING_STATES = (DISABLED, LOCK, RETRAIN, FAILED)
 
 WIDTH_NONE, WIDTH_X1, WIDTH_X2, WIDTH_X4 = range(4)
 LANES_IN_WIDTH = {WIDTH_NONE: 0, WIDTH_X1: 1, WIDTH_X2: 2, WIDTH_X4: 4}
@@ -110,6 +111,7 @@ class FarEnd:
         self.hold_empty = True
         self.hold_session_end = False
         self.previous = None
+        self.previous_status = None
         self.exchange = None
         self.far_state = None
         self.far_ready = None
@@ -118,6 +120,8 @@ class FarEnd:
         self.link_ups = 0
         self.session_ends = 0
         self.history = []
+        self.debug = []
+        self.now_debug = 0
 
     # Outputs
     def tx_enable(self):
@@ -145,6 +149,16 @@ class FarEnd:
 
     # Inputs
     def take_block(self, block):
+        # State and ready come from any two consecutive blocks
+        previous_status = self.previous_status
+        self.previous_status = block
+        if previous_status is not None:
+            if previous_status.state == block.state:
+                self.far_state = block.state
+            if previous_status.ready == block.ready:
+                self.far_ready = block.ready
+
+        # Lane mask, session and E only from blocks in exchange, check or up
         usable = self.state == UP or block.state in USABLE_STATES
         if not usable:
             self.previous = None
@@ -153,10 +167,6 @@ class FarEnd:
         self.previous = block
         if previous is None:
             return
-        if previous.state == block.state:
-            self.far_state = block.state
-        if previous.ready == block.ready:
-            self.far_ready = block.ready
         if (previous.lane_good, previous.session, previous.expected_seq) == (
             block.lane_good,
             block.session,
@@ -164,15 +174,20 @@ class FarEnd:
         ):
             self.exchange = (block.lane_good, block.session, block.expected_seq)
 
+    def clear_status(self):
+        self.previous_status = None
+        self.far_state = None
+        self.far_ready = None
+
     def clear_far(self):
         self.previous = None
         self.exchange = None
-        self.far_state = None
-        self.far_ready = None
+        self.clear_status()
 
     def enter(self, state):
         if state != self.state:
             self.history.append(state)
+            self.debug.append((self.now_debug, STATE_NAMES[state], self.far_state, self.lane_good))
         if state == LOCK:
             self.clear_far()
             self.frozen = 0
@@ -184,6 +199,7 @@ class FarEnd:
             self.passed = 0
             self.pass_count = 0
         if state == CHECK:
+            self.clear_status()
             self.pass_count = 0
             self.passed = 0
         if state == UP:
@@ -198,6 +214,7 @@ class FarEnd:
         """One cycle: lane_good by logical lane, flit kind received this cycle."""
         self.lane_good = lane_good
         self.timer += 1
+        self.now_debug += 1
         if not self.enable:
             if self.state != DISABLED:
                 self.enter(DISABLED)
@@ -234,7 +251,11 @@ class FarEnd:
                         self.far_expected = far_expected
                         self.enter(CHECK)
         elif state == CHECK:
-            if lane_set(self.rx_lanes) & ~lane_good or self.timer >= self.train_timeout:
+            if (
+                lane_set(self.rx_lanes) & ~lane_good
+                or self.timer >= self.train_timeout
+                or self.far_state in CHECK_ENDING_STATES
+            ):
                 self.enter(LOCK)
             elif flit == "traffic":
                 self.confirmed = 1
