@@ -13,6 +13,7 @@ JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ "$$n" -lt 2 ] && n=2; echo 
 BUILD := build
 SYN_REUSE ?= 0
 GATE_NETLIST ?= $(BUILD)/syn/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
+GATE_JOBS ?= 3
 WAIVERS := syn/lint_waivers.vlt
 SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 SRAM_MODELS := \
@@ -126,8 +127,8 @@ synth:
 gate:
 	@$(call require_tools,verilator yosys $(PYTHON))
 	@$(call require_files,$(GATE_NETLIST) syn/gate_sim/test_gate.py dv/tb/um_loop_tb.sv $(SRAM_MODELS))
-	UM_GATE_NETLIST=$(GATE_NETLIST) UM_GATE_BUILD=$(CURDIR)/$(BUILD)/gate PDK_ROOT=$(PDK_ROOT) \
-	  timeout 10800 $(PYTHON) -m pytest -p no:cacheprovider -s syn/gate_sim/test_gate.py
+	UM_GATE_NETLIST=$(GATE_NETLIST) UM_GATE_BUILD=$(CURDIR)/$(BUILD)/gate UM_GATE_JOBS=$(GATE_JOBS) \
+	  PDK_ROOT=$(PDK_ROOT) TMPDIR=/tmp timeout 3600 $(PYTHON) -m pytest -p no:cacheprovider -s syn/gate_sim/test_gate.py
 
 pnr:
 	@$(call require_tools,yosys openroad)

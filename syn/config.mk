@@ -61,7 +61,7 @@ export HOLD_SLACK_MARGIN = 0.2
 # The whole design is far past the 40,000 cells that route in a session, so
 # make pnr lays out one unit at a time (UM_UNIT) from the hierarchical netlist
 # of make synth, with this configuration and the same SDC for every unit. The
-# die for the whole design (no UM_UNIT) has not been run.
+# whole design (no UM_UNIT) goes through global placement only.
 UM_UNIT ?=
 ifneq ($(UM_UNIT),)
   export DESIGN_NAME = $(UM_UNIT)
@@ -99,8 +99,22 @@ else ifeq ($(UM_UNIT),um_msg_unpacker)
   export DIE_AREA = 0 0 2700 2700
   export CORE_AREA = 20 20 2680 2680
 else ifeq ($(UM_UNIT),)
-  export DIE_AREA = 0 0 4400 3400
-  export CORE_AREA = 20 20 4380 3380
+  # About 4.8 mm2 of cells once the synthesis buffers are removed (5.1 mm2
+  # after placement) and 3.15 mm2 of macros. The cells take about 40% of the
+  # core beside the macros, which leaves room under the 0.60 placement
+  # density for the buffers that timing-driven placement adds.
+  export DIE_AREA = 0 0 4400 3800
+  export CORE_AREA = 20 20 4380 3780
+  export UM_MACRO_GROUPS = u_replay 80 u_hold_buffer 60 u_msg_unpacker 60
+  # The floorplan step would otherwise repair setup on the unplaced netlist
+  # with wire-load delays. Thousands of endpoints fail there by several ns,
+  # and every repair pass retimes about 400,000 cells, which takes hours. We
+  # only remove the synthesis buffers, as global placement does anyway, and
+  # leave the buffering to timing-driven placement.
+  export REMOVE_ABC_BUFFERS = 1
+  # The whole instance is not routed, so placement skips the routability
+  # passes, which re-run the placement from a snapshot several times.
+  export GPL_ROUTABILITY_DRIVEN = 0
 else
   export CORE_UTILIZATION = 40
   export CORE_ASPECT_RATIO = 1

@@ -24,6 +24,69 @@ done
 [ -f "$filelist" ] || fail "$filelist not found"
 mkdir -p "$build" "$syn_build"
 
+sram_lib=$pdk_root/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+cell_lib=$flow_home/platforms/ihp-sg13g2/lib
+slow_libs="$cell_lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+fast_libs="$cell_lib/sg13g2_stdcell_fast_1p32V_m40C.lib"
+for macro in RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist; do
+  slow_libs+=" $sram_lib/${macro}_slow_1p08V_125C.lib"
+  fast_libs+=" $sram_lib/${macro}_fast_1p32V_m55C.lib"
+done
+
+# Whole instance
+# UM_PNR_UNITS=um_link takes the whole instance with its macros through
+# floorplan and global placement only. It starts from the database of make
+# synth, which the flow is told never to remake, so nothing is synthesized
+# again here. That database must be newer than the sources, but config.mk is
+# not compared because its layout settings change without a new netlist.
+if [ "$units" = um_link ]; then
+  work=$build/um_link
+  dirs=ihp-sg13g2/um_link/base
+  results=$work/results/$dirs
+  synth_results=$syn_build/results/$dirs
+  for file in 1_synth.odb 1_synth.sdc; do
+    [ -f "$synth_results/$file" ] || fail "no $file in $synth_results, run make synth first"
+  done
+  sources=("$filelist" "$root/syn/canonicalize.tcl" "$root/syn/constraint.sdc")
+  while read -r source; do
+    sources+=("$(realpath -m "$(dirname "$filelist")/$source")")
+  done < <(awk '!/^[[:space:]]*($|\/\/|#)/ {print $1}' "$filelist")
+  for source in "${sources[@]}"; do
+    [ "$source" -ot "$synth_results/1_synth.odb" ] \
+      || fail "$synth_results/1_synth.odb is older than $source, run make synth first"
+  done
+
+  # A new netlist starts the layout from scratch
+  if ! cmp -s "$synth_results/1_synth.odb" "$results/1_synth.odb"; then
+    rm -rf "$work"
+  fi
+  mkdir -p "$results"
+  cp -p "$synth_results"/1_synth.{odb,sdc} "$results/"
+  rm -f "$work/pnr_report.txt"
+
+  echo "pnr: um_link to global placement, log $work/flow.log"
+  timeout 21600 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    UM_FILELIST="$filelist" WORK_HOME="$work" -o "$results/1_synth.odb" \
+    -o "$results/1_synth.sdc" "$results/3_3_place_gp.odb" >"$work/flow.log" 2>&1 \
+    || { tail -30 "$work/flow.log" >&2; fail "layout flow failed, see $work/flow.log"; }
+  if ls "$work/logs/$dirs"/1_* >/dev/null 2>&1; then
+    fail "the flow ran synthesis again, see $work/flow.log"
+  fi
+  for log in "$work/logs/$dirs"/[23]_*.log; do
+    echo "pnr: $(basename "$log" .log) $(grep -h '^Elapsed time' "$log")"
+  done
+
+  UM_STAGE=place UM_RESULTS=$results UM_SDC=$results/2_floorplan.sdc \
+    UM_SET_RC=$flow_home/platforms/ihp-sg13g2/setRC.tcl UM_SLOW_LIBS=$slow_libs \
+    UM_FAST_LIBS=$fast_libs UM_PNR_REPORT=$work/pnr_report.txt \
+    timeout 3600 openroad -no_splash -exit "$root/syn/pnr_check.tcl" >"$work/check.log" 2>&1 \
+    || fail "checks failed to run, see $work/check.log"
+  grep -q '^PLACE ' "$work/pnr_report.txt" || fail "no verdict in $work/pnr_report.txt"
+  cat "$work/pnr_report.txt"
+  grep -q '^PLACE PASS' "$work/pnr_report.txt"
+  exit
+fi
+
 # Synthesis is shared with make synth, so an up-to-date netlist is reused
 echo "pnr: synthesis in $syn_build, log $build/synth.log"
 timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
@@ -34,15 +97,6 @@ timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
 # Every unit starts from this copy, so a new synthesis during the run does not mix versions
 netlist=$build/um_link_netlist.v
 cp -p "$syn_build/results/ihp-sg13g2/um_link/base/1_2_yosys.v" "$netlist"
-
-sram_lib=$pdk_root/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-cell_lib=$flow_home/platforms/ihp-sg13g2/lib
-slow_libs="$cell_lib/sg13g2_stdcell_slow_1p08V_125C.lib"
-fast_libs="$cell_lib/sg13g2_stdcell_fast_1p32V_m40C.lib"
-for macro in RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist; do
-  slow_libs+=" $sram_lib/${macro}_slow_1p08V_125C.lib"
-  fast_libs+=" $sram_lib/${macro}_fast_1p32V_m55C.lib"
-done
 
 # One unit from floorplan to final report, then its checks
 lay_out_unit() {
