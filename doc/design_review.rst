@@ -5,7 +5,8 @@ The plan was reviewed before design work started, by reviewers who had not writt
 worked concrete cases through it. A second review of the plan followed. Each row below is a
 fault that the reviewers could show with a failing case, what was changed, and the test or run
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
-built design, and are kept here in the same form. A row whose test is listed as a known issue in
+built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
+into registers on copies of the design, and rows 28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -148,8 +149,149 @@ built design, and are kept here in the same form. A row whose test is listed as 
      - ``make perf``, top ``pair_ber_1e4``
    * - 19
      - Two agreeing forged parameter blocks make the sides check at different widths. The wider
-       side's extra lanes relock only about 5 cycles inside the lock limit of four block
-       periods, and had they missed it the link would come up at x2 until the next retrain.
+       side's extra lanes relock 1 to 2 cycles inside the lock limit of four block periods when
+       both sides leave reset together. With lane 3 from A to B two cycles late the relock
+       misses the limit and the link comes up at x2 until the next retrain.
      - low
-     - None. The specification describes the recovery (Lane sets that differ).
-     - top ``param_two_forged_blocks``
+     - None. The specification describes the recovery (Lane sets that differ), and the test
+       accepts either width on which both sides agree.
+     - top ``param_two_forged_blocks``, ``param_two_forged_blocks_lane3_late`` (x2, then x4
+       after ``CTRL.RETRAIN``)
+   * - 20
+     - The sequencer's output buffer read pointer is upset by one. Every later slot starts on a
+       beat that is not a first beat, and after a retrain the owed count has wrapped, so no
+       flit is ever sent again.
+     - high
+     - The lanes start a slot only on a first beat and send filler after a missing beat. The
+       sequencer resynchronizes its owed count at each first beat, checks its buffer pointers
+       and flushes on every retrain.
+     - ``test_tx_upset``, ``test_lanes_upset``
+   * - 21
+     - An upset of ``N`` or ``A`` makes ``N - A`` larger than 64. The full flag compared for
+       equality never rises, and new flits overwrite slots not yet acknowledged.
+     - high
+     - Full at or above the depth, and the broken window is counted once as a protocol error.
+     - ``test_window_upset``
+   * - 22
+     - A bit of a retry slot flips in the RAM. The replay runs through the CRC pipeline again,
+       so the far end receives the flipped bit under a good CRC and delivers it.
+     - high
+     - None yet (known issue). Keeping the first CRC with the slot turns the fault into a
+       replay loop, which then needs a fatal cause of its own.
+     - ``test_retry_integrity`` (expected to fail)
+   * - 23
+     - ``phy_tx_idle`` comes from a flop with a synchronous reset, so it is low in the first
+       cycle of reset and from power-on, against the rule for ports in reset.
+     - medium
+     - The lane outputs are gated with ``rst_n`` like the other ports.
+     - ``test_lanes_upset[idle_in_first_reset_cycle]``
+   * - 24
+     - The FEC decoder's write count is offset by one beat. Every later flit is decoded across
+       two flits and judged bad until ``rst_n``.
+     - high
+     - The count restarts at the aligner's last mark, and a flit whose count disagrees with the
+       marks is reported uncorrectable, so it is replayed.
+     - ``test_fec_decoder_upset``
+   * - 25
+     - The decoder's read half flips, so verdicts pair with the beats of other flits.
+     - high
+     - The read side steers back from the ready flags. The window in which both halves are ready
+       stays open (known issue).
+     - ``test_fec_decoder_upset[read_half_*]``
+   * - 26
+     - A lane lock lands in its spare state code, which acts as locked while ``locked`` stays
+       low, so the link runs at x2 until signal detect drops.
+     - medium
+     - The spare code returns to search.
+     - ``test_lane_lock_upset``
+   * - 27
+     - ``slot_valid`` of a held flit is cleared. The gap fills, ``E`` passes the flit and it is
+       acknowledged and freed at the transmitter, while the hold buffer waits for it forever.
+     - high
+     - The receive checker compares its window and held flits with the hold buffer every cycle
+       and raises the fatal cause ``RECEIVE_STATE``.
+     - ``test_rx_state_upset``
+   * - 28
+     - The APB read data, ``pslverr`` and ``pready`` ran combinationally from ``apb_paddr`` to the
+       output ports, which leaves 2.5 ns between the port budgets. The registers unit's layout
+       failed on ``apb_prdata[1..4]`` by -0.33 to -0.56 ns during global-route repair.
+     - high
+     - One wait state on every access, with the response registered and gated only by
+       ``rst_n``. The counter clear was moved after the adder.
+     - ``test_registers`` (``back_to_back``, ``first_access_after_reset``), ``make synth`` (no
+       path from an APB input to an output), ``make pnr`` of the registers unit
+   * - 29
+     - ``rst_n`` is an ordinary input with the 5.0 ns input delay and drove all eleven units
+       directly. Placed as a whole instance, slow-corner setup failed by up to -3.598 ns at 1,496
+       endpoints that start at ``rst_n``, 1,342 of them in the replay unit.
+     - high
+     - ``rst_n`` is registered once at the top and once per unit, so each unit's reset net starts
+       at a flop. The ports are closed with ``rst_n`` and its registered copy, and the block leaves
+       reset two cycles after ``rst_n`` rises.
+     - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
+       (``reset_tree_random``). The whole-instance placement has not been repeated
+
+Independent message-port clocks
+-------------------------------
+
+The plan for independent message-port clocks (:doc:`port_clocks`) was reviewed in the same way
+before any of it was built. The tests named below are planned, not written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - An output port is reset in mid-message and a core reset follows before the message's
+       last beat reaches the port. The drop never ends, so the first message of the next
+       session is dropped in its place, or the cut message is never counted. On the input side
+       a port reset during the drain owed after a core reset discards the source's first new
+       message.
+     - high
+     - An output port reset counts the cut message at once and a flush ends any drop in
+       progress. The input drain starts when the flush is done, and a port reset ends it.
+     - planned: ``m_axis_port_reset_then_core_reset``,
+       ``s_axis_core_reset_then_port_reset_before_drain``
+   * - P2
+     - A port clock starts only after ``rst_n`` rises. The core takes a power-on acknowledge as
+       real and reads through a power-on write pointer.
+     - high
+     - Two-bit Gray flush phases with a start flag, a minimum reset length on ``rst_n`` and on
+       each port reset, and a port that holds its crossing logic while its reset is low.
+     - ``make model`` runs ``port_flush_late_in`` and ``port_flush_late_out``, planned
+       power-on run with a late port clock
+   * - P3
+     - After a core reset the core compares the port's drop count, which the core reset does not
+       clear, with its own zeroed copy and counts drops that did not happen.
+     - medium
+     - The port zeroes its count in every flush cycle and the core ignores the count while a
+       flush is pending.
+     - ``make model`` ``port_flush_out``, planned core reset alone with ``EGRESS_DROPS`` nonzero
+   * - P4
+     - Four ports at 40 MHz with 512-byte messages. The crossing round trip delays the later
+       beats, so a message takes 19 to 23 core cycles against the 17.7 the link needs.
+     - medium
+     - The throughput target is claimed from 60 MHz with 8-entry FIFOs.
+     - planned: ratios run at 60, 80 and 160 MHz
+   * - P5
+     - ``m_axisN_tvalid`` comes straight from a flop, so a sink that holds ``tready`` high
+       takes a beat in the first cycle of its port reset.
+     - low
+     - ``tvalid`` and ``tready`` are gated with their port reset, which gets a 20% input delay.
+     - planned: each port reset alone with ``tready`` held high
+   * - P6
+     - The 60 MHz claim fails when one class carries most of the bytes (40% of the bytes at
+       68-byte messages needs 0.508 beats per core cycle at 40 MHz).
+     - low
+     - The plan states the share each class may have at each port clock.
+     - planned: ratios run with a 40/20/20/20 mix
+   * - P7
+     - A message already aborted at ingress and then cut by a port reset is counted twice.
+     - low
+     - Each message is counted at most once.
+     - planned: resets-that-overlap run

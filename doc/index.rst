@@ -10,3 +10,4 @@ Umangite-LL
    design_review
    verification
    known_issues
+   port_clocks

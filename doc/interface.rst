@@ -43,9 +43,11 @@ Port                       Dir    Width    Meaning
 ``irq``                    out    1        level interrupt, high while an enabled cause is set
 =========================  =====  =======  ===================================================
 
-While ``rst_n`` is low, ``s_axisN_tready``, ``m_axisN_tvalid``, ``apb_pready`` and ``irq`` are
-low, ``phy_tx_idle`` is high on every lane and ``phy_tx_data`` is zero. The first cycle after
-``rst_n`` rises is an ordinary cycle.
+While ``rst_n`` is low, and for the first two cycles after it rises, ``s_axisN_tready``,
+``m_axisN_tvalid``, ``apb_pready`` and ``irq`` are low, ``phy_tx_idle`` is high on every lane and
+``phy_tx_data`` is zero. The block leaves reset two cycles after ``rst_n`` rises, so the third
+cycle is the first ordinary one, and a transfer offered in the first cycle waits until then. A
+``rst_n`` pulse that is low at one rising edge of ``clk`` resets the whole block.
 
 Message inputs
 ~~~~~~~~~~~~~~
@@ -88,10 +90,18 @@ testbench checks this bound).
 Registers
 ---------
 
-The APB slave has no wait states: ``apb_pready`` is high in every access phase while out of
-reset. An access to an address not listed below reads zero, has no effect and sets
-``apb_pslverr``. A write to a read-only register is ignored without an error. Writes honour
-``apb_pstrb`` byte by byte. Reserved bits read as zero.
+The APB slave inserts exactly one wait state in every access, read or write. In the first
+cycle of the access phase ``apb_pready`` is low. The address is decoded in that cycle, so a read
+samples its register there and a write takes effect at the end of it. In the second cycle
+``apb_pready`` is high with ``apb_prdata`` and ``apb_pslverr`` valid, and the transfer completes.
+While ``apb_pready`` is low, ``apb_prdata`` and ``apb_pslverr`` are zero, and ``apb_prdata`` is
+zero in a write. A transfer may follow the previous one with no idle cycle between them. The
+response comes from flops, so no output depends combinationally on an APB input. Where the table
+of requests that meet below speaks of the cycle of an access, it means its first access cycle.
+
+An access to an address not listed below reads zero, has no effect and sets ``apb_pslverr``. A
+write to a read-only register is ignored without an error. Writes honour ``apb_pstrb`` byte by
+byte. Reserved bits read as zero.
 
 Access types: RO read-only, RW read-write, W1C write one to clear, W1P write one for a one-cycle
 pulse (reads zero), RC read-only counter cleared by any write.
@@ -111,7 +121,8 @@ Offset   Register               Access  Reset       Fields
 0x014    IRQ_STATUS             W1C     0x00000000  one bit per interrupt cause
 0x018    IRQ_ENABLE             RW      0x00000000  one bit per interrupt cause
 0x01C    FATAL_CAUSE            RO      0x00000000  0 BAD_LENGTH, 1 MALFORMED, 2 NO_MESSAGE,
-                                                    3 BEYOND_CREDIT, 4 CREDIT_OVERFLOW
+                                                    3 BEYOND_CREDIT, 4 CREDIT_OVERFLOW,
+                                                    5 RECEIVE_STATE
 0x020    REPLAY_TIMER           RW      0x02000400  15:0 REPLAY, 31:16 NAK (cycles)
 0x024    ROUND_TRIP             RW      0x130340A0  9:0 X4, 19:10 X2, 29:20 X1 (cycles)
 0x028    LIMITS                 RW      0x00100448  3:0 ESCALATE, 7:4 LOCK_MISS, 11:8 CHECK_PASS,
@@ -165,7 +176,7 @@ i    Name                Counts
 10   REPLAY_TIMEOUTS     replay timer expiries
 11   ESCALATIONS         retrains asked for by the replay count
 12   IGNORED             ACKs and NAKs ignored as outside the window
-13   PROTOCOL_ERRORS     ACKs of N and reserved flit types
+13   PROTOCOL_ERRORS     ACKs of N, reserved flit types and a transmit window above 64
 14   INGRESS_DROPS       messages dropped at ingress, and messages discarded at a session end
 15   INGRESS_ABORTS      messages aborted at ingress
 16   RETRY_DISCARDED     retry-buffer flits discarded at a session end

@@ -2,11 +2,67 @@ Known issues
 ============
 
 Each line below is a missed figure, a check that is weaker than the plan asks, a test that fails
-and is kept as a known issue, or a feature not built yet. Work may land with them, but a release
-has all its features and no known data corruption or hang.
+and is kept as a known issue, a weakness found by probing, or a feature not built yet. Work may
+land with them, but a release has all its features and no known data corruption or hang, so
+release 1.0 is not made and ``VERSION`` reads 0.9. The upsets that can corrupt data or stop the
+link (below) and the training cycle of ``test_link_manager_narrow_masks`` are what stand in the
+way, besides the layouts.
 
-Figures
--------
+Upsets
+------
+
+A reading of the RTL for tape-out forced single registers on copies of the design. The faults it
+showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window and
+the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - A bit flipped in a retry buffer slot is replayed under a good CRC and delivered
+       (``test_retry_integrity``, expected to fail).
+     - The replay runs the stored data through the CRC pipeline again, and the RAM keeps no
+       check bits. Keeping the first transmission's CRC in the slot (bytes 242 to 249 of beat 7
+       are zero in the RAM today) would make the far end reject the flit, but the slot would
+       then be replayed and rejected again across retrains, so it also needs a fatal cause or a
+       limit on retrains without progress.
+   * - Data after the receiver's CRC check is not protected. An upset in the FEC decoder's flit
+       buffer or its result and header registers, the hold buffer RAM, its output queue and
+       slot directory, or the receive message buffer can reach a message port, and a header
+       upset files a good flit under a wrong number.
+     - The CRC is checked on the decoder's output before the data is stored. An end-to-end
+       check at release or parity in the RAMs changes the architecture and has not been
+       designed.
+   * - If the FEC decoder's read half flips while both halves of its flit buffer are ready
+       (about a quarter of the time at x4), two flits swap beats under good verdicts. Upsets of
+       ``read_beat`` in mid-read, ``partial_half``, ``located_half`` or ``half_ready`` do the
+       same.
+     - The read side steers back only when one half is ready.
+   * - An upset of the hold buffer's output queue count or pointers misframes every later release
+       until ``rst_n``. An upset of its ``release_beat`` or of the checker's ``stream_active`` or
+       ``stream_write`` misframes one release.
+     - A session end does not reset these registers. The receive state check catches the slot
+       errors but not the data.
+   * - An upset of the ACK number in the receive checker's link-control select acknowledges
+       flits that were never received. The far end frees them and ignores later NAKs, and the
+       link loops through retrains until software restarts it, with no cause that names it.
+     - No check compares the ACK sent with ``E``.
+   * - An upset of ``N`` blocks new flits until ``CTRL.RESTART``. It is counted as a protocol
+       error but raises no fatal cause.
+     - The window check counts the broken window once and holds the buffer full.
+   * - Credit counters are running sums with no resynchronization. An upset that lowers
+       ``rows_available`` loses that credit for the session, and one that raises it or a grant
+       counter ends in a fatal credit error at the far end.
+     - Credits are sent as steps, not as absolute values.
+   * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
+       good, and with all four lanes marked the link stays in lock. Configuration registers
+       have no protection (``CTRL.ENABLE`` upset takes the link down, with ``IRQ_LINK_DOWN``).
+     - Both follow the specification. Neither has been changed for upsets.
+
+Figures and physical design
+---------------------------
 
 .. list-table::
    :header-rows: 1
@@ -25,53 +81,59 @@ Figures
    * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
        and a go-back, with a release latency of about 394 cycles. ``make perf`` measured 1 and 4
        go-backs against 305 and 294 selective replays.
-     - The NAK retry timer (512 cycles by default) and the recently-replayed window are longer
-       than the 256 cycles that the hold buffer covers at full x4 load. The behaviour follows the
-       specification and the 95% target is met. A shorter re-NAK under a filling hold buffer
-       has not been designed.
-   * - ``make synth`` has not been run to its end on this version. Its last full run was on the
-       design before the packer's port registers and the unpacker and hold-buffer area cuts:
-       398,160 cells (162,572 synthesis buffers), 46,016 flops, 9.13 mm2 with 32 macros, worst
-       setup slack +0.363 ns at the slow corner without wire delay, no failing endpoint, reset
-       check passed (``make synth SYN_REUSE=1`` on that netlist).
-     - The flow's Yosys step on this version was stopped after 66 minutes, unfinished, while the
-       machine ran at a load of 15 to 60 on 8 cores. The changed units were synthesized alone
-       with the flow's settings instead, which is no make target: the packer went from a worst
-       register-to-register slack of +2.33 to +4.05 ns and from +0.32 to +7.30 ns on
-       ``s_tkeep`` (6,981 to 8,207 flops, area +6.3%), and the unpacker from 126,284 to 66,095
-       cells, 12,838 to 10,099 flops and 3.32 to 2.79 mm2 with its macros (now 17), worst slack
-       +2.10 ns. Plain Yosys gives the hold buffer 5,317 to 5,225 flops and the aligner 5,644 to
-       5,388.
-   * - The worst unit-to-unit path of the last full netlist runs from the ``LIMITS`` register in
-       the registers unit into the packer's ingress, +1.751 ns of slack in the whole netlist
-       with 55 cells on the packer side. That side probably exceeds the packer's share under the
-       40% port budget of a unit laid out alone.
-     - The packer now registers its pause time-out limit, which should cut this path, but no
-       full netlist of this version has been timed.
-   * - ``make pnr`` has routed two units to the end, the link manager and the sequencer (no DRC
-       violation, setup and hold slack positive at the slow and fast corners). The sequencer was
-       laid out from the netlist of the design before this version's changes. Its RTL has
-       changed since in parameter names and in the width of the statistics events it drives
-       (four more lane bits, which it leaves at zero). On that netlist the hold buffer reached detailed
-       routing with -0.020 ns of setup slack at the slow corner after global-route repair. The retry buffer's global route had
-       not cleared its overflow after 21 of 30 extra iterations in two hours (its second
-       attempt). The packer, unpacker, aligner, FEC decoder, receive checker, lane units and
-       registers have not been laid out, and the whole instance did not get through floorplan.
-     - The layouts ran three at a time beside the design work on one 8-core machine and were
-       ended with the session. A run on an idle machine, one unit at a time and starting with
-       the retry buffer, is the next step.
-   * - ``make gate`` has not run to an answer. Verilator had not finished building the
-       398,160-cell netlist after 65 CPU minutes on a loaded machine, and Icarus with the vendor
-       cell models runs it at about two cycles a second against the 6,851 cycles the test needs.
-     - A flat netlist written by Yosys is the next thing to try.
-   * - The block is still large. The hold buffer keeps a 3,968-bit directory and count store per
-       slot that reading beat 7 first would remove (about 3,600 flops). The unpacker's write
-       queue (1,617 bits), the sequencer's output buffer (2,088 bits), the unpacker's beat FIFO
-       (1,028 bits) and the aligner's two word registers (256 bits each) are the other arrays
-       not named in the plan.
+     - The hold buffer covers 256 cycles at full x4 load. A re-NAK would have to leave within
+       about 120 cycles of the first NAK to bring the replay back in time, but the first replay
+       itself takes about 137 cycles, so no NAK retry timer avoids the go-back at this buffer
+       size. The behaviour follows the specification and the 95% target is met.
+   * - ``make synth`` was last run to its end on this version without the top-level reset tree
+       (14 flops): 375,893 cells (150,282 of them synthesis buffers), 44,331 flops and 8.84 mm2
+       with 33 macros, worst setup slack +1.346 ns at the slow corner without wire delay, no
+       failing endpoint, no path from an APB input to an output, reset check passed. The run of
+       the final version stopped at the script's 50-minute limit for the flow's Yosys step.
+     - The machine ran a CI check and three layouts beside it. The reset tree adds 14 flops at the
+       top and moves every unit's reset behind a flop, so it can only remove paths that start at
+       ``rst_n``. A path from the link manager's state through the sequencer, the lane units and
+       the top into the registers' counters crosses four units (+7.137 ns without wire delay),
+       which unit-by-unit layout does not see.
+   * - ``make pnr`` routes two units to the end with every check passing: the link manager on
+       this version and the sequencer on an earlier netlist. The registers unit failed its first
+       attempt on the APB read path and was laid out again after the wait state
+       (its second attempt had no setup violation after clock tree synthesis and 6,533 router
+       violations after the first detailed-routing pass when the session ended). The packer and unpacker passed global route with -0.005 ns (one output
+       bit, ``flit_out.data[112]``) and +0.005 ns of setup slack and hold met, and the lane units
+       had 7,405 router violations 30% into the first detailed-routing pass after 75 minutes. The
+       hold buffer reached detailed routing at -0.020 ns on an earlier netlist. The retry
+       buffer's global route did not clear its overflow in two attempts (known from the previous
+       version and not tried again). The aligner, FEC decoder and receive checker have not been
+       laid out.
+     - The layouts ran beside a CI check, two synthesis runs and the design work on one 8-core
+       machine, at a load of 10 to 30, and every run still open was ended with the session. The
+       lane and register units place every pin on two edges of a small die (579 um for the lane
+       units), which is the likely cause of their router violations. The packer's one output path is at the edge of its port budget.
+   * - ``make pnr UM_PNR_UNITS=um_link`` places the whole instance and its 33 macros through
+       global placement only (die 4400 x 3800 um, 311,719 cells, 50.5% utilization). Its placed
+       timing failed setup at the slow corner by up to -3.598 ns at 1,528 endpoints, 1,496 of
+       them starting at ``rst_n`` and 32 on the APB read path, and failed hold at SRAM inputs
+       (-0.261 ns at 633 endpoints at the fast corner), since the flow repairs hold only after
+       the clock tree.
+     - The reset tree and the APB wait state, which remove both groups of setup paths, came
+       after that run, and it has not been repeated. Clock tree, detailed placement and routing
+       of the whole instance are not run.
+   * - The port gates that close every output while ``rst_n`` is low leave a path from ``rst_n``
+       through one gate to about 270 output bits (256 of them ``phy_tx_data``), with 2.5 ns
+       inside the block under the port budgets. A unit laid out alone still takes ``rst_n`` as
+       an input with the full port input delay.
+     - The reset tree sits at the top level. Neither path has been timed after placement.
+   * - For two cycles after ``rst_n`` falls the units keep running while the ports are closed,
+       so an APB write whose ``pready`` the master never sees can still take effect.
+     - Every unit is reset at the same edge two cycles later, so nothing of it remains. The
+       handshake inputs are not gated, to keep logic off the input paths.
+   * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
+       beat 7 first would remove. The unpacker's egress store (4,160 bits), staging (1,920 bits),
+       write queue (1,617 bits) and beat FIFO (1,028 bits), the sequencer's output buffer
+       (2,088 bits) and the retry buffer's ring and write buffer (1,536 and 1,024 bits) are the
+       other arrays over 1,000 bits not named in the plan.
      - Each needs a change of timing and its proofs or tests, which did not fit in this version.
-   * - Release 1.0 is not made, and ``VERSION`` reads 0.9.
-     - Layout closure, the full synthesis of this version and the gate-level test are open.
 
 Checks
 ------
@@ -82,13 +144,29 @@ Checks
 
    * - Item
      - Reason
+   * - ``test_link_manager_narrow_masks`` (expected to fail) covers ``reversed_lanes``,
+       ``widths_differ``, ``retrain_triggers``, ``degrade`` and ``random_disturbances`` with a far
+       end that leaves check on two lock blocks, as the specification says. With receive masks of
+       different widths the two sides cycle through lock, exchange and check without coming up.
+     - One side enters check at the narrower width while the other is still in exchange. Its idled
+       lanes drop at once (signal detect low) and return the other side to lock, and each side
+       then leaves check on the other's lock blocks. With idle lanes kept locked for four missed
+       blocks the cases come up. The top-level pair, whose channel keeps signal detect, does not
+       show it. Neither the design nor the specification has been changed yet.
+   * - The top-level testbenches start the 14 flops of the reset tree at zero.
+     - A random start can take one unit out of reset for a cycle while ``rst_n`` is still low and
+       its neighbours hold random state. The ports stay closed and every unit is reset two
+       cycles later, but that unit's bound checker fires. The checkers should instead require a
+       reset that came through the top-level ``rst_n``.
    * - Mutant M001 (a forced ``patch`` in the packer arbiter) is waived as equivalent by
        argument. ``make equiv`` runs a SymbiYosys miter of the arbiter as built against the
-       mutated copy, and its only run ended undecided at its time limit (frame 8 reached, no
-       counterexample). M005 was proved with eqy. Both rows are waived in the mutant table,
-       which uses both of the waivers allowed.
-     - The proof spent most of its hour building the model on a loaded machine. It needs a run
-       on an idle machine with the longer limit now set.
+       mutated copy, and it has not decided. M005 was proved with eqy before the sequencer's
+       retrain flush was added, and its argument still holds on this version, but the proof has
+       not been repeated. Both rows are waived in the mutant table, which uses both of the
+       waivers allowed.
+     - The miter's run on this version (limit 4 hours) had reached frame 30 of abc pdr after about
+       80 minutes of solving, with no counterexample, when the session ended. An undecided run
+       proves nothing, so the waiver rests on the argument in the table.
    * - The mutant test for M003 (the packer's early pause when a message end fits only without
        its records) reaches that corner through exact cycle timing.
      - A change in the packer's pipeline timing could make the test miss the corner without
@@ -97,6 +175,17 @@ Checks
        buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
        the simulation twins.
      - Full-width solver runs stalled near depth 9.
+   * - In a copy of the replay control proof at 8 beats per flit, abc pdr ran 37 minutes without
+       a counterexample but left five properties undecided: ``ram_write_only_while_filling``,
+       ``abandoned_count_bounded``, ``first_beat_after_start``, ``goback_next_inside_window`` and
+       ``goback_start_in_order``.
+     - The replay checker now counts per slot the flits abandoned by a session end, so their late
+       words may land (the same run failed in about 10 minutes before). The order of those words
+       against the next flit's words is left to the write buffer and the data checks.
+   * - The replay control proof's run time depends on the machine's load. One ``make formal`` run
+       hit the old 420-second limit with ``goback_next_inside_window`` undecided, and the next
+       passed in 146 seconds. The limit is now 900 seconds.
+     - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.
      - It is caught in simulation by ``test_retry_slot_busy`` (replayed data) and by
@@ -109,16 +198,6 @@ Checks
        after its replay has read every word, and a just-written flit's last word reaches the RAM
        before its own replay can need it. SymbiYosys proved the checker's read-after-queued-write
        property without the guard at 2 and 8 beats per flit, on a copy. The guard is kept.
-   * - In the same 8-beat proof the replay checker's ``ram_write_only_while_filling`` failed at
-       step 52: a session end abandons a flit in slot 0, the new session's flit 0 starts in slot
-       0, and the abandoned flit's last word lands afterwards.
-     - The data stays correct because the write buffer keeps order, so this is a bookkeeping gap
-       in the checker. It has not been seen in simulation and is not fixed.
-   * - Read from the RTL but not tested: a go-back ends when its next number equals the
-       registered ``N``, so an ACK that moves it there in the cycle of a new flit's last beat
-       would leave that flit out of the go-back.
-     - The flit would then be recovered by a later NAK, at the cost of a round trip. No test
-       reaches the case.
    * - Not proved formally: the selective replay queue (order and "recently replayed"),
        escalation counting, the replay timer and hold-buffer progress. The go-back start bound is
        proved to depth 20 only.
@@ -130,28 +209,21 @@ Checks
        the lanes, since the ACK's path inside the transmitter is not visible at the ports.
      - The specification gives pipeline latencies, but not the ACK's path to the retry buffer.
    * - Each unit test carries its own Python model rather than importing the reference model in
-       ``dv/model``. The link manager's far-end model never returns from check to lock on the far
-       end's lock blocks.
+       ``dv/model``.
      - The models were written from the specification at the same time as the units.
    * - ``LANE_UNCORRECTABLE0-3`` charges the lane of a miscorrected byte, which need not be the
        lane that carried the errors.
      - An uncorrectable codeword cannot be located. The counts point at a noisy lane only over
        many flits, as the specification states.
-   * - ``param_two_forged_blocks`` expects the link to come back at x4 after two agreeing forged
-       blocks. That depends on a race of about 5 cycles against the lock limit (specification,
-       Lane sets that differ), so another block phase could legitimately give x2 on both sides.
-     - The test passes at its seed. It should accept any width on which both sides agree.
-   * - The protocol model does not contain the rule that forgets the far state on entering
-       check. The session run was repeated by hand with the rule added (183,989 states, no
-       error), but the committed model is unchanged.
-     - The committed model acts only on blocks received in check, so it never had the fault.
-   * - The decoder's sink limit (a buffered beat must be taken by the cycle its position is
-       rewritten two flits later) is stated only in the bound checker and the unit tests.
-     - The specification does not describe the decoder's output timing.
-   * - ``make perf`` takes about 70 minutes on a loaded 8-core machine (26 minutes of CPU). Its
-       recorded report predates a fix to its counter differences, which changes only the line of
-       design counters.
-     - It runs outside CI.
+   * - Two agreeing forged parameter blocks relock the wider side's extra lanes only 1 to 2
+       cycles inside the lock limit, so lane skew of 2 cycles gives x2 until the next retrain.
+     - This follows the specification (Lane sets that differ), and ``test_param_block``
+       accepts either width.
+   * - The replay model run of ``make model`` takes about 250 seconds of search and fails its
+       300-second limit on one core. It fits on two.
+     - The model is not cut down, and the protocol model notes say so.
+   * - ``make gate`` runs one test at one seed, zero-delay and two-state.
+     - X propagation is covered by the Icarus reset check of ``make synth`` only.
    * - The unit tests of the sequencer use one Verilator build per test, so they take about
        100 seconds of CPU more than they need.
      - CI time only.
@@ -161,4 +233,6 @@ Features not built yet
 
 The later work named in the requirements is not built: x8 width, standby with a retained retry
 buffer, the low-latency mode that releases bytes before the CRC with poison marking, and
-independent message-port clocks.
+independent message-port clocks. The plan for independent message-port clocks is written
+(:doc:`port_clocks`) and was reviewed (:doc:`design_review`, rows P1 to P7), and none of it is
+built.

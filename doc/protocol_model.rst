@@ -121,9 +121,10 @@ Both models check:
 Results
 -------
 
-The runs used eight threads on a shared 8-thread machine under a load of
-about 20. The replay run is close to the limit, and on a two-core machine it will pass
-it, so ``make model`` stays out of CI.
+The runs below used two cores (``taskset -c 6,7 make model``) of a shared 8-core machine under
+a load of about 15. The replay run is close to the limit. On one core it runs past it (its
+search ended after about 250 s and the liveness check had not finished at 300 s), so ``make
+model`` stays out of CI.
 
 .. list-table::
    :header-rows: 1
@@ -134,19 +135,19 @@ it, so ``make model`` stays out of CI.
      - Time
      - Result
    * - replay
-     - 4,503,574
-     - 32,508,587
-     - 194 s
+     - 4,513,718
+     - 32,568,303
+     - 221 s
      - no error
    * - session
-     - 135,279
-     - 786,037
-     - 4 s
+     - 183,989
+     - 1,084,218
+     - 5 s
      - no error
    * - pipeline
      - 747,040
      - 11,329,376
-     - 61 s
+     - 57 s
      - no error
 
 What the models leave out
@@ -210,7 +211,13 @@ Transmitter:
 
 Link manager:
 
-13. The far end's block fields are forgotten on entering lock.
+13. The far end's block fields are forgotten on entering lock, and its
+    state is also forgotten on entering check. Exchange completes only on
+    a block that shows exchange (rule 14), so the state forgotten there is
+    always exchange, and the rule changes no verdict of the models. It
+    matters in the design, where the state field is agreed apart from the
+    other fields and can still read lock on entering check (specification,
+    Check and link-up).
 14. Exchange completes only on a far block that shows exchange. The
     session flags are compared against that block. A side with a session
     that sees none ends its session. A side without a session waits until

@@ -19,10 +19,22 @@ Clock and reset
 
 The block has one clock (``clk``, 80 MHz) and one synchronous active-low reset (``rst_n``). The
 PHY delivers receive words on ``clk``. Every control register is reset, and nothing depends on
-initial values. While ``rst_n`` is low no port accepts a transfer: ``s_axisN_tready``,
-``m_axisN_tvalid`` and ``apb_pready`` are low, every lane asserts ``phy_tx_idle``, and the
-interrupt is low. The first cycle after ``rst_n`` rises is an ordinary cycle, so a transfer
-offered in it is taken.
+initial values.
+
+We register ``rst_n`` once at the top and then once more for each unit, so that the reset net of
+every unit starts at a flop and has a whole clock period to spread across the die. The units
+therefore enter and leave reset two cycles after ``rst_n`` does. The port rule still holds from
+the cycle in which ``rst_n`` falls, because the top level closes the ports with ``rst_n`` itself and
+with its registered copies. While ``rst_n`` is low, and for the first two cycles after it rises, no
+port accepts a transfer: ``s_axisN_tready``, ``m_axisN_tvalid`` and ``apb_pready`` are low, every
+lane asserts ``phy_tx_idle`` with ``phy_tx_data`` at zero, and the interrupt is low. The third
+cycle after ``rst_n`` rises is the first ordinary cycle. A transfer offered in the first cycle after
+``rst_n`` rises waits with ready low and is handled from the third cycle on as in any other cycle,
+so it is taken exactly once.
+
+A pulse of ``rst_n`` that is low at a single rising edge of ``clk`` resets the whole block. Every
+unit takes its reset values at the second rising edge after that one, and the ports are closed
+from the cycle of the pulse until the block leaves reset two cycles after the pulse ends.
 
 A reset clears the session. The far end learns of it through the session rules below and ends
 its own session, which takes several block periods (its lanes must first lose lock). Every
@@ -205,6 +217,21 @@ computes with ``nsym=2, fcr=0, prim=0x11d, generator=2``.
 The receiver corrects one byte error per codeword. A codeword whose syndromes point to no valid
 position in the shortened codeword is uncorrectable. Two errors in one codeword can also be
 miscorrected, and the CRC then catches the flit.
+
+Decoder output timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The FEC decoder has no ready signal toward the lanes, so it takes a beat in every cycle the lanes
+deliver one. It buffers two flits, one in each half of a double buffer, and beat ``b`` of a flit
+is written to position ``b`` of its half. A flit's decode result follows its last beat after the
+latency given in `Latencies`_. From that cycle on, the flit's corrected beats are offered in
+order, and each is held until it is taken.
+
+The receiver behind the decoder must take a buffered beat no later than the cycle in which the
+beat at the same position two flits later arrives, because that beat is written over it. A take
+in that same cycle is in time. For example, with flits back to back at x4 (one beat per cycle),
+beat 5 of a flit must be taken within 16 cycles of its arrival, and at x1 (one beat every four
+cycles) within 64.
 
 Lanes
 -----
@@ -670,6 +697,7 @@ bad length or malformed directory from the far end  fatal: failed state, interru
 continuation with no open message                   fatal
 row beyond the granted credit                       fatal
 credit counter step above 16 units                  fatal
+receive state and hold buffer disagree              fatal
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -680,9 +708,10 @@ before any of its data, so no message that ends in it is delivered, and every me
 open is discarded. Messages committed in earlier flits are still delivered. The causes are
 ``BAD_LENGTH`` for a message that ends with fewer than 2 dwords or grows past 128 (an aborted
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
-record, ``MALFORMED`` for every other decoding error, and the two credit causes above. Fatal
-errors are ignored while a restart is pending and while disabled. Software restarts the link
-with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
+``RECEIVE_STATE`` when the receiver's ``E``, ``H`` and held numbers and the hold buffer's ``R``
+and stored slots no longer agree. Fatal errors are ignored while a restart is pending and while
+disabled. Software restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~
@@ -730,6 +759,48 @@ be a lane that carried an error. A single flit's charge therefore does not ident
 lane. Over many flits the counts point at a noisy lane, but a lane that delivers noise also
 charges healthy lanes through miscorrections, which is why the degrade count leaves bad flits
 out.
+
+Single upsets
+-------------
+
+The buyer's chip runs where single upsets in flops and SRAM are routine, so the framing state of
+both pipelines is rebuilt from the data at every flit, and state that cannot be rebuilt is
+cross-checked and reported. The rules below say what one upset in a register costs. They were
+shown by forcing the register for one cycle in the unit tests named in the verification plan.
+
+On the transmit side the lanes start a flit slot only with a beat marked first. A beat without
+the mark at a slot start, or outside a slot, is dropped. If the next beat of a slot is missing, or
+is itself a first beat, the rest of the slot is sent as filler, so the far end judges the flit bad
+and it is replayed. The sequencer sets its count of beats owed to the lanes to seven whenever a
+first beat leaves, clears it whenever no flit is in flight and never lets it go below zero. Its
+output buffer empties itself if its pointers claim more than eight beats, and on every retrain
+pulse, once the flit on the lanes has finished, it drops the output buffer and the flit being
+fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
+at link-up, so the rules on sequence numbers and the retry buffer across a retrain still hold.
+
+The transmitter treats ``N - A`` above 64 as a full retry buffer and counts the broken window once
+as a protocol error. The far end's next ACK repairs an upset of ``A``. An upset of ``N`` blocks new
+flits until the session ends, which software does with ``CTRL.RESTART``.
+
+On the receive side the FEC decoder takes flit framing from the aligner's first and last marks.
+Its beat count restarts at every last beat, and a flit whose count disagrees with the marks is
+reported uncorrectable, so the receiver drops it and the replay recovers it. An upset of the count
+between two flits costs the next flit. The decoder's read side returns to beat 0 while no half of
+its flit buffer is ready, and to the ready half when its own is empty. A lane lock in its spare
+state code goes back to search.
+
+The receive checker compares its own state with the hold buffer's in every cycle, except in the
+cycle of a retrain or session end and while a retrain's drop is pending. It requires
+``E - R <= 32`` and ``H - E <= 32`` (modulo 1,024). Every slot of a number from ``R`` to
+``E - 1`` must hold a flit, stored or being released, and every other slot must hold one exactly
+when its number is held. The slot being written is left out. A failure is the fatal error
+``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
+release, and a retrain would not repair that.
+
+The data itself is protected only while it is on the lanes. The retry and hold buffer RAMs, the
+receive message buffer and the flops that carry a flit after its CRC check keep no check bits, so
+an upset there can reach a message port. These cases, and the control registers whose upset still
+needs ``rst_n`` or a restart, are listed in the known issues.
 
 Latencies
 ---------

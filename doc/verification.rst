@@ -15,9 +15,11 @@ the unit tests and in every top-level build, so each unit's assertions also run 
 back to back. ``make test`` runs all the tests in parallel with pytest.
 
 Verilator can clock the design at 0 ps before the testbench's first write lands, so a checker
-gated by ``rst_n`` alone could judge random state. Each checker therefore starts checking at the
-first reset it sees (a ``reset_seen`` flag with a declared initial value of zero), and a run that
-never resets its unit ends with an error. The replay, FEC decoder, receive checker, registers,
+gated by ``rst_n`` alone could judge random state. Each checker therefore instantiates
+``um_reset_seen``, which holds its assertions off until the first reset its unit sees (a flag
+with a declared initial value of zero) and ends a run that never resets the unit with an error.
+The top-level testbenches start the reset tree's flops at zero, because a random start can take
+one unit out of reset for a cycle while ``rst_n`` is still low (:doc:`known_issues`). The replay, FEC decoder, receive checker, registers,
 sequencer, lane, link manager, hold buffer, unpacker and aligner tests were run on simulator
 seeds 1 to 20 with this in place and passed. The packer's were not swept.
 
@@ -68,7 +70,8 @@ Each unit test lives in ``dv/tests/unit/<unit>/`` with its SystemVerilog wrapper
 Unit          Test file                     What is checked
 ============  ============================  ==========================================================
 lib           test_lib.py                   RAM wrappers against a masked-write model, behavioural
-                                            and PDK macro builds, synchronizer latency and reset
+                                            and PDK macro builds, synchronizer latency and reset,
+                                            the reset tree with single-cycle pulses
 packer        test_packer.py                every flit decoded with the directory rules: random
                                             sizes, source pauses, credit starvation, bad ``TKEEP``
                                             and long messages, short messages, backpressure, session
@@ -101,11 +104,17 @@ replay        test_replay.py                transmitter model at full size and a
                                             (4-bit numbers, 4 slots): full buffer, replay freed in
                                             the same cycle, go-back overtaken by an ACK, ignored
                                             repeats, escalation, replay timer, link-up across the
-                                            wrap, wrap during a go-back, retrain, session end, reset
+                                            wrap, wrap during a go-back, retrain, session end,
+                                            reset, a go-back whose end meets a new flit's last beat
+                                            (the ACK swept from 3 cycles before to 3 after it)
               test_retry_slot_busy.py       a slot freed by an ACK or a go-back while its replay is
                                             read, new flits written at once, every replayed beat
                                             checked at full size (fails with ``slot_busy`` tied
                                             to zero on a copy)
+              test_retry_read_hazard.py     replay of a flit just written, 320 rounds of write
+                                            offset and stall pattern, every replayed beat checked.
+                                            It shares its bench with the slot test
+                                            (``retry_bench.py``)
 hold          test_hold_buffer.py           in-order release against random arrival orders, bypass
                                             timing, full buffer, drop beyond a gap, session restart,
                                             wraps, reset under traffic, at full and small sizes
@@ -116,12 +125,16 @@ link_manager  test_link_manager.py          a far end written from the specifica
                                             reversed lanes, differing masks, far reset, sessions,
                                             check time-out, every retrain trigger, degrade, fatal and
                                             restart, disable, random disturbances, a far end that
-                                            locks late and spends one period in exchange
+                                            locks late and spends one period in exchange. Five of
+                                            these cases with receive masks of different widths
+                                            are kept as a known issue
+                                            (``test_link_manager_narrow_masks``)
 registers     test_registers.py             the register model through ``cocotbext-apb``: reset
                                             values, strobes, unmapped addresses, every counter and
                                             interrupt cause, saturation, the requests that meet,
-                                            first cycle after reset, random traffic,
-                                            ``LANE_UNCORRECTABLE0-3``
+                                            the wait state of every access, back-to-back
+                                            transfers, a write in the first cycle after reset,
+                                            random traffic, ``LANE_UNCORRECTABLE0-3``
 ============  ============================  ==========================================================
 
 Top-level tests
@@ -141,8 +154,9 @@ pair_bringup                sides released 0, 1,000 and 3,000 cycles apart come 
                             reversed lanes, and pass traffic both ways
 pair_traffic_x4             random 8-512 byte messages on all classes with pauses and
                             backpressure, and no replay on a clean channel
-pair_reset_under_traffic    reset of one side under traffic, then an APB access and a message in
-                            the first cycle after reset
+pair_reset_under_traffic    reset of one side under traffic. An APB read and a one-beat message
+                            offered in the first cycle after reset wait with ready low until the
+                            block leaves reset, and are then taken and delivered once
 pair_throughput             error-free x4 throughput per message size, and one class alone
 pair_uncorrectable_flit     one selective replay, released within 160 cycles of the failed flit's
                             last lane word, taken at the hold buffer's released beat
@@ -159,7 +173,9 @@ pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in orde
 ``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the
 protocol model's counterexamples: a short reset of one side under traffic, a lane that locks
 late, reversed wiring with a dead lane, a lane that delivers noise, an error right after the
-first link-up, a NAK lost in a flit that fails the CRC, each counterexample of
+first link-up, a NAK lost in a flit that fails the CRC, a one-cycle ``rst_n`` pulse under
+traffic (every port closed until the block leaves reset, state back at its reset values, no
+message lost or duplicated), each counterexample of
 :doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, and a restart with
 an access in the first cycle after it. ``dv/tests/top/test_events.py`` drives the events that the
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
@@ -178,9 +194,40 @@ and x2 (bursts that leave one codeword uncorrectable, double errors that are fla
 miscorrected, CRC-only failures, clean lanes) and compares ``LANE_UNCORRECTABLE0-3``,
 ``UNCORRECTABLE``, ``CRC_ERRORS`` and ``LANE_CORRECTED0-3`` with the model.
 ``test_param_block.py`` forges parameter blocks with a good CRC-8 from the specification's bit
-layout: one forged block must not change the width or the lanes, and two agreeing blocks are
-used as the specification says. ``test_bringup.py`` holds one side in lock while the other is
+layout: one forged block must not change the width or the lanes. Two agreeing blocks make the
+sides check at different widths, and the link must come back at a width both sides agree on (x4,
+or x2 on lanes 0 and 1 when the relock misses the lock limit). A second case delays lane 3 by
+four cycles, comes back at x2 and, after ``CTRL.RETRAIN``, at x4. ``test_bringup.py`` holds one side in lock while the other is
 in exchange and checks that the near side goes from check to up without returning to exchange.
+
+Upset tests
+~~~~~~~~~~~
+
+These unit tests write one internal register (or one RAM word) for a single cycle through
+Verilator's public signals and check what the specification's section on single upsets promises.
+Their builds leave the bound checkers out, because an injected fault breaks the handshake rules
+that the checkers assert. Each test was run against a copy of the design without its fix and
+failed there.
+
+============================  ===================================================================
+Test                          What is checked
+============================  ===================================================================
+test_tx_upset.py              the sequencer's read pointer moved by +1, -1 and +8 and its owed
+                              count upset, at x4 and x1, with and without a retrain, and a
+                              retrain in mid-flit: slots realign and traffic continues
+test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idle lanes with zero
+                              data from the first cycle of reset
+test_window_upset.py          ``N`` or ``A`` upset past 64: the buffer reads full and one protocol
+                              error is counted
+test_retry_integrity.py       a retry slot's bit flipped before its NAK. Kept as a known issue,
+                              because the replay passes the far end's CRC
+test_fec_decoder_upset.py     the write count moved inside and between flits, and the read half
+                              flipped while idle and mid-read: only the affected flit is lost
+test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
+                              x4 again
+test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
+                              ``RECEIVE_STATE``, and a run without an upset raises no fault
+============================  ===================================================================
 
 Long measurement
 ~~~~~~~~~~~~~~~~
@@ -271,26 +318,27 @@ none needed an exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` in CI's script on this version (197 tests passed in 1,749 s on 8
-loaded cores) merged 87 unit runs and 45 top-level runs. The row "top" is ``rtl/um_link.sv``.
+One run of ``make coverage`` in CI's script on this version (213 tests passed and 2 expected
+failures in 1,713 s on 8 loaded cores) merged 104 unit runs and 47 top-level runs. The row
+"top" is ``rtl/um_link.sv``.
 
 ============  ===============  ===============
 Unit          Lines            Branches
 ============  ===============  ===============
-fec_decoder   35/35 (100%)     50/50 (100%)
+fec_decoder   39/39 (100%)     54/54 (100%)
 hold          22/22 (100%)     50/50 (100%)
-lib           5/5 (100%)       10/10 (100%)
+lib           7/7 (100%)       10/10 (100%)
 link_manager  77/78 (98.7%)    79/81 (97.5%)
 packer        88/91 (96.7%)    141/150 (94.0%)
-registers     44/44 (100%)     20/20 (100%)
-replay        52/53 (98.1%)    107/112 (95.5%)
-rx_aligner    79/79 (100%)     71/74 (95.9%)
-rx_checker    68/68 (100%)     92/96 (95.8%)
-sequencer     47/47 (100%)     72/72 (100%)
-tx_lanes      51/51 (100%)     34/34 (100%)
+registers     45/45 (100%)     22/22 (100%)
+replay        53/54 (98.1%)    109/114 (95.6%)
+rx_aligner    80/80 (100%)     71/74 (95.9%)
+rx_checker    71/71 (100%)     96/100 (96.0%)
+sequencer     55/55 (100%)     76/76 (100%)
+tx_lanes      52/52 (100%)     38/38 (100%)
 unpacker      110/110 (100%)   148/148 (100%)
-top           1/1 (100%)       0/0
-total         679/684 (99.3%)  874/897 (97.4%)
+top           1/1 (100%)       4/4 (100%)
+total         700/705 (99.3%)  898/921 (97.5%)
 ============  ===============  ===============
 
 All 49 cover points were hit. Most of the 28 missed points are the packer arbiter's early flit
@@ -307,9 +355,11 @@ inverted condition, a changed comparison, ``&&`` to ``||``, ``+`` to ``-``, a sw
 off-by-one, a dropped reset value or a stuck enable). A mutant checks that the unit test notices a
 one-line fault in the logic it claims to cover, where coverage only shows that the line ran. A
 survivor needs a new test, or a proof that it is equivalent, and at most two may be waived with a
-reason.
+reason. A row whose line is gone from the design leaves the table and a new row is drawn in
+the same unit, as M033 replaced M014 when the FEC decoder's framing changed.
 
-Two rows are waived as equivalent. M005 was proved equal at the sequencer's ports with eqy.
+Two rows are waived as equivalent. M005 was proved equal at the sequencer's ports with eqy,
+before the sequencer's retrain flush was added, and its argument was read again on this version.
 M001 forces the packer arbiter's directory patch, and ``make equiv`` (outside CI) applies it to
 a copy and runs a SymbiYosys miter of the mutated arbiter against the one as built, each with
 its own flit buffer on a shared ingress. Its only run ended undecided at its time limit, so
@@ -327,6 +377,19 @@ inside the window) are proved unbounded with ``abc pdr``, and the hold-buffer pr
 in strict order, nothing released twice or lost, never more than the depth held, no write to a
 busy slot, the bypass only for ``R``) by k-induction. The go-back start bound is proved to depth
 20. The limits of the proofs are listed in :doc:`known_issues`.
+
+Gate level
+----------
+
+``make gate`` runs ``loop_bringup_traffic`` on the netlist that ``make synth`` wrote. Yosys
+flattens the netlist to the cells' Liberty functions, drops the synthesis buffers and keeps the
+SRAM macros, which Verilator then simulates with the PDK's behavioural models. The simulation is
+zero-delay and two-state from a random initial state (one seed), and the test and its
+scoreboard are the RTL test's own. X propagation out of reset is covered instead by the Icarus
+reset check that ``make synth`` runs on the same netlist. The target fails on a missing netlist
+or PDK file, a cell without a Liberty function, a standard cell left after flattening, any
+Verilator warning on the testbench and a failing test. Two faults planted in copies of the
+flat netlist (an inverted CRC flop input and an inverted gate on an output data bit) made it fail.
 
 Not verified yet
 ----------------

@@ -1,0 +1,663 @@
+Independent message-port clocks
+===============================
+
+In this release every message port runs on ``clk``. With this feature each of the eight AXI4-Stream
+ports gets its own clock and its own synchronous reset, so that a port can sit in the clock domain of
+the switching logic it serves. An asynchronous FIFO per port sits between the port and the core.
+Everything else stays on ``clk``, and nothing changes on the lanes, so the far end cannot tell whether
+its neighbour uses the feature.
+
+This is the plan for the feature, to be reviewed before any RTL is built. Its figures are derived here
+from the specification and the RTL of this release unless a command is named.
+
+Clocks
+------
+
+We give every port its own clock rather than one per direction. Each port needs its own FIFO and flush
+anyway, so a shared clock would save only a few synchronizer flops. Classes are independent by design
+(a class that is not read holds up only itself), and a clock and a reset per port keep that true when
+the client of one class is slowed down, stopped or reset. An integrator who wants one clock per
+direction ties four clock inputs together.
+
+============================  ==================  ==================================================
+Clock                         Frequency           Used by
+============================  ==================  ==================================================
+``clk``                       80 MHz              PHY lanes, APB, ``irq`` and every unit
+``s_axisN_clk`` (N = 0-3)     40 to 160 MHz       ``s_axisN_*`` and the write side of its FIFO
+``m_axisN_clk`` (N = 0-3)     40 to 160 MHz       ``m_axisN_*`` and the read side of its FIFO
+============================  ==================  ==================================================
+
+Every port clock is treated as asynchronous to ``clk`` and to the other port clocks, also when it is
+tied to one of them. There is no synchronous bypass, which would save a few cycles of latency that no
+target depends on and would double the configurations to verify.
+
+Throughput at x4
+~~~~~~~~~~~~~~~~
+
+The error-free target asks for 90% of the raw x4 bandwidth as message bytes with all four classes
+loaded, 28.8 bytes per core cycle. A port moves one 256-bit beat per cycle of its own clock, and a
+message of ``L`` bytes takes ``ceil(L/32)`` beats, so the load on a port is highest just above a
+multiple of 32 bytes. With the traffic spread evenly over the classes, each port carries:
+
+=============  =================  ============================================
+Message bytes  Beats per message  Beats per core cycle that each port carries
+=============  =================  ============================================
+64             2                  0.225
+68             3                  0.318
+100            4                  0.288
+132            5                  0.273
+512            16                 0.225
+=============  =================  ============================================
+
+A port at ``f`` MHz carries up to ``r = f/80`` beats per core cycle. A class that has a share ``s``
+of the message bytes needs ``28.8 s ceil(L/32) / L`` beats per core cycle, which is ``1.27 s`` at 68
+bytes. Uneven traffic therefore needs faster ports. A mix of 40/20/20/20 at 68 bytes puts 0.508 beats
+per core cycle on class 0, more than the 0.5 that a port carries at 40 MHz. At 60 MHz a class can
+have up to 59% of the bytes at 68 bytes, and from 80 MHz up to 79%, because the packer takes at most
+one beat per core cycle from a class.
+
+Long messages add a condition of their own, set by the round trip of the crossing. The packer works on
+one message of a class at a time and fills flits at about 29 bytes per core cycle, so it wants the 16
+beats of a 512-byte message within 17.7 core cycles. When it turns to the class, the FIFO (8 beats) and
+its ingress queue (3 beats) are full. The port can write the other 5 beats only after the packer's
+first reads have crossed to it through two synchronizer stages, and each of them then crosses back
+through two more before the packer can take it. Until the last beat arrives the flit buffer waits, and
+the packer does not pause the message unless the source has been dry for ``LIMITS.PAUSE_TIMEOUT`` (16
+cycles), so every cycle of waiting is idle time on the link.
+
+We counted the core cycles from the packer's first to its sixteenth beat of such a message with a
+short script that steps both clocks edge by edge. It models the two-flop synchronizers, the FIFO, the
+packer's port register and its 3-beat queue as in the RTL, and sweeps the port clock's phase in 64
+steps. The script is a one-off check and is not kept. The right-hand column holds every pointer change
+one extra cycle, the worst case of the random extra cycle that ``um_sync`` adds in simulation.
+
+==========  ========================  =============================
+Port clock  Two-stage synchronizers   Every change one cycle late
+==========  ========================  =============================
+40 MHz      19 to 20 (mean 19.5)      22 to 23 (mean 22.5)
+50 MHz      16 to 18 (mean 16.9)      19 to 20 (mean 19.5)
+56 MHz      16                        18 to 19 (mean 18.3)
+60 MHz      16                        17 to 18 (mean 17.5)
+80 MHz      16                        16
+==========  ========================  =============================
+
+We therefore claim the target from 60 MHz, for traffic in which no class has more than the share
+given above. At 60 MHz the message takes 16 cycles with plain synchronizers, and 17.5 on average
+even with every change late, within the 17.7 that the link needs. At 40 MHz it takes 19 to 20 cycles,
+which puts 512-byte traffic below 90%. A deeper FIFO would keep 40 MHz (12 entries give 16 cycles in
+the same count), but 16 entries of 262 bits, the next size that suits Gray pointers, come to 4,192
+bits, over the 4,096-bit limit for flop arrays, and a FIFO in two-port macros needs nine macros per
+port. A slower port still works, with nothing lost, but it is not measured against the target. A port
+faster than 80 MHz gains nothing, because the packer takes at most one beat per core cycle from a
+class, as today. The upper limit of 160 MHz comes from timing alone. The port-side logic must close at
+6.25 ns at the slow corner, and ``make synth`` and ``make pnr`` time it there.
+
+Where the crossings sit
+-----------------------
+
+.. code-block:: text
+
+   s_axisN --> [ingress FIFO] --> packer port register, checks, 3-beat queue --> arbiter
+   (port clock)              (clk)
+
+   receive message buffer RAM --> [egress FIFO, 2 banks] --> output register --> m_axisN
+   (clk)                                               (port clock)
+
+The ingress FIFO sits in front of the packer's port register, and the packer sees its read side as an
+AXI4-Stream source. The packer's checks, its credit gate (16 rows to start a message, one row per kept
+beat), its drop and abort rules and its drain at a session end do not change. Credit is consumed
+when the packer takes a beat out of the FIFO, so the FIFO lies outside the credit loop.
+
+The egress FIFO replaces the four-row output FIFO of each class in the receive message buffer, and a
+row is still freed, with its credit returned, when it is read out of the RAM. A word read brings one or
+two rows, so the egress FIFO has a bank for even and a bank for odd rows, each with its own pointers,
+and no pointer ever moves more than one step in a cycle. The port side reads the banks in turn into an
+output register. Every ``m_axisN_*`` output comes from a flop except ``tvalid``, which is also gated
+with ``m_axisN_rst_n`` (see `Resets`_). Replacing the output FIFO instead of adding a FIFO behind it
+saves four rows of flops per port.
+
+The crossing FIFO
+-----------------
+
+The FIFO is the usual one with Gray-coded pointers. Each pointer crosses through a two-flop
+``um_sync``, the storage is written on the writer's clock and read through a multiplexer on the
+reader's. Both sides see the other's pointer late, so the writer can find the FIFO full while it has
+room and the reader can find it empty while it holds data, but never the opposite. Overflow and
+underflow are impossible by construction, the proofs below show it, and nothing counts them.
+
+========================  =====  ==================================================  ====  ==========
+FIFO                      Depth  Entry                                               Bits  Array bits
+========================  =====  ==================================================  ====  ==========
+ingress                   8      TDATA 256, TKEEP code 4, TLAST 1, reset marker 1    262   2,096
+egress, each of 2 banks   4      row data 256, last 1, dword count 3                 260   1,040
+========================  =====  ==================================================  ====  ==========
+
+A write, two stages into the other domain, the read and two stages back take about 8 cycles at equal
+clocks, so a depth of 8 keeps one beat per cycle going and also meets the long-message condition from
+60 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
+neither FIFO carries it. The largest writable array is 2,096 bits, below 4,096, so every FIFO is
+built of flops. The smallest two-port macro of the PDK (``RM_IHPSG13_2P_64x32``) would need nine per
+ingress port and leave 56 of its 64 words unused.
+
+The ingress FIFO carries TKEEP as a 4-bit code, and the core side turns it back into a mask:
+
+=====  ==============================================  ================================
+Code   TKEEP at the port                               Mask given to the packer
+=====  ==============================================  ================================
+0-7    a run of 1 to 8 whole dwords from byte 0        the same mask
+8      any other value with at least 8 bytes kept      ``0xFFFFFFFE``
+9      any other value with fewer than 8 bytes kept    ``0x00000002``
+=====  ==============================================  ================================
+
+The packer's decisions depend only on whether TKEEP is all ones, whether it is a run of whole dwords
+and of how many, and whether fewer than 8 bytes are kept, so the code keeps every drop and abort
+decision and saves 28 flops per entry. On the egress side TKEEP is rebuilt from the dword count before
+the output register, as today.
+
+==============================================================================  ============
+Item                                                                            Flops
+==============================================================================  ============
+ingress storage                                                                 2,096
+ingress pointers, synchronizers, flush phases and port state                    about 65
+egress storage, two banks                                                       2,080
+egress output register (TDATA, TKEEP, TLAST, TUSER, valid)                      291
+egress pointers, synchronizers, flush phases, port state and drop count         about 90
+output FIFO of the class that the egress FIFO replaces                          -1,045
+whole block, with ``PORT_STATUS`` and the new counter                            about 14,340
+==============================================================================  ============
+
+That is about 31% more flops than the 46,016 of the last full netlist (:doc:`known_issues`, section
+Figures). Merging the ingress FIFO with the packer's 3-beat queue would save about 800 flops per port,
+but it changes the packer and is left for later.
+
+Latency
+~~~~~~~
+
+Each direction adds two synchronizer stages, the step that uses the pointer and up to one cycle of
+phase. A beat reaches the packer's port register 3 to 4 core cycles later than today, and a row
+reaches ``m_axisN_tvalid`` 3 to 4 port cycles later (up to 100 ns at 40 MHz). No target covers the
+latency from port to port.
+
+The credit loop does not change, because credit is consumed after the ingress FIFO and returned before
+the egress FIFO, and the ACK and NAK round trip does not pass through the message ports. The release
+latency target (one round trip plus three flit times at x4) ends at the replayed flit's first beat
+leaving the hold buffer, ahead of the unpacker, so it does not change either.
+
+Resets
+------
+
+Each port has a synchronous active-low reset (``s_axisN_rst_n``, ``m_axisN_rst_n``), synchronous to its
+own clock as ``rst_n`` is to ``clk``. A port reset is the AXI4-Stream reset of its port, so it must also
+reset the source or sink on the other side. The block takes the first beat after a port reset as the
+first beat of a message and expects the sink to have forgotten a message it had partly received.
+
+We keep one rule. Only a core reset flushes a FIFO, and a port reset never moves a pointer that the
+other side reads. While a port reset is low, the port side's crossing logic holds (it moves no data,
+zeroes nothing and leaves ``D`` alone), and the port acts in band once the reset ends. A port reset
+loses exactly the message it cut, and the reference model can predict the loss from the port's own
+handshakes. A message is counted at most once, in ``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far
+end after a core reset, never in two of them.
+
+======================  ===============================================  ============================  ==========================
+Reset alone             At the ports                                     Lost                          Counted
+======================  ===============================================  ============================  ==========================
+``s_axisN_rst_n``       ``tready`` low during the reset. The first       the one message the reset     ``INGRESS_ABORTS``, cause
+                        cycle after it is ordinary when the source had   cut, if any                   ``INGRESS``, unless the
+                        no message open, the FIFO has room and a                                       packer had already aborted
+                        session is confirmed                                                           or discarded the message
+``m_axisN_rst_n``       ``tvalid`` low during the reset. The first       the one message the reset     ``EGRESS_DROPS``, cause
+                        cycle after it is ordinary when the reset cut    cut, if any                   ``EGRESS_DROP``, at the
+                        no message                                                                     reset, unless a core reset
+                                                                                                       had already cut it
+``rst_n``               every port closed within four port cycles        everything the block held,    at the far end, as today.
+                        until its flush is done. A cut input message     as today                      ``EGRESS_DROPS`` and cause
+                        is drained to TLAST, and a cut output message                                  11 are cleared
+                        is closed with TUSER
+======================  ===============================================  ============================  ==========================
+
+Both ``s_axisN_tready`` and ``m_axisN_tvalid`` are flops gated with their port reset input, as
+``tready`` is with ``rst_n`` today, so neither is high in the first cycle of a reset. The flops
+themselves are computed in every cycle, during a port reset too, so the first cycle after a reset can
+be ordinary.
+
+Port resets
+~~~~~~~~~~~
+
+While ``s_axisN_rst_n`` is low, ``s_axisN_tready`` is low and the FIFO keeps its pointers and
+contents. The port side keeps a flag that its source has a message open (the last beat taken had no
+TLAST). If it was set when the reset came, the port side writes one entry with the reset marker set in
+the first cycle after the reset in which the FIFO has room, before it takes any beat. The core side
+hands every beat ahead of the marker to the packer. If the last beat handed over had no TLAST, the core
+side hands over an abort beat in place of the marker, with TLAST set, TKEEP code 8 and zero data.
+Otherwise the marker is dropped. The packer treats the abort beat by its existing rules. If the
+message is open, the beat is a last beat whose TKEEP is not a run of whole dwords, so the packer aborts
+the message and counts it. If the packer is already discarding the message, because it aborted it for
+a TKEEP or length violation or because a session ended, the beat only ends the discard and nothing
+more is counted. A marker still owed when a flush starts is forgotten, because the flush closes every
+message.
+
+While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a flag that its sink has
+a message open (the sink took a beat without TLAST and has not been reset since). A port reset clears
+it, and if it was set, the port side was running (it saw ``G = D = R``) and no closing beat was owed,
+the reset counts one dropped message at once and starts a drop. The drop discards the beat in the output
+register and then every beat read from the FIFO, until it has discarded one with TLAST. If the sink had
+no message open, nothing is dropped and the first cycle after the reset offers the next message. The
+rows of a dropped message were freed as they left the RAM, so credit is not affected. The count crosses
+to the core as a 3-bit Gray counter. It cannot alias, because each counted message takes a port at least
+two of its own cycles (a reset and a taken beat), so the counter moves at most once per core cycle even
+at 160 MHz.
+
+Take an 8-beat message on ``m_axis1`` of which the sink has taken beats 0 to 2. A one-cycle port reset
+counts the message and starts the drop, which discards beats 3 and 4 from the FIFO. If ``rst_n`` now
+falls while beats 5 to 7 are still in the receive RAM, the flush ends the drop, because the core reset
+loses the rest of the message. The sink gets no closing beat, because its flag was cleared by its own
+reset, and the first message of the next session is offered whole. ``EGRESS_DROPS`` counted the
+message a few core cycles after the port reset and is cleared by ``rst_n`` like every counter.
+
+Core reset
+~~~~~~~~~~
+
+``rst_n`` resets every core unit as today and flushes every port FIFO. The port logic itself is not
+reset. Count the edges of a port's clock from the first ``clk`` edge at which ``rst_n`` is low. The
+flush request reaches the port's logic by the fourth of them (5 ns of path, a first synchronizer stage
+that may resolve late, and the second stage), so the port takes or offers no new beat at the fifth
+edge or later. No synchronous logic can close a port sooner, because ``rst_n`` is asynchronous to the
+port clock. The specification will state this bound, and the checkers test exactly it.
+
+An ingress port keeps ``tready`` low from then until the flush is done and a session is confirmed.
+Beats it took before it closed are dropped with the FIFO. If its source was in the middle of a message,
+the port side then takes and discards the source's beats up to TLAST, as the packer does at a session
+end, so the next message starts clean. This drain starts as soon as the flush is done and does not
+wait for a session. A port reset ends it, because the source has then forgotten the message, so the
+source's first new message is never discarded.
+
+An egress port keeps a beat that it already offers until the sink takes it, as AXI4-Stream requires,
+and offers nothing else until the flush is done. The flush clears the output register unless its beat
+is being offered. If the sink is then in the middle of a message, the port sends one closing beat with
+TLAST and TUSER set, TKEEP all ones and zero data, and the sink must discard a message whose last beat
+has TUSER set. This is why ``m_axisN_tuser`` is added. Without it a sink that was not reset would join
+the head of the cut message to the next one. A port reset while the closing beat is owed or offered
+cancels it and counts nothing, because the message was already lost to the core reset. The flush also
+ends a drop in progress, as in the example above.
+
+The port zeroes its drop count with its pointers in every flush cycle, and the core side holds its own
+copy at zero and ignores the count while a flush is pending. Without this a port that had dropped two
+messages (count ``011``) would be seen against a core copy that ``rst_n`` had cleared, and two drops
+would be counted that never happened after the reset.
+
+Flush protocol
+~~~~~~~~~~~~~~
+
+A flush uses a request phase ``R``, a grant phase ``G`` and a start flag ``S`` in the core domain and a
+done phase ``D`` in the port domain. The phases are 2-bit Gray values (``00``, ``01``, ``11``, ``10``)
+and move only one step at a time, so each crossing sees a value that was held. ``S`` is set by every
+core cycle with ``rst_n`` low. A flush is pending while ``S`` is set or ``R != G``.
+
+1. While ``S`` is set, ``R`` takes one Gray step in every cycle in which it equals ``G`` or the ``D``
+   that the core side sees. ``S`` clears in the first cycle after ``rst_n`` rises in which ``R``
+   differs from both. A reset while a flush is pending therefore starts a new flush only if the port
+   side had already answered the old one.
+2. ``S`` crosses to the port side. While the port side sees ``S``, or sees ``R != D``, it stops moving
+   data and zeroes its pointers and drop count in every cycle. From the cycle after it first zeroed
+   them, and while it does not see ``S``, ``D`` takes one Gray step per cycle until it equals ``R``.
+3. The core side sees ``D = R`` with ``S`` clear, zeroes its pointers and its copy of the drop count,
+   and drops the contents. One cycle later it sets ``G = R``, and it moves data again from the next
+   cycle.
+4. The port side moves data again once it sees ``G = D = R`` and ``S`` clear.
+
+Every signal that crosses is a flop output, and a phase changes at least one cycle after the pointers
+it vouches for have settled, so with the delay rule under `Constraints`_ a side that sees the new phase
+also sees the settled pointers. ``S`` holds the port side off while ``R`` is still stepping, because a
+step can pass through ``G``.
+
+At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
+rises. Two rules put the crossing in order:
+
+* ``rst_n`` is low for at least three core cycles, so that its last cycle compares ``R`` with a ``D``
+  that the port held and not with the power-on value of a synchronizer. ``R`` then differs from the
+  port's ``D``, and the core side waits for the port side however late its clock starts. Later core
+  resets may be one cycle long.
+* A port reset is low from the first edge of its clock for at least three of its cycles. The crossing
+  logic holds during the reset, so the port side first acts on values that its synchronizers took from
+  the core side. Those show a flush pending, so ``tready`` and ``tvalid`` stay low, and the flush
+  clears the output register's power-on contents before they can be offered.
+
+If a port clock stops, the flush of that port waits and the other ports are not affected.
+
+The protocol is checked in Murphi by ``make model`` (``model/port_flush.m``), in each direction with
+the port clock running during the power-on reset and again with it free to start at any time after.
+The model has one FIFO of depth 2, up to three core resets at any time, any power-on values in the
+crossing flops, and synchronizers that deliver the other side's register values in order but may skip
+any of them. A pointer or drop count that jumps is seen as noise until its next value. The egress runs
+also let a port reset cut one message while the port runs. The model checks that no side writes a full
+entry or reads an empty one, that a running side never uses a pointer or drop count that is noise,
+that the core side never counts a drop the port side did not make and loses none while both run, and
+that both sides can always run again. It leaves out data values, the marker, the drop and the closing
+beat, the second egress bank, and what a port reset does besides holding the crossing at clock start
+and counting a cut message. A value that changes is delivered whole, and a zeroed pointer ahead of the
+phase that vouches for it, so the one-step rule for phases and the cycle between a pointer and its
+phase rest on the RTL, the checkers and the crossing audit, not on the model. All four runs pass in
+``make model``, with the figures below (states, and seconds of search reported by rumur, on a loaded
+8-core machine):
+
+==========================  ==============  ===========  ========
+Run                         Port clock      States       Time
+==========================  ==============  ===========  ========
+``port_flush_in``           running         945,779      22 s
+``port_flush_out``          running         2,601,879    69 s
+``port_flush_late_in``      starts late     2,546,864    72 s
+``port_flush_late_out``     starts late     6,381,260    191 s
+==========================  ==============  ===========  ========
+
+Earlier drafts failed in earlier versions of the model. In the first, a port reset also started a flush,
+and a port reset during the acknowledge made the core side take a stale acknowledge and drop beats
+written after the flush. In the second, a core reset during the release made the core side take the
+acknowledge of the previous flush, and the port side then zeroed its pointer while the core side read
+it. The phases fix both, because an acknowledge carries the phase of the request it answers. The third,
+with 1-bit phases, fails once the port clock may start after ``rst_n`` rises (the planted 1-bit rule
+below shows it in this model). The port's power-on ``D`` can equal the toggled ``R``, so the core side
+uses the port's power-on pointer, and a port whose synchronizers still hold power-on values can run on
+them. Two more faults turned up while the fix was built. A step of ``R`` that landed on ``G`` let the
+port side run before the core side had zeroed its pointer (hence ``S``), and a port side that stepped
+``D`` towards a power-on view left old values of ``D`` that the core side later took for acknowledges
+(hence the hold during the port reset). Faults planted by hand in copies of the model were caught: ``R``
+stepping only while it equals ``G`` (the 1-bit rule), with the port clock late and also with it running,
+a port side that acts before its first sample, the reset level crossing in place of ``S``, no wait for
+``D = R``, a port side that runs before it sees ``G``, a power-on reset too short to compare ``R`` with
+a ``D`` the port held, a port that keeps its drop count through a flush, and a core side that counts
+drops while a flush is pending. A grant in the cycle of the zeroing and a ``D`` that jumps to ``R`` were
+not caught, for the reason given above. Each counterexample becomes a directed test.
+
+Ports and registers
+-------------------
+
+=====================  =====  =======  =================================================================
+Port                   Dir    Width    Meaning
+=====================  =====  =======  =================================================================
+``s_axisN_clk``        in     1        clock of ``s_axisN_*``, 40 to 160 MHz
+``s_axisN_rst_n``      in     1        synchronous active-low reset of ``s_axisN_*``
+``m_axisN_clk``        in     1        clock of ``m_axisN_*``, 40 to 160 MHz
+``m_axisN_rst_n``      in     1        synchronous active-low reset of ``m_axisN_*``
+``m_axisN_tuser``      out    1        set on the last beat of a message that the sink must discard
+=====================  =====  =======  =================================================================
+
+Every other ``s_axisN_*`` and ``m_axisN_*`` signal becomes synchronous to its port clock, and these
+rules of the inputs change:
+
+* At power-on ``rst_n`` is low for at least three ``clk`` cycles, and each port reset is low from the
+  first edge of its port clock for at least three of its cycles. A port clock may start before or
+  after ``rst_n`` rises.
+* ``tready`` follows a session end or confirmation up to four port cycles late.
+* ``tready`` no longer depends on credit. It is low when the FIFO is full, which happens once the FIFO
+  holds eight beats that the packer could not take.
+* A message still in the FIFO when a session ends never reached the packer, so it is sent in the next
+  session. A message offered between a ``CTRL.RESTART`` write and the session end is therefore either
+  discarded and counted in ``INGRESS_DROPS`` or sent in the new session, never both.
+
+=======  =============  ======  =====================================================================
+Offset   Register       Access  Fields
+=======  =============  ======  =====================================================================
+0x03C    PORT_STATUS    RO      3:0 IN_FLUSH, 7:4 OUT_FLUSH (flush of that port pending), 11:8
+                                IN_RESET, 15:12 OUT_RESET (port reset low, through a synchronizer)
+0x0C0    EGRESS_DROPS   RC      messages dropped at an output because its port was reset while the
+                                message was partly delivered (32 bits, saturating)
+=======  =============  ======  =====================================================================
+
+Interrupt cause 11, ``EGRESS_DROP``, is set when ``EGRESS_DROPS`` counts. ``PORT_STATUS`` reads
+``0x000000FF`` in the first cycle after ``rst_n`` rises when no port is in reset, and each flush bit
+clears when its flush is done. A port reset shorter than about three core cycles may not show in
+``IN_RESET`` or ``OUT_RESET``.
+
+What changes
+------------
+
+========================================  ==================================================================
+Place                                     Change
+========================================  ==================================================================
+``rtl/lib/um_async_fifo.sv`` (new)        Gray pointers through ``um_sync``, flop storage, the phase flush,
+                                          one write and one read clock
+``rtl/ports/um_ingress_crossing.sv``      TKEEP code, reset marker, source drain after a flush, session
+(new)                                     level, and on the core side the mask and the abort beat
+``rtl/ports/um_egress_crossing.sv``       two banks, output register, drop after a port reset, closing beat
+(new)                                     and drop count
+``um_rx_message_buffer``                  output FIFOs removed. It writes the banks of the four egress
+                                          crossings through a new interface and reads their free space
+``um_link``                               new clock, reset and TUSER ports and the eight crossings
+``um_registers``                          ``PORT_STATUS``, ``EGRESS_DROPS`` and interrupt cause 11
+``um_sync``                               a random extra cycle per bit in simulation
+``syn/constraint.sdc``, ``syn/sta.tcl``   port clocks, clock groups, crossing delays, the input delay of the
+                                          port resets and the crossing audit
+``dv``, ``formal``                        port clocks and resets in the testbenches, checkers, model rules,
+                                          a crossing testbench and its proofs
+========================================  ==================================================================
+
+The packer, the sequencer and everything behind them keep their RTL.
+
+Constraints
+-----------
+
+.. code-block:: tcl
+
+   set port_period 6.25
+   foreach port {s_axis0 s_axis1 s_axis2 s_axis3 m_axis0 m_axis1 m_axis2 m_axis3} {
+     create_clock -name ${port}_clk -period $port_period [get_ports ${port}_clk]
+   }
+   set_clock_groups -asynchronous -allow_paths -group clk \
+     -group s_axis0_clk -group s_axis1_clk -group s_axis2_clk -group s_axis3_clk \
+     -group m_axis0_clk -group m_axis1_clk -group m_axis2_clk -group m_axis3_clk
+   set_max_delay -ignore_clock_latency 5.0 -from $crossing_flops -to $sync_first_stages
+   set_max_delay -ignore_clock_latency $reader_period -from $fifo_storage -to $fifo_readers
+   set_false_path -hold -from $crossing_flops -to $sync_first_stages
+   set_false_path -hold -from $fifo_storage -to $fifo_readers
+   foreach port {s_axis0 s_axis1 s_axis2 s_axis3 m_axis0 m_axis1 m_axis2 m_axis3} {
+     set_input_delay -max [expr {0.20 * $port_period}] -clock ${port}_clk [get_ports ${port}_rst_n]
+   }
+
+The collections come from the instance names of the crossing modules. Hold is not checked across the
+groups, because their edges have no fixed relation. The port budget of today's SDC (40% of the period
+for the neighbour's logic, 5% as its fastest path) applies to each message port against its own
+clock, with one exception. A port reset input gets 20% of the period instead of 40%, because it
+reaches ``tvalid`` or ``tready`` through one AND gate and an AXI4-Stream reset comes from a reset flop
+on the neighbour's side. That leaves 40% of the period for the gate and its wires, 2.5 ns at 160 MHz,
+the same time that ``rst_n`` has to reach ``s_axisN_tready`` today at 80 MHz. ``make synth`` and ``make
+pnr`` time this path at 160 MHz, and a failure there is fixed in the RTL or the floorplan, not by a
+lower port clock.
+
+Every signal into a first synchronizer stage gets a maximum delay of 5.0 ns, below the 6.25 ns period
+of the fastest clock. The bits of one Gray pointer must reach the other domain within one source period
+of each other, or the destination could combine bits of two steps into a value the pointer never held.
+OpenSTA has no ``set_bus_skew``, so we bound the delay of each bit, which bounds the skew. The same
+bound makes the phase rule work, because a phase is launched at least one source cycle after the
+pointers it vouches for. A path from FIFO storage to the reader gets one period of the reader's clock,
+because the reader uses an entry at least one of its periods after the pointer step reaches the second
+stage.
+
+The OpenSTA of this flow drops a ``set_max_delay`` between the clocks of a plain ``-asynchronous``
+group. On a two-flop netlist run through ``sta`` the path reported as unconstrained, and with
+``-allow_paths`` the maximum delay was checked. Every other path between two clocks is then timed
+against an arbitrary pair of edges, which the crossing audit below catches.
+
+CDC checks
+----------
+
+No CDC tool is available here, and the project writes none. Verilator 5.052 has no clock-domain
+analysis, and slang and Verible only elaborate, lint and format. What we can use is SymbiYosys with
+several clocks (its multiclock mode through Yosys's ``clk2fflogic``, not yet tried in this project),
+OpenSTA's paths between clocks, rumur, and simulation. The crossings are checked four ways:
+
+1. Structure, reviewed against the RTL. Every signal that crosses is a flop output into the first
+   stage of a ``um_sync`` (a Gray pointer, the drop count, a phase or ``S``), and FIFO storage is
+   read only through the reader's own pointer.
+2. A crossing audit in ``syn/sta.tcl``. For each ordered pair of clocks, ``report_checks`` lists the
+   endpoints of the paths between them. The run fails on an endpoint that is not a first stage inside
+   a crossing or a flop fed from FIFO storage, and on a path to a first stage with a cell other than a
+   buffer after the launching flop.
+3. The formal proofs and the Murphi model.
+4. Simulation with random clock ratios, jitter and a random synchronizer delay.
+
+None of this computes a metastability MTBF or looks at clock glitches. Reconvergence is limited by
+design to the bits of one Gray value and to the order of a pointer and its phase, which the model and
+the proofs cover.
+
+Verification
+------------
+
+SymbiYosys proves the crossing at depth 4 (two banks of two for egress) and 2 data bits, with both
+clocks and the core reset free, each port clock free to start late with its port reset held for its
+first three cycles, and a synchronizer whose first stage may take a changed input one cycle late. It
+proves that no full entry is written and no empty one read, judged against the true occupancy, that a
+tracked entry is read exactly once, in order and with its data, unless a flush drops it, that a running
+side only uses pointer and drop count values the other side held, that no data moves while a flush is
+pending, and, as a bounded proof whose depth the run states, that both sides run again after the core
+reset ends when each clock keeps ticking. A combinational proof shows that the TKEEP code gives the
+packer the same four results as the original TKEEP for every 32-bit value. Each property has a
+concurrent SVA twin in Verilator.
+
+The crossing gets its own unit testbench, and the top-level testbench gets eight port clocks and resets
+per instance. cocotb's ``Clock`` has a fixed period, so the port clocks are driven by a coroutine that
+draws every half period. Under a simulation define ``um_sync`` holds a changed input one extra cycle at
+random per bit, so no test relies on the exact synchronizer latency.
+
+==============================  ===============================================  =====================================
+Run                             Port clocks                                      Checks
+==============================  ===============================================  =====================================
+ratios                          all ports at 40, 60, 80 (with a phase offset),   streams intact. Throughput at 64 to
+                                80 plus 100 ppm, 100 and 160 MHz                 512 bytes against 90% at 60, 80
+                                                                                 and 160 MHz, and at 68 bytes with
+                                                                                 a 40/20/20/20 mix at 60 MHz
+random ratios                   each port from 40 to 160 MHz, drawn per seed,    streams intact
+                                with 2% jitter per half period
+slow ports                      20 and 40 MHz                                    streams intact, throughput
+                                                                                 reported with no target
+each port reset alone           all eight, idle and at every beat position of    losses and counts of the reset
+                                a message including the TLAST cycle, with a      table, no beat taken in the first
+                                beat or a ready offered in the first cycle       cycle of the reset
+                                after the reset, and a sink holding ``tready``
+                                high through its reset
+core reset alone                ports in mid-message both ways, a sink holding   drain, closing TUSER beat,
+                                ``tready`` low, ``EGRESS_DROPS`` nonzero         ``PORT_STATUS``, ``EGRESS_DROPS``
+                                before it, an APB access in the first cycle      zero and cause 11 clear after it
+                                after the reset
+resets that overlap             a port reset during a flush, two core resets     every model counterexample as a
+                                one cycle apart, one-cycle resets at 160 MHz,    directed test. No TUSER beat after
+                                ``m_axis_port_reset_then_core_reset``,           a port reset, the next message
+                                ``s_axis_core_reset_then_port_reset_before_      whole, each message counted at
+                                drain``, a port reset while the closing beat     most once
+                                is offered, a port reset of a message already
+                                aborted
+stopped clocks                  an input and an output in mid-message, a core    other classes flow, the port
+                                reset while a clock is stopped, a port clock     resumes when its clock returns
+                                that first starts after ``rst_n`` rises
+power-on                        from unknown values, ``rst_n`` held three core   every control output known
+                                cycles, each port reset held three cycles from   (gate-level check), no beat taken
+                                its clock's first edge, port clocks starting     or offered before the first flush
+                                before and after ``rst_n`` rises                 is done
+==============================  ===============================================  =====================================
+
+The checkers assert that no port completes a handshake while its reset is low, that from the fifth
+port clock edge after the first ``clk`` edge with ``rst_n`` low until the flush is done no input
+handshake happens and no output beat is offered but the one already held, that ``tvalid`` and data
+hold until taken across every reset but the port's own, and that each Gray pointer, phase and drop
+count changes by at most one bit per cycle of its own clock.
+
+The reference model and scoreboard need time stamps in picoseconds, because a cycle no longer means the
+same on every port. They also need the rules of this page. An input port reset aborts exactly the
+message it cut, and an output port reset drops exactly the message it cut and counts it at the reset,
+unless a core reset had already cut it. A core reset also loses the beats an input took before it
+closed, and clears ``EGRESS_DROPS``. The sink model discards a message whose last beat has TUSER set,
+and only a message cut by a core reset, whose sink was not reset since, may end that way. A message
+accepted around a session end is delivered in the next session or counted as a drop, never both.
+Throughput is measured in time, as delivered message bytes over 20.48 Gb/s times the window. Coverage
+points are added for every flush step, the marker meeting an open and a closed message, the output drop,
+the closing beat, and a full and an empty FIFO at every ratio.
+
+Cases to check
+--------------
+
+These are the cases we worked through while writing the plan, each with the outcome that follows
+from the rules above.
+
+1. A 4-beat message on ``s_axis2`` at 40 MHz. Beats 0 and 1 are taken, and the port reset falls in the
+   cycle in which beat 2 (or the TLAST beat) is offered, so it is not taken. The marker follows beat 1,
+   the packer gets beats 0 and 1 and the abort beat, the far end drops the message and
+   ``INGRESS_ABORTS`` counts one. The source's next message is delivered.
+2. The port reset falls in the cycle after the TLAST beat was taken. The source had no message open,
+   so no marker is written, and the message is delivered.
+3. The ingress FIFO is full and the packer waits for credit when the port is reset. The marker waits
+   for room, so ``tready`` stays low after the reset until the packer takes a beat.
+4. An 8-beat message on ``m_axis1`` with 3 beats taken when the port is reset, or with its TLAST beat
+   offered and not taken. The message is counted once, at the reset, the rest is dropped wherever it
+   is, and the next message is offered whole. If ``rst_n`` falls before the rest has arrived, the flush
+   ends the drop, the sink gets no closing beat and the next session's first message is offered whole
+   (``m_axis_port_reset_then_core_reset``).
+5. ``rst_n`` falls while ``s_axis1`` at 40 MHz is in the middle of a 16-beat message. The port takes
+   at most four more beats, which go with the flush, and after the flush it discards the rest of the
+   message up to TLAST.
+6. ``rst_n`` falls while the sink of ``m_axis3`` holds ``tready`` low with a beat offered. The flush
+   completes without the sink, because the beat is in the output register. When the sink takes it, and
+   if it had no TLAST, the port offers the closing beat with TUSER set.
+7. ``rst_n`` is low for one core cycle with the port at 40 MHz. ``R`` has stepped away from ``G`` and
+   ``D``, so the port sees the request even if it misses ``S``.
+8. Two core resets one cycle apart. The second sets ``S`` again, but ``R`` already differs from ``G``
+   and from ``D``, so it stays and there is one flush.
+9. A core reset in the release of a previous flush, with the port side still showing that flush's
+   ``D``. The core side waits for ``D`` of the new phase (the second failed draft).
+10. ``s_axis0_clk`` stops in the middle of a message. The packer pauses the message after
+    ``LIMITS.PAUSE_TIMEOUT`` and the other classes go on. A core reset then leaves ``IN_FLUSH`` of port
+    0 set while the other ports return, and port 0 returns when its clock starts.
+11. ``m_axis2_clk`` stops. Its FIFO and its class's rows fill, credit stops class 2 at the far end, and
+    the other classes keep their throughput.
+12. A session ends while messages wait in the ingress FIFO. The packer drains only the message it had
+    open, and the others are sent in the next session.
+13. A marker arrives while the packer drains a source at a session end. The abort beat ends the drain,
+    and no abort is counted, because the session end already discarded the message.
+14. The packer has aborted a message on ``s_axis1`` for a middle beat whose TKEEP is not all ones and
+    counted it, and the port is reset before the source's TLAST. The abort beat ends the packer's
+    discard and nothing more is counted. Likewise a reset of ``m_axis1`` while the closing beat is
+    offered cancels the beat and counts nothing.
+15. ``rst_n`` falls while the source of ``s_axis3`` is in the middle of a message, and
+    ``s_axis3_rst_n`` pulses after the flush, before the source has sent TLAST. The drain ends with the
+    port reset, and the source's first new message is taken once a session is confirmed
+    (``s_axis_core_reset_then_port_reset_before_drain``).
+16. ``m_axis2`` has dropped two messages (count ``011``) when ``rst_n`` is low for one cycle. The port
+    zeroes the count in the flush and the core side ignores it until ``G = R``, so ``EGRESS_DROPS`` reads
+    zero and cause 11 stays clear after the reset.
+17. At power-on ``m_axis0_clk`` starts 1 us after ``rst_n`` rises. The core side stepped ``R`` away from
+    the ``D`` it saw, so it waits. The port reset holds the port's crossing logic for its first three
+    cycles, after which the port side sees ``R != D``, clears the output register that was never offered,
+    zeroes its pointers and answers. The port starts with an empty FIFO and no closing beat.
+
+Order of the later work
+-----------------------
+
+We propose to build the remaining later work in this order, one feature at a time, each with the same
+review of its plan before design.
+
+**Independent message-port clocks** come first. They separate the ports from the core, so the other
+three features can change the core without touching the integration, and they add the TUSER bit that
+the low-latency mode needs.
+
+**Low-latency release before the CRC, with poison marking**, comes second. Today a flit is released
+only after its CRC verdict, and a message is delivered only when it is whole and checked. The new mode
+passes the bytes of an in-order flit on before its verdict and marks a message with TUSER when a flit
+it used fails. The unpacker must then commit messages before the verdict, take back its credit and row
+accounting for a poisoned message and deliver it again from the replayed flit, and the rule that no
+bad message is delivered becomes one that no bad message is delivered unmarked. The receive checker,
+the hold buffer, the unpacker and the reference model change, and the transmit side does not.
+
+**Standby with a retained retry buffer and fast exit** comes third. It adds a link state in which the
+lanes idle and the datapath clocks are gated through a clock-gate wrapper, while the retry buffer
+macros keep their contents and the sequence numbers, credits and session are kept. The fast exit
+relocks the lanes with the lane map and parameters from before standby, skips the exchange when they
+still agree and resumes with the go-back replay at link-up. The link manager, the registers, the retry
+buffer's power and clock control and the protocol model change, and the exit time becomes a new figure
+to specify.
+
+**x8 width** comes last, because it changes every datapath unit. Eight lanes carry 512 bits per cycle,
+so the internal beat doubles or the clock rises, and either changes the CRC and syndrome pipelines, the
+striping, deskew and gearboxes, the flit timing (4 cycles per flit), the retry and hold buffer ports,
+the budgets and the round trip in flits. Lane byte ``j`` of lane ``L`` becomes flit byte ``8j + L``,
+so three consecutive bytes of a lane still fall into three codewords, but the burst figures and the
+per-lane statistics must be worked out again. Each port then carries twice the beats of the throughput
+table (0.64 per core cycle at 68 bytes), so the lowest port clock for the target roughly doubles from
+60 MHz, and the packer's limit of one beat per core cycle per class must grow with the beat.

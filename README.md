@@ -42,8 +42,17 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
 - Credit flow control per class (128 rows of 32 bytes at the receiver).
 - Lane training with alignment blocks, deskew of up to 16 cycles, lane reversal, parameter
   exchange, session handling across resets, retrain and degrade to x2 or x1.
-- APB4 registers, counters (per-lane corrected bytes, block errors and rejected flits),
-  interrupt causes and a C header (`sw/um_link_regs.h`).
+- APB4 registers with one wait state on every access, counters (per-lane corrected bytes, block
+  errors and rejected flits), interrupt causes and a C header (`sw/um_link_regs.h`).
+- The framing state of both pipelines is rebuilt at every flit, so a single upset in it costs a
+  replay, and the receive state is cross-checked against the hold buffer every cycle. The upsets
+  that are not yet covered are listed in the known issues.
+
+This is version 0.9. Release 1.0 waits for the open items in `doc/known_issues.rst`, above all
+the upsets that can still corrupt data and the layouts. The later work named for the block (x8
+width, standby with a retained retry buffer, release before the CRC with poison marking and
+independent message-port clocks) is not built. The plan for the message-port clocks is in
+`doc/port_clocks.rst`.
 
 The specification is in `doc/specification.rst`, the ports and registers in
 `doc/interface.rst`, and the open items in `doc/known_issues.rst`.
@@ -54,8 +63,8 @@ The specification is in `doc/specification.rst`, the ports and registers in
 |---|---|
 | `rtl/` | the design, one folder per unit, `um_link.f` as the file list of the whole block |
 | `dv/` | reference model, testbenches, bound assertion checkers, unit and top-level tests, mutants |
-| `doc/` | specification, interface, design review, protocol model, test plan, known issues |
-| `model/` | Murphi models of the ACK/NAK and link-up protocol |
+| `doc/` | specification, interface, design review, protocol model, test plan, known issues, port clocks plan |
+| `model/` | Murphi models of the ACK/NAK and link-up protocol and of the planned port FIFO flush |
 | `formal/` | SymbiYosys proofs of the replay controller and hold buffer, and the miter of mutant M001 |
 | `syn/` | lint waivers, elaboration check, synthesis, layout and gate-level set-up |
 | `sw/` | register header |
@@ -75,7 +84,7 @@ OpenROAD flow with the IHP SG13G2 PDK in `/opt/pdk`. The Python packages are pin
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and cover-point coverage |
-| `make synth`, `make pnr` | synthesis with timing, and layout unit by unit (outside CI) |
+| `make synth`, `make pnr` | synthesis with timing, and layout unit by unit or, with `UM_PNR_UNITS=um_link`, the whole instance to global placement (outside CI) |
 | `make perf` | the long bit error rate measurement, report in `build/perf/report.txt` (outside CI) |
 | `make gate` | the loopback test on the synthesized netlist in Verilator (outside CI) |
 | `make equiv` | the miter of mutant M001 against the packer arbiter (outside CI) |
@@ -101,33 +110,40 @@ that printed it.
 | Replay release latency, one uncorrectable flit in steady traffic, failed flit's last lane word to the replayed flit's first beat leaving the hold buffer (`pair_uncorrectable_flit`) | 160 cycles | 137 cycles |
 | The same for two flits failed by one burst (`events_boundary_burst`) | 160 cycles | 137 and 137 cycles |
 
-The short CI version of the bit error rate case (`pair_ber_1e4`) gave 99.5% and 98.2% of the
-error-free figure and 59 of 61 replays selective, and fails below 40 replays. The `make perf`
-run took 69 minutes on a loaded 8-core machine.
+The `make perf` figures and the two release latencies were measured on the design before this
+version's upset fixes, register wait state and reset tree. On this version the latency tests pass
+their 160-cycle bound, and the short CI version of the bit error rate case (`pair_ber_1e4`), which
+fails below 40 replays or under the targets, passes.
 
 Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | 197 pytest items passed: 87 unit test items covering all eleven units, 45 top-level simulations and 65 reference model checks |
+| `make test` | 213 pytest items passed and 2 are expected to fail (both listed in the known issues): unit tests of all eleven units with their upset cases, the top-level simulations and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 33 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | 99.3% of RTL lines (679 of 684) and 97.4% of branches (874 of 897) after the listed exclusions, all 49 cover points hit |
+| `make coverage` | 99.3% of RTL lines (700 of 705) and 97.5% of branches (898 of 921) after the listed exclusions, all 49 cover points hit |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin |
 | `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table |
-| `make equiv` | the miter for mutant M001 ended undecided at its time limit, see known issues |
-| `make model` | the Murphi models pass (replay run 4.5 million states, session run, pipeline run) |
-| `make synth` | run to its end on the design before this version's packer and unpacker changes: 398,160 cells (162,572 of them synthesis buffers), 46,016 flops and 9.13 mm² with 32 macros, worst setup slack +0.363 ns at the slow corner without wire delay and no failing endpoint, gate-level reset check passed. A run on this version has not finished, see known issues |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check, the others are not routed to the end yet (table below and known issues) |
-| `make gate` | built but not run to an answer, see known issues |
+| `make equiv` | the miter for mutant M001 has not decided, see known issues |
+| `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
+| `make synth` | on this version before the top-level reset tree: 375,893 cells (150,282 of them synthesis buffers), 44,331 flops and 8.84 mm² with 33 macros, worst setup slack +1.346 ns at the slow corner without wire delay, no failing endpoint, gate-level reset check passed. The design before this version's area work had 398,160 cells, 46,016 flops and 9.13 mm² |
+| `make gate` | `loop_bringup_traffic` passes on the same netlist, flattened by Yosys and simulated in Verilator (6,851 cycles, 23 minutes on a loaded machine, about 11 on a quieter one) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check and the others are not routed to the end (table below and known issues) |
+| `make pnr UM_PNR_UNITS=um_link` | the whole instance with its 33 macros through global placement: die 4400 x 3800 um, 50.5% utilization, placed setup slack -3.598 ns at the slow corner, 1,496 of its 1,528 failing endpoints starting at `rst_n`. That run predates the reset tree and the APB wait state, which remove those paths, and has not been repeated |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 
-| Unit | Instances | Die (um) | Utilization | Setup slack | Hold slack | DRC | State |
-|---|---|---|---|---|---|---|---|
-| `um_sequencer` | 64,987 | 928 x 928 | 47% | +0.197 / +1.576 | +0.393 / +0.191 | 0 | routed, checks pass |
-| `um_link_manager` | | | | positive | positive | 0 | routed in an earlier run, checks passed, figures not kept |
-| `um_hold_buffer` | | 1460 x 1720 | | -0.020 after global route | | | detailed routing not finished |
-| `um_replay` | | 1600 x 1760 | | | | | global route overflow not cleared |
-| other seven units | | | | | | | not laid out |
+| Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
+|---|---|---|---|---|---|---|
+| `um_link_manager` | 8,090 | 333 x 333 | +1.358 / +2.051 | +0.462 / +0.194 | 0 | routed, checks pass |
+| `um_sequencer` | 64,987 | 928 x 928 | +0.197 / +1.576 | +0.393 / +0.191 | 0 | routed, checks pass, on the netlist of an earlier version |
+| `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass, still routing at the end of the session. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
+| `um_msg_packer` | 95,221 in the netlist | 1785 x 1785 | -0.005 after global route | met after global route | | detailed routing not finished |
+| `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished |
+| `um_tx_lanes` | 7,749 in the netlist | 579 x 579 | | | 7,405 at 30% of the first pass | detailed routing not finished |
+| `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version |
+| `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
+| `um_rx_aligner`, `um_fec_decoder`, `um_rx_checker` | | | | | | not laid out |
 
-The sequencer and hold buffer rows come from the netlist before this version's area changes.
+The packer, unpacker and lane rows come from the netlist before this version's upset fixes and
+register changes, which leave the packer and unpacker logic as it was.
