@@ -53,7 +53,7 @@ if [ "${UM_SYN_REUSE:-0}" = 1 ]; then
   echo "synth: reusing $netlist"
 else
   echo "synth: yosys through the OpenROAD flow, log $build/flow.log"
-  timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+  timeout "${UM_SYN_LIMIT:-5400}" make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     WORK_HOME="$build" UM_FILELIST="$filelist" synth >"$build/flow.log" 2>&1 \
     || { tail -30 "$build/flow.log" >&2; fail "flow synthesis failed"; }
   [ -f "$netlist" ] && [ -f "$stat" ] || fail "synthesis left no netlist or statistics"
