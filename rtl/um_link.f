@@ -23,6 +23,7 @@ lib/um_ram_1p.sv
 lib/um_ram_2p.sv
 lib/um_sync.sv
 lib/um_reset_tree.sv
+lib/um_vote_reg.sv
 packer/um_msg_packer.sv
 packer/um_packer_arbiter.sv
 packer/um_packer_flit_buffer.sv

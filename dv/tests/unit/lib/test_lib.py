@@ -1,4 +1,4 @@
-"""RAM, synchronizer and reset wrappers against a Python model, behavioural and macro builds."""
+"""RAM, synchronizer, reset and vote wrappers against a Python model, behavioural and macro builds."""
 
 import os
 import random
@@ -22,6 +22,7 @@ SYNC_WIDTH = 3
 SYNC_RESET_VALUE = 0b101
 RESET_UNITS = 3
 RESET_DELAY = 2
+VOTE_RESET_VALUE = 0x5A
 
 
 class RamModel:
@@ -203,6 +204,43 @@ async def reset_tree_random(dut):
     assert falls > 100
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def vote_reg_upsets(dut):
+    rng = random.Random(SEED + 4)
+    await start(dut)
+    dut.vote_load.value = 0
+    dut.vote_d.value = 0
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.vote_q.value) == VOTE_RESET_VALUE
+    await FallingEdge(dut.clk)
+
+    # One copy flipped at a time never shows at q, and is gone a cycle later
+    expected = VOTE_RESET_VALUE
+    upsets = 0
+    for cycle in range(CYCLES):
+        load = rng.random() < 0.3
+        value = rng.getrandbits(8)
+        dut.vote_load.value = int(load)
+        dut.vote_d.value = value
+        if rng.random() < 0.3:
+            copy = rng.randrange(3)
+            handle = dut.u_vote_reg.copy_q[copy]
+            handle.value = int(handle.value) ^ (1 << rng.randrange(8))
+            upsets += 1
+        await ReadOnly()
+        assert int(dut.vote_q.value) == expected, f"vote in cycle {cycle}"
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if load:
+            expected = value
+
+    assert upsets > 500
+
+
 def sram_models() -> list[str]:
     pdk_root = Path(os.environ.get("PDK_ROOT", "/opt/pdk"))
     folder = pdk_root / "ihp-sg13g2" / "libs.ref" / "sg13g2_sram" / "verilog"
@@ -215,7 +253,13 @@ def sram_models() -> list[str]:
     return [str(folder / name) for name in names]
 
 
-LIB_RTL = ["lib/um_ram_1p.sv", "lib/um_ram_2p.sv", "lib/um_sync.sv", "lib/um_reset_tree.sv"]
+LIB_RTL = [
+    "lib/um_ram_1p.sv",
+    "lib/um_ram_2p.sv",
+    "lib/um_sync.sv",
+    "lib/um_reset_tree.sv",
+    "lib/um_vote_reg.sv",
+]
 TESTBENCH = ["dv/tests/unit/lib/um_lib_tb.sv"]
 
 

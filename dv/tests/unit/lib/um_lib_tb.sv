@@ -1,4 +1,4 @@
-// Test wrapper for the RAM, synchronizer and reset wrappers
+// Test wrapper for the RAM, synchronizer, reset and vote wrappers
 module um_lib_tb (
     input  logic         clk,
     input  logic         rst_n,
@@ -18,7 +18,10 @@ module um_lib_tb (
     input  logic [  2:0] sync_in,
     output logic [  2:0] sync_out,
     output logic [  2:0] unit_rst_n,
-    output logic         ports_open
+    output logic         ports_open,
+    input  logic         vote_load,
+    input  logic [  7:0] vote_d,
+    output logic [  7:0] vote_q
 );
 
   um_ram_1p #(
@@ -65,6 +68,17 @@ module um_lib_tb (
       .rst_n,
       .unit_rst_n,
       .ports_open
+  );
+
+  um_vote_reg #(
+      .WIDTH(8),
+      .RESET_VALUE(8'h5A)
+  ) u_vote_reg (
+      .clk,
+      .rst_n,
+      .load(vote_load),
+      .d(vote_d),
+      .q(vote_q)
   );
 
 endmodule
