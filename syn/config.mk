@@ -79,8 +79,15 @@ export TNS_END_PERCENT = 100
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 \
   -allow_congestion -verbose
 
-# I/O pins on the top and bottom edges only
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# I/O pins on the top and bottom edges only, except for the two small units
+# whose ports outnumber their cells. On a die of about 580 um their pins
+# filled both edges and the detailed router was left with thousands of
+# violations beside them, so they use all four edges.
+ifneq ($(filter $(UM_UNIT),um_tx_lanes um_registers),)
+  export PLACE_PINS_ARGS =
+else
+  export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+endif
 
 # Units with SRAM macros get a fixed die around their macro columns
 ifeq ($(UM_UNIT),um_replay)
