@@ -545,8 +545,12 @@ applied:
 
 Going on means that the width and lane sets are chosen and the side moves to check. The
 training time-out (``TRAIN_TIMEOUT``, 16,384 cycles by default) runs from entering exchange
-through check and returns the side to lock. Loss or degrade of a lane in the frozen mask also
-returns to lock.
+through check and returns the side to lock. A side in exchange also returns to lock when a
+frozen lane is marked for degrade or when no frozen lane is good any more. The loss of only some
+frozen lanes does not end the exchange, because a far end that completes its exchange first
+idles every lane outside its transmit set as it enters check, and the PHY can drop signal detect
+on those lanes at once. A frozen lane that is really lost and needed is caught in check, where
+the loss of an active receive lane returns to lock.
 
 The design also accepts check and up blocks here, so that a side that enters exchange just
 after the far end left it is not held until its time-out. The protocol model was checked both
@@ -593,6 +597,30 @@ state as lock and leave check at once.
 At link-up the transmitter frees every flit before the far end's advertised expected number
 (taken from its blocks in exchange or check) and starts a go-back replay from it. While up, the
 far end's advertised number and session flag are ignored.
+
+Progress of training
+~~~~~~~~~~~~~~~~~~~~
+
+When the channel delivers a fixed set of lanes in each direction and no block is altered,
+training ends with both sides up, whatever the two receive masks are. A transmitter sends on
+every allowed lane in lock, exchange, retrain and failed. In check and up it sends on the lanes
+that the far mask gives at width ``W``, which lie within the far receiver's frozen mask and are
+exactly its active receive lanes. So a side in exchange never loses every frozen lane, a side in
+check never loses an active receive lane, and neither returns to lock before its time-out. Once
+both sides are in exchange, each completes it on two consecutive blocks of the other and checks
+at the same width on the lanes that the other sends on, so both checks pass and both sides go
+up.
+
+If the loss of any frozen lane ended the exchange, receive masks of different widths could make
+the two sides cycle for ever. For example, B receives lanes 0-2 and A receives all four, so the
+width is 2. A completes its exchange first and checks on lanes 0-1, with lanes 2-3 idle. B is
+still in exchange, loses its frozen lanes 2-3 at once and returns to lock, A leaves check on B's
+lock blocks, and the same happens at the next attempt. The protocol model checks training for
+every pair of receive masks (:doc:`protocol_model`).
+
+Lock can still freeze a narrower mask than the channel gives, when the far end idles lanes in
+check or up while this side waits out its four block periods. The link then comes up at that
+width, which both sides agree on, until the next retrain.
 
 Lane sets that differ
 ~~~~~~~~~~~~~~~~~~~~~

@@ -141,7 +141,9 @@ module um_link_manager
     config_lanes = (config_regs.allowed_lanes == '0) ? '1 : config_regs.allowed_lanes;
     usable = lane_good_q & ~degraded;
     candidate = usable & allowed_lanes;
-    lost_frozen = |(frozen_mask & ~usable);
+    // Exchange ends on the loss of every frozen lane, not of some. A far end that has moved
+    // on to check idles the lanes outside its transmit set at once.
+    lost_frozen = !(|(frozen_mask & lane_good_q)) || |(frozen_mask & degraded);
     lost_active = |(rx_active & ~usable);
   end
 

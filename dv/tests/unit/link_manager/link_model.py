@@ -235,7 +235,8 @@ class FarEnd:
                 self.frozen = candidate
                 self.enter(EXCHANGE)
         elif state == EXCHANGE:
-            if self.frozen & ~lane_good or self.timer >= self.train_timeout:
+            # Only the loss of every frozen lane ends the exchange
+            if not self.frozen & lane_good or self.timer >= self.train_timeout:
                 self.enter(LOCK)
             elif self.exchange is not None:
                 far_good, far_session, far_expected = self.exchange

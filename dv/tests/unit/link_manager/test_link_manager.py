@@ -726,6 +726,40 @@ async def check_after_late_far_lock(dut):
     assert len(env.link_ups) == 1
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def exchange_lane_loss(dut):
+    """In exchange the loss of some frozen lanes is ignored. The loss of all of them, or a degrade
+    mark on one, returns to lock."""
+    env = await start(dut)
+    env.config["degrade_window"] = 20000
+    env.config["degrade_threshold"] = 100
+    env.apply_config()
+    # The far end never locks, so the DUT waits in exchange
+    env.far_rx.dead = 0xF
+    await env.wait_state(EXCHANGE, 4 * BLOCK_PERIOD)
+    assert Block.unpack(int(dut.local_param.value)).lane_good == 0xF
+
+    env.dut_rx.dead = 0b1101
+    await env.run(2 * BLOCK_PERIOD)
+    assert env.dut_state == EXCHANGE, STATE_NAMES[env.dut_state]
+    mark = env.now
+    env.dut_rx.dead = 0xF
+    await env.wait_state(LOCK, 4)
+    assert env.now - mark <= 3, env.now - mark
+
+    env.dut_rx.dead = 0
+    await env.wait_state(EXCHANGE, 4 * BLOCK_PERIOD)
+    assert not env.events_with("degrade")
+    for _ in range(13):
+        env.block_errors = 0b0010
+        await env.run(3)
+    await env.wait_state(LOCK, 10)
+    assert STATUS.get(env.status(), "lane_degraded") == 0b0010
+    assert len(env.events_with("degrade")) == 1
+    await env.wait_state(EXCHANGE, 6 * BLOCK_PERIOD)
+    assert Block.unpack(int(dut.local_param.value)).lane_good == 0b1101
+
+
 async def expect_retrain(env, trigger, label):
     mark = env.now
     trigger()
@@ -942,10 +976,10 @@ def unit_files(unit):
     return [f"{unit}/{name}" for name in listing.read_text().split()]
 
 
-# With a far end that leaves check on two lock blocks, as the specification's check rule says,
-# these cases cycle through lock, exchange and check without coming up once the two receive
-# masks differ in width.
+# Receive masks of different widths, with a far end that leaves check on two lock blocks and
+# lanes that drop as soon as their transmitter idles them
 NARROW_MASK_CASES = [
+    "exchange_lane_loss",
     "reversed_lanes",
     "widths_differ",
     "retrain_triggers",
@@ -987,11 +1021,6 @@ def test_link_manager():
     )
 
 
-@pytest.mark.xfail(
-    strict=False,
-    reason="known issue: with a far end that returns from check to lock on two far lock blocks, "
-    "training with receive masks of different widths cycles lock, exchange, check without end",
-)
 def test_link_manager_narrow_masks():
     run_cases("control_link_manager_narrow", NARROW_MASK_CASES)
 
