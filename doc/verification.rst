@@ -125,9 +125,9 @@ link_manager  test_link_manager.py          a far end written from the specifica
                                             reversed lanes, differing masks, far reset, sessions,
                                             check time-out, every retrain trigger, degrade, fatal and
                                             restart, disable, random disturbances, a far end that
-                                            locks late and spends one period in exchange. Five of
-                                            these cases with receive masks of different widths
-                                            are kept as a known issue
+                                            locks late and spends one period in exchange, lane
+                                            loss in exchange. The cases with receive masks of
+                                            different widths run apart
                                             (``test_link_manager_narrow_masks``)
 registers     test_registers.py             the register model through ``cocotbext-apb``: reset
                                             values, strobes, unmapped addresses, every counter and
@@ -176,8 +176,9 @@ late, reversed wiring with a dead lane, a lane that delivers noise, an error rig
 first link-up, a NAK lost in a flit that fails the CRC, a one-cycle ``rst_n`` pulse under
 traffic (every port closed until the block leaves reset, state back at its reset values, no
 message lost or duplicated), each counterexample of
-:doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, and a restart with
-an access in the first cycle after it. ``dv/tests/top/test_events.py`` drives the events that the
+:doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, receive masks of
+different widths with signal detect dropped on idle lanes, and a restart with an access in the
+first cycle after it. ``dv/tests/top/test_events.py`` drives the events that the
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
 buffer, zero written to every timer and limit, and a burst across a flit boundary with the

@@ -33,6 +33,8 @@ class Direction:
         self.bit_error_rate = [0.0] * 4
         self.countdown = [None] * 4
         self.dead = {}  # lane -> set of "valid", "detect", "noise"
+        # Some PHYs drop signal detect as soon as the far transmitter idles a lane
+        self.idle_drops_detect = False
         self.block_faults = {}  # lane -> predicate on the block, or None for every block
         self.blocks_corrupted = 0
         self.cycle = 0
@@ -106,7 +108,7 @@ class Direction:
             out_lane = 3 - lane if self.reversed else lane
             how = self.dead.get(lane)
             lane_valid = 1
-            lane_detect = 1
+            lane_detect = 0 if idle and self.idle_drops_detect else 1
             if how:
                 if "noise" in how:
                     word = self.rng.getrandbits(64)

@@ -995,6 +995,42 @@ async def corners_far_reset_x2(dut):
     env.check()
 
 
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def corners_idle_lanes_lose_detect(dut):
+    """The PHY drops signal detect as soon as the far transmitter idles a lane, and the two receive
+    masks differ in width. With A->B lane 3 dead the link must come up at x2, then at x1 once lane 1
+    dies too, and again at x1 after both sides are reset with B released half a block period late."""
+
+    def setup(env):
+        env.ab.idle_drops_detect = True
+        env.ba.idle_drops_detect = True
+        env.ab.kill(3)
+
+    env = await start_pair(dut, seed=SEED + 9, max_cycles=120_000, setup=setup)
+    await check_same_width(env, "B receiving lanes 0-2", allowed=(2,))
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=15_000)
+
+    env.ab.kill(1)
+    took = await env.wait_up_both(limit=30_000)
+    dut._log.info(f"up {took} cycles after A->B lane 1 died")
+    await check_same_width(env, "B receiving lanes 0 and 2", allowed=(1,))
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=15_000)
+
+    await env.reset_both(stagger=512)
+    took = await env.wait_up_both(limit=30_000)
+    dut._log.info(f"up {took} cycles after the staggered reset")
+    await check_same_width(env, "after the staggered reset", allowed=(1,))
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=15_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
 async def restart_with_first_cycle_access(env, side, message):
     """Write CTRL.RESTART, offer `message` on class 3 in the cycle of the pulse and read CTRL right after the write."""
     dut = env.dut
@@ -1122,6 +1158,7 @@ CORNER_TESTS = [
     "corners_cex6_slot_rewritten_during_replay",
     "corners_cex7_lost_exchange_block",
     "corners_far_reset_x2",
+    "corners_idle_lanes_lose_detect",
     "corners_restart_first_cycle",
 ]
 
