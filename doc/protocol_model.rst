@@ -5,7 +5,9 @@ The ACK/NAK replay protocol and the link-up and session rules are checked
 in Murphi with rumur before the replay and hold RTL is written. There are
 two models in ``model/``. ``replay_link.m`` works at the level of flits and
 parameter blocks. ``replay_pipeline.m`` works cycle by cycle on the two
-places where a pipeline reads protocol state and writes it later.
+places where a pipeline reads protocol state and writes it later. A third,
+``lane_training.m``, was added later for lane training with receive masks
+of different widths (`Training model`_).
 ``model/run.sh`` (``make model``) generates, compiles and runs each one
 with a 300 second limit. It fails on a build error, a time-out or any
 violated property.
@@ -93,6 +95,41 @@ is the only bypass. Release of one flit takes two cycles, and E advances
 when it ends. A verdict can follow the previous one by one cycle, which is
 harder than the eight-cycle flit time of the design.
 
+Training model
+--------------
+
+``lane_training.m`` runs the lane training of both sides in ticks of an
+eighth of a block period, and every tick is deterministic. The start state
+chooses the receive mask of each side (every pair of the 15 masks that are
+not empty), whether the PHY drops signal detect as soon as the far
+transmitter idles a lane or the lane first misses four blocks, Y's block
+phase, and either a start from reset with Y up to seven ticks late or both
+sides up at x4 when the masks appear. That gives 57,600 start states.
+
+Each side runs lock, exchange, check, up and retrain by the specification's
+rules. A lane locks on two blocks in a row and unlocks on signal detect or
+on four missed blocks. Lock waits four block periods for lanes that are not
+good. The far end's mask comes from two consecutive blocks in exchange,
+check or up, and its state and ready fields from any two consecutive
+blocks, which are forgotten on entering check. The width and lane sets
+follow the lane choice, and a transmitter in check or up idles every lane
+outside its set. Blocks, flits and idle lanes reach the far side one tick
+after they are sent. A control flit is good when the sender's lanes are the
+receiver's active lanes, and two good ones in a row pass the check.
+
+Because every tick is deterministic, rumur's liveness property (a state
+with both sides up can be reached from every reachable state) holds only if
+every run reaches that state, so a livelock fails the run. Two invariants
+check that both sides use matching lane sets once up and that they stay
+up.
+
+The model was also run by hand with ``ANY_LOSS_ENDS_EXCHANGE`` set, which
+makes the loss of any frozen lane end the exchange. With signal detect
+dropped on idle lanes the liveness property fails after 1,157,920 states
+(counterexample 8). When idle lanes miss
+four blocks instead it holds (528,018 states), which is why the top-level
+pair, whose channel kept signal detect high, never showed the cycle.
+
 Properties
 ----------
 
@@ -149,6 +186,11 @@ model`` stays out of CI.
      - 11,329,376
      - 57 s
      - no error
+   * - training
+     - 1,044,660
+     - 1,044,660
+     - 31 s
+     - no error
 
 What the models leave out
 -------------------------
@@ -169,6 +211,12 @@ What the models leave out
 * The replay run has no loss, no lane loss and no reset. The session run
   has no corruption and two messages.
 * The cycle model has no NAK marks, H or link training.
+* The training model has no sessions, expected numbers, degrade, bad flits
+  or blocks, forged blocks, lane reversal or skew, and every lane is
+  allowed. It takes one block per tick, so the 18-cycle window is not
+  modelled, and its counts are in ticks (the channel latency is one tick,
+  about 128 cycles, against 40 in the design). Lanes change only when the
+  far transmitter idles them, never by a fault during training.
 
 Rules the specification must state
 ----------------------------------
@@ -246,6 +294,8 @@ counterexample 5.
     message until a good idle or payload flit has arrived. At link-up
     with a session the far end's E must lie in A to N, the transmitter
     frees the flits before it and starts an uncounted go-back from it.
+20. A side in exchange returns to lock when no frozen lane is good, not
+    when only some of them are lost (training model, counterexample 8).
 
 Counterexamples
 ---------------
@@ -283,3 +333,10 @@ is a directed top-level test.
    Y's exchange block is corrupted while Y moves on to check on X's
    exchange block. X then sees only Y's check blocks and waits in
    exchange for ever. Fixed by rule 18.
+8. Idle lanes end the far end's exchange (training model, liveness). X
+   receives only lane 1 and Y all four lanes, and the PHY drops signal
+   detect on idle lanes. Both sides choose x1, with X sending on lane 0.
+   X completes its exchange first and idles lanes 1 to 3, Y loses those
+   frozen lanes while still in exchange and returns to lock, X leaves
+   check on Y's lock blocks, and the two repeat this for ever. Fixed by
+   rule 20. The top-level test is ``corners_idle_lanes_lose_detect``.

@@ -47,6 +47,7 @@ run session "$top/model/replay_link.m" \
   -e 's/^  LOSS        : false;/  LOSS        : true;/' \
   -e 's/^  MESSAGES    : 3;/  MESSAGES    : 2;/'
 run pipeline "$top/model/replay_pipeline.m" -e ''
+run training "$top/model/lane_training.m" -e ''
 run port_flush_in "$top/model/port_flush.m" -e ''
 run port_flush_out "$top/model/port_flush.m" \
   -e 's/^  INGRESS      : true;/  INGRESS      : false;/'
