@@ -6,7 +6,8 @@ worked concrete cases through it. A second review of the plan followed. Each row
 fault that the reviewers could show with a failing case, what was changed, and the test or run
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
-into registers on copies of the design, and rows 28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
+into registers on copies of the design, rows 28 and 29 by the layouts, and row 30 by the link
+manager's unit tests against a far end that leaves check on two lock blocks. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -230,6 +231,17 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
        (``reset_tree_random``). The whole-instance placement has not been repeated
+   * - 30
+     - Receive masks of different widths, with a PHY that drops signal detect on idle lanes. B
+       receives lanes 0-2 and A all four, so both choose x2. A completes its exchange first and
+       idles its lanes 2-3 in check. B, still in exchange, loses those frozen lanes at once and
+       returns to lock, A leaves check on B's lock blocks, and the sides repeat this without
+       coming up.
+     - high
+     - Only a degrade mark on a frozen lane, or the loss of every frozen lane, ends an exchange.
+       The loss of an active receive lane still ends a check.
+     - ``test_link_manager_narrow_masks`` (with ``exchange_lane_loss``), top
+       ``corners_idle_lanes_lose_detect``, ``make model`` run ``training``
 
 Independent message-port clocks
 -------------------------------

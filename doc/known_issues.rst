@@ -5,8 +5,7 @@ Each line below is a missed figure, a check that is weaker than the plan asks, a
 and is kept as a known issue, a weakness found by probing, or a feature not built yet. Work may
 land with them, but a release has all its features and no known data corruption or hang, so
 release 1.0 is not made and ``VERSION`` reads 0.9. The upsets that can corrupt data or stop the
-link (below) and the training cycle of ``test_link_manager_narrow_masks`` are what stand in the
-way, besides the layouts.
+link (below) are what stand in the way, besides the layouts.
 
 Upsets
 ------
@@ -144,15 +143,15 @@ Checks
 
    * - Item
      - Reason
-   * - ``test_link_manager_narrow_masks`` (expected to fail) covers ``reversed_lanes``,
-       ``widths_differ``, ``retrain_triggers``, ``degrade`` and ``random_disturbances`` with a far
-       end that leaves check on two lock blocks, as the specification says. With receive masks of
-       different widths the two sides cycle through lock, exchange and check without coming up.
-     - One side enters check at the narrower width while the other is still in exchange. Its idled
-       lanes drop at once (signal detect low) and return the other side to lock, and each side
-       then leaves check on the other's lock blocks. With idle lanes kept locked for four missed
-       blocks the cases come up. The top-level pair, whose channel keeps signal detect, does not
-       show it. Neither the design nor the specification has been changed yet.
+   * - A frozen lane that dies while its side is in exchange, with other frozen lanes still
+       good, no longer ends the exchange. If it is an active receive lane the check ends at once
+       and training runs again, a few block periods later than before. If it is not, the link
+       comes up with that lane still in the advertised mask (and in the far end's
+       ``FAR_GOOD``) until the next retrain.
+     - A far end that moves on to check idles the lanes outside its transmit set, so the loss of
+       some frozen lanes cannot end an exchange (specification, Exchange). The training model
+       has no lane fault during training, and the unit test drops lanes only while the far end
+       waits in lock.
    * - The top-level testbenches start the 14 flops of the reset tree at zero.
      - A random start can take one unit out of reset for a cycle while ``rst_n`` is still low and
        its neighbours hold random state. The ports stay closed and every unit is reset two
