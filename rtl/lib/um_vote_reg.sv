@@ -10,23 +10,26 @@ module um_vote_reg #(
     output logic [WIDTH-1:0] q
 );
 
-  logic [WIDTH-1:0] copy_q[3];
-  logic [WIDTH-1:0] vote;
+  logic [WIDTH-1:0] copy0_q;
+  logic [WIDTH-1:0] copy1_q;
+  logic [WIDTH-1:0] copy2_q;
+  logic [WIDTH-1:0] next;
 
-  assign vote = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
-  assign q    = vote;
+  assign q    = (copy0_q & copy1_q) | (copy0_q & copy2_q) | (copy1_q & copy2_q);
+  assign next = load ? d : q;
 
   // Three copies
   // Each copy takes the vote back when it is not loaded, so a single upset is gone after one
-  // cycle. The keep stops synthesis from merging the copies into one flop.
-  for (genvar index = 0; index < 3; index++) begin : g_copy
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        copy_q[index] <= RESET_VALUE;
-      end else begin
-        copy_q[index] <= load ? d : vote;
-      end
+  // cycle. Synthesis would merge the copies into one flop, so make synth marks them keep.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy0_q <= RESET_VALUE;
+      copy1_q <= RESET_VALUE;
+      copy2_q <= RESET_VALUE;
+    end else begin
+      copy0_q <= next;
+      copy1_q <= next;
+      copy2_q <= next;
     end
   end
 
