@@ -1,5 +1,6 @@
 um_pkg.sv
 um_packer_pkg.sv
+um_vote_reg.sv
 um_packer_ingress.sv
 um_packer_arbiter.sv
 um_packer_arbiter_mutant.sv

@@ -18,6 +18,7 @@ opt_clean
 patch.f
 ../rtl/um_pkg.sv
 ../rtl/packer/um_packer_pkg.sv
+../rtl/lib/um_vote_reg.sv
 ../rtl/packer/um_packer_ingress.sv
 ../rtl/packer/um_packer_arbiter.sv
 ../rtl/packer/um_packer_flit_buffer.sv

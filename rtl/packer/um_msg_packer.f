@@ -1,4 +1,5 @@
 ../um_pkg.sv
+../lib/um_vote_reg.sv
 ../if/um_axis_bank_if.sv
 ../if/um_credit_if.sv
 ../if/um_flit_if.sv

@@ -278,13 +278,22 @@ module um_packer_ingress
       in_message_q <= 1'b0;
       draining_q   <= 1'b0;
       beat_count_q <= '0;
-      consume_q    <= 1'b0;
     end else begin
       in_message_q <= in_message_d;
       draining_q   <= draining_d;
       beat_count_q <= beat_count_d;
-      consume_q    <= push_kept;
     end
   end
+
+  // A flipped consume would move the transmit credit by a row for the rest of the session
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_consume (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (push_kept),
+      .q   (consume_q)
+  );
 
 endmodule

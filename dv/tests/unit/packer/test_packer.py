@@ -512,6 +512,7 @@ async def throughput(dut):
 
 RTL = [
     "um_pkg.sv",
+    "lib/um_vote_reg.sv",
     "if/um_axis_bank_if.sv",
     "if/um_credit_if.sv",
     "if/um_flit_if.sv",
