@@ -3,7 +3,8 @@
 // received, and grant one more unit of 8 rows whenever the rows neither held nor granted reach
 // 8, so the grant never exceeds the free space. A new session therefore starts with 16 units
 // when the buffer is empty. Transmit side: the far end's cumulative counters are turned into
-// rows the packer may still send.
+// rows the packer may still send. Every counter sits in a vote register, because credits are
+// sent as steps and an upset counter would stay wrong for the rest of the session.
 module um_credit_manager
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -29,12 +30,17 @@ module um_credit_manager
   localparam int unsigned SUM_WIDTH = ROW_COUNT_WIDTH + 1;
   localparam int unsigned UNIT_SHIFT = $clog2(ROWS_PER_CREDIT);
 
-  logic             [NUM_CLASSES-1:0][ SUM_WIDTH-1:0] ungranted;
-  logic             [NUM_CLASSES-1:0][UNIT_WIDTH-1:0] new_units;
-  credit_counters_t                                   last_seen;
-  logic             [NUM_CLASSES-1:0][UNIT_WIDTH-1:0] step;
-  logic             [NUM_CLASSES-1:0][ SUM_WIDTH-1:0] stepped;
-  logic             [NUM_CLASSES-1:0]                 class_overflow;
+  logic             [NUM_CLASSES-1:0][      SUM_WIDTH-1:0] ungranted;
+  logic             [NUM_CLASSES-1:0][     UNIT_WIDTH-1:0] new_units;
+  credit_counters_t                                        last_seen;
+  logic             [NUM_CLASSES-1:0][     UNIT_WIDTH-1:0] step;
+  logic             [NUM_CLASSES-1:0][      SUM_WIDTH-1:0] stepped;
+  logic             [NUM_CLASSES-1:0]                      class_overflow;
+
+  logic             [NUM_CLASSES-1:0][ROW_COUNT_WIDTH-1:0] credit_rows_next;
+  credit_counters_t                                        grant_counter_next;
+  logic             [NUM_CLASSES-1:0][ROW_COUNT_WIDTH-1:0] rows_available_next;
+  credit_counters_t                                        last_seen_next;
 
   // Grants
   always_comb begin
@@ -46,15 +52,15 @@ module um_credit_manager
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || session_restart) begin
-      credit_rows   <= '0;
-      grant_counter <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        credit_rows[c] <= credit_rows[c] - ROW_COUNT_WIDTH'(row_open[c]) +
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (session_restart) begin
+        credit_rows_next[c]   = '0;
+        grant_counter_next[c] = '0;
+      end else begin
+        credit_rows_next[c] = credit_rows[c] - ROW_COUNT_WIDTH'(row_open[c]) +
             (ROW_COUNT_WIDTH'(new_units[c]) << UNIT_SHIFT);
-        grant_counter[c] <= grant_counter[c] + new_units[c];
+        grant_counter_next[c] = grant_counter[c] + new_units[c];
       end
     end
   end
@@ -73,20 +79,63 @@ module um_credit_manager
 
   assign credit_overflow = |class_overflow;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || session_end) begin
-      rows_available <= '0;
-      last_seen <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (link_control_valid && !class_overflow[c]) begin
-          rows_available[c] <= ROW_COUNT_WIDTH'(stepped[c]);
-          last_seen[c] <= link_control_credit[c];
-        end else if (row_consume[c] && rows_available[c] != '0) begin
-          rows_available[c] <= rows_available[c] - ROW_COUNT_WIDTH'(1);
-        end
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rows_available_next[c] = rows_available[c];
+      last_seen_next[c] = last_seen[c];
+      if (session_end) begin
+        rows_available_next[c] = '0;
+        last_seen_next[c] = '0;
+      end else if (link_control_valid && !class_overflow[c]) begin
+        rows_available_next[c] = ROW_COUNT_WIDTH'(stepped[c]);
+        last_seen_next[c] = link_control_credit[c];
+      end else if (row_consume[c] && rows_available[c] != '0) begin
+        rows_available_next[c] = rows_available[c] - ROW_COUNT_WIDTH'(1);
       end
     end
+  end
+
+  // Counters
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    um_vote_reg #(
+        .WIDTH(ROW_COUNT_WIDTH)
+    ) u_credit_rows (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (credit_rows_next[c]),
+        .q   (credit_rows[c])
+    );
+
+    um_vote_reg #(
+        .WIDTH(UNIT_WIDTH)
+    ) u_grant_counter (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (grant_counter_next[c]),
+        .q   (grant_counter[c])
+    );
+
+    um_vote_reg #(
+        .WIDTH(ROW_COUNT_WIDTH)
+    ) u_rows_available (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (rows_available_next[c]),
+        .q   (rows_available[c])
+    );
+
+    um_vote_reg #(
+        .WIDTH(UNIT_WIDTH)
+    ) u_last_seen (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (last_seen_next[c]),
+        .q   (last_seen[c])
+    );
   end
 
 endmodule

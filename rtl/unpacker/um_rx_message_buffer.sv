@@ -41,6 +41,8 @@ module um_rx_message_buffer
   logic        [           RAM_WIDTH-1:0]                         write_mask;
 
   logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end;
+  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
+  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] read_pointer_next;
 
   // Read request
   logic        [         NUM_CLASSES-1:0]                         request;
@@ -114,11 +116,10 @@ module um_rx_message_buffer
   );
 
   // Committed rows become readable once their last word is written
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      committed_end <= '0;
-    end else if (write_valid && write_head.commit) begin
-      committed_end[write_head.msg_class] <= write_head.commit_pointer;
+  always_comb begin
+    committed_end_next = committed_end;
+    if (write_valid && write_head.commit) begin
+      committed_end_next[write_head.msg_class] = write_head.commit_pointer;
     end
   end
 
@@ -159,25 +160,56 @@ module um_rx_message_buffer
   assign read_enable  = |grant;
   assign read_address = {grant_class, read_pointer[grant_class][ROW_POINTER_WIDTH-2:1]};
 
+  always_comb begin
+    read_pointer_next = read_pointer;
+    if (read_enable) begin
+      read_pointer_next[grant_class] = read_pointer[grant_class] +
+          ROW_POINTER_WIDTH'(two_rows[grant_class] ? 2 : 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pointer <= '0;
-      last_grant <= '0;
+      last_grant  <= '0;
       fetch_valid <= 1'b0;
       fetch_class <= '0;
-      fetch_two <= 1'b0;
-      fetch_slot <= '0;
+      fetch_two   <= 1'b0;
+      fetch_slot  <= '0;
     end else begin
       fetch_valid <= read_enable;
       if (read_enable) begin
-        read_pointer[grant_class] <= read_pointer[grant_class] +
-            ROW_POINTER_WIDTH'(two_rows[grant_class] ? 2 : 1);
-        last_grant <= grant_class;
+        last_grant  <= grant_class;
         fetch_class <= grant_class;
-        fetch_two <= two_rows[grant_class];
-        fetch_slot <= read_pointer[grant_class][EGRESS_INDEX_WIDTH-1:0];
+        fetch_two   <= two_rows[grant_class];
+        fetch_slot  <= read_pointer[grant_class][EGRESS_INDEX_WIDTH-1:0];
       end
     end
+  end
+
+  // Row pointers
+  // The committed end and the read pointer decide which rows are held, and so the credit
+  // returned for them. They sit in vote registers so that an upset cannot move them for the
+  // rest of the session.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pointer
+    um_vote_reg #(
+        .WIDTH(ROW_POINTER_WIDTH)
+    ) u_committed_end (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (committed_end_next[c]),
+        .q   (committed_end[c])
+    );
+
+    um_vote_reg #(
+        .WIDTH(ROW_POINTER_WIDTH)
+    ) u_read_pointer (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (read_pointer_next[c]),
+        .q   (read_pointer[c])
+    );
   end
 
   assign fetch_meta = read_data[WORD_WIDTH+:META_WIDTH];

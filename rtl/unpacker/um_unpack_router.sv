@@ -49,6 +49,16 @@ module um_unpack_router
     logic [1:0]                   dirty;
   } class_state_t;
 
+  typedef logic [LENGTH_WIDTH-1:0] length_t;
+  typedef logic [1:0] dirty_t;
+
+  typedef struct packed {
+    logic                         open;
+    logic [ROW_POINTER_WIDTH-1:0] start_row;
+    logic [ROW_POINTER_WIDTH-1:0] row;
+    logic [SLOT_WIDTH-1:0]        fill;
+  } position_t;
+
   typedef struct packed {
     class_state_t                 next;
     logic                         opens_row;
@@ -67,6 +77,12 @@ module um_unpack_router
   class_state_t [NUM_CLASSES-1:0]                      state;
   class_state_t [NUM_CLASSES-1:0]                      next_state;
   row_t         [NUM_CLASSES-1:0][1:0]                 staging;
+
+  // Class state registers
+  position_t    [NUM_CLASSES-1:0]                      position_next;
+  position_t    [NUM_CLASSES-1:0]                      position_q;
+  length_t      [NUM_CLASSES-1:0]                      length_q;
+  dirty_t       [NUM_CLASSES-1:0]                      dirty_q;
 
   row_t                                                window;
   class_state_t                                        state_a;
@@ -305,11 +321,52 @@ module um_unpack_router
     end
   end
 
+  // Message length and dirty rows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= '0;
+      length_q <= '0;
+      dirty_q  <= '0;
     end else begin
-      state <= next_state;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        length_q[c] <= next_state[c].length;
+        dirty_q[c]  <= next_state[c].dirty;
+      end
+    end
+  end
+
+  // Row position
+  // The open flag and the row counters decide where a class's rows start and end, and so the
+  // credit returned for them. They sit in vote registers so that an upset cannot move them for
+  // the rest of the session.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      position_next[c].open = next_state[c].open;
+      position_next[c].start_row = next_state[c].start_row;
+      position_next[c].row = next_state[c].row;
+      position_next[c].fill = next_state[c].fill;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_position
+    um_vote_reg #(
+        .WIDTH($bits(position_t))
+    ) u_position (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (position_next[c]),
+        .q   (position_q[c])
+    );
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      state[c].open = position_q[c].open;
+      state[c].length = length_q[c];
+      state[c].start_row = position_q[c].start_row;
+      state[c].row = position_q[c].row;
+      state[c].fill = position_q[c].fill;
+      state[c].dirty = dirty_q[c];
     end
   end
 

@@ -650,6 +650,7 @@ async def throughput(dut):
 
 RTL = [
     "um_pkg.sv",
+    "lib/um_vote_reg.sv",
     "unpacker/um_unpack_pkg.sv",
     "if/um_release_if.sv",
     "if/um_axis_bank_if.sv",
