@@ -6,7 +6,8 @@ worked concrete cases through it. A second review of the plan followed. Each row
 fault that the reviewers could show with a failing case, what was changed, and the test or run
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
-into registers on copies of the design, and rows 28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
+into registers on copies of the design, rows 28 and 29 by the layouts and row 30 by the same
+reading of the credit counters. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -230,6 +231,19 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
        (``reset_tree_random``). The whole-instance placement has not been repeated
+   * - 30
+     - A credit counter takes a single upset. Credits travel as steps of cumulative counters, so
+       nothing ever corrects it. A grant counter one unit high, or ``rows_available`` 16 rows
+       high, lets the transmitter send beyond the far buffer, which can end in ``BEYOND_CREDIT``
+       at the far end. A flipped last counter seen gives a wrong step at the next grant and
+       ``CREDIT_OVERFLOW``. A counter that drops loses its rows for the session. The unpacker's
+       row pointers and the packer's consume flag move the count in the same way.
+     - high
+     - Every credit counter on both sides is held in a vote register (three copies, each reloaded
+       from the majority every cycle), so one upset is outvoted and gone after a cycle. This
+       covers the grant, owed and available counters, the last counter seen, the router's row
+       position, the receive buffer's committed end and read pointer, and the packer's consume.
+     - ``test_credit_upset``, ``test_packer_upset``. Both fail on a copy with plain registers
 
 Independent message-port clocks
 -------------------------------

@@ -13,7 +13,8 @@ Upsets
 
 A reading of the RTL for tape-out forced single registers on copies of the design. The faults it
 showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window and
-the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
+the receive state are fixed (:doc:`design_review`, rows 20 to 27), and so are the credit
+counters (row 30). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -52,10 +53,18 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
    * - An upset of ``N`` blocks new flits until ``CTRL.RESTART``. It is counted as a protocol
        error but raises no fatal cause.
      - The window check counts the broken window once and holds the buffer full.
-   * - Credit counters are running sums with no resynchronization. An upset that lowers
-       ``rows_available`` loses that credit for the session, and one that raises it or a grant
-       counter ends in a fatal credit error at the far end.
-     - Credits are sent as steps, not as absolute values.
+   * - An upset of a received credit counter after the CRC check (in the receive checker's
+       verdict report) is taken as a step. A value flipped low is made good by the next flit,
+       and one flipped high gives extra rows for a while or ends in ``CREDIT_OVERFLOW``.
+     - The counters themselves are held in vote registers, but the received link control is
+       carried in the receive checker's registers, which have one copy. The transmit side was
+       not examined for the same fault.
+   * - An upset of an output FIFO's head or count in the unpacker (``egress_head``,
+       ``egress_count``) misorders or drops the rows of that class until ``rst_n``. An upset of a
+       message's length or dirty-row marks in the router corrupts that message or raises a false
+       ``BAD_LENGTH``.
+     - These registers have one copy. They do not move the credit count, which is freed when a
+       row is read from the RAM.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock. Configuration registers
        have no protection (``CTRL.ENABLE`` upset takes the link down, with ``IRQ_LINK_DOWN``).

@@ -474,7 +474,8 @@ read out of the buffer into the class's output FIFO. The transmitter adds
 ``(counter - last counter seen) mod 32`` units to its available rows on every good idle or
 payload flit. At most 16 units are ever outstanding, so the difference is unambiguous however
 many flits were lost, and replayed flits need no special handling. Both counters restart from
-zero at the start of each session and keep running across a retrain.
+zero at the start of each session and keep running across a retrain. Since a wrong count is
+never corrected, the counters are held against single upsets (see `Single upsets`_).
 
 A transmitter that sees a counter step of more than 16 units, or one that would take its
 available rows above 128, raises a fatal error (``CREDIT_OVERFLOW``). A receiver that receives a
@@ -796,6 +797,17 @@ cycle of a retrain or session end and while a retrain's drop is pending. It requ
 when its number is held. The slot being written is left out. A failure is the fatal error
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
+
+The credit counts cannot be rebuilt, because credits travel as steps of cumulative counters.
+Every register that takes part in them is therefore held in three copies with a majority vote,
+and each copy is reloaded from the vote (or the new value) in every cycle, so a single upset is
+outvoted and gone one cycle later. Per class these are the receiver's grant counter and its
+granted rows not yet received, the transmitter's available rows and the last counter it saw,
+the unpacker's open flag, first row, row and fill position of the message being received, the
+receive buffer's committed end and read pointer, and the packer's row consume. The vote adds
+one AND-OR level after each of these flops. Two upsets of one register within a cycle are not
+covered. The message length, the dirty-row marks and the output FIFOs have one copy, and an
+upset there can corrupt a message or raise a false ``BAD_LENGTH`` but leaves the credits right.
 
 The data itself is protected only while it is on the lanes. The retry and hold buffer RAMs, the
 receive message buffer and the flops that carry a flit after its CRC check keep no check bits, so

@@ -227,6 +227,11 @@ test_lane_lock_upset.py       a lane lock forced to its spare state relocks and 
                               x4 again
 test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
                               ``RECEIVE_STATE``, and a run without an upset raises no fault
+test_credit_upset.py          one copy of each credit counter and row pointer of the unpacker
+                              flipped under traffic: streams whole, no fatal error, and the
+                              grants and available rows match the model's count
+test_packer_upset.py          one copy of each class's row consume flipped under traffic: every
+                              class consumes exactly one row per beat sent
 ============================  ===================================================================
 
 Long measurement
@@ -356,7 +361,8 @@ off-by-one, a dropped reset value or a stuck enable). A mutant checks that the u
 one-line fault in the logic it claims to cover, where coverage only shows that the line ran. A
 survivor needs a new test, or a proof that it is equivalent, and at most two may be waived with a
 reason. A row whose line is gone from the design leaves the table and a new row is drawn in
-the same unit, as M033 replaced M014 when the FEC decoder's framing changed.
+the same unit, as M033 replaced M014 when the FEC decoder's framing changed and M034 replaced
+M016 when the unpacker's credit counters moved into vote registers.
 
 Two rows are waived as equivalent. M005 was proved equal at the sequencer's ports with eqy,
 before the sequencer's retrain flush was added, and its argument was read again on this version.
