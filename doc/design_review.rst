@@ -243,7 +243,8 @@ reading of the credit counters. They are kept here in the same form. A row whose
        from the majority every cycle), so one upset is outvoted and gone after a cycle. This
        covers the grant, owed and available counters, the last counter seen, the router's row
        position, the receive buffer's committed end and read pointer, and the packer's consume.
-     - ``test_credit_upset``, ``test_packer_upset``. Both fail on a copy with plain registers
+     - ``test_credit_upset``, ``test_packer_upset``. Both fail on a copy with plain registers.
+       Synthesis still merges the copies (known issue)
 
 Independent message-port clocks
 -------------------------------

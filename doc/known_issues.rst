@@ -53,6 +53,14 @@ counters (row 30). These remain.
    * - An upset of ``N`` blocks new flits until ``CTRL.RESTART``. It is counted as a protocol
        error but raises no fatal cause.
      - The window check counts the broken window once and holds the buffer full.
+   * - Yosys with the slang front end, which ``make synth`` and ``make pnr`` use, merges the three
+       copies of ``um_vote_reg`` into one flop, so the credit counters are not triplicated in the
+       netlist. A unit synthesis of ``um_vote_reg`` at a width of 4 gives 4 flops with
+       ``read_slang`` and 12 with ``read_verilog``, and the unpacker's flop count is 10,085 with
+       and without the vote registers.
+     - The ``keep`` attribute on the copies' processes, or on their declaration, does not reach
+       the flops through the slang front end, so ``opt_merge`` takes them as identical. The
+       upset tests run in Verilator, where the three copies exist.
    * - An upset of a received credit counter after the CRC check (in the receive checker's
        verdict report) is taken as a step. A value flipped low is made good by the next flit,
        and one flipped high gives extra rows for a while or ends in ``CREDIT_OVERFLOW``.
@@ -143,6 +151,9 @@ Figures and physical design
        (2,088 bits) and the retry buffer's ring and write buffer (1,536 and 1,024 bits) are the
        other arrays over 1,000 bits not named in the plan.
      - Each needs a change of timing and its proofs or tests, which did not fit in this version.
+       The beat FIFO cannot simply be made shorter. With 3 or 2 entries the unpacker's throughput
+       test takes 0.889 or 0.800 beats per cycle (178 or 320 release stalls at every message
+       size) against the 0.99 it requires.
 
 Checks
 ------
