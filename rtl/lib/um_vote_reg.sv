@@ -10,24 +10,29 @@ module um_vote_reg #(
     output logic [WIDTH-1:0] q
 );
 
-  logic [WIDTH-1:0] copy_q[3];
+  logic [WIDTH-1:0] copies[3];
   logic [WIDTH-1:0] vote;
 
-  assign vote = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
+  assign vote = (copies[0] & copies[1]) | (copies[0] & copies[2]) | (copies[1] & copies[2]);
   assign q    = vote;
 
   // Three copies
   // Each copy takes the vote back when it is not loaded, so a single upset is gone after one
-  // cycle. The keep stops synthesis from merging the copies into one flop.
+  // cycle. Each copy is its own signal with a keep on its flops. Held in one unpacked array,
+  // Yosys turned the copies into a memory and merged them back into one register.
   for (genvar index = 0; index < 3; index++) begin : g_copy
+    logic [WIDTH-1:0] copy_q;
+
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        copy_q[index] <= RESET_VALUE;
+        copy_q <= RESET_VALUE;
       end else begin
-        copy_q[index] <= load ? d : vote;
+        copy_q <= load ? d : vote;
       end
     end
+
+    assign copies[index] = copy_q;
   end
 
 endmodule

@@ -228,7 +228,7 @@ async def vote_reg_upsets(dut):
         dut.vote_d.value = value
         if rng.random() < 0.3:
             copy = rng.randrange(3)
-            handle = dut.u_vote_reg.copy_q[copy]
+            handle = dut.u_vote_reg.g_copy[copy].copy_q
             handle.value = int(handle.value) ^ (1 << rng.randrange(8))
             upsets += 1
         await ReadOnly()
