@@ -356,6 +356,7 @@ module um_link
   um_registers u_registers (
       .clk,
       .rst_n(unit_rst_n[RESET_REGISTERS]),
+      .ports_open,
       .apb_paddr,
       .apb_psel,
       .apb_penable,

@@ -4,6 +4,7 @@ module um_registers_checker
 (
     input logic                      clk,
     input logic                      rst_n,
+    input logic                      ports_open,
     input logic                      apb_psel,
     input logic                      apb_penable,
     input logic                      apb_pwrite,
@@ -43,7 +44,7 @@ module um_registers_checker
   assert property (@(posedge clk) disable iff (!checking) apb_psel && !apb_penable |=> !apb_pready);
   ready_after_wait :
   assert property (@(posedge clk) disable iff (!checking)
-      apb_psel && apb_penable && !apb_pready |=> apb_pready);
+      apb_psel && apb_penable && !apb_pready && ports_open && rst_n |=> apb_pready);
   error_with_ready :
   assert property (@(posedge clk) disable iff (!reset_seen) apb_pslverr |-> apb_pready);
   read_data_quiet :
@@ -52,6 +53,14 @@ module um_registers_checker
   enable_after_setup :
   assume property (@(posedge clk) disable iff (!checking)
       apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  // Closed ports
+  // An access decoded in the last open cycle still completes.
+  ready_after_open :
+  assert property (@(posedge clk) disable iff (!checking) apb_pready |-> $past(ports_open));
+  no_access_while_closed :
+  assert property (@(posedge clk) disable iff (!checking)
+      apb_psel && apb_penable && !apb_pready && !ports_open |=> !apb_pready);
 
   // Reset
   quiet_in_reset :
@@ -72,6 +81,7 @@ endmodule
 bind um_registers um_registers_checker u_registers_checker (
     .clk,
     .rst_n,
+    .ports_open,
     .apb_psel,
     .apb_penable,
     .apb_pwrite,

@@ -18,14 +18,22 @@ module um_irq #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status <= '0;
-      enable <= '0;
     end else begin
       status <= (status & ~clear) | set;
-      if (enable_write) begin
-        enable <= (enable & ~enable_mask) | (enable_data & enable_mask);
-      end
     end
   end
+
+  // Enable mask in three copies
+  um_vote_reg #(
+      .WIDTH(CAUSES),
+      .RESET_VALUE('0)
+  ) u_enable (
+      .clk,
+      .rst_n,
+      .load(enable_write),
+      .d((enable & ~enable_mask) | (enable_data & enable_mask)),
+      .q(enable)
+  );
 
   // Gated by reset so that irq is low from the first cycle of reset
   assign irq = rst_n && |(status & enable);

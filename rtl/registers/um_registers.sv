@@ -1,13 +1,15 @@
-// APB4 register block: configuration, status, statistics counters and
-// interrupt causes. Every access takes one wait state. The first access cycle
-// decodes the address, applies any write and registers the read data and
-// error, and the second returns them with pready. A counter read in the first
-// access cycle of an increment returns the older value.
+// APB4 register block with configuration, status, statistics counters and
+// interrupt causes. Every access takes one wait state, in which the address is
+// decoded, any write is applied and the response is registered for pready in
+// the next cycle. Status and events from the other units enter through flops,
+// and the configuration is kept in three voted copies.
 module um_registers
   import um_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    // New accesses are decoded only while the block's ports are open
+    input logic ports_open,
     // Byte address bits 1:0 are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [APB_ADDR_WIDTH-1:0] apb_paddr,
@@ -37,6 +39,8 @@ module um_registers
   localparam int unsigned LANE_UNCORRECTABLE = LANE_COUNTERS + NUM_COUNTERS;
   localparam int unsigned ALL_COUNTERS = LANE_UNCORRECTABLE + NUM_LANES;
   localparam int unsigned AMOUNT_WIDTH = 7;
+  localparam int unsigned CTRL_WIDTH = NUM_LANES + 1;
+  localparam int unsigned LIMITS_WIDTH = 20;
   localparam logic [WORD_WIDTH-1:0] FIRST_COUNTER_WORD = REG_LANE_CORRECTED[APB_ADDR_WIDTH-1:2];
   localparam logic [WORD_WIDTH-1:0] LAST_COUNTER_WORD = FIRST_COUNTER_WORD
       + WORD_WIDTH'(ALL_COUNTERS - 1);
@@ -76,11 +80,33 @@ module um_registers
   logic                                               respond_error;
   logic        [              31:0]                   respond_data;
 
+  // Inputs from the other units
+  um_status_t                                         status_q;
+  um_events_t                                         events_q;
+
+  // Configuration writes
+  logic                                               ctrl_load;
+  logic                                               replay_timer_load;
+  logic                                               round_trip_load;
+  logic                                               limits_load;
+  logic                                               degrade_window_load;
+  logic                                               degrade_threshold_load;
+  logic                                               train_timeout_load;
+  logic        [    CTRL_WIDTH-1:0]                   ctrl_next;
+  logic        [              31:0]                   replay_timer_next;
+  logic        [              29:0]                   round_trip_next;
+  logic        [  LIMITS_WIDTH-1:0]                   limits_next;
+  logic        [              23:0]                   degrade_window_next;
+  logic        [              15:0]                   degrade_threshold_next;
+  logic        [              19:0]                   train_timeout_next;
+
   // Registers
+  logic        [    CTRL_WIDTH-1:0]                   ctrl;
   logic                                               ctrl_enable;
   logic        [     NUM_LANES-1:0]                   ctrl_lanes;
   logic        [              31:0]                   replay_timer;
   logic        [              29:0]                   round_trip;
+  logic        [  LIMITS_WIDTH-1:0]                   limits_fields;
   logic        [              23:0]                   limits;
   logic        [              23:0]                   degrade_window;
   logic        [              15:0]                   degrade_threshold;
@@ -98,7 +124,7 @@ module um_registers
 
   // Only the first access cycle decodes, so every side effect happens once per transfer
   always_comb begin
-    access = rst_n && apb_psel && apb_penable && !respond;
+    access = rst_n && ports_open && apb_psel && apb_penable && !respond;
     write  = access && apb_pwrite;
     word   = apb_paddr[APB_ADDR_WIDTH-1:2];
     for (int lane = 0; lane < 4; lane++) begin
@@ -131,46 +157,117 @@ module um_registers
     return (old_value & ~mask) | (data & mask);
   endfunction
 
+  // Configuration writes
+  always_comb begin
+    ctrl_load = write && {word, 2'b00} == REG_CTRL && apb_pstrb[0];
+    replay_timer_load = write && {word, 2'b00} == REG_REPLAY_TIMER;
+    round_trip_load = write && {word, 2'b00} == REG_ROUND_TRIP;
+    limits_load = write && {word, 2'b00} == REG_LIMITS;
+    degrade_window_load = write && {word, 2'b00} == REG_DEGRADE_WINDOW;
+    degrade_threshold_load = write && {word, 2'b00} == REG_DEGRADE_THRESHOLD;
+    train_timeout_load = write && {word, 2'b00} == REG_TRAIN_TIMEOUT;
+
+    ctrl_next = {apb_pwdata[7:4], apb_pwdata[0]};
+    replay_timer_next = merge(replay_timer, apb_pwdata, byte_mask);
+    round_trip_next = 30'(merge({2'b0, round_trip}, apb_pwdata, byte_mask));
+    limits_next[19:12] = apb_pstrb[2] ? apb_pwdata[23:16] : limits_fields[19:12];
+    limits_next[11:8] = apb_pstrb[1] ? apb_pwdata[11:8] : limits_fields[11:8];
+    limits_next[7:0] = apb_pstrb[0] ? apb_pwdata[7:0] : limits_fields[7:0];
+    degrade_window_next = 24'(merge({8'b0, degrade_window}, apb_pwdata, byte_mask));
+    degrade_threshold_next = 16'(merge({16'b0, degrade_threshold}, apb_pwdata, byte_mask));
+    train_timeout_next = 20'(merge({12'b0, train_timeout}, apb_pwdata, byte_mask));
+  end
+
   // Configuration registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctrl_enable <= 1'b1;
-      ctrl_lanes <= '1;
-      replay_timer <= {DEFAULT_NAK_RETRY_TIMEOUT, DEFAULT_REPLAY_TIMEOUT};
-      round_trip <= {DEFAULT_ROUND_TRIP_X1, DEFAULT_ROUND_TRIP_X2, DEFAULT_ROUND_TRIP_X4};
-      limits <= {
+  // Each is held in three copies with a vote, so a single upset is outvoted at
+  // once and scrubbed at the next edge.
+  um_vote_reg #(
+      .WIDTH(CTRL_WIDTH),
+      .RESET_VALUE({{NUM_LANES{1'b1}}, 1'b1})
+  ) u_ctrl (
+      .clk,
+      .rst_n,
+      .load(ctrl_load),
+      .d(ctrl_next),
+      .q(ctrl)
+  );
+
+  um_vote_reg #(
+      .WIDTH(32),
+      .RESET_VALUE({DEFAULT_NAK_RETRY_TIMEOUT, DEFAULT_REPLAY_TIMEOUT})
+  ) u_replay_timer (
+      .clk,
+      .rst_n,
+      .load(replay_timer_load),
+      .d(replay_timer_next),
+      .q(replay_timer)
+  );
+
+  um_vote_reg #(
+      .WIDTH(30),
+      .RESET_VALUE({DEFAULT_ROUND_TRIP_X1, DEFAULT_ROUND_TRIP_X2, DEFAULT_ROUND_TRIP_X4})
+  ) u_round_trip (
+      .clk,
+      .rst_n,
+      .load(round_trip_load),
+      .d(round_trip_next),
+      .q(round_trip)
+  );
+
+  um_vote_reg #(
+      .WIDTH(LIMITS_WIDTH),
+      .RESET_VALUE({
         DEFAULT_PAUSE_TIMEOUT,
-        4'b0,
         DEFAULT_CHECK_PASS_COUNT,
         DEFAULT_LOCK_MISS_LIMIT,
         DEFAULT_ESCALATION_LIMIT
-      };
-      degrade_window <= DEFAULT_DEGRADE_WINDOW;
-      degrade_threshold <= DEFAULT_DEGRADE_THRESHOLD;
-      train_timeout <= DEFAULT_TRAIN_TIMEOUT;
-    end else if (write) begin
-      case ({
-        word, 2'b00
       })
-        REG_CTRL: begin
-          if (apb_pstrb[0]) begin
-            ctrl_enable <= apb_pwdata[0];
-            ctrl_lanes  <= apb_pwdata[7:4];
-          end
-        end
-        REG_REPLAY_TIMER: replay_timer <= merge(replay_timer, apb_pwdata, byte_mask);
-        REG_ROUND_TRIP: round_trip <= 30'(merge({2'b0, round_trip}, apb_pwdata, byte_mask));
-        REG_LIMITS: limits <= 24'(merge({8'b0, limits}, apb_pwdata, byte_mask) & 32'h00FF_0FFF);
-        REG_DEGRADE_WINDOW:
-        degrade_window <= 24'(merge({8'b0, degrade_window}, apb_pwdata, byte_mask));
-        REG_DEGRADE_THRESHOLD:
-        degrade_threshold <= 16'(merge({16'b0, degrade_threshold}, apb_pwdata, byte_mask));
-        REG_TRAIN_TIMEOUT:
-        train_timeout <= 20'(merge({12'b0, train_timeout}, apb_pwdata, byte_mask));
-        default: ;
-      endcase
-    end
-  end
+  ) u_limits (
+      .clk,
+      .rst_n,
+      .load(limits_load),
+      .d(limits_next),
+      .q(limits_fields)
+  );
+
+  um_vote_reg #(
+      .WIDTH(24),
+      .RESET_VALUE(DEFAULT_DEGRADE_WINDOW)
+  ) u_degrade_window (
+      .clk,
+      .rst_n,
+      .load(degrade_window_load),
+      .d(degrade_window_next),
+      .q(degrade_window)
+  );
+
+  um_vote_reg #(
+      .WIDTH(16),
+      .RESET_VALUE(DEFAULT_DEGRADE_THRESHOLD)
+  ) u_degrade_threshold (
+      .clk,
+      .rst_n,
+      .load(degrade_threshold_load),
+      .d(degrade_threshold_next),
+      .q(degrade_threshold)
+  );
+
+  um_vote_reg #(
+      .WIDTH(20),
+      .RESET_VALUE(DEFAULT_TRAIN_TIMEOUT)
+  ) u_train_timeout (
+      .clk,
+      .rst_n,
+      .load(train_timeout_load),
+      .d(train_timeout_next),
+      .q(train_timeout)
+  );
+
+  assign ctrl_enable = ctrl[0];
+  assign ctrl_lanes = ctrl[CTRL_WIDTH-1:1];
+
+  // LIMITS bits 15:12 are not stored and read zero
+  assign limits = {limits_fields[19:12], 4'b0, limits_fields[11:0]};
 
   // Write-one pulses
   always_ff @(posedge clk) begin
@@ -205,29 +302,43 @@ module um_registers
     config_regs.train_timeout     = 20'(at_least_one({4'b0, train_timeout}));
   end
 
+  // Input registers
+  // Events and status come from logic in several units, and some of them are
+  // combinational there (the flit count starts at the link manager's state), so
+  // they are registered before they meet the counters and the read mux.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_q <= '0;
+      events_q <= '0;
+    end else begin
+      status_q <= status;
+      events_q <= events;
+    end
+  end
+
   // Interrupt causes. A far reset is the one session end that happens in
   // exchange; a restart ends the session in lock.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       previous_state <= LINK_DISABLED;
     end else begin
-      previous_state <= status.state;
+      previous_state <= status_q.state;
     end
   end
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_LINK_UP] = status.state == LINK_UP && previous_state != LINK_UP;
-    irq_set[IRQ_LINK_DOWN] = previous_state == LINK_UP && status.state != LINK_UP;
-    irq_set[IRQ_RETRAIN] = events.retrain;
-    irq_set[IRQ_DEGRADE] = events.degrade;
-    irq_set[IRQ_FATAL] = status.state == LINK_FAILED && previous_state != LINK_FAILED;
-    irq_set[IRQ_FAR_RESET] = events.session_end && status.state == LINK_EXCHANGE;
-    irq_set[IRQ_INGRESS] = events.ingress_drop || events.ingress_abort;
-    irq_set[IRQ_UNCORRECTABLE] = events.flit_uncorrectable;
-    irq_set[IRQ_ESCALATION] = events.replay_escalation;
-    irq_set[IRQ_PROTOCOL] = events.protocol_error;
-    irq_set[IRQ_HOLD_OVERFLOW] = events.hold_overflow;
+    irq_set[IRQ_LINK_UP] = status_q.state == LINK_UP && previous_state != LINK_UP;
+    irq_set[IRQ_LINK_DOWN] = previous_state == LINK_UP && status_q.state != LINK_UP;
+    irq_set[IRQ_RETRAIN] = events_q.retrain;
+    irq_set[IRQ_DEGRADE] = events_q.degrade;
+    irq_set[IRQ_FATAL] = status_q.state == LINK_FAILED && previous_state != LINK_FAILED;
+    irq_set[IRQ_FAR_RESET] = events_q.session_end && status_q.state == LINK_EXCHANGE;
+    irq_set[IRQ_INGRESS] = events_q.ingress_drop || events_q.ingress_abort;
+    irq_set[IRQ_UNCORRECTABLE] = events_q.flit_uncorrectable;
+    irq_set[IRQ_ESCALATION] = events_q.replay_escalation;
+    irq_set[IRQ_PROTOCOL] = events_q.protocol_error;
+    irq_set[IRQ_HOLD_OVERFLOW] = events_q.hold_overflow;
     irq_clear = (write && {word, 2'b00} == REG_IRQ_STATUS)
         ? NUM_IRQ_CAUSES'(apb_pwdata & byte_mask) : '0;
   end
@@ -251,30 +362,30 @@ module um_registers
   always_comb begin
     counter_amount = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      counter_amount[lane] = AMOUNT_WIDTH'(events.lane_corrected[lane]);
-      counter_amount[NUM_LANES+lane] = AMOUNT_WIDTH'(events.lane_block_error[lane]);
-      counter_amount[LANE_UNCORRECTABLE+lane] = AMOUNT_WIDTH'(events.lane_uncorrectable[lane]);
+      counter_amount[lane] = AMOUNT_WIDTH'(events_q.lane_corrected[lane]);
+      counter_amount[NUM_LANES+lane] = AMOUNT_WIDTH'(events_q.lane_block_error[lane]);
+      counter_amount[LANE_UNCORRECTABLE+lane] = AMOUNT_WIDTH'(events_q.lane_uncorrectable[lane]);
     end
-    counter_amount[LANE_COUNTERS+FLITS_SENT] = AMOUNT_WIDTH'(events.flit_sent);
-    counter_amount[LANE_COUNTERS+FLITS_RECEIVED] = AMOUNT_WIDTH'(events.flit_received);
-    counter_amount[LANE_COUNTERS+UNCORRECTABLE] = AMOUNT_WIDTH'(events.flit_uncorrectable);
-    counter_amount[LANE_COUNTERS+CRC_ERRORS] = AMOUNT_WIDTH'(events.flit_crc_error);
-    counter_amount[LANE_COUNTERS+DUPLICATES] = AMOUNT_WIDTH'(events.flit_duplicate);
-    counter_amount[LANE_COUNTERS+HOLD_OVERFLOWS] = AMOUNT_WIDTH'(events.hold_overflow);
-    counter_amount[LANE_COUNTERS+NAKS_SENT] = AMOUNT_WIDTH'(events.nak_sent);
-    counter_amount[LANE_COUNTERS+GOBACKS_SENT] = AMOUNT_WIDTH'(events.goback_sent);
-    counter_amount[LANE_COUNTERS+REPLAYS_SELECTIVE] = AMOUNT_WIDTH'(events.replay_selective);
-    counter_amount[LANE_COUNTERS+REPLAYS_GOBACK] = AMOUNT_WIDTH'(events.replay_goback);
-    counter_amount[LANE_COUNTERS+REPLAY_TIMEOUTS] = AMOUNT_WIDTH'(events.replay_timeout);
-    counter_amount[LANE_COUNTERS+ESCALATIONS] = AMOUNT_WIDTH'(events.replay_escalation);
-    counter_amount[LANE_COUNTERS+IGNORED] = AMOUNT_WIDTH'(events.ack_nak_ignored);
-    counter_amount[LANE_COUNTERS+PROTOCOL_ERRORS] = AMOUNT_WIDTH'(events.protocol_error);
-    counter_amount[LANE_COUNTERS+INGRESS_DROPS] = AMOUNT_WIDTH'(events.ingress_drop);
-    counter_amount[LANE_COUNTERS+INGRESS_ABORTS] = AMOUNT_WIDTH'(events.ingress_abort);
-    counter_amount[LANE_COUNTERS+RETRY_DISCARDED] = events.retry_discarded;
-    counter_amount[LANE_COUNTERS+RETRAINS] = AMOUNT_WIDTH'(events.retrain);
-    counter_amount[LANE_COUNTERS+DEGRADES] = AMOUNT_WIDTH'(events.degrade);
-    counter_amount[LANE_COUNTERS+SESSION_ENDS] = AMOUNT_WIDTH'(events.session_end);
+    counter_amount[LANE_COUNTERS+FLITS_SENT] = AMOUNT_WIDTH'(events_q.flit_sent);
+    counter_amount[LANE_COUNTERS+FLITS_RECEIVED] = AMOUNT_WIDTH'(events_q.flit_received);
+    counter_amount[LANE_COUNTERS+UNCORRECTABLE] = AMOUNT_WIDTH'(events_q.flit_uncorrectable);
+    counter_amount[LANE_COUNTERS+CRC_ERRORS] = AMOUNT_WIDTH'(events_q.flit_crc_error);
+    counter_amount[LANE_COUNTERS+DUPLICATES] = AMOUNT_WIDTH'(events_q.flit_duplicate);
+    counter_amount[LANE_COUNTERS+HOLD_OVERFLOWS] = AMOUNT_WIDTH'(events_q.hold_overflow);
+    counter_amount[LANE_COUNTERS+NAKS_SENT] = AMOUNT_WIDTH'(events_q.nak_sent);
+    counter_amount[LANE_COUNTERS+GOBACKS_SENT] = AMOUNT_WIDTH'(events_q.goback_sent);
+    counter_amount[LANE_COUNTERS+REPLAYS_SELECTIVE] = AMOUNT_WIDTH'(events_q.replay_selective);
+    counter_amount[LANE_COUNTERS+REPLAYS_GOBACK] = AMOUNT_WIDTH'(events_q.replay_goback);
+    counter_amount[LANE_COUNTERS+REPLAY_TIMEOUTS] = AMOUNT_WIDTH'(events_q.replay_timeout);
+    counter_amount[LANE_COUNTERS+ESCALATIONS] = AMOUNT_WIDTH'(events_q.replay_escalation);
+    counter_amount[LANE_COUNTERS+IGNORED] = AMOUNT_WIDTH'(events_q.ack_nak_ignored);
+    counter_amount[LANE_COUNTERS+PROTOCOL_ERRORS] = AMOUNT_WIDTH'(events_q.protocol_error);
+    counter_amount[LANE_COUNTERS+INGRESS_DROPS] = AMOUNT_WIDTH'(events_q.ingress_drop);
+    counter_amount[LANE_COUNTERS+INGRESS_ABORTS] = AMOUNT_WIDTH'(events_q.ingress_abort);
+    counter_amount[LANE_COUNTERS+RETRY_DISCARDED] = events_q.retry_discarded;
+    counter_amount[LANE_COUNTERS+RETRAINS] = AMOUNT_WIDTH'(events_q.retrain);
+    counter_amount[LANE_COUNTERS+DEGRADES] = AMOUNT_WIDTH'(events_q.degrade);
+    counter_amount[LANE_COUNTERS+SESSION_ENDS] = AMOUNT_WIDTH'(events_q.session_end);
 
     // Any write with a byte strobe clears the whole counter
     for (int index = 0; index < ALL_COUNTERS; index++) begin
@@ -306,29 +417,33 @@ module um_registers
       REG_VERSION: read_data = BLOCK_VERSION;
       REG_CTRL: read_data = {24'b0, ctrl_lanes, 3'b0, ctrl_enable};
       REG_STATUS: begin
-        read_data[2:0] = status.state;
-        read_data[4:3] = status.tx_lanes.width;
-        read_data[6:5] = status.rx_lanes.width;
-        read_data[7] = status.session;
-        read_data[8] = status.session_confirmed;
-        read_data[9] = status.lanes_reversed;
-        read_data[23:16] = status.tx_lanes.lane;
-        read_data[31:24] = status.rx_lanes.lane;
+        read_data[2:0] = status_q.state;
+        read_data[4:3] = status_q.tx_lanes.width;
+        read_data[6:5] = status_q.rx_lanes.width;
+        read_data[7] = status_q.session;
+        read_data[8] = status_q.session_confirmed;
+        read_data[9] = status_q.lanes_reversed;
+        read_data[23:16] = status_q.tx_lanes.lane;
+        read_data[31:24] = status_q.rx_lanes.lane;
       end
       REG_LANE_STATUS:
       read_data = {
-        16'b0, status.lane_degraded, status.far_lane_good, status.rx_lane_good, status.lane_locked
+        16'b0,
+        status_q.lane_degraded,
+        status_q.far_lane_good,
+        status_q.rx_lane_good,
+        status_q.lane_locked
       };
       REG_IRQ_STATUS: read_data = 32'(irq_status);
       REG_IRQ_ENABLE: read_data = 32'(irq_enable);
-      REG_FATAL_CAUSE: read_data = 32'(status.fatal_cause);
+      REG_FATAL_CAUSE: read_data = 32'(status_q.fatal_cause);
       REG_REPLAY_TIMER: read_data = replay_timer;
       REG_ROUND_TRIP: read_data = 32'(round_trip);
       REG_LIMITS: read_data = 32'(limits);
       REG_DEGRADE_WINDOW: read_data = 32'(degrade_window);
       REG_DEGRADE_THRESHOLD: read_data = 32'(degrade_threshold);
       REG_TRAIN_TIMEOUT: read_data = 32'(train_timeout);
-      REG_OCCUPANCY: read_data = {18'b0, status.hold_occupancy, 1'b0, status.retry_outstanding};
+      REG_OCCUPANCY: read_data = {18'b0, status_q.hold_occupancy, 1'b0, status_q.retry_outstanding};
       default: begin
         if (word >= FIRST_COUNTER_WORD && word <= LAST_COUNTER_WORD) begin
           read_data = counter_value[word-FIRST_COUNTER_WORD];

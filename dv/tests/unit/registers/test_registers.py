@@ -44,7 +44,9 @@ CTRL = 0x008
 class Harness:
     """Drives status and events on the falling edge and compares every output with the model.
 
-    Events queued with on_access land in the first access cycle of a transfer to that address.
+    The block registers status and events on entry, so the model takes each cycle's inputs one
+    cycle later. Events queued with on_access are driven in the setup cycle of a transfer to that
+    address, so they reach the counters in its first access cycle.
     """
 
     def __init__(self, dut, seed=1):
@@ -54,8 +56,10 @@ class Harness:
         self.status = 0
         self.events_now = []
         self.events_on_access = {}
+        self.entered = (0, 0)
         self.random_events = 0.0
         self.rst_n = 0
+        self.ports_open = 1
         self.cycles = 0
         self.checked_reads = 0
         self.transfers = 0
@@ -83,13 +87,15 @@ class Harness:
             await FallingEdge(dut.clk)
             self.cycles += 1
             dut.rst_n.value = self.rst_n
+            dut.ports_open.value = self.ports_open
             selected = int(dut.apb_psel.value)
-            access = self.rst_n and selected and int(dut.apb_penable.value)
+            access = self.rst_n and self.ports_open and selected and int(dut.apb_penable.value)
             address = int(dut.apb_paddr.value)
             writing = access and int(dut.apb_pwrite.value)
             expected, decode = (0, 0, 0), False
+            entered_events, entered_status = self.entered
             if self.rst_n:
-                expected, decode = self.model.respond(access, address, writing, self.status)
+                expected, decode = self.model.respond(access, address, writing, entered_status)
             if was_ready and selected and not int(dut.apb_penable.value):
                 self.back_to_back += 1
             was_ready = expected[0]
@@ -97,7 +103,8 @@ class Harness:
             if decode and was_reset:
                 self.first_cycle_decodes += 1
             was_reset = not self.rst_n
-            if decode and (address & 0xFFC) in self.events_on_access:
+            setup = self.rst_n and selected and not int(dut.apb_penable.value)
+            if setup and (address & 0xFFC) in self.events_on_access:
                 events |= self.events_on_access.pop(address & 0xFFC)
             if self.random_events:
                 events |= self.random_event_word()
@@ -109,13 +116,15 @@ class Harness:
             self.check(expected)
             if not self.rst_n:
                 self.model.reset()
+                self.entered = (0, 0)
                 continue
             write = None
             if decode:
                 self.transfers += 1
                 if writing:
                     write = (address, int(dut.apb_pwdata.value), int(dut.apb_pstrb.value))
-            self.model.cycle(write, events, status)
+            self.model.cycle(write, entered_events, entered_status)
+            self.entered = (events, status)
 
     def expect(self, condition, message):
         if not condition:
@@ -149,6 +158,7 @@ class Harness:
 
 async def start(dut, seed=1):
     dut.rst_n.value = 0
+    dut.ports_open.value = 1
     dut.apb_psel.value = 0
     dut.apb_penable.value = 0
     dut.apb_pwrite.value = 0
@@ -570,6 +580,56 @@ async def first_access_after_reset(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def closed_ports(dut):
+    """An access decoded in the last cycle with the ports open completes after they close. An access
+    phase held while they are closed has no pready and is decoded once in the first open cycle."""
+    harness, apb = await start(dut)
+
+    # Decoded open, completed closed
+    await FallingEdge(dut.clk)
+    await Timer(1, "ns")
+    dut.apb_psel.value = 1
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = 0x034
+    dut.apb_pwdata.value = 0x123
+    dut.apb_pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+
+    async def close_after_decode():
+        await FallingEdge(dut.clk)
+        harness.ports_open = 0
+
+    cocotb.start_soon(close_after_decode())
+    first_ready, cycles, _ = await complete(dut)
+    assert (first_ready, cycles) == (0, 2)
+    assert int(dut.ports_open.value) == 0
+
+    # Held closed for three cycles, then open
+    await FallingEdge(dut.clk)
+    await Timer(1, "ns")
+    dut.apb_psel.value = 1
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = 0x030
+    dut.apb_pwdata.value = 0x456
+    dut.apb_pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.apb_pready.value) == 0
+    await RisingEdge(dut.clk)
+    harness.ports_open = 1
+    first_ready, cycles, _ = await complete(dut)
+    assert (first_ready, cycles) == (0, 2)
+    assert harness.transfers == 2
+    assert await read(apb, 0x034) == 0x123
+    assert await read(apb, 0x030) == 0x456
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def back_to_back(dut):
     """Transfers queued without idle cycles: every write, W1C, W1P and counter clear acts exactly once."""
     harness, apb = await start(dut)
@@ -628,6 +688,83 @@ async def random_traffic(dut):
     harness.done()
 
 
+# Voted configuration registers: instance under u_registers, offset, stored width
+VOTED = [
+    ("u_ctrl", CTRL, 5),
+    ("u_replay_timer", 0x020, 32),
+    ("u_round_trip", 0x024, 30),
+    ("u_limits", 0x028, 20),
+    ("u_degrade_window", 0x02C, 24),
+    ("u_degrade_threshold", 0x030, 16),
+    ("u_train_timeout", 0x034, 20),
+    ("u_irq.u_enable", IRQ_ENABLE, 11),
+]
+
+
+def voted(dut, path):
+    handle = dut.u_registers
+    for name in path.split("."):
+        handle = getattr(handle, name)
+    return handle
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def configuration_upsets(dut):
+    """One copy of a configuration register flips in the first access cycle of a read or a write of
+    that register. The configuration outputs, irq and the read data stay right, and the copy agrees
+    again after the next edge."""
+    harness, apb = await start(dut, seed=5)
+    rng = random.Random(1107)
+
+    # Values away from the reset values, and every cause set, so an enable flip would show at irq
+    await apb.write(CTRL, 0x0000_0091)
+    await apb.write(0x020, 0x1234_5678)
+    await apb.write(0x024, 0x0ABC_DEF1)
+    await apb.write(0x028, 0x00A5_0937)
+    await apb.write(0x02C, 0x0012_3456)
+    await apb.write(0x030, 0x0000_9ABC)
+    await apb.write(0x034, 0x000D_EF01)
+    await apb.write(IRQ_ENABLE, 0x2AA)
+    harness.events_now = [EVENTS.pack(retrain=1, degrade=1, ingress_drop=1, flit_uncorrectable=1)]
+    harness.events_now += [EVENTS.pack(replay_escalation=1, protocol_error=1, hold_overflow=1)]
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    assert int(dut.irq.value) == 1
+
+    upsets = 0
+    for path, address, width in VOTED:
+        for copy in range(3):
+            for writing in (False, True):
+                bit = rng.randrange(width)
+                vote = voted(dut, path)
+                data = rng.getrandbits(32)
+                if address == CTRL:
+                    data &= ~0x6
+                await FallingEdge(dut.clk)
+                await Timer(1, "ns")
+                dut.apb_psel.value = 1
+                dut.apb_penable.value = 0
+                dut.apb_pwrite.value = int(writing)
+                dut.apb_paddr.value = address
+                dut.apb_pwdata.value = data
+                dut.apb_pstrb.value = rng.randrange(16) if writing else 0
+                await RisingEdge(dut.clk)
+                dut.apb_penable.value = 1
+                handle = vote.g_copy[copy].copy_q
+                handle.value = int(handle.value) ^ (1 << bit)
+                upsets += 1
+                first_ready, cycles, _ = await complete(dut)
+                assert (first_ready, cycles) == (0, 2), f"{path} copy {copy} bit {bit}"
+                await ReadOnly()
+                copies = [int(vote.g_copy[index].copy_q.value) for index in range(3)]
+                assert copies == [copies[0]] * 3, f"{path} copy {copy} bit {bit} not scrubbed"
+                assert await read(apb, address) == harness.model.read(address, 0), path
+
+    assert upsets == 48
+    assert int(dut.irq.value) == harness.model.irq()
+    harness.done()
+
+
 def unit_files(unit):
     # The unit list holds only the unit's own files, after the package here
     listing = rtl_root() / unit / f"um_{unit}.f"
@@ -638,7 +775,7 @@ def test_registers():
     run(
         name="control_registers",
         toplevel="um_registers_tb",
-        rtl=["um_pkg.sv"] + unit_files("registers"),
+        rtl=["um_pkg.sv", "lib/um_vote_reg.sv"] + unit_files("registers"),
         sources=[
             "dv/tests/unit/registers/um_registers_tb.sv",
             "dv/checkers/um_reset_seen.sv",

@@ -4,6 +4,7 @@ module um_registers_tb
 (
     input logic clk,
     input logic rst_n,
+    input logic ports_open,
     input logic [APB_ADDR_WIDTH-1:0] apb_paddr,
     input logic apb_psel,
     input logic apb_penable,
@@ -28,6 +29,7 @@ module um_registers_tb
   um_registers u_registers (
       .clk,
       .rst_n,
+      .ports_open,
       .apb_paddr,
       .apb_psel,
       .apb_penable,
