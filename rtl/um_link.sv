@@ -138,12 +138,13 @@ module um_link
   logic ports_open;
   logic [NUM_LANES-1:0][LANE_WIDTH-1:0] lanes_tx_data;
   logic [NUM_LANES-1:0] lanes_tx_idle;
-  logic registers_pready;
   logic registers_irq;
 
   // Reset distribution
-  // Every unit leaves and enters reset two cycles after rst_n, and ports_open
-  // holds the ports closed from the cycle rst_n falls until the units are out.
+  // Every unit enters and leaves reset two cycles after rst_n. The ports close
+  // one cycle after rst_n and open with the units, and the inputs of each
+  // handshake are gated as well as its outputs, so no unit takes a transfer
+  // that the other side does not see.
   um_reset_tree #(
       .UNITS(RESET_UNITS)
   ) u_reset_tree (
@@ -154,25 +155,25 @@ module um_link
   );
 
   // Message ports
-  assign ingress.tvalid[0] = s_axis0_tvalid;
+  assign ingress.tvalid[0] = s_axis0_tvalid & ports_open;
   assign ingress.tdata[0] = s_axis0_tdata;
   assign ingress.tkeep[0] = s_axis0_tkeep;
   assign ingress.tlast[0] = s_axis0_tlast;
   assign s_axis0_tready = ingress.tready[0] & ports_open;
 
-  assign ingress.tvalid[1] = s_axis1_tvalid;
+  assign ingress.tvalid[1] = s_axis1_tvalid & ports_open;
   assign ingress.tdata[1] = s_axis1_tdata;
   assign ingress.tkeep[1] = s_axis1_tkeep;
   assign ingress.tlast[1] = s_axis1_tlast;
   assign s_axis1_tready = ingress.tready[1] & ports_open;
 
-  assign ingress.tvalid[2] = s_axis2_tvalid;
+  assign ingress.tvalid[2] = s_axis2_tvalid & ports_open;
   assign ingress.tdata[2] = s_axis2_tdata;
   assign ingress.tkeep[2] = s_axis2_tkeep;
   assign ingress.tlast[2] = s_axis2_tlast;
   assign s_axis2_tready = ingress.tready[2] & ports_open;
 
-  assign ingress.tvalid[3] = s_axis3_tvalid;
+  assign ingress.tvalid[3] = s_axis3_tvalid & ports_open;
   assign ingress.tdata[3] = s_axis3_tdata;
   assign ingress.tkeep[3] = s_axis3_tkeep;
   assign ingress.tlast[3] = s_axis3_tlast;
@@ -182,25 +183,25 @@ module um_link
   assign m_axis0_tdata = egress.tdata[0];
   assign m_axis0_tkeep = egress.tkeep[0];
   assign m_axis0_tlast = egress.tlast[0];
-  assign egress.tready[0] = m_axis0_tready;
+  assign egress.tready[0] = m_axis0_tready & ports_open;
 
   assign m_axis1_tvalid = egress.tvalid[1] & ports_open;
   assign m_axis1_tdata = egress.tdata[1];
   assign m_axis1_tkeep = egress.tkeep[1];
   assign m_axis1_tlast = egress.tlast[1];
-  assign egress.tready[1] = m_axis1_tready;
+  assign egress.tready[1] = m_axis1_tready & ports_open;
 
   assign m_axis2_tvalid = egress.tvalid[2] & ports_open;
   assign m_axis2_tdata = egress.tdata[2];
   assign m_axis2_tkeep = egress.tkeep[2];
   assign m_axis2_tlast = egress.tlast[2];
-  assign egress.tready[2] = m_axis2_tready;
+  assign egress.tready[2] = m_axis2_tready & ports_open;
 
   assign m_axis3_tvalid = egress.tvalid[3] & ports_open;
   assign m_axis3_tdata = egress.tdata[3];
   assign m_axis3_tkeep = egress.tkeep[3];
   assign m_axis3_tlast = egress.tlast[3];
-  assign egress.tready[3] = m_axis3_tready;
+  assign egress.tready[3] = m_axis3_tready & ports_open;
 
   // Signal detect is asynchronous to clk
   um_sync #(
@@ -364,10 +365,10 @@ module um_link
       .apb_pwdata,
       .apb_pstrb,
       .apb_pprot,
-      .apb_pready(registers_pready),
+      .apb_pready,
       .apb_prdata,
       .apb_pslverr,
-      .irq(registers_irq),
+      .irq  (registers_irq),
       .config_regs,
       .link_restart,
       .retrain_request,
@@ -375,7 +376,9 @@ module um_link
       .events
   );
 
-  // Register port closed until the block is out of reset
-  assign apb_pready = registers_pready & ports_open;
+  // Register port
+  // The registers decode no new access while the ports are closed, but pready
+  // is not gated. An access decoded in the cycle rst_n falls completes in the
+  // next cycle, before the reset, so no write takes effect without its pready.
   assign irq = registers_irq & ports_open;
 endmodule

@@ -1,4 +1,4 @@
-// Registered reset of each unit and the port enable that covers its delay
+// Registered reset of each unit and the port gate that covers its delay
 module um_reset_tree #(
     parameter int unsigned UNITS = 1
 ) (
@@ -13,10 +13,16 @@ module um_reset_tree #(
   logic block_rst_n;
   logic ports_open_q;
 
+  // Port gate
+  // The gate is a flop, so rst_n reaches no output port. It closes the cycle
+  // after rst_n is first seen low, which is a cycle before the units enter
+  // reset, and opens in the cycle the units leave it.
   always_ff @(posedge clk) begin
     block_rst_n  <= rst_n;
     ports_open_q <= rst_n & block_rst_n;
   end
+
+  assign ports_open = ports_open_q;
 
   // One flop per unit
   // The keep stops synthesis from merging the copies back into one flop.
@@ -30,8 +36,5 @@ module um_reset_tree #(
 
     assign unit_rst_n[unit] = unit_rst_q;
   end
-
-  // Ports close in the cycle rst_n falls and open with the units
-  assign ports_open = rst_n & ports_open_q;
 
 endmodule

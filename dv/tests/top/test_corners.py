@@ -220,9 +220,11 @@ async def corners_short_reset_under_traffic(dut):
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def corners_one_cycle_reset(dut):
-    """B's rst_n is low at a single clock edge under traffic. Every port of B stays closed from that
-    cycle until the block leaves reset, the registers, link state and buffers of B read their reset
-    values, A ends its session, and every message offered after the reset is delivered once."""
+    """B's rst_n is low at a single clock edge under traffic. Every port of B is closed in the two
+    cycles after that edge, while the units take their reset, the registers, link state and buffers
+    of B read their reset values, A ends its session, and every message offered after the reset is
+    delivered once. The ports may still be open in the cycle of the pulse itself, because the gate
+    that closes them is a flop."""
     env = await start_pair(dut, seed=SEED + 5, max_cycles=60_000)
     env.a.gaps_allowed = env.b.gaps_allowed = 1
     await env.b.write(REG_TRAIN_TIMEOUT, TRAIN_TIMEOUT_CHANGED)
@@ -236,7 +238,7 @@ async def corners_one_cycle_reset(dut):
     env.in_reset[env.b.name] = True
     for cycle in range(RESET_DELAY + 1):
         wrong = await open_ports(env, env.b)
-        if wrong:
+        if wrong and cycle > 0:
             env.fail(f"B drives {wrong} in cycle {cycle} of a one-cycle reset")
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -1097,6 +1099,89 @@ async def corners_restart_first_cycle(dut):
     env.check()
 
 
+async def apb_setup(bus, address, value):
+    bus.psel.value = 1
+    bus.penable.value = 0
+    bus.pwrite.value = 1
+    bus.paddr.value = address
+    bus.pwdata.value = value
+    bus.pstrb.value = 0xF
+
+
+async def apb_ready_cycle(env, bus, limit):
+    """Hold the access phase from this cycle until pready, and return the cycle it was seen in."""
+    dut = env.dut
+    for cycle in range(limit):
+        await ReadOnly()
+        if int(bus.pready.value):
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            # the host leaves pwrite alone in its reads
+            bus.psel.value = 0
+            bus.penable.value = 0
+            bus.pwrite.value = 0
+            bus.pstrb.value = 0
+            return cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+    return None
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def corners_apb_write_at_reset(dut):
+    """A write whose first access cycle is the cycle in which rst_n is low completes in the next
+    cycle, before the units reset, and the reset then clears the register. A write whose access
+    phase starts in the cycle after that waits with pready low until the block is out of reset, and
+    is then taken once."""
+    env = Env(dut, mode="pair", seed=SEED + 9)
+    await env.start(max_cycles=20_000)
+    await env.cycles(40)
+    side = env.b
+    bus = side.apb.bus
+
+    # Decoded in the reset cycle
+    await FallingEdge(dut.clk)
+    await apb_setup(bus, REG_TRAIN_TIMEOUT, TRAIN_TIMEOUT_CHANGED)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    bus.penable.value = 1
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    await ReadOnly()
+    if int(bus.pready.value):
+        env.fail("pready high in the first access cycle")
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+    seen = await apb_ready_cycle(env, bus, 1)
+    if seen != 0:
+        env.fail("a write decoded in the cycle of rst_n had no pready in the next cycle")
+    await env.cycles(RESET_DELAY + 2)
+    timeout = await side.read(REG_TRAIN_TIMEOUT)
+    if timeout != TRAIN_TIMEOUT_RESET:
+        env.fail(f"TRAIN_TIMEOUT reads {timeout:#x} after the reset, expected {TRAIN_TIMEOUT_RESET:#x}")
+
+    # Access phase from the cycle after rst_n, held through the reset
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    await apb_setup(bus, REG_TRAIN_TIMEOUT, TRAIN_TIMEOUT_CHANGED)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+    bus.penable.value = 1
+    seen = await apb_ready_cycle(env, bus, RESET_DELAY + 4)
+    dut._log.info(f"write held through the reset completed {seen} cycles after its access phase began")
+    if seen != RESET_DELAY + 1:
+        env.fail(f"write held through the reset completed in cycle {seen}, expected {RESET_DELAY + 1}")
+    timeout = await side.read(REG_TRAIN_TIMEOUT)
+    if timeout != TRAIN_TIMEOUT_CHANGED:
+        env.fail(f"TRAIN_TIMEOUT reads {timeout:#x} after the held write, expected {TRAIN_TIMEOUT_CHANGED:#x}")
+    env.check()
+
+
 # pytest entry points
 
 def run_corners(testcase):
@@ -1123,6 +1208,7 @@ CORNER_TESTS = [
     "corners_cex7_lost_exchange_block",
     "corners_far_reset_x2",
     "corners_restart_first_cycle",
+    "corners_apb_write_at_reset",
 ]
 
 

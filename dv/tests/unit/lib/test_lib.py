@@ -175,8 +175,9 @@ async def sync_latency_and_reset(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_tree_random(dut):
-    """Every unit reset follows rst_n two cycles late, and the ports are open only when rst_n has
-    been high in this cycle and the two before it. Most low runs of rst_n are single cycles."""
+    """Every unit reset follows rst_n two cycles late, and the ports are open only when rst_n was
+    high in the two cycles before this one, whatever it is now. Most low runs of rst_n are single
+    cycles."""
     rng = random.Random(SEED + 3)
     await start(dut)
 
@@ -197,7 +198,9 @@ async def reset_tree_random(dut):
         await ReadOnly()
         expected_units = (1 << RESET_UNITS) - 1 if history[RESET_DELAY] else 0
         assert int(dut.unit_rst_n.value) == expected_units, f"unit resets in cycle {cycle}"
-        assert int(dut.ports_open.value) == int(all(history)), f"ports_open in cycle {cycle}"
+        assert int(dut.ports_open.value) == int(all(history[1:])), f"ports_open in cycle {cycle}"
+        if not history[RESET_DELAY]:
+            assert not int(dut.ports_open.value), f"ports open in cycle {cycle} with units in reset"
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
 
