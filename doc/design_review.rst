@@ -6,7 +6,8 @@ worked concrete cases through it. A second review of the plan followed. Each row
 fault that the reviewers could show with a failing case, what was changed, and the test or run
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
-into registers on copies of the design, and rows 28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
+into registers on copies of the design, rows 28 and 29 by the layouts, and rows 30 to 34 by the
+synthesis report, the known issues and a synthesis run of the registers unit. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -230,6 +231,54 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
        (``reset_tree_random``). The whole-instance placement has not been repeated
+   * - 30
+     - The port gates that close every output while ``rst_n`` is low took ``rst_n`` itself, so
+       ``rst_n`` reached about 270 output bits (256 of them ``phy_tx_data``) through one gate,
+       with 2.5 ns inside the block between the two port budgets.
+     - medium
+     - The gate is a flop of the reset tree. The ports close in the cycle after ``rst_n`` is
+       first seen low, which is still a cycle before the units enter reset, and open in the cycle
+       the units leave it.
+     - ``test_lib`` (``reset_tree_random`` checks the gate against the units' resets),
+       ``corners_one_cycle_reset``, ``pair_reset_under_traffic``. No synthesis or layout has been
+       run on it
+   * - 31
+     - An APB write decoded in the cycle in which ``rst_n`` is first low, or in the next one,
+       takes effect while its ``pready`` is held low, so the master never sees it complete. Beats
+       are taken the same way on the message ports, because only the outputs were gated.
+     - low
+     - ``s_axisN_tvalid`` and ``m_axisN_tready`` are gated with the registered port gate, and
+       the registers decode no new access while it is low. ``apb_pready`` is not gated, so an
+       access decoded in the cycle ``rst_n`` falls completes in the next cycle, before the
+       registers are reset.
+     - ``corners_apb_write_at_reset``, ``test_registers`` (``closed_ports``)
+   * - 32
+     - The flit count event starts at the link manager's state and runs through the lane units'
+       ready and the sequencer into the registers' counters, which crosses four units
+       (+7.137 ns without wire delay, but four port budgets when the units are laid out alone).
+       The session end event (from the hold buffer's empty flag through the link manager), the
+       retry count (a subtraction in the replay unit) and the lane lock bits (from the aligner
+       through the link manager) also reach the registers through logic.
+     - medium
+     - The registers unit registers every status and event input before it is used, so the
+       counters, interrupt causes and status reads follow the units one cycle late.
+     - ``test_registers`` (its model takes the inputs one cycle late), top ``test_top`` and the
+       reset corners. No path report has been made after the change
+   * - 33
+     - An upset of ``CTRL.ENABLE`` takes the link down with ``IRQ_LINK_DOWN``. Upsets of the
+       other RW fields change timers and limits until software rewrites them.
+     - medium
+     - Every RW field, ``IRQ_ENABLE`` included, is kept in three copies with a majority vote
+       that scrubs the upset copy at the next edge.
+     - ``test_registers`` (``configuration_upsets``), ``test_lib`` (``vote_reg_upsets``)
+   * - 34
+     - The three copies of ``um_vote_reg`` sat in one unpacked array. Yosys read it as a memory
+       and merged the copies into one register despite their ``keep``, so the synthesized
+       block had no vote, although every simulation passed.
+     - high
+     - Each copy is a signal of its own in its generate block, with the ``keep`` on its flops.
+     - A generic Yosys synthesis of the registers unit alone, run by hand and not in CI, keeps
+       1,651 flops, against 1,335 with the copies merged. ``make synth`` has not been run on it
 
 Independent message-port clocks
 -------------------------------

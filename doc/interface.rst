@@ -43,11 +43,31 @@ Port                       Dir    Width    Meaning
 ``irq``                    out    1        level interrupt, high while an enabled cause is set
 =========================  =====  =======  ===================================================
 
-While ``rst_n`` is low, and for the first two cycles after it rises, ``s_axisN_tready``,
-``m_axisN_tvalid``, ``apb_pready`` and ``irq`` are low, ``phy_tx_idle`` is high on every lane and
-``phy_tx_data`` is zero. The block leaves reset two cycles after ``rst_n`` rises, so the third
-cycle is the first ordinary one, and a transfer offered in the first cycle waits until then. A
-``rst_n`` pulse that is low at one rising edge of ``clk`` resets the whole block.
+Reset
+~~~~~
+
+The block acts on ``rst_n`` through flops, so its ports follow ``rst_n`` one cycle late and
+``rst_n`` reaches no output through logic. Cycle 0 below is a cycle at whose closing edge ``rst_n``
+is low, and ``rst_n`` is high again from cycle ``k + 1``. A pulse that is low at one rising edge
+of ``clk`` (``k = 0``) resets the whole block.
+
+===============  ===============  ==============================================================
+Cycle            Block            Ports
+===============  ===============  ==============================================================
+0                running          as in any cycle
+1                running          closed
+2 to ``k + 2``   in reset         closed
+``k + 3``        out of reset     open, the first ordinary cycle
+===============  ===============  ==============================================================
+
+While the ports are closed, ``s_axisN_tready``, ``m_axisN_tvalid`` and ``irq`` are low,
+``phy_tx_idle`` is high on every lane and ``phy_tx_data`` is zero. The block ignores
+``s_axisN_tvalid``, ``m_axisN_tready`` and ``apb_psel``, so it takes no beat and starts no APB
+access. ``apb_pready`` is low too, with one exception: an APB access whose first access cycle is
+cycle 0 completes with ``apb_pready`` high in cycle 1, before the registers are reset, so every
+write that takes effect shows its ``apb_pready``. A transfer offered in a closed cycle
+waits and is taken once from cycle ``k + 3`` on. For example, an APB access whose access phase
+starts in cycle 1 of a one-cycle pulse is decoded in cycle 3 and completes in cycle 4.
 
 Message inputs
 ~~~~~~~~~~~~~~
@@ -98,6 +118,13 @@ While ``apb_pready`` is low, ``apb_prdata`` and ``apb_pslverr`` are zero, and ``
 zero in a write. A transfer may follow the previous one with no idle cycle between them. The
 response comes from flops, so no output depends combinationally on an APB input. Where the table
 of requests that meet below speaks of the cycle of an access, it means its first access cycle.
+
+The registers take the link's status and events through one register stage, so ``STATUS``,
+``LANE_STATUS``, ``FATAL_CAUSE``, ``OCCUPANCY``, the counters and the interrupt causes follow the
+units one cycle late. Every RW field (``CTRL.ENABLE``, ``CTRL.LANES``, ``IRQ_ENABLE`` and the timer
+and limit registers) is kept in three copies with a majority vote. An upset of one copy changes
+neither the value read nor the value in use, and the copy is rewritten from the vote at the next
+clock edge.
 
 An access to an address not listed below reads zero, has no effect and sets ``apb_pslverr``. A
 write to a read-only register is ignored without an error. Writes honour ``apb_pstrb`` byte by

@@ -57,9 +57,20 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
        counter ends in a fatal credit error at the far end.
      - Credits are sent as steps, not as absolute values.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
-       good, and with all four lanes marked the link stays in lock. Configuration registers
-       have no protection (``CTRL.ENABLE`` upset takes the link down, with ``IRQ_LINK_DOWN``).
-     - Both follow the specification. Neither has been changed for upsets.
+       good, and with all four lanes marked the link stays in lock.
+     - This follows the specification and has not been changed for upsets.
+   * - In the registers unit only the RW configuration fields are voted. An upset of a counter or
+       an ``IRQ_STATUS`` bit leaves a wrong count or cause until software clears it. An upset of
+       the registered state or of ``previous_state`` for one cycle can set ``LINK_UP``,
+       ``LINK_DOWN`` or ``FATAL`` without a change of state, and one of the registered events
+       counts an event that did not happen.
+     - Counters and causes are not rebuilt from anything, and voting them would triple about
+       1,040 flops. No test shows these upsets.
+   * - The three copies of a voted register are kept apart only by a ``keep`` attribute on their
+       flops. Held in one unpacked array, as first written, they were merged into one register by
+       Yosys, which no simulation can show.
+     - Since each copy is a signal of its own, a Yosys run of the registers unit alone keeps all
+       three. The flow's synthesis (``make synth``) has not been run on it.
 
 Figures and physical design
 ---------------------------
@@ -92,9 +103,14 @@ Figures and physical design
        the final version stopped at the script's 50-minute limit for the flow's Yosys step.
      - The machine ran a CI check and three layouts beside it. The reset tree adds 14 flops at the
        top and moves every unit's reset behind a flop, so it can only remove paths that start at
-       ``rst_n``. A path from the link manager's state through the sequencer, the lane units and
-       the top into the registers' counters crosses four units (+7.137 ns without wire delay),
-       which unit-by-unit layout does not see.
+       ``rst_n``. Since that run the port gate became a flop, the registers unit registers its
+       status and event inputs (about 100 flops) and keeps its configuration in three copies
+       (about 320 flops more), and none of the synthesis or layout runs has been repeated.
+   * - The path that fed the flit count still crosses three units before its first flop. The
+       link manager's state sets the transmit mode, the lane units turn it into
+       ``beat_in.ready``, and the sequencer acts on it in the same cycle.
+     - Since the registers take their inputs from flops, the path ends in the sequencer. The lane
+       units and the sequencer have not been changed for it.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
        this version and the sequencer on an earlier netlist. The registers unit failed its first
        attempt on the APB read path and was laid out again after the wait state
@@ -119,15 +135,15 @@ Figures and physical design
      - The reset tree and the APB wait state, which remove both groups of setup paths, came
        after that run, and it has not been repeated. Clock tree, detailed placement and routing
        of the whole instance are not run.
-   * - The port gates that close every output while ``rst_n`` is low leave a path from ``rst_n``
-       through one gate to about 270 output bits (256 of them ``phy_tx_data``), with 2.5 ns
-       inside the block under the port budgets. A unit laid out alone still takes ``rst_n`` as
-       an input with the full port input delay.
-     - The reset tree sits at the top level. Neither path has been timed after placement.
-   * - For two cycles after ``rst_n`` falls the units keep running while the ports are closed,
-       so an APB write whose ``pready`` the master never sees can still take effect.
-     - Every unit is reset at the same edge two cycles later, so nothing of it remains. The
-       handshake inputs are not gated, to keep logic off the input paths.
+   * - A unit laid out alone takes its ``rst_n`` as an input with the full port input delay,
+       although in the block it comes from a flop of the reset tree.
+     - Every unit is laid out with the block's one SDC. The timing of the unit reset nets has not
+       been checked after placement.
+   * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
+       the registered port gate, and the registers' access decode takes the gate as one more
+       term.
+     - The gate comes from a flop and costs one gate on each of these input paths. No timing run
+       has been made since.
    * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
        beat 7 first would remove. The unpacker's egress store (4,160 bits), staging (1,920 bits),
        write queue (1,617 bits) and beat FIFO (1,028 bits), the sequencer's output buffer

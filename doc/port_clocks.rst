@@ -215,8 +215,8 @@ Reset alone             At the ports                                     Lost   
                         is closed with TUSER
 ======================  ===============================================  ============================  ==========================
 
-Both ``s_axisN_tready`` and ``m_axisN_tvalid`` are flops gated with their port reset input, as
-``tready`` is with ``rst_n`` today, so neither is high in the first cycle of a reset. The flops
+Both ``s_axisN_tready`` and ``m_axisN_tvalid`` are flops gated with their port reset input, so
+neither is high in the first cycle of a port reset. The flops
 themselves are computed in every cycle, during a port reset too, so the first cycle after a reset can
 be ordinary.
 
@@ -459,7 +459,8 @@ for the neighbour's logic, 5% as its fastest path) applies to each message port 
 clock, with one exception. A port reset input gets 20% of the period instead of 40%, because it
 reaches ``tvalid`` or ``tready`` through one AND gate and an AXI4-Stream reset comes from a reset flop
 on the neighbour's side. That leaves 40% of the period for the gate and its wires, 2.5 ns at 160 MHz,
-the same time that ``rst_n`` has to reach ``s_axisN_tready`` today at 80 MHz. ``make synth`` and ``make
+the same time that ``rst_n`` had to reach ``s_axisN_tready`` at 80 MHz before the block's own port
+gate became a flop. ``make synth`` and ``make
 pnr`` time this path at 160 MHz, and a failure there is fixed in the RTL or the floorplan, not by a
 lower port clock.
 

@@ -23,18 +23,20 @@ initial values.
 
 We register ``rst_n`` once at the top and then once more for each unit, so that the reset net of
 every unit starts at a flop and has a whole clock period to spread across the die. The units
-therefore enter and leave reset two cycles after ``rst_n`` does. The port rule still holds from
-the cycle in which ``rst_n`` falls, because the top level closes the ports with ``rst_n`` itself and
-with its registered copies. While ``rst_n`` is low, and for the first two cycles after it rises, no
-port accepts a transfer: ``s_axisN_tready``, ``m_axisN_tvalid`` and ``apb_pready`` are low, every
-lane asserts ``phy_tx_idle`` with ``phy_tx_data`` at zero, and the interrupt is low. The third
-cycle after ``rst_n`` rises is the first ordinary cycle. A transfer offered in the first cycle after
-``rst_n`` rises waits with ready low and is handled from the third cycle on as in any other cycle,
-so it is taken exactly once.
+therefore enter and leave reset two cycles after ``rst_n`` does. The ports are closed by one more
+flop, fed from ``rst_n`` and its first registered copy, so that ``rst_n``, which arrives with the
+full port input delay, reaches no output through logic.
 
-A pulse of ``rst_n`` that is low at a single rising edge of ``clk`` resets the whole block. Every
-unit takes its reset values at the second rising edge after that one, and the ports are closed
-from the cycle of the pulse until the block leaves reset two cycles after the pulse ends.
+Say ``rst_n`` is low at the rising edge that ends cycle 0 and high again from cycle ``k + 1``
+(``k = 0`` for a one-cycle pulse). The units run normally in cycles 0 and 1, see their reset in
+cycles 2 to ``k + 2`` and take their reset values at the end of each of those cycles. The ports
+are closed from cycle 1 to cycle ``k + 2``, that is one cycle before the units enter reset and in
+every cycle in which they are in it, so no port accepts a transfer while the logic behind it is in
+reset. Cycle ``k + 3``, the third cycle after ``rst_n`` rises, is the first ordinary cycle. A
+transfer taken in cycle 0 is taken by running logic and is lost to the reset like any other
+transfer before it. A transfer offered in the first cycle after ``rst_n`` rises waits with ready low
+and is handled from cycle ``k + 3`` on as in any other cycle, so it is taken exactly once. What each
+port shows in these cycles is given in the interface document (:doc:`interface`, Reset).
 
 A reset clears the session. The far end learns of it through the session rules below and ends
 its own session, which takes several block periods (its lanes must first lose lock). Every
@@ -796,6 +798,12 @@ cycle of a retrain or session end and while a retrain's drop is pending. It requ
 when its number is held. The slot being written is left out. A failure is the fatal error
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
+
+The configuration registers are kept in three copies with a majority vote that every copy takes
+back in each cycle without a write, so a single upset is outvoted at once and gone after one
+edge (:doc:`interface`, Registers). Status registers are not voted, because they are rebuilt from
+the units in every cycle. Counters and interrupt causes are not voted either, so an upset there
+leaves a wrong count or a wrong cause bit until software clears it.
 
 The data itself is protected only while it is on the lanes. The retry and hold buffer RAMs, the
 receive message buffer and the flops that carry a flit after its CRC check keep no check bits, so

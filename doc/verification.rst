@@ -71,7 +71,8 @@ Unit          Test file                     What is checked
 ============  ============================  ==========================================================
 lib           test_lib.py                   RAM wrappers against a masked-write model, behavioural
                                             and PDK macro builds, synchronizer latency and reset,
-                                            the reset tree with single-cycle pulses
+                                            the reset tree with single-cycle pulses, the vote
+                                            register with one copy flipped at random
 packer        test_packer.py                every flit decoded with the directory rules: random
                                             sizes, source pauses, credit starvation, bad ``TKEEP``
                                             and long messages, short messages, backpressure, session
@@ -134,7 +135,9 @@ registers     test_registers.py             the register model through ``cocotbe
                                             interrupt cause, saturation, the requests that meet,
                                             the wait state of every access, back-to-back
                                             transfers, a write in the first cycle after reset,
-                                            random traffic, ``LANE_UNCORRECTABLE0-3``
+                                            accesses while the ports are closed, random traffic,
+                                            ``LANE_UNCORRECTABLE0-3``, one copy of each voted
+                                            register flipped during a read or write of it
 ============  ============================  ==========================================================
 
 Top-level tests
@@ -174,10 +177,12 @@ pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in orde
 protocol model's counterexamples: a short reset of one side under traffic, a lane that locks
 late, reversed wiring with a dead lane, a lane that delivers noise, an error right after the
 first link-up, a NAK lost in a flit that fails the CRC, a one-cycle ``rst_n`` pulse under
-traffic (every port closed until the block leaves reset, state back at its reset values, no
+traffic (every port closed in the two cycles after the pulse, state back at its reset values, no
 message lost or duplicated), each counterexample of
-:doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, and a restart with
-an access in the first cycle after it. ``dv/tests/top/test_events.py`` drives the events that the
+:doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, a restart with
+an access in the first cycle after it, and APB writes around a ``rst_n`` pulse (one decoded in
+the pulse cycle completes before the reset, one held from the next cycle completes once after
+it). ``dv/tests/top/test_events.py`` drives the events that the
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
 buffer, zero written to every timer and limit, and a burst across a flit boundary with the
