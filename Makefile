@@ -7,6 +7,9 @@ SHELL := /bin/bash
 PYTHON ?= python3
 PDK_ROOT ?= /opt/pdk
 FILELIST ?= rtl/um_link.f
+# Library wrappers that no unit instantiates yet are linted from their own list
+LIB_FILELIST := rtl/um_ram_ecc.f
+LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
 TOP ?= um_link
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ "$$n" -lt 2 ] && n=2; echo $$n)
 
@@ -47,7 +50,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -59,6 +62,19 @@ lint:
 	@echo "lint: slang, synthesis build"
 	$(SLANG_LINT) -q $(addprefix -D ,$(SYNTH_DEFINES)) -F $(FILELIST) \
 	  $(addprefix -v ,$(SRAM_MODELS)) --top $(TOP)
+	@echo "lint: library wrappers, read stage 0 with padded check bits and read stage 1"
+	for top in $(LIB_TOPS); do \
+	  for shape in "0 64" "1 512"; do \
+	    set -- $$shape; \
+	    params="READ_STAGE=$$1 WIDTH=$$2"; \
+	    $(VERILATOR_LINT) $$(printf -- '-G%s ' $$params) -F $(LIB_FILELIST) --top-module $$top; \
+	    $(VERILATOR_LINT) $$(printf -- '-G%s ' $$params) $(addprefix +define+,$(SYNTH_DEFINES)) \
+	      -F $(LIB_FILELIST) $(addprefix -v ,$(SRAM_MODELS)) --top-module $$top; \
+	    $(SLANG_LINT) -q $$(printf -- '-G %s ' $$params) -F $(LIB_FILELIST) --top $$top; \
+	    $(SLANG_LINT) -q $$(printf -- '-G %s ' $$params) $(addprefix -D ,$(SYNTH_DEFINES)) \
+	      -F $(LIB_FILELIST) $(addprefix -v ,$(SRAM_MODELS)) --top $$top; \
+	  done; \
+	done
 	@echo "lint: clean"
 
 test:

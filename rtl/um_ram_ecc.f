@@ -1,0 +1,7 @@
+lib/um_secded_pkg.sv
+lib/um_secded_encode.sv
+lib/um_secded_decode.sv
+lib/um_ram_1p.sv
+lib/um_ram_2p.sv
+lib/um_ram_1p_ecc.sv
+lib/um_ram_2p_ecc.sv
