@@ -307,3 +307,44 @@ before any of it was built. The tests named below are planned, not written.
      - low
      - Each message is counted at most once.
      - planned: resets-that-overlap run
+
+Check bits in the RAMs
+----------------------
+
+The plan for check bits in the three buffer RAMs (:doc:`specification`, Single upsets) answers
+the failing cases below. The ECC wrappers it uses are built and pass ``test_ram_ecc``, but no
+unit uses them yet, so every row is open and listed in :doc:`known_issues`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - E1
+     - A bit of a held flit flips in the hold buffer RAM after the flit passed its CRC check.
+       The flit is released with the flipped bit and its message is delivered with it.
+     - high
+     - Plan written, not built: ``um_ram_2p_ecc`` with one more macro and the decode before the
+       output queue. An uncorrectable beat raises ``RECEIVE_STATE`` and its flit is dropped
+       whole.
+     - ``test_ram_ecc`` for the wrapper. The unit test with upsets in the store is planned
+   * - E2
+     - A bit of a retry slot flips in the RAM (row 22). The replay runs through the CRC pipeline
+       again, so the far end accepts the flipped bit and delivers it.
+     - high
+     - Plan written, not built: ``um_ram_1p_ecc`` with ``READ_STAGE = 1`` and one more macro, the
+       first CRC kept in the slot and sent with every replay, the slot's last word written only
+       when its CRC is known, and a new fatal cause for an uncorrectable word.
+     - ``test_ram_ecc`` for the wrapper, ``test_retry_integrity`` (expected to fail until built)
+   * - E3
+     - A bit of a committed row flips in the receive message buffer RAM, and the row leaves its
+       message port with it.
+     - high
+     - Plan written, not built: ``um_ram_2p_ecc`` with two more macros, flags taken per row, the
+       metadata protected by a shortened code in its own slice, and an uncorrectable row held
+       back with ``RECEIVE_STATE``.
+     - ``test_ram_ecc`` for the wrapper. The unit test with upsets in the RAM is planned

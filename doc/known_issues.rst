@@ -26,14 +26,29 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
        check bits. Keeping the first transmission's CRC in the slot (bytes 242 to 249 of beat 7
        are zero in the RAM today) would make the far end reject the flit, but the slot would
        then be replayed and rejected again across retrains, so it also needs a fatal cause or a
-       limit on retrains without progress.
+       limit on retrains without progress. The plan (specification, Single upsets) adds check
+       bits, the stored CRC and a fatal cause for an uncorrectable word. The ECC wrappers are
+       built, the retry buffer does not use them yet, and a miscorrected triple error would
+       still need the retrain limit.
    * - Data after the receiver's CRC check is not protected. An upset in the FEC decoder's flit
        buffer or its result and header registers, the hold buffer RAM, its output queue and
        slot directory, or the receive message buffer can reach a message port, and a header
        upset files a good flit under a wrong number.
-     - The CRC is checked on the decoder's output before the data is stored. An end-to-end
-       check at release or parity in the RAMs changes the architecture and has not been
-       designed.
+     - The CRC is checked on the decoder's output before the data is stored. Check bits for
+       the hold buffer and receive message buffer RAMs are planned (specification, Single
+       upsets), and the ECC wrappers for them are built, but neither unit uses them yet. The
+       flops have no such plan.
+   * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
+       is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
+       Three or more upsets in one group can be miscorrected without a flag.
+     - Scrubbing would take a write on the RAM port after each corrected read, which has not
+       been designed. The buffers rewrite every slot as their rings wrap, so a word that is read
+       again is soon rewritten.
+   * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data
+       about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
+       ``make synth`` and ``make elab`` read only ``rtl/um_link.f``, so neither has seen the
+       wrappers.
+     - No unit instantiates the wrappers yet. ``make lint`` lints them from their own file list.
    * - If the FEC decoder's read half flips while both halves of its flit buffer are ready
        (about a quarter of the time at x4), two flits swap beats under good verdicts. Upsets of
        ``read_beat`` in mid-read, ``partial_half``, ``located_half`` or ``half_ready`` do the

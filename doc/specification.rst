@@ -825,10 +825,163 @@ when its number is held. The slot being written is left out. A failure is the fa
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
 
-The data itself is protected only while it is on the lanes. The retry and hold buffer RAMs, the
-receive message buffer and the flops that carry a flit after its CRC check keep no check bits, so
-an upset there can reach a message port. These cases, and the control registers whose upset still
-needs ``rst_n`` or a restart, are listed in the known issues.
+The data itself is protected only while it is on the lanes. The flops that carry a flit after its
+CRC check keep no check bits, and neither do the retry and hold buffer RAMs and the receive
+message buffer yet. The ECC RAM wrappers below are built and tested on their own, but no unit
+uses them, so an upset in any of these can still reach a message port. These cases, and the
+control registers whose upset still needs ``rst_n`` or a restart, are listed in the known issues.
+
+Check bits in the RAMs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The wrappers ``um_ram_1p_ecc`` and ``um_ram_2p_ecc`` keep eight check bits for every 64-bit group
+of a RAM word, in a (72,64) Hsiao SECDED code. The check bits are written with the data into a
+second RAM of the same depth, so the macro build tiles them like the data. One 256x32 two-port
+macro holds the check bits of 256 data bits, and one 256x64 single-port macro those of 512 data
+bits. A width whose check bits do not fill whole macros is padded with unused columns.
+
+The code is defined by its parity-check columns. Check bit ``j`` has the column with only bit
+``j`` set. Data bits 0 to 55 take the 56 columns of weight 3 in increasing numeric order (0x07,
+0x0B, 0x0D, 0x0E, 0x13 and so on up to 0xE0), and data bit ``56 + k`` takes 0x1F rotated left by
+``k`` bits (0x1F, 0x3E, ..., 0x8F). Every column has odd weight and every check bit covers 26 data
+bits. Check bit ``j`` is the XOR of the data bits whose column has bit ``j`` set, so data 0x1
+gives check bits 0x07 and data ``1 << 56`` gives 0x1F. The columns sit in ``um_secded_pkg``, a
+constant table written by ``rtl/lib/gen_secded_table.py``.
+
+On a read, ``um_secded_decode`` forms the syndrome, which is the stored check bits XOR those
+recomputed from the stored data.
+
+==========================================  ==========================================================
+Syndrome                                    Result
+==========================================  ==========================================================
+zero                                        data as stored, no flag
+equal to the column of data bit ``i``       bit ``i`` inverted, ``read_corrected``
+one bit set                                 a check bit was upset, data as stored, ``read_corrected``
+any other value                             data as stored, ``read_uncorrectable``
+==========================================  ==========================================================
+
+Every double error is uncorrectable, because two odd columns add up to an even syndrome. Three
+or more errors in one group can be miscorrected without a flag.
+
+The wrappers have the ports of ``um_ram_1p`` and ``um_ram_2p`` and two more. ``WIDTH`` must be a
+multiple of 64.
+
+======================  ===========  ================================================================
+Port or parameter       Width        Meaning
+======================  ===========  ================================================================
+``read_corrected``      WIDTH / 64   per group, a single error was corrected in the word read
+``read_uncorrectable``  WIDTH / 64   per group, the syndrome matched no column. The data is wrong
+``READ_STAGE``          parameter    0: the decode follows the RAM's read data combinationally, and
+                                     data and flags appear one cycle after the read enable, as in
+                                     the plain wrappers. 1: a register follows the decode, and they
+                                     appear two cycles after it
+======================  ===========  ================================================================
+
+Read data and flags hold until the next read lands, like the plain wrappers' read data. The
+stage of ``READ_STAGE = 1`` loads in every cycle and has no reset, which is enough because the
+RAM's output holds between reads. The flags of a group that was never written since power-up are
+random, so a user must act only on the flags of the groups it consumes, and only in the cycle its
+read lands.
+
+A write must have a mask that is all ones or all zeros within each 64-bit group. A partial group
+would leave the group's check bits stale, and correcting that needs a read-modify-write, which
+the wrappers do not do. The bound checker ``um_ram_ecc_checker`` asserts this
+(``a_mask_uniform``).
+
+A corrected word is not written back. The upset stays in the RAM until the word is next
+written, and every later read of it corrects it again. In normal use the buffers rewrite every
+slot as their rings wrap, so a word that is read again is soon rewritten. A second upset in the
+same group before that makes the word uncorrectable.
+
+Plan for the three buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None of this plan is built. Its failing cases are rows E1 to E3 of :doc:`design_review`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 10 40
+
+   * - Unit
+     - Wrapper
+     - Macros now
+     - Extra macros
+     - Write masks today
+   * - hold buffer
+     - ``um_ram_2p_ecc``, 256 bits, ``READ_STAGE = 0``
+     - 8 two-port
+     - 1
+     - all ones, every write is a whole 256-bit beat
+   * - retry buffer
+     - ``um_ram_1p_ecc``, 512 bits, ``READ_STAGE = 1``
+     - 8 single-port
+     - 1
+     - all ones, every write is a whole 512-bit word of two beats
+   * - receive message buffer
+     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 0``, with the metadata slice kept apart
+     - 16 + 1 two-port
+     - 2
+     - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field in
+       the 32-bit slice
+
+The block then has 37 macros instead of 33.
+
+We estimate the decode at the slow corner (1.08 V, 125 C). The macros' Liberty files give a
+clock-to-output of 5.04 to 5.46 ns for ``A_DOUT`` of the 256x64 single-port macro and 5.25 to
+5.57 ns for ``B_DOUT`` of the 256x32 two-port macro over their tables. Each syndrome bit is an
+XOR of 27 inputs, which is five levels of XOR2 at about 0.35 ns (``sg13g2_xor2_1`` with 0.1 ns
+input slew and 23 fF). Two buffer levels spread each syndrome bit to its 64 comparators (about
+0.6 ns), the 8-bit compare is two levels (about 0.9 ns) and the correcting XOR one more (0.35 ns),
+so corrected data is ready about 3.7 ns after the macro's output, or about 9.3 ns into the 12.5 ns
+period. The uncorrectable flag needs an OR of the 64 compares on top, about 1.1 ns more. This
+leaves about 3 ns for the data and 2 ns for the flag, for wires and one level of muxing before a
+flop, so the decode fits where the read data goes straight into a register and does not fit where
+it continues into other logic.
+These figures are an estimate from the Liberty tables, not a synthesis result.
+
+Hold buffer
+   The decode sits between the store and the output queue (``read_data`` into ``out_entry``), so
+   the read latency stays one cycle. The flags are OR'd over the four groups, because every
+   read is of a whole beat that was written whole, and the OR is registered as a poison bit in
+   the queue entry. An uncorrectable beat raises ``RECEIVE_STATE``, and the unpacker drops the
+   flit whole as it does a malformed one, so its data reaches no port. The flit may already be
+   acknowledged, so it cannot be replayed. The bypass from the write port does not read the RAM
+   and is not changed.
+
+Retry buffer
+   The read data feeds the replay stream, which runs through the sequencer's flit select into
+   its entry register, so the decode does not fit after the macro and ``READ_STAGE = 1`` is used.
+   A read then lands two cycles after it is issued. The ring counts two reads in flight, gets one
+   more entry, and its bypass takes the stage output instead of the RAM's. The prefetch still
+   fills the ring while an offer is pending. Whether a replay started in the first cycle of its
+   offer still has beat 0 in the next cycle must be checked when this is built, with the replay
+   proofs run again on the changed buffer. The flags travel with each word into the ring and are acted on only
+   when the stream takes the word, because a dropped prefetch is never used.
+
+   The slot also keeps the CRC of its first transmission, taken over the flit with zero link
+   control as the sequencer computes it (bytes 242 to 249, zero in the RAM today). A replay sends
+   the stored CRC with the new link control's contribution added as today, instead of one
+   recomputed over the data read back, so any change to the data after the first transmission
+   makes the far end reject the flit. The CRC bytes are bits 400 to 463 of word 3 and span
+   groups 6 and 7, so a late write of the CRC alone would be a partial group write. The write
+   buffer therefore holds word 3 until the CRC pipeline has produced the CRC and writes the
+   word whole. On an uncorrectable word the replay still goes out, the far end rejects it, and
+   the transmitter raises a new fatal cause (its ``FATAL_CAUSE`` code is assigned when it is
+   built), because the data is lost and every later replay of the slot would fail the same way.
+   A miscorrected triple error is caught only by the far end's CRC, so a limit on retrains
+   without progress is still needed.
+
+Receive message buffer
+   The decode sits between the RAM and the egress FIFOs (``read_data`` into ``egress_store``),
+   so the read latency stays one cycle. The flags are taken per row, four groups each, because
+   a single-row read returns a word whose other row may never have been written since power-up.
+   The metadata (``last`` and ``dwords``, 4 bits per row) is written with a per-row mask inside a
+   group, so it cannot share the data's groups. Each row's metadata instead gets its own 8 check
+   bits from the same encoder with the other 60 data bits tied to zero (a shortened code), and
+   the two rows' 24 bits fit in the existing 32-bit slice. An uncorrectable row is held back
+   from its port with a poison bit in the FIFO entry and raises ``RECEIVE_STATE``. Rows of the
+   same message that already left cannot be recalled, so the message at that port is left
+   without its last beat until software restarts the link.
 
 Latencies
 ---------

@@ -72,6 +72,12 @@ Unit          Test file                     What is checked
 lib           test_lib.py                   RAM wrappers against a masked-write model, behavioural
                                             and PDK macro builds, synchronizer latency and reset,
                                             the reset tree with single-cycle pulses
+              test_ram_ecc.py               ECC RAM wrappers at both read stages, behavioural and
+                                            PDK macro builds: one and two upsets planted in the
+                                            RAM arrays against a syndrome-table model, every
+                                            single and double position in every group, and a
+                                            partial group write that must stop on
+                                            ``a_mask_uniform``
 packer        test_packer.py                every flit decoded with the directory rules: random
                                             sizes, source pauses, credit starvation, bad ``TKEEP``
                                             and long messages, short messages, backpressure, session
