@@ -955,7 +955,8 @@ Retry buffer
    more entry, and its bypass takes the stage output instead of the RAM's. The prefetch still
    fills the ring while an offer is pending. Whether a replay started in the first cycle of its
    offer still has beat 0 in the next cycle must be checked when this is built, with the replay
-   proofs run again on the changed buffer. The flags travel with each word into the ring and are acted on only
+   proofs run again on the changed buffer. The flags are OR'd over the word's eight groups,
+   because every word is written whole. They travel with the word into the ring and count only
    when the stream takes the word, because a dropped prefetch is never used.
 
    The slot also keeps the CRC of its first transmission, taken over the flit with zero link
