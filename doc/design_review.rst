@@ -229,7 +229,9 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
        at a flop. The ports are closed with ``rst_n`` and its registered copy, and the block leaves
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
-       (``reset_tree_random``). The whole-instance placement has not been repeated
+       (``reset_tree_random``), and every top-level test, which starts the tree's flops from
+       random values with the bound checkers on. The whole-instance placement has not been
+       repeated
 
 Independent message-port clocks
 -------------------------------

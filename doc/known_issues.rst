@@ -153,11 +153,17 @@ Checks
        then leaves check on the other's lock blocks. With idle lanes kept locked for four missed
        blocks the cases come up. The top-level pair, whose channel keeps signal detect, does not
        show it. Neither the design nor the specification has been changed yet.
-   * - The top-level testbenches start the 14 flops of the reset tree at zero.
-     - A random start can take one unit out of reset for a cycle while ``rst_n`` is still low and
-       its neighbours hold random state. The ports stay closed and every unit is reset two
-       cycles later, but that unit's bound checker fires. The checkers should instead require a
-       reset that came through the top-level ``rst_n``.
+   * - The bound checkers arm at their unit's second low reset edge in a row, so they check
+       nothing in the first cycle of a run's first reset. They also assume the two reset tree
+       flops in front of each unit that the specification gives. With a third flop, a random
+       start could give a unit two low edges and then release it beside neighbours in random
+       state, and its checker could fire. The replay checker's assertions in the replay control
+       proof are armed the same way, so they are proved only on traces whose first reset lasts
+       two cycles, where a register without a reset value that is written in reset no longer
+       starts from any value.
+     - Two random tree flops give a unit two low edges only when both start low, and then
+       ``rst_n``, which every top-level testbench holds low from the first edge, keeps the unit in
+       reset. The properties of a unit in reset (closed ports) are checked in every later reset.
    * - Mutant M001 (a forced ``patch`` in the packer arbiter) is waived as equivalent by
        argument. ``make equiv`` runs a SymbiYosys miter of the arbiter as built against the
        mutated copy, and it has not decided. M005 was proved with eqy before the sequencer's

@@ -16,12 +16,31 @@ back to back. ``make test`` runs all the tests in parallel with pytest.
 
 Verilator can clock the design at 0 ps before the testbench's first write lands, so a checker
 gated by ``rst_n`` alone could judge random state. Each checker therefore instantiates
-``um_reset_seen``, which holds its assertions off until the first reset its unit sees (a flag
-with a declared initial value of zero) and ends a run that never resets the unit with an error.
-The top-level testbenches start the reset tree's flops at zero, because a random start can take
-one unit out of reset for a cycle while ``rst_n`` is still low (:doc:`known_issues`). The replay, FEC decoder, receive checker, registers,
-sequencer, lane, link manager, hold buffer, unpacker and aligner tests were run on simulator
-seeds 1 to 20 with this in place and passed. The packer's were not swept.
+``um_reset_seen``, which arms the checker once its unit's reset has been low at two rising edges
+in a row and keeps it armed from then on. Its two flags have a declared initial value of zero,
+and a run that never arms a checker ends with an error.
+
+The rule comes from the reset tree (specification, Clock and reset). A top-level ``rst_n`` that is
+low for two cycles reaches every unit as two low edges in a row, two cycles later. The tree's two
+flops in front of a unit start at random values, and they can reset the unit at the first edge
+and release it at the second while its neighbours still run from random state. That is a single
+low edge, so the checker waits for ``rst_n`` itself. When both flops start low the unit sees two
+low edges of its own, and the rule then relies on ``rst_n`` being low from the first edge, so
+that the unit stays in reset until ``rst_n`` has reached it. The top-level testbenches therefore
+hold ``rst_n`` low from the first rising edge for at least four cycles, and a unit testbench must
+hold its unit's reset low for at least two cycles before the checker arms. A later one-cycle pulse
+of ``rst_n`` leaves the checkers armed, and they resume in the first cycle after the units leave
+reset (``corners_one_cycle_reset``).
+
+The top-level tests start the reset tree from random values like every other flop. At their
+fixed seed (20261220) five units of side A are reset at the first edge and released at the
+second, and ``test_top.py`` and ``test_corners.py`` pass. ``test_reset_start.py`` starts the pair
+as every top-level test does, on simulator seeds 1 to 20, and runs 300 idle cycles with the
+checkers on. On a copy with the earlier rule, which armed at the first low edge, 10 of those 20
+runs failed on a checker in their first two cycles. The replay, FEC decoder, receive checker, registers, sequencer, lane, link manager,
+hold buffer, unpacker and aligner unit tests were run on simulator seeds 1 to 20 with the earlier
+rule and passed. The packer's were not swept, and the unit sweep has not been repeated with the
+current rule.
 
 Reference model
 ---------------

@@ -63,7 +63,7 @@ module um_hold_buffer_checker
     end
   end
 
-  // Checks start with the first reset
+  // Checks start after a reset of two cycles
   /* verilator lint_off UNUSEDSIGNAL */
   logic reset_seen;
   /* verilator lint_on UNUSEDSIGNAL */

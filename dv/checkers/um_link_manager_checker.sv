@@ -48,7 +48,7 @@ module um_link_manager_checker
     own_fields.session_end = 1'b1;
   end
 
-  // Checks start with the first reset
+  // Checks start after a reset of two cycles
   /* verilator lint_off UNUSEDSIGNAL */
   logic reset_seen;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -63,7 +63,7 @@ module um_msg_unpacker_checker
     end
   end
 
-  // Checks start with the first reset
+  // Checks start after a reset of two cycles
   logic reset_seen;
   logic checking;
 

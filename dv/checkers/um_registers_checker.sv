@@ -24,7 +24,7 @@ module um_registers_checker
     $error("counter registers are not contiguous");
   end
 
-  // Checks start with the first reset
+  // Checks start after a reset of two cycles
   logic reset_seen;
   logic checking;
 

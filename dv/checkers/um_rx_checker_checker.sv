@@ -41,7 +41,7 @@ module um_rx_checker_checker
   assign behind_expected   = expected_seq - release_seq;
   assign ahead_of_expected = highest_seq - expected_seq;
 
-  // Checks start with the first reset
+  // Checks start after a reset of two cycles
   /* verilator lint_off UNUSEDSIGNAL */
   logic reset_seen;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -113,21 +113,6 @@ def set_signal(handle, value):
     handle.value = value
 
 
-def clear_reset_tree(dut, side):
-    """Start the reset flops of `side` low, as a power-on reset of two cycles would leave them."""
-    # Each unit's bound checkers start at that unit's first reset. With random reset flops a unit
-    # can leave its first reset while a neighbour is still running from random state, and the
-    # checkers then fail on the neighbour's outputs. A gate-level netlist has no such hierarchy.
-    link = getattr(dut, f"u_link_{side.name.lower()}", None)
-    tree = getattr(link, "u_reset_tree", None) if link is not None else None
-    if tree is None:
-        return
-    tree.block_rst_n.value = 0
-    tree.ports_open_q.value = 0
-    for unit in tree.g_unit:
-        unit.unit_rst_q.value = 0
-
-
 class Side:
     """One link instance: message ports, registers and the scoreboard of what it sent."""
 
@@ -318,10 +303,9 @@ class Env:
             side.rx_data.value = 0
             side.rx_valid.value = 0
             side.signal_detect.value = 0
-        for side in sides:
-            clear_reset_tree(dut, side)
-        # Reset is low before the first rising edge, so the bound checkers never sample
-        # the random initial state as if it were out of reset
+        # rst_n is low from the first rising edge for at least four cycles. The reset tree's random
+        # start can give a unit two low edges of its own, and the bound checkers, which arm on two
+        # low edges in a row, rely on rst_n to keep the unit in reset after them.
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         cocotb.start_soon(self._channel_loop())
         for side in sides:

@@ -705,7 +705,7 @@ def build_inputs(root, files, filelists):
     return "\n".join(f"{p}:{p.stat().st_mtime_ns}" for p in inputs)
 
 
-def run_top(name, toplevel, sources, testcase, extra_env=None, test_module="test_top"):
+def run_top(name, toplevel, sources, testcase, extra_env=None, test_module="test_top", seed=None):
     sys.path.append(str(HERE.parent.parent))
     import cocotb_run
     from cocotb_tools.runner import get_runner
@@ -748,9 +748,9 @@ def run_top(name, toplevel, sources, testcase, extra_env=None, test_module="test
         testcase=testcase,
         build_dir=build_dir,
         test_dir=test_dir,
-        seed=cocotb_run.DEFAULT_SEED,
+        seed=seed or cocotb_run.DEFAULT_SEED,
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{cocotb_run.DEFAULT_SEED}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed or cocotb_run.DEFAULT_SEED}"],
         timescale=cocotb_run.TIMESCALE,
     )
     check_results(results)
