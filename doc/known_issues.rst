@@ -230,9 +230,11 @@ Checks
      - The model is not cut down, and the protocol model notes say so.
    * - ``make gate`` runs one test at one seed, zero-delay and two-state.
      - X propagation is covered by the Icarus reset check of ``make synth`` only.
-   * - The unit tests of the sequencer use one Verilator build per test, so they take about
-       100 seconds of CPU more than they need.
-     - CI time only.
+   * - ``test_fec_decoder.py``, ``test_fec_decoder_overflow.py`` and ``test_fec_decoder_upset.py``
+       build the same testbench with the same options three times, and ``test_link_manager`` and
+       ``test_link_manager_narrow_masks`` build theirs twice.
+     - CI time only. ``dv/cocotb_run.py`` can share one build between them (``shared=True``), as
+       the sequencer, lane and aligner tests do.
 
 Features not built yet
 ----------------------

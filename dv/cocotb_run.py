@@ -1,5 +1,6 @@
 """Build and run a cocotb test on Verilator; dv/tests/unit/lib/test_lib.py shows the use."""
 
+import fcntl
 import inspect
 import os
 import sys
@@ -51,6 +52,26 @@ def build_root() -> Path:
     return REPO_ROOT / "build" / "sim"
 
 
+def run_dir(name: str, test_module: str, testcase: str | list[str] | None = None) -> Path:
+    """Folder of one run on the shared build `name`."""
+    cases = [testcase] if isinstance(testcase, str) else list(testcase or [])
+    return build_root() / name / "_".join(["run", test_module] + cases)
+
+
+def _inputs_stamp(toplevel: str, files: list[Path], lists: list[Path], args: list[str],
+                  parameters: dict, defines: dict) -> str:
+    """Everything a build depends on, with the modification time of every source."""
+    sources = list(files)
+    for listed in lists:
+        sources.append(listed)
+        for line in listed.read_text().split():
+            if not line.startswith(("-", "+", "//")):
+                sources.append(listed.parent / line)
+    lines = [f"top {toplevel}", f"args {args}", f"parameters {parameters}", f"defines {defines}"]
+    lines += [f"{path}:{path.stat().st_mtime_ns}" for path in sources]
+    return "\n".join(lines) + "\n"
+
+
 def _record_status(name: str, status: str) -> None:
     status_file = os.environ.get("UM_RUN_STATUS")
     if status_file:
@@ -69,8 +90,9 @@ def run(
     defines: dict | None = None,
     build_args: list[str] = (),
     plusargs: list[str] = (),
-    testcase: str | None = None,
+    testcase: str | list[str] | None = None,
     seed: int = DEFAULT_SEED,
+    shared: bool = False,
 ) -> Path:
     """Build `toplevel` into build/sim/<name> and run the cocotb tests of `test_module`.
 
@@ -78,6 +100,11 @@ def run(
     with -F, so their paths are relative to the list). `sources` are testbench
     files, relative to the repository or absolute. `test_module` defaults to
     the calling test file.
+
+    With `shared`, every call with the same `name` uses one build, made once
+    under a lock, and each call runs in its own folder beside it, named after
+    the test module and cases, so parallel workers can run cases of one build
+    at the same time.
     """
     caller = Path(inspect.stack()[1].filename).resolve()
     if test_module is None:
@@ -96,30 +123,51 @@ def run(
 
     base_args = BUILD_ARGS
     build_dir = build_root() / name
+    test_dir = run_dir(name, test_module, testcase) if shared else build_dir
     if COVERAGE:
         # The cover points bind into um_link and need the package, which unit builds may lack
         if "um_link.sv" not in [Path(path).name for path in rtl] and "um_link.f" not in filelists:
             base_args = [arg for arg in BUILD_ARGS if arg not in COVER_POINT_ARGS]
         # cases that share a build keep their counts apart
         label = name
-        if isinstance(testcase, str) and not name.endswith(testcase):
+        if shared:
+            label = f"{name}-{test_dir.name}"
+        elif isinstance(testcase, str) and not name.endswith(testcase):
             label = f"{name}-{testcase}"
         plusargs = [f"+verilator+coverage+file+{COVERAGE_ROOT / label}.dat"] + list(plusargs)
     runner = get_runner("verilator")
-    try:
-        runner.build(
-            sources=files,
-            hdl_toplevel=toplevel,
-            parameters=parameters or {},
-            defines=defines or {},
-            build_args=base_args + list_args + list(build_args),
-            build_dir=build_dir,
-            timescale=TIMESCALE,
-            waves=False,
-        )
-    except (RuntimeError, OSError) as error:
-        _record_status(name, "build-failed")
-        raise BuildError(f"{name}: build failed ({error})") from error
+    all_args = base_args + list_args + list(build_args)
+
+    def build():
+        try:
+            runner.build(
+                sources=files,
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                defines=defines or {},
+                build_args=all_args,
+                build_dir=build_dir,
+                timescale=TIMESCALE,
+                waves=False,
+            )
+        except (RuntimeError, OSError) as error:
+            _record_status(name, "build-failed")
+            raise BuildError(f"{name}: build failed ({error})") from error
+
+    if shared:
+        build_dir.mkdir(parents=True, exist_ok=True)
+        stamp = build_dir / "inputs.stamp"
+        inputs = _inputs_stamp(toplevel, files, [root / path for path in filelists], all_args,
+                               parameters or {}, defines or {})
+        with open(build_dir.parent / f"{name}.lock", "w", encoding="utf-8") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            if not stamp.is_file() or stamp.read_text() != inputs or not (build_dir / toplevel).is_file():
+                stamp.unlink(missing_ok=True)
+                build()
+                stamp.write_text(inputs)
+        test_dir.mkdir(exist_ok=True)
+    else:
+        build()
     _record_status(name, "built")
 
     return runner.test(
@@ -128,7 +176,7 @@ def run(
         test_module=test_module,
         testcase=testcase,
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=test_dir,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
         + list(plusargs),

@@ -50,7 +50,7 @@ async def spare_state_relocks(dut):
 
 
 def test_lane_lock_upset():
-    run(name="lanes_rx_upset", toplevel="um_rx_aligner_tb", rtl=RTL, sources=SOURCES)
+    run(name="lanes_rx", toplevel="um_rx_aligner_tb", rtl=RTL, sources=SOURCES, shared=True)
 
 
 if __name__ == "__main__":

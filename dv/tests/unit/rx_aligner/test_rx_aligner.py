@@ -340,7 +340,7 @@ async def reset_under_traffic(dut):
 
 
 def test_rx_aligner():
-    run(name="lanes_rx", toplevel="um_rx_aligner_tb", rtl=RTL, sources=SOURCES)
+    run(name="lanes_rx", toplevel="um_rx_aligner_tb", rtl=RTL, sources=SOURCES, shared=True)
 
 
 if __name__ == "__main__":

@@ -586,11 +586,12 @@ TESTBENCH = [
 )
 def test_sequencer(testcase):
     run(
-        name=f"sequencer_{testcase}",
+        name="sequencer",
         toplevel="um_sequencer_tb",
         rtl=RTL,
         sources=TESTBENCH,
         testcase=testcase,
+        shared=True,
     )
 
 

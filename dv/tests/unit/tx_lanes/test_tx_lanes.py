@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import lane_model as lm
-from cocotb_run import build_root, run
+from cocotb_run import run, run_dir
 
 MODE_OFF, MODE_FILLER, MODE_CONTROL, MODE_FLITS = 0, 1, 2, 3
 WATCHDOG_US = 2000
@@ -373,13 +373,13 @@ async def hole_sends_zero_flit(dut):
 
 
 def test_tx_lanes():
-    # One build for the four tests, since parallel workers must not share a build folder
     run(
         name="lanes_tx",
         toplevel="um_tx_lanes_tb",
         rtl=RTL,
         sources=SOURCES,
         testcase=["widths_full_lanes", "lane_subsets", "random_configs", "reset_under_traffic"],
+        shared=True,
     )
 
 
@@ -388,14 +388,16 @@ def test_tx_lanes_hole():
     # cocotb checks are done. The cocotb result must still be a pass.
     with pytest.raises(RuntimeError):
         run(
-            name="lanes_tx_hole",
+            name="lanes_tx",
             toplevel="um_tx_lanes_tb",
             rtl=RTL,
             sources=SOURCES,
             testcase="hole_sends_zero_flit",
             plusargs=["+verilator+error+limit+10"],
+            shared=True,
         )
-    results = ElementTree.parse(build_root() / "lanes_tx_hole" / "test_tx_lanes_hole.result.xml").getroot()
+    folder = run_dir("lanes_tx", "test_tx_lanes", "hole_sends_zero_flit")
+    results = ElementTree.parse(folder / "test_tx_lanes_hole.result.xml").getroot()
     cases = [case for case in results.iter("testcase") if case.get("name") == "hole_sends_zero_flit"]
     assert len(cases) == 1, "no cocotb result for the hole test"
     assert cases[0].find("failure") is None and cases[0].find("error") is None, "hole test failed"
