@@ -232,7 +232,9 @@ issues and a synthesis run of the registers unit. They are kept here in the same
        at a flop. The ports are closed with ``rst_n`` and its registered copy, and the block leaves
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
-       (``reset_tree_random``). The whole-instance placement has not been repeated
+       (``reset_tree_random``), and every top-level test, which starts the tree's flops from
+       random values with the bound checkers on. The whole-instance placement has not been
+       repeated
    * - 30
      - Receive masks of different widths, with a PHY that drops signal detect on idle lanes. B
        receives lanes 0-2 and A all four, so both choose x2. A completes its exchange first and

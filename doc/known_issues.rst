@@ -196,11 +196,17 @@ Checks
        some frozen lanes cannot end an exchange (specification, Exchange). The training model
        has no lane fault during training, and the unit test drops lanes only while the far end
        waits in lock.
-   * - The top-level testbenches start the 14 flops of the reset tree at zero.
-     - A random start can take one unit out of reset for a cycle while ``rst_n`` is still low and
-       its neighbours hold random state. The ports stay closed and every unit is reset two
-       cycles later, but that unit's bound checker fires. The checkers should instead require a
-       reset that came through the top-level ``rst_n``.
+   * - The bound checkers arm at their unit's second low reset edge in a row, so they check
+       nothing in the first cycle of a run's first reset. They also assume the two reset tree
+       flops in front of each unit that the specification gives. With a third flop, a random
+       start could give a unit two low edges and then release it beside neighbours in random
+       state, and its checker could fire. The replay checker's assertions in the replay control
+       proof are armed the same way, so they are proved only on traces whose first reset lasts
+       two cycles, where a register without a reset value that is written in reset no longer
+       starts from any value.
+     - Two random tree flops give a unit two low edges only when both start low, and then
+       ``rst_n``, which every top-level testbench holds low from the first edge, keeps the unit in
+       reset. The properties of a unit in reset (closed ports) are checked in every later reset.
    * - Mutant M001 (a forced ``patch`` in the packer arbiter) is waived as equivalent by
        argument. ``make equiv`` runs a SymbiYosys miter of the arbiter as built against the
        mutated copy, and it has not decided. M005 was proved with eqy before the sequencer's
@@ -267,9 +273,11 @@ Checks
      - The model is not cut down, and the protocol model notes say so.
    * - ``make gate`` runs one test at one seed, zero-delay and two-state.
      - X propagation is covered by the Icarus reset check of ``make synth`` only.
-   * - The unit tests of the sequencer use one Verilator build per test, so they take about
-       100 seconds of CPU more than they need.
-     - CI time only.
+   * - ``test_fec_decoder.py``, ``test_fec_decoder_overflow.py`` and ``test_fec_decoder_upset.py``
+       build the same testbench with the same options three times, and ``test_link_manager`` and
+       ``test_link_manager_narrow_masks`` build theirs twice.
+     - CI time only. ``dv/cocotb_run.py`` can share one build between them (``shared=True``), as
+       the sequencer, lane and aligner tests do.
 
 Features not built yet
 ----------------------
