@@ -21,12 +21,13 @@ module um_lc_select
     output logic                     goback_sent
 );
 
-  logic     [          1:0] nak_history;
-  slot_t                    oldest_distance;
-  lc_kind_e                 kind_next;
-  logic     [SEQ_WIDTH-1:0] seq_next;
-  logic                     carries_nak;
-  logic     [SEQ_WIDTH-1:0] offer_distance;
+  logic     [                 1:0] nak_history;
+  slot_t                           oldest_distance;
+  lc_kind_e                        kind_next;
+  logic     [$bits(lc_kind_e)-1:0] kind_vote;
+  logic     [       SEQ_WIDTH-1:0] seq_next;
+  logic                            carries_nak;
+  logic     [       SEQ_WIDTH-1:0] offer_distance;
 
   assign oldest_distance = first_set_from(pending, slot_t'(expected_seq));
 
@@ -43,15 +44,32 @@ module um_lc_select
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kind <= LC_ACK;
-      seq  <= '1;
-    end else begin
-      kind <= kind_next;
-      seq  <= seq_next;
-    end
-  end
+  // Choice registers
+  // Both are voted because one flipped bit in them would acknowledge flits never received, and
+  // the far end would free them and ignore the NAKs that follow.
+  um_vote_reg #(
+      .WIDTH($bits(lc_kind_e)),
+      .RESET_VALUE($bits(lc_kind_e)'(LC_ACK))
+  ) u_kind (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (kind_next),
+      .q   (kind_vote)
+  );
+
+  assign kind = lc_kind_e'(kind_vote);
+
+  um_vote_reg #(
+      .WIDTH(SEQ_WIDTH),
+      .RESET_VALUE({SEQ_WIDTH{1'b1}})
+  ) u_seq (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (seq_next),
+      .q   (seq)
+  );
 
   // Taken choice
   assign carries_nak = kind == LC_NAK || kind == LC_GOBACK;

@@ -1,3 +1,4 @@
+../lib/um_vote_reg.sv
 um_rx_crc_table_pkg.sv
 um_rx_check_pkg.sv
 um_rx_crc.sv

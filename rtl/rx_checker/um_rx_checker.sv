@@ -25,6 +25,11 @@ module um_rx_checker
 
   import um_rx_check_pkg::*;
 
+  typedef struct packed {
+    logic active;
+    logic write;
+  } stream_state_t;
+
   logic            [         63:0] crc_computed;
   logic            [         63:0] crc_received;
   logic                            crc_match;
@@ -47,6 +52,8 @@ module um_rx_checker
   verdict_report_t                 report;
   disposition_t                    disposition;
 
+  stream_state_t                   stream;
+  stream_state_t                   stream_next;
   logic                            stream_active;
   logic                            stream_write;
   logic            [SEQ_WIDTH-1:0] stream_seq;
@@ -153,18 +160,29 @@ module um_rx_checker
   assign stream_write_now = disposition.valid ? disposition.write : stream_write;
   assign stream_take = stream_now && fec_in.beat_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stream_active <= 1'b0;
-      stream_write  <= 1'b0;
-    end else if (stream_take && fec_in.beat_last) begin
-      stream_active <= 1'b0;
-      stream_write  <= 1'b0;
+  // Stream state, voted because a flipped bit would take or write beats of the wrong flit
+  always_comb begin
+    stream_next = stream;
+    if (stream_take && fec_in.beat_last) begin
+      stream_next = '0;
     end else if (disposition.valid) begin
-      stream_active <= 1'b1;
-      stream_write  <= disposition.write;
+      stream_next.active = 1'b1;
+      stream_next.write  = disposition.write;
     end
   end
+
+  um_vote_reg #(
+      .WIDTH($bits(stream_state_t))
+  ) u_stream (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (stream_next),
+      .q   (stream)
+  );
+
+  assign stream_active = stream.active;
+  assign stream_write  = stream.write;
 
   always_ff @(posedge clk) begin
     if (disposition.valid) begin

@@ -764,6 +764,7 @@ def test_rx_checker():
             "if/um_tx_lc_if.sv",
             "if/um_rx_status_if.sv",
             "if/um_link_status_if.sv",
+            "lib/um_vote_reg.sv",
             "rx_checker/um_rx_crc_table_pkg.sv",
             "rx_checker/um_rx_check_pkg.sv",
             "rx_checker/um_rx_crc.sv",

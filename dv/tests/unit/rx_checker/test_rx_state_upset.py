@@ -105,6 +105,7 @@ RTL = [
     "if/um_rx_status_if.sv",
     "if/um_link_status_if.sv",
     "lib/um_ram_2p.sv",
+    "lib/um_vote_reg.sv",
     "rx_checker/um_rx_crc_table_pkg.sv",
     "rx_checker/um_rx_check_pkg.sv",
     "rx_checker/um_rx_crc.sv",

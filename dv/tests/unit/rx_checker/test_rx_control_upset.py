@@ -1,0 +1,147 @@
+"""Receive checker link control and beat stream with one copy of a voted register flipped."""
+
+import fcntl
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from cocotb_run import build_root, run
+from rx_model import LC_ACK, LC_NAK, TYPE_PAYLOAD
+from test_rx_checker import flit, started
+from test_rx_state_upset import RTL, WRAPPER
+
+SEED = 5151
+WATCHDOG_MS = 40
+COPIES = 3
+FLITS = 12
+UPSET_AFTER = 4
+
+# Fields of the voted stream state, lowest bit first
+STREAM_WRITE_BIT = 1 << 0
+STREAM_ACTIVE_BIT = 1 << 1
+LC_KIND_ACK_TO_GOBACK = 0b10
+
+
+def copies(register):
+    return [int(register.copy_q[copy].value) for copy in range(COPIES)]
+
+
+async def tick_with_upset(bench, register, copy, mask, moment):
+    """Tick until `moment(bench)` holds after the inputs of a cycle are set, then flip one copy.
+
+    The flip lands before the checks of that cycle and stands until the next rising edge, so a
+    register without the vote would show it at the ports in that cycle.
+    """
+    while True:
+        await FallingEdge(bench.dut.clk)
+        bench.cycle += 1
+        bench.drive()
+        if moment(bench):
+            break
+        await ReadOnly()
+        bench.check()
+    handle = register.copy_q[copy]
+    handle.value = int(handle.value) ^ mask
+    await ReadOnly()
+    bench.check()
+
+
+async def in_order_run(dut, seed, register_path, copy, mask, moment):
+    bench = await started(dut, seed)
+    bench.take_rate = 1.0
+    for seq in range(FLITS):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await bench.run(UPSET_AFTER * 8)
+    register = dut.u_dut
+    for name in register_path:
+        register = getattr(register, name)
+    await tick_with_upset(bench, register, copy, mask, moment)
+    await bench.drain()
+    await bench.run(40)
+    assert bench.writes == list(range(FLITS)), "hold writes lost or out of order"
+    assert bench.model.E == FLITS
+    assert len(set(copies(register))) == 1, "the flipped copy was not scrubbed"
+    return bench
+
+
+def ack_taken(bench):
+    return bench.taken and bench.model.offer[0] == LC_ACK
+
+
+def writing_beat(beat):
+    def moment(bench):
+        return bool(bench.expected_writes) and bench.cycle - bench.expected_writes[0][0] == beat
+
+    return moment
+
+
+def decoder_idle(bench):
+    return not bench.decoder and not bench.expected_writes and bench.write_active is None
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def ack_number_copy(dut):
+    """One copy of the ACK number loses bit 8 in a cycle in which the sequencer takes the ACK.
+
+    Without the vote the far end would be told that flits 256 numbers back were received.
+    """
+    bench = await in_order_run(dut, SEED, ["u_lc_select", "u_seq"], 1, 1 << 8, ack_taken)
+    assert all(kind == LC_ACK for _, (kind, _) in bench.taken_log)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def ack_kind_copy(dut):
+    """One copy of the link-control kind turns an ACK into a go-back as the sequencer takes it."""
+    bench = await in_order_run(
+        dut, SEED + 1, ["u_lc_select", "u_kind"], 2, LC_KIND_ACK_TO_GOBACK, ack_taken
+    )
+    assert not any(kind == LC_NAK for _, (kind, _) in bench.taken_log)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def stream_write_copy(dut):
+    """One copy of the stream's write flag drops at beat 3 of a flit going to the hold buffer."""
+    await in_order_run(dut, SEED + 2, ["u_stream"], 0, STREAM_WRITE_BIT, writing_beat(3))
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def stream_active_copy(dut):
+    """One copy of the stream's active flag rises while no flit waits in the decoder."""
+    bench = await started(dut, SEED + 3)
+    bench.take_rate = 1.0
+    for seq in range(FLITS // 2):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await bench.drain()
+    register = dut.u_dut.u_stream
+    await tick_with_upset(bench, register, 1, STREAM_ACTIVE_BIT, decoder_idle)
+    for seq in range(FLITS // 2, FLITS):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await bench.drain()
+    assert bench.writes == list(range(FLITS)), "hold writes lost or out of order"
+    assert len(set(copies(register))) == 1, "the flipped copy was not scrubbed"
+
+
+# The receive checker and hold buffer without the bound checkers, in the build of the window
+# case of the receive state test
+@pytest.mark.parametrize(
+    "testcase", ["ack_number_copy", "ack_kind_copy", "stream_write_copy", "stream_active_copy"]
+)
+def test_rx_control_upset(testcase):
+    # the cases share one build, so parallel workers take turns on it
+    lock_path = build_root() / "rx_state_upset_bare.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        run(
+            name="rx_state_upset_bare",
+            toplevel="um_rx_hold_tb",
+            rtl=RTL,
+            sources=WRAPPER,
+            testcase=testcase,
+            seed=SEED,
+        )
+
+
+if __name__ == "__main__":
+    pytest.main([__file__])
