@@ -68,12 +68,19 @@ module um_fec_decoder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_beat <= '0;
-      write_half <= 1'b0;
     end else if (beat_in.valid) begin
       write_beat <= beat_in.last ? '0 : write_beat + 1'b1;
-      if (beat_in.last) write_half <= !write_half;
     end
   end
+
+  // The half is voted, because a flipped half would write the next flit over the one being read
+  um_vote_reg u_write_half (
+      .clk,
+      .rst_n,
+      .load(beat_in.valid && beat_in.last),
+      .d   (!write_half),
+      .q   (write_half)
+  );
 
   // Framing check
   assign start_misframed = beat_in.first && write_beat != '0;
@@ -111,16 +118,32 @@ module um_fec_decoder
 
   always_ff @(posedge clk) begin
     if (beat_in.valid && beat_in.last) begin
-      partial_half      <= write_half;
       partial_lanes     <= link.rx_lanes;
       partial_misframed <= flit_misframed || start_misframed || end_misframed;
     end
     if (syndrome_valid) begin
-      located_half      <= partial_half;
       located_lanes     <= partial_lanes;
       located_misframed <= partial_misframed;
     end
   end
+
+  // The half tags are voted, because a flipped tag would load a correction into the half of
+  // another flit and mark that half ready under a good verdict.
+  um_vote_reg u_partial_half (
+      .clk,
+      .rst_n,
+      .load(beat_in.valid && beat_in.last),
+      .d   (write_half),
+      .q   (partial_half)
+  );
+
+  um_vote_reg u_located_half (
+      .clk,
+      .rst_n,
+      .load(syndrome_valid),
+      .d   (partial_half),
+      .q   (located_half)
+  );
 
   // Locators
   for (genvar codeword = 0; codeword < FEC_CODEWORDS; codeword++) begin : g_locator

@@ -39,19 +39,27 @@ module um_fec_flit_buffer
   localparam int unsigned DIRECTORY_BEAT = DIRECTORY_TOP_BYTE / BEAT_BYTES;
   localparam int unsigned DIRECTORY_TOP_LANE_BYTE = DIRECTORY_TOP_BYTE % BEAT_BYTES;
 
-  logic [          HALVES-1:0][BEATS_PER_FLIT-1:0][BEAT_WIDTH-1:0] store;
-  logic [          HALVES-1:0]                                     half_ready;
-  logic [          HALVES-1:0][ FEC_CODEWORDS-1:0]                 half_fixed;
-  logic [          HALVES-1:0][ FEC_CODEWORDS-1:0][           7:0] half_position;
-  logic [          HALVES-1:0][ FEC_CODEWORDS-1:0][           7:0] half_value;
-  logic                                                            read_half;
-  logic [BEAT_INDEX_WIDTH-1:0]                                     read_beat;
-  logic                                                            read_take;
-  logic [      BEAT_WIDTH-1:0]                                     read_correction;
-  logic [          HALVES-1:0]                                     ready_set;
-  logic [          HALVES-1:0]                                     ready_clear;
-  logic                                                            read_idle;
-  logic                                                            read_misdirected;
+  typedef struct packed {
+    logic [HALVES-1:0]           half_ready;
+    logic                        half;
+    logic [BEAT_INDEX_WIDTH-1:0] beat;
+  } read_state_t;
+
+  logic        [          HALVES-1:0][BEATS_PER_FLIT-1:0][BEAT_WIDTH-1:0] store;
+  logic        [          HALVES-1:0]                                     half_ready;
+  logic        [          HALVES-1:0][ FEC_CODEWORDS-1:0]                 half_fixed;
+  logic        [          HALVES-1:0][ FEC_CODEWORDS-1:0][           7:0] half_position;
+  logic        [          HALVES-1:0][ FEC_CODEWORDS-1:0][           7:0] half_value;
+  logic                                                                   read_half;
+  logic        [BEAT_INDEX_WIDTH-1:0]                                     read_beat;
+  logic                                                                   read_take;
+  logic        [      BEAT_WIDTH-1:0]                                     read_correction;
+  logic        [          HALVES-1:0]                                     ready_set;
+  logic        [          HALVES-1:0]                                     ready_clear;
+  logic                                                                   read_idle;
+  logic                                                                   read_misdirected;
+  read_state_t                                                            read_state;
+  read_state_t                                                            read_next;
 
   // Raw store
   always_ff @(posedge clk) begin
@@ -93,23 +101,36 @@ module um_fec_flit_buffer
   assign read_idle = half_ready == '0;
   assign read_misdirected = !half_ready[read_half] && half_ready[!read_half];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      half_ready <= '0;
-      read_half  <= 1'b0;
-      read_beat  <= '0;
-    end else begin
-      half_ready <= (half_ready & ~ready_clear) | ready_set;
-      if (read_take) begin
-        read_beat <= read_beat + 1'b1;
-        if (read_last) read_half <= !read_half;
-      end else if (read_idle) begin
-        read_beat <= '0;
-      end else if (read_misdirected) begin
-        read_half <= !read_half;
-      end
+  // The read state is voted, because a flipped bit while both halves are ready would swap the
+  // beats of two flits that have good verdicts. The steering above still repairs an upset that
+  // gets past the vote.
+  always_comb begin
+    read_next.half_ready = (half_ready & ~ready_clear) | ready_set;
+    read_next.half = read_half;
+    read_next.beat = read_beat;
+    if (read_take) begin
+      read_next.beat = read_beat + 1'b1;
+      if (read_last) read_next.half = !read_half;
+    end else if (read_idle) begin
+      read_next.beat = '0;
+    end else if (read_misdirected) begin
+      read_next.half = !read_half;
     end
   end
+
+  um_vote_reg #(
+      .WIDTH($bits(read_state_t))
+  ) u_read_state (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (read_next),
+      .q   (read_state)
+  );
+
+  assign half_ready = read_state.half_ready;
+  assign read_half  = read_state.half;
+  assign read_beat  = read_state.beat;
 
   // Corrected read port
   always_comb begin

@@ -182,6 +182,7 @@ RTL = [
     "if/um_rx_beat_if.sv",
     "if/um_fec_rx_if.sv",
     "if/um_link_status_if.sv",
+    "lib/um_vote_reg.sv",
     "fec_decoder/um_gf_log.sv",
     "fec_decoder/um_rs_syndrome.sv",
     "fec_decoder/um_rs_locator.sv",

@@ -1,4 +1,4 @@
-"""FEC decoder recovery from an upset in its write count or read half."""
+"""FEC decoder recovery from an upset in its write count, its halves or its read state."""
 
 import fcntl
 import random
@@ -51,8 +51,9 @@ async def start(dut):
     dut.rst_n.value = 1
 
 
-async def stream(dut, flits, gap, upset_cycle, upset):
-    """Send `flits` at x4 with `gap` idle cycles between them into a sink that is always ready.
+async def stream(dut, flits, gap, upset_cycle, upset, stall=()):
+    """Send `flits` at x4 with `gap` idle cycles between them into a sink that is ready except
+    in the `stall` cycles.
 
     `upset` runs just after the falling edge of cycle `upset_cycle`, so what it writes into a
     register stands for exactly one clock edge. Returns the results and the corrected flits, both
@@ -77,6 +78,7 @@ async def stream(dut, flits, gap, upset_cycle, upset):
             dut.in_data.value = beat_of(flits[index], beat)
             dut.in_first.value = int(beat == 0)
             dut.in_last.value = int(beat == LAST_BEAT)
+        dut.beat_ready.value = int(cycle not in stall)
         if cycle == upset_cycle:
             await Timer(1, unit="ns")
             upset(dut)
@@ -91,7 +93,7 @@ async def stream(dut, flits, gap, upset_cycle, upset):
                     "value": int(dut.result_value.value),
                 }
             )
-        if int(dut.beat_valid.value):
+        if int(dut.beat_valid.value) and int(dut.beat_ready.value):
             first = int(dut.beat_first.value)
             last = int(dut.beat_last.value)
             assert first == (not beats), f"beat_first out of place in cycle {cycle}"
@@ -141,9 +143,32 @@ def shift_write_beat(dut):
     decoder.write_beat.value = (int(decoder.write_beat.value) + 1) % model.BEATS
 
 
+# Fields of the flit buffer's voted read state, lowest bit first
+READ_BEAT_SHIFT = 0
+READ_HALF_SHIFT = 3
+HALF_READY_SHIFT = 4
+COPIES = 3
+
+
+def flip_copies(register, mask, copies):
+    for copy in copies:
+        handle = register.copy_q[copy]
+        handle.value = int(handle.value) ^ mask
+
+
 def flip_read_half(dut):
-    buffer = dut.u_dut.u_flit_buffer
-    buffer.read_half.value = 1 - int(buffer.read_half.value)
+    # every copy at once, which the vote cannot mask, so the steering back is what recovers
+    flip_copies(dut.u_dut.u_flit_buffer.u_read_state, 1 << READ_HALF_SHIFT, range(COPIES))
+
+
+def flip_one_copy(path, mask, copy=0):
+    def upset(dut):
+        register = dut.u_dut
+        for name in path:
+            register = getattr(register, name)
+        flip_copies(register, mask, [copy])
+
+    return upset
 
 
 @cocotb.test()
@@ -175,7 +200,8 @@ async def write_beat_shift_between_flits(dut):
 
 @cocotb.test()
 async def read_half_flip_while_idle(dut):
-    """The read half flips while no flit waits, the reader steers back and nothing is lost."""
+    """The read half flips in all three copies while no flit waits, the reader steers back and
+    nothing is lost."""
     rng = random.Random(SEED + 2)
     flits = [random_flit(rng) for _ in range(12)]
     gap = 20
@@ -188,7 +214,8 @@ async def read_half_flip_while_idle(dut):
 
 @cocotb.test()
 async def read_half_flip_mid_read(dut):
-    """The read half flips at beat 3 of the read of flit 4 while the other half is empty."""
+    """The read half flips in all three copies at beat 3 of the read of flit 4 while the other
+    half is empty."""
     rng = random.Random(SEED + 3)
     flits = [random_flit(rng) for _ in range(12)]
     gap = 20
@@ -198,11 +225,90 @@ async def read_half_flip_mid_read(dut):
     check(flits, gap, results, delivered, spoilt=set())
 
 
+# Flit 4 ends in cycle 39 and its result comes in cycle 42. The sink stalls for four cycles
+# after beat 1, so its last beat is read in cycle 53 while flit 5's result (cycle 50) already
+# waits in the other half. Flit 6 writes over beat j of flit 4 only in cycle 48 + j, after it
+# was read.
+BOTH_READY_STALL = range(44, 48)
+BOTH_READY_CYCLE = 51
+FLIT4_LAST = 4 * model.BEATS + LAST_BEAT
+
+
+def one_copy_case(upset, upset_cycle, stall=(), seed_offset=0, gap=0):
+    async def case(dut):
+        rng = random.Random(SEED + 10 + seed_offset)
+        flits = [random_flit(rng) for _ in range(12)]
+        await start(dut)
+        results, delivered = await stream(dut, flits, gap, upset_cycle, upset, stall)
+        check(flits, gap, results, delivered, spoilt=set())
+
+    return case
+
+
+@cocotb.test()
+async def read_half_copy_both_ready(dut):
+    """One copy of the read half flips while both halves are ready, and no beats swap."""
+    await one_copy_case(
+        flip_one_copy(["u_flit_buffer", "u_read_state"], 1 << READ_HALF_SHIFT),
+        BOTH_READY_CYCLE,
+        BOTH_READY_STALL,
+    )(dut)
+
+
+@cocotb.test()
+async def read_beat_copy_mid_read(dut):
+    """One copy of the read beat jumps by two at beat 4 of flit 4's read while flit 5 waits."""
+    await one_copy_case(
+        flip_one_copy(["u_flit_buffer", "u_read_state"], 2 << READ_BEAT_SHIFT, copy=1),
+        BOTH_READY_CYCLE - 1,
+        BOTH_READY_STALL,
+        seed_offset=1,
+    )(dut)
+
+
+@cocotb.test()
+async def half_ready_copy_set(dut):
+    """One copy marks the empty half ready while the reader waits, and no extra flit leaves."""
+    # with a gap of 20, flit 4 is read from half 0 in cycles 122 to 129 and flit 5's result
+    # comes in cycle 150, so the reader waits at half 1 in cycle 135
+    await one_copy_case(
+        flip_one_copy(["u_flit_buffer", "u_read_state"], 2 << HALF_READY_SHIFT, copy=2),
+        135,
+        seed_offset=2,
+        gap=20,
+    )(dut)
+
+
+@cocotb.test()
+async def partial_half_copy_flip(dut):
+    """One copy of flit 4's half tag flips in the cycle it moves on to the locator stage."""
+    await one_copy_case(
+        flip_one_copy(["u_partial_half"], 1), FLIT4_LAST + 1, seed_offset=3
+    )(dut)
+
+
+@cocotb.test()
+async def located_half_copy_flip(dut):
+    """One copy of flit 4's located half flips in the cycle its correction is loaded."""
+    await one_copy_case(
+        flip_one_copy(["u_located_half"], 1), FLIT4_LAST + 2, seed_offset=4
+    )(dut)
+
+
+@cocotb.test()
+async def write_half_copy_flip(dut):
+    """One copy of the write half flips at beat 3 of flit 5, while flit 4 is being read."""
+    await one_copy_case(
+        flip_one_copy(["u_write_half"], 1), FLIT4_LAST + 4, seed_offset=5
+    )(dut)
+
+
 RTL = [
     "um_pkg.sv",
     "if/um_rx_beat_if.sv",
     "if/um_fec_rx_if.sv",
     "if/um_link_status_if.sv",
+    "lib/um_vote_reg.sv",
     "fec_decoder/um_gf_log.sv",
     "fec_decoder/um_rs_syndrome.sv",
     "fec_decoder/um_rs_locator.sv",
@@ -217,7 +323,8 @@ TESTBENCH = [
 
 
 # Each case runs alone, because a failed assertion stops the simulation and would take the
-# cases after it down too
+# cases after it down too. The cases that flip one copy of a voted register build without the
+# bound checkers, as the other upset tests do, so the port checks above are what decide.
 @pytest.mark.parametrize(
     "testcase",
     [
@@ -228,16 +335,35 @@ TESTBENCH = [
     ],
 )
 def test_fec_decoder_upset(testcase):
+    run_case("fec_decoder_upset", TESTBENCH, testcase)
+
+
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        "read_half_copy_both_ready",
+        "read_beat_copy_mid_read",
+        "half_ready_copy_set",
+        "partial_half_copy_flip",
+        "located_half_copy_flip",
+        "write_half_copy_flip",
+    ],
+)
+def test_fec_decoder_vote(testcase):
+    run_case("fec_decoder_upset_bare", TESTBENCH[:1], testcase)
+
+
+def run_case(name, sources, testcase):
     # the cases share one build, so parallel workers take turns on it
-    lock_path = build_root() / "fec_decoder_upset.lock"
+    lock_path = build_root() / f"{name}.lock"
     lock_path.parent.mkdir(parents=True, exist_ok=True)
     with open(lock_path, "w", encoding="utf-8") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         run(
-            name="fec_decoder_upset",
+            name=name,
             toplevel="um_fec_decoder_tb",
             rtl=RTL,
-            sources=TESTBENCH,
+            sources=sources,
             testcase=testcase,
             seed=SEED,
         )
