@@ -3,6 +3,7 @@ um_hold_if.sv
 um_release_if.sv
 um_link_status_if.sv
 um_ram_2p.sv
+um_vote_reg.sv
 um_hold_buffer.sv
 um_hold_buffer_props.sv
 um_hold_buffer_formal.sv

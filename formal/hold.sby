@@ -31,6 +31,7 @@ hold.f
 ../rtl/if/um_release_if.sv
 ../rtl/if/um_link_status_if.sv
 ../rtl/lib/um_ram_2p.sv
+../rtl/lib/um_vote_reg.sv
 ../rtl/hold/um_hold_buffer.sv
 um_hold_buffer_props.sv
 um_hold_buffer_formal.sv

@@ -38,59 +38,82 @@ module um_hold_buffer
     directory_t                    directory;
   } out_beat_t;
 
+  typedef struct packed {
+    logic  active;
+    beat_t count;
+  } write_state_t;
+
+  typedef struct packed {
+    logic  active;
+    logic  stored;
+    beat_t beat;
+  } release_state_t;
+
+  typedef struct packed {
+    logic [COUNT_BITS-1:0] count;
+    logic [COUNT_BITS-1:0] read;
+    logic [COUNT_BITS-1:0] write;
+  } out_queue_t;
+
   // Slots
-  logic       [        HOLD_FLITS-1:0] slot_valid;
-  logic       [RECORD_COUNT_WIDTH-1:0] slot_record_count    [  HOLD_FLITS];
-  directory_t                          slot_directory       [  HOLD_FLITS];
+  logic           [        HOLD_FLITS-1:0] slot_valid;
+  logic           [RECORD_COUNT_WIDTH-1:0] slot_record_count    [  HOLD_FLITS];
+  directory_t                              slot_directory       [  HOLD_FLITS];
 
   // Write side
-  logic       [          SEQ_BITS-1:0] write_seq;
-  slot_t                               write_slot;
-  beat_t                               write_beat;
-  logic                                write_active;
-  logic       [          SEQ_BITS-1:0] write_active_seq;
-  beat_t                               write_count;
-  logic                                writing_release;
+  logic           [          SEQ_BITS-1:0] write_seq;
+  slot_t                                   write_slot;
+  beat_t                                   write_beat;
+  logic                                    write_active;
+  logic           [          SEQ_BITS-1:0] write_active_seq;
+  beat_t                                   write_count;
+  write_state_t                            write_state;
+  write_state_t                            write_state_next;
+  logic                                    writing_release;
 
   // Release side
-  logic       [          SEQ_BITS-1:0] release_seq;
-  slot_t                               release_slot;
-  logic                                release_active;
-  beat_t                               release_beat;
-  logic                                release_stored;
-  logic                                release_start;
-  logic                                release_busy;
-  beat_t                               fetch_beat;
-  logic                                fetch_stored;
-  logic                                fetch_in_ram;
-  logic                                fetch_ram;
-  logic                                fetch_bypass;
-  logic                                fetch;
-  logic                                fetch_last;
-  logic                                read_landing;
-  logic                                read_first;
-  logic                                read_last;
-  logic       [        HOLD_FLITS-1:0] read_select;
-  logic       [RECORD_COUNT_WIDTH-1:0] read_record_count;
-  directory_t                          read_directory;
-  logic       [        BEAT_WIDTH-1:0] read_data;
+  logic           [          SEQ_BITS-1:0] release_seq;
+  slot_t                                   release_slot;
+  logic                                    release_active;
+  beat_t                                   release_beat;
+  release_state_t                          release_state;
+  release_state_t                          release_next;
+  logic                                    release_stored;
+  logic                                    release_start;
+  logic                                    release_busy;
+  beat_t                                   fetch_beat;
+  logic                                    fetch_stored;
+  logic                                    fetch_in_ram;
+  logic                                    fetch_ram;
+  logic                                    fetch_bypass;
+  logic                                    fetch;
+  logic                                    fetch_last;
+  logic                                    read_landing;
+  logic                                    read_first;
+  logic                                    read_last;
+  logic           [        HOLD_FLITS-1:0] read_select;
+  logic           [RECORD_COUNT_WIDTH-1:0] read_record_count;
+  directory_t                              read_directory;
+  logic           [        BEAT_WIDTH-1:0] read_data;
 
   // Output queue
-  out_beat_t                           out_entry            [OUTPUT_DEPTH];
-  logic       [        COUNT_BITS-1:0] out_count;
-  logic       [        COUNT_BITS-1:0] out_read;
-  logic       [        COUNT_BITS-1:0] out_write;
-  logic                                out_push;
-  logic                                out_pop;
-  out_beat_t                           out_incoming;
+  out_beat_t                               out_entry            [OUTPUT_DEPTH];
+  logic           [        COUNT_BITS-1:0] out_count;
+  logic           [        COUNT_BITS-1:0] out_read;
+  logic           [        COUNT_BITS-1:0] out_write;
+  out_queue_t                              out_queue;
+  out_queue_t                              out_queue_next;
+  logic                                    out_push;
+  logic                                    out_pop;
+  out_beat_t                               out_incoming;
 
   // Gap search
-  logic       [        HOLD_FLITS-1:0] present;
-  logic       [        HOLD_FLITS-1:0] present_from_release;
-  logic       [           SLOT_BITS:0] gap_distance;
-  logic       [        HOLD_FLITS-1:0] contiguous;
+  logic           [        HOLD_FLITS-1:0] present;
+  logic           [        HOLD_FLITS-1:0] present_from_release;
+  logic           [           SLOT_BITS:0] gap_distance;
+  logic           [        HOLD_FLITS-1:0] contiguous;
 
-  logic       [                   5:0] held_count;
+  logic           [                   5:0] held_count;
 
   function automatic row_t row_of(input slot_t slot, input beat_t beat);
     return row_t'(slot) * row_t'(FLIT_BEATS) + row_t'(beat);
@@ -105,19 +128,27 @@ module um_hold_buffer
   endfunction
 
   // Write side
-  assign write_seq  = hold.write_seq[SEQ_BITS-1:0];
+  assign write_seq = hold.write_seq[SEQ_BITS-1:0];
   assign write_slot = slot_t'(write_seq);
   assign write_beat = hold.write_first ? '0 : write_count;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_active <= 1'b0;
-      write_count  <= '0;
-    end else if (hold.write_valid) begin
-      write_active <= !hold.write_last;
-      write_count  <= next_beat(write_beat);
-    end
-  end
+  // The write state is voted, because a flipped count would store the rest of a flit in the
+  // wrong rows
+  assign write_state_next.active = !hold.write_last;
+  assign write_state_next.count = next_beat(write_beat);
+
+  um_vote_reg #(
+      .WIDTH($bits(write_state_t))
+  ) u_write_state (
+      .clk,
+      .rst_n,
+      .load(hold.write_valid),
+      .d   (write_state_next),
+      .q   (write_state)
+  );
+
+  assign write_active = write_state.active;
+  assign write_count  = write_state.count;
 
   always_ff @(posedge clk) begin
     if (hold.write_valid && hold.write_first) begin
@@ -149,29 +180,46 @@ module um_hold_buffer
   assign fetch = fetch_ram || fetch_bypass;
   assign fetch_last = fetch_beat == LAST_BEAT;
 
+  // R is left out of the vote, because the receive checker compares it with E every cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      release_seq    <= '0;
-      release_active <= 1'b0;
-      release_beat   <= '0;
-      release_stored <= 1'b0;
+      release_seq <= '0;
     end else begin
-      if (release_busy) begin
-        release_stored <= fetch_stored || (writing_release && hold.write_last);
-        if (fetch && fetch_last) begin
-          release_active <= 1'b0;
-          release_beat   <= '0;
-          release_seq    <= release_seq + 1'b1;
-        end else begin
-          release_active <= 1'b1;
-          release_beat   <= fetch ? next_beat(fetch_beat) : fetch_beat;
-        end
+      if (release_busy && fetch && fetch_last) begin
+        release_seq <= release_seq + 1'b1;
       end
       if (hold.session_restart) begin
         release_seq <= '0;
       end
     end
   end
+
+  // The rest of the release state is voted, because a flipped bit would send one release
+  // misframed or from rows not yet written
+  always_comb begin
+    release_next.stored = fetch_stored || (writing_release && hold.write_last);
+    if (fetch && fetch_last) begin
+      release_next.active = 1'b0;
+      release_next.beat   = '0;
+    end else begin
+      release_next.active = 1'b1;
+      release_next.beat   = fetch ? next_beat(fetch_beat) : fetch_beat;
+    end
+  end
+
+  um_vote_reg #(
+      .WIDTH($bits(release_state_t))
+  ) u_release_state (
+      .clk,
+      .rst_n,
+      .load(release_busy),
+      .d   (release_next),
+      .q   (release_state)
+  );
+
+  assign release_active = release_state.active;
+  assign release_stored = release_state.stored;
+  assign release_beat   = release_state.beat;
 
   // Slot valid bits
   always_ff @(posedge clk) begin
@@ -205,13 +253,13 @@ module um_hold_buffer
       .read_data
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_landing <= 1'b0;
-    end else begin
-      read_landing <= fetch_ram;
-    end
-  end
+  um_vote_reg u_read_landing (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (fetch_ram),
+      .q   (read_landing)
+  );
 
   always_ff @(posedge clk) begin
     if (fetch_ram) begin
@@ -260,17 +308,29 @@ module um_hold_buffer
   assign out_push = read_landing || fetch_bypass;
   assign out_pop  = release_out.valid && release_out.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_count <= '0;
-      out_read  <= '0;
-      out_write <= '0;
-    end else begin
-      out_count <= out_count + COUNT_BITS'(out_push) - COUNT_BITS'(out_pop);
-      if (out_push) out_write <= next_index(out_write);
-      if (out_pop) out_read <= next_index(out_read);
-    end
+  // The count and pointers are voted, because after a flipped bit every later release would
+  // leave misframed until rst_n.
+  always_comb begin
+    out_queue_next.count = out_count + COUNT_BITS'(out_push) - COUNT_BITS'(out_pop);
+    out_queue_next.read  = out_read;
+    out_queue_next.write = out_write;
+    if (out_push) out_queue_next.write = next_index(out_write);
+    if (out_pop) out_queue_next.read = next_index(out_read);
   end
+
+  um_vote_reg #(
+      .WIDTH($bits(out_queue_t))
+  ) u_out_queue (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (out_queue_next),
+      .q   (out_queue)
+  );
+
+  assign out_count = out_queue.count;
+  assign out_read  = out_queue.read;
+  assign out_write = out_queue.write;
 
   always_ff @(posedge clk) begin
     if (out_push) begin

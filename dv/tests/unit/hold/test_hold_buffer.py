@@ -437,6 +437,7 @@ def build(name, parameters):
             "if/um_release_if.sv",
             "if/um_link_status_if.sv",
             "lib/um_ram_2p.sv",
+            "lib/um_vote_reg.sv",
             "hold/um_hold_buffer.sv",
         ],
         sources=[

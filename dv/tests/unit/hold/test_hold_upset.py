@@ -1,0 +1,190 @@
+"""Hold buffer release with one copy of a voted register flipped."""
+
+import fcntl
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from cocotb_run import build_root, run
+from test_hold_buffer import started, window_order
+
+SEED = 8870
+FLITS = 40
+UPSET_AFTER = 60
+WATCHDOG_MS = 40
+COPIES = 3
+
+# Fields of the voted registers, lowest bit first
+OUT_WRITE_SHIFT = 0
+OUT_READ_SHIFT = 2
+OUT_COUNT_SHIFT = 4
+RELEASE_BEAT_SHIFT = 0
+RELEASE_STORED_SHIFT = 3
+RELEASE_ACTIVE_SHIFT = 4
+WRITE_COUNT_SHIFT = 0
+WRITE_ACTIVE_SHIFT = 3
+
+
+def out_queue_busy(dut):
+    return int(dut.u_dut.out_count.value) != 0 and int(dut.u_dut.release_active.value)
+
+
+def release_mid_flit(dut):
+    return int(dut.u_dut.release_active.value) and int(dut.u_dut.release_beat.value) >= 2
+
+
+def writing(dut):
+    return int(dut.u_dut.write_active.value)
+
+
+# register, bit mask, copy, and when the flip is made
+UPSETS = {
+    "out_write": ("u_out_queue", 1 << OUT_WRITE_SHIFT, 0, out_queue_busy),
+    "out_read": ("u_out_queue", 1 << OUT_READ_SHIFT, 1, out_queue_busy),
+    "out_count": ("u_out_queue", 2 << OUT_COUNT_SHIFT, 2, out_queue_busy),
+    "release_beat": ("u_release_state", 1 << RELEASE_BEAT_SHIFT, 0, release_mid_flit),
+    "release_stored": ("u_release_state", 1 << RELEASE_STORED_SHIFT, 1, release_mid_flit),
+    "release_active": ("u_release_state", 1 << RELEASE_ACTIVE_SHIFT, 2, release_mid_flit),
+    "write_count": ("u_write_state", 2 << WRITE_COUNT_SHIFT, 0, writing),
+    "write_active": ("u_write_state", 1 << WRITE_ACTIVE_SHIFT, 1, writing),
+    "read_landing": ("u_read_landing", 1, 2, out_queue_busy),
+}
+
+
+def copies(register):
+    return [int(register.copy_q[copy].value) for copy in range(COPIES)]
+
+
+async def upset_run(dut, name):
+    """Flits in a random order under backpressure, with one copy flipped once in mid-run.
+
+    The flip is made just after a falling edge and before the checks of that cycle, so the
+    release seen at the port in that cycle already carries it if the vote lets it through.
+    """
+    path, mask, copy, moment = UPSETS[name]
+    bench = await started(dut, SEED)
+    bench.ready_rate = 0.6
+    bench.gap_rate = 0.2
+    bench.queue = window_order(bench.rng, 0, FLITS, bench.hold_flits, bench.space)
+    await bench.run(UPSET_AFTER)
+
+    register = getattr(dut.u_dut, path)
+    while True:
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        if moment(dut):
+            break
+        bench.drive()
+        await ReadOnly()
+        bench.check()
+    handle = register.copy_q[copy]
+    handle.value = int(handle.value) ^ mask
+    bench.drive()
+    await ReadOnly()
+    bench.check()
+
+    await bench.drain(limit=40 * FLITS * bench.flit_beats)
+    assert bench.released == list(range(FLITS)), "flits lost or out of order"
+    assert len(set(copies(register))) == 1, "the flipped copy was not scrubbed"
+    assert bench.empty
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def out_write_copy(dut):
+    """One copy of the output queue's write pointer flips while beats wait in the queue."""
+    await upset_run(dut, "out_write")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def out_read_copy(dut):
+    """One copy of the output queue's read pointer flips while beats wait in the queue."""
+    await upset_run(dut, "out_read")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def out_count_copy(dut):
+    """One copy of the output queue's count flips while beats wait in the queue."""
+    await upset_run(dut, "out_count")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def release_beat_copy(dut):
+    """One copy of the release beat flips in the middle of a release."""
+    await upset_run(dut, "release_beat")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def release_stored_copy(dut):
+    """One copy of the flag that the released flit is stored whole flips in mid-release."""
+    await upset_run(dut, "release_stored")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def release_active_copy(dut):
+    """One copy of the release's active flag drops in mid-release."""
+    await upset_run(dut, "release_active")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def write_count_copy(dut):
+    """One copy of the write beat count jumps by two while a flit is being written."""
+    await upset_run(dut, "write_count")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def write_active_copy(dut):
+    """One copy of the write's active flag drops while a flit is being written."""
+    await upset_run(dut, "write_active")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_landing_copy(dut):
+    """One copy of the RAM read's landing flag flips while beats wait in the queue."""
+    await upset_run(dut, "read_landing")
+
+
+# The bound checkers are left out, as in the other upset tests, so the release checks of the
+# testbench are what decide
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        "out_write_copy",
+        "out_read_copy",
+        "out_count_copy",
+        "release_beat_copy",
+        "release_stored_copy",
+        "release_active_copy",
+        "write_count_copy",
+        "write_active_copy",
+        "read_landing_copy",
+    ],
+)
+def test_hold_upset(testcase):
+    # the cases share one build, so parallel workers take turns on it
+    lock_path = build_root() / "hold_upset.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        run(
+            name="hold_upset",
+            toplevel="um_hold_buffer_tb",
+            rtl=[
+                "um_pkg.sv",
+                "if/um_hold_if.sv",
+                "if/um_release_if.sv",
+                "if/um_link_status_if.sv",
+                "lib/um_ram_2p.sv",
+                "lib/um_vote_reg.sv",
+                "hold/um_hold_buffer.sv",
+            ],
+            sources=["dv/tests/unit/hold/um_hold_buffer_tb.sv"],
+            parameters={"SEQ_BITS": 10, "HOLD_FLITS": 32, "FLIT_BEATS": 8},
+            plusargs=["+seq_bits=10", "+hold_flits=32", "+flit_beats=8"],
+            testcase=testcase,
+            seed=SEED,
+        )
+
+
+if __name__ == "__main__":
+    pytest.main([__file__])
