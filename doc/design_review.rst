@@ -5,9 +5,10 @@ The plan was reviewed before design work started, by reviewers who had not writt
 worked concrete cases through it. A second review of the plan followed. Each row below is a
 fault that the reviewers could show with a failing case, what was changed, and the test or run
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
-built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
-into registers on copies of the design, and rows 28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
-:doc:`known_issues` is not yet shown to hold on the design.
+built design, rows 20 to 27 and 30 to 32 by a reading of the RTL for tape-out that injected
+single upsets into registers on copies of the design (rows 30 to 32 were fixed later), and rows
+28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a
+known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +197,7 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
      - The decoder's read half flips, so verdicts pair with the beats of other flits.
      - high
      - The read side steers back from the ready flags. The window in which both halves are ready
-       stays open (known issue).
+       was closed later by the vote of row 32.
      - ``test_fec_decoder_upset[read_half_*]``
    * - 26
      - A lane lock lands in its spare state code, which acts as locked while ``locked`` stays
@@ -230,6 +231,31 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
        (``reset_tree_random``). The whole-instance placement has not been repeated
+   * - 30
+     - The ACK number or kind in the receive checker's link-control choice flips in the cycle
+       the sequencer takes it. The far end frees flits that never arrived and ignores the NAKs
+       for them, and the link retrains until software restarts it, with no cause that names it.
+     - high
+     - Kind and number are voted registers (three copies, majority, reloaded every cycle).
+     - ``test_rx_control_upset`` (``ack_number_copy``, ``ack_kind_copy``)
+   * - 31
+     - A bit of the hold buffer's output queue count or pointers flips. Every later release is
+       misframed until ``rst_n``, because a session end does not reset them. A flip of the
+       release beat, the release or write state, the read landing flag or the receive checker's
+       stream flags misframes one flit.
+     - high
+     - These registers are voted. ``R`` is left to the receive state check.
+     - ``test_hold_upset``, ``test_rx_control_upset`` (``stream_write_copy``,
+       ``stream_active_copy``)
+   * - 32
+     - The FEC decoder's read half flips while both halves of its flit buffer are ready, so two
+       flits swap beats under good verdicts. Flips of the read beat, a ready flag, the write half
+       or the half tags of the syndrome and locator stages do the same or overwrite a flit being
+       read.
+     - high
+     - The write half, the half tags and the flit buffer's read state are voted. The steering of
+       row 25 stays for an upset in two copies.
+     - ``test_fec_decoder_upset`` (``test_fec_decoder_vote`` cases)
 
 Independent message-port clocks
 -------------------------------

@@ -13,7 +13,8 @@ Upsets
 
 A reading of the RTL for tape-out forced single registers on copies of the design. The faults it
 showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window and
-the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
+the receive state are fixed (:doc:`design_review`, rows 20 to 27), and the receive-side control
+registers that could corrupt a flit or stop the link are now voted (rows 30 to 32). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -35,20 +36,23 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
      - The CRC is checked on the decoder's output before the data is stored. An end-to-end
        check at release or parity in the RAMs changes the architecture and has not been
        designed.
-   * - If the FEC decoder's read half flips while both halves of its flit buffer are ready
-       (about a quarter of the time at x4), two flits swap beats under good verdicts. Upsets of
-       ``read_beat`` in mid-read, ``partial_half``, ``located_half`` or ``half_ready`` do the
-       same.
-     - The read side steers back only when one half is ready.
-   * - An upset of the hold buffer's output queue count or pointers misframes every later release
-       until ``rst_n``. An upset of its ``release_beat`` or of the checker's ``stream_active`` or
-       ``stream_write`` misframes one release.
-     - A session end does not reset these registers. The receive state check catches the slot
-       errors but not the data.
-   * - An upset of the ACK number in the receive checker's link-control select acknowledges
-       flits that were never received. The far end frees them and ignores later NAKs, and the
-       link loops through retrains until software restarts it, with no cause that names it.
-     - No check compares the ACK sent with ``E``.
+   * - Some receive-side registers are still single flops. In the hold buffer these are
+       ``write_active_seq``, the slot sideband and the sideband of a RAM read (``read_first``,
+       ``read_last``, ``read_select``, each used in the cycle after its read). In the receive
+       checker they are ``stream_seq`` and the NAK history, and in the FEC decoder the write
+       beat count.
+     - By reading the RTL, an upset of ``read_first`` or ``read_last`` misframes one release and
+       one of ``stream_seq`` in mid-flit files the rest of the flit in another slot, which the
+       receive state check should report as ``RECEIVE_STATE``. Neither was tested. The write
+       count is covered by the framing check (a replay), and the NAK history only chooses
+       between a NAK and an ACK.
+   * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
+       replaced by a plain register, so it shows no harm from that upset either way. The other
+       18 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
+       ``test_fec_decoder_upset`` fail on that copy.
+     - By reading the RTL, an upset of ``write_active`` in mid-write only holds back the release
+       of that flit until its last beat is written. It is voted with the write count because
+       the two share a load.
    * - An upset of ``N`` blocks new flits until ``CTRL.RESTART``. It is counted as a protocol
        error but raises no fatal cause.
      - The window check counts the broken window once and holds the buffer full.
@@ -60,6 +64,18 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
        good, and with all four lanes marked the link stays in lock. Configuration registers
        have no protection (``CTRL.ENABLE`` upset takes the link down, with ``IRQ_LINK_DOWN``).
      - Both follow the specification. Neither has been changed for upsets.
+
+A way to protect the data after the CRC check has been sketched but not built or reviewed. The
+eight CRC bytes already travel with the flit in beat 7 and are stored in the hold buffer RAM. A
+second CRC-64 pipeline on the hold buffer's release port would compute the CRC over bytes 0 to
+241 of every released flit and compare it with the stored bytes when beat 7 leaves. That covers
+the decoder's flit buffer and corrections, the checker's beat stream, the hold buffer RAM and its
+output queue. A mismatch would travel as a poison mark on the last beat, and the unpacker would
+have to keep every message of the flit from its ports until that beat is judged, then drop them.
+Because the flit has already been acknowledged, a poisoned flit cannot simply be NAKed. Either
+the ACK moves to the release check, which changes the protocol and its model, or the mark raises
+a fatal cause so that software restarts the session. The receive message buffer would need parity
+per row of its own, since the CRC no longer fits once messages are split out.
 
 Figures and physical design
 ---------------------------
@@ -85,6 +101,12 @@ Figures and physical design
        about 120 cycles of the first NAK to bring the replay back in time, but the first replay
        itself takes about 137 cycles, so no NAK retry timer avoids the go-back at this buffer
        size. The behaviour follows the specification and the 95% target is met.
+   * - The voted registers add an AND-OR of two levels after the flop on these paths: the
+       link-control kind and number into the sequencer's link-control merge and CRC correction,
+       the flit buffer's read half and beat into its read multiplexer and correction compare, and
+       the hold buffer's release beat and write count into the RAM addresses. The hold buffer
+       reached detailed routing at -0.020 ns on an earlier netlist.
+     - Neither ``make synth`` nor ``make pnr`` has been run since the registers were voted.
    * - ``make synth`` was last run to its end on this version without the top-level reset tree
        (14 flops): 375,893 cells (150,282 of them synthesis buffers), 44,331 flops and 8.84 mm2
        with 33 macros, worst setup slack +1.346 ns at the slow corner without wire delay, no

@@ -789,6 +789,40 @@ between two flits costs the next flit. The decoder's read side returns to beat 0
 its flit buffer is ready, and to the ready half when its own is empty. A lane lock in its spare
 state code goes back to search.
 
+The small receive-side registers that cannot be rebuilt from the data, and whose upset would
+corrupt a flit or stop the link, are voted. Each is kept in three copies (``um_vote_reg``), the
+output is the majority of the copies, and every copy is loaded in every cycle with the new value
+or with the vote. One upset in a copy therefore never shows at the output and is gone a cycle
+later. Only flags, counts and pointers of a few bits are voted, never data, directories or slot
+arrays. The vote adds an AND-OR of two levels after each of these flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Unit
+     - Voted registers
+     - Effect of an upset without the vote
+   * - FEC decoder
+     - write half, the half tags of the syndrome and locator stages, and the read state of the
+       flit buffer (read half, read beat and the two ready flags)
+     - A flit is written over the one being read, or two flits swap beats, under good verdicts.
+       At x4 both halves are ready about a quarter of the time.
+   * - Receive checker
+     - kind and sequence number of the link control offered to the sequencer, and the stream
+       flags (``stream_active``, ``stream_write``)
+     - An ACK names flits that never arrived. The far end frees them and ignores later NAKs,
+       and the link retrains until software restarts it. A flipped stream flag takes or writes
+       the beats of one flit as another's.
+   * - Hold buffer
+     - output queue count and pointers, the release state (active, stored whole, beat), the
+       write state (active, beat count) and the RAM read's landing flag
+     - The output queue misframes every later release until ``rst_n``. The others misframe one
+       release or release rows not yet written.
+
+The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
+still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
+
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires
 ``E - R <= 32`` and ``H - E <= 32`` (modulo 1,024). Every slot of a number from ``R`` to

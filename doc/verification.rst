@@ -205,9 +205,11 @@ Upset tests
 
 These unit tests write one internal register (or one RAM word) for a single cycle through
 Verilator's public signals and check what the specification's section on single upsets promises.
-Their builds leave the bound checkers out, because an injected fault breaks the handshake rules
-that the checkers assert. Each test was run against a copy of the design without its fix and
-failed there.
+Where an injected fault breaks the handshake rules that the bound checkers assert, the build
+leaves the checkers out. Each test was run against a copy of the design without its fix and
+failed there. For the voted registers that copy replaced the vote with the exclusive OR of the
+three copies, which acts as one plain flop, and every single-copy case but
+``test_hold_upset[write_active_copy]`` failed on it.
 
 ============================  ===================================================================
 Test                          What is checked
@@ -222,7 +224,16 @@ test_window_upset.py          ``N`` or ``A`` upset past 64: the buffer reads ful
 test_retry_integrity.py       a retry slot's bit flipped before its NAK. Kept as a known issue,
                               because the replay passes the far end's CRC
 test_fec_decoder_upset.py     the write count moved inside and between flits, and the read half
-                              flipped while idle and mid-read: only the affected flit is lost
+                              flipped in all three copies while idle and mid-read: only the
+                              affected flit is lost. One copy of the read half, read beat, a
+                              ready flag, the write half or a half tag flipped, also while both
+                              halves are ready: every flit is delivered as the reference decodes it
+test_hold_upset.py            one copy of the output queue count or a pointer, the release
+                              state, the write state or the read landing flag flipped under
+                              random order and backpressure: every flit leaves whole and in order
+test_rx_control_upset.py      one copy of the offered ACK number or kind flipped in a cycle the
+                              sequencer takes it, and of a stream flag in mid-flit or while
+                              idle: the offers and hold writes match the model
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
                               x4 again
 test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
