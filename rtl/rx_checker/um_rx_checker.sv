@@ -184,11 +184,16 @@ module um_rx_checker
   assign stream_active = stream.active;
   assign stream_write  = stream.write;
 
-  always_ff @(posedge clk) begin
-    if (disposition.valid) begin
-      stream_seq <= disposition.seq;
-    end
-  end
+  // The stream's number addresses the hold buffer slot of beats 1 to 7, so it is voted too
+  um_vote_reg #(
+      .WIDTH(SEQ_WIDTH)
+  ) u_stream_seq (
+      .clk,
+      .rst_n,
+      .load(disposition.valid),
+      .d   (disposition.seq),
+      .q   (stream_seq)
+  );
 
   assign fec_in.beat_ready = stream_now;
   assign hold.write_valid = stream_take && stream_write_now;

@@ -20,6 +20,7 @@ UPSET_AFTER = 4
 # Fields of the voted stream state, lowest bit first
 STREAM_WRITE_BIT = 1 << 0
 STREAM_ACTIVE_BIT = 1 << 1
+STREAM_SEQ_BIT = 1 << 3
 LC_KIND_ACK_TO_GOBACK = 0b10
 
 
@@ -106,6 +107,12 @@ async def stream_write_copy(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def stream_seq_copy(dut):
+    """One copy of the stream's number moves by 8 at beat 3 of a flit going to the hold buffer."""
+    await in_order_run(dut, SEED + 4, ["u_stream_seq"], 2, STREAM_SEQ_BIT, writing_beat(3))
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def stream_active_copy(dut):
     """One copy of the stream's active flag rises while no flit waits in the decoder."""
     bench = await started(dut, SEED + 3)
@@ -125,7 +132,14 @@ async def stream_active_copy(dut):
 # The receive checker and hold buffer without the bound checkers, in the build of the window
 # case of the receive state test
 @pytest.mark.parametrize(
-    "testcase", ["ack_number_copy", "ack_kind_copy", "stream_write_copy", "stream_active_copy"]
+    "testcase",
+    [
+        "ack_number_copy",
+        "ack_kind_copy",
+        "stream_write_copy",
+        "stream_seq_copy",
+        "stream_active_copy",
+    ],
 )
 def test_rx_control_upset(testcase):
     # the cases share one build, so parallel workers take turns on it
