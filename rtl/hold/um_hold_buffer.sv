@@ -150,9 +150,20 @@ module um_hold_buffer
   assign write_active = write_state.active;
   assign write_count  = write_state.count;
 
+  // The number being written is voted too, because a flipped copy that equals R would start
+  // a release of rows that were never written
+  um_vote_reg #(
+      .WIDTH(SEQ_BITS)
+  ) u_write_active_seq (
+      .clk,
+      .rst_n,
+      .load(hold.write_valid && hold.write_first),
+      .d   (write_seq),
+      .q   (write_active_seq)
+  );
+
   always_ff @(posedge clk) begin
     if (hold.write_valid && hold.write_first) begin
-      write_active_seq <= write_seq;
       slot_record_count[write_slot] <= hold.write_record_count;
       slot_directory[write_slot] <= hold.write_directory;
     end

@@ -14,6 +14,7 @@ FLITS = 40
 UPSET_AFTER = 60
 WATCHDOG_MS = 40
 COPIES = 3
+HOLD_SLOTS = 32
 
 # Fields of the voted registers, lowest bit first
 OUT_WRITE_SHIFT = 0
@@ -38,6 +39,24 @@ def writing(dut):
     return int(dut.u_dut.write_active.value)
 
 
+def seq_one_bit_from_release(dut):
+    """A flit beyond a gap is being written, and its number differs from R in one bit."""
+    hold = dut.u_dut
+    difference = int(hold.write_active_seq.value) ^ int(hold.release_seq.value)
+    slot = int(hold.release_seq.value) % HOLD_SLOTS
+    return (
+        int(hold.write_active.value)
+        and not int(hold.release_active.value)
+        and not (int(hold.slot_valid.value) >> slot) & 1
+        and bin(difference).count("1") == 1
+    )
+
+
+def seq_to_release(dut):
+    hold = dut.u_dut
+    return int(hold.write_active_seq.value) ^ int(hold.release_seq.value)
+
+
 # register, bit mask, copy, and when the flip is made
 UPSETS = {
     "out_write": ("u_out_queue", 1 << OUT_WRITE_SHIFT, 0, out_queue_busy),
@@ -49,6 +68,7 @@ UPSETS = {
     "write_count": ("u_write_state", 2 << WRITE_COUNT_SHIFT, 0, writing),
     "write_active": ("u_write_state", 1 << WRITE_ACTIVE_SHIFT, 1, writing),
     "read_landing": ("u_read_landing", 1, 2, out_queue_busy),
+    "write_active_seq": ("u_write_active_seq", seq_to_release, 0, seq_one_bit_from_release),
 }
 
 
@@ -78,6 +98,8 @@ async def upset_run(dut, name):
         bench.drive()
         await ReadOnly()
         bench.check()
+    if callable(mask):
+        mask = mask(dut)
     handle = register.copy_q[copy]
     handle.value = int(handle.value) ^ mask
     bench.drive()
@@ -144,6 +166,12 @@ async def read_landing_copy(dut):
     await upset_run(dut, "read_landing")
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def write_active_seq_copy(dut):
+    """One copy of the number being written flips to R while R's slot is still empty."""
+    await upset_run(dut, "write_active_seq")
+
+
 # The bound checkers are left out, as in the other upset tests, so the release checks of the
 # testbench are what decide
 @pytest.mark.parametrize(
@@ -158,6 +186,7 @@ async def read_landing_copy(dut):
         "write_count_copy",
         "write_active_copy",
         "read_landing_copy",
+        "write_active_seq_copy",
     ],
 )
 def test_hold_upset(testcase):
@@ -179,8 +208,8 @@ def test_hold_upset(testcase):
                 "hold/um_hold_buffer.sv",
             ],
             sources=["dv/tests/unit/hold/um_hold_buffer_tb.sv"],
-            parameters={"SEQ_BITS": 10, "HOLD_FLITS": 32, "FLIT_BEATS": 8},
-            plusargs=["+seq_bits=10", "+hold_flits=32", "+flit_beats=8"],
+            parameters={"SEQ_BITS": 10, "HOLD_FLITS": HOLD_SLOTS, "FLIT_BEATS": 8},
+            plusargs=["+seq_bits=10", f"+hold_flits={HOLD_SLOTS}", "+flit_beats=8"],
             testcase=testcase,
             seed=SEED,
         )
