@@ -242,11 +242,12 @@ known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - A bit of the hold buffer's output queue count or pointers flips. Every later release is
        misframed until ``rst_n``, because a session end does not reset them. A flip of the
        release beat, the release or write state, the read landing flag or the receive checker's
-       stream flags misframes one flit.
+       stream flags misframes one flit, and one of the number being written or the stream's
+       number releases or files a flit from rows never written.
      - high
      - These registers are voted. ``R`` is left to the receive state check.
      - ``test_hold_upset``, ``test_rx_control_upset`` (``stream_write_copy``,
-       ``stream_active_copy``)
+       ``stream_seq_copy``, ``stream_active_copy``)
    * - 32
      - The FEC decoder's read half flips while both halves of its flit buffer are ready, so two
        flits swap beats under good verdicts. Flips of the read beat, a ready flag, the write half

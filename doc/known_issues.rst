@@ -36,19 +36,16 @@ registers that could corrupt a flit or stop the link are now voted (rows 30 to 3
      - The CRC is checked on the decoder's output before the data is stored. An end-to-end
        check at release or parity in the RAMs changes the architecture and has not been
        designed.
-   * - Some receive-side registers are still single flops. In the hold buffer these are
-       ``write_active_seq``, the slot sideband and the sideband of a RAM read (``read_first``,
-       ``read_last``, ``read_select``, each used in the cycle after its read). In the receive
-       checker they are ``stream_seq`` and the NAK history, and in the FEC decoder the write
-       beat count.
-     - By reading the RTL, an upset of ``read_first`` or ``read_last`` misframes one release and
-       one of ``stream_seq`` in mid-flit files the rest of the flit in another slot, which the
-       receive state check should report as ``RECEIVE_STATE``. Neither was tested. The write
-       count is covered by the framing check (a replay), and the NAK history only chooses
-       between a NAK and an ACK.
+   * - Some receive-side registers are still single flops. In the hold buffer these are the
+       slot sideband and the sideband of a RAM read (``read_first``, ``read_last``,
+       ``read_select``, each used in the cycle after its read). In the receive checker it is the
+       NAK history, and in the FEC decoder the write beat count.
+     - By reading the RTL, an upset of ``read_first`` or ``read_last`` misframes one release.
+       This was not tested. The write count is covered by the framing check (a replay), and the
+       NAK history only chooses between a NAK and an ACK.
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
-       18 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
+       20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
        ``test_fec_decoder_upset`` fail on that copy.
      - By reading the RTL, an upset of ``write_active`` in mid-write only holds back the release
        of that flit until its last beat is written. It is voted with the write count because

@@ -793,8 +793,8 @@ The small receive-side registers that cannot be rebuilt from the data, and whose
 corrupt a flit or stop the link, are voted. Each is kept in three copies (``um_vote_reg``), the
 output is the majority of the copies, and every copy is loaded in every cycle with the new value
 or with the vote. One upset in a copy therefore never shows at the output and is gone a cycle
-later. Only flags, counts and pointers of a few bits are voted, never data, directories or slot
-arrays. The vote adds an AND-OR of two levels after each of these flops.
+later. Only flags, counts, pointers and sequence numbers are voted, never data, directories or
+slot arrays. The vote adds an AND-OR of two levels after each of these flops.
 
 .. list-table::
    :header-rows: 1
@@ -810,15 +810,16 @@ arrays. The vote adds an AND-OR of two levels after each of these flops.
        At x4 both halves are ready about a quarter of the time.
    * - Receive checker
      - kind and sequence number of the link control offered to the sequencer, and the stream
-       flags (``stream_active``, ``stream_write``)
+       flags and number (``stream_active``, ``stream_write``, ``stream_seq``)
      - An ACK names flits that never arrived. The far end frees them and ignores later NAKs,
        and the link retrains until software restarts it. A flipped stream flag takes or writes
-       the beats of one flit as another's.
+       the beats of one flit as another's, and a flipped stream number files them in another
+       slot.
    * - Hold buffer
      - output queue count and pointers, the release state (active, stored whole, beat), the
-       write state (active, beat count) and the RAM read's landing flag
+       write state (active, beat count, number) and the RAM read's landing flag
      - The output queue misframes every later release until ``rst_n``. The others misframe one
-       release or release rows not yet written.
+       release or release rows never written.
 
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.

@@ -229,11 +229,12 @@ test_fec_decoder_upset.py     the write count moved inside and between flits, an
                               ready flag, the write half or a half tag flipped, also while both
                               halves are ready: every flit is delivered as the reference decodes it
 test_hold_upset.py            one copy of the output queue count or a pointer, the release
-                              state, the write state or the read landing flag flipped under
-                              random order and backpressure: every flit leaves whole and in order
+                              state, the write state, the number being written or the read
+                              landing flag flipped under random order and backpressure: every
+                              flit leaves whole and in order
 test_rx_control_upset.py      one copy of the offered ACK number or kind flipped in a cycle the
-                              sequencer takes it, and of a stream flag in mid-flit or while
-                              idle: the offers and hold writes match the model
+                              sequencer takes it, and of a stream flag or number in mid-flit
+                              or while idle: the offers and hold writes match the model
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
                               x4 again
 test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
