@@ -9,7 +9,8 @@ built design, rows 20 to 27 by a reading of the RTL for tape-out that injected s
 into registers on copies of the design, rows 28 and 29 by the layouts, row 30 by the link
 manager's unit tests against a far end that leaves check on two lock blocks, row 31 by the
 same reading of the credit counters, and rows 32 to 36 by the synthesis report, the known
-issues and a synthesis run of the registers unit. They are kept here in the same form. A row whose test is listed as a known issue in
+issues and a synthesis run of the registers unit, and rows 37 to 39 by the reading for
+upsets of the receive-side control registers. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -199,7 +200,7 @@ issues and a synthesis run of the registers unit. They are kept here in the same
      - The decoder's read half flips, so verdicts pair with the beats of other flits.
      - high
      - The read side steers back from the ready flags. The window in which both halves are ready
-       stays open (known issue).
+       was closed later by the vote of row 32.
      - ``test_fec_decoder_upset[read_half_*]``
    * - 26
      - A lane lock lands in its spare state code, which acts as locked while ``locked`` stays
@@ -310,6 +311,32 @@ issues and a synthesis run of the registers unit. They are kept here in the same
        into flops and marks them keep.
      - A small design with two vote registers of 4 and 2 bits, read and synthesized the same way
        by hand, keeps 18 flops with that step and 6 without. ``make synth`` has not been run on it
+   * - 37
+     - The ACK number or kind in the receive checker's link-control choice flips in the cycle
+       the sequencer takes it. The far end frees flits that never arrived and ignores the NAKs
+       for them, and the link retrains until software restarts it, with no cause that names it.
+     - high
+     - Kind and number are voted registers (three copies, majority, reloaded every cycle).
+     - ``test_rx_control_upset`` (``ack_number_copy``, ``ack_kind_copy``)
+   * - 38
+     - A bit of the hold buffer's output queue count or pointers flips. Every later release is
+       misframed until ``rst_n``, because a session end does not reset them. A flip of the
+       release beat, the release or write state, the read landing flag or the receive checker's
+       stream flags misframes one flit, and one of the number being written or the stream's
+       number releases or files a flit from rows never written.
+     - high
+     - These registers are voted. ``R`` is left to the receive state check.
+     - ``test_hold_upset``, ``test_rx_control_upset`` (``stream_write_copy``,
+       ``stream_seq_copy``, ``stream_active_copy``)
+   * - 39
+     - The FEC decoder's read half flips while both halves of its flit buffer are ready, so two
+       flits swap beats under good verdicts. Flips of the read beat, a ready flag, the write half
+       or the half tags of the syndrome and locator stages do the same or overwrite a flit being
+       read.
+     - high
+     - The write half, the half tags and the flit buffer's read state are voted. The steering of
+       row 25 stays for an upset in two copies.
+     - ``test_fec_decoder_upset`` (``test_fec_decoder_vote`` cases)
 
 Independent message-port clocks
 -------------------------------
