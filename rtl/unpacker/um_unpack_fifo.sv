@@ -18,12 +18,20 @@ module um_unpack_fifo #(
 
   localparam logic [INDEX_WIDTH-1:0] LAST_INDEX = INDEX_WIDTH'(DEPTH - 1);
 
-  logic [      WIDTH-1:0] storage      [DEPTH];
-  logic [INDEX_WIDTH-1:0] write_index;
-  logic [INDEX_WIDTH-1:0] read_index;
-  logic [INDEX_WIDTH-1:0] second_index;
-  logic [INDEX_WIDTH-1:0] third_index;
-  logic [COUNT_WIDTH-1:0] push_count;
+  typedef struct packed {
+    logic [INDEX_WIDTH-1:0] write_index;
+    logic [INDEX_WIDTH-1:0] read_index;
+    logic [COUNT_WIDTH-1:0] count;
+  } pointers_t;
+
+  pointers_t                   pointers;
+  pointers_t                   pointers_next;
+  logic      [      WIDTH-1:0] storage       [DEPTH];
+  logic      [INDEX_WIDTH-1:0] write_index;
+  logic      [INDEX_WIDTH-1:0] read_index;
+  logic      [INDEX_WIDTH-1:0] second_index;
+  logic      [INDEX_WIDTH-1:0] third_index;
+  logic      [COUNT_WIDTH-1:0] push_count;
 
   if (DEPTH < 2) begin : g_depth_check
     $error("um_unpack_fifo: DEPTH must be at least 2");
@@ -40,23 +48,32 @@ module um_unpack_fifo #(
   assign not_empty = count != '0;
 
   // Pointers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_index <= '0;
-      read_index <= '0;
-      count <= '0;
-    end else begin
-      if (push_valid[1]) begin
-        write_index <= third_index;
-      end else if (push_valid[0]) begin
-        write_index <= second_index;
-      end
-      if (pop) begin
-        read_index <= next_index(read_index);
-      end
-      count <= count + push_count - COUNT_WIDTH'(pop);
+  // The indices and the count sit in one vote register. An upset of any of them would shift the
+  // FIFO against its data until rst_n.
+  always_comb begin
+    pointers_next.write_index = pointers.write_index;
+    if (push_valid[1]) begin
+      pointers_next.write_index = third_index;
+    end else if (push_valid[0]) begin
+      pointers_next.write_index = second_index;
     end
+    pointers_next.read_index = pop ? next_index(pointers.read_index) : pointers.read_index;
+    pointers_next.count = pointers.count + push_count - COUNT_WIDTH'(pop);
   end
+
+  um_vote_reg #(
+      .WIDTH($bits(pointers_t))
+  ) u_pointers (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (pointers_next),
+      .q   (pointers)
+  );
+
+  assign write_index = pointers.write_index;
+  assign read_index  = pointers.read_index;
+  assign count       = pointers.count;
 
   // Storage, qualified by count
   always_ff @(posedge clk) begin
