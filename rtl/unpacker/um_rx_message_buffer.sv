@@ -33,44 +33,60 @@ module um_rx_message_buffer
   localparam int unsigned RAM_WIDTH = WORD_WIDTH + META_SLICE_WIDTH;
 
   // Write queue
-  word_write_t                                                    write_head;
-  logic                                                           write_valid;
-  logic        [   QUEUE_COUNT_WIDTH-1:0]                         queue_count;
-  logic        [BUFFER_ADDRESS_WIDTH-1:0]                         write_address;
-  logic        [           RAM_WIDTH-1:0]                         write_data;
-  logic        [           RAM_WIDTH-1:0]                         write_mask;
+  word_write_t                                                   write_head;
+  logic                                                          write_valid;
+  logic        [   QUEUE_COUNT_WIDTH-1:0]                        queue_count;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        write_address;
+  logic        [           RAM_WIDTH-1:0]                        write_data;
+  logic        [           RAM_WIDTH-1:0]                        write_mask;
 
-  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end;
-  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
-  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] read_pointer_next;
+  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
+  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end_next;
+  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer_next;
 
   // Read request
-  logic        [         NUM_CLASSES-1:0]                         request;
-  logic        [         NUM_CLASSES-1:0]                         two_rows;
-  logic        [         NUM_CLASSES-1:0]                         grant;
-  logic        [         CLASS_WIDTH-1:0]                         grant_class;
-  logic        [         CLASS_WIDTH-1:0]                         last_grant;
-  logic                                                           read_enable;
-  logic        [BUFFER_ADDRESS_WIDTH-1:0]                         read_address;
+  logic        [         NUM_CLASSES-1:0]                        request;
+  logic        [         NUM_CLASSES-1:0]                        two_rows;
+  logic        [         NUM_CLASSES-1:0]                        grant;
+  logic        [         CLASS_WIDTH-1:0]                        grant_class;
+  logic        [         CLASS_WIDTH-1:0]                        last_grant;
+  logic                                                          read_enable;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
   /* verilator lint_off UNUSEDSIGNAL */
   // Spare bits of the metadata slice
-  logic        [           RAM_WIDTH-1:0]                         read_data;
+  logic        [           RAM_WIDTH-1:0]                        read_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read in flight
-  logic                                                           fetch_valid;
-  logic        [         CLASS_WIDTH-1:0]                         fetch_class;
-  logic                                                           fetch_two;
-  logic        [  EGRESS_INDEX_WIDTH-1:0]                         fetch_slot;
-  row_meta_t   [       ROWS_PER_WORD-1:0]                         fetch_meta;
+  typedef struct packed {
+    logic                          valid;
+    logic [CLASS_WIDTH-1:0]        msg_class;
+    logic                          two;
+    logic [EGRESS_INDEX_WIDTH-1:0] slot;
+  } fetch_t;
+
+  fetch_t                             fetch;
+  fetch_t                             fetch_next;
+  logic                               fetch_valid;
+  logic      [       CLASS_WIDTH-1:0] fetch_class;
+  logic                               fetch_two;
+  logic      [EGRESS_INDEX_WIDTH-1:0] fetch_slot;
+  row_meta_t [     ROWS_PER_WORD-1:0] fetch_meta;
 
   // Output FIFOs
-  egress_row_t [       ROWS_PER_WORD-1:0]                         fetch_rows;
-  egress_row_t [         NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_store;
-  logic        [         NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
-  logic        [         NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
-  logic        [         NUM_CLASSES-1:0][                   1:0] egress_push;
-  logic        [         NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
+  typedef struct packed {
+    logic [EGRESS_INDEX_WIDTH-1:0] head;
+    logic [EGRESS_COUNT_WIDTH-1:0] count;
+  } egress_pointer_t;
+
+  egress_pointer_t [  NUM_CLASSES-1:0]                         egress_pointer;
+  egress_pointer_t [  NUM_CLASSES-1:0]                         egress_next;
+  egress_row_t     [ROWS_PER_WORD-1:0]                         fetch_rows;
+  egress_row_t     [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_store;
+  logic            [  NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
+  logic            [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
+  logic            [  NUM_CLASSES-1:0][                   1:0] egress_push;
+  logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
 
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
@@ -170,21 +186,41 @@ module um_rx_message_buffer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_grant  <= '0;
-      fetch_valid <= 1'b0;
-      fetch_class <= '0;
-      fetch_two   <= 1'b0;
-      fetch_slot  <= '0;
-    end else begin
-      fetch_valid <= read_enable;
-      if (read_enable) begin
-        last_grant  <= grant_class;
-        fetch_class <= grant_class;
-        fetch_two   <= two_rows[grant_class];
-        fetch_slot  <= read_pointer[grant_class][EGRESS_INDEX_WIDTH-1:0];
-      end
+      last_grant <= '0;
+    end else if (read_enable) begin
+      last_grant <= grant_class;
     end
   end
+
+  // Read in flight
+  // An upset here would push a row twice, drop it or file it under another class, so the
+  // fetch sits in a vote register, which is loaded in every cycle.
+  always_comb begin
+    fetch_next.valid = read_enable;
+    fetch_next.msg_class = fetch.msg_class;
+    fetch_next.two = fetch.two;
+    fetch_next.slot = fetch.slot;
+    if (read_enable) begin
+      fetch_next.msg_class = grant_class;
+      fetch_next.two = two_rows[grant_class];
+      fetch_next.slot = read_pointer[grant_class][EGRESS_INDEX_WIDTH-1:0];
+    end
+  end
+
+  um_vote_reg #(
+      .WIDTH($bits(fetch_t))
+  ) u_fetch (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (fetch_next),
+      .q   (fetch)
+  );
+
+  assign fetch_valid = fetch.valid;
+  assign fetch_class = fetch.msg_class;
+  assign fetch_two   = fetch.two;
+  assign fetch_slot  = fetch.slot;
 
   // Row pointers
   // The committed end and the read pointer decide which rows are held, and so the credit
@@ -248,17 +284,29 @@ module um_rx_message_buffer
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      egress_head  <= '0;
-      egress_count <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        egress_head[c] <= egress_head[c] + EGRESS_INDEX_WIDTH'(out_valid[c] && out_ready[c]);
-        egress_count[c] <= egress_count[c] + EGRESS_COUNT_WIDTH'(egress_push[c][0]) +
-            EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(out_valid[c] && out_ready[c]);
-      end
-    end
+  // Output FIFO head and count
+  // An upset of either would misorder or drop the rows of the class until rst_n, so both sit in
+  // a vote register per class.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_egress
+    logic pop;
+
+    assign pop = out_valid[c] && out_ready[c];
+    assign egress_next[c].head = egress_head[c] + EGRESS_INDEX_WIDTH'(pop);
+    assign egress_next[c].count = egress_count[c] + EGRESS_COUNT_WIDTH'(egress_push[c][0]) +
+        EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(pop);
+
+    um_vote_reg #(
+        .WIDTH($bits(egress_pointer_t))
+    ) u_egress (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (egress_next[c]),
+        .q   (egress_pointer[c])
+    );
+
+    assign egress_head[c]  = egress_pointer[c].head;
+    assign egress_count[c] = egress_pointer[c].count;
   end
 
   always_comb begin
