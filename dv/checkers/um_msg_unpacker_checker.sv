@@ -3,49 +3,50 @@ module um_msg_unpacker_checker
   import um_pkg::*;
   import um_unpack_pkg::*;
 (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
+    input logic                                                       clk,
+    input logic                                                       rst_n,
     // Outputs
-    input logic         [NUM_CLASSES-1:0]                        tvalid,
-    input logic         [NUM_CLASSES-1:0]                        tready,
-    input logic         [NUM_CLASSES-1:0][       BEAT_WIDTH-1:0] tdata,
-    input logic         [NUM_CLASSES-1:0][       KEEP_WIDTH-1:0] tkeep,
-    input logic         [NUM_CLASSES-1:0]                        tlast,
+    input logic         [     NUM_CLASSES-1:0]                        tvalid,
+    input logic         [     NUM_CLASSES-1:0]                        tready,
+    input logic         [     NUM_CLASSES-1:0][       BEAT_WIDTH-1:0] tdata,
+    input logic         [     NUM_CLASSES-1:0][       KEEP_WIDTH-1:0] tkeep,
+    input logic         [     NUM_CLASSES-1:0]                        tlast,
     // Release port
-    input logic                                                  release_valid,
-    input logic                                                  release_ready,
-    input logic                                                  release_first,
-    input logic                                                  release_last,
+    input logic                                                       release_valid,
+    input logic                                                       release_ready,
+    input logic                                                       release_first,
+    input logic                                                       release_last,
     // Occupancy and credit
-    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held,
-    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
-    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
-    input logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
-    input logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
-    input logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] rows_available,
-    input logic         [NUM_CLASSES-1:0]                        row_consume,
-    input fatal_cause_t                                          fatal,
-    input logic                                                  session_end,
+    input logic         [     NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held,
+    input logic         [     NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
+    input logic         [     NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
+    input logic         [     NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
+    input logic         [     NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
+    input logic         [     NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] rows_available,
+    input logic         [     NUM_CLASSES-1:0]                        row_consume,
+    input fatal_cause_t                                               fatal,
+    input logic                                                       session_end,
     // FIFOs
-    input logic         [            2:0]                        beat_count,
-    input logic                                                  beat_push,
-    input logic                                                  beat_pop,
-    input logic         [            1:0]                        plan_count,
-    input logic                                                  plan_push,
-    input logic                                                  plan_pop,
-    input logic         [            1:0]                        queue_count,
-    input logic         [            1:0]                        queue_push,
-    input logic                                                  queue_pop,
-    input logic         [NUM_CLASSES-1:0][                  2:0] egress_count,
-    input logic         [NUM_CLASSES-1:0][                  1:0] egress_push,
+    input logic         [                 2:0]                        beat_count,
+    input logic         [BEAT_INDEX_WIDTH-1:0]                        beat_index,
+    input logic                                                       beat_push,
+    input logic                                                       beat_pop,
+    input logic         [                 1:0]                        plan_count,
+    input logic                                                       plan_push,
+    input logic                                                       plan_pop,
+    input logic         [                 1:0]                        queue_count,
+    input logic         [                 1:0]                        queue_push,
+    input logic                                                       queue_pop,
+    input logic         [     NUM_CLASSES-1:0][                  2:0] egress_count,
+    input logic         [     NUM_CLASSES-1:0][                  1:0] egress_push,
     // Router
-    input logic                                                  apply_a,
-    input logic                                                  apply_b,
-    input logic         [CLASS_WIDTH-1:0]                        class_a,
-    input close_e                                                close_a,
-    input logic         [CLASS_WIDTH-1:0]                        class_b,
-    input close_e                                                close_b,
-    input word_write_t  [            1:0]                        push_entry
+    input logic                                                       apply_a,
+    input logic                                                       apply_b,
+    input logic         [     CLASS_WIDTH-1:0]                        class_a,
+    input close_e                                                     close_a,
+    input logic         [     CLASS_WIDTH-1:0]                        class_b,
+    input close_e                                                     close_b,
+    input word_write_t  [                 1:0]                        push_entry
 );
 
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
@@ -83,6 +84,10 @@ module um_msg_unpacker_checker
       release_valid && release_ready |-> release_first == (release_beat == '0));
   assert property (@(posedge clk) disable iff (!checking)
       release_valid && release_ready |-> release_last == (release_beat == '1));
+
+  // The walker's beat count follows the release framing
+  assert property (@(posedge clk) disable iff (!checking)
+      beat_index + BEAT_INDEX_WIDTH'(beat_count) == release_beat);
 
   // Fatal causes stay until the session ends
   for (genvar bit_index = 0; bit_index < $bits(fatal_cause_t); bit_index++) begin : g_fatal
@@ -171,6 +176,7 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .fatal(alarm.fatal),
     .session_end(link.session_end),
     .beat_count(u_walker.beat_count),
+    .beat_index(u_walker.beat_index),
     .beat_push(u_walker.beat_push),
     .beat_pop(u_walker.beat_pop),
     .plan_count(u_parser.plan_count),

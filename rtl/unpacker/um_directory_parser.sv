@@ -25,6 +25,16 @@ module um_directory_parser
   localparam int unsigned CODE_WIDTH = 6;
   localparam logic [CODE_WIDTH-1:0] LAST_DWORD = CODE_WIDTH'(PAYLOAD_DWORDS - 1);
 
+  typedef struct packed {
+    logic                   capture_valid;
+    logic                   classified_valid;
+    logic                   open_segment;
+    logic [CLASS_WIDTH-1:0] open_class;
+  } control_t;
+
+  control_t                                                 control;
+  control_t                                                 control_next;
+
   // Stage 1: captured directory
   logic                                                     capture_valid;
   logic       [    RECORD_COUNT_WIDTH-1:0]                  captured_count;
@@ -71,14 +81,6 @@ module um_directory_parser
   logic       [           CLASS_WIDTH-1:0]                  tail_class;
   flit_plan_t                                               new_plan;
   logic       [$clog2(PLAN_DEPTH + 1)-1:0]                  plan_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      capture_valid <= 1'b0;
-    end else begin
-      capture_valid <= capture;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -163,14 +165,6 @@ module um_directory_parser
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      classified_valid <= 1'b0;
-    end else begin
-      classified_valid <= capture_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (capture_valid) begin
       classified_position <= is_position;
       classified_index <= position_index;
@@ -243,18 +237,37 @@ module um_directory_parser
     end
   end
 
-  // Segment left open for the next flit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open_segment <= 1'b0;
-      open_class   <= '0;
-    end else if (clear_open_segment) begin
-      open_segment <= 1'b0;
+  // Stage flags and the segment left open for the next flit
+  // A stage flag upset would add or lose a plan and pair every later flit with the wrong one, and
+  // an open class upset would file the next flit's first segment under another class. The four
+  // sit in one vote register.
+  always_comb begin
+    control_next.capture_valid = capture;
+    control_next.classified_valid = capture_valid;
+    control_next.open_segment = open_segment;
+    control_next.open_class = open_class;
+    if (clear_open_segment) begin
+      control_next.open_segment = 1'b0;
     end else if (classified_valid) begin
-      open_segment <= !classified_pad && !classified_tail_closed;
-      open_class   <= tail_class;
+      control_next.open_segment = !classified_pad && !classified_tail_closed;
+      control_next.open_class   = tail_class;
     end
   end
+
+  um_vote_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (control_next),
+      .q   (control)
+  );
+
+  assign capture_valid    = control.capture_valid;
+  assign classified_valid = control.classified_valid;
+  assign open_segment     = control.open_segment;
+  assign open_class       = control.open_class;
 
   um_unpack_fifo #(
       .WIDTH(PLAN_WIDTH),

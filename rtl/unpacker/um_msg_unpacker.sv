@@ -28,6 +28,14 @@ module um_msg_unpacker
   localparam int unsigned MAX_PLANS_OUTSTANDING = 3;
   localparam int unsigned KEEP_BYTES_PER_DWORD = 4;
 
+  typedef struct packed {
+    logic         session_pending;
+    fatal_cause_t fatal_cause;
+    logic         stopped;
+  } control_t;
+
+  control_t                                              control;
+  control_t                                              control_next;
   logic                                                  release_taken;
   logic                                                  session_pending;
   logic                                                  session_restart;
@@ -70,17 +78,14 @@ module um_msg_unpacker
   // Session end waits for the released flits to be decoded
   assign session_restart = session_pending && walker_idle && parser_idle;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      session_pending <= 1'b0;
-    end else if (link.session_end) begin
-      session_pending <= 1'b1;
-    end else if (session_restart) begin
-      session_pending <= 1'b0;
-    end
-  end
-
   // Release port
+  // The walker counts the beats of each flit itself, so the last mark is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic release_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign release_last = release_in.last;
+
   assign release_in.ready = rst_n && beat_count < 3'(BEAT_FIFO_DEPTH) &&
       plans_outstanding < 3'(MAX_PLANS_OUTSTANDING) && !session_restart;
   assign release_taken = release_in.valid && release_in.ready;
@@ -104,7 +109,6 @@ module um_msg_unpacker
       .rst_n,
       .beat_push(release_taken),
       .beat_data(release_in.data),
-      .beat_last(release_in.last),
       .beat_count,
       .plan,
       .plan_valid,
@@ -183,21 +187,40 @@ module um_msg_unpacker
     new_error.credit_overflow = credit_overflow;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || link.session_end) begin
-      fatal_cause <= '0;
-    end else begin
-      fatal_cause <= fatal_cause | new_error;
+  // Session and error state
+  // A false stop or restart would drop messages without a cause, and a false cause stops the
+  // link, so these flags sit in one vote register.
+  always_comb begin
+    control_next.session_pending = session_pending;
+    if (link.session_end) begin
+      control_next.session_pending = 1'b1;
+    end else if (session_restart) begin
+      control_next.session_pending = 1'b0;
+    end
+
+    control_next.fatal_cause = link.session_end ? '0 : fatal_cause | new_error;
+
+    control_next.stopped = stopped;
+    if (session_restart) begin
+      control_next.stopped = 1'b0;
+    end else if (|new_error) begin
+      control_next.stopped = 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || session_restart) begin
-      stopped <= 1'b0;
-    end else if (|new_error) begin
-      stopped <= 1'b1;
-    end
-  end
+  um_vote_reg #(
+      .WIDTH($bits(control_t))
+  ) u_control (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (control_next),
+      .q   (control)
+  );
+
+  assign session_pending = control.session_pending;
+  assign fatal_cause = control.fatal_cause;
+  assign stopped = control.stopped;
 
   assign alarm.fatal = fatal_cause;
 

@@ -13,7 +13,6 @@ module um_segment_walker
     // Beats from the release port
     input  logic                        beat_push,
     input  logic       [BEAT_WIDTH-1:0] beat_data,
-    input  logic                        beat_last,
     output logic       [           2:0] beat_count,
     // Plan of the flit at the head
     input  flit_plan_t                  plan,
@@ -37,49 +36,73 @@ module um_segment_walker
   localparam int unsigned CARRY_BITS = 16;
 
   typedef struct packed {
-    logic                  last;
-    logic [BEAT_WIDTH-1:0] data;
-  } beat_entry_t;
+    logic [BEAT_INDEX_WIDTH-1:0]    beat_index;
+    logic [SEGMENT_INDEX_WIDTH-1:0] segment_index;
+    logic [POSITION_WIDTH-1:0]      position;
+    logic                           flit_started;
+    logic                           flit_discard;
+  } walk_t;
 
-  beat_entry_t                           beat_head;
-  logic                                  beat_valid;
-  logic                                  beat_pop;
+  localparam walk_t WALK_RESET = '{
+      beat_index: '0,
+      segment_index: '0,
+      position: POSITION_WIDTH'(WINDOW_OFFSET),
+      flit_started: 1'b0,
+      flit_discard: 1'b0
+  };
 
-  logic        [   BEAT_INDEX_WIDTH-1:0] beat_index;
-  logic        [SEGMENT_INDEX_WIDTH-1:0] segment_index;
-  logic        [     POSITION_WIDTH-1:0] position;
-  logic        [         CARRY_BITS-1:0] carried_bytes;
-  logic                                  flit_started;
-  logic                                  flit_discard;
+  typedef struct packed {
+    logic   valid;
+    piece_t piece_a;
+    piece_t piece_b;
+    logic   malformed;
+    logic   no_message;
+  } output_t;
 
-  logic                                  out_ready;
-  logic                                  go;
-  logic                                  discard_now;
-  logic                                  report_error;
-  segment_t                              segment_a;
-  segment_t                              segment_b;
-  logic        [     POSITION_WIDTH-1:0] window_end;
-  logic                                  closes_a;
-  logic                                  closes_b;
-  logic                                  room_for_b;
-  logic                                  take_b;
-  logic        [     POSITION_WIDTH-1:0] end_a;
-  logic        [     POSITION_WIDTH-1:0] end_b;
-  logic                                  window_done;
-  logic                                  flit_done;
-  logic        [     POSITION_WIDTH-1:0] next_position;
-  piece_t                                piece_a;
-  piece_t                                piece_b;
-  logic                                  load_output;
+  walk_t                              walk;
+  walk_t                              walk_next;
+  output_t                            output_q;
+  output_t                            output_next;
+  logic     [         BEAT_WIDTH-1:0] beat_head;
+  logic                               last_beat;
+  logic                               beat_valid;
+  logic                               beat_pop;
+
+  logic     [   BEAT_INDEX_WIDTH-1:0] beat_index;
+  logic     [SEGMENT_INDEX_WIDTH-1:0] segment_index;
+  logic     [     POSITION_WIDTH-1:0] position;
+  logic     [         CARRY_BITS-1:0] carried_bytes;
+  logic                               flit_started;
+  logic                               flit_discard;
+
+  logic                               out_ready;
+  logic                               go;
+  logic                               discard_now;
+  logic                               report_error;
+  segment_t                           segment_a;
+  segment_t                           segment_b;
+  logic     [     POSITION_WIDTH-1:0] window_end;
+  logic                               closes_a;
+  logic                               closes_b;
+  logic                               room_for_b;
+  logic                               take_b;
+  logic     [     POSITION_WIDTH-1:0] end_a;
+  logic     [     POSITION_WIDTH-1:0] end_b;
+  logic                               window_done;
+  logic                               flit_done;
+  logic     [     POSITION_WIDTH-1:0] next_position;
+  piece_t                             piece_a;
+  piece_t                             piece_b;
+  logic                               load_output;
 
   um_unpack_fifo #(
-      .WIDTH($bits(beat_entry_t)),
+      .WIDTH(BEAT_WIDTH),
       .DEPTH(BEAT_FIFO_DEPTH)
   ) u_beat_fifo (
       .clk,
       .rst_n,
       .push_valid({1'b0, beat_push}),
-      .push_data({beat_entry_t'({beat_last, beat_data}), beat_entry_t'({beat_last, beat_data})}),
+      .push_data({beat_data, beat_data}),
       .pop(beat_pop),
       .head(beat_head),
       .not_empty(beat_valid),
@@ -97,7 +120,10 @@ module um_segment_walker
   // Window bounds and the two segments in reach
   assign segment_a = plan.segments[segment_index];
   assign segment_b = plan.segments[segment_index+SEGMENT_INDEX_WIDTH'(1)];
-  assign window_end = beat_head.last ? plan.data_end : {beat_index, SLOT_WIDTH'(ROW_DWORDS - 1)};
+  // Payload flits are always 8 beats, so the voted beat index marks the last one. A last flag
+  // kept with each beat in the FIFO would pair every later flit with the wrong plan after an upset.
+  assign last_beat = beat_index == BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
+  assign window_end = last_beat ? plan.data_end : {beat_index, SLOT_WIDTH'(ROW_DWORDS - 1)};
 
   assign closes_a = segment_a.last_position <= window_end;
   assign end_a = closes_a ? segment_a.last_position : window_end;
@@ -127,7 +153,7 @@ module um_segment_walker
     end
   end
 
-  assign flit_done = window_done && beat_head.last;
+  assign flit_done = window_done && last_beat;
   assign beat_pop  = go && window_done;
   assign plan_pop  = go && flit_done;
 
@@ -147,68 +173,93 @@ module um_segment_walker
   end
 
   // Walk state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_index <= '0;
-      segment_index <= '0;
-      position <= POSITION_WIDTH'(WINDOW_OFFSET);
-      flit_started <= 1'b0;
-      flit_discard <= 1'b0;
-    end else if (go) begin
+  // The walk state and the output register below say where each piece lands, so an upset in
+  // them would corrupt a delivered message. Both sit in vote registers.
+  always_comb begin
+    walk_next = walk;
+    if (go) begin
       if (!flit_started) begin
-        flit_discard <= plan.malformed || plan.no_message;
+        walk_next.flit_discard = plan.malformed || plan.no_message;
       end
       if (flit_done) begin
-        beat_index <= '0;
-        segment_index <= '0;
-        position <= POSITION_WIDTH'(WINDOW_OFFSET);
-        flit_started <= 1'b0;
+        walk_next.beat_index = '0;
+        walk_next.segment_index = '0;
+        walk_next.position = POSITION_WIDTH'(WINDOW_OFFSET);
+        walk_next.flit_started = 1'b0;
       end else begin
-        flit_started <= 1'b1;
+        walk_next.flit_started = 1'b1;
         if (window_done) begin
-          beat_index <= beat_index + BEAT_INDEX_WIDTH'(1);
+          walk_next.beat_index = beat_index + BEAT_INDEX_WIDTH'(1);
         end
         if (!discard_now) begin
-          segment_index <= segment_index + SEGMENT_INDEX_WIDTH'(closes_a) +
+          walk_next.segment_index = segment_index + SEGMENT_INDEX_WIDTH'(closes_a) +
               SEGMENT_INDEX_WIDTH'(take_b && closes_b);
         end
-        position <= next_position;
+        walk_next.position = next_position;
       end
     end
   end
 
+  um_vote_reg #(
+      .WIDTH($bits(walk_t)),
+      .RESET_VALUE(WALK_RESET)
+  ) u_walk (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (walk_next),
+      .q   (walk)
+  );
+
+  assign beat_index    = walk.beat_index;
+  assign segment_index = walk.segment_index;
+  assign position      = walk.position;
+  assign flit_started  = walk.flit_started;
+  assign flit_discard  = walk.flit_discard;
+
   always_ff @(posedge clk) begin
     if (beat_pop) begin
-      carried_bytes <= beat_head.data[BEAT_WIDTH-1-:CARRY_BITS];
+      carried_bytes <= beat_head[BEAT_WIDTH-1-:CARRY_BITS];
     end
   end
 
   // Output register
   assign load_output = go && (piece_a.valid || piece_b.valid || report_error);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-      out_piece_a <= '0;
-      out_piece_b <= '0;
-      out_malformed <= 1'b0;
-      out_no_message <= 1'b0;
-    end else if (load_output) begin
-      out_valid <= 1'b1;
-      out_piece_a <= piece_a;
-      out_piece_b <= piece_b;
-      out_malformed <= report_error && plan.malformed;
-      out_no_message <= report_error && !plan.malformed;
+  always_comb begin
+    output_next = output_q;
+    if (load_output) begin
+      output_next.valid = 1'b1;
+      output_next.piece_a = piece_a;
+      output_next.piece_b = piece_b;
+      output_next.malformed = report_error && plan.malformed;
+      output_next.no_message = report_error && !plan.malformed;
     end else if (accept_all) begin
-      out_valid <= 1'b0;
+      output_next.valid = 1'b0;
     end else if (accept_a_only) begin
-      out_piece_a.valid <= 1'b0;
+      output_next.piece_a.valid = 1'b0;
     end
   end
 
+  um_vote_reg #(
+      .WIDTH($bits(output_t))
+  ) u_output (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (output_next),
+      .q   (output_q)
+  );
+
+  assign out_valid      = output_q.valid;
+  assign out_piece_a    = output_q.piece_a;
+  assign out_piece_b    = output_q.piece_b;
+  assign out_malformed  = output_q.malformed;
+  assign out_no_message = output_q.no_message;
+
   always_ff @(posedge clk) begin
     if (load_output) begin
-      out_window <= {beat_head.data[BEAT_WIDTH-CARRY_BITS-1:0], carried_bytes};
+      out_window <= {beat_head[BEAT_WIDTH-CARRY_BITS-1:0], carried_bytes};
     end
   end
 
