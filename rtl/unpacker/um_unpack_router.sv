@@ -1,10 +1,10 @@
 // Message router of the unpacker.
-// Each class keeps its open message (length, first row), the row being filled and one word
-// (two rows) of staging. Pieces from the walker are rotated onto the fill position of their
-// class, and a word goes to the write queue when its upper row is full or when a message ends
-// in it, with a mask for the rows that are new. Length and credit are checked per piece, and
-// an aborted message, or every open message after a fatal error, rolls its class back to the
-// message's first row, so its rows are simply reused.
+// Each class keeps its open message's first row, the row being filled and one word (two rows)
+// of staging. Pieces from the walker are rotated onto the fill position of their class, and a
+// word goes to the write queue when its upper row is full or when a message ends in it, with a
+// mask for the rows that are new. Length and credit are checked per piece, and an aborted
+// message, or every open message after a fatal error, rolls its class back to the message's
+// first row, so its rows are simply reused.
 module um_unpack_router
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -81,8 +81,6 @@ module um_unpack_router
   // Class state registers
   position_t    [NUM_CLASSES-1:0]                      position_next;
   position_t    [NUM_CLASSES-1:0]                      position_q;
-  length_t      [NUM_CLASSES-1:0]                      length_q;
-  dirty_t       [NUM_CLASSES-1:0]                      dirty_q;
 
   row_t                                                window;
   class_state_t                                        state_a;
@@ -228,6 +226,30 @@ module um_unpack_router
     return result;
   endfunction
 
+  function automatic length_t message_length(logic [ROW_POINTER_WIDTH-1:0] row,
+                                             logic [ROW_POINTER_WIDTH-1:0] start_row,
+                                             logic [SLOT_WIDTH-1:0] fill);
+    logic [LENGTH_WIDTH-SLOT_WIDTH-1:0] rows;
+    rows = (LENGTH_WIDTH - SLOT_WIDTH)'(row - start_row);
+    return {rows, fill};
+  endfunction
+
+  // Rows of the current word written since its last push: the current row once it holds a
+  // dword, and in an upper row also the lower row if the message began below it
+  function automatic dirty_t dirty_rows(logic [ROW_POINTER_WIDTH-1:0] row,
+                                        logic [ROW_POINTER_WIDTH-1:0] start_row,
+                                        logic [SLOT_WIDTH-1:0] fill);
+    dirty_t dirty;
+    dirty = '0;
+    if (row[0]) begin
+      dirty[1] = fill != '0;
+      dirty[0] = row != start_row;
+    end else begin
+      dirty[0] = fill != '0;
+    end
+    return dirty;
+  endfunction
+
   assign window = in_window;
   assign state_a = state[in_piece_a.msg_class];
   assign state_b = state[in_piece_b.msg_class];
@@ -321,19 +343,6 @@ module um_unpack_router
     end
   end
 
-  // Message length and dirty rows
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      length_q <= '0;
-      dirty_q  <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        length_q[c] <= next_state[c].length;
-        dirty_q[c]  <= next_state[c].dirty;
-      end
-    end
-  end
-
   // Row position
   // The open flag and the row counters decide where a class's rows start and end, and so the
   // credit returned for them. They sit in vote registers so that an upset cannot move them for
@@ -359,14 +368,22 @@ module um_unpack_router
     );
   end
 
+  // Message length and dirty rows
+  // A message fills its rows from the first dword of start_row on, so both follow from the
+  // voted position. We derive them rather than keep a copy that an upset could change.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       state[c].open = position_q[c].open;
-      state[c].length = length_q[c];
+      state[c].length = '0;
       state[c].start_row = position_q[c].start_row;
       state[c].row = position_q[c].row;
       state[c].fill = position_q[c].fill;
-      state[c].dirty = dirty_q[c];
+      state[c].dirty = '0;
+      if (position_q[c].open) begin
+        state[c].length =
+            message_length(position_q[c].row, position_q[c].start_row, position_q[c].fill);
+        state[c].dirty = dirty_rows(position_q[c].row, position_q[c].start_row, position_q[c].fill);
+      end
     end
   end
 
