@@ -8,9 +8,10 @@ that covers it now. Rows 16 to 19 were found later, by the top-level tests and b
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
 into registers on copies of the design, rows 28 and 29 by the layouts, row 30 by the link
 manager's unit tests against a far end that leaves check on two lock blocks, row 31 by the
-same reading of the credit counters, and rows 32 to 36 by the synthesis report, the known
-issues and a synthesis run of the registers unit. They are kept here in the same form. A row whose test is listed as a known issue in
-:doc:`known_issues` is not yet shown to hold on the design.
+same reading of the credit counters, rows 32 to 36 by the synthesis report, the known
+issues and a synthesis run of the registers unit, and row 37 by a reading of the rest of the
+unpacker's registers. They are kept here in the same form. A row whose test is listed as a
+known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +309,25 @@ issues and a synthesis run of the registers unit. They are kept here in the same
        into flops and marks them keep.
      - A small design with two vote registers of 4 and 2 bits, read and synthesized the same way
        by hand, keeps 18 flops with that step and 6 without. ``make synth`` has not been run on it
+   * - 37
+     - A single upset in the unpacker outside its credit counters. An output FIFO head one off
+       misorders its class's rows until ``rst_n``, and a count one off drops a row or sends a
+       stale one. A beat or plan FIFO pointer, a parser stage flag or a beat's last mark pairs
+       every later flit with the wrong directory. The walker's counters or output register cut a
+       flit's messages in the wrong places, a false stop or session end drops messages with no
+       fatal cause, and a dirty-row mark writes a stale row into a delivered message. A length
+       upset raises a false ``BAD_LENGTH``.
+     - high
+     - These registers are held in vote registers (FIFO pointers and counts, parser flags and
+       open class, walk state, walker output, the read in flight, session, stop and fatal
+       flags). The length and dirty marks are derived from the voted row position, and the walker
+       counts the 8 beats of a flit instead of keeping a last mark with each beat. The control
+       fields inside plan and write queue entries keep one copy (:doc:`known_issues`).
+     - ``test_state_upset`` (13 cases, each failing on a copy with plain registers),
+       ``test_unpacker``, ``test_credit_upset``. The derived length and dirty marks were compared
+       with the old registers in every cycle of ``test_unpacker`` on a copy. The last mark and
+       length cases were read from the RTL and not injected. No synthesis or layout has been run
+       on it
 
 Independent message-port clocks
 -------------------------------

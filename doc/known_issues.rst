@@ -13,7 +13,7 @@ Upsets
 A reading of the RTL for tape-out forced single registers on copies of the design. The faults it
 showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window and
 the receive state are fixed (:doc:`design_review`, rows 20 to 27), and so are the credit
-counters (row 30). These remain.
+counters (row 31) and the rest of the unpacker's control state (row 37). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -64,12 +64,18 @@ counters (row 30). These remain.
      - The counters themselves are held in vote registers, but the received link control is
        carried in the receive checker's registers, which have one copy. The transmit side was
        not examined for the same fault.
-   * - An upset of an output FIFO's head or count in the unpacker (``egress_head``,
-       ``egress_count``) misorders or drops the rows of that class until ``rst_n``. An upset of a
-       message's length or dirty-row marks in the router corrupts that message or raises a false
-       ``BAD_LENGTH``.
-     - These registers have one copy. They do not move the credit count, which is freed when a
-       row is read from the RAM.
+   * - In the unpacker, the fields that travel with the data have one copy: the captured and
+       classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
+       kinds and data end) and the write queue entries (class, word address, row mask, row
+       metadata and commit pointer). An upset of a plan entry cuts that flit's segments in the
+       wrong places or files one under another class, so its messages can be corrupted or a false
+       fatal error raised. An upset of a queue entry writes a word to the wrong place or moves a
+       message end. One of its commit pointer moves the class's committed end, so rows that were
+       never written are delivered and the read pointer can pass the received rows, which leaves
+       that class's rows and credit wrong until ``rst_n``.
+     - These fields are stored with the data they describe (about 810 bits in all) and belong
+       with the check bits planned for the data stages, together with the RAM, the staging rows
+       and the output FIFO rows. The effects were read from the RTL, and no test injects them.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock.
      - This follows the specification and has not been changed for upsets.
@@ -153,9 +159,17 @@ Figures and physical design
        term.
      - The gate comes from a flop and costs one gate on each of these input paths. No timing run
        has been made since.
+   * - The unpacker's latest vote registers (about 200 flops more, while the 40 flops of length
+       and dirty marks and the beat FIFO's 4 last marks were removed) have not been through
+       ``make synth`` or ``make pnr``. The unit passed global route with +0.005 ns before any of
+       its registers were voted, and each vote adds an AND-OR level after its flops. The write
+       queue count, the beat FIFO count and the walker's counters feed the router's stall and the
+       walker's step in the same cycle, and the output FIFO heads select ``m_axisN_tdata``.
+     - The throughput tests pass with the same cycle timing, but no timing run has been made
+       since.
    * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
        beat 7 first would remove. The unpacker's egress store (4,160 bits), staging (1,920 bits),
-       write queue (1,617 bits) and beat FIFO (1,028 bits), the sequencer's output buffer
+       write queue (1,617 bits) and beat FIFO (1,024 bits), the sequencer's output buffer
        (2,088 bits) and the retry buffer's ring and write buffer (1,536 and 1,024 bits) are the
        other arrays over 1,000 bits not named in the plan.
      - Each needs a change of timing and its proofs or tests, which did not fit in this version.

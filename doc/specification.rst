@@ -836,8 +836,23 @@ granted rows not yet received, the transmitter's available rows and the last cou
 the unpacker's open flag, first row, row and fill position of the message being received, the
 receive buffer's committed end and read pointer, and the packer's row consume. The vote adds
 one AND-OR level after each of these flops. Two upsets of one register within a cycle are not
-covered. The message length, the dirty-row marks and the output FIFOs have one copy, and an
-upset there can corrupt a message or raise a false ``BAD_LENGTH`` but leaves the credits right.
+covered.
+
+The rest of the unpacker's control state is voted in the same way, because an upset there would
+corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with
+the wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the
+write queue and the four output FIFOs, the parser's stage flags and the class left open, the
+walker's beat, segment and position counters and its output register, the read in flight from
+the receive buffer, and the unpacker's pending session end, stop flag and fatal causes. Of its
+control registers only the read arbiter's last grant keeps one copy, since an upset there just
+changes which class is read next.
+
+Two values are not stored at all. A message fills its rows from the first dword of its first
+row, so its length in dwords is 8 times the rows between its first row and the current row, plus
+the fill position (first row 10, row 12 and fill 3 give 19 dwords). The dirty-row marks, which
+say which rows of the current word must still be written, follow from the same voted fields. The
+walker also finds the last beat of a payload flit by counting to 8 rather than by a mark kept
+with each beat.
 
 The configuration registers are kept in three copies with a majority vote that every copy takes
 back in each cycle without a write, so a single upset is outvoted at once and gone after one
@@ -847,8 +862,10 @@ leaves a wrong count or a wrong cause bit until software clears it.
 
 The data itself is protected only while it is on the lanes. The retry and hold buffer RAMs, the
 receive message buffer and the flops that carry a flit after its CRC check keep no check bits, so
-an upset there can reach a message port. These cases, and the control registers whose upset still
-needs ``rst_n`` or a restart, are listed in the known issues.
+an upset there can reach a message port. In the unpacker this includes the decoded directory in
+the parser and its plan FIFO, and the write queue, whose entries carry each word's class,
+address, row mask and commit pointer along with its data. These cases, and the control
+registers whose upset still needs ``rst_n`` or a restart, are listed in the known issues.
 
 Latencies
 ---------

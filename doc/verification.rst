@@ -238,6 +238,10 @@ test_credit_upset.py          one copy of each credit counter and row pointer of
                               grants and available rows match the model's count
 test_packer_upset.py          one copy of each class's row consume flipped under traffic: every
                               class consumes exactly one row per beat sent
+test_state_upset.py           one copy of each other vote register of the unpacker (FIFO
+                              pointers, parser and walker state, the read in flight, session and
+                              fatal flags) flipped under traffic, in a cycle where it is in use:
+                              streams whole, no fatal error, and grants as the model counts them
 ============================  ===================================================================
 
 Long measurement
