@@ -120,6 +120,7 @@ module um_segment_walker
   // Window bounds and the two segments in reach
   assign segment_a = plan.segments[segment_index];
   assign segment_b = plan.segments[segment_index+SEGMENT_INDEX_WIDTH'(1)];
+
   // Payload flits are always 8 beats, so the voted beat index marks the last one. A last flag
   // kept with each beat in the FIFO would pair every later flit with the wrong plan after an upset.
   assign last_beat = beat_index == BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
