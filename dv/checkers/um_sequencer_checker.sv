@@ -15,6 +15,7 @@ module um_sequencer_checker
     input logic write_valid,
     input logic write_first,
     input logic write_last,
+    input logic write_crc_valid,
     input logic replay_pending,
     input logic replay_start,
     input logic replay_beat_valid,
@@ -160,6 +161,15 @@ module um_sequencer_checker
   write_not_full :
   assert property (@(posedge clk) disable iff (!checking) write_first |-> !full);
 
+  // The stored CRC follows every last beat after a fixed time
+  crc_after_last_beat :
+  assert property (@(posedge clk) disable iff (!checking) write_valid && write_last |-> ##3 write_crc_valid);
+
+  crc_only_after_last_beat :
+  assert property (@(posedge clk) disable iff (!checking) write_crc_valid |-> $past(
+      write_valid && write_last, 3
+  ));
+
   // Replay offers
   replay_start_pending :
   assert property (@(posedge clk) disable iff (!checking) replay_start |-> replay_pending);
@@ -219,6 +229,7 @@ bind um_sequencer um_sequencer_checker u_sequencer_checker (
     .write_valid(retry.write_valid),
     .write_first(retry.write_first),
     .write_last(retry.write_last),
+    .write_crc_valid(retry.write_crc_valid),
     .replay_pending(retry.replay_pending),
     .replay_start(retry.replay_start),
     .replay_beat_valid(retry.replay_beat_valid),

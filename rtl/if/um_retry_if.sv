@@ -12,6 +12,10 @@ interface um_retry_if;
   logic                  write_first;
   logic                  write_last;
 
+  // CRC of that flit, three cycles after its last beat
+  logic                  write_crc_valid;
+  logic [          63:0] write_crc;
+
   // Replay offered at the next flit boundary
   logic                  replay_pending;
   logic [ SEQ_WIDTH-1:0] replay_seq;
@@ -28,6 +32,8 @@ interface um_retry_if;
       output write_data,
       output write_first,
       output write_last,
+      output write_crc_valid,
+      output write_crc,
       input replay_pending,
       input replay_seq,
       output replay_start,
@@ -43,6 +49,8 @@ interface um_retry_if;
       input write_data,
       input write_first,
       input write_last,
+      input write_crc_valid,
+      input write_crc,
       output replay_pending,
       output replay_seq,
       input replay_start,

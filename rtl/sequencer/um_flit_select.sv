@@ -35,7 +35,11 @@ module um_flit_select
     output logic                        beat_last,
     output flit_type_e                  beat_type,
     output logic                        beat_new,
+    output logic                        beat_replay,
     output logic       [BEAT_WIDTH-1:0] beat_data,
+
+    // CRC of a packer flit is ready, to be stored in its retry slot
+    output logic crc_store,
 
     // Drop the flit that was chosen but has not started
     output logic discard,
@@ -57,6 +61,7 @@ module um_flit_select
   localparam int unsigned LINK_CTRL_LOW = LINK_CTRL_BYTE * 8;
   localparam int unsigned LINK_CTRL_WIDTH = LINK_CTRL_BYTES * 8;
   localparam int unsigned TAIL_LOW = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam int unsigned FEC_LOW = (FEC_BYTE % BEAT_BYTES) * 8;
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
   localparam logic [OWED_WIDTH-1:0] FLIT_BEATS = OWED_WIDTH'(BEATS_PER_FLIT);
 
@@ -66,15 +71,18 @@ module um_flit_select
     SOURCE_REPLAY = 2'd2
   } source_e;
 
-  // Framing fields that every source leaves zero, cleared here as well
-  function automatic logic [BEAT_WIDTH-1:0] clear_framing(input logic [BEAT_WIDTH-1:0] data,
-                                                          input logic first, input logic last);
+  // Framing fields that every source leaves zero, cleared here as well. A replay keeps the
+  // CRC that its first transmission stored in the slot.
+  function automatic logic [BEAT_WIDTH-1:0] clear_framing(
+      input logic [BEAT_WIDTH-1:0] data, input logic first, input logic last, input logic keep_crc);
     logic [BEAT_WIDTH-1:0] cleared;
     cleared = data;
     if (first) begin
       cleared[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] = '0;
     end
-    if (last) begin
+    if (last && keep_crc) begin
+      cleared[BEAT_WIDTH-1:FEC_LOW] = '0;
+    end else if (last) begin
       cleared[BEAT_WIDTH-1:TAIL_LOW] = '0;
     end
     return cleared;
@@ -149,7 +157,9 @@ module um_flit_select
   assign entry_valid = fetch_active & source_valid;
   assign entry_first = fetch_count == '0;
   assign entry_last = fetch_count == LAST_BEAT;
-  assign entry_data = clear_framing(source_data, entry_first, entry_last);
+  assign entry_data = clear_framing(
+      source_data, entry_first, entry_last, fetch_source == SOURCE_REPLAY
+  );
   assign entry_drop = fetch_drop | discard | flush;
   assign retry.replay_beat_ready = rst_n & fetch_active & (fetch_source == SOURCE_REPLAY);
 
@@ -199,7 +209,7 @@ module um_flit_select
   assign packer_index = packer_active ? packer_count : '0;
 
   always_comb begin
-    packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LAST_BEAT);
+    packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LAST_BEAT, 1'b0);
     if (packer_index == '0) begin
       packer_beat[SEQ_WIDTH-1:0] = retry.next_seq;
     end
@@ -322,6 +332,7 @@ module um_flit_select
       beat_last    <= 1'b0;
       beat_type    <= FLIT_CONTROL;
       beat_new     <= 1'b0;
+      beat_replay  <= 1'b0;
     end else begin
       stage_valid  <= entry_valid;
       stage_drop   <= entry_drop;
@@ -330,6 +341,7 @@ module um_flit_select
       beat_last    <= entry_last;
       beat_type    <= fetch_type;
       beat_new     <= fetch_new;
+      beat_replay  <= fetch_source == SOURCE_REPLAY;
     end
   end
 
@@ -340,5 +352,8 @@ module um_flit_select
   end
 
   assign beat_valid = stage_valid & ~stage_drop & ~(discard & stage_newest) & ~flush;
+
+  // Every packer flit is in the retry buffer whole, dropped or not, so its CRC is stored too
+  assign crc_store  = stage_valid & beat_last & beat_new;
 
 endmodule

@@ -17,6 +17,7 @@ module um_lc_merge
     input logic                        in_last,
     input flit_type_e                  in_type,
     input logic                        in_new,
+    input logic                        in_replay,
     input logic       [BEAT_WIDTH-1:0] in_data,
     input logic       [          63:0] in_crc,
     input logic                        discard,
@@ -70,7 +71,8 @@ module um_lc_merge
   logic       [    CRC_WIDTH-1:0] correction_next;
   logic       [    CRC_WIDTH-1:0] correction;
 
-  // Buffer write, with the CRC placed into beat 7
+  // Buffer write, with the CRC placed into beat 7. A replay sends the CRC stored with its
+  // first transmission instead, so an upset of the slot fails the CRC at the far end.
   always_comb begin
     incoming = '{
         data: in_data,
@@ -79,7 +81,7 @@ module um_lc_merge
         flit_type: in_type,
         is_new: in_new
     };
-    if (in_last) begin
+    if (in_last && !in_replay) begin
       incoming.data[CRC_LOW+:CRC_WIDTH] = in_crc;
     end
   end

@@ -3,7 +3,8 @@
 // flit or, outside FLITS mode, a control flit, fetch it one beat per cycle through the
 // CRC pipeline into a small output buffer, and merge the link control into beat 0 as
 // the distributor takes it. New payload flits are written to the retry buffer on the
-// way in. A retrain flushes the output buffer and the flit being fetched.
+// way in, with their CRC three cycles after the last beat, and a replay goes out under
+// that stored CRC. A retrain flushes the output buffer and the flit being fetched.
 module um_sequencer
   import um_pkg::*;
 (
@@ -27,7 +28,9 @@ module um_sequencer
   logic                        beat_last;
   flit_type_e                  beat_type;
   logic                        beat_new;
+  logic                        beat_replay;
   logic       [BEAT_WIDTH-1:0] beat_data;
+  logic                        crc_store;
   logic                        discard;
   logic       [          63:0] crc;
   logic                        beat_taken;
@@ -56,7 +59,9 @@ module um_sequencer
       .beat_last,
       .beat_type,
       .beat_new,
+      .beat_replay,
       .beat_data,
+      .crc_store,
       .discard,
       .fetching
   );
@@ -77,8 +82,9 @@ module um_sequencer
       .in_first(beat_first),
       .in_last (beat_last),
       .in_type (beat_type),
-      .in_new  (beat_new),
-      .in_data (beat_data),
+      .in_new   (beat_new),
+      .in_replay(beat_replay),
+      .in_data  (beat_data),
       .in_crc  (crc),
       .discard,
       .retrain (link.retrain),
@@ -93,6 +99,21 @@ module um_sequencer
       .flush,
       .empty   (buffer_empty)
   );
+
+  // Stored CRC, registered to keep the CRC tree off the retry buffer's inputs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry.write_crc_valid <= 1'b0;
+    end else begin
+      retry.write_crc_valid <= crc_store;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (crc_store) begin
+      retry.write_crc <= crc;
+    end
+  end
 
   // No configuration field applies to the sequencer. Beat 7 is found by counting and
   // a replayed flit carries its number in its header, so the last flags and the

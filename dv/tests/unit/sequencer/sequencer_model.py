@@ -44,6 +44,19 @@ def crc64_xz(data: bytes) -> int:
     return crc ^ CRC64_MASK
 
 
+# The sequencer hands each new flit's CRC to the retry buffer three cycles after its last beat
+CRC_DELAY = 3
+
+
+def with_stored_crc(beats: list[int]) -> tuple[list[int], int]:
+    """A written flit as its retry slot keeps it: the CRC over bytes 0-241, link control zero,
+    in bytes 242-249."""
+    flit = bytearray(join_beats(beats))
+    crc = crc64_xz(bytes(flit[:CRC_BYTE]))
+    flit[CRC_BYTE:FEC_BYTE] = crc.to_bytes(8, "little")
+    return split_beats(bytes(flit)), crc
+
+
 def split_beats(flit: bytes) -> list[int]:
     return [int.from_bytes(flit[b * BEAT_BYTES : (b + 1) * BEAT_BYTES], "little") for b in range(FLIT_BEATS)]
 

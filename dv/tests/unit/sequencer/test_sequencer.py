@@ -12,6 +12,7 @@ from cocotb_run import run
 from sequencer_model import (
     BLOCK_PERIOD,
     CRC_BYTE,
+    CRC_DELAY,
     FEC_BYTE,
     FLIT_BEATS,
     FLIT_CONTROL,
@@ -35,6 +36,7 @@ from sequencer_model import (
     packer_flit,
     split_beats,
     with_seq,
+    with_stored_crc,
 )
 
 WATCHDOG_US = 2000
@@ -89,6 +91,7 @@ class Env:
         self.out_entry = None
         self.lc = (1, 0, 0)
         self.previous_take = None
+        self.crc_due = deque()
 
     # Inputs of one cycle
     def drive(self):
@@ -159,10 +162,18 @@ class Env:
         beat_first = int(dut.beat_first.value)
         lc_taken = int(dut.lc_taken.value)
         events = int(dut.events.value)
+        crc_valid = int(dut.write_crc_valid.value)
         if self.reset_low:
-            assert not (flit_ready or write_valid or replay_start or beat_valid or lc_taken
+            assert not (flit_ready or write_valid or replay_start or beat_valid or lc_taken or crc_valid
                         or int(dut.replay_beat_ready.value)), f"transfer offered in reset, cycle {self.cycle}"
             return
+
+        # stored CRC of each new flit, a fixed time after its last beat
+        due = bool(self.crc_due) and self.crc_due[0][0] == self.cycle
+        assert crc_valid == int(due), f"stored CRC valid {crc_valid} at cycle {self.cycle}"
+        if due:
+            assert int(dut.write_crc.value) == self.crc_due.popleft()[1], f"stored CRC at cycle {self.cycle}"
+
         if replay.full():
             self.stats["full_cycles"] += 1
 
@@ -214,7 +225,9 @@ class Env:
             self.writing[1].append(expected)
             self.packer_beat += 1
             if self.packer_beat == FLIT_BEATS:
-                replay.store[self.writing[0]] = self.writing[1]
+                stored, crc = with_stored_crc(self.writing[1])
+                replay.store[self.writing[0]] = stored
+                self.crc_due.append((self.cycle + CRC_DELAY, crc))
                 replay.advance = True
                 self.packer_current = None
                 self.packer_gap = self.rng.randrange(self.gap_max + 1)

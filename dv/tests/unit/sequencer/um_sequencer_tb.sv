@@ -14,6 +14,8 @@ module um_sequencer_tb
     output logic [                      BEAT_WIDTH-1:0] write_data,
     output logic                                        write_first,
     output logic                                        write_last,
+    output logic                                        write_crc_valid,
+    output logic [                                63:0] write_crc,
     input  logic                                        replay_pending,
     input  logic [                       SEQ_WIDTH-1:0] replay_seq,
     output logic                                        replay_start,
@@ -60,6 +62,8 @@ module um_sequencer_tb
   assign write_data = retry.write_data;
   assign write_first = retry.write_first;
   assign write_last = retry.write_last;
+  assign write_crc_valid = retry.write_crc_valid;
+  assign write_crc = retry.write_crc;
   assign replay_start = retry.replay_start;
   assign replay_beat_ready = retry.replay_beat_ready;
 

@@ -92,7 +92,8 @@ module um_tx_path_tb
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
   assign unused_outputs = ^{flit_in.ready, retry.write_valid, retry.write_data, retry.write_first,
-                            retry.write_last, retry.replay_start, retry.replay_beat_ready,
+                            retry.write_last, retry.write_crc_valid, retry.write_crc,
+                            retry.replay_start, retry.replay_beat_ready,
                             tx_lc.taken, events};
   /* verilator lint_on UNUSEDSIGNAL */
 
