@@ -130,6 +130,7 @@ module um_link
   um_events_t aligner_events;
   um_events_t checker_events;
   fatal_cause_t checker_fatal;
+  fatal_cause_t replay_fatal;
   um_events_t replay_events;
   um_events_t unpacker_events;
   um_events_t manager_events;
@@ -297,7 +298,8 @@ module um_link
       .link,
       .config_regs,
       .events(replay_events),
-      .outstanding(retry_outstanding)
+      .outstanding(retry_outstanding),
+      .fatal(replay_fatal)
   );
 
   um_hold_buffer u_hold_buffer (
@@ -322,8 +324,8 @@ module um_link
       .events(unpacker_events)
   );
 
-  // Fatal causes of the unpacker and the receive checker
-  assign alarm.fatal = unpacker_alarm.fatal | checker_fatal;
+  // Fatal causes of the unpacker, the receive checker and the replay controller
+  assign alarm.fatal = unpacker_alarm.fatal | checker_fatal | replay_fatal;
 
   // Escalation comes from the replay controller alone
   assign unpacker_alarm.escalate = 1'b0;

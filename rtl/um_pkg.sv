@@ -184,6 +184,8 @@ package um_pkg;
 
   // Fatal error causes
   typedef struct packed {
+    logic transmit_state;
+    logic replay_stuck;
     logic receive_state;
     logic credit_overflow;
     logic row_beyond_credit;

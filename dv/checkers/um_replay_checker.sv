@@ -21,6 +21,7 @@ module um_replay_checker
     input logic write_valid,
     input logic write_first,
     input logic write_last,
+    input logic write_crc_valid,
     input logic full,
     input logic replay_pending,
     input logic replay_start,
@@ -63,6 +64,10 @@ module um_replay_checker
     input logic [                2:0] ring_reserved,
     input logic [                1:0] write_count,
     input logic                       write_push,
+    input logic                       tail_push,
+    input logic                       tail_valid,
+    input logic                       tail_crc_in,
+    input logic                       tail_write,
     input logic                       read_hazard,
     input logic                       read_go,
 
@@ -222,14 +227,28 @@ module um_replay_checker
   abandoned_count_bounded :
   assert property (@(posedge clk) !checking || abandoned_bounded);
 
+  // Only the streamed flit's own last word, waiting for its CRC, may land under the stream, and
+  // only before the stream has read it
   ram_write_not_under_stream :
   assert property (@(posedge clk)
-      !checking || !ram_write || !(stream_reading && ram_slot == SLOT_BITS'(stream_seq)));
+      !checking || !ram_write || !(stream_reading && ram_slot == SLOT_BITS'(stream_seq))
+      || (ram_word == WORD_BITS'(SLOT_WORDS - 1) && (filling[ram_slot] || abandoned[ram_slot] != '0)
+          && stream_issued <= WORD_COUNT_BITS'(ram_word)));
 
   ram_write_not_into_window :
   assert property (@(posedge clk)
       !checking || !ram_write || !ram_slot_in_window
       || (ram_slot == SLOT_BITS'(next - 1'b1) && filling[ram_slot]));
+
+  // Stored CRC: one per flit, before the next flit's last beat, and in the last word's write
+  crc_for_waiting_word :
+  assert property (@(posedge clk) !checking || !write_crc_valid || (tail_valid && !tail_crc_in));
+
+  last_word_written_with_crc :
+  assert property (@(posedge clk) !checking || !tail_write || tail_crc_in || write_crc_valid);
+
+  last_word_not_lost :
+  assert property (@(posedge clk) !checking || !(tail_push && tail_valid && !tail_write));
 
   ram_read_after_queued_write :
   assert property (@(posedge clk) !checking || !read_go || !read_hazard);
@@ -329,6 +348,7 @@ bind um_replay um_replay_checker #(
     .write_valid(retry.write_valid),
     .write_first(retry.write_first),
     .write_last(retry.write_last),
+    .write_crc_valid(retry.write_crc_valid),
     .full(retry.full),
     .replay_pending(retry.replay_pending),
     .replay_start(retry.replay_start),
@@ -362,6 +382,10 @@ bind um_replay um_replay_checker #(
     .ring_reserved(u_buffer.ring_reserved),
     .write_count(u_buffer.write_count),
     .write_push(u_buffer.write_push),
+    .tail_push(u_buffer.tail_push),
+    .tail_valid(u_buffer.tail_valid),
+    .tail_crc_in(u_buffer.tail_crc_in),
+    .tail_write(u_buffer.tail_write),
     .read_hazard(u_buffer.read_hazard),
     .read_go(u_buffer.read_go),
     .queued(queued),

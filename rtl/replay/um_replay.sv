@@ -2,7 +2,8 @@
 // New payload flits are stored by sequence number in a single-port RAM until they are
 // acknowledged. Received ACKs and NAKs, the replay timer and the link manager's commands drive
 // the window, the go-back replay and the selective queue, and the offered replay is prefetched
-// so that the sequencer can stream it at a flit boundary without a bubble.
+// so that the sequencer can stream it at a flit boundary without a bubble. Each slot keeps the
+// CRC of the flit's first transmission, which the sequencer sends again on a replay.
 module um_replay
   import um_pkg::*;
 #(
@@ -18,7 +19,8 @@ module um_replay
     um_link_status_if.consumer link,
     input um_config_t config_regs,
     output um_events_t events,
-    output logic [6:0] outstanding
+    output logic [6:0] outstanding,
+    output fatal_cause_t fatal
 );
 
   // The window is compared in half ranges and the slot comes from the low sequence bits
@@ -43,6 +45,8 @@ module um_replay
   logic                   window_broken;
   logic                   window_broken_q;
   logic                   window_event;
+  logic                   window_fault;
+  logic                   replay_stuck;
 
   // Queue wiring
   logic                   queue_first_valid;
@@ -120,7 +124,8 @@ module um_replay
       .event_escalation,
       .event_ignored,
       .event_protocol_error,
-      .event_discarded
+      .event_discarded,
+      .replay_stuck
   );
 
   um_replay_queue #(
@@ -162,6 +167,8 @@ module um_replay
       .write_first(retry.write_first),
       .write_data(retry.write_data),
       .next_seq,
+      .write_crc_valid(retry.write_crc_valid),
+      .write_crc(retry.write_crc),
       .replay_pending,
       .replay_seq,
       .replay_start(retry.replay_start),
@@ -188,8 +195,8 @@ module um_replay
     retry.replay_seq[SEQ_BITS-1:0] = replay_seq;
   end
 
-  // N - A above the depth comes only from an upset of A or N. New flits wait while it lasts,
-  // and it is reported once as a protocol error.
+  // N - A above the depth needs upsets of two copies of A or N. New flits wait while it lasts,
+  // it is counted once as a protocol error, and it is fatal because only a session end repairs it.
   assign window_broken = window_count > SEQ_BITS'(RETRY_FLITS);
   assign retry.full = (window_count >= SEQ_BITS'(RETRY_FLITS)) | slot_busy;
 
@@ -201,6 +208,20 @@ module um_replay
       window_broken_q <= window_broken;
       window_event    <= window_broken & ~window_broken_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.session_end) begin
+      window_fault <= 1'b0;
+    end else if (window_broken) begin
+      window_fault <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    fatal = '0;
+    fatal.replay_stuck = replay_stuck;
+    fatal.transmit_state = window_fault;
   end
 
   assign retry.replay_pending = replay_pending;

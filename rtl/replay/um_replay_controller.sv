@@ -3,11 +3,15 @@
 // Received link control, the timer, the sequencer's starts and the link manager's commands are
 // all applied in the cycle they arrive. The offer is registered from the state at the start of
 // the cycle and is withdrawn for one cycle whenever that cycle's events could have made it wrong,
-// so the sequencer never starts a flit that was freed before the offer was shown.
+// so the sequencer never starts a flit that was freed before the offer was shown. A and N are
+// triplicated, and a flit that escalates to retrain again and again without A moving ends the
+// link with a fatal error.
 module um_replay_controller
   import um_pkg::*;
 #(
-    parameter int unsigned SEQ_BITS = SEQ_WIDTH
+    parameter int unsigned SEQ_BITS = SEQ_WIDTH,
+    // Escalations in a row with no flit freed between them before the link is failed
+    parameter int unsigned RETRAIN_LIMIT = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,11 +64,16 @@ module um_replay_controller
     output logic       event_escalation,
     output logic       event_ignored,
     output logic       event_protocol_error,
-    output logic [6:0] event_discarded
+    output logic [6:0] event_discarded,
+
+    // Fatal, kept until the session ends
+    output logic replay_stuck
 );
 
   localparam logic [SEQ_BITS-1:0] HALF_RANGE = SEQ_BITS'(1) << (SEQ_BITS - 1);
   localparam logic [3:0] COUNT_MAX = '1;
+  localparam int unsigned STALL_BITS = $clog2(RETRAIN_LIMIT + 1);
+  localparam logic [STALL_BITS-1:0] STALL_LIMIT = STALL_BITS'(RETRAIN_LIMIT);
 
   // Window and go-back
   logic [SEQ_BITS-1:0] oldest;
@@ -272,6 +281,32 @@ module um_replay_controller
         | (ack_frees & ((offer_d_seq - oldest) <= distance));
   end
 
+  // Escalations since A last moved. A session end starts over.
+  logic                  progress;
+  logic [STALL_BITS-1:0] stalled_retrains;
+  logic [STALL_BITS-1:0] stalled_next;
+
+  assign progress = oldest_next != oldest;
+
+  always_comb begin
+    stalled_next = progress ? '0 : stalled_retrains;
+    if (escalation_now && stalled_next != STALL_LIMIT) begin
+      stalled_next = stalled_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || session_end) begin
+      stalled_retrains <= '0;
+      replay_stuck     <= 1'b0;
+    end else begin
+      stalled_retrains <= stalled_next;
+      if (stalled_next == STALL_LIMIT) begin
+        replay_stuck <= 1'b1;
+      end
+    end
+  end
+
   // Queue and mark updates
   assign queue_set = nak_queues;
   assign queue_clear = start_selective;
@@ -280,11 +315,33 @@ module um_replay_controller
   assign mark_clear_all = retrain | session_end;
   assign slot_reuse = write_first;
 
+  // A and N in three copies each, so that a single upset is voted out in the next cycle. They
+  // load every cycle from a value computed from the vote, which also scrubs the copies.
+  um_vote_reg #(
+      .WIDTH(SEQ_BITS),
+      .RESET_VALUE('0)
+  ) u_oldest (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (oldest_next),
+      .q   (oldest)
+  );
+
+  um_vote_reg #(
+      .WIDTH(SEQ_BITS),
+      .RESET_VALUE('0)
+  ) u_next (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (next_next),
+      .q   (next)
+  );
+
   // State
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      oldest          <= '0;
-      next            <= '0;
       goback_active   <= 1'b0;
       goback_next     <= '0;
       goback_from     <= '0;
@@ -296,8 +353,6 @@ module um_replay_controller
       offer_seq       <= '0;
       offer_goback    <= 1'b0;
     end else begin
-      oldest        <= oldest_next;
-      next          <= next_next;
       goback_active <= goback_active_next;
       goback_next   <= goback_next_next;
       goback_from   <= goback_from_next;

@@ -3,7 +3,9 @@
 // read into a small ring ahead of the stream, and while a replay is offered its first words are
 // prefetched into the same ring, so a started replay has beat 0 in the next cycle. Writes win the
 // port unless the stream would otherwise run dry, and a read never passes a queued write of the
-// same word.
+// same word. The last word of a flit waits apart from the write buffer until the sequencer's CRC
+// of the flit arrives and is placed into its CRC field, and it is written before the next flit's
+// last word.
 module um_retry_buffer
   import um_pkg::*;
 #(
@@ -19,6 +21,10 @@ module um_retry_buffer
     input logic                  write_first,
     input logic [BEAT_WIDTH-1:0] write_data,
     input logic [  SEQ_BITS-1:0] next_seq,
+
+    // CRC of the flit written last, before the next flit's last beat
+    input logic        write_crc_valid,
+    input logic [63:0] write_crc,
 
     // Offer and stream
     input  logic                  replay_pending,
@@ -42,6 +48,9 @@ module um_retry_buffer
   localparam int unsigned ADDRESS_BITS = (RAM_WORDS > 1) ? $clog2(RAM_WORDS) : 1;
   localparam int unsigned BEAT_BITS = $clog2(FLIT_BEATS);
   localparam int unsigned WORD_WIDTH = 2 * BEAT_WIDTH;
+  localparam int unsigned CRC_WIDTH = 64;
+  localparam int unsigned CRC_LOW = BEAT_WIDTH + (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam int unsigned AGE_BITS = 3;
 
   // Ring of words read ahead of the stream, and words prefetched for an offer
   localparam int unsigned RING_WORDS = 3;
@@ -115,6 +124,19 @@ module um_retry_buffer
   logic                       write_pop;
   logic                       write_must_go;
 
+  // Last word, waiting for its CRC
+  logic                       tail_push;
+  logic                       tail_valid;
+  logic                       tail_crc_in;
+  logic [       AGE_BITS-1:0] tail_age;
+  logic [   ADDRESS_BITS-1:0] tail_address;
+  logic [     WORD_WIDTH-1:0] tail_data;
+  logic [     WORD_WIDTH-1:0] tail_patched;
+  logic                       tail_ready;
+  logic                       tail_must_go;
+  logic                       tail_first;
+  logic                       tail_write;
+
   // Stream
   logic                       stream_active;
   logic [       SEQ_BITS-1:0] stream_seq;
@@ -170,7 +192,8 @@ module um_retry_buffer
 
   // Write staging
   assign write_index  = write_first ? '0 : write_beat;
-  assign write_push   = write_valid & write_index[0];
+  assign write_push   = write_valid & write_index[0] & (write_index != LAST_BEAT);
+  assign tail_push    = write_valid & (write_index == LAST_BEAT);
   assign push_address = word_address(write_seq, word_of_beat(write_index));
 
   always_ff @(posedge clk) begin
@@ -191,9 +214,10 @@ module um_retry_buffer
     end
   end
 
-  // Write buffer, entry 0 is the oldest
-  assign write_must_go = write_count == 2'(WRITE_DEPTH);
-  assign write_pop = write_go;
+  // Write buffer, entry 0 is the oldest. A full buffer, or a waiting last word that the next one
+  // replaces, must be written in this cycle.
+  assign write_must_go = (write_count == 2'(WRITE_DEPTH)) | tail_must_go;
+  assign write_pop = write_go & ~tail_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,6 +242,54 @@ module um_retry_buffer
       end
     end
   end
+
+  // Last word. It becomes ready with its CRC, and also after a few cycles without one, so that a
+  // lost CRC costs only that flit's replays and never blocks the port. It goes ahead of the write
+  // buffer unless the buffer is full.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid  <= 1'b0;
+      tail_crc_in <= 1'b0;
+      tail_age    <= '0;
+    end else begin
+      if (tail_push) begin
+        tail_valid  <= 1'b1;
+        tail_crc_in <= 1'b0;
+        tail_age    <= '0;
+      end else begin
+        if (tail_write) begin
+          tail_valid <= 1'b0;
+        end
+        if (write_crc_valid) begin
+          tail_crc_in <= 1'b1;
+        end
+        if (tail_age != '1) begin
+          tail_age <= tail_age + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_push) begin
+      tail_data    <= {write_data, even_beat};
+      tail_address <= push_address;
+    end else if (write_crc_valid) begin
+      tail_data[CRC_LOW+:CRC_WIDTH] <= write_crc;
+    end
+  end
+
+  always_comb begin
+    tail_patched = tail_data;
+    if (write_crc_valid) begin
+      tail_patched[CRC_LOW+:CRC_WIDTH] = write_crc;
+    end
+  end
+
+  assign tail_ready = tail_valid & (tail_crc_in | write_crc_valid | (tail_age == '1));
+  assign tail_must_go = tail_valid & tail_push;
+  assign tail_first = tail_must_go | (tail_ready & (write_count != 2'(WRITE_DEPTH)));
+  assign tail_write = write_go & tail_first;
 
   // Stream and prefetch bookkeeping
   assign beat_take = replay_beat_valid & replay_beat_ready;
@@ -264,7 +336,7 @@ module um_retry_buffer
     end else begin
       read_address = word_address(replay_seq, view_prefetch_issued);
     end
-    read_hazard = 1'b0;
+    read_hazard = tail_valid & (tail_address == read_address);
     for (int entry = 0; entry < WRITE_DEPTH; entry++) begin
       if (2'(entry) < write_count && write_buffer_address[entry] == read_address) begin
         read_hazard = 1'b1;
@@ -274,16 +346,23 @@ module um_retry_buffer
 
   assign read_room = view_reserved < RING_FULL;
   assign read_go = read_room & ~read_hazard & ((stream_urgent & ~write_must_go)
-      | ((stream_wants | prefetch_wants) & (write_count == '0)));
-  assign write_go = (write_count != '0) & ~read_go;
+      | ((stream_wants | prefetch_wants) & (write_count == '0) & ~tail_ready & ~tail_must_go));
+  assign write_go = ((write_count != '0) | tail_first) & ~read_go;
   assign stream_read = read_go & stream_wants;
   assign prefetch_read = read_go & ~stream_wants;
 
   // RAM port
   assign ram_enable = read_go | write_go;
   assign ram_write_enable = write_go;
-  assign ram_address = write_go ? write_buffer_address[0] : read_address;
-  assign ram_write_data = write_buffer_data[0];
+  always_comb begin
+    if (tail_write) begin
+      ram_address = tail_address;
+      ram_write_data = tail_patched;
+    end else begin
+      ram_address = write_go ? write_buffer_address[0] : read_address;
+      ram_write_data = write_buffer_data[0];
+    end
+  end
 
   um_ram_1p #(
       .WORDS(RAM_WORDS),

@@ -18,6 +18,10 @@ ACK = 1
 NAK = 2
 GOBACK = 3
 
+# Stored CRC field: bytes 242-249 of the flit, bits 144-207 of the last beat
+CRC_LOW = 144
+CRC_MASK = ((1 << 64) - 1) << CRC_LOW
+
 LINK_UP_STATE = 4
 
 
@@ -229,3 +233,11 @@ class TxModel:
         self.now += 1
         assert self.outstanding() <= self.depth
         return ev
+
+
+def stored_beats(beats):
+    """A flit as the slot keeps it: um_replay_tb sends the inverted low 64 bits of the last beat
+    as its CRC, and the slot holds that in the CRC field of the last beat."""
+    last = beats[-1]
+    crc = ~last & ((1 << 64) - 1)
+    return list(beats[:-1]) + [(last & ~CRC_MASK) | (crc << CRC_LOW)]

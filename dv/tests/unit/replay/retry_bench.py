@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from cocotb_run import build_root, run
+from replay_model import stored_beats  # noqa: F401
 
 ACK, NAK, GOBACK = 1, 2, 3
 LINK_UP = 4
@@ -22,6 +23,7 @@ RTL = [
     "if/um_alarm_if.sv",
     "if/um_link_status_if.sv",
     "lib/um_ram_1p.sv",
+    "lib/um_vote_reg.sv",
     "replay/um_retry_buffer.sv",
     "replay/um_replay_queue.sv",
     "replay/um_replay_controller.sv",

@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from cocotb_run import build_root, run
-from replay_model import ACK, GOBACK, LINK_UP_STATE, NAK, TxModel
+from replay_model import ACK, GOBACK, LINK_UP_STATE, NAK, TxModel, stored_beats
 
 WATCHDOG_US = 4000
 TRACE = bool(os.environ.get("UM_REPLAY_TRACE"))
@@ -200,7 +200,7 @@ class Env:
             dut.write_data.value = self.write_beats[index]
             self.write_index += 1
             if write_last:
-                self.written[self.write_seq] = self.write_beats
+                self.written[self.write_seq] = stored_beats(self.write_beats)
                 self.write_beats = None
                 self.stats["writes"] += 1
         else:
@@ -891,6 +891,7 @@ RTL = [
     "if/um_alarm_if.sv",
     "if/um_link_status_if.sv",
     "lib/um_ram_1p.sv",
+    "lib/um_vote_reg.sv",
     "replay/um_retry_buffer.sv",
     "replay/um_replay_queue.sv",
     "replay/um_replay_controller.sv",
@@ -959,8 +960,10 @@ def test_replay(testcase):
 
 @pytest.mark.parametrize("testcase", SMALL_TESTS)
 def test_replay_small(testcase):
-    # the sizes of the formal proof: 4-bit numbers, 4 slots, 2 beats per flit
-    run_case("replay_small", testcase, {"SEQ_BITS": 4, "RETRY_FLITS": 4, "FLIT_BEATS": 2})
+    # the sizes of the formal proof: 4-bit numbers, 4 slots, 2 beats per flit. The last word is
+    # then also the first one a replay reads, so the CRC comes one cycle after the last beat.
+    run_case("replay_small", testcase,
+             {"SEQ_BITS": 4, "RETRY_FLITS": 4, "FLIT_BEATS": 2, "CRC_DELAY": 1})
 
 
 if __name__ == "__main__":

@@ -5,7 +5,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
@@ -25,12 +24,21 @@ from sequencer_model import (  # noqa: E402
 
 LC_NAK = 2
 BEAT_BITS = 256
-WATCHDOG_US = 500
+WORD_BITS = 2 * BEAT_BITS
+CRC_BIT = 144
+WATCHDOG_US = 1000
+# A NAK of a flit replayed less than a round trip ago is ignored
+NAK_SPACING = 200
+
+
+def crc_good(flit):
+    return crc64_xz(flit[:CRC_BYTE]) == int.from_bytes(flit[CRC_BYTE:FEC_BYTE], "little")
 
 
 class Bench:
     def __init__(self, dut):
         self.dut = dut
+        self.rng = random.Random(11)
         self.cycle = 0
         self.sent = []
         self.beats = []
@@ -47,6 +55,9 @@ class Bench:
         dut.lc_valid.value = 0
         dut.lc_kind.value = 0
         dut.lc_seq.value = 0
+        dut.tx_kind.value = 1
+        dut.tx_seq.value = 0
+        dut.grant_counter.value = 0
         dut.beat_ready.value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk, 10, unit="ns").start()
@@ -70,6 +81,10 @@ class Bench:
             self.lc = None
         else:
             dut.lc_valid.value = 0
+        # outgoing link control changes under the flits, so a replay never repeats it
+        dut.tx_kind.value = self.rng.randrange(1, 4)
+        dut.tx_seq.value = self.rng.randrange(1024)
+        dut.grant_counter.value = self.rng.getrandbits(20)
         dut.beat_ready.value = 1
         await ReadOnly()
         if self.offer is not None and int(dut.flit_valid.value) and int(dut.flit_ready.value):
@@ -92,6 +107,20 @@ class Bench:
     def payloads(self, seq):
         return [flit for flit in self.sent if header_fields(flit)[:2] == (seq, FLIT_PAYLOAD)]
 
+    async def replay(self, seq):
+        """NAK seq and return its replayed flit."""
+        before = len(self.payloads(seq))
+        self.lc = (LC_NAK, seq)
+        await self.run(NAK_SPACING)
+        flits = self.payloads(seq)
+        assert len(flits) == before + 1, f"flit {seq} was not replayed"
+        return flits[-1]
+
+    async def flip(self, address, bit):
+        await Timer(1, unit="ns")
+        ram = self.dut.u_replay.u_buffer.u_ram
+        ram.memory[address].value = int(ram.memory[address].value) ^ (1 << bit)
+
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def corrupted_slot_not_delivered(dut):
@@ -102,22 +131,36 @@ async def corrupted_slot_not_delivered(dut):
     await bench.run(60)
     first = bench.payloads(0)
     assert len(first) == 1, "flit 0 was not sent"
-    assert crc64_xz(first[0][:CRC_BYTE]) == int.from_bytes(first[0][CRC_BYTE:FEC_BYTE], "little")
+    assert crc_good(first[0])
+
+    # An untouched slot replays under a good CRC, with new link control
+    replay = await bench.replay(0)
+    assert replay[2:6] != first[0][2:6], "the replay repeated the link control"
+    assert replay[6:CRC_BYTE] == first[0][6:CRC_BYTE] and crc_good(replay)
 
     # Bit 40 of beat 1 flips in the RAM, where beat 1 is the upper half of the first word
-    await Timer(1, unit="ns")
-    ram = dut.u_replay.u_buffer.u_ram
-    word = int(ram.memory[0].value)
-    ram.memory[0].value = word ^ (1 << (BEAT_BITS + 40))
+    await bench.flip(0, BEAT_BITS + 40)
+    replay = await bench.replay(0)
+    assert replay[6:CRC_BYTE] != first[0][6:CRC_BYTE], "the upset did not reach the replay"
+    assert not crc_good(replay), "the corrupted replay carries a good CRC, so the far end would deliver it"
+
+    # The same bit flips back, and the stored CRC is upset instead (beat 7, word 3)
+    await bench.flip(0, BEAT_BITS + 40)
+    await bench.flip(3, BEAT_BITS + CRC_BIT + 9)
+    replay = await bench.replay(0)
+    assert replay[6:CRC_BYTE] == first[0][6:CRC_BYTE]
+    assert not crc_good(replay), "an upset of the stored CRC was replayed under a good CRC"
+
+    # A header bit of the slot (the sequence number) is not rebuilt on a replay either
+    await bench.flip(3, BEAT_BITS + CRC_BIT + 9)
+    replay = await bench.replay(0)
+    assert crc_good(replay)
+    await bench.flip(0, 3)
     bench.lc = (LC_NAK, 0)
-    await bench.run(100)
-    replays = bench.payloads(0)[1:]
-    assert replays, "flit 0 was not replayed"
-    flit = replays[0]
-    crc_good = crc64_xz(flit[:CRC_BYTE]) == int.from_bytes(flit[CRC_BYTE:FEC_BYTE], "little")
-    corrupted = flit[6:CRC_BYTE] != first[0][6:CRC_BYTE]
-    assert corrupted, "the upset did not reach the replay"
-    assert not crc_good, "the corrupted replay carries a good CRC, so the far end would deliver it"
+    await bench.run(NAK_SPACING)
+    flits = bench.payloads(8)
+    assert len(flits) == 1, "the replay with the upset sequence number was not sent"
+    assert not crc_good(flits[0]), "a replay with an upset sequence number carries a good CRC"
 
 
 RTL = [
@@ -136,6 +179,7 @@ RTL = [
     "sequencer/um_lc_merge.sv",
     "sequencer/um_sequencer.sv",
     "lib/um_ram_1p.sv",
+    "lib/um_vote_reg.sv",
     "replay/um_retry_buffer.sv",
     "replay/um_replay_queue.sv",
     "replay/um_replay_controller.sv",
@@ -145,8 +189,6 @@ RTL = [
 TESTBENCH = ["dv/tests/unit/replay/um_tx_retry_tb.sv"]
 
 
-@pytest.mark.xfail(reason="the retry RAM keeps no check bits, so a replay is sent with a CRC over "
-                   "the upset data", strict=False)
 def test_retry_integrity():
     run(name="tx_retry_integrity", toplevel="um_tx_retry_tb", rtl=RTL, sources=TESTBENCH,
         testcase="corrupted_slot_not_delivered")

@@ -4,7 +4,7 @@ import cocotb
 import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from retry_bench import ACK, BEATS, DEPTH, NAK, SPACE, RetryBench, run_full_size
+from retry_bench import ACK, BEATS, DEPTH, NAK, SPACE, RetryBench, run_full_size, stored_beats
 
 SLOT_WORDS = BEATS // 2
 WATCHDOG_US = 4000
@@ -95,7 +95,7 @@ class Bench(RetryBench):
             dut.write_data.value = self.write_beats[index]
             self.write_index += 1
             if index == BEATS - 1:
-                self.written[self.write_seq] = self.write_beats
+                self.written[self.write_seq] = stored_beats(self.write_beats)
                 self.write_beats = None
                 self.next = (self.next + 1) % SPACE
                 self.last_write_cycle = self.cycle

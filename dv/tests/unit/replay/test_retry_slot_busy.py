@@ -4,7 +4,7 @@ import cocotb
 import pytest
 from cocotb.triggers import FallingEdge
 
-from retry_bench import ACK, BEATS, DEPTH, GOBACK, NAK, SPACE, RetryBench, run_full_size
+from retry_bench import ACK, BEATS, DEPTH, GOBACK, NAK, SPACE, RetryBench, run_full_size, stored_beats
 
 WATCHDOG_US = 2000
 
@@ -100,7 +100,7 @@ class Sequencer(RetryBench):
             dut.write_data.value = self.write_beats[index]
             self.write_index += 1
             if index == BEATS - 1:
-                self.written[self.write_seq] = self.write_beats
+                self.written[self.write_seq] = stored_beats(self.write_beats)
                 self.write_beats = None
         else:
             dut.write_valid.value = 0

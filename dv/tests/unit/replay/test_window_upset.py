@@ -1,4 +1,4 @@
-"""An upset of A or N that leaves N - A above the retry depth."""
+"""Upsets of A and N: one copy is voted out, two copies leave N - A above the retry depth."""
 
 import cocotb
 from cocotb.clock import Clock
@@ -81,6 +81,18 @@ class Bench:
     def controller(self):
         return self.dut.u_dut.u_controller
 
+    def fatal(self):
+        dut = self.dut
+        assert not int(dut.fatal_other.value), "fatal cause outside the replay controller's bits"
+        assert not int(dut.fatal_replay_stuck.value), "replay stuck raised by a window upset"
+        return int(dut.fatal_transmit_state.value)
+
+
+def upset(vote, value, copies):
+    """Force copies of a triplicated register for one cycle, as an upset of each would."""
+    for copy in copies:
+        vote.copy_q[copy].value = value
+
 
 async def hold_broken(bench, cycles):
     """Full must stay high while N - A is above the depth."""
@@ -96,13 +108,14 @@ async def next_upset(dut):
     await bench.write_flits(3)
     assert bench.window() == 3
 
-    # N moves 100 on, as if three of its bits flipped
-    upset = (int(bench.controller().next.value) + 100) % SPACE
-    bench.controller().next.value = upset
+    # N moves 100 on in two of its three copies, as if three of their bits flipped
+    value = (int(bench.controller().next.value) + 100) % SPACE
+    upset(bench.controller().u_next, value, (0, 2))
     await bench.tick()
     assert bench.window() == 103
     await hold_broken(bench, 200)
     assert bench.protocol_errors == 1, f"{bench.protocol_errors} protocol errors reported"
+    assert bench.fatal(), "broken window without TRANSMIT_STATE"
 
     # Only a session end repairs N, and the window is usable again after it
     dut.session_end.value = 1
@@ -111,6 +124,7 @@ async def next_upset(dut):
     for _ in range(3):
         await bench.tick()
     assert bench.window() == 0 and not int(dut.full.value), "session end did not clear the window"
+    assert not bench.fatal(), "session end did not clear TRANSMIT_STATE"
     await bench.write_flits(2)
     assert bench.window() == 2
     assert bench.protocol_errors == 1
@@ -123,13 +137,14 @@ async def oldest_upset(dut):
     await bench.write_flits(4)
     next_seq = int(bench.controller().next.value)
 
-    # A falls 128 behind, so N - A reads 132
-    upset = (int(bench.controller().oldest.value) - 128) % SPACE
-    bench.controller().oldest.value = upset
+    # A falls 128 behind in two copies, so N - A reads 132
+    value = (int(bench.controller().oldest.value) - 128) % SPACE
+    upset(bench.controller().u_oldest, value, (0, 1))
     await bench.tick()
     assert bench.window() == 132
     await hold_broken(bench, 100)
     assert bench.protocol_errors == 1, f"{bench.protocol_errors} protocol errors reported"
+    assert bench.fatal(), "broken window without TRANSMIT_STATE"
 
     # The far end's next ACK of everything it has received repairs A
     await bench.ack(next_seq - 1)
@@ -139,6 +154,45 @@ async def oldest_upset(dut):
     await bench.write_flits(2)
     assert bench.window() == 2
     assert bench.protocol_errors == 1
+    assert bench.fatal(), "TRANSMIT_STATE must hold until the session ends"
+
+
+async def single_upset(dut, name, offset):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_flits(3)
+    vote = getattr(bench.controller(), f"u_{name}")
+    before = int(vote.q.value)
+
+    # Each copy in turn takes a wrong value for one cycle, and the vote never shows it
+    for copy in range(3):
+        upset(vote, (before + offset) % SPACE, (copy,))
+        await bench.tick()
+        assert int(vote.q.value) == before, f"{name} copy {copy} upset reached the vote"
+        await bench.tick()
+        copies = [int(vote.copy_q[index].value) for index in range(3)]
+        assert copies == [before] * 3, f"{name} copy {copy} not scrubbed: {copies}"
+    assert bench.window() == 3 and not int(dut.full.value)
+    assert bench.protocol_errors == 0 and not bench.fatal()
+
+    # The window carries on as before
+    await bench.write_flits(2)
+    assert bench.window() == 5
+    await bench.ack(int(bench.controller().next.value) - 1)
+    for _ in range(3):
+        await bench.tick()
+    assert bench.window() == 0
+    assert bench.protocol_errors == 0 and not bench.fatal()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def next_single_upset(dut):
+    await single_upset(dut, "next", 100)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def oldest_single_upset(dut):
+    await single_upset(dut, "oldest", SPACE - 128)
 
 
 RTL = [
@@ -148,6 +202,7 @@ RTL = [
     "if/um_alarm_if.sv",
     "if/um_link_status_if.sv",
     "lib/um_ram_1p.sv",
+    "lib/um_vote_reg.sv",
     "replay/um_retry_buffer.sv",
     "replay/um_replay_queue.sv",
     "replay/um_replay_controller.sv",
@@ -161,6 +216,7 @@ def test_window_upset():
     from cocotb_tools.runner import get_results
 
     results = run(name="replay_window_upset", toplevel="um_replay_tb", rtl=RTL, sources=TESTBENCH,
-                  testcase=["next_upset", "oldest_upset"])
+                  testcase=["next_upset", "oldest_upset", "next_single_upset",
+                            "oldest_single_upset"])
     _, failures = get_results(results)
     assert failures == 0, f"{failures} window upset cases failed"

@@ -4,7 +4,8 @@ module um_replay_tb
 #(
     parameter int unsigned SEQ_BITS = SEQ_WIDTH,
     parameter int unsigned RETRY_FLITS = RETRY_DEPTH,
-    parameter int unsigned FLIT_BEATS = BEATS_PER_FLIT
+    parameter int unsigned FLIT_BEATS = BEATS_PER_FLIT,
+    parameter int unsigned CRC_DELAY = 3
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -44,7 +45,10 @@ module um_replay_tb
     output logic                  event_ignored,
     output logic                  event_protocol_error,
     output logic [           6:0] event_discarded,
-    output logic                  event_other
+    output logic                  event_other,
+    output logic                  fatal_replay_stuck,
+    output logic                  fatal_transmit_state,
+    output logic                  fatal_other
 );
 
   um_retry_if retry ();
@@ -54,12 +58,29 @@ module um_replay_tb
   um_config_t config_regs;
   um_events_t events;
   um_events_t other_events;
+  fatal_cause_t fatal;
+  fatal_cause_t other_fatal;
+  logic [CRC_DELAY-1:0] crc_due;
+  logic [CRC_DELAY-1:0][63:0] crc_delayed;
 
-  assign retry.write_valid = write_valid;
-  assign retry.write_first = write_first;
-  assign retry.write_last = write_last;
-  assign retry.write_data = write_data;
+  assign retry.write_valid  = write_valid;
+  assign retry.write_first  = write_first;
+  assign retry.write_last   = write_last;
+  assign retry.write_data   = write_data;
   assign retry.replay_start = replay_start;
+
+  // The sequencer's CRC stands in as the inverted low bits of the last beat
+  always_ff @(posedge clk) begin
+    crc_due[0] <= rst_n & write_valid & write_last;
+    crc_delayed[0] <= ~write_data[63:0];
+    for (int stage = 1; stage < CRC_DELAY; stage++) begin
+      crc_due[stage] <= rst_n & crc_due[stage-1];
+      crc_delayed[stage] <= crc_delayed[stage-1];
+    end
+  end
+
+  assign retry.write_crc_valid = crc_due[CRC_DELAY-1];
+  assign retry.write_crc = crc_delayed[CRC_DELAY-1];
   assign retry.replay_beat_ready = replay_beat_ready;
   assign next_seq = retry.next_seq;
   assign full = retry.full;
@@ -121,6 +142,16 @@ module um_replay_tb
   assign event_discarded = events.retry_discarded;
   assign event_other = |other_events;
 
+  always_comb begin
+    other_fatal = fatal;
+    other_fatal.replay_stuck = 1'b0;
+    other_fatal.transmit_state = 1'b0;
+  end
+
+  assign fatal_replay_stuck = fatal.replay_stuck;
+  assign fatal_transmit_state = fatal.transmit_state;
+  assign fatal_other = |other_fatal;
+
   um_replay #(
       .SEQ_BITS(SEQ_BITS),
       .RETRY_FLITS(RETRY_FLITS),
@@ -134,7 +165,8 @@ module um_replay_tb
       .link,
       .config_regs,
       .events,
-      .outstanding
+      .outstanding,
+      .fatal
   );
 
 endmodule

@@ -11,13 +11,17 @@ module um_tx_retry_tb
     input  logic                  lc_valid,
     input  logic [           1:0] lc_kind,
     input  logic [ SEQ_WIDTH-1:0] lc_seq,
+    input  logic [           1:0] tx_kind,
+    input  logic [ SEQ_WIDTH-1:0] tx_seq,
+    input  logic [          19:0] grant_counter,
     output logic                  beat_valid,
     input  logic                  beat_ready,
     output logic [BEAT_WIDTH-1:0] beat_data,
     output logic                  beat_first,
     output logic                  beat_last,
     output logic                  escalate,
-    output logic                  protocol_error
+    output logic                  protocol_error,
+    output logic [           7:0] fatal
 );
 
   um_flit_if flit_in ();
@@ -32,15 +36,16 @@ module um_tx_retry_tb
   um_events_t sequencer_events;
   um_events_t replay_events;
   logic [6:0] outstanding;
+  fatal_cause_t replay_fatal;
 
   assign flit_in.valid = flit_valid;
   assign flit_in.data = flit_data;
   assign flit_in.last = flit_last;
   assign flit_ready = flit_in.ready;
 
-  assign tx_lc.kind = LC_ACK;
-  assign tx_lc.seq = '1;
-  assign credit.grant_counter = '0;
+  assign tx_lc.kind = lc_kind_e'(tx_kind);
+  assign tx_lc.seq = tx_seq;
+  assign credit.grant_counter = grant_counter;
   assign credit.rows_available = '0;
   assign credit.row_consume = '0;
 
@@ -53,6 +58,7 @@ module um_tx_retry_tb
   assign alarm.fatal = '0;
   assign escalate = alarm.escalate;
   assign protocol_error = replay_events.protocol_error;
+  assign fatal = 8'(replay_fatal);
 
   always_comb begin
     rx_lc.valid = lc_valid;
@@ -104,7 +110,8 @@ module um_tx_retry_tb
       .link,
       .config_regs,
       .events(replay_events),
-      .outstanding
+      .outstanding,
+      .fatal (replay_fatal)
   );
 
   // Only the handshake, the escalation and the protocol error are watched
