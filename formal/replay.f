@@ -4,6 +4,7 @@ um_rx_lc_if.sv
 um_alarm_if.sv
 um_link_status_if.sv
 um_ram_1p.sv
+um_vote_reg.sv
 um_retry_buffer.sv
 um_replay_queue.sv
 um_replay_controller.sv

@@ -1,4 +1,5 @@
-# Retry buffer and replay controller at 4-bit numbers, 4 slots and 2 beats per flit
+# Retry buffer and replay controller at 4-bit numbers, 4 slots and 2 beats per flit. The data
+# proofs compare bit 0 of each beat and bit 144, the first bit of the stored CRC.
 [tasks]
 control
 data
@@ -31,9 +32,9 @@ cover: smtbmc yices
 [script]
 control: read_slang -D UM_FORMAL -F replay.f -F checker.f --top um_replay_formal -G CHECK_DATA=0 -G CHECK_PROGRESS=0
 control: prep -top um_replay_formal
-data: read_slang -D UM_FORMAL -F buffer.f --top um_retry_buffer_formal -G DATA_MASK=256'h1
+data: read_slang -D UM_FORMAL -F buffer.f --top um_retry_buffer_formal -G DATA_MASK=256'h1000000000000000000000000000000000001
 data: prep -top um_retry_buffer_formal
-data_unit: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_PROGRESS=0 -G DATA_MASK=256'h1
+data_unit: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_PROGRESS=0 -G DATA_MASK=256'h1000000000000000000000000000000000001
 data_unit: prep -top um_replay_formal
 progress: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_DATA=0
 progress: prep -top um_replay_formal
@@ -50,6 +51,7 @@ buffer.f
 ../rtl/if/um_alarm_if.sv
 ../rtl/if/um_link_status_if.sv
 ../rtl/lib/um_ram_1p.sv
+../rtl/lib/um_vote_reg.sv
 ../rtl/replay/um_retry_buffer.sv
 ../rtl/replay/um_replay_queue.sv
 ../rtl/replay/um_replay_controller.sv

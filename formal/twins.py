@@ -16,7 +16,7 @@ UNITS = {
         "toplevel": "um_replay_tb",
         "test_module": "test_replay",
         "test_dir": UNIT_TESTS / "replay",
-        "parameters": dict(SMALL, RETRY_FLITS=4),
+        "parameters": dict(SMALL, RETRY_FLITS=4, CRC_DELAY=1),
         "rtl": [
             "um_pkg.sv",
             "if/um_retry_if.sv",
@@ -24,6 +24,7 @@ UNITS = {
             "if/um_alarm_if.sv",
             "if/um_link_status_if.sv",
             "lib/um_ram_1p.sv",
+            "lib/um_vote_reg.sv",
             "replay/um_retry_buffer.sv",
             "replay/um_replay_queue.sv",
             "replay/um_replay_controller.sv",

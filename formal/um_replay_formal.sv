@@ -9,39 +9,44 @@ module um_replay_formal
     parameter bit CHECK_CONTROL = 1'b1,
     parameter bit CHECK_DATA = 1'b1,
     parameter bit CHECK_PROGRESS = 1'b1,
-    parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1
+    parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1,
+    // The CRC must come before the next flit's last beat, so within a cycle at 2 beats per flit.
+    // The sequencer sends it three cycles after the last beat.
+    parameter int unsigned CRC_DELAY = 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         write_valid,
-    input  logic                         write_first,
-    input  logic                         write_last,
-    input  logic        [BEAT_WIDTH-1:0] write_data,
-    input  logic                         replay_start,
-    input  logic                         replay_beat_ready,
-    input  logic                         lc_valid,
-    input  lc_kind_e                     lc_kind,
-    input  logic        [  SEQ_BITS-1:0] lc_seq,
-    input  link_state_e                  link_state,
-    input  link_width_e                  tx_width,
-    input  logic                         link_up,
-    input  logic        [  SEQ_BITS-1:0] far_expected_seq,
-    input  logic                         retrain,
-    input  logic                         session_end,
-    input  logic        [          15:0] replay_timeout,
-    input  logic        [           9:0] round_trip,
-    input  logic        [           3:0] escalation_limit,
-    input  logic        [  SEQ_BITS-1:0] track_choice,
-    output logic        [ SEQ_WIDTH-1:0] next_seq,
-    output logic                         full,
-    output logic                         replay_pending,
-    output logic        [ SEQ_WIDTH-1:0] replay_seq,
-    output logic                         replay_beat_valid,
-    output logic        [BEAT_WIDTH-1:0] replay_beat_data,
-    output logic                         replay_beat_last,
-    output logic                         escalate,
-    output logic        [           6:0] outstanding,
-    output um_events_t                   events
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          write_valid,
+    input  logic                          write_first,
+    input  logic                          write_last,
+    input  logic         [BEAT_WIDTH-1:0] write_data,
+    input  logic         [          63:0] write_crc,
+    input  logic                          replay_start,
+    input  logic                          replay_beat_ready,
+    input  logic                          lc_valid,
+    input  lc_kind_e                      lc_kind,
+    input  logic         [  SEQ_BITS-1:0] lc_seq,
+    input  link_state_e                   link_state,
+    input  link_width_e                   tx_width,
+    input  logic                          link_up,
+    input  logic         [  SEQ_BITS-1:0] far_expected_seq,
+    input  logic                          retrain,
+    input  logic                          session_end,
+    input  logic         [          15:0] replay_timeout,
+    input  logic         [           9:0] round_trip,
+    input  logic         [           3:0] escalation_limit,
+    input  logic         [  SEQ_BITS-1:0] track_choice,
+    output logic         [ SEQ_WIDTH-1:0] next_seq,
+    output logic                          full,
+    output logic                          replay_pending,
+    output logic         [ SEQ_WIDTH-1:0] replay_seq,
+    output logic                          replay_beat_valid,
+    output logic         [BEAT_WIDTH-1:0] replay_beat_data,
+    output logic                          replay_beat_last,
+    output logic                          escalate,
+    output logic         [           6:0] outstanding,
+    output um_events_t                    events,
+    output fatal_cause_t                  fatal
 );
 
   um_retry_if retry ();
@@ -53,8 +58,22 @@ module um_replay_formal
   // Sequencer
   assign retry.write_valid = write_valid;
   assign retry.write_first = write_first;
-  assign retry.write_last = write_last;
-  assign retry.write_data = write_data;
+  assign retry.write_last  = write_last;
+  assign retry.write_data  = write_data;
+  assign retry.write_crc   = write_crc;
+
+  // CRC of every written flit, CRC_DELAY cycles after its last beat
+  logic [CRC_DELAY-1:0] crc_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_due <= '0;
+    end else begin
+      crc_due <= CRC_DELAY'({crc_due, write_valid & write_last});
+    end
+  end
+
+  assign retry.write_crc_valid = crc_due[CRC_DELAY-1];
   assign retry.replay_start = replay_start;
   assign retry.replay_beat_ready = replay_beat_ready;
   assign next_seq = retry.next_seq;
@@ -111,7 +130,8 @@ module um_replay_formal
       .link,
       .config_regs,
       .events,
-      .outstanding
+      .outstanding,
+      .fatal
   );
 
   um_replay_props #(
@@ -129,6 +149,8 @@ module um_replay_formal
       .write_first,
       .write_last,
       .write_data,
+      .write_crc_valid(retry.write_crc_valid),
+      .write_crc,
       .next_seq(SEQ_BITS'(next_seq)),
       .full,
       .replay_pending,

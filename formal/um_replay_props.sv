@@ -24,6 +24,8 @@ module um_replay_props
     input logic                  write_first,
     input logic                  write_last,
     input logic [BEAT_WIDTH-1:0] write_data,
+    input logic                  write_crc_valid,
+    input logic [          63:0] write_crc,
     input logic [  SEQ_BITS-1:0] next_seq,
     input logic                  full,
     input logic                  replay_pending,
@@ -52,6 +54,7 @@ module um_replay_props
 );
 
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+  localparam int unsigned CRC_LOW = (CRC_BYTE % BEAT_BYTES) * 8;
 
   // Window as seen at the ports
   logic [SEQ_BITS-1:0] window;
@@ -162,13 +165,39 @@ module um_replay_props
     end
   end
 
-  // Data ghost: the beats of the last complete write of one sequence number
+  // Data ghost: the beats of the last complete write of one sequence number, with the CRC that
+  // follows its last beat in the CRC field of that beat
   logic [  SEQ_BITS-1:0] track_seq;
   logic                  track_writing;
   logic                  track_complete;
-  logic [BEAT_WIDTH-1:0] track_data     [FLIT_BEATS];
+  logic [BEAT_WIDTH-1:0] track_data      [FLIT_BEATS];
   logic                  track_streamed;
-  logic [BEAT_WIDTH-1:0] stream_expect  [FLIT_BEATS];
+  logic [BEAT_WIDTH-1:0] stream_expect   [FLIT_BEATS];
+  logic                  track_crc_due;
+  logic                  track_crc_lands;
+  logic                  stream_crc_due;
+
+  // The CRC belongs to the flit written last, and a stream started before it lands takes it too
+  assign track_crc_lands = write_crc_valid && track_crc_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_crc_due  <= 1'b0;
+      stream_crc_due <= 1'b0;
+    end else begin
+      if (write_valid && write_last) begin
+        track_crc_due <= track_writing || (write_first && next_seq == track_seq);
+      end else if (write_crc_valid) begin
+        track_crc_due <= 1'b0;
+      end
+      if (replay_start) begin
+        stream_crc_due <= replay_seq == track_seq && track_complete && track_crc_due
+            && !track_crc_lands;
+      end else if (write_crc_valid) begin
+        stream_crc_due <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,6 +223,9 @@ module um_replay_props
     if (write_valid && (track_writing || (write_first && next_seq == track_seq))) begin
       track_data[write_first?'0 : write_beat] <= write_data;
     end
+    if (track_crc_lands) begin
+      track_data[LAST_BEAT][CRC_LOW+:64] <= write_crc;
+    end
   end
 
   // A started replay of the followed flit keeps its own copy, because the number may be
@@ -211,6 +243,9 @@ module um_replay_props
   always_ff @(posedge clk) begin
     if (replay_start) begin
       stream_expect <= track_data;
+    end
+    if (track_crc_lands && (replay_start || stream_crc_due)) begin
+      stream_expect[LAST_BEAT][CRC_LOW+:64] <= write_crc;
     end
   end
 

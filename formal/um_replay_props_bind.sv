@@ -9,6 +9,8 @@ bind um_replay um_replay_props #(
     .write_first(retry.write_first),
     .write_last(retry.write_last),
     .write_data(retry.write_data),
+    .write_crc_valid(retry.write_crc_valid),
+    .write_crc(retry.write_crc),
     .next_seq(next_seq),
     .full(retry.full),
     .replay_pending(replay_pending),

@@ -8,7 +8,8 @@ module um_retry_buffer_formal
     parameter int unsigned SEQ_BITS = 4,
     parameter int unsigned RETRY_FLITS = 4,
     parameter int unsigned FLIT_BEATS = 2,
-    parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1
+    parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1,
+    parameter int unsigned CRC_DELAY = 1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -16,6 +17,7 @@ module um_retry_buffer_formal
     input logic                  write_first,
     input logic                  write_last,
     input logic [BEAT_WIDTH-1:0] write_data,
+    input logic [          63:0] write_crc,
     input logic                  replay_pending,
     input logic [  SEQ_BITS-1:0] replay_seq,
     input logic                  replay_start,
@@ -32,14 +34,27 @@ module um_retry_buffer_formal
   logic                  replay_beat_last;
   logic                  slot_busy;
   logic                  full;
+  logic [ CRC_DELAY-1:0] crc_due;
+  logic                  write_crc_valid;
+
+  // CRC of every written flit, CRC_DELAY cycles after its last beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_due <= '0;
+    end else begin
+      crc_due <= CRC_DELAY'({crc_due, write_valid & write_last});
+    end
+  end
+
+  assign write_crc_valid = crc_due[CRC_DELAY-1];
 
   // Window model
-  logic [  SEQ_BITS-1:0] oldest;
-  logic [  SEQ_BITS-1:0] next;
-  logic [  SEQ_BITS-1:0] window;
-  logic [  SEQ_BITS-1:0] freed;
-  logic                  write_open;
-  logic                  write_abandoned;
+  logic [SEQ_BITS-1:0] oldest;
+  logic [SEQ_BITS-1:0] next;
+  logic [SEQ_BITS-1:0] window;
+  logic [SEQ_BITS-1:0] freed;
+  logic                write_open;
+  logic                write_abandoned;
 
   assign window = next - oldest;
   assign freed  = (free_count <= window) ? free_count : window;
@@ -83,6 +98,8 @@ module um_retry_buffer_formal
       .write_first,
       .write_data,
       .next_seq(next),
+      .write_crc_valid,
+      .write_crc,
       .replay_pending,
       .replay_seq,
       .replay_start,
@@ -111,6 +128,8 @@ module um_retry_buffer_formal
       .write_first,
       .write_last,
       .write_data,
+      .write_crc_valid,
+      .write_crc,
       .next_seq(next),
       .full,
       .replay_pending,
