@@ -6,7 +6,8 @@ worked concrete cases through it. A second review of the plan followed. Each row
 fault that the reviewers could show with a failing case, what was changed, and the test or run
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
-into registers on copies of the design, and rows 28 and 29 by the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
+into registers on copies of the design, rows 28 and 29 by the layouts, and rows 30 to 32 by the
+same reading for tape-out, fixed after the layouts. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -230,6 +231,29 @@ into registers on copies of the design, and rows 28 and 29 by the layouts. They 
        reset two cycles after ``rst_n`` rises.
      - ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``test_lib``
        (``reset_tree_random``). The whole-instance placement has not been repeated
+   * - 30
+     - A bit flips in a retry slot's RAM word. The replay runs the stored bytes through the CRC
+       pipeline again, so the far end accepts the corrupted flit and delivers it.
+     - high
+     - The slot keeps the CRC of the first transmission, computed with zero link control, and
+       a replay sends it with the same link-control correction as a first transmission.
+     - ``test_retry_integrity`` (a data, a CRC and a header bit flipped, each replay rejected,
+       the intact slot accepted), ``test_replay_crc`` (300 flits, random NAKs and go-backs,
+       every flit against the reference model's CRC)
+   * - 31
+     - With row 30 fixed, the upset slot is NAKed, replayed and rejected again and again. It
+       escalates to retrain, the retrain keeps the retry buffer, and the link loops for ever.
+     - high
+     - The fourth escalation without a flit freed since the previous one raises the fatal
+       cause ``REPLAY_STUCK``.
+     - ``test_replay_stuck`` (the limit, a freed flit restarting the count, link-up frees)
+   * - 32
+     - An upset of ``N`` opens the window past 64. New flits wait until software restarts the
+       link, and no fatal cause names it.
+     - medium
+     - ``A`` and ``N`` are kept in three copies with a majority vote that scrubs every cycle. A
+       window past 64, which now needs two upsets, raises the fatal cause ``TRANSMIT_STATE``.
+     - ``test_window_upset`` (each copy of ``A`` and ``N`` upset in turn, and two copies at once)
 
 Independent message-port clocks
 -------------------------------

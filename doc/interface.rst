@@ -122,7 +122,8 @@ Offset   Register               Access  Reset       Fields
 0x018    IRQ_ENABLE             RW      0x00000000  one bit per interrupt cause
 0x01C    FATAL_CAUSE            RO      0x00000000  0 BAD_LENGTH, 1 MALFORMED, 2 NO_MESSAGE,
                                                     3 BEYOND_CREDIT, 4 CREDIT_OVERFLOW,
-                                                    5 RECEIVE_STATE
+                                                    5 RECEIVE_STATE, 6 REPLAY_STUCK,
+                                                    7 TRANSMIT_STATE
 0x020    REPLAY_TIMER           RW      0x02000400  15:0 REPLAY, 31:16 NAK (cycles)
 0x024    ROUND_TRIP             RW      0x130340A0  9:0 X4, 19:10 X2, 29:20 X1 (cycles)
 0x028    LIMITS                 RW      0x00100448  3:0 ESCALATE, 7:4 LOCK_MISS, 11:8 CHECK_PASS,

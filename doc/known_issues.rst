@@ -12,8 +12,9 @@ Upsets
 ------
 
 A reading of the RTL for tape-out forced single registers on copies of the design. The faults it
-showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window and
-the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
+showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window, the
+receive state, the retry RAM and ``N`` are fixed (:doc:`design_review`, rows 20 to 27 and 30 to
+32). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -21,13 +22,6 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
 
    * - Item
      - Reason
-   * - A bit flipped in a retry buffer slot is replayed under a good CRC and delivered
-       (``test_retry_integrity``, expected to fail).
-     - The replay runs the stored data through the CRC pipeline again, and the RAM keeps no
-       check bits. Keeping the first transmission's CRC in the slot (bytes 242 to 249 of beat 7
-       are zero in the RAM today) would make the far end reject the flit, but the slot would
-       then be replayed and rejected again across retrains, so it also needs a fatal cause or a
-       limit on retrains without progress.
    * - Data after the receiver's CRC check is not protected. An upset in the FEC decoder's flit
        buffer or its result and header registers, the hold buffer RAM, its output queue and
        slot directory, or the receive message buffer can reach a message port, and a header
@@ -49,9 +43,22 @@ the receive state are fixed (:doc:`design_review`, rows 20 to 27). These remain.
        flits that were never received. The far end frees them and ignores later NAKs, and the
        link loops through retrains until software restarts it, with no cause that names it.
      - No check compares the ACK sent with ``E``.
-   * - An upset of ``N`` blocks new flits until ``CTRL.RESTART``. It is counted as a protocol
-       error but raises no fatal cause.
-     - The window check counts the broken window once and holds the buffer full.
+   * - A flipped bit in a retry slot is now rejected at the far end on every replay, so the
+       link fails with ``REPLAY_STUCK`` about four retrain periods later and software must
+       restart it. The flits not yet acknowledged are lost and counted at the restart.
+     - No corrupted flit is delivered, but the slot cannot be repaired, because the flit's only
+       good copy was sent and rejected. Check bits that correct the RAM are not designed.
+   * - The packer's flit buffer and the sequencer's packer beat register (``hold_data``), which
+       sit in front of the CRC pipeline, are not protected. An upset there goes out under a good
+       CRC on the first transmission. The retry buffer stores the beat from before that
+       register, so a later replay of the flit fails the CRC and ends in ``REPLAY_STUCK``.
+     - The CRC is computed two register stages after the retry write. Moving the write behind
+       the CRC pipeline changes the window's timing and has not been designed.
+   * - An upset of the stored CRC's register in the sequencer, of the retry buffer's waiting last
+       word, or of its valid, CRC or age flags leaves one slot with a wrong CRC or a zero CRC.
+       Its replays are rejected and the link ends in ``REPLAY_STUCK``.
+     - The rejection is what keeps the data safe. The age limit of the waiting word (7 cycles)
+       keeps a lost CRC from blocking the RAM port.
    * - Credit counters are running sums with no resynchronization. An upset that lowers
        ``rows_available`` loses that credit for the session, and one that raises it or a grant
        counter ends in a fatal credit error at the far end.
@@ -132,7 +139,8 @@ Figures and physical design
        beat 7 first would remove. The unpacker's egress store (4,160 bits), staging (1,920 bits),
        write queue (1,617 bits) and beat FIFO (1,028 bits), the sequencer's output buffer
        (2,088 bits) and the retry buffer's ring and write buffer (1,536 and 1,024 bits) are the
-       other arrays over 1,000 bits not named in the plan.
+       other arrays over 1,000 bits not named in the plan. The retry buffer's register for a last
+       word waiting for its CRC adds 512 bits.
      - Each needs a change of timing and its proofs or tests, which did not fit in this version.
 
 Checks
@@ -171,8 +179,18 @@ Checks
        its records) reaches that corner through exact cycle timing.
      - A change in the packer's pipeline timing could make the test miss the corner without
        failing. The corner is not reached by the random tests.
-   * - The formal proofs compare data on a few bits only (bit 0 of each beat in the retry
-       buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
+   * - At 2 beats per flit, the proof size, every word of a slot is its last word and waits in
+       the retry buffer's register for the CRC, so the proofs no longer reach the two-entry
+       write buffer, and the CRC comes one cycle after the last beat instead of three.
+     - The write buffer, the three-cycle CRC and their meeting with replay reads are covered by
+       the full-size simulations (``test_replay``, ``test_retry_read_hazard``,
+       ``test_retry_slot_busy``, ``test_replay_crc``) with the bound checker.
+   * - ``REPLAY_STUCK``, the escalation count behind it and the vote of ``A`` and ``N`` are not
+       proved formally.
+     - They are covered by ``test_replay_stuck`` and ``test_window_upset``. The replay control
+       proof runs on the voted registers.
+   * - The formal proofs compare data on a few bits only (bit 0 of each beat and the
+       stored CRC's bit 144 in the retry buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
        the simulation twins.
      - Full-width solver runs stalled near depth 9.
    * - In a copy of the replay control proof at 8 beats per flit, abc pdr ran 37 minutes without

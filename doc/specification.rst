@@ -203,6 +203,19 @@ reflected, initial value and final XOR all ones. Its check value for the ASCII s
 ``123456789`` is ``0x995DC9BBDF1939FA``. It is computed over flit bytes 0-241 in order and
 stored little-endian in bytes 242-249.
 
+A replayed flit is not run through the CRC again. The retry slot keeps the CRC of the flit's
+first transmission, computed with the link-control bytes (2-5) at zero, and a replay sends that
+stored value corrected for its own link control. The CRC is affine, so the correction is a
+constant linear map of the 32 link-control bits, and it is the same correction that a first
+transmission gets. Only the link-control bytes and the FEC bytes change between transmissions.
+The header, payload and directory of a replay are the stored bytes, so a bit that flips in the
+slot leaves the stored CRC wrong for the replay, and the far end rejects it.
+
+For example, flit 5 goes out first with an ACK of 17 and is NAKed. Its replay carries a NAK of
+40 instead. The transmitter sends ``stored CRC ^ L(link control of the replay)``, where ``L`` is
+the map above. With the slot intact this equals the CRC of the replayed bytes. With one bit of
+the slot flipped it does not, because a CRC-64 detects every single-bit error.
+
 FEC
 ---
 
@@ -430,13 +443,15 @@ go-back NAK ``x`` with ``d < o``                  free every flit before ``x``, 
 any other ACK or NAK                              ignored and counted
 replay timer expires with flits outstanding       go-back replay from ``A``, counted as a replay time-out
 replays of flit ``A`` reach ``LIMITS.ESCALATE``   ask the link manager to retrain. Ignored repeats do not count
+fourth escalation in a row with no flit freed     fatal error ``REPLAY_STUCK``
 ================================================  ===============================================================
 
 The replay timer (``REPLAY_TIMER.REPLAY``, 1,024 cycles by default) runs while the link is up
 and flits are outstanding, and restarts on an ACK that frees flits and on every go-back start. At
 every flit boundary the transmitter sends, in this order: the next flit of a go-back replay, a
 queued selective replay, a new payload flit (if ``N - A < 64``), or an idle flit. Replayed flits
-get fresh link control, CRC and FEC. A retry slot is freed only by an ACK, a go-back NAK, or the
+get fresh link control and FEC, and the stored CRC of their first transmission corrected for the
+new link control (see `CRC`_). A retry slot is freed only by an ACK, a go-back NAK, or the
 far end's expected number at link-up, and it is never rewritten while a replay of it is being
 read. A new payload flit waits while its slot is still being read.
 
@@ -457,6 +472,13 @@ These details were settled with the protocol model and the design:
   selective replay is the lowest queued number from ``A``.
 * A retrain clears the go-back, the selective queue, the replay marks and the count, and keeps
   the retry entries, ``A`` and ``N``.
+* Because a retrain keeps the retry buffer, a flit that the far end can never accept (a slot
+  upset, see `Single upsets`_) would escalate again after every retrain. The transmitter
+  therefore counts escalations since ``A`` last moved, for any reason (ACK, go-back NAK or the
+  far end's expected number at link-up). The fourth such escalation still asks for the retrain,
+  and it also raises ``REPLAY_STUCK``. A session end clears the count. The limit of four is a
+  constant of the design, not a register field. With the default limits and timers the link
+  fails about four retrain periods after the first escalation.
 * At link-up the far end's expected number must lie in ``A .. N``. Otherwise it is a protocol
   error, nothing is freed, and the go-back starts from ``A``.
 * Link control that arrives in the cycle of a link-up, retrain or session end is dropped and not
@@ -698,6 +720,8 @@ continuation with no open message                   fatal
 row beyond the granted credit                       fatal
 credit counter step above 16 units                  fatal
 receive state and hold buffer disagree              fatal
+fourth escalation without a flit freed              fatal
+transmit window ``N - A`` above 64                  fatal, also counted once as a protocol error
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -710,7 +734,9 @@ open is discarded. Messages committed in earlier flits are still delivered. The 
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
 ``RECEIVE_STATE`` when the receiver's ``E``, ``H`` and held numbers and the hold buffer's ``R``
-and stored slots no longer agree. Fatal errors are ignored while a restart is pending and while
+and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
+rules, and ``TRANSMIT_STATE`` when ``N - A`` exceeds 64. Like the other causes, the last two are
+kept until the session ends. Fatal errors are ignored while a restart is pending and while
 disabled. Software restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
 
 Bad flits per lane
@@ -778,9 +804,22 @@ pulse, once the flit on the lanes has finished, it drops the output buffer and t
 fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
 at link-up, so the rules on sequence numbers and the retry buffer across a retrain still hold.
 
-The transmitter treats ``N - A`` above 64 as a full retry buffer and counts the broken window once
-as a protocol error. The far end's next ACK repairs an upset of ``A``. An upset of ``N`` blocks new
-flits until the session ends, which software does with ``CTRL.RESTART``.
+The transmitter keeps ``A`` and ``N`` in three copies each. Every cycle each copy is loaded from
+the majority of the three, so an upset of one copy never shows and is gone a cycle later. Only
+upsets of two copies of one bit in the same cycle can break the window. The transmitter treats
+``N - A`` above 64 as a full retry buffer, counts the broken window once as a protocol error and
+raises the fatal error ``TRANSMIT_STATE``, because an ``N`` that has moved cannot be repaired
+without a session end. Software restarts the link with ``CTRL.RESTART``.
+
+A retry slot keeps the CRC of the flit's first transmission (see `CRC`_), and the CRC field is the
+only part of the slot that a replay does not take as stored. A flipped bit in the slot's RAM
+word, or in the buffers between the RAM and the lanes, therefore fails the CRC at the far end,
+which NAKs the flit again. An upset outside the RAM costs one replay. An upset of the RAM word
+fails every replay of that flit, and after four escalations without a flit freed the transmitter
+raises ``REPLAY_STUCK`` (see `Transmitter rules`_). The session then ends at the restart and the
+flits not yet acknowledged are lost and counted, but no corrupted flit is delivered. The sequencer hands the CRC to the retry buffer three cycles after
+the flit's last beat. The retry buffer keeps the slot's last word in a register of its own until
+then and writes it with the CRC in place, and a replay's read of that word waits for the write.
 
 On the receive side the FEC decoder takes flit framing from the aligner's first and last marks.
 Its beat count restarts at every last beat, and a flit whose count disagrees with the marks is
@@ -797,10 +836,13 @@ when its number is held. The slot being written is left out. A failure is the fa
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
 
-The data itself is protected only while it is on the lanes. The retry and hold buffer RAMs, the
-receive message buffer and the flops that carry a flit after its CRC check keep no check bits, so
-an upset there can reach a message port. These cases, and the control registers whose upset still
-needs ``rst_n`` or a restart, are listed in the known issues.
+On the transmit side the data is protected from the CRC pipeline's input to the far end's CRC
+check, across the retry buffer, on first transmissions and on replays. The flops in front of the
+CRC pipeline (the packer's flit buffer and the sequencer's packer beat register) are not
+protected. On the receive side the hold buffer RAM, the receive message buffer and the flops that
+carry a flit after its CRC check keep no check bits, so an upset there can reach a message port.
+These cases, and the control registers whose upset still needs ``rst_n`` or a restart, are
+listed in the known issues.
 
 Latencies
 ---------

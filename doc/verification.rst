@@ -115,6 +115,11 @@ replay        test_replay.py                transmitter model at full size and a
                                             offset and stall pattern, every replayed beat checked.
                                             It shares its bench with the slot test
                                             (``retry_bench.py``)
+              test_replay_crc.py            sequencer and replay unit together, 300 flits under
+                                            random NAKs, go-backs and ACKs with the link control
+                                            changing every cycle: every flit's CRC against the
+                                            reference model's CRC-64, every replay's bytes against
+                                            its first transmission
 hold          test_hold_buffer.py           in-order release against random arrival orders, bypass
                                             timing, full buffer, drop beyond a gap, session restart,
                                             wraps, reset under traffic, at full and small sizes
@@ -217,10 +222,16 @@ test_tx_upset.py              the sequencer's read pointer moved by +1, -1 and +
                               retrain in mid-flit: slots realign and traffic continues
 test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idle lanes with zero
                               data from the first cycle of reset
-test_window_upset.py          ``N`` or ``A`` upset past 64: the buffer reads full and one protocol
-                              error is counted
-test_retry_integrity.py       a retry slot's bit flipped before its NAK. Kept as a known issue,
-                              because the replay passes the far end's CRC
+test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vote hides it and the
+                              copy is scrubbed a cycle later. Two copies upset past 64: the buffer
+                              reads full, one protocol error is counted and ``TRANSMIT_STATE`` is
+                              raised until the session ends
+test_retry_integrity.py       a data bit, a stored CRC bit and a header bit of a retry slot
+                              flipped before its NAK: each replay fails the CRC, and the intact
+                              slot's replays pass it under new link control
+test_replay_stuck.py          four escalations with ``A`` standing still raise ``REPLAY_STUCK`` at
+                              the fourth and not before, a freed flit or a link-up that frees one
+                              restarts the count, and a session end clears it
 test_fec_decoder_upset.py     the write count moved inside and between flits, and the read half
                               flipped while idle and mid-read: only the affected flit is lost
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
@@ -376,7 +387,11 @@ more than the depth outstanding, no slot overwritten while valid or read, go-bac
 inside the window) are proved unbounded with ``abc pdr``, and the hold-buffer properties (release
 in strict order, nothing released twice or lost, never more than the depth held, no write to a
 busy slot, the bypass only for ``R``) by k-induction. The go-back start bound is proved to depth
-20. The limits of the proofs are listed in :doc:`known_issues`.
+20. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
+of the stored CRC, so it also shows that each flit's CRC lands in its own slot. The proof tops
+deliver the CRC one cycle after the last beat, which at 2 beats per flit is the latest the retry
+buffer accepts, where the sequencer takes three cycles at full size. The limits of the proofs are
+listed in :doc:`known_issues`.
 
 Gate level
 ----------

@@ -117,6 +117,8 @@
 #define UM_FATAL_BEYOND_CREDIT    (1u << 3)
 #define UM_FATAL_CREDIT_OVERFLOW  (1u << 4)
 #define UM_FATAL_RECEIVE_STATE    (1u << 5)
+#define UM_FATAL_REPLAY_STUCK     (1u << 6)
+#define UM_FATAL_TRANSMIT_STATE   (1u << 7)
 
 /* REPLAY_TIMER (cycles) */
 #define UM_REPLAY_TIMER_REPLAY_SHIFT  0u
