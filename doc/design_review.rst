@@ -11,7 +11,8 @@ manager's unit tests against a far end that leaves check on two lock blocks, row
 same reading of the credit counters, and rows 32 to 36 by the synthesis report, the known
 issues and a synthesis run of the registers unit, and rows 37 to 39 by the reading for
 upsets of the receive-side control registers, and row 40 by a reading of the rest of the
-unpacker's registers. They are kept here in the same form. A row whose test is listed as a known issue in
+unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed after the
+layouts. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -201,7 +202,7 @@ unpacker's registers. They are kept here in the same form. A row whose test is l
      - The decoder's read half flips, so verdicts pair with the beats of other flits.
      - high
      - The read side steers back from the ready flags. The window in which both halves are ready
-       was closed later by the vote of row 32.
+       was closed later by the vote of row 39.
      - ``test_fec_decoder_upset[read_half_*]``
    * - 26
      - A lane lock lands in its spare state code, which acts as locked while ``locked`` stays
@@ -357,6 +358,29 @@ unpacker's registers. They are kept here in the same form. A row whose test is l
        with the old registers in every cycle of ``test_unpacker`` on a copy. The last mark and
        length cases were read from the RTL and not injected. No synthesis or layout has been run
        on it
+   * - 41
+     - A bit flips in a retry slot's RAM word. The replay runs the stored bytes through the CRC
+       pipeline again, so the far end accepts the corrupted flit and delivers it.
+     - high
+     - The slot keeps the CRC of the first transmission, computed with zero link control, and
+       a replay sends it with the same link-control correction as a first transmission.
+     - ``test_retry_integrity`` (a data, a CRC and a header bit flipped, each replay rejected,
+       the intact slot accepted), ``test_replay_crc`` (300 flits, random NAKs and go-backs,
+       every flit against the reference model's CRC)
+   * - 42
+     - With row 41 fixed, the upset slot is NAKed, replayed and rejected again and again. It
+       escalates to retrain, the retrain keeps the retry buffer, and the link loops for ever.
+     - high
+     - The fourth escalation without a flit freed since the previous one raises the fatal
+       cause ``REPLAY_STUCK``.
+     - ``test_replay_stuck`` (the limit, a freed flit restarting the count, link-up frees)
+   * - 43
+     - An upset of ``N`` opens the window past 64. New flits wait until software restarts the
+       link, and no fatal cause names it.
+     - medium
+     - ``A`` and ``N`` are kept in three copies with a majority vote that scrubs every cycle. A
+       window past 64, which now needs two upsets, raises the fatal cause ``TRANSMIT_STATE``.
+     - ``test_window_upset`` (each copy of ``A`` and ``N`` upset in turn, and two copies at once)
 
 Independent message-port clocks
 -------------------------------
