@@ -10,6 +10,7 @@ module um_tx_lanes_checker
     input logic in_last,
     input logic [BEAT_WIDTH-1:0] in_data,
     input logic slot_start,
+    input logic flit_mode,
     input logic beat_start,
     input logic [BLOCK_COUNTER_WIDTH-1:0] position,
     input logic [NUM_LANES-1:0][LANE_WIDTH-1:0] phy_tx_data,
@@ -36,7 +37,7 @@ module um_tx_lanes_checker
       if (take) begin
         beats_taken <= in_last ? 4'd0 : beats_taken + 4'd1;
       end
-      if (slot_start && !in_valid) begin
+      if (slot_start && flit_mode && !in_valid) begin
         hole_count <= hole_count + 1;
       end
     end
@@ -79,9 +80,10 @@ module um_tx_lanes_checker
       .checking(checking)
   );
 
-  // Handshake
+  // Handshake. The lanes act on the mode one cycle late, so a slot that starts in the first
+  // cycle after the link leaves the flit modes has no beat.
   no_hole :
-  assert property (@(posedge clk) disable iff (!checking) slot_start |-> in_valid)
+  assert property (@(posedge clk) disable iff (!checking) slot_start && flit_mode |-> in_valid)
   else $error("flit slot started with no beat from the sequencer");
 
   first_at_slot_start :
@@ -146,6 +148,7 @@ bind um_tx_lanes um_tx_lanes_checker u_um_tx_lanes_checker (
     .in_last (beat_in.last),
     .in_data (beat_in.data),
     .slot_start,
+    .flit_mode,
     .beat_start,
     .position,
     .phy_tx_data,

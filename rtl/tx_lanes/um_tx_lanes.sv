@@ -1,10 +1,10 @@
 // FEC encoder and lane distributor. A free-running position counter marks the alignment block every
 // 1,025th cycle and the flit slots between blocks, each slot aligned to its own length from the word
-// after the block. At a slot start the link mode and lane set are sampled, and a flit slot takes the
-// sequencer's eight beats at the pace of the width. Beats are held one cycle while the check symbols
-// of beat 7 are computed, then striped, scrambled and registered onto the lanes. Only a first beat
-// starts a slot, and a slot that misses a beat is sent as filler from there on, so framing recovers
-// from a lost or stray beat within one slot.
+// after the block. The link mode and lane set are registered here and read at a slot start, and a
+// flit slot takes the sequencer's eight beats at the pace of the width. Beats are held one cycle while
+// the check symbols of beat 7 are computed, then striped, scrambled and registered onto the lanes.
+// Only a first beat starts a slot, and a slot that misses a beat is sent as filler from there on, so
+// framing recovers from a lost or stray beat within one slot.
 module um_tx_lanes
   import um_pkg::*;
 (
@@ -72,6 +72,10 @@ module um_tx_lanes
   logic take;
   logic [NUM_LANES-1:0] new_active;
   logic [NUM_LANES-1:0][1:0] new_source;
+  logic sampled_flit_mode;
+  link_width_e sampled_width;
+  logic [NUM_LANES-1:0] sampled_active;
+  logic [NUM_LANES-1:0][1:0] sampled_source;
 
   logic block_word;
   logic [SLOT_INDEX_WIDTH-1:0] word_index;
@@ -88,10 +92,10 @@ module um_tx_lanes
   assign slot_boundary = next_is_data && ((next_index & slot_mask) == '0);
 
   assign new_width = link.tx_lanes.width;
-  assign new_mask = slot_mask_of(new_width);
+  assign new_mask = slot_mask_of(sampled_width);
   assign flit_mode = (link.tx_mode == TX_MODE_CONTROL || link.tx_mode == TX_MODE_FLITS) &&
       new_width != WIDTH_NONE;
-  assign slot_start = slot_boundary && flit_mode && ((next_index & new_mask) == '0);
+  assign slot_start = slot_boundary && sampled_flit_mode && ((next_index & new_mask) == '0);
   assign beat_start = next_is_data && !slot_boundary && slot_flit &&
       ((next_index[1:0] & beat_mask_of(
       slot_width
@@ -102,7 +106,10 @@ module um_tx_lanes
   assign beat_missing = beat_start && !slot_abort && !(beat_in.valid && !beat_in.first);
   assign slot_sending = slot_flit && !slot_abort;
   assign stray_beat = !slot_boundary && !slot_sending && beat_in.valid && !beat_in.first;
-  assign beat_in.ready = slot_start || (beat_start && !slot_abort && !beat_in.first) || stray_beat;
+  // The sequencer withholds a first beat as soon as the mode leaves the flit modes, one cycle
+  // before our registered mode follows, so a slot start is ready only for a beat on offer.
+  assign beat_in.ready = (slot_start && beat_in.valid) ||
+      (beat_start && !slot_abort && !beat_in.first) || stray_beat;
   assign take = beat_in.ready && beat_in.valid;
 
   // Physical lane of each slot, lowest slot first on a repeated lane
@@ -115,6 +122,16 @@ module um_tx_lanes
         new_source[link.tx_lanes.lane[s]] = 2'(s);
       end
     end
+  end
+
+  // Link commands, one cycle late. We register them so that no path runs from the link manager
+  // through this unit into the sequencer's handshake. They are loaded in reset as well, from the
+  // link manager's reset values, so a beat offered in the first cycle after reset is still taken.
+  always_ff @(posedge clk) begin
+    sampled_flit_mode <= flit_mode;
+    sampled_width     <= new_width;
+    sampled_active    <= new_active;
+    sampled_source    <= new_source;
   end
 
   always_ff @(posedge clk) begin
@@ -136,10 +153,10 @@ module um_tx_lanes
       if (slot_boundary) begin
         if (slot_start && beat_in.valid && beat_in.first) begin
           slot_flit   <= 1'b1;
-          slot_width  <= new_width;
+          slot_width  <= sampled_width;
           slot_mask   <= new_mask;
-          lane_active <= new_active;
-          lane_source <= new_source;
+          lane_active <= sampled_active;
+          lane_source <= sampled_source;
         end else begin
           slot_flit <= 1'b0;
           slot_mask <= FILLER_SLOT_MASK;

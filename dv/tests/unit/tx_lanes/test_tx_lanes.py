@@ -60,6 +60,8 @@ class TxBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.config = Config()
+        # The lanes register the mode and lane set, so a slot uses the previous cycle's
+        self.sampled = Config()
         self.cycle = 0
         self.reset = True
         self.hole = False
@@ -107,6 +109,8 @@ class TxBench:
         if self.flit is None:
             self.flit = lm.random_flit(self.rng)
         dut.rst_n.value = 0 if self.reset else 1
+        sampled = self.sampled
+        self.sampled = self.config.copy()
         self._drive_config()
         offering = self.config.mode in (MODE_CONTROL, MODE_FLITS) and not self.hole
         self.valid = self.beat > 0 or offering
@@ -119,7 +123,7 @@ class TxBench:
         ready = int(dut.beat_ready.value)
         self.fire = bool(ready and self.valid and not self.reset)
         if self.fire and self.beat == 0:
-            self.taken.append([self.flit, self.cycle, self.config.copy()])
+            self.taken.append([self.flit, self.cycle, sampled])
         data = int(dut.phy_tx_data.value)
         words = [(data >> (64 * lane)) & lm.WORD_MASK for lane in range(lm.LANES)]
         self.log.append((self.reset, self.config.copy(), words, int(dut.phy_tx_idle.value)))
