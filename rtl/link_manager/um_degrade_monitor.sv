@@ -2,7 +2,8 @@
 // corrected in flits that passed the CRC and eight per block error, and is
 // restarted at the end of every window. A lane whose count exceeds the
 // threshold is marked bad, one lane per cycle so that every mark gives its
-// own event, and stays marked until clear.
+// own event, and stays marked until clear. The marks are held in a vote
+// register and every count carries a parity bit.
 module um_degrade_monitor
   import um_pkg::*;
 (
@@ -25,13 +26,19 @@ module um_degrade_monitor
   localparam int unsigned STEP_WIDTH = 4;
   localparam logic [STEP_WIDTH-1:0] BLOCK_ERROR_WEIGHT = STEP_WIDTH'(8);
 
-  logic [         23:0]                  window_count;
-  logic                                  window_end;
-  logic [NUM_LANES-1:0][ STEP_WIDTH-1:0] step;
-  logic [NUM_LANES-1:0][COUNT_WIDTH-1:0] count;
-  logic [NUM_LANES-1:0]                  over;
-  logic [NUM_LANES-1:0]                  pending;
-  logic [NUM_LANES-1:0]                  pick;
+  logic [           23:0]                  window_count;
+  logic                                    window_end;
+  logic [  NUM_LANES-1:0][ STEP_WIDTH-1:0] step;
+  logic [  NUM_LANES-1:0][COUNT_WIDTH-1:0] count;
+  logic [  NUM_LANES-1:0][COUNT_WIDTH-1:0] count_next;
+  logic [  NUM_LANES-1:0]                  count_parity;
+  logic [  NUM_LANES-1:0]                  count_good;
+  logic [  NUM_LANES-1:0]                  over;
+  logic [  NUM_LANES-1:0]                  pending;
+  logic [  NUM_LANES-1:0]                  pick;
+  logic [  NUM_LANES-1:0]                  pending_next;
+  logic [  NUM_LANES-1:0]                  degraded_next;
+  logic [2*NUM_LANES-1:0]                  marks;
 
   // Window
   always_comb begin
@@ -54,16 +61,29 @@ module um_degrade_monitor
     end
   end
 
+  // A count whose parity fails restarts from this cycle's step and marks nothing. A flipped
+  // high bit would otherwise mark a good lane until software restarts the link.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      count_good[lane] = (^count[lane]) == count_parity[lane];
+      if (window_end || !count_good[lane]) begin
+        count_next[lane] = COUNT_WIDTH'(step[lane]);
+      end else if (count[lane] > ~COUNT_WIDTH'(step[lane])) begin
+        count_next[lane] = '1;
+      end else begin
+        count_next[lane] = count[lane] + COUNT_WIDTH'(step[lane]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (!rst_n || clear) begin
-        count[lane] <= '0;
-      end else if (window_end) begin
-        count[lane] <= COUNT_WIDTH'(step[lane]);
-      end else if (count[lane] > ~COUNT_WIDTH'(step[lane])) begin
-        count[lane] <= '1;
+        count[lane]        <= '0;
+        count_parity[lane] <= 1'b0;
       end else begin
-        count[lane] <= count[lane] + COUNT_WIDTH'(step[lane]);
+        count[lane]        <= count_next[lane];
+        count_parity[lane] <= ^count_next[lane];
       end
     end
   end
@@ -71,7 +91,7 @@ module um_degrade_monitor
   // Threshold, then one mark per cycle, lowest lane first
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      over[lane] = count[lane] > COUNT_WIDTH'(threshold);
+      over[lane] = count_good[lane] && count[lane] > COUNT_WIDTH'(threshold);
     end
     pick = '0;
     for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
@@ -82,14 +102,28 @@ module um_degrade_monitor
     end
   end
 
+  // Marks
+  always_comb begin
+    pending_next  = clear ? '0 : (pending & ~pick) | (over & ~degraded & ~pick);
+    degraded_next = clear ? '0 : degraded | pick;
+  end
+
+  um_vote_reg #(
+      .WIDTH(2 * NUM_LANES)
+  ) u_marks_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({pending_next, degraded_next}),
+      .q(marks)
+  );
+
+  assign {pending, degraded} = marks;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      pending       <= '0;
-      degraded      <= '0;
       degrade_event <= 1'b0;
     end else begin
-      pending       <= (pending & ~pick) | (over & ~degraded & ~pick);
-      degraded      <= degraded | pick;
       degrade_event <= |pick;
     end
   end

@@ -1,3 +1,4 @@
+../lib/um_vote_reg.sv
 um_param_filter.sv
 um_lane_choice.sv
 um_degrade_monitor.sv

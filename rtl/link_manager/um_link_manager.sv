@@ -1,9 +1,9 @@
 // Link training, parameter exchange, link-up, retrain, degrade and the
-// failed state. The state machine below takes registered copies of the lane,
-// receive and alarm inputs. Far parameters come through um_param_filter, the
-// session rules sit in um_session and the lane sets in um_lane_choice.
-// Every output is a flop or a small decode of the state, except session_end,
-// which is gated by hold_empty in the same cycle.
+// failed state. The state machine below takes registered copies of every
+// input it acts on. Far parameters come through um_param_filter, the session
+// rules sit in um_session and the lane sets in um_lane_choice. The state,
+// lane sets and session flags are held in vote registers, and every output is
+// a flop or a small decode of flops.
 module um_link_manager
   import um_pkg::*;
 (
@@ -28,6 +28,14 @@ module um_link_manager
   localparam logic [TIMER_WIDTH-1:0] SETTLE_CYCLES = TIMER_WIDTH'(4 * BLOCK_PERIOD);
   localparam logic [TIMER_WIDTH-1:0] RETRAIN_CYCLES = TIMER_WIDTH'(2 * BLOCK_PERIOD);
   localparam int unsigned PASS_WIDTH = 4;
+  localparam int unsigned STATE_BITS = $bits(link_state_e);
+
+  typedef struct packed {
+    lane_map_t            tx_lanes;
+    lane_map_t            rx_lanes;
+    logic [NUM_LANES-1:0] tx_active;
+    logic [NUM_LANES-1:0] rx_active;
+  } lane_set_t;
 
   // Registered inputs
   logic         [  NUM_LANES-1:0]      lane_good_q;
@@ -42,10 +50,14 @@ module um_link_manager
   logic         [  NUM_LANES-1:0][1:0] lane_corrected_q;
   logic                                escalate_q;
   logic                                fatal_q;
+  logic                                hold_empty_q;
 
   // State
   link_state_e                         state;
   link_state_e                         next_state;
+  logic         [ STATE_BITS-1:0]      state_bits;
+  lane_set_t                           lane_set;
+  tx_mode_e                            tx_mode;
   logic         [TIMER_WIDTH-1:0]      state_timer;
   logic         [  NUM_LANES-1:0]      allowed_lanes;
   logic         [  NUM_LANES-1:0]      frozen_mask;
@@ -78,6 +90,8 @@ module um_link_manager
   logic                                going_up;
   logic                                enter_lock;
   logic                                state_change;
+  logic                                lock_to_exchange;
+  logic                                exchange_to_check;
   logic         [ PASS_WIDTH-1:0]      pass_needed;
 
   // Submodule results
@@ -119,6 +133,7 @@ module um_link_manager
       lane_corrected_q  <= '0;
       escalate_q        <= 1'b0;
       fatal_q           <= 1'b0;
+      hold_empty_q      <= 1'b0;
     end else begin
       lane_good_q       <= lane_status.lane_good;
       block_error_q     <= lane_status.block_error;
@@ -133,6 +148,7 @@ module um_link_manager
       escalate_q        <= alarm.escalate;
       // The cause bits clear on session_end, so a copy taken in that cycle is stale
       fatal_q           <= (|alarm.fatal) && !session_end;
+      hold_empty_q      <= hold_empty;
     end
   end
 
@@ -222,16 +238,46 @@ module um_link_manager
     going_up = state == LINK_CHECK && next_state == LINK_UP;
     enter_lock = next_state == LINK_LOCK && (state != LINK_LOCK || restart_now);
     state_change = next_state != state || restart_now;
-    rx_enable = state inside {LINK_CHECK, LINK_UP};
+    lock_to_exchange = state == LINK_LOCK && next_state == LINK_EXCHANGE;
+    exchange_to_check = state == LINK_EXCHANGE && next_state == LINK_CHECK;
   end
 
-  // State and its timer. The training time runs on from exchange into check.
+  // State
+  um_vote_reg #(
+      .WIDTH(STATE_BITS),
+      .RESET_VALUE(LINK_DISABLED)
+  ) u_state_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d(next_state),
+      .q(state_bits)
+  );
+
+  assign state = link_state_e'(state_bits);
+
+  // The transmit mode and rx_enable are loaded from the next state, so they change with the
+  // state and leave the unit straight from a flop. The sequencer acts on tx_mode in the cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= LINK_DISABLED;
+      tx_mode   <= TX_MODE_OFF;
+      rx_enable <= 1'b0;
+    end else begin
+      case (next_state)
+        LINK_DISABLED: tx_mode <= TX_MODE_OFF;
+        LINK_CHECK:    tx_mode <= TX_MODE_CONTROL;
+        LINK_UP:       tx_mode <= TX_MODE_FLITS;
+        default:       tx_mode <= TX_MODE_FILLER;
+      endcase
+      rx_enable <= next_state inside {LINK_CHECK, LINK_UP};
+    end
+  end
+
+  // State timer. The training time runs on from exchange into check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       state_timer <= '0;
     end else begin
-      state <= next_state;
       if ((state_change && !(state == LINK_EXCHANGE && next_state == LINK_CHECK))
           || (state == LINK_LOCK && candidate == '0)) begin
         state_timer <= '0;
@@ -241,35 +287,50 @@ module um_link_manager
     end
   end
 
-  // Masks and lane sets
+  // Masks and lane sets. Each is cleared on entering lock and loaded once in training.
+  um_vote_reg #(
+      .WIDTH(NUM_LANES),
+      .RESET_VALUE('1)
+  ) u_allowed_vote (
+      .clk,
+      .rst_n,
+      .load(enter_lock),
+      .d(config_lanes),
+      .q(allowed_lanes)
+  );
+
+  um_vote_reg #(
+      .WIDTH(NUM_LANES)
+  ) u_frozen_vote (
+      .clk,
+      .rst_n,
+      .load(enter_lock || lock_to_exchange),
+      .d(lock_to_exchange ? candidate : '0),
+      .q(frozen_mask)
+  );
+
+  um_vote_reg #(
+      .WIDTH($bits(lane_set_t))
+  ) u_lane_set_vote (
+      .clk,
+      .rst_n,
+      .load(enter_lock || exchange_to_check),
+      .d(exchange_to_check ? {choice_tx_lanes, choice_rx_lanes, choice_tx_active, choice_rx_active}
+          : '0),
+      .q(lane_set)
+  );
+
+  assign tx_lanes  = lane_set.tx_lanes;
+  assign rx_lanes  = lane_set.rx_lanes;
+  assign tx_active = lane_set.tx_active;
+  assign rx_active = lane_set.rx_active;
+
+  // Status only, so one copy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      allowed_lanes <= '1;
-      frozen_mask   <= '0;
-      tx_lanes      <= '0;
-      rx_lanes      <= '0;
-      tx_active     <= '0;
-      rx_active     <= '0;
-      far_mask      <= '0;
-    end else begin
-      if (enter_lock) begin
-        allowed_lanes <= config_lanes;
-        frozen_mask   <= '0;
-        tx_lanes      <= '0;
-        rx_lanes      <= '0;
-        tx_active     <= '0;
-        rx_active     <= '0;
-      end
-      if (state == LINK_LOCK && next_state == LINK_EXCHANGE) begin
-        frozen_mask <= candidate;
-      end
-      if (state == LINK_EXCHANGE && next_state == LINK_CHECK) begin
-        tx_lanes  <= choice_tx_lanes;
-        rx_lanes  <= choice_rx_lanes;
-        tx_active <= choice_tx_active;
-        rx_active <= choice_rx_active;
-        far_mask  <= far_lane_good;
-      end
+      far_mask <= '0;
+    end else if (exchange_to_check) begin
+      far_mask <= far_lane_good;
     end
   end
 
@@ -316,7 +377,7 @@ module um_link_manager
       .param(param_q),
       .require_usable(state != LINK_UP),
       .clear(enter_lock || going_up),
-      .clear_state(state == LINK_EXCHANGE && next_state == LINK_CHECK),
+      .clear_state(exchange_to_check),
       .exchange_valid(far_valid),
       .far_lane_good,
       .far_session,
@@ -358,7 +419,7 @@ module um_link_manager
       .restart(restart_now || (next_state == LINK_DISABLED && state != LINK_DISABLED)),
       .going_up,
       .good_traffic(good_traffic_q),
-      .hold_empty,
+      .hold_empty(hold_empty_q),
       .far_valid,
       .far_session,
       .session,
@@ -372,12 +433,7 @@ module um_link_manager
   // Link outputs
   always_comb begin
     link.state = state;
-    case (state)
-      LINK_DISABLED: link.tx_mode = TX_MODE_OFF;
-      LINK_CHECK:    link.tx_mode = TX_MODE_CONTROL;
-      LINK_UP:       link.tx_mode = TX_MODE_FLITS;
-      default:       link.tx_mode = TX_MODE_FILLER;
-    endcase
+    link.tx_mode = tx_mode;
     link.tx_lanes = tx_lanes;
     link.rx_lanes = rx_lanes;
     case (state)

@@ -36,6 +36,10 @@ module um_session
   logic                   drained;
   logic                   restart_end;
   logic                   far_reset_end;
+  logic                   session_next;
+  logic                   confirmed_next;
+  logic                   restart_pending_next;
+  logic [            2:0] flags;
 
   always_ff @(posedge clk) begin
     if (!rst_n || rx_enable) begin
@@ -58,24 +62,35 @@ module um_session
     exchange_go = far_valid && session == far_session && !restart_pending;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      session         <= 1'b0;
-      confirmed       <= 1'b0;
-      restart_pending <= 1'b0;
-    end else if (session_end) begin
-      session         <= 1'b0;
-      confirmed       <= 1'b0;
-      restart_pending <= 1'b0;
+  // Flags
+  always_comb begin
+    session_next         = session;
+    confirmed_next       = confirmed;
+    restart_pending_next = restart_pending || restart;
+    if (session_end) begin
+      session_next         = 1'b0;
+      confirmed_next       = 1'b0;
+      restart_pending_next = 1'b0;
     end else begin
-      restart_pending <= restart_pending || restart;
       if (going_up) begin
-        session <= 1'b1;
+        session_next = 1'b1;
       end
       if (good_traffic && (going_up || (state == LINK_UP && session))) begin
-        confirmed <= 1'b1;
+        confirmed_next = 1'b1;
       end
     end
   end
+
+  um_vote_reg #(
+      .WIDTH(3)
+  ) u_flags_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({session_next, confirmed_next, restart_pending_next}),
+      .q(flags)
+  );
+
+  assign {session, confirmed, restart_pending} = flags;
 
 endmodule
