@@ -1,9 +1,9 @@
 // Link training, parameter exchange, link-up, retrain, degrade and the
-// failed state. The state machine below takes registered copies of every
-// input it acts on. Far parameters come through um_param_filter, the session
-// rules sit in um_session and the lane sets in um_lane_choice. The state,
-// lane sets and session flags are held in vote registers, and every output is
-// a flop or a small decode of flops.
+// failed state. The state machine below takes registered copies of the lane,
+// receive, alarm and hold buffer inputs. Far parameters come through
+// um_param_filter, the session rules sit in um_session and the lane sets in
+// um_lane_choice. The state, lane sets and session flags are held in vote
+// registers, and every link output is a flop or a small decode of flops.
 module um_link_manager
   import um_pkg::*;
 (
