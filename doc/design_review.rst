@@ -8,8 +8,9 @@ that covers it now. Rows 16 to 19 were found later, by the top-level tests and b
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
 into registers on copies of the design, rows 28 and 29 by the layouts, row 30 by the link
 manager's unit tests against a far end that leaves check on two lock blocks, row 31 by the
-same reading of the credit counters, and rows 32 to 36 by the synthesis report, the known
-issues and a synthesis run of the registers unit. They are kept here in the same form. A row whose test is listed as a known issue in
+same reading of the credit counters, rows 32 to 36 by the synthesis report, the known
+issues and a synthesis run of the registers unit, and rows 37 to 39 by a reading of the link
+manager and lane units for paths through several units and for single upsets. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -308,6 +309,34 @@ issues and a synthesis run of the registers unit. They are kept here in the same
        into flops and marks them keep.
      - A small design with two vote registers of 4 and 2 bits, read and synthesized the same way
        by hand, keeps 18 flops with that step and 6 without. ``make synth`` has not been run on it
+   * - 37
+     - The link manager decoded the transmit mode from its state, the lane units turned mode and
+       width into ``beat_in.ready``, and the sequencer acted on it in the same cycle, so one path
+       was combinational in three units. The mode also ran through the sequencer into the
+       packer's ``flit_in.ready`` and the replay start, ``rx_enable`` through the aligner, and
+       ``session_end`` was gated by the hold buffer's empty flag on its way to four units.
+     - medium
+     - The link manager loads ``tx_mode`` and ``rx_enable`` from the next state and registers
+       ``hold_empty``. The lane units register the mode and lane set and take a slot start only
+       for a beat on offer, so a slot start lags the mode by one cycle.
+     - ``test_tx_lanes`` (its model takes the mode and lane set one cycle late),
+       ``test_lanes_loopback``, ``test_link_manager``, top ``test_bringup``,
+       ``test_param_block`` and the degrade, retrain and lane corners. No path report has been
+       made
+   * - 38
+     - One upset of the link manager's state can send a link that is up to failed or disabled,
+       and one of a degrade mark, the lane sets or the session flags narrows the link, breaks
+       its lanes or ends the session, until software restarts the link or a retrain follows.
+     - high
+     - The state, the allowed and frozen masks, the lane sets, the session flags and the
+       degrade marks are held in vote registers.
+     - ``test_link_upset`` (``vote_upsets_while_up``)
+   * - 39
+     - A high bit flipped in a lane's degrade count puts it over the threshold, which marks a
+       good lane until software restarts the link.
+     - medium
+     - Every count carries a parity bit. A count whose parity fails restarts and marks nothing.
+     - ``test_link_upset`` (``degrade_count_upset``)
 
 Independent message-port clocks
 -------------------------------

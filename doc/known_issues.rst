@@ -13,7 +13,7 @@ Upsets
 A reading of the RTL for tape-out forced single registers on copies of the design. The faults it
 showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window and
 the receive state are fixed (:doc:`design_review`, rows 20 to 27), and so are the credit
-counters (row 30). These remain.
+counters (row 30) and the link manager's session state (rows 38 and 39). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -70,6 +70,13 @@ counters (row 30). These remain.
        ``BAD_LENGTH``.
      - These registers have one copy. They do not move the credit count, which is freed when a
        row is read from the RAM.
+   * - The link manager's one-cycle commands (``link_up``, ``retrain``, the degrade event), its
+       ``tx_mode`` and ``rx_enable`` flops, state timer, check count and far parameters have one
+       copy. An upset of the far state can start a retrain while the link is up, and an upset of
+       a command lasts one cycle with effects in other units that no test shows.
+     - These are rebuilt within a cycle, a block or a state change. The upset test
+       (``test_link_upset``) covers the vote registers and the degrade counts, and only while
+       the link is up.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock.
      - This follows the specification and has not been changed for upsets.
@@ -115,11 +122,20 @@ Figures and physical design
        ``rst_n``. Since that run the port gate became a flop, the registers unit registers its
        status and event inputs (about 100 flops) and keeps its configuration in three copies
        (about 320 flops more), and none of the synthesis or layout runs has been repeated.
-   * - The path that fed the flit count still crosses three units before its first flop. The
-       link manager's state sets the transmit mode, the lane units turn it into
-       ``beat_in.ready``, and the sequencer acts on it in the same cycle.
-     - Since the registers take their inputs from flops, the path ends in the sequencer. The lane
-       units and the sequencer have not been changed for it.
+   * - ``beat_in.ready`` still depends on the sequencer's ``first`` and ``valid`` in the same
+       cycle, so the handshake runs from the sequencer's output buffer through two gates in the
+       lane units and back into the sequencer's pointers and its link-control taken flag, which
+       the receive checker uses in the same cycle. The unit-by-unit layout times each unit
+       against its own port budgets, which do not bound a path through three units.
+     - The logic is a few gate levels in each unit (an 8-to-1 mux, an AND-OR, a pointer
+       increment, the checker's NAK unqueue decode), so it should fit the 12.5 ns period, but no
+       path report has been made. Offering ``first`` and ``valid`` from flops in the sequencer,
+       and registering the taken flag there, would remove it.
+   * - The lane units load their registered copy of the mode and lane set in reset as well and
+       have no reset value for it.
+     - A beat offered in the first cycle after reset must still be taken. The link manager is
+       reset with the lane units, so the copy holds its reset values after the first edge of a
+       reset. No timing run has been made since the change.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
        this version and the sequencer on an earlier netlist. The registers unit failed its first
        attempt on the APB read path and was laid out again after the wait state

@@ -264,6 +264,15 @@ words, so the first flit starts in the word after a block and block lock also gi
 framing. There is no other gap in a lane's word stream. A lane that is switched off (disabled
 state, or not in the active set) goes idle at once, even within a flit.
 
+The lanes register the transmit mode and the lane set that the link manager gives them, and a
+slot start acts on the values of the cycle before. The sequencer follows the mode without this
+delay. It offers a first beat only in a mode that sends flits, so in the first cycle of lock,
+retrain or disabled no slot can start in the old mode, and a slot boundary that falls in the
+first cycle of check is sent as filler, which can delay the first control flit by one slot. The
+width and the lane set change only on entering check or lock, together with the mode, and a slot
+keeps the width it started with, so a slot never straddles a width change. The block counter
+and the switching off of lanes are not delayed, so the block cadence is unchanged.
+
 The block is one unscrambled 64-bit word:
 
 ========  ==============  =====================================================================
@@ -507,6 +516,15 @@ up           4      Idle and payload flits. Messages flow once the session is co
 retrain      5      Blocks and filler on the allowed lanes for two block periods, then lock
 failed       6      A fatal error. Blocks and filler until software restarts the link
 ===========  =====  =====================================================================================
+
+The link manager registers its inputs from the lane, receive and hold buffer units and the
+alarms, and takes the configuration and the restart and retrain commands from the registers
+unit's flops. Each of its outputs to the other units is a flop or a small decode of flops. The
+transmit mode and ``rx_enable`` are loaded from the next state, so they change in the same cycle
+as the state. The lanes see the mode and the lane set one cycle later
+(see `Alignment blocks and framing`_), and the hold buffer's empty flag reaches the session
+rules one cycle late, so a session ends one cycle after the hold buffer has emptied at the
+earliest. Nothing else moved by a cycle.
 
 Lock
 ~~~~
@@ -838,6 +856,21 @@ receive buffer's committed end and read pointer, and the packer's row consume. T
 one AND-OR level after each of these flops. Two upsets of one register within a cycle are not
 covered. The message length, the dirty-row marks and the output FIFOs have one copy, and an
 upset there can corrupt a message or raise a false ``BAD_LENGTH`` but leaves the credits right.
+
+The link manager keeps its state, the allowed and frozen lane masks, the chosen lane sets, the
+session, confirmation and restart flags and the degrade marks (with the lanes waiting to be
+marked) in vote registers of the same kind. These cannot be rebuilt within a session, and a
+single upset of the state or of a degrade mark would otherwise retrain the link or narrow it
+until software restarts it. Each lane's degrade count carries a parity bit instead, and a count
+whose parity fails restarts from the current cycle's step and marks nothing, so an upset can
+only delay a degrade by up to one window. The other registers of the link manager (the state
+timer, the check count, the far parameters and the input copies) are rebuilt at the next state
+change, parameter block or window. An upset there can end or repeat one training step, or start
+one retrain (a far state flipped to lock while up, for example), but the session and the lane
+sets survive it. The one-cycle commands (``link_up``, ``retrain``, the degrade event) and the
+flops of ``tx_mode`` and ``rx_enable`` are reloaded in every cycle, so an upset there lasts one
+cycle. What such a cycle costs in the other units, for example a retrain pulse while the link
+stays up, has not been tested.
 
 The configuration registers are kept in three copies with a majority vote that every copy takes
 back in each cycle without a write, so a single upset is outvoted at once and gone after one

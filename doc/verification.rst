@@ -238,6 +238,9 @@ test_credit_upset.py          one copy of each credit counter and row pointer of
                               grants and available rows match the model's count
 test_packer_upset.py          one copy of each class's row consume flipped under traffic: every
                               class consumes exactly one row per beat sent
+test_link_upset.py            one copy of each link manager vote register inverted while up, and
+                              a high bit of a degrade count flipped: the link stays up with the
+                              same lane sets, session flags, outputs and no event
 ============================  ===================================================================
 
 Long measurement
