@@ -128,17 +128,18 @@ Figures and physical design
        the receive checker uses in the same cycle. The unit-by-unit layout times each unit
        against its own port budgets, which do not bound a path through three units.
      - The logic is a few gate levels in each unit (an 8-to-1 mux, an AND-OR, a pointer
-       increment, the checker's NAK unqueue decode), so it should fit the 12.5 ns period, but no
+       increment, the receive checker's NAK unqueue decode), so it should fit the 12.5 ns period, but no
        path report has been made. Offering ``first`` and ``valid`` from flops in the sequencer,
        and registering the taken flag there, would remove it.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it.
-     - A beat offered in the first cycle after reset must still be taken. The link manager is
-       reset with the lane units, so the copy holds its reset values after the first edge of a
-       reset. No timing run has been made since the change.
+     - A beat offered in the first cycle after reset must still be taken. In the block the link
+       manager is reset with the lane units, so the copy holds the link manager's reset values
+       after the first edge of a reset.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
-       this version and the sequencer on an earlier netlist. The registers unit failed its first
-       attempt on the APB read path and was laid out again after the wait state
+       the version before its vote registers and the sequencer on an earlier netlist. The
+       registers unit failed its first attempt on the APB read path and was laid out again after
+       the wait state
        (its second attempt had no setup violation after clock tree synthesis and 6,533 router
        violations after the first detailed-routing pass when the session ended). The packer and unpacker passed global route with -0.005 ns (one output
        bit, ``flit_out.data[112]``) and +0.005 ns of setup slack and hold met, and the lane units
