@@ -12,7 +12,8 @@ same reading of the credit counters, and rows 32 to 36 by the synthesis report, 
 issues and a synthesis run of the registers unit, and rows 37 to 39 by the reading for
 upsets of the receive-side control registers, and row 40 by a reading of the rest of the
 unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed after the
-layouts. They are kept here in the same form. A row whose test is listed as a known issue in
+layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
+several units and for single upsets. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -381,6 +382,34 @@ layouts. They are kept here in the same form. A row whose test is listed as a kn
      - ``A`` and ``N`` are kept in three copies with a majority vote that scrubs every cycle. A
        window past 64, which now needs two upsets, raises the fatal cause ``TRANSMIT_STATE``.
      - ``test_window_upset`` (each copy of ``A`` and ``N`` upset in turn, and two copies at once)
+   * - 44
+     - The link manager decoded the transmit mode from its state, the lane units turned mode and
+       width into ``beat_in.ready``, and the sequencer acted on it in the same cycle, so one path
+       was combinational in three units. The mode also ran through the sequencer into the
+       packer's ``flit_in.ready`` and the replay start, ``rx_enable`` through the aligner, and
+       ``session_end`` was gated by the hold buffer's empty flag on its way to four units.
+     - medium
+     - The link manager loads ``tx_mode`` and ``rx_enable`` from the next state and registers
+       ``hold_empty``. The lane units register the mode and lane set and take a slot start only
+       for a beat on offer, so a slot start lags the mode by one cycle.
+     - ``test_tx_lanes`` (its model takes the mode and lane set one cycle late),
+       ``test_lanes_loopback``, ``test_link_manager``, top ``test_bringup``,
+       ``test_param_block`` and the degrade, retrain and lane corners. No path report has been
+       made
+   * - 45
+     - One upset of the link manager's state can send a link that is up to failed or disabled,
+       and one of a degrade mark, the lane sets or the session flags narrows the link, breaks
+       its lanes or ends the session, until software restarts the link or a retrain follows.
+     - high
+     - The state, the allowed and frozen masks, the lane sets, the session flags and the
+       degrade marks are held in vote registers.
+     - ``test_link_upset`` (``vote_upsets_while_up``)
+   * - 46
+     - A high bit flipped in a lane's degrade count puts it over the threshold, which marks a
+       good lane until software restarts the link.
+     - medium
+     - Every count carries a parity bit. A count whose parity fails restarts and marks nothing.
+     - ``test_link_upset`` (``degrade_count_upset``)
 
 Independent message-port clocks
 -------------------------------

@@ -290,6 +290,9 @@ test_state_upset.py           one copy of each other vote register of the unpack
                               pointers, parser and walker state, the read in flight, session and
                               fatal flags) flipped under traffic, in a cycle where it is in use:
                               streams whole, no fatal error, and grants as the model counts them
+test_link_upset.py            one copy of each link manager vote register inverted while up, and
+                              a high bit of a degrade count flipped: the link stays up with the
+                              same lane sets, session flags, outputs and no event
 ============================  ===================================================================
 
 Long measurement
