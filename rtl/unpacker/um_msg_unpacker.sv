@@ -43,6 +43,7 @@ module um_msg_unpacker
   fatal_cause_t                                          fatal_cause;
   fatal_cause_t                                          router_error;
   logic                                                  credit_overflow;
+  logic                                                  buffer_uncorrectable;
   fatal_cause_t                                          new_error;
 
   // Parser and walker
@@ -156,7 +157,8 @@ module um_msg_unpacker
       .read_pointer,
       .out_valid,
       .out_ready,
-      .out_row
+      .out_row,
+      .uncorrectable(buffer_uncorrectable)
   );
 
   always_comb begin
@@ -182,9 +184,12 @@ module um_msg_unpacker
   );
 
   // Fatal errors
+  // A row that the receive buffer cannot correct has lost data after the flit was
+  // acknowledged, so it is reported as a receive state fault.
   always_comb begin
     new_error = router_error;
     new_error.credit_overflow = credit_overflow;
+    new_error.receive_state = buffer_uncorrectable;
   end
 
   // Session and error state

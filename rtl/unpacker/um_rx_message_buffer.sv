@@ -1,12 +1,15 @@
 // Receive message buffer of the unpacker.
 // Word writes from the router pass through a short queue into a two-port RAM of 256 words of
-// two rows each (64 words per class), with the rows' last and dword-count bits in a slice above
-// the data. A write that carries a commit moves its class's committed end once the word is in
-// the RAM. The read side fetches up to two committed rows per cycle into a four-row FIFO per
-// class, which feeds that class's output.
+// two rows each (64 words per class), with SECDED check bits per 64-bit group and each row's
+// last and dword-count bits under a shortened code in a slice of their own. A write that
+// carries a commit moves its class's committed end once the word is in the RAM. The read side
+// fetches up to two committed rows per cycle and files them two cycles later, decoded, into a
+// four-row FIFO per class. A row with an uncorrectable group is poisoned there, never offered,
+// and reported as uncorrectable for as long as it sits at the head.
 module um_rx_message_buffer
   import um_pkg::*;
   import um_unpack_pkg::*;
+  import um_secded_pkg::*;
 (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
@@ -19,7 +22,8 @@ module um_rx_message_buffer
     // Outputs
     output logic        [NUM_CLASSES-1:0]                        out_valid,
     input  logic        [NUM_CLASSES-1:0]                        out_ready,
-    output egress_row_t [NUM_CLASSES-1:0]                        out_row
+    output egress_row_t [NUM_CLASSES-1:0]                        out_row,
+    output logic                                                 uncorrectable
 );
 
   localparam int unsigned QUEUE_DEPTH = 3;
@@ -27,35 +31,48 @@ module um_rx_message_buffer
   localparam int unsigned EGRESS_DEPTH = 4;
   localparam int unsigned EGRESS_COUNT_WIDTH = $clog2(EGRESS_DEPTH + 1);
   localparam int unsigned EGRESS_INDEX_WIDTH = $clog2(EGRESS_DEPTH);
-  localparam int unsigned META_WIDTH = ROWS_PER_WORD * $bits(row_meta_t);
-  // The row metadata takes one more 32-bit macro slice, most of which stays unused
+  localparam int unsigned GROUPS_PER_ROW = ROW_WIDTH / SECDED_DATA_WIDTH;
+  localparam int unsigned META_BITS = $bits(row_meta_t);
+  // Each row's metadata and its check bits take 12 bits of one 32-bit macro slice
+  localparam int unsigned META_ROW_WIDTH = META_BITS + SECDED_CHECK_WIDTH;
   localparam int unsigned META_SLICE_WIDTH = 32;
-  localparam int unsigned RAM_WIDTH = WORD_WIDTH + META_SLICE_WIDTH;
+  localparam int unsigned META_USED_WIDTH = ROWS_PER_WORD * META_ROW_WIDTH;
 
   // Write queue
-  word_write_t                                                   write_head;
-  logic                                                          write_valid;
-  logic        [   QUEUE_COUNT_WIDTH-1:0]                        queue_count;
-  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        write_address;
-  logic        [           RAM_WIDTH-1:0]                        write_data;
-  logic        [           RAM_WIDTH-1:0]                        write_mask;
+  word_write_t                                                            write_head;
+  logic                                                                   write_valid;
+  logic        [           QUEUE_COUNT_WIDTH-1:0]                         queue_count;
+  logic        [        BUFFER_ADDRESS_WIDTH-1:0]                         write_address;
+  logic        [                  WORD_WIDTH-1:0]                         write_data;
+  logic        [                  WORD_WIDTH-1:0]                         write_mask;
+  logic        [            META_SLICE_WIDTH-1:0]                         meta_write_data;
+  logic        [            META_SLICE_WIDTH-1:0]                         meta_write_mask;
+  logic        [               ROWS_PER_WORD-1:0][SECDED_CHECK_WIDTH-1:0] meta_write_check;
 
-  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
-  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end_next;
-  logic        [         NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer_next;
+  logic        [                 NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end;
+  logic        [                 NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
+  logic        [                 NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] read_pointer_next;
 
   // Read request
-  logic        [         NUM_CLASSES-1:0]                        request;
-  logic        [         NUM_CLASSES-1:0]                        two_rows;
-  logic        [         NUM_CLASSES-1:0]                        grant;
-  logic        [         CLASS_WIDTH-1:0]                        grant_class;
-  logic        [         CLASS_WIDTH-1:0]                        last_grant;
-  logic                                                          read_enable;
-  logic        [BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
+  logic        [                 NUM_CLASSES-1:0]                         request;
+  logic        [                 NUM_CLASSES-1:0]                         two_rows;
+  logic        [                 NUM_CLASSES-1:0]                         grant;
+  logic        [                 CLASS_WIDTH-1:0]                         grant_class;
+  logic        [                 CLASS_WIDTH-1:0]                         last_grant;
+  logic                                                                   read_enable;
+  logic        [        BUFFER_ADDRESS_WIDTH-1:0]                         read_address;
+  logic        [                  WORD_WIDTH-1:0]                         read_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Spare bits of the metadata slice
-  logic        [           RAM_WIDTH-1:0]                        read_data;
+  // A corrected group is used as it is, and the spare bits of the metadata slice stay unused
+  logic        [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                         read_corrected;
+  logic        [            META_SLICE_WIDTH-1:0]                         meta_read_data;
+  logic        [               ROWS_PER_WORD-1:0]                         meta_single;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                         read_uncorrectable;
+  logic        [               ROWS_PER_WORD-1:0][ SECDED_DATA_WIDTH-1:0] meta_decoded;
+  logic        [               ROWS_PER_WORD-1:0]                         meta_double;
+  row_meta_t   [               ROWS_PER_WORD-1:0]                         meta_stage;
+  logic        [               ROWS_PER_WORD-1:0]                         meta_bad_stage;
 
   // Read in flight
   typedef struct packed {
@@ -65,13 +82,14 @@ module um_rx_message_buffer
     logic [EGRESS_INDEX_WIDTH-1:0] slot;
   } fetch_t;
 
-  fetch_t                             fetch;
-  fetch_t                             fetch_next;
-  logic                               fetch_valid;
-  logic      [       CLASS_WIDTH-1:0] fetch_class;
-  logic                               fetch_two;
-  logic      [EGRESS_INDEX_WIDTH-1:0] fetch_slot;
-  row_meta_t [     ROWS_PER_WORD-1:0] fetch_meta;
+  fetch_t                     fetch;
+  fetch_t                     fetch_next;
+  logic                       fetch_valid;
+  logic   [  CLASS_WIDTH-1:0] fetch_class;
+  logic                       fetch_two;
+  fetch_t                     landing;
+  logic   [ROWS_PER_WORD-1:0] landing_taken;
+  logic   [ROWS_PER_WORD-1:0] landing_poison;
 
   // Output FIFOs
   typedef struct packed {
@@ -81,12 +99,13 @@ module um_rx_message_buffer
 
   egress_pointer_t [  NUM_CLASSES-1:0]                         egress_pointer;
   egress_pointer_t [  NUM_CLASSES-1:0]                         egress_next;
-  egress_row_t     [ROWS_PER_WORD-1:0]                         fetch_rows;
+  egress_row_t     [ROWS_PER_WORD-1:0]                         landed_rows;
   egress_row_t     [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_store;
   logic            [  NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
   logic            [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
   logic            [  NUM_CLASSES-1:0][                   1:0] egress_push;
   logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
+  logic            [  NUM_CLASSES-1:0]                         head_poisoned;
 
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
@@ -106,20 +125,16 @@ module um_rx_message_buffer
   // queue holds a word, so a queue that is not full can take two more.
   assign queue_has_room = queue_count < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH);
 
-  // RAM word: rows, then each row's metadata
+  // Row data
+  // A row is four whole groups, so the per-row mask never splits a group.
   assign write_address = {write_head.msg_class, write_head.word};
-  assign write_data = {(META_SLICE_WIDTH - META_WIDTH)'(0), write_head.meta, write_head.data};
-  assign write_mask = {
-    (META_SLICE_WIDTH - META_WIDTH)'(0),
-    {$bits(row_meta_t) {write_head.mask[1]}},
-    {$bits(row_meta_t) {write_head.mask[0]}},
-    {ROW_WIDTH{write_head.mask[1]}},
-    {ROW_WIDTH{write_head.mask[0]}}
-  };
+  assign write_data = write_head.data;
+  assign write_mask = {{ROW_WIDTH{write_head.mask[1]}}, {ROW_WIDTH{write_head.mask[0]}}};
 
-  um_ram_2p #(
+  um_ram_2p_ecc #(
       .WORDS(BUFFER_WORDS),
-      .WIDTH(RAM_WIDTH)
+      .WIDTH(WORD_WIDTH),
+      .READ_STAGE(1)
   ) u_ram (
       .clk,
       .write_enable(write_valid),
@@ -128,8 +143,69 @@ module um_rx_message_buffer
       .write_mask,
       .read_enable,
       .read_address,
-      .read_data
+      .read_data,
+      .read_corrected,
+      .read_uncorrectable
   );
+
+  // Row metadata
+  // The metadata of one row is written without the other's, so it cannot share a group. Each
+  // row gets the 8 check bits of its 4 bits with the other 60 data bits taken as zero.
+  for (genvar half = 0; half < ROWS_PER_WORD; half++) begin : g_meta_encode
+    um_secded_encode u_encode (
+        .data (SECDED_DATA_WIDTH'(write_head.meta[half])),
+        .check(meta_write_check[half])
+    );
+  end
+
+  assign meta_write_data = {
+    (META_SLICE_WIDTH - META_USED_WIDTH)'(0),
+    meta_write_check[1],
+    write_head.meta[1],
+    meta_write_check[0],
+    write_head.meta[0]
+  };
+  assign meta_write_mask = {
+    (META_SLICE_WIDTH - META_USED_WIDTH)'(0),
+    {META_ROW_WIDTH{write_head.mask[1]}},
+    {META_ROW_WIDTH{write_head.mask[0]}}
+  };
+
+  um_ram_2p #(
+      .WORDS(BUFFER_WORDS),
+      .WIDTH(META_SLICE_WIDTH)
+  ) u_meta_ram (
+      .clk,
+      .write_enable(write_valid),
+      .write_address,
+      .write_data(meta_write_data),
+      .write_mask(meta_write_mask),
+      .read_enable,
+      .read_address,
+      .read_data(meta_read_data)
+  );
+
+  for (genvar half = 0; half < ROWS_PER_WORD; half++) begin : g_meta_decode
+    um_secded_decode u_decode (
+        .data(SECDED_DATA_WIDTH'(meta_read_data[half*META_ROW_WIDTH+:META_BITS])),
+        .check(meta_read_data[half*META_ROW_WIDTH+META_BITS+:SECDED_CHECK_WIDTH]),
+        .corrected_data(meta_decoded[half]),
+        .single_error(meta_single[half]),
+        .double_error(meta_double[half])
+    );
+  end
+
+  // Metadata stage
+  // It matches the data wrapper's read stage and, like it, loads in every cycle without a
+  // reset. A correction into one of the bits taken as zero can only come from several upsets,
+  // so it counts as uncorrectable.
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < ROWS_PER_WORD; half++) begin
+      meta_stage[half] <= meta_decoded[half][META_BITS-1:0];
+      meta_bad_stage[half] <= meta_double[half] ||
+          |meta_decoded[half][SECDED_DATA_WIDTH-1:META_BITS];
+    end
+  end
 
   // Committed rows become readable once their last word is written
   always_comb begin
@@ -149,7 +225,9 @@ module um_rx_message_buffer
       two_rows[c] = !read_pointer[c][0] && available >= ROW_POINTER_WIDTH'(2);
       reserved = (EGRESS_COUNT_WIDTH + 1)'(egress_count[c]) +
           ((fetch_valid && fetch_class == CLASS_WIDTH'(c)) ?
-          (EGRESS_COUNT_WIDTH + 1)'(fetch_two ? 2 : 1) : '0);
+          (EGRESS_COUNT_WIDTH + 1)'(fetch_two ? 2 : 1) : '0) +
+          ((landing.valid && landing.msg_class == CLASS_WIDTH'(c)) ?
+          (EGRESS_COUNT_WIDTH + 1)'(landing.two ? 2 : 1) : '0);
       address = {CLASS_WIDTH'(c), read_pointer[c][ROW_POINTER_WIDTH-2:1]};
       request[c] = available != '0 &&
           reserved + (EGRESS_COUNT_WIDTH + 1)'(two_rows[c] ? 2 : 1) <=
@@ -192,9 +270,10 @@ module um_rx_message_buffer
     end
   end
 
-  // Read in flight
-  // An upset here would push a row twice, drop it or file it under another class, so the
-  // fetch sits in a vote register, which is loaded in every cycle.
+  // Reads in flight
+  // A read's data reaches the wrapper's stage one cycle after the fetch and lands in the
+  // output FIFO a cycle later. An upset here would push a row twice, drop it or file it under
+  // another class, so both steps sit in vote registers, which are loaded in every cycle.
   always_comb begin
     fetch_next.valid = read_enable;
     fetch_next.msg_class = fetch.msg_class;
@@ -220,7 +299,16 @@ module um_rx_message_buffer
   assign fetch_valid = fetch.valid;
   assign fetch_class = fetch.msg_class;
   assign fetch_two   = fetch.two;
-  assign fetch_slot  = fetch.slot;
+
+  um_vote_reg #(
+      .WIDTH($bits(fetch_t))
+  ) u_landing (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (fetch),
+      .q   (landing)
+  );
 
   // Row pointers
   // The committed end and the read pointer decide which rows are held, and so the credit
@@ -248,15 +336,17 @@ module um_rx_message_buffer
     );
   end
 
-  assign fetch_meta = read_data[WORD_WIDTH+:META_WIDTH];
-
-  // Output FIFOs
+  // Landed rows
   // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
   // pushed since reset. Each slot then takes its data from one half of the RAM word only.
   always_comb begin
     for (int half = 0; half < ROWS_PER_WORD; half++) begin
-      fetch_rows[half].meta = fetch_meta[half];
-      fetch_rows[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
+      landed_rows[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
+      landed_rows[half].meta = meta_stage[half];
+      landed_rows[half].poison = |read_uncorrectable[half*GROUPS_PER_ROW+:GROUPS_PER_ROW] ||
+          meta_bad_stage[half];
+      landing_taken[half] = landing.valid && (landing.two || landing.slot[0] == 1'(half));
+      landing_poison[half] = landing_taken[half] && landed_rows[half].poison;
     end
   end
 
@@ -264,11 +354,11 @@ module um_rx_message_buffer
     for (int c = 0; c < NUM_CLASSES; c++) begin
       egress_push[c]  = '0;
       egress_write[c] = '0;
-      if (fetch_valid && fetch_class == CLASS_WIDTH'(c)) begin
-        egress_push[c] = {fetch_two, 1'b1};
-        egress_write[c][fetch_slot] = 1'b1;
-        if (fetch_two) begin
-          egress_write[c][fetch_slot+EGRESS_INDEX_WIDTH'(1)] = 1'b1;
+      if (landing.valid && landing.msg_class == CLASS_WIDTH'(c)) begin
+        egress_push[c] = {landing.two, 1'b1};
+        egress_write[c][landing.slot] = 1'b1;
+        if (landing.two) begin
+          egress_write[c][landing.slot+EGRESS_INDEX_WIDTH'(1)] = 1'b1;
         end
       end
     end
@@ -278,7 +368,7 @@ module um_rx_message_buffer
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
         if (egress_write[c][slot]) begin
-          egress_store[c][slot] <= fetch_rows[slot%ROWS_PER_WORD];
+          egress_store[c][slot] <= landed_rows[slot%ROWS_PER_WORD];
         end
       end
     end
@@ -309,11 +399,17 @@ module um_rx_message_buffer
     assign egress_count[c] = egress_pointer[c].count;
   end
 
+  // Outputs
+  // A poisoned row is never offered, so it holds its class's output, and the rows of its
+  // message that follow it, until rst_n.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      out_valid[c] = egress_count[c] != '0;
-      out_row[c]   = egress_store[c][egress_head[c]];
+      out_row[c] = egress_store[c][egress_head[c]];
+      head_poisoned[c] = egress_count[c] != '0 && out_row[c].poison;
+      out_valid[c] = egress_count[c] != '0 && !out_row[c].poison;
     end
   end
+
+  assign uncorrectable = |landing_poison || |head_poisoned;
 
 endmodule

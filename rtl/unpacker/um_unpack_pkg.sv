@@ -70,6 +70,7 @@ package um_unpack_pkg;
 
   // One row on its way to an output
   typedef struct packed {
+    logic                 poison;
     row_meta_t            meta;
     logic [ROW_WIDTH-1:0] data;
   } egress_row_t;
