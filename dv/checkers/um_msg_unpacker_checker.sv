@@ -39,6 +39,8 @@ module um_msg_unpacker_checker
     input logic                                                       queue_pop,
     input logic         [     NUM_CLASSES-1:0][                  2:0] egress_count,
     input logic         [     NUM_CLASSES-1:0][                  1:0] egress_push,
+    input logic         [     NUM_CLASSES-1:0]                        head_poisoned,
+    input logic                                                       uncorrectable,
     // Router
     input logic                                                       apply_a,
     input logic                                                       apply_b,
@@ -89,6 +91,10 @@ module um_msg_unpacker_checker
   assert property (@(posedge clk) disable iff (!checking)
       beat_index + BEAT_INDEX_WIDTH'(beat_count) == release_beat);
 
+  // An uncorrectable row raises RECEIVE_STATE
+  assert property (@(posedge clk) disable iff (!checking)
+      uncorrectable && !session_end |=> fatal.receive_state);
+
   // Fatal causes stay until the session ends
   for (genvar bit_index = 0; bit_index < $bits(fatal_cause_t); bit_index++) begin : g_fatal
     assert property (@(posedge clk) disable iff (!checking)
@@ -106,6 +112,9 @@ module um_msg_unpacker_checker
         tlast[c]
     ));
     assert property (@(posedge clk) disable iff (!checking) tvalid[c] && !tlast[c] |-> tkeep[c] == '1);
+
+    // A poisoned row is never offered
+    assert property (@(posedge clk) disable iff (!checking) head_poisoned[c] |-> !tvalid[c]);
 
     // Buffer occupancy and pointers
     assert property (@(posedge clk) disable iff (!checking)
@@ -187,6 +196,8 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .queue_pop(u_buffer.write_valid),
     .egress_count(u_buffer.egress_count),
     .egress_push(u_buffer.egress_push),
+    .head_poisoned(u_buffer.head_poisoned),
+    .uncorrectable(u_buffer.uncorrectable),
     .apply_a(u_router.apply_a),
     .apply_b(u_router.apply_b),
     .class_a(u_router.in_piece_a.msg_class),

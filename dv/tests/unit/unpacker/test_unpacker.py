@@ -651,6 +651,7 @@ async def throughput(dut):
 RTL = [
     "um_pkg.sv",
     "lib/um_vote_reg.sv",
+    "lib/um_secded_pkg.sv",
     "unpacker/um_unpack_pkg.sv",
     "if/um_release_if.sv",
     "if/um_axis_bank_if.sv",
@@ -659,6 +660,9 @@ RTL = [
     "if/um_alarm_if.sv",
     "if/um_link_status_if.sv",
     "lib/um_ram_2p.sv",
+    "lib/um_secded_encode.sv",
+    "lib/um_secded_decode.sv",
+    "lib/um_ram_2p_ecc.sv",
     "unpacker/um_unpack_fifo.sv",
     "unpacker/um_directory_parser.sv",
     "unpacker/um_segment_walker.sv",
@@ -670,6 +674,7 @@ RTL = [
 SOURCES = [
     "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_msg_unpacker_checker.sv",
+    "dv/checkers/um_ram_ecc_checker.sv",
     "dv/tests/unit/unpacker/um_msg_unpacker_tb.sv",
 ]
 TESTCASES = [

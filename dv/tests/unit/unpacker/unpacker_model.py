@@ -20,7 +20,9 @@ START_ROWS = 16
 RESERVED, PAUSE, ABORT, PAD, START = 59, 60, 61, 62, 63
 
 # Fatal cause bits, as in FATAL_CAUSE
-BAD_LENGTH, MALFORMED, NO_MESSAGE, BEYOND_CREDIT, CREDIT_OVERFLOW = (1 << i for i in range(5))
+BAD_LENGTH, MALFORMED, NO_MESSAGE, BEYOND_CREDIT, CREDIT_OVERFLOW, RECEIVE_STATE = (
+    1 << i for i in range(6)
+)
 
 
 def record(msg_class, code):
