@@ -427,8 +427,9 @@ Check bits in the RAMs
 ----------------------
 
 The plan for check bits in the three buffer RAMs (:doc:`specification`, Single upsets) answers
-the failing cases below. The ECC wrappers it uses are built and pass ``test_ram_ecc``, but no
-unit uses them yet, so every row is open and listed in :doc:`known_issues`.
+the failing cases below. The ECC wrappers it uses are built and pass ``test_ram_ecc``. The
+receive message buffer uses them (E3). E1 and E2 are still open and listed in
+:doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +460,9 @@ unit uses them yet, so every row is open and listed in :doc:`known_issues`.
      - A bit of a committed row flips in the receive message buffer RAM, and the row leaves its
        message port with it.
      - high
-     - Plan written, not built: ``um_ram_2p_ecc`` with two more macros, flags taken per row, the
-       metadata protected by a shortened code in its own slice, and an uncorrectable row held
-       back with ``RECEIVE_STATE``.
-     - ``test_ram_ecc`` for the wrapper. The unit test with upsets in the RAM is planned
+     - Built: ``um_ram_2p_ecc`` with ``READ_STAGE = 1`` and two more macros, flags taken per
+       row, the metadata under a shortened code in its own slice, and an uncorrectable row held
+       back from its port with ``RECEIVE_STATE``. The class's output stays stopped until
+       ``rst_n``, so the message never ends at the port.
+     - ``test_ram_upset`` (``single_flips_corrected``, ``double_flip_data``,
+       ``double_flip_meta``), ``test_ram_ecc`` for the wrapper

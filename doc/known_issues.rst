@@ -32,14 +32,15 @@ link, and the rest of the unpacker's control state (row 40), which are now voted
        bits, the stored CRC and a fatal cause for an uncorrectable word. The ECC wrappers are
        built, the retry buffer does not use them yet, and a miscorrected triple error would
        still need the retrain limit.
-   * - Data after the receiver's CRC check is not protected. An upset in the FEC decoder's flit
-       buffer or its result and header registers, the hold buffer RAM, its output queue and
-       slot directory, or the receive message buffer can reach a message port, and a header
-       upset files a good flit under a wrong number.
+   * - Data after the receiver's CRC check is not protected outside the receive message buffer
+       RAM. An upset in the FEC decoder's flit buffer or its result and header registers, the
+       hold buffer RAM, its output queue and slot directory, or the unpacker's data flops (the
+       read stage after the RAM's decode, the output FIFO rows and their poison bits) can reach
+       a message port, and a header upset files a good flit under a wrong number. A flipped
+       poison bit stops its class with a false ``RECEIVE_STATE`` until ``rst_n``.
      - The CRC is checked on the decoder's output before the data is stored. Check bits for
-       the hold buffer and receive message buffer RAMs are planned (specification, Single
-       upsets), and the ECC wrappers for them are built, but neither unit uses them yet. The
-       flops have no such plan.
+       the hold buffer RAM are planned (specification, Single upsets), and the ECC wrapper for
+       it is built, but the hold buffer does not use it yet. The flops have no such plan.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.
@@ -48,9 +49,26 @@ link, and the rest of the unpacker's control state (row 40), which are now voted
        again is soon rewritten.
    * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data
        about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
-       ``make synth`` and ``make elab`` read only ``rtl/um_link.f``, so neither has seen the
-       wrappers.
-     - No unit instantiates the wrappers yet. ``make lint`` lints them from their own file list.
+       The receive message buffer now reads through ``um_ram_2p_ecc`` with ``READ_STAGE = 1``
+       and decodes its metadata slice before a register of its own. ``make synth`` and
+       ``make pnr`` have not been run on it.
+     - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
+       No timing run has been made since the unpacker took them.
+   * - ``make elab`` fails on this version. The slang front end of Yosys stops at
+       ``$onehot(syndrome)`` in ``um_secded_decode`` ("unsupported system task"), which the
+       block reads since the unpacker uses ``um_ram_2p_ecc``. ``make synth`` reads the design
+       with the same front end and was not run.
+     - The decoder needs the one-hot test written out, for example
+       ``nonzero && (syndrome & (syndrome - 1)) == 0``. With that line changed in a copy of the
+       RTL, the elaboration script passes (35 macros, no latch, check clean). Verilator and
+       slang accept ``$onehot``, so ``make lint`` and the tests do not show it.
+   * - After a row that the receive message buffer cannot correct, its class's output stays
+       stopped until ``rst_n``. The message that holds the row is left at the port without its
+       last beat, and a restart does not resume the class (``RECEIVE_STATE`` is raised again
+       after it).
+     - The message ports have no poison or abort mark that would end the partial message, and
+       rows of a new session would be appended to it at the sink. We stop the class instead, so
+       no wrong data leaves it, which ``test_ram_upset`` shows.
    * - Some receive-side registers are still single flops. In the hold buffer these are the
        slot sideband and the sideband of a RAM read (``read_first``, ``read_last``,
        ``read_select``, each used in the cycle after its read). In the receive checker it is the
@@ -112,8 +130,9 @@ output queue. A mismatch would travel as a poison mark on the last beat, and the
 have to keep every message of the flit from its ports until that beat is judged, then drop them.
 Because the flit has already been acknowledged, a poisoned flit cannot simply be NAKed. Either
 the ACK moves to the release check, which changes the protocol and its model, or the mark raises
-a fatal cause so that software restarts the session. The receive message buffer would need parity
-per row of its own, since the CRC no longer fits once messages are split out.
+a fatal cause so that software restarts the session. The receive message buffer RAM keeps check
+bits of its own, but the unpacker's staging rows, write queue and output FIFO rows would need
+parity per row, since the CRC no longer fits once messages are split out.
 
 Figures and physical design
 ---------------------------
@@ -202,7 +221,7 @@ Figures and physical design
      - The throughput tests pass with the same cycle timing, but no timing run has been made
        since.
    * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
-       beat 7 first would remove. The unpacker's egress store (4,160 bits), staging (1,920 bits),
+       beat 7 first would remove. The unpacker's egress store (4,176 bits), staging (1,920 bits),
        write queue (1,617 bits) and beat FIFO (1,024 bits), the sequencer's output buffer
        (2,088 bits) and the retry buffer's ring and write buffer (1,536 and 1,024 bits) are the
        other arrays over 1,000 bits not named in the plan.

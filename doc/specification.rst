@@ -729,6 +729,7 @@ continuation with no open message                   fatal
 row beyond the granted credit                       fatal
 credit counter step above 16 units                  fatal
 receive state and hold buffer disagree              fatal
+uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -741,8 +742,9 @@ open is discarded. Messages committed in earlier flits are still delivered. The 
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
 ``RECEIVE_STATE`` when the receiver's ``E``, ``H`` and held numbers and the hold buffer's ``R``
-and stored slots no longer agree. Fatal errors are ignored while a restart is pending and while
-disabled. Software restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+and stored slots no longer agree, or when the receive message buffer reads a row that it cannot
+correct. Fatal errors are ignored while a restart is pending and while disabled. Software
+restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~
@@ -895,14 +897,14 @@ edge (:doc:`interface`, Registers). Status registers are not voted, because they
 the units in every cycle. Counters and interrupt causes are not voted either, so an upset there
 leaves a wrong count or a wrong cause bit until software clears it.
 
-The data itself is protected only while it is on the lanes. The flops that carry a flit after its
-CRC check keep no check bits, and neither do the retry and hold buffer RAMs and the receive
-message buffer yet. The ECC RAM wrappers below are built and tested on their own, but no unit
-uses them, so an upset in any of these can still reach a message port. In the unpacker this
-includes the decoded directory in the parser and its plan FIFO, and the write queue, whose
-entries carry each word's class, address, row mask and commit pointer along with its data. These
-cases, and the control registers whose upset still needs ``rst_n`` or a restart, are listed in
-the known issues.
+The data itself is protected on the lanes and in the receive message buffer RAM, which keeps
+check bits (see `Check bits in the RAMs`_). The flops that carry a flit after its CRC check keep
+no check bits, and neither do the retry and hold buffer RAMs yet, so an upset in any of these can
+still reach a message port. In the unpacker this includes the decoded directory in the parser
+and its plan FIFO, the write queue, whose entries carry each word's class, address, row mask and
+commit pointer along with its data, and the rows in its output FIFOs. These cases, and the
+control registers whose upset still needs ``rst_n`` or a restart, are listed in the known
+issues.
 
 Check bits in the RAMs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -924,7 +926,160 @@ constant table written by ``rtl/lib/gen_secded_table.py``.
 On a read, ``um_secded_decode`` forms the syndrome, which is the stored check bits XOR those
 recomputed from the stored data.
 
-==========================================  ===================================================
+==========================================  ==========================================================
+Syndrome                                    Result
+==========================================  ==========================================================
+zero                                        data as stored, no flag
+equal to the column of data bit ``i``       bit ``i`` inverted, ``read_corrected``
+one bit set                                 a check bit was upset, data as stored, ``read_corrected``
+any other value                             data as stored, ``read_uncorrectable``
+==========================================  ==========================================================
+
+Every double error is uncorrectable, because two odd columns add up to an even syndrome. Three
+or more errors in one group can be miscorrected without a flag.
+
+The wrappers have the ports of ``um_ram_1p`` and ``um_ram_2p`` and two more. ``WIDTH`` must be a
+multiple of 64.
+
+======================  ===========  ================================================================
+Port or parameter       Width        Meaning
+======================  ===========  ================================================================
+``read_corrected``      WIDTH / 64   per group, a single error was corrected in the word read
+``read_uncorrectable``  WIDTH / 64   per group, the syndrome matched no column. The data is wrong
+``READ_STAGE``          parameter    0: the decode follows the RAM's read data combinationally, and
+                                     data and flags appear one cycle after the read enable, as in
+                                     the plain wrappers. 1: a register follows the decode, and they
+                                     appear two cycles after it
+======================  ===========  ================================================================
+
+Read data and flags hold until the next read lands, like the plain wrappers' read data. The
+stage of ``READ_STAGE = 1`` loads in every cycle and has no reset, which is enough because the
+RAM's output holds between reads. The flags of a group that was never written since power-up are
+random, so a user must act only on the flags of the groups it consumes, and only in the cycle its
+read lands.
+
+A write must have a mask that is all ones or all zeros within each 64-bit group. A partial group
+would leave the group's check bits stale, and correcting that needs a read-modify-write, which
+the wrappers do not do. The bound checker ``um_ram_ecc_checker`` asserts this
+(``a_mask_uniform``).
+
+A corrected word is not written back. The upset stays in the RAM until the word is next
+written, and every later read of it corrects it again. In normal use the buffers rewrite every
+slot as their rings wrap, so a word that is read again is soon rewritten. A second upset in the
+same group before that makes the word uncorrectable.
+
+Plan for the three buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive message buffer part is built as described below. The hold and retry buffer parts
+are not built yet. The failing cases are rows E1 to E3 of :doc:`design_review`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 10 40
+
+   * - Unit
+     - Wrapper
+     - Macros now
+     - Extra macros
+     - Write masks today
+   * - hold buffer
+     - ``um_ram_2p_ecc``, 256 bits, ``READ_STAGE = 0``
+     - 8 two-port
+     - 1
+     - all ones, every write is a whole 256-bit beat
+   * - retry buffer
+     - ``um_ram_1p_ecc``, 512 bits, ``READ_STAGE = 1``
+     - 8 single-port
+     - 1
+     - all ones, every write is a whole 512-bit word of two beats
+   * - receive message buffer (built)
+     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 1``, with the metadata slice kept apart
+     - 16 + 1 two-port
+     - 2
+     - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field
+       with its 8 check bits in the 32-bit slice
+
+With all three buffers built the block has 37 macros instead of 33. The unpacker's 19 macros
+stand in two columns of 10 and 9 on its 2,700 um die, and the taller column ends about 1,990 um
+above the die's lower edge.
+
+We estimate the decode at the slow corner (1.08 V, 125 C). The macros' Liberty files give a
+clock-to-output of 5.04 to 5.46 ns for ``A_DOUT`` of the 256x64 single-port macro and 5.25 to
+5.57 ns for ``B_DOUT`` of the 256x32 two-port macro over their tables. Each syndrome bit is an
+XOR of 27 inputs, which is five levels of XOR2 at about 0.35 ns (``sg13g2_xor2_1`` with 0.1 ns
+input slew and 23 fF). Two buffer levels spread each syndrome bit to its 64 comparators (about
+0.6 ns), the 8-bit compare is two levels (about 0.9 ns) and the correcting XOR one more (0.35 ns),
+so corrected data is ready about 3.7 ns after the macro's output, or about 9.3 ns into the 12.5 ns
+period. The uncorrectable flag needs an OR of the 64 compares on top, about 1.1 ns more. This
+leaves about 3 ns for the data and 2 ns for the flag, for wires and one level of muxing before a
+flop, so the decode fits where the read data goes straight into a register and does not fit where
+it continues into other logic.
+These figures are an estimate from the Liberty tables, not a synthesis result.
+
+Hold buffer
+   The decode sits between the store and the output queue (``read_data`` into ``out_entry``), so
+   the read latency stays one cycle. The flags are OR'd over the four groups, because every
+   read is of a whole beat that was written whole, and the OR is registered as a poison bit in
+   the queue entry. An uncorrectable beat raises ``RECEIVE_STATE``, and the unpacker drops the
+   flit whole as it does a malformed one, so its data reaches no port. The flit may already be
+   acknowledged, so it cannot be replayed. The bypass from the write port does not read the RAM
+   and is not changed.
+
+Retry buffer
+   The read data feeds the replay stream, which runs through the sequencer's flit select into
+   its entry register, so the decode does not fit after the macro and ``READ_STAGE = 1`` is used.
+   A read then lands two cycles after it is issued. The ring counts two reads in flight, gets one
+   more entry, and its bypass takes the stage output instead of the RAM's. The prefetch still
+   fills the ring while an offer is pending. Whether a replay started in the first cycle of its
+   offer still has beat 0 in the next cycle must be checked when this is built, with the replay
+   proofs run again on the changed buffer. The flags are OR'd over the word's eight groups,
+   because every word is written whole. They travel with the word into the ring and count only
+   when the stream takes the word, because a dropped prefetch is never used.
+
+   The slot also keeps the CRC of its first transmission, taken over the flit with zero link
+   control as the sequencer computes it (bytes 242 to 249, zero in the RAM today). A replay sends
+   the stored CRC with the new link control's contribution added as today, instead of one
+   recomputed over the data read back, so any change to the data after the first transmission
+   makes the far end reject the flit. The CRC bytes are bits 400 to 463 of word 3 and span
+   groups 6 and 7, so a late write of the CRC alone would be a partial group write. The write
+   buffer therefore holds word 3 until the CRC pipeline has produced the CRC and writes the
+   word whole. On an uncorrectable word the replay still goes out, the far end rejects it, and
+   the transmitter raises a new fatal cause (its ``FATAL_CAUSE`` code is assigned when it is
+   built), because the data is lost and every later replay of the slot would fail the same way.
+   A miscorrected triple error is caught only by the far end's CRC, so a limit on retrains
+   without progress is still needed.
+
+Receive message buffer
+   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``. The unpacker passed its last
+   global route with only +0.005 ns of slack, so we keep the decode off the path into the output
+   FIFOs and give the read pipeline a cycle instead. A read now lands in the output FIFO two
+   cycles after its grant. Both steps of a read in flight are voted, and the room check of the
+   read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged. The
+   unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
+   size.
+
+   The flags are taken per row, four groups each, because a single-row read returns a word
+   whose other row may never have been written since power-up. A row is poisoned when one of
+   its four groups is uncorrectable. The metadata (``last`` and ``dwords``, 4 bits per row) is
+   written with a per-row mask inside a group, so it cannot share the data's groups. Each row's
+   metadata instead gets its own 8 check bits from the same encoder with the other 60 data bits
+   taken as zero (a shortened code). Row 0 keeps its metadata in bits 0 to 3 of the 32-bit slice
+   and its check bits in bits 4 to 11, and row 1 uses bits 12 to 23. The metadata is decoded
+   after the slice's macro and registered beside the data wrapper's stage. A syndrome that
+   points at one of the 60 zero bits cannot come from a single upset, so it also poisons the
+   row. A corrected single error is used without any report.
+
+   A poisoned row is written into its output FIFO with a poison bit and is never offered, so
+   the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the cycle
+   after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
+   for any fatal error, decoding stops and the open messages are dropped. Rows of the same
+   message that already left cannot be recalled, and the message never shows its last beat. A
+   restart does not release the row, because the port has no way to end the partial message,
+   and rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again
+   after every restart, and only ``rst_n`` clears the FIFO. The other classes deliver their
+   committed messages as after any fatal error.
+
 Latencies
 ---------
 

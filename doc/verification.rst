@@ -279,6 +279,13 @@ test_state_upset.py           one copy of each other vote register of the unpack
                               pointers, parser and walker state, the read in flight, session and
                               fatal flags) flipped under traffic, in a cycle where it is in use:
                               streams whole, no fatal error, and grants as the model counts them
+test_ram_upset.py             one bit flipped in each of 20 committed rows of the receive message
+                              buffer RAM (data, check bits, metadata and its check bits): streams
+                              whole, no fatal error. Two bits flipped in one data group or in one
+                              row's metadata: ``RECEIVE_STATE`` rises, the class delivers exactly
+                              the rows before the flipped one, and a session end does not release
+                              it. On a copy without the correction the first case fails, and on
+                              one that offers poisoned rows the other two fail
 ============================  ===================================================================
 
 Long measurement
