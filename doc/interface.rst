@@ -96,11 +96,11 @@ last, and a run of whole dwords from byte 0 on the last. ``TLAST`` marks the las
 independent. A class that is not read holds up only itself once its buffer is full, and its
 credit then stops the far transmitter for that class alone.
 
-A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM) is
-never presented. Its output stops in front of that row, so the message that holds it never shows
-``TLAST``, although its earlier beats may already have been taken. ``FATAL_CAUSE.RECEIVE_STATE``
-is set, and it is set again after every restart, because that output stays stopped until
-``rst_n``. The other outputs go on as after any fatal error.
+A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM, or in
+the row's metadata) is never presented. Its output stops in front of that row, so the message
+that holds it never shows ``TLAST``, although its earlier beats may already have been taken.
+``FATAL_CAUSE.RECEIVE_STATE`` is set, and it is set again after every restart, because that
+output stays stopped until ``rst_n``. The other outputs go on as after any fatal error.
 
 PHY
 ~~~
