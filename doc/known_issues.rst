@@ -64,8 +64,9 @@ link, and the rest of the unpacker's control state (row 40), which are now voted
        slang accept ``$onehot``, so ``make lint`` and the tests do not show it.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
-       last beat, and a restart does not resume the class (``RECEIVE_STATE`` is raised again
-       after it).
+       last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
+       and only ``rst_n`` brings it back. The unit test shows the cause after a session end; the
+       link's return to failed was read from the link manager's RTL and has no top-level test.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.

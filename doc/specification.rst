@@ -1077,8 +1077,8 @@ Receive message buffer
    message that already left cannot be recalled, and the message never shows its last beat. A
    restart does not release the row, because the port has no way to end the partial message,
    and rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again
-   after every restart, and only ``rst_n`` clears the FIFO. The other classes deliver their
-   committed messages as after any fatal error.
+   after every restart, the link fails again, and only ``rst_n`` clears the FIFO. The other
+   classes deliver their committed messages as after any fatal error.
 
 Latencies
 ---------
