@@ -34,8 +34,9 @@ module um_secded_decode
     end
   end
 
-  assign check_hit = $onehot(syndrome);
+  // A power of two, written out because the synthesis front end has no $onehot
   assign nonzero = |syndrome;
+  assign check_hit = nonzero && (syndrome & (syndrome - SECDED_CHECK_WIDTH'(1))) == '0;
 
   // Correct and classify
   assign corrected_data = data ^ data_hit;
