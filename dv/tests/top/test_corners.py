@@ -44,6 +44,8 @@ COUNTER_SESSION_ENDS = 19
 COUNTER_DEGRADES = 18
 TRAIN_TIMEOUT_RESET = 0x4000
 TRAIN_TIMEOUT_CHANGED = 0x5000
+# Reads of OCCUPANCY, 64 cycles apart, allowed for the last ACK to come back (about four round trips)
+ACK_SETTLE_READS = 8
 
 
 def limits(escalate=8, lock_miss=4, check_pass=4, pause_timeout=16):
@@ -904,7 +906,12 @@ async def corners_cex6_slot_rewritten_during_replay(dut):
         else None
     )
     await env.drain(limit=20_000)
-    occupancy = await env.a.read(REG_OCCUPANCY)
+    # The last flits' ACK can still be on its way back when the messages are delivered
+    for _ in range(ACK_SETTLE_READS):
+        occupancy = await env.a.read(REG_OCCUPANCY)
+        if not occupancy & 0x7F:
+            break
+        await env.cycles(64)
     a = await env.a.counters()
     dut._log.info(
         f"held ACK {hold.held} over {hold.forged} flits, NAKed {hold.nak}, flits {hold.nak} and {slot_flit} on the "

@@ -152,7 +152,7 @@ COPIES = 3
 
 def flip_copies(register, mask, copies):
     for copy in copies:
-        handle = register.copy_q[copy]
+        handle = getattr(register, f"copy{copy}_q")
         handle.value = int(handle.value) ^ mask
 
 

@@ -73,7 +73,7 @@ UPSETS = {
 
 
 def copies(register):
-    return [int(register.copy_q[copy].value) for copy in range(COPIES)]
+    return [int(getattr(register, f"copy{copy}_q").value) for copy in range(COPIES)]
 
 
 async def upset_run(dut, name):
@@ -100,7 +100,7 @@ async def upset_run(dut, name):
         bench.check()
     if callable(mask):
         mask = mask(dut)
-    handle = register.copy_q[copy]
+    handle = getattr(register, f"copy{copy}_q")
     handle.value = int(handle.value) ^ mask
     bench.drive()
     await ReadOnly()

@@ -91,7 +91,7 @@ class Bench:
 def upset(vote, value, copies):
     """Force copies of a triplicated register for one cycle, as an upset of each would."""
     for copy in copies:
-        vote.copy_q[copy].value = value
+        getattr(vote, f"copy{copy}_q").value = value
 
 
 async def hold_broken(bench, cycles):
@@ -170,7 +170,7 @@ async def single_upset(dut, name, offset):
         await bench.tick()
         assert int(vote.q.value) == before, f"{name} copy {copy} upset reached the vote"
         await bench.tick()
-        copies = [int(vote.copy_q[index].value) for index in range(3)]
+        copies = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
         assert copies == [before] * 3, f"{name} copy {copy} not scrubbed: {copies}"
     assert bench.window() == 3 and not int(dut.full.value)
     assert bench.protocol_errors == 0 and not bench.fatal()

@@ -25,7 +25,7 @@ LC_KIND_ACK_TO_GOBACK = 0b10
 
 
 def copies(register):
-    return [int(register.copy_q[copy].value) for copy in range(COPIES)]
+    return [int(getattr(register, f"copy{copy}_q").value) for copy in range(COPIES)]
 
 
 async def tick_with_upset(bench, register, copy, mask, moment):
@@ -42,7 +42,7 @@ async def tick_with_upset(bench, register, copy, mask, moment):
             break
         await ReadOnly()
         bench.check()
-    handle = register.copy_q[copy]
+    handle = getattr(register, f"copy{copy}_q")
     handle.value = int(handle.value) ^ mask
     await ReadOnly()
     bench.check()
