@@ -34,7 +34,8 @@ module um_secded_decode
     end
   end
 
-  assign check_hit = $onehot(syndrome);
+  // Yosys read_slang has no $onehot, so the one-bit test is written out
+  assign check_hit = nonzero & ((syndrome & (syndrome - 1'b1)) == '0);
   assign nonzero = |syndrome;
 
   // Correct and classify
