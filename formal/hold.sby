@@ -27,10 +27,14 @@ prep -top um_hold_buffer_formal
 [files]
 hold.f
 ../rtl/um_pkg.sv
+../rtl/lib/um_secded_pkg.sv
 ../rtl/if/um_hold_if.sv
 ../rtl/if/um_release_if.sv
 ../rtl/if/um_link_status_if.sv
 ../rtl/lib/um_ram_2p.sv
+../rtl/lib/um_secded_encode.sv
+../rtl/lib/um_secded_decode.sv
+../rtl/lib/um_ram_2p_ecc.sv
 ../rtl/lib/um_vote_reg.sv
 ../rtl/hold/um_hold_buffer.sv
 um_hold_buffer_props.sv

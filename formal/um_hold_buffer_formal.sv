@@ -113,10 +113,18 @@ module um_hold_buffer_formal
   );
 
 `ifdef UM_FORMAL
+  // No RAM upset
+  // Every read lands with a zero syndrome, as it does from an upset-free store whose rows are
+  // all written whole before they are read. The lost-beat path is left to simulation.
+  a_read_clean :
+  assume property (@(posedge clk)
+      !rst_n || !u_dut.read_landing
+      || (u_dut.u_store.read_corrected == '0 && u_dut.u_store.read_uncorrectable == '0));
+
   // Helper invariants for the k-induction proof of the released contents. They tie the
   // unit's release path, output queue and store to the ghost in the property module.
   if (CHECK_DATA) begin : g_lemmas
-    localparam int unsigned OUT_DEPTH = 3;
+    localparam int unsigned OUT_DEPTH = 4;
     localparam int unsigned BEAT_BITS = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1;
     localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
     localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(HOLD_FLITS);
@@ -130,6 +138,8 @@ module um_hold_buffer_formal
     logic [BEAT_BITS-1:0] entry_beat   [OUT_DEPTH];
     logic [ SEQ_BITS-1:0] landing_seq;
     logic [BEAT_BITS-1:0] landing_beat;
+    logic [ SEQ_BITS-1:0] flight_seq;
+    logic [BEAT_BITS-1:0] flight_beat;
     logic [ SEQ_BITS-1:0] after_seq;
     logic [BEAT_BITS-1:0] after_beat;
     logic [          1:0] entry_index  [OUT_DEPTH];
@@ -170,6 +180,16 @@ module um_hold_buffer_formal
           beat = beat + 1'b1;
         end
       end
+      flight_seq  = seq;
+      flight_beat = beat;
+      if (u_dut.read_flight) begin
+        if (beat == LAST_BEAT) begin
+          seq  = seq + 1'b1;
+          beat = '0;
+        end else begin
+          beat = beat + 1'b1;
+        end
+      end
       after_seq  = seq;
       after_beat = beat;
     end
@@ -179,6 +199,11 @@ module um_hold_buffer_formal
     assert property (@(posedge clk)
         !rst_n || (32'(u_dut.out_read) < OUT_DEPTH && 32'(u_dut.out_count) <= OUT_DEPTH
         && 32'(u_dut.out_write) == (32'(u_dut.out_read) + 32'(u_dut.out_count)) % OUT_DEPTH));
+
+    lemma_queue_room :
+    assert property (@(posedge clk)
+        !rst_n || 32'(u_dut.out_count) + 32'(u_dut.read_flight) + 32'(u_dut.read_landing)
+        <= OUT_DEPTH);
 
     // Writer agreement
     lemma_write_open :
@@ -257,7 +282,7 @@ module um_hold_buffer_formal
       lemma_store_holds_track :
       assert property (@(posedge clk)
           !rst_n || !track_held || 32'(u_props.track_beats) <= beat
-          || ((u_dut.u_store.memory[32'(slot_t'(track_seq)) * FLIT_BEATS + beat]
+          || ((u_dut.u_store.u_data.memory[32'(slot_t'(track_seq)) * FLIT_BEATS + beat]
           ^ u_props.track_data[beat]) & DATA_MASK) == '0);
     end
 
@@ -293,8 +318,28 @@ module um_hold_buffer_formal
     lemma_landing_framing :
     assert property (@(posedge clk)
         !rst_n || !u_dut.read_landing
-        || (u_dut.read_first == (landing_beat == '0)
-        && u_dut.read_last == (landing_beat == LAST_BEAT)));
+        || (u_dut.read_tag.first == (landing_beat == '0)
+        && u_dut.read_tag.last == (landing_beat == LAST_BEAT)
+        && u_dut.read_tag.seq == landing_seq
+        && u_dut.read_tag.select == HOLD_FLITS'(1) << slot_t'(landing_seq)));
+
+    lemma_flight_framing :
+    assert property (@(posedge clk)
+        !rst_n || !u_dut.read_flight
+        || (u_dut.read_issued.first == (flight_beat == '0)
+        && u_dut.read_issued.last == (flight_beat == LAST_BEAT)
+        && u_dut.read_issued.seq == flight_seq
+        && u_dut.read_issued.select == HOLD_FLITS'(1) << slot_t'(flight_seq)));
+
+    lemma_not_lost :
+    assert property (@(posedge clk) !rst_n || !u_dut.lost);
+
+    lemma_flight_holds_track :
+    assert property (@(posedge clk)
+        !rst_n || !u_dut.read_flight || flight_seq != track_seq
+        || (u_props.track_live && 32'(flight_beat) < 32'(u_props.track_beats)
+        && ((u_dut.u_store.u_data.read_data ^ u_props.track_data[flight_beat]) & DATA_MASK)
+        == '0));
 
     lemma_landing_holds_track :
     assert property (@(posedge clk)

@@ -1,4 +1,5 @@
 um_pkg.sv
+lib/um_secded_pkg.sv
 packer/um_packer_pkg.sv
 rx_checker/um_rx_check_pkg.sv
 rx_checker/um_rx_crc_table_pkg.sv
@@ -21,6 +22,9 @@ if/um_tx_beat_if.sv
 if/um_tx_lc_if.sv
 lib/um_ram_1p.sv
 lib/um_ram_2p.sv
+lib/um_secded_encode.sv
+lib/um_secded_decode.sv
+lib/um_ram_2p_ecc.sv
 lib/um_sync.sv
 lib/um_reset_tree.sv
 lib/um_vote_reg.sv

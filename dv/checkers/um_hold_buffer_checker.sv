@@ -1,4 +1,4 @@
-// Assertions on the hold buffer: slot ownership, RAM port conflict, order, handshake, limits
+// Assertions on the hold buffer: slot ownership, RAM port conflict, order, handshake, limits, loss
 module um_hold_buffer_checker
   import um_pkg::*;
 #(
@@ -23,6 +23,9 @@ module um_hold_buffer_checker
     input logic       [          SEQ_BITS-1:0] release_seq,
     input logic                                drop_beyond_gap,
     input logic                                session_restart,
+    input logic                                lose,
+    input logic                                lost,
+    input logic                                out_push,
     input logic                                empty,
     input logic       [                   5:0] occupancy,
     input logic                                out_valid,
@@ -103,11 +106,21 @@ module um_hold_buffer_checker
   assert property (@(posedge clk) disable iff (!checking)
       release_start && slot_valid[release_slot] |-> slot_seq[release_slot] == release_seq);
   a_release_steps :
-  assert property (@(posedge clk) disable iff (!checking) !session_restart |=> release_seq == $past(
+  assert property (@(posedge clk) disable iff (!checking) !session_restart && !lose |=> release_seq == $past(
       release_seq
   ) || release_seq == $past(
       release_seq
   ) + 1'b1);
+
+  // A lost beat stops the release and empties the slots until the session restarts
+  a_lost_stops :
+  assert property (@(posedge clk) disable iff (!checking)
+      lost |-> !out_push && !read_enable && !release_start);
+  a_lose_not_pushed :
+  assert property (@(posedge clk) disable iff (!checking) lose |-> !out_push);
+  a_lost_clears_slots :
+  assert property (@(posedge clk) disable iff (!checking)
+      lose && !session_restart |=> slot_valid == '0 && !release_active);
 
   // Output beats come in whole flits
   a_out_framing :
@@ -166,6 +179,9 @@ bind um_hold_buffer um_hold_buffer_checker #(
     .release_seq,
     .drop_beyond_gap(hold.drop_beyond_gap),
     .session_restart(hold.session_restart),
+    .lose,
+    .lost,
+    .out_push,
     .empty(hold.empty),
     .occupancy,
     .out_valid(release_out.valid),

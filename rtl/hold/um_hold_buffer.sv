@@ -2,7 +2,10 @@
 // earlier one has arrived, and leave in order from R one beat per cycle. A flit that
 // arrives as the next in order while the release path is idle passes its beats straight to
 // the output as they are written. R advances only when the last beat of a release has been
-// read, so a slot is never written while it is still being read.
+// read, so a slot is never written while it is still being read. The store keeps SECDED check
+// bits, and a beat read back uncorrectable stops the release for good: the beat and the rest of
+// its flit stay in the buffer, R goes back to that flit and every slot is dropped, so the
+// receive checker's cross-check reports the accepted flit that can no longer be released.
 module um_hold_buffer
   import um_pkg::*;
 #(
@@ -22,8 +25,11 @@ module um_hold_buffer
   localparam int unsigned BEAT_BITS = (FLIT_BEATS > 1) ? $clog2(FLIT_BEATS) : 1;
   localparam int unsigned ROWS = HOLD_FLITS * FLIT_BEATS;
   localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned OUTPUT_DEPTH = 3;
-  localparam int unsigned COUNT_BITS = 2;
+  localparam int unsigned OUTPUT_DEPTH = 4;
+  localparam int unsigned INDEX_BITS = 2;
+  localparam int unsigned COUNT_BITS = 3;
+  localparam int unsigned READ_STAGE = 1;
+  localparam int unsigned GROUPS = BEAT_WIDTH / um_secded_pkg::SECDED_DATA_WIDTH;
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
 
   typedef logic [SLOT_BITS-1:0] slot_t;
@@ -51,9 +57,16 @@ module um_hold_buffer
 
   typedef struct packed {
     logic [COUNT_BITS-1:0] count;
-    logic [COUNT_BITS-1:0] read;
-    logic [COUNT_BITS-1:0] write;
+    logic [INDEX_BITS-1:0] read;
+    logic [INDEX_BITS-1:0] write;
   } out_queue_t;
+
+  typedef struct packed {
+    logic                  first;
+    logic                  last;
+    logic [SEQ_BITS-1:0]   seq;
+    logic [HOLD_FLITS-1:0] select;
+  } read_tag_t;
 
   // Slots
   logic           [        HOLD_FLITS-1:0] slot_valid;
@@ -88,19 +101,24 @@ module um_hold_buffer
   logic                                    fetch_bypass;
   logic                                    fetch;
   logic                                    fetch_last;
+  logic                                    read_flight;
   logic                                    read_landing;
-  logic                                    read_first;
-  logic                                    read_last;
-  logic           [        HOLD_FLITS-1:0] read_select;
+  read_tag_t                               read_issued;
+  read_tag_t                               read_tag;
   logic           [RECORD_COUNT_WIDTH-1:0] read_record_count;
   directory_t                              read_directory;
   logic           [        BEAT_WIDTH-1:0] read_data;
+  logic           [            GROUPS-1:0] read_uncorrectable;
+
+  // Lost beat
+  logic                                    lose;
+  logic                                    lost;
 
   // Output queue
   out_beat_t                               out_entry            [OUTPUT_DEPTH];
   logic           [        COUNT_BITS-1:0] out_count;
-  logic           [        COUNT_BITS-1:0] out_read;
-  logic           [        COUNT_BITS-1:0] out_write;
+  logic           [        INDEX_BITS-1:0] out_read;
+  logic           [        INDEX_BITS-1:0] out_write;
   out_queue_t                              out_queue;
   out_queue_t                              out_queue_next;
   logic                                    out_push;
@@ -123,8 +141,8 @@ module um_hold_buffer
     return (beat == LAST_BEAT) ? '0 : beat + 1'b1;
   endfunction
 
-  function automatic logic [COUNT_BITS-1:0] next_index(input logic [COUNT_BITS-1:0] index);
-    return (index == COUNT_BITS'(OUTPUT_DEPTH - 1)) ? '0 : index + 1'b1;
+  function automatic logic [INDEX_BITS-1:0] next_index(input logic [INDEX_BITS-1:0] index);
+    return (index == INDEX_BITS'(OUTPUT_DEPTH - 1)) ? '0 : index + 1'b1;
   endfunction
 
   // Write side
@@ -171,32 +189,36 @@ module um_hold_buffer
 
   // Release start: a stored flit, or the next in order while it is being written
   assign release_slot = slot_t'(release_seq);
-  assign release_start = !release_active && (slot_valid[release_slot] ||
+  assign release_start = !lost && !release_active && (slot_valid[release_slot] ||
       (write_active && write_active_seq == release_seq) ||
       (hold.write_valid && hold.write_first && write_seq == release_seq));
   assign release_busy = release_active || release_start;
   assign writing_release = hold.write_valid && write_seq == release_seq && release_busy;
 
   // Each beat of the release comes from the RAM once written, or straight from the write
-  // port in the cycle it is written. A bypass waits while a read is landing so that one
-  // beat at most enters the output queue per cycle.
+  // port in the cycle it is written. A read lands two cycles after it is issued, because the
+  // check bits are decoded in a stage of their own. A bypass waits while a read is on its way
+  // so that the beats keep their order, and the queue keeps room for every read in flight.
   assign fetch_beat = release_active ? release_beat : '0;
   assign fetch_stored = release_active ? release_stored : slot_valid[release_slot];
   assign fetch_in_ram = fetch_stored ||
       (write_active && write_active_seq == release_seq && fetch_beat < write_count);
   assign fetch_ram = release_busy && fetch_in_ram &&
-      (32'(out_count) + 32'(read_landing) < OUTPUT_DEPTH);
+      (32'(out_count) + 32'(read_flight) + 32'(read_landing) < OUTPUT_DEPTH);
   assign fetch_bypass = writing_release && !fetch_in_ram && write_beat == fetch_beat &&
-      !read_landing && (32'(out_count) < OUTPUT_DEPTH);
+      !read_flight && !read_landing && (32'(out_count) < OUTPUT_DEPTH);
   assign fetch = fetch_ram || fetch_bypass;
   assign fetch_last = fetch_beat == LAST_BEAT;
 
-  // R is left out of the vote, because the receive checker compares it with E every cycle
+  // R is left out of the vote, because the receive checker compares it with E every cycle. A
+  // lost beat puts R back to its own flit, which may already have moved R on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_seq <= '0;
     end else begin
-      if (release_busy && fetch && fetch_last) begin
+      if (lose) begin
+        release_seq <= read_tag.seq;
+      end else if (release_busy && fetch && fetch_last) begin
         release_seq <= release_seq + 1'b1;
       end
       if (hold.session_restart) begin
@@ -209,7 +231,9 @@ module um_hold_buffer
   // misframed or from rows not yet written
   always_comb begin
     release_next.stored = fetch_stored || (writing_release && hold.write_last);
-    if (fetch && fetch_last) begin
+    if (lose) begin
+      release_next = '0;
+    end else if (fetch && fetch_last) begin
       release_next.active = 1'b0;
       release_next.beat   = '0;
     end else begin
@@ -223,7 +247,7 @@ module um_hold_buffer
   ) u_release_state (
       .clk,
       .rst_n,
-      .load(release_busy),
+      .load(release_busy || lose),
       .d   (release_next),
       .q   (release_state)
   );
@@ -235,6 +259,8 @@ module um_hold_buffer
   // Slot valid bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      slot_valid <= '0;
+    end else if (lost || lose) begin
       slot_valid <= '0;
     end else begin
       if (hold.drop_beyond_gap) begin
@@ -250,36 +276,70 @@ module um_hold_buffer
   end
 
   // Flit store
-  um_ram_2p #(
-      .WORDS(ROWS),
-      .WIDTH(BEAT_WIDTH)
+  // The decode gets a stage of its own, because the store was already short of the period
+  // after global route and the uncorrectable flag gates the output queue. A corrected beat is
+  // used as it is and is not counted.
+  um_ram_2p_ecc #(
+      .WORDS     (ROWS),
+      .WIDTH     (BEAT_WIDTH),
+      .READ_STAGE(READ_STAGE)
   ) u_store (
       .clk,
-      .write_enable (hold.write_valid),
-      .write_address(row_of(write_slot, write_beat)),
-      .write_data   (hold.write_data),
-      .write_mask   ('1),
-      .read_enable  (fetch_ram),
-      .read_address (row_of(release_slot, fetch_beat)),
-      .read_data
+      .write_enable  (hold.write_valid),
+      .write_address (row_of(write_slot, write_beat)),
+      .write_data    (hold.write_data),
+      .write_mask    ('1),
+      .read_enable   (fetch_ram),
+      .read_address  (row_of(release_slot, fetch_beat)),
+      .read_data,
+      /* verilator lint_off PINCONNECTEMPTY */
+      .read_corrected(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .read_uncorrectable
+  );
+
+  // Reads in flight
+  um_vote_reg u_read_flight (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (fetch_ram),
+      .q   (read_flight)
   );
 
   um_vote_reg u_read_landing (
       .clk,
       .rst_n,
       .load(1'b1),
-      .d   (fetch_ram),
+      .d   (read_flight),
       .q   (read_landing)
   );
 
   always_ff @(posedge clk) begin
     if (fetch_ram) begin
-      read_first <= fetch_beat == '0;
-      read_last <= fetch_last;
-      read_select <= '0;
-      read_select[release_slot] <= 1'b1;
+      read_issued.first <= fetch_beat == '0;
+      read_issued.last <= fetch_last;
+      read_issued.seq <= release_seq;
+      read_issued.select <= '0;
+      read_issued.select[release_slot] <= 1'b1;
+    end
+    if (read_flight) begin
+      read_tag <= read_issued;
     end
   end
+
+  // Lost beat
+  // The flags are OR'd over the beat, because every row is written whole. Only a landing
+  // read's flags count, since rows never written hold random check bits.
+  assign lose = read_landing && !lost && (|read_uncorrectable);
+
+  um_vote_reg u_lost (
+      .clk,
+      .rst_n,
+      .load(lose || hold.session_restart),
+      .d   (!hold.session_restart),
+      .q   (lost)
+  );
 
   // We look the sideband up as the beat lands rather than copying it at the read. The slot
   // cannot be rewritten in between, because any other flit for it lies a whole buffer ahead of
@@ -288,7 +348,7 @@ module um_hold_buffer
     read_record_count = '0;
     read_directory = '0;
     for (int unsigned slot = 0; slot < HOLD_FLITS; slot++) begin
-      if (read_select[slot]) begin
+      if (read_tag.select[slot]) begin
         read_record_count = read_record_count | slot_record_count[slot];
         read_directory = read_directory | slot_directory[slot];
       end
@@ -300,8 +360,8 @@ module um_hold_buffer
     if (read_landing) begin
       out_incoming = '{
           data: read_data,
-          first: read_first,
-          last: read_last,
+          first: read_tag.first,
+          last: read_tag.last,
           record_count: read_record_count,
           directory: read_directory
       };
@@ -316,7 +376,7 @@ module um_hold_buffer
     end
   end
 
-  assign out_push = read_landing || fetch_bypass;
+  assign out_push = (read_landing && !lost && !lose) || fetch_bypass;
   assign out_pop  = release_out.valid && release_out.ready;
 
   // The count and pointers are voted, because after a flipped bit every later release would
@@ -385,8 +445,8 @@ module um_hold_buffer
     end else begin
       occupancy <= held_count + 6'(release_active) +
           6'(write_active && !(release_active && write_active_seq == release_seq));
-      hold.empty <= !(|slot_valid) && !release_busy && !out_push && out_count == '0 &&
-          !write_active && !hold.write_valid;
+      hold.empty <= !(|slot_valid) && !release_busy && !read_flight && !read_landing &&
+          !out_push && out_count == '0 && !write_active && !hold.write_valid;
     end
   end
 

@@ -263,7 +263,7 @@ async def full_buffer(dut):
     assert not bench.queue and bench.writing is None
     assert bench.max_occupancy == hold, bench.max_occupancy
     if bench.flit_beats > 3:
-        # the output queue takes three beats, so flit 0 is still being read from its slot
+        # the output queue takes four beats, so flit 0 is still being read from its slot
         assert int(dut.slot_valid.value) == ((1 << hold) - 1) & ~1
     bench.ready_rate = 1.0
     await bench.drain()
@@ -436,7 +436,11 @@ def build(name, parameters):
             "if/um_hold_if.sv",
             "if/um_release_if.sv",
             "if/um_link_status_if.sv",
+            "lib/um_secded_pkg.sv",
             "lib/um_ram_2p.sv",
+            "lib/um_secded_encode.sv",
+            "lib/um_secded_decode.sv",
+            "lib/um_ram_2p_ecc.sv",
             "lib/um_vote_reg.sv",
             "hold/um_hold_buffer.sv",
         ],
