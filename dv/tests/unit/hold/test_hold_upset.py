@@ -72,8 +72,12 @@ UPSETS = {
 }
 
 
+def copy_handle(register, copy):
+    return getattr(register, f"copy{copy}_q")
+
+
 def copies(register):
-    return [int(register.copy_q[copy].value) for copy in range(COPIES)]
+    return [int(copy_handle(register, copy).value) for copy in range(COPIES)]
 
 
 async def upset_run(dut, name):
@@ -100,7 +104,7 @@ async def upset_run(dut, name):
         bench.check()
     if callable(mask):
         mask = mask(dut)
-    handle = register.copy_q[copy]
+    handle = copy_handle(register, copy)
     handle.value = int(handle.value) ^ mask
     bench.drive()
     await ReadOnly()
@@ -203,7 +207,11 @@ def test_hold_upset(testcase):
                 "if/um_hold_if.sv",
                 "if/um_release_if.sv",
                 "if/um_link_status_if.sv",
+                "lib/um_secded_pkg.sv",
                 "lib/um_ram_2p.sv",
+                "lib/um_secded_encode.sv",
+                "lib/um_secded_decode.sv",
+                "lib/um_ram_2p_ecc.sv",
                 "lib/um_vote_reg.sv",
                 "hold/um_hold_buffer.sv",
             ],
