@@ -100,8 +100,12 @@ ifeq ($(UM_UNIT),um_replay)
   export UM_MACRO_CHANNEL = 80
   export MAX_ROUTING_LAYER = TopMetal1
 else ifeq ($(UM_UNIT),um_hold_buffer)
-  export DIE_AREA = 0 0 1460 1720
-  export CORE_AREA = 20 20 1440 1700
+  # The check bits take a ninth macro, so the macros split into two columns
+  # of five and four at a quarter and three quarters of the core width. The
+  # die is widened for them and lowered to the height of five, which leaves
+  # 138 um of logic outside each column and 277 um between them.
+  export DIE_AREA = 0 0 2000 1400
+  export CORE_AREA = 20 20 1980 1380
 else ifeq ($(UM_UNIT),um_msg_unpacker)
   export DIE_AREA = 0 0 2700 2700
   export CORE_AREA = 20 20 2680 2680
