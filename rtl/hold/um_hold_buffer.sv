@@ -2,10 +2,9 @@
 // earlier one has arrived, and leave in order from R one beat per cycle. A flit that
 // arrives as the next in order while the release path is idle passes its beats straight to
 // the output as they are written. R advances only when the last beat of a release has been
-// read, so a slot is never written while it is still being read. The store keeps SECDED check
-// bits, and a beat read back uncorrectable stops the release for good: the beat and the rest of
-// its flit stay in the buffer, R goes back to that flit and every slot is dropped, so the
-// receive checker's cross-check reports the accepted flit that can no longer be released.
+// read, so a slot is never written while it is still being read. A beat read back from the
+// store with an uncorrectable group stops the release until the session restarts, with R back
+// at its flit and no slot held, which the receive checker reports as RECEIVE_STATE.
 module um_hold_buffer
   import um_pkg::*;
 #(
