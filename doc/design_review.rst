@@ -407,8 +407,8 @@ Check bits in the RAMs
 ----------------------
 
 The plan for check bits in the three buffer RAMs (:doc:`specification`, Single upsets) answers
-the failing cases below. The ECC wrappers it uses are built and pass ``test_ram_ecc``, but no
-unit uses them yet, so every row is open and listed in :doc:`known_issues`.
+the failing cases below. The ECC wrappers it uses are built and pass ``test_ram_ecc``. The hold
+buffer uses them, and rows E2 and E3 are still open and listed in :doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -423,10 +423,13 @@ unit uses them yet, so every row is open and listed in :doc:`known_issues`.
      - A bit of a held flit flips in the hold buffer RAM after the flit passed its CRC check.
        The flit is released with the flipped bit and its message is delivered with it.
      - high
-     - Plan written, not built: ``um_ram_2p_ecc`` with one more macro and the decode before the
-       output queue. An uncorrectable beat raises ``RECEIVE_STATE`` and its flit is dropped
-       whole.
-     - ``test_ram_ecc`` for the wrapper. The unit test with upsets in the store is planned
+     - Built: ``um_ram_2p_ecc`` with one more macro and ``READ_STAGE = 1`` before the output
+       queue. A single error is corrected. An uncorrectable beat is not released, the release
+       stops, and the receive checker's cross-check raises ``RECEIVE_STATE``. The unpacker is
+       left inside the flit (:doc:`known_issues`).
+     - ``test_hold_ecc`` (one bit in each group and two check bytes corrected, two bits of a
+       group in beats 0, 3 and 7 stop the release, the same with the checkers bound, and
+       ``RECEIVE_STATE`` raised with the receive checker), ``test_ram_ecc`` for the wrapper
    * - E2
      - A bit of a retry slot flips in the RAM (row 22). The replay runs through the CRC pipeline
        again, so the far end accepts the flipped bit and delivers it.

@@ -32,14 +32,22 @@ the link, which are now voted. These remain.
        bits, the stored CRC and a fatal cause for an uncorrectable word. The ECC wrappers are
        built, the retry buffer does not use them yet, and a miscorrected triple error would
        still need the retrain limit.
-   * - Data after the receiver's CRC check is not protected. An upset in the FEC decoder's flit
-       buffer or its result and header registers, the hold buffer RAM, its output queue and
-       slot directory, or the receive message buffer can reach a message port, and a header
-       upset files a good flit under a wrong number.
-     - The CRC is checked on the decoder's output before the data is stored. Check bits for
-       the hold buffer and receive message buffer RAMs are planned (specification, Single
-       upsets), and the ECC wrappers for them are built, but neither unit uses them yet. The
-       flops have no such plan.
+   * - Data after the receiver's CRC check is not protected outside the hold buffer RAM. An
+       upset in the FEC decoder's flit buffer or its result and header registers, the hold
+       buffer's output queue, read stage and slot directory, or the receive message buffer can
+       reach a message port, and a header upset files a good flit under a wrong number.
+     - The CRC is checked on the decoder's output before the data is stored. The hold buffer
+       RAM keeps check bits. Check bits for the receive message buffer RAM are planned
+       (specification, Single upsets). The flops have no such plan.
+   * - After an uncorrectable beat in the hold buffer RAM the unpacker is left inside the flit
+       that lost the beat. ``RECEIVE_STATE`` fails the link, but it does not stop the unpacker,
+       so after ``CTRL.RESTART`` the unpacker takes the first beats of the new session as the
+       rest of the old flit and can deliver them as message data. Only ``rst_n`` recovers
+       cleanly.
+     - The unpacker discards an open flit only on its own fatal errors. It should stop on
+       every fatal cause, which needs the receive checker's cause wired to it at the top. The
+       hold buffer's part is done and tested (``test_hold_ecc``). The restart after a loss was
+       not run at the top level.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.
@@ -48,16 +56,24 @@ the link, which are now voted. These remain.
        again is soon rewritten.
    * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data
        about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
-       ``make synth`` and ``make elab`` read only ``rtl/um_link.f``, so neither has seen the
-       wrappers.
-     - No unit instantiates the wrappers yet. ``make lint`` lints them from their own file list.
+       The hold buffer takes the wrapper with its read stage, which ``make synth`` and
+       ``make pnr`` have not run on, and its die was widened for the ninth macro without a
+       layout.
+     - ``make elab`` reads the hold buffer with the wrapper. ``make synth`` and ``make pnr``
+       have not been run on it.
    * - Some receive-side registers are still single flops. In the hold buffer these are the
-       slot sideband and the sideband of a RAM read (``read_first``, ``read_last``,
-       ``read_select``, each used in the cycle after its read). In the receive checker it is the
-       NAK history, and in the FEC decoder the write beat count.
-     - By reading the RTL, an upset of ``read_first`` or ``read_last`` misframes one release.
+       slot sideband and the tags of a RAM read in flight (``read_issued`` and ``read_tag``:
+       first, last, number and slot, each used up to two cycles after its read). In the
+       receive checker it is the NAK history, and in the FEC decoder the write beat count.
+     - By reading the RTL, an upset of a read's first or last mark misframes one release, and
+       one of its number matters only when the beat is lost.
        This was not tested. The write count is covered by the framing check (a replay), and the
        NAK history only chooses between a NAK and an ACK.
+   * - ``test_rx_control_upset`` fails before its upset, because it reaches the vote register's
+       copies as ``copy_q``, which the named copies (``copy0_q`` to ``copy2_q``) replaced.
+       ``test_fec_decoder_upset`` uses the same name and was not run.
+     - The test's accessor needs the new names, as ``test_hold_upset`` now has. Its case
+       ``ack_number_copy`` was run and stopped with that error.
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
        20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
@@ -243,6 +259,11 @@ Checks
        buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
        the simulation twins.
      - Full-width solver runs stalled near depth 9.
+   * - The hold buffer proofs assume that every RAM read lands with a zero syndrome, as it does
+       from a store without upsets. The lost-beat path is not proved.
+     - It is run in simulation by ``test_hold_ecc``, and its checker assertions
+       (``a_lost_stops``, ``a_lose_not_pushed``, ``a_lost_clears_slots``) run only in the case
+       of that test that keeps the checkers bound.
    * - In a copy of the replay control proof at 8 beats per flit, abc pdr ran 37 minutes without
        a counterexample but left five properties undecided: ``ram_write_only_while_filling``,
        ``abandoned_count_bounded``, ``first_beat_after_start``, ``goback_next_inside_window`` and

@@ -729,6 +729,7 @@ continuation with no open message                   fatal
 row beyond the granted credit                       fatal
 credit counter step above 16 units                  fatal
 receive state and hold buffer disagree              fatal
+uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -741,7 +742,8 @@ open is discarded. Messages committed in earlier flits are still delivered. The 
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
 ``RECEIVE_STATE`` when the receiver's ``E``, ``H`` and held numbers and the hold buffer's ``R``
-and stored slots no longer agree. Fatal errors are ignored while a restart is pending and while
+and stored slots no longer agree, which is also how a beat lost in the hold buffer RAM shows
+(`Single upsets`_). Fatal errors are ignored while a restart is pending and while
 disabled. Software restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
 
 Bad flits per lane
@@ -848,9 +850,11 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        slot.
    * - Hold buffer
      - output queue count and pointers, the release state (active, stored whole, beat), the
-       write state (active, beat count, number) and the RAM read's landing flag
+       write state (active, beat count, number), the two flags of a RAM read in flight and the
+       lost-beat flag
      - The output queue misframes every later release until ``rst_n``. The others misframe one
-       release or release rows never written.
+       release or release rows never written, and a flipped lost-beat flag stops the release
+       or lets it go on after a lost beat.
 
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
@@ -880,11 +884,12 @@ edge (:doc:`interface`, Registers). Status registers are not voted, because they
 the units in every cycle. Counters and interrupt causes are not voted either, so an upset there
 leaves a wrong count or a wrong cause bit until software clears it.
 
-The data itself is protected only while it is on the lanes. The flops that carry a flit after its
-CRC check keep no check bits, and neither do the retry and hold buffer RAMs and the receive
-message buffer yet. The ECC RAM wrappers below are built and tested on their own, but no unit
-uses them, so an upset in any of these can still reach a message port. These cases, and the
-control registers whose upset still needs ``rst_n`` or a restart, are listed in the known issues.
+The hold buffer RAM keeps check bits, so a single upset there is corrected and a double one
+stops the release (see below). Otherwise the data is protected only while it is on the lanes.
+The flops that carry a flit after its CRC check keep no check bits, and neither do the retry
+buffer RAM and the receive message buffer yet, so an upset in any of these can still reach a
+message port. These cases, and the control registers whose upset still needs ``rst_n`` or a
+restart, are listed in the known issues.
 
 Check bits in the RAMs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -951,7 +956,8 @@ same group before that makes the word uncorrectable.
 Plan for the three buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of this plan is built. Its failing cases are rows E1 to E3 of :doc:`design_review`.
+The hold buffer part is built, and the retry buffer and receive message buffer parts are not.
+The failing cases are rows E1 to E3 of :doc:`design_review`.
 
 .. list-table::
    :header-rows: 1
@@ -962,8 +968,8 @@ None of this plan is built. Its failing cases are rows E1 to E3 of :doc:`design_
      - Macros now
      - Extra macros
      - Write masks today
-   * - hold buffer
-     - ``um_ram_2p_ecc``, 256 bits, ``READ_STAGE = 0``
+   * - hold buffer (built)
+     - ``um_ram_2p_ecc``, 256 bits, ``READ_STAGE = 1``
      - 8 two-port
      - 1
      - all ones, every write is a whole 256-bit beat
@@ -979,7 +985,7 @@ None of this plan is built. Its failing cases are rows E1 to E3 of :doc:`design_
      - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field in
        the 32-bit slice
 
-The block then has 37 macros instead of 33.
+The block has 34 macros with the hold buffer's check bits, and will have 37 with all three.
 
 We estimate the decode at the slow corner (1.08 V, 125 C). The macros' Liberty files give a
 clock-to-output of 5.04 to 5.46 ns for ``A_DOUT`` of the 256x64 single-port macro and 5.25 to
@@ -995,13 +1001,51 @@ it continues into other logic.
 These figures are an estimate from the Liberty tables, not a synthesis result.
 
 Hold buffer
-   The decode sits between the store and the output queue (``read_data`` into ``out_entry``), so
-   the read latency stays one cycle. The flags are OR'd over the four groups, because every
-   read is of a whole beat that was written whole, and the OR is registered as a poison bit in
-   the queue entry. An uncorrectable beat raises ``RECEIVE_STATE``, and the unpacker drops the
-   flit whole as it does a malformed one, so its data reaches no port. The flit may already be
-   acknowledged, so it cannot be replayed. The bypass from the write port does not read the RAM
-   and is not changed.
+   The store is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``, so a read lands two cycles after it
+   is issued. We chose the stage because the hold buffer was already 0.020 ns short of the
+   period after global route on an earlier netlist, and because the uncorrectable flag is
+   needed in the same cycle as the data to decide whether the beat enters the output queue.
+   With the decode in the macro's read cycle the flag would arrive about 10.4 ns into the
+   period and then gate the write enables of the whole queue. The stage costs one cycle on
+   every beat read from the RAM. It costs nothing on the bypass, which takes the beat from the
+   write port and is how the replayed flit that closes a gap normally leaves, so the release
+   latency after an uncorrectable flit stays at 137 cycles in ``pair_uncorrectable_flit``
+   against the limit of 160.
+
+   The output queue has four entries instead of three, so that a steady release of one beat
+   per cycle keeps going with two reads in flight. A RAM read is issued only while the queue
+   has room for it and for every read already in flight. A bypass waits until no read is in
+   flight, which keeps the beats in order. The number, beat position and slot of each read
+   travel with it to the landing cycle.
+
+   A corrected beat is used as it is and is not counted, because the hold buffer has no
+   counter input to the registers. The flags are OR'd over the four groups, because every row
+   is written whole, and they are used only in the cycle a read lands, because rows never
+   written hold random check bits.
+
+   When a landing beat is uncorrectable, the hold buffer does not push it into the output
+   queue and stops the release. From the next cycle on it issues no read, starts no release
+   and pushes no beat, it sets ``R`` back to the number of the flit that lost the beat (which
+   may already have moved on if the beat was the last), and it drops every slot. The beats of
+   that flit already in the queue still leave, so the unpacker sees the flit stop without its
+   last beat, and neither the lost beat nor any later one reaches it. The receive checker's
+   cross-check then finds the flit at ``R`` accepted (``R`` is below ``E``) but not held, and
+   raises ``RECEIVE_STATE`` two cycles after the landing. The flit may already be
+   acknowledged, so it cannot be replayed, and the link fails. No new signal is needed at the
+   top, because the existing cross-check sees the loss.
+
+   The hold buffer stays stopped until the session restart of ``CTRL.RESTART``, and it reads
+   as empty once the flit being written is complete, so the restart can go ahead. Note that
+   the unpacker is still inside the flit that lost its beat. Its own fatal errors discard an
+   open flit, but ``RECEIVE_STATE`` does not stop it, so after a restart it takes the first
+   beats of the new session as the rest of the old flit. This is listed in the known issues,
+   and the fix is for the unpacker to stop on every fatal cause.
+
+   For example, with flit 4 held behind lost flit 3 and two bits of one group of flit 4's
+   beat 0 flipped, the replayed flit 3 leaves by the bypass, the read of flit 4's beat 0
+   lands uncorrectable, ``R`` stays at 4 and the slots are dropped. ``E`` is 5, so slot 4 is
+   accepted but not held, and ``RECEIVE_STATE`` is raised. If the two bits were in beat 7
+   instead, ``R`` would already read 5 when the beat lands and is set back to 4.
 
 Retry buffer
    The read data feeds the replay stream, which runs through the sequencer's flit select into

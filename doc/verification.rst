@@ -263,6 +263,14 @@ test_hold_upset.py            one copy of the output queue count or a pointer, t
                               state, the write state, the number being written or the read
                               landing flag flipped under random order and backpressure: every
                               flit leaves whole and in order
+test_hold_ecc.py              one bit flipped in each data group and in two check bytes of
+                              held flits: every flit leaves with the data written. Two bits of
+                              one group in beat 0, 3 or 7 of a held flit: the release stops
+                              before that beat, ``R`` returns to the flit and no slot is held,
+                              and a session restart releases new flits. Beat 0 again with the
+                              checkers bound, and with the receive checker, where
+                              ``RECEIVE_STATE`` rises. Fails on copies without the correction
+                              or without the stop
 test_rx_control_upset.py      one copy of the offered ACK number or kind flipped in a cycle the
                               sequencer takes it, and of a stream flag or number in mid-flit
                               or while idle: the offers and hold writes match the model
