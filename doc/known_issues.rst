@@ -24,15 +24,24 @@ state (row 40), which are now voted, and so is the link manager's session state 
 
    * - Item
      - Reason
-   * - Data after the receiver's CRC check is not protected outside the receive message buffer
-       RAM. An upset in the FEC decoder's flit buffer or its result and header registers, the
-       hold buffer RAM, its output queue and slot directory, or the unpacker's data flops (the
-       read stage after the RAM's decode, the output FIFO rows and their poison bits) can reach
-       a message port, and a header upset files a good flit under a wrong number. A flipped
-       poison bit stops its class with a false ``RECEIVE_STATE`` until ``rst_n``.
-     - The CRC is checked on the decoder's output before the data is stored. Check bits for
-       the hold buffer RAM are planned (specification, Single upsets), and the ECC wrapper for
-       it is built, but the hold buffer does not use it yet. The flops have no such plan.
+   * - Data after the receiver's CRC check is not protected outside the hold buffer and receive
+       message buffer RAMs. An upset in the FEC decoder's flit buffer or its result and header
+       registers, the hold buffer's output queue, read stage and slot directory, or the
+       unpacker's data flops (the read stage after the RAM's decode, the output FIFO rows and
+       their poison bits) can reach a message port, and a header upset files a good flit under a
+       wrong number. A flipped poison bit stops its class with a false ``RECEIVE_STATE`` until
+       ``rst_n``.
+     - The CRC is checked on the decoder's output before the data is stored. Both RAMs keep
+       check bits. The flops have no such plan.
+   * - After an uncorrectable beat in the hold buffer RAM the unpacker is left inside the flit
+       that lost the beat. ``RECEIVE_STATE`` fails the link, but it does not stop the unpacker,
+       so after ``CTRL.RESTART`` the unpacker takes the first beats of the new session as the
+       rest of the old flit and can deliver them as message data. Only ``rst_n`` recovers
+       cleanly.
+     - The unpacker discards an open flit only on its own fatal errors. It should stop on
+       every fatal cause, which needs the receive checker's cause wired to it at the top. The
+       hold buffer's part is done and tested (``test_hold_ecc``). The restart after a loss was
+       not run at the top level.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.
@@ -43,17 +52,10 @@ state (row 40), which are now voted, and so is the link manager's session state 
        about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
        The receive message buffer now reads through ``um_ram_2p_ecc`` with ``READ_STAGE = 1``
        and decodes its metadata slice before a register of its own. ``make synth`` and
-       ``make pnr`` have not been run on it.
+       ``make pnr`` have not been run on it. The hold buffer takes the wrapper with its read stage
+       as well, and its die was widened for the ninth macro without a layout.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
        No timing run has been made since the unpacker took them.
-   * - ``make elab`` fails on this version. The slang front end of Yosys stops at
-       ``$onehot(syndrome)`` in ``um_secded_decode`` ("unsupported system task"), which the
-       block reads since the unpacker uses ``um_ram_2p_ecc``. ``make synth`` reads the design
-       with the same front end and was not run.
-     - The decoder needs the one-hot test written out, for example
-       ``nonzero && (syndrome & (syndrome - 1)) == 0``. With that line changed in a copy of the
-       RTL, the elaboration script passes (35 macros, no latch, check clean). Verilator and
-       slang accept ``$onehot``, so ``make lint`` and the tests do not show it.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -63,12 +65,18 @@ state (row 40), which are now voted, and so is the link manager's session state 
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.
    * - Some receive-side registers are still single flops. In the hold buffer these are the
-       slot sideband and the sideband of a RAM read (``read_first``, ``read_last``,
-       ``read_select``, each used in the cycle after its read). In the receive checker it is the
-       NAK history, and in the FEC decoder the write beat count.
-     - By reading the RTL, an upset of ``read_first`` or ``read_last`` misframes one release.
+       slot sideband and the tags of a RAM read in flight (``read_issued`` and ``read_tag``:
+       first, last, number and slot, each used up to two cycles after its read). In the
+       receive checker it is the NAK history, and in the FEC decoder the write beat count.
+     - By reading the RTL, an upset of a read's first or last mark misframes one release, and
+       one of its number matters only when the beat is lost.
        This was not tested. The write count is covered by the framing check (a replay), and the
        NAK history only chooses between a NAK and an ACK.
+   * - ``test_rx_control_upset`` fails before its upset, because it reaches the vote register's
+       copies as ``copy_q``, which the named copies (``copy0_q`` to ``copy2_q``) replaced.
+       ``test_fec_decoder_upset`` uses the same name and was not run.
+     - The test's accessor needs the new names, as ``test_hold_upset`` now has. Its case
+       ``ack_number_copy`` was run and stopped with that error.
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
        20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
@@ -310,6 +318,11 @@ Checks
        stored CRC's bit 144 in the retry buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
        the simulation twins.
      - Full-width solver runs stalled near depth 9.
+   * - The hold buffer proofs assume that every RAM read lands with a zero syndrome, as it does
+       from a store without upsets. The lost-beat path is not proved.
+     - It is run in simulation by ``test_hold_ecc``, and its checker assertions
+       (``a_lost_stops``, ``a_lose_not_pushed``, ``a_lost_clears_slots``) run only in the case
+       of that test that keeps the checkers bound.
    * - In a copy of the replay control proof at 8 beats per flit, abc pdr ran 37 minutes without
        a counterexample but left five properties undecided: ``ram_write_only_while_filling``,
        ``abandoned_count_bounded``, ``first_beat_after_start``, ``goback_next_inside_window`` and
