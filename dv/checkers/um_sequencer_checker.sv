@@ -42,7 +42,12 @@ module um_sequencer_checker
     input logic                            crc_ready,
     input logic       [               4:0] owed,
     input logic                            staged_valid,
-    input um_events_t                      events
+    input um_events_t                      events,
+
+    // Output buffer head, unregistered
+    input logic       buffer_flush,
+    input logic       head_first,
+    input flit_type_e head_type
 );
 
   localparam int unsigned LINK_CTRL_LOW = LINK_CTRL_BYTE * 8;
@@ -56,6 +61,8 @@ module um_sequencer_checker
   logic         [BEAT_INDEX_WIDTH-1:0] out_index;
   logic         [BEAT_INDEX_WIDTH-1:0] write_index;
   um_events_t                          other_events;
+  logic                                head_mode_allows;
+  logic                                head_offered;
 
   assign beat_take = beat_valid & beat_ready;
   assign header = beat_data[$bits(flit_header_t)-1:0];
@@ -95,6 +102,19 @@ module um_sequencer_checker
       .reset_seen(reset_seen),
       .checking(checking)
   );
+
+  // The registered offer and first flag against the buffer they are computed for
+  assign head_mode_allows = (head_type == FLIT_CONTROL) ?
+      (tx_mode inside {TX_MODE_CONTROL, TX_MODE_FLITS}) : (tx_mode == TX_MODE_FLITS);
+  assign head_offered = !buffer_flush && buffer_count != '0
+      && buffer_count <= (BEAT_INDEX_WIDTH + 1)'(BEATS_PER_FLIT) && (!head_first || head_mode_allows);
+
+  offer_follows_buffer :
+  assert property (@(posedge clk) disable iff (!checking) beat_valid == head_offered);
+
+  first_follows_head :
+  assert property (@(posedge clk) disable iff (!checking)
+      buffer_count != '0 |-> beat_first == head_first);
 
   // Distributor handshake: no hole, stable beats, whole flits
   no_hole :
@@ -241,7 +261,7 @@ bind um_sequencer um_sequencer_checker u_sequencer_checker (
     .beat_first(beat_out.first),
     .beat_last(beat_out.last),
     .beat_data(beat_out.data),
-    .tx_mode(link.tx_mode),
+    .tx_mode(mode_seen),
     .session_end(link.session_end),
     .entry_last(u_select.entry_last),
     .buffer_write(u_merge.in_valid),
@@ -250,5 +270,8 @@ bind um_sequencer um_sequencer_checker u_sequencer_checker (
     .crc_ready(u_crc.partial_valid),
     .owed(u_select.owed),
     .staged_valid(u_select.staged_valid),
-    .events
+    .events,
+    .buffer_flush(u_merge.flush),
+    .head_first(u_merge.entries[u_merge.read_pointer[BEAT_INDEX_WIDTH-1:0]].flags.first),
+    .head_type(u_merge.entries[u_merge.read_pointer[BEAT_INDEX_WIDTH-1:0]].flags.flit_type)
 );

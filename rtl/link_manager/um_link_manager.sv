@@ -257,7 +257,7 @@ module um_link_manager
   assign state = link_state_e'(state_bits);
 
   // The transmit mode and rx_enable are loaded from the next state, so they change with the
-  // state and leave the unit straight from a flop. The sequencer acts on tx_mode in the cycle.
+  // state and leave the unit straight from a flop. The sequencer and lanes register the mode again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tx_mode   <= TX_MODE_OFF;

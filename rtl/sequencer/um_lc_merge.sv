@@ -1,9 +1,10 @@
 // Output buffer of the transmit sequencer, with the late link-control merge.
 // Beats wait here with zero link control. The checker's current choice and the grant
 // counters are placed into beat 0 in the cycle the distributor takes it, and their CRC
-// contribution is added to the CRC field when beat 7 leaves. A retrain flushes the
-// buffer and the flit being fetched once the flit on the lanes is complete, and pointers
-// that claim more beats than the buffer holds empty it at once.
+// contribution is added to the CRC field when beat 7 leaves. The offer and the head's
+// flags are registered from the buffer's next state, so the handshake to the lanes starts
+// at flops. A retrain flushes the buffer and the flit being fetched once the flit on the
+// lanes is complete, and pointers that claim more beats than the buffer holds empty it.
 module um_lc_merge
   import um_pkg::*;
   import um_crc64_table_pkg::*;
@@ -24,7 +25,8 @@ module um_lc_merge
     input logic                        retrain,
     input logic                        fetching,
 
-    input tx_mode_e              tx_mode,
+    // Mode that the next cycle's offer is made in
+    input tx_mode_e              next_mode,
           um_tx_lc_if.sequencer  tx_lc,
           um_credit_if.sequencer credit,
           um_tx_beat_if.source   beat_out,
@@ -45,27 +47,40 @@ module um_lc_merge
   localparam int unsigned LINK_CTRL_WIDTH = $bits(link_ctrl_t);
 
   typedef struct packed {
+    logic       first;
+    logic       last;
+    flit_type_e flit_type;
+    logic       is_new;
+  } flags_t;
+
+  typedef struct packed {
     logic [BEAT_WIDTH-1:0] data;
-    logic                  first;
-    logic                  last;
-    flit_type_e            flit_type;
-    logic                  is_new;
+    flags_t                flags;
   } entry_t;
 
-  entry_t                         entries           [DEPTH];
-  entry_t                         head;
+  entry_t                         entries             [DEPTH];
+  logic       [   BEAT_WIDTH-1:0] head_data;
   entry_t                         incoming;
   logic       [POINTER_WIDTH-1:0] write_pointer;
   logic       [POINTER_WIDTH-1:0] read_pointer;
   logic       [POINTER_WIDTH-1:0] newest_pointer;
   logic                           newest_waiting;
+  logic       [POINTER_WIDTH-1:0] write_pointer_next;
+  logic       [POINTER_WIDTH-1:0] read_pointer_next;
+  logic       [POINTER_WIDTH-1:0] newest_pointer_next;
+  logic                           newest_waiting_next;
   logic                           not_empty;
   logic       [POINTER_WIDTH-1:0] occupancy;
   logic                           overfull;
+  logic       [POINTER_WIDTH-1:0] occupancy_next;
+  flags_t                         head_flags;
+  flags_t                         head_flags_next;
+  logic                           offer;
+  logic                           offer_next;
+  logic                           mode_allows_next;
   logic                           sending;
   logic                           flush_pending;
   logic                           flush_now;
-  logic                           mode_allows;
   logic                           carries_link_ctrl;
   link_ctrl_t                     link_ctrl;
   logic       [    CRC_WIDTH-1:0] correction_next;
@@ -76,10 +91,7 @@ module um_lc_merge
   always_comb begin
     incoming = '{
         data: in_data,
-        first: in_first,
-        last: in_last,
-        flit_type: in_type,
-        is_new: in_new
+        flags: '{first: in_first, last: in_last, flit_type: in_type, is_new: in_new}
     };
     if (in_last && !in_replay) begin
       incoming.data[CRC_LOW+:CRC_WIDTH] = in_crc;
@@ -94,73 +106,112 @@ module um_lc_merge
 
   // A discard rewinds the write pointer to the first beat of the newest flit, which
   // is always the last flit in the buffer
+  always_comb begin
+    write_pointer_next  = write_pointer;
+    read_pointer_next   = read_pointer;
+    newest_pointer_next = newest_pointer;
+    newest_waiting_next = newest_waiting;
+    if (flush) begin
+      read_pointer_next   = write_pointer;
+      newest_waiting_next = 1'b0;
+    end else begin
+      if (first_taken) begin
+        newest_waiting_next = 1'b0;
+      end
+      if (discard && newest_waiting) begin
+        write_pointer_next  = newest_pointer;
+        newest_waiting_next = 1'b0;
+      end else if (in_valid) begin
+        write_pointer_next = write_pointer + 1'b1;
+        if (in_first) begin
+          newest_pointer_next = write_pointer;
+          newest_waiting_next = 1'b1;
+        end
+      end
+      if (overfull) begin
+        read_pointer_next = write_pointer;
+      end else if (beat_taken) begin
+        read_pointer_next = read_pointer + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_pointer  <= '0;
       read_pointer   <= '0;
       newest_pointer <= '0;
       newest_waiting <= 1'b0;
-    end else if (flush) begin
-      read_pointer   <= write_pointer;
-      newest_waiting <= 1'b0;
     end else begin
-      if (first_taken) begin
-        newest_waiting <= 1'b0;
-      end
-      if (discard && newest_waiting) begin
-        write_pointer  <= newest_pointer;
-        newest_waiting <= 1'b0;
-      end else if (in_valid) begin
-        write_pointer <= write_pointer + 1'b1;
-        if (in_first) begin
-          newest_pointer <= write_pointer;
-          newest_waiting <= 1'b1;
-        end
-      end
-      if (overfull) begin
-        read_pointer <= write_pointer;
-      end else if (beat_taken) begin
-        read_pointer <= read_pointer + 1'b1;
-      end
+      write_pointer  <= write_pointer_next;
+      read_pointer   <= read_pointer_next;
+      newest_pointer <= newest_pointer_next;
+      newest_waiting <= newest_waiting_next;
     end
   end
 
-  // Head of the buffer. A flit starts only in a slot of the right mode.
-  assign head = entries[read_pointer[INDEX_WIDTH-1:0]];
+  // Head of the buffer
+  assign head_data = entries[read_pointer[INDEX_WIDTH-1:0]].data;
   assign not_empty = write_pointer != read_pointer;
   assign empty = ~not_empty;
 
   // The write pointer never runs more than DEPTH ahead, so a larger count is an upset
   assign occupancy = write_pointer - read_pointer;
   assign overfull = occupancy > POINTER_WIDTH'(DEPTH);
-  assign carries_link_ctrl = head.flit_type != FLIT_CONTROL;
 
+  // Next head flags, taken from the beat written now when it lands at the next read pointer
   always_comb begin
-    if (head.flit_type == FLIT_CONTROL) begin
-      mode_allows = (tx_mode == TX_MODE_CONTROL) || (tx_mode == TX_MODE_FLITS);
+    if (in_valid && read_pointer_next[INDEX_WIDTH-1:0] == write_pointer[INDEX_WIDTH-1:0]) begin
+      head_flags_next = incoming.flags;
     end else begin
-      mode_allows = tx_mode == TX_MODE_FLITS;
+      head_flags_next = entries[read_pointer_next[INDEX_WIDTH-1:0]].flags;
     end
   end
 
-  assign beat_out.valid = rst_n & ~flush & ~overfull & not_empty & (~head.first | mode_allows);
-  assign beat_out.first = head.first;
-  assign beat_out.last = head.last;
+  // Next offer. A flit starts only in a slot of the right mode.
+  assign occupancy_next = write_pointer_next - read_pointer_next;
+
+  always_comb begin
+    if (head_flags_next.flit_type == FLIT_CONTROL) begin
+      mode_allows_next = (next_mode == TX_MODE_CONTROL) || (next_mode == TX_MODE_FLITS);
+    end else begin
+      mode_allows_next = next_mode == TX_MODE_FLITS;
+    end
+  end
+
+  assign offer_next = ~flush_now & (occupancy_next != '0)
+      & (occupancy_next <= POINTER_WIDTH'(DEPTH)) & (~head_flags_next.first | mode_allows_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer      <= 1'b0;
+      head_flags <= '{first: 1'b0, last: 1'b0, flit_type: FLIT_CONTROL, is_new: 1'b0};
+    end else begin
+      offer      <= offer_next;
+      head_flags <= head_flags_next;
+    end
+  end
+
+  // The reset term keeps the port closed in the first cycle of a reset
+  assign beat_out.valid = rst_n & offer;
+  assign beat_out.first = head_flags.first;
+  assign beat_out.last = head_flags.last;
   assign beat_taken = beat_out.valid & beat_out.ready;
-  assign first_taken = beat_taken & head.first;
-  assign flit_sent = first_taken & head.is_new;
+  assign first_taken = beat_taken & head_flags.first;
+  assign carries_link_ctrl = head_flags.flit_type != FLIT_CONTROL;
+  assign flit_sent = first_taken & head_flags.is_new;
   assign tx_lc.taken = first_taken & carries_link_ctrl;
 
   // Link control, sampled in the cycle beat 0 is taken
   assign link_ctrl = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
 
   always_comb begin
-    beat_out.data = head.data;
-    if (head.first && carries_link_ctrl) begin
+    beat_out.data = head_data;
+    if (head_flags.first && carries_link_ctrl) begin
       beat_out.data[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] = link_ctrl;
     end
-    if (head.last) begin
-      beat_out.data[CRC_LOW+:CRC_WIDTH] = head.data[CRC_LOW+:CRC_WIDTH] ^ correction;
+    if (head_flags.last) begin
+      beat_out.data[CRC_LOW+:CRC_WIDTH] = head_data[CRC_LOW+:CRC_WIDTH] ^ correction;
     end
   end
 
@@ -169,7 +220,7 @@ module um_lc_merge
   // registered to keep it off the decision path, which is safe because no flit can start
   // while retraining.
   assign flush_now = (retrain | flush_pending)
-      & (~sending | (not_empty & head.first) | (~not_empty & ~fetching));
+      & (~sending | (not_empty & head_flags.first) | (~not_empty & ~fetching));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,7 +231,7 @@ module um_lc_merge
       if (flush) begin
         sending <= 1'b0;
       end else if (beat_taken) begin
-        sending <= ~head.last;
+        sending <= ~head_flags.last;
       end
       flush_pending <= (retrain | flush_pending) & ~flush_now;
       flush         <= flush_now;

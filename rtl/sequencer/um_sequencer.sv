@@ -4,7 +4,8 @@
 // CRC pipeline into a small output buffer, and merge the link control into beat 0 as
 // the distributor takes it. New payload flits are written to the retry buffer on the
 // way in, with their CRC three cycles after the last beat, and a replay goes out under
-// that stored CRC. A retrain flushes the output buffer and the flit being fetched.
+// that stored CRC. A retrain flushes the output buffer and the flit being fetched. We act
+// on the link manager's mode and retrain one cycle late, as the lanes do.
 module um_sequencer
   import um_pkg::*;
 (
@@ -39,13 +40,32 @@ module um_sequencer
   logic                        buffer_empty;
   logic                        flush;
   logic                        fetching;
+  tx_mode_e                    mode_seen;
+  logic                        retrain_seen;
+  logic                        crc_store_valid;
+
+  // Link commands, one cycle late. The output buffer registers its offer from the mode that
+  // the lanes' slot start will use, so both must see the same cycle's mode. The mode is
+  // loaded in reset as well, as in the lanes, so a packer flit offered in the first cycle
+  // after reset is still taken.
+  always_ff @(posedge clk) begin
+    mode_seen <= link.tx_mode;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retrain_seen <= 1'b0;
+    end else begin
+      retrain_seen <= link.retrain;
+    end
+  end
 
   um_flit_select u_select (
       .clk,
       .rst_n,
       .flit_in,
       .retry,
-      .tx_mode (link.tx_mode),
+      .tx_mode (mode_seen),
       .tx_width(link.tx_lanes.width),
       .flush,
       .beat_taken,
@@ -87,9 +107,9 @@ module um_sequencer
       .in_data  (beat_data),
       .in_crc  (crc),
       .discard,
-      .retrain (link.retrain),
+      .retrain (retrain_seen),
       .fetching,
-      .tx_mode (link.tx_mode),
+      .next_mode(link.tx_mode),
       .tx_lc,
       .credit,
       .beat_out,
@@ -103,11 +123,14 @@ module um_sequencer
   // Stored CRC, registered to keep the CRC tree off the retry buffer's inputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retry.write_crc_valid <= 1'b0;
+      crc_store_valid <= 1'b0;
     end else begin
-      retry.write_crc_valid <= crc_store;
+      crc_store_valid <= crc_store;
     end
   end
+
+  // The reset term keeps the strobe off in the first cycle of a reset
+  assign retry.write_crc_valid = rst_n & crc_store_valid;
 
   always_ff @(posedge clk) begin
     if (crc_store) begin

@@ -106,8 +106,8 @@ module um_tx_lanes
   assign beat_missing = beat_start && !slot_abort && !(beat_in.valid && !beat_in.first);
   assign slot_sending = slot_flit && !slot_abort;
   assign stray_beat = !slot_boundary && !slot_sending && beat_in.valid && !beat_in.first;
-  // The sequencer withholds a first beat as soon as the mode leaves the flit modes, one cycle
-  // before our registered mode follows, so a slot start is ready only for a beat on offer.
+  // The sequencer registers the mode as we do, but it can still have no flit ready, so a slot
+  // start is ready only for a beat on offer.
   assign beat_in.ready = (slot_start && beat_in.valid) ||
       (beat_start && !slot_abort && !beat_in.first) || stray_beat;
   assign take = beat_in.ready && beat_in.valid;

@@ -67,6 +67,9 @@ class Env:
         self.rng = random.Random(seed)
         self.width = width
         self.mode = MODE_FLITS
+        # the sequencer and the distributor act on the mode and width of the cycle before
+        self.driven = (self.mode, self.width)
+        self.seen_mode, self.seen_width = self.driven
         self.packer_rate = packer_rate
         self.gap_max = gap_max
         self.replay = ReplaySide(self.rng, bubble_rate, ack_rate, offer_rate, bubble_spacing)
@@ -102,11 +105,13 @@ class Env:
         dut.rst_n.value = 0 if self.reset_low else 1
         dut.tx_mode.value = self.mode
         dut.tx_width.value = self.width
+        self.seen_mode, self.seen_width = self.driven
+        self.driven = (self.mode, self.width)
 
         # distributor
         ready = False
         if not self.reset_low:
-            ready = self.distributor.ready(self.cycle, self.mode, self.width)
+            ready = self.distributor.ready(self.cycle, self.seen_mode, self.seen_width)
         dut.beat_ready.value = int(ready)
         self.ready = ready
 
@@ -183,7 +188,7 @@ class Env:
             self.last_decide = self.cycle
             pending = bool(replay.offers)
             packer = self.packer_current is not None and not replay.full()
-            if self.mode != MODE_FLITS:
+            if self.seen_mode != MODE_FLITS:
                 kind = "control"
             elif pending:
                 kind = "replay"
@@ -193,7 +198,7 @@ class Env:
                 kind = "idle"
             assert replay_start == (kind == "replay"), f"replay_start at cycle {self.cycle}, expected {kind}"
             assert write_first == (kind == "new"), f"payload choice at cycle {self.cycle}, expected {kind}"
-            entry = Entry(kind, self.cycle, self.mode)
+            entry = Entry(kind, self.cycle, self.seen_mode)
             entry.steady = bool(self.distributor.takes)
             if kind == "replay":
                 entry.seq = replay.offers[0]
@@ -239,7 +244,7 @@ class Env:
             replay.beat_taken()
 
         # a flit chosen but not started is dropped when the mode leaves FLITS
-        if self.mode != MODE_FLITS:
+        if self.seen_mode != MODE_FLITS:
             for entry in self.expected:
                 if not entry.started and entry.kind != "control" and not entry.dropped:
                     entry.dropped = True
@@ -247,7 +252,7 @@ class Env:
 
         # beat 0 latency, from the decision to its first cycle valid on beat_out, counted only
         # while the mode lets the flit start
-        if self.mode not in (MODE_CONTROL, MODE_FLITS):
+        if self.seen_mode not in (MODE_CONTROL, MODE_FLITS):
             for entry in self.expected:
                 if entry.valid_cycle is None:
                     entry.mode = None
@@ -338,11 +343,15 @@ class Env:
             self.dut.rst_n.value = 0
             Clock(self.dut.clk, 10, unit="ns").start()
             CLOCK_STARTED = True
-        await self.reset(cycles_in_reset)
-        if training and self.schedule is None:
-            # filler, then control flits, then the mode under test, as the link manager does
-            target = self.mode
+        training = training and self.schedule is None
+        target = self.mode
+        if training:
+            # filler from the reset on, then control flits, then the mode under test, as the
+            # link manager does. The sequencer reads the mode of the last reset cycle in the
+            # first cycle after it.
             self.mode = MODE_FILLER
+        await self.reset(cycles_in_reset)
+        if training:
             await self.run(self.rng.randrange(20, 60))
             self.mode = MODE_CONTROL
             await self.run(self.rng.randrange(50, 200))
@@ -493,7 +502,7 @@ async def mode_changes(dut):
     env.mode = MODE_OFF
     env.schedule = legal_mode_schedule(env.rng, mean_hold=60)
     await env.start()
-    await env.run(12000)
+    await env.run(24000)
     env.finish(min_flits=300)
     kinds = env.stats["kinds"]
     assert kinds.get("control", 0) > 50 and kinds.get("idle", 0) + kinds.get("new", 0) > 100
