@@ -250,9 +250,10 @@ three copies, which acts as one plain flop, and every single-copy case but
 ============================  ===================================================================
 Test                          What is checked
 ============================  ===================================================================
-test_tx_upset.py              the sequencer's read pointer moved by +1, -1 and +8 and its owed
-                              count upset, at x4 and x1, with and without a retrain, and a
-                              retrain in mid-flit: slots realign and traffic continues
+test_tx_upset.py              the sequencer's read pointer moved by +1, -1 and +8, its owed
+                              count upset, and its registered offer and first flag flipped in
+                              five cycles of a flit, at x4 and x1, with and without a retrain,
+                              and a retrain in mid-flit: slots realign and traffic continues
 test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idle lanes with zero
                               data from the first cycle of reset
 test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vote hides it and the

@@ -17,6 +17,8 @@ MODE_FILLER, MODE_CONTROL, MODE_FLITS = 1, 2, 3
 WIDTH_X1, WIDTH_X4 = 1, 3
 WATCHDOG_US = 3000
 POINTER_MASK = 0xF
+# first, last, a 2-bit flit type and the new mark, first at the top
+FIRST_FLAG = 1 << 4
 
 
 class Bench:
@@ -80,6 +82,22 @@ class Bench:
 
         def apply():
             pointer.value = (int(pointer.value) + delta) & POINTER_MASK
+
+        return apply
+
+    def offer_upset(self):
+        offer = self.dut.u_sequencer.u_merge.offer
+
+        def apply():
+            offer.value = int(offer.value) ^ 1
+
+        return apply
+
+    def first_flag_upset(self):
+        flags = self.dut.u_sequencer.u_merge.head_flags
+
+        def apply():
+            flags.value = int(flags.value) ^ FIRST_FLAG
 
         return apply
 
@@ -217,6 +235,41 @@ async def owed_count_upset(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def offer_upsets(dut):
+    # The registered offer flipped 1, 6, 11, 16 and 21 cycles after a first beat
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    first = bench.cycle
+    for offset in range(0, 24, 5):
+        while not (bench.takes and bench.takes[-1][1] and bench.takes[-1][0] == bench.cycle - 1):
+            await bench.step()
+        await bench.run(offset)
+        await bench.step(upset=bench.offer_upset())
+        await bench.run(200)
+    counts = bench.slots(first, bench.cycle - 4, FLIT_IDLE)
+    assert counts["bad"] + counts["filler"] > 0, f"the upsets changed no slot: {counts}"
+    await expect_clean(bench, 2000)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def first_flag_upsets(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.run(300)
+    first = bench.cycle
+    for offset in range(0, 24, 5):
+        while not (bench.takes and bench.takes[-1][1] and bench.takes[-1][0] == bench.cycle - 1):
+            await bench.step()
+        await bench.run(offset)
+        await bench.step(upset=bench.first_flag_upset())
+        await bench.run(200)
+    counts = bench.slots(first, bench.cycle - 4, FLIT_IDLE)
+    assert counts["bad"] + counts["filler"] > 0, f"the upsets changed no slot: {counts}"
+    await expect_clean(bench, 2000)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def upset_then_retrain(dut):
     # The case of the tape-out review: the read pointer moves, then the link retrains
     bench = Bench(dut)
@@ -283,7 +336,8 @@ def test_tx_upset():
         rtl=RTL,
         sources=TESTBENCH,
         testcase=["read_pointer_ahead", "read_pointer_behind", "read_pointer_high_bit",
-                  "read_pointer_at_x1", "owed_count_upset", "upset_then_retrain", "retrain_mid_flit"],
+                  "read_pointer_at_x1", "owed_count_upset", "offer_upsets", "first_flag_upsets",
+                  "upset_then_retrain", "retrain_mid_flit"],
     )
     _, failures = get_results(results)
     assert failures == 0, f"{failures} upset cases failed"
