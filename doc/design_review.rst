@@ -13,7 +13,8 @@ issues and a synthesis run of the registers unit, and rows 37 to 39 by the readi
 upsets of the receive-side control registers, and row 40 by a reading of the rest of the
 unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed after the
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
-several units and for single upsets. They are kept here in the same form. A row whose test is listed as a known issue in
+several units and for single upsets, row 47 by the same reading of the sequencer, and row 48 by
+the sequencer's unit test once row 47 had moved its timing. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -410,6 +411,28 @@ several units and for single upsets. They are kept here in the same form. A row 
      - medium
      - Every count carries a parity bit. A count whose parity fails restarts and marks nothing.
      - ``test_link_upset`` (``degrade_count_upset``)
+   * - 47
+     - The sequencer offered ``valid`` and ``first`` through the output buffer's 8-to-1 read
+       multiplexer and a mode decode, the lane units turned them into ``beat_in.ready``, and the
+       sequencer moved its read pointer and raised ``tx_lc.taken`` from it, which the receive
+       checker decodes in the same cycle. The path was combinational in three units and started
+       at the buffer's pointers and the link manager's mode.
+     - medium
+     - The sequencer registers ``valid`` and the head's flags from the next state of its
+       buffer, and registers the mode and the retrain pulse, so it acts on them in the same cycle
+       as the lanes and no beat is offered later than before. ``tx_lc.taken`` is still taken by
+       the receive checker in the same cycle (see :doc:`known_issues`).
+     - ``test_sequencer`` (all ten cases, the checker's ``offer_follows_buffer`` and
+       ``first_follows_head``), ``test_tx_upset`` (``offer_upsets``, ``first_flag_upsets``),
+       ``test_tx_lanes``, top ``pair_throughput`` and ``pair_uncorrectable_flit``. No path report
+       has been made
+   * - 48
+     - A packer flit's stored CRC strobe to the retry buffer left a flop without the reset term,
+       so a reset that began in the cycle after a flit's CRC was ready showed the strobe in the
+       first cycle of the reset.
+     - low
+     - The strobe is gated with ``rst_n`` like the other handshakes.
+     - ``test_sequencer`` (``reset_under_traffic``)
 
 Independent message-port clocks
 -------------------------------

@@ -167,20 +167,24 @@ Figures and physical design
        ``rst_n``. Since that run the port gate became a flop, the registers unit registers its
        status and event inputs (about 100 flops) and keeps its configuration in three copies
        (about 320 flops more), and none of the synthesis or layout runs has been repeated.
-   * - ``beat_in.ready`` still depends on the sequencer's ``first`` and ``valid`` in the same
-       cycle, so the handshake runs from the sequencer's output buffer through two gates in the
-       lane units and back into the sequencer's pointers and its link-control taken flag, which
-       the receive checker uses in the same cycle. The unit-by-unit layout times each unit
-       against its own port budgets, which do not bound a path through three units.
-     - The logic is a few gate levels in each unit (an 8-to-1 mux, an AND-OR, a pointer
-       increment, the receive checker's NAK unqueue decode), so it should fit the 12.5 ns period, but no
-       path report has been made. Offering ``first`` and ``valid`` from flops in the sequencer,
-       and registering the taken flag there, would remove it.
+   * - The sequencer's ``tx_lc.taken`` is still the AND of its registered offer and first flag
+       with ``beat_in.ready``, and the receive checker uses it in the same cycle for its NAK
+       unqueue mask, the go-back taken flag and the NAK history. So a path still starts at the
+       sequencer's flops, runs through two gates in the lane units and two in the sequencer and
+       ends in the receive checker's flops. The unit-by-unit layout times each unit against its
+       own port budgets, which do not bound a path through three units.
+     - Registering ``taken`` in the sequencer alone would be wrong, because the receive
+       checker's ``kind`` and ``seq`` registers load in every cycle, so a late ``taken`` would
+       unqueue the choice of the following cycle instead of the one sent. The receive checker
+       would have to keep the choice it offered for one more cycle and apply a registered
+       ``taken`` to that copy. This is safe, because at x4 the next beat 0 leaves at least eight
+       cycles later, but it changes the receive checker and is not made here. No path report has
+       been made.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
-       have no reset value for it.
-     - A beat offered in the first cycle after reset must still be taken. In the block the link
-       manager is reset with the lane units, so the copy holds the link manager's reset values
-       after the first edge of a reset.
+       have no reset value for it, and so does the sequencer for its copy of the mode.
+     - A beat or packer flit offered in the first cycle after reset must still be taken. In the
+       block the link manager is reset with both units, so the copies hold the link manager's
+       reset values after the first edge of a reset.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
        the version before its vote registers and the sequencer on an earlier netlist. The
        registers unit failed its first attempt on the APB read path and was laid out again after

@@ -278,12 +278,14 @@ framing. There is no other gap in a lane's word stream. A lane that is switched 
 state, or not in the active set) goes idle at once, even within a flit.
 
 The lanes register the transmit mode and the lane set that the link manager gives them, and a
-slot start acts on the values of the cycle before. The sequencer follows the mode without this
-delay. It offers a first beat only in a mode that sends flits, so in the first cycle of lock,
-retrain or disabled no slot can start in the old mode, and a slot boundary that falls in the
-first cycle of check is sent as filler, which can delay the first control flit by one slot. The
-width and the lane set change only on entering check or lock, together with the mode, and a slot
-keeps the width it started with, so a slot never straddles a width change. The block counter
+slot start acts on the values of the cycle before. The sequencer registers the mode and the
+retrain pulse in the same way and offers a first beat only in a mode that sends flits, so the
+sequencer and the lanes always agree on the mode of a slot start. A flit can therefore still
+start in the first cycle of lock, retrain or disabled. It is sent whole on the lanes that stay
+on, and the retrain flush waits for it. A slot boundary that falls in the first cycle of check is
+sent as filler, which can delay the first control flit by one slot. The width and the lane set
+change only on entering check or lock, together with the mode, and a slot keeps the width it
+started with, so a slot never straddles a width change. The block counter
 and the switching off of lanes are not delayed, so the block cadence is unchanged.
 
 The block is one unscrambled 64-bit word:
@@ -848,7 +850,9 @@ the mark at a slot start, or outside a slot, is dropped. If the next beat of a s
 is itself a first beat, the rest of the slot is sent as filler, so the far end judges the flit bad
 and it is replayed. The sequencer sets its count of beats owed to the lanes to seven whenever a
 first beat leaves, clears it whenever no flit is in flight and never lets it go below zero. Its
-output buffer empties itself if its pointers claim more than eight beats, and on every retrain
+output buffer empties itself if its pointers claim more than eight beats. Its offer and first
+flag are loaded from the pointers in every cycle, so an upset of either is gone a cycle later and
+costs at most the slot it falls in. On every retrain
 pulse, once the flit on the lanes has finished, it drops the output buffer and the flit being
 fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
 at link-up, so the rules on sequence numbers and the retry buffer across a retrain still hold.
@@ -961,8 +965,9 @@ only delay a degrade by up to one window. The other registers of the link manage
 timer, the check count, the far parameters and the input copies) are rebuilt at the next state
 change, parameter block or window. An upset there can end or repeat one training step, or start
 one retrain (a far state flipped to lock while up, for example), but the session and the lane
-sets survive it. The one-cycle commands (``link_up``, ``retrain``, the degrade event) and the
-flops of ``tx_mode`` and ``rx_enable`` are reloaded in every cycle, so an upset there lasts one
+sets survive it. The one-cycle commands (``link_up``, ``retrain``, the degrade event), the
+flops of ``tx_mode`` and ``rx_enable``, the copies of the mode in the sequencer and the lanes and
+the sequencer's copy of ``retrain`` are reloaded in every cycle, so an upset there lasts one
 cycle. What such a cycle costs in the other units, for example a retrain pulse while the link
 stays up, has not been tested.
 
@@ -1020,6 +1025,12 @@ last beat to the FEC decode result                          3
 decode result to the verdict                                2
 verdict to the first released beat (bypass)                 1
 ==========================================================  ==========
+
+The sequencer's ``valid`` and ``first`` toward the lanes come from flops, loaded from the next
+state of its output buffer, so that the handshake starts at a flop. This adds no cycle to the
+table, because a beat written into the buffer is offered in the next cycle as before. The
+sequencer reacts to a change of mode and to a retrain one cycle after the link manager makes it,
+in the same cycle as the lanes.
 
 Performance
 -----------
