@@ -247,6 +247,16 @@ Checks
 
    * - Item
      - Reason
+   * - The sequencer paces its decisions by the width of the current cycle. If the width grows
+       while a slower slot is still on the lanes, it decides the next flit too early and its
+       output buffer overflows. The sequencer's ``mode_changes`` case run with seed 66 instead
+       of its own seed 61 does this (x1 to x4 four cycles after CONTROL ends, with an x1 control
+       flit still on the lanes) and fails the checker's ``buffer_no_overflow`` at 24,950 ns, on
+       this version and on the one before the registered offer.
+     - The link manager clears the lane set to no width on entering lock and sets the new width
+       only on the way from exchange to check, long after the last slot of the old width, so the
+       block should never do this. The unit test's mode schedule is looser than the link manager.
+       Only seeds 61 to 66 were tried.
    * - A frozen lane that dies while its side is in exchange, with other frozen lanes still
        good, no longer ends the exchange. If it is an active receive lane the check ends at once
        and training runs again, a few block periods later than before. If it is not, the link
