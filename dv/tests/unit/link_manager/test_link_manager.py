@@ -105,7 +105,7 @@ STATUS = Packed(
         ("lane_degraded", 4),
         ("session", 1),
         ("session_confirmed", 1),
-        ("fatal_cause", 6),
+        ("fatal_cause", 8),
         ("retry_outstanding", 7),
         ("hold_occupancy", 6),
     ]

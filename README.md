@@ -44,9 +44,14 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   exchange, session handling across resets, retrain and degrade to x2 or x1.
 - APB4 registers with one wait state on every access, counters (per-lane corrected bytes, block
   errors and rejected flits), interrupt causes and a C header (`sw/um_link_regs.h`).
-- The framing state of both pipelines is rebuilt at every flit, so a single upset in it costs a
-  replay, and the receive state is cross-checked against the hold buffer every cycle. The upsets
-  that are not yet covered are listed in the known issues.
+- Single upsets: the framing state of both pipelines is rebuilt at every flit, so an upset in it
+  costs a replay, and the receive state is cross-checked against the hold buffer every cycle.
+  Control state that cannot be rebuilt (credit counters, window pointers, queue pointers, link
+  state, configuration) is held in three copies with a majority vote that scrubs every cycle. The
+  hold buffer and receive message buffer RAMs keep SECDED check bits, and a replay carries the CRC
+  of the first transmission, so a corrupted retry slot is rejected at the far end and ends in a
+  fatal cause instead of being delivered. The upsets that are not yet covered are listed in the
+  known issues.
 
 This is version 0.9. Release 1.0 waits for the open items in `doc/known_issues.rst`, above all
 the upsets that can still corrupt data and the layouts. The later work named for the block (x8
