@@ -321,6 +321,7 @@ module um_link
       .rx_lc,
       .alarm(unpacker_alarm),
       .link,
+      .block_fatal(alarm.fatal),
       .config_regs,
       .events(unpacker_events)
   );

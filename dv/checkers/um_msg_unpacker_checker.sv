@@ -26,6 +26,9 @@ module um_msg_unpacker_checker
     input logic         [     NUM_CLASSES-1:0]                        row_consume,
     input fatal_cause_t                                               fatal,
     input logic                                                       session_end,
+    input logic                                                       session_restart,
+    input fatal_cause_t                                               block_fatal,
+    input logic                                                       stopped,
     // FIFOs
     input logic         [                 2:0]                        beat_count,
     input logic         [BEAT_INDEX_WIDTH-1:0]                        beat_index,
@@ -61,6 +64,8 @@ module um_msg_unpacker_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_beat <= '0;
+    end else if (session_restart) begin
+      release_beat <= '0;
     end else if (release_valid && release_ready) begin
       release_beat <= release_beat + BEAT_INDEX_WIDTH'(1);
     end
@@ -94,6 +99,14 @@ module um_msg_unpacker_checker
   // An uncorrectable row raises RECEIVE_STATE
   assert property (@(posedge clk) disable iff (!checking)
       uncorrectable && !session_end |=> fatal.receive_state);
+
+  // Every fatal cause of the block stops decoding
+  assert property (@(posedge clk) disable iff (!checking)
+      (|block_fatal) && !session_restart |=> stopped);
+
+  // A session restart leaves at most the plan of a flit that lost its tail
+  assert property (@(posedge clk) disable iff (!checking)
+      session_restart |-> beat_count == '0 && plan_count <= 2'(1) && !release_ready);
 
   // Fatal causes stay until the session ends
   for (genvar bit_index = 0; bit_index < $bits(fatal_cause_t); bit_index++) begin : g_fatal
@@ -184,6 +197,9 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .row_consume(credit.row_consume),
     .fatal(alarm.fatal),
     .session_end(link.session_end),
+    .session_restart(session_restart),
+    .block_fatal(block_fatal),
+    .stopped(stopped),
     .beat_count(u_walker.beat_count),
     .beat_index(u_walker.beat_index),
     .beat_push(u_walker.beat_push),

@@ -17,7 +17,7 @@ module um_directory_parser
     output flit_plan_t                          plan,
     output logic                                plan_valid,
     output logic       [                   2:0] plans_outstanding,
-    output logic                                idle
+    output logic                                drained
 );
 
   localparam int unsigned PLAN_WIDTH = $bits(flit_plan_t);
@@ -284,6 +284,6 @@ module um_directory_parser
   );
 
   assign plans_outstanding = 3'(capture_valid) + 3'(classified_valid) + 3'(plan_count);
-  assign idle = !capture_valid && !classified_valid && !plan_valid;
+  assign drained = !capture_valid && !classified_valid;
 
 endmodule

@@ -2,9 +2,9 @@
 // Released payload flits are decoded segment by segment: the directory parser turns each
 // flit's records into a plan, the walker cuts the beats into pieces of one segment each, the
 // router assembles them into rows per class and the receive message buffer delivers committed
-// messages on the four outputs. Any fatal error stops decoding and drops the open messages
-// until the session ends, and a session end takes effect once the flits already released have
-// been decoded.
+// messages on the four outputs. Any fatal error of the block stops decoding and drops the open
+// messages until the session ends, and a session end takes effect once the beats already released
+// have been decoded. A flit that lost its tail is dropped at the session end.
 module um_msg_unpacker
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -17,6 +17,7 @@ module um_msg_unpacker
     um_rx_lc_if.credit rx_lc,
     um_alarm_if.unpacker alarm,
     um_link_status_if.consumer link,
+    input fatal_cause_t block_fatal,
     /* verilator lint_off UNUSEDSIGNAL */
     // No register setting applies to the unpacker
     input um_config_t config_regs,
@@ -51,9 +52,9 @@ module um_msg_unpacker
   logic                                                  plan_valid;
   logic                                                  plan_pop;
   logic         [            2:0]                        plans_outstanding;
-  logic                                                  parser_idle;
+  logic                                                  parser_drained;
   logic         [            2:0]                        beat_count;
-  logic                                                  walker_idle;
+  logic                                                  walker_drained;
   logic                                                  piece_valid;
   logic         [ BEAT_WIDTH-1:0]                        piece_window;
   piece_t                                                piece_a;
@@ -76,8 +77,10 @@ module um_msg_unpacker
   logic         [NUM_CLASSES-1:0]                        out_ready;
   egress_row_t  [NUM_CLASSES-1:0]                        out_row;
 
-  // Session end waits for the released flits to be decoded
-  assign session_restart = session_pending && walker_idle && parser_idle;
+  // Session end waits for the released beats to be decoded
+  // The hold buffer is empty at the session end, so no more beats will come. A flit that is
+  // still open here stopped without its last beat, and the walker drops it.
+  assign session_restart = session_pending && walker_drained && parser_drained;
 
   // Release port
   // The walker counts the beats of each flit itself, so the last mark is not used here
@@ -102,7 +105,7 @@ module um_msg_unpacker
       .plan,
       .plan_valid,
       .plans_outstanding,
-      .idle(parser_idle)
+      .drained(parser_drained)
   );
 
   um_segment_walker u_walker (
@@ -115,6 +118,7 @@ module um_msg_unpacker
       .plan_valid,
       .plan_pop,
       .stopped,
+      .drop_flit(session_restart),
       .out_valid(piece_valid),
       .out_window(piece_window),
       .out_piece_a(piece_a),
@@ -123,7 +127,7 @@ module um_msg_unpacker
       .out_no_message(piece_no_message),
       .accept_all,
       .accept_a_only,
-      .idle(walker_idle)
+      .drained(walker_drained)
   );
 
   um_unpack_router u_router (
@@ -208,7 +212,7 @@ module um_msg_unpacker
     control_next.stopped = stopped;
     if (session_restart) begin
       control_next.stopped = 1'b0;
-    end else if (|new_error) begin
+    end else if (|new_error || |block_fatal) begin
       control_next.stopped = 1'b1;
     end
   end

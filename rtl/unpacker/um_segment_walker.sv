@@ -19,6 +19,7 @@ module um_segment_walker
     input  logic                        plan_valid,
     output logic                        plan_pop,
     input  logic                        stopped,
+    input  logic                        drop_flit,
     // Pieces to the router
     output logic                        out_valid,
     output logic       [BEAT_WIDTH-1:0] out_window,
@@ -28,7 +29,7 @@ module um_segment_walker
     output logic                        out_no_message,
     input  logic                        accept_all,
     input  logic                        accept_a_only,
-    output logic                        idle
+    output logic                        drained
 );
 
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
@@ -156,7 +157,7 @@ module um_segment_walker
 
   assign flit_done = window_done && last_beat;
   assign beat_pop  = go && window_done;
-  assign plan_pop  = go && flit_done;
+  assign plan_pop  = (go && flit_done) || (drop_flit && plan_valid);
 
   // Pieces
   always_comb begin
@@ -178,7 +179,9 @@ module um_segment_walker
   // them would corrupt a delivered message. Both sit in vote registers.
   always_comb begin
     walk_next = walk;
-    if (go) begin
+    if (drop_flit) begin
+      walk_next = WALK_RESET;
+    end else if (go) begin
       if (!flit_started) begin
         walk_next.flit_discard = plan.malformed || plan.no_message;
       end
@@ -264,6 +267,6 @@ module um_segment_walker
     end
   end
 
-  assign idle = !flit_started && !out_valid && !beat_valid;
+  assign drained = !out_valid && !beat_valid;
 
 endmodule

@@ -66,6 +66,7 @@ class Bench:
         dut.rx_lc_valid.value = 0
         dut.rx_lc_link_ctrl.value = 0
         dut.session_end.value = 0
+        dut.other_fatal.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -232,6 +233,8 @@ class Bench:
         self.dut.session_end.value = 1
         await self.step()
         self.dut.session_end.value = 0
+        # Every unit clears its fatal cause at the session end
+        self.dut.other_fatal.value = 0
         self.decoder.session_end()
         transmitter = self.transmitter
         transmitter.current = [None] * um.CLASSES
@@ -608,6 +611,81 @@ async def reset_under_traffic(dut):
     assert bench.fatal == 0
 
 
+# A flit that stops without its last beats
+
+
+async def run_lost_tail(dut, seed, other_fatal):
+    """The release stops after beat 3 of a flit, as after a lost beat in the hold buffer. With
+    other_fatal, another unit's cause is raised and held until the session end. A new session
+    follows, and nothing from it may be taken as the rest of the old flit."""
+    bench = Bench(dut, seed, pause_chance=0.05, switch_chance=0.1)
+    await bench.start()
+    rng = bench.rng
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(rng, 12))
+    bench.ready_chance = [0.8, 1.0, 0.6, 0.9]
+    await bench.run(300)
+    bench.auto_refill = False
+    await bench.run(40, until=lambda: not bench.beats and bench.current is None)
+
+    # The cut flit: a 6-dword message ends in beat 0, the next one would end in beat 6
+    idle_classes = [c for c in range(um.CLASSES) if bench.decoder.open[c] is None]
+    assert idle_classes and len(idle_classes) < um.CLASSES, "seed gives no class to cut"
+    cut_class = idle_classes[0]
+    open_before = [m is not None for m in bench.decoder.open]
+    records = [um.record(cut_class, um.START), um.record(cut_class, 5), um.record(cut_class, 50)]
+    flit = um.build_flit(records, um.random_message(rng, 58))
+    delivered_before = [len(d) for d in bench.decoder.delivered]
+    beats, count, directory = um.flit_beats(flit)
+    kept = 4
+    bench.decoder.decode(flit, beats=kept)
+    for index in range(kept):
+        bench.beats.append((beats[index], index == 0, False, count, directory))
+    await bench.run(40, until=lambda: not bench.beats and bench.current is None)
+    await bench.run(30)
+    assert len(bench.decoder.delivered[cut_class]) == delivered_before[cut_class] + 1
+
+    if other_fatal:
+        dut.other_fatal.value = um.RECEIVE_STATE
+        bench.decoder.stop()
+        await bench.run(200)
+        # The cause is another unit's, so the unpacker adds none of its own
+        assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+        assert int(dut.release_ready.value) == 1, "release port not open while stopped"
+    else:
+        await bench.run(200)
+    bench.check_streams()
+    delivered_old = [len(d) for d in bench.decoder.delivered]
+
+    # A new session with new flits
+    await bench.session_end()
+    await bench.run(5)
+    assert bench.fatal == 0
+    assert bench.grant_counters() == [16] * 4, bench.grant_counters()
+    bench.auto_refill = True
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(rng, 8))
+    await bench.drain()
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    # The messages left open at the cut were dropped, and the new session delivers on every class
+    assert sum(open_before) > 0
+    new_messages = [len(bench.received[c]) - delivered_old[c] for c in range(um.CLASSES)]
+    assert min(new_messages) >= 8, new_messages
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lost_tail_fatal_restart(dut):
+    """A flit stops after beat 3, another unit raises a fatal cause, then a new session."""
+    await run_lost_tail(dut, SEED + 80, other_fatal=True)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def lost_tail_session_end(dut):
+    """A flit stops after beat 3 and the session ends with no fatal cause."""
+    await run_lost_tail(dut, SEED + 81, other_fatal=False)
+
+
 # Throughput
 
 THROUGHPUT_SIZES = [64, 68, 100, 132, 196, 228, 260, 512]
@@ -687,6 +765,8 @@ TESTCASES = [
     "transmit_credit",
     "session_end_under_traffic",
     "reset_under_traffic",
+    "lost_tail_fatal_restart",
+    "lost_tail_session_end",
     "throughput",
 ] + [f"fatal_{name}" for name in FATAL_CASES]
 

@@ -26,6 +26,7 @@ module um_msg_unpacker_tb
     input  logic [                                31:0] rx_lc_link_ctrl,
     // Alarm and link
     output logic [            $bits(fatal_cause_t)-1:0] fatal,
+    input  logic [            $bits(fatal_cause_t)-1:0] other_fatal,
     input  logic                                        session_end
 );
 
@@ -77,12 +78,13 @@ module um_msg_unpacker_tb
   um_msg_unpacker u_unpacker (
       .clk,
       .rst_n,
-      .release_in(released),
+      .release_in (released),
       .egress,
       .credit,
       .rx_lc,
       .alarm,
       .link,
+      .block_fatal(alarm.fatal | other_fatal),
       .config_regs,
       .events
   );

@@ -70,6 +70,7 @@ class Decoder:
         self.open = [None] * CLASSES
         self.open_segment = None
         self.fatal = 0
+        self.stopped = False
         self.rows_opened = [0] * CLASSES
 
     def session_end(self):
@@ -121,9 +122,18 @@ class Decoder:
         self.fatal |= cause
         self.open = [None] * CLASSES
 
-    def decode(self, flit):
-        if self.fatal:
+    def stop(self):
+        """A fatal cause of another unit: open messages are dropped and nothing more is decoded
+        until the session ends."""
+        self.stopped = True
+        self.open = [None] * CLASSES
+
+    def decode(self, flit, beats=BEATS):
+        """With fewer beats, the flit stopped early and only dwords wholly inside the beats
+        that arrived can close a message. The rest of the flit never comes."""
+        if self.fatal or self.stopped:
             return
+        usable = BEAT_BYTES * beats // 4 - 3 if beats < BEATS else PAYLOAD_DWORDS
         count = flit[1] >> 4
         records = [flit[DIRECTORY_TOP - r] for r in range(count)]
         last = last_data_dword(count)
@@ -150,6 +160,8 @@ class Decoder:
             if code == PAD:
                 padded = True
                 break
+            if code > usable:
+                return
             error = self.append(current, data[first_unused : code + 1])
             if error:
                 self.fail(error)
@@ -167,6 +179,8 @@ class Decoder:
             first_unused = code + 1
             if code < last:
                 current = msg_class
+        if beats < BEATS:
+            return
         if not padded and first_unused <= last:
             error = self.append(current, data[first_unused : last + 1])
             if error:
