@@ -13,7 +13,8 @@ issues and a synthesis run of the registers unit, and rows 37 to 39 by the readi
 upsets of the receive-side control registers, and row 40 by a reading of the rest of the
 unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed after the
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
-several units and for single upsets. They are kept here in the same form. A row whose test is listed as a known issue in
+several units and for single upsets, and row 47 by the known issues of the hold buffer's check
+bits. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -410,6 +411,20 @@ several units and for single upsets. They are kept here in the same form. A row 
      - medium
      - Every count carries a parity bit. A count whose parity fails restarts and marks nothing.
      - ``test_link_upset`` (``degrade_count_upset``)
+   * - 47
+     - Two bits of one group flip in a held flit's beat 3 in the hold buffer RAM (row E1). The
+       release stops after beat 2 and ``RECEIVE_STATE`` fails the link, but the unpacker stops
+       only on its own causes and waits for the rest of the flit. After ``CTRL.RESTART`` it
+       takes beats of the new session as beats 3 to 7 of the old flit and can deliver them
+       inside a message.
+     - high
+     - The unpacker takes the block's combined fatal causes (``block_fatal``) and stops on any
+       of them. Its session restart waits only for the beats already taken, then resets the
+       walker and drops the plan of a flit that never got its last beat.
+     - ``test_unpacker`` (``lost_tail_fatal_restart``, ``lost_tail_session_end``, both failing
+       on a copy with the old unpacker). Top ``corners_hold_ram_loss_restart`` is a known issue,
+       stopped by the hold buffer's checker, and passed on a copy whose checker restarts its beat
+       count at the session end
 
 Independent message-port clocks
 -------------------------------
@@ -499,8 +514,8 @@ hold buffer (E1) and the receive message buffer (E3) use them. E2 is still open 
      - high
      - Built: ``um_ram_2p_ecc`` with one more macro and ``READ_STAGE = 1`` before the output
        queue. A single error is corrected. An uncorrectable beat is not released, the release
-       stops, and the receive checker's cross-check raises ``RECEIVE_STATE``. The unpacker is
-       left inside the flit (:doc:`known_issues`).
+       stops, and the receive checker's cross-check raises ``RECEIVE_STATE``. The unpacker
+       drops the flit that lost its tail (row 47).
      - ``test_hold_ecc`` (one bit in each group and two check bytes corrected, two bits of a
        group in beats 0, 3 and 7 stop the release, the same with the checkers bound, and
        ``RECEIVE_STATE`` raised with the receive checker), ``test_ram_ecc`` for the wrapper

@@ -96,6 +96,11 @@ last, and a run of whole dwords from byte 0 on the last. ``TLAST`` marks the las
 independent. A class that is not read holds up only itself once its buffer is full, and its
 credit then stops the far transmitter for that class alone.
 
+After a fatal error of any cause, an output presents only the messages that had arrived whole
+when the unpacker stopped, a cycle or two after the cause, and nothing from later beats.
+After the restart, every output starts with a whole message of the new session, also when the
+release of the old session stopped inside a flit.
+
 A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM, or in
 the row's metadata) is never presented. Its output stops in front of that row, so the message
 that holds it never shows ``TLAST``, although its earlier beats may already have been taken.

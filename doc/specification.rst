@@ -744,9 +744,11 @@ lock until the session has ended. The side waits until its hold buffer has relea
 contiguous flits and reception has been off for 31 cycles (so that no flit is still in the
 receive pipeline), then in one step discards and counts the retry buffer, discards the packer's flit buffers
 and any partial message (draining its source to ``TLAST``), drops the partial messages at the
-unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero. Its
-blocks show no session from that cycle on. Complete messages already in the receive buffer are
-still delivered. A session that has been confirmed stays confirmed across a retrain, so the
+unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero. The
+unpacker first decodes the beats it has already taken. A flit whose release stopped before its
+last beat (see `Single upsets`_) is dropped there, with the messages open in it, so the new
+session starts on a flit boundary. The side's blocks show no session from that cycle on.
+Complete messages already in the receive buffer are still delivered. A session that has been confirmed stays confirmed across a retrain, so the
 ports keep accepting messages while the link retrains.
 
 Errors
@@ -780,7 +782,10 @@ far-end reset                                       session ended, retry buffer 
 On a fatal error the link enters the failed state, ``FATAL_CAUSE`` records the cause and the
 interrupt cause is set. A flit whose directory breaks the decoding rules is rejected whole
 before any of its data, so no message that ends in it is delivered, and every message still
-open is discarded. Messages committed in earlier flits are still delivered. The causes are
+open is discarded. Messages committed in earlier flits are still delivered. The unpacker stops
+in the same way on every fatal cause of the block, not only its own. From the cycle after the
+cause it discards every open message and every beat it takes, until the session ends. A message
+that ended in a beat decoded before that cycle is whole and is delivered. The causes are
 ``BAD_LENGTH`` for a message that ends with fewer than 2 dwords or grows past 128 (an aborted
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
@@ -790,7 +795,8 @@ rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64, and ``RECEIVE_STATE`` also 
 receive message buffer reads a row that it cannot correct or a beat is lost in the hold
 buffer RAM (`Single upsets`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
-disabled. Software restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+disabled. The unpacker still stops on them until the next session end. Software restarts the
+link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~
@@ -1131,15 +1137,16 @@ Hold buffer
    last beat, and neither the lost beat nor any later one reaches it. The receive checker's
    cross-check then finds the flit at ``R`` accepted (``R`` is below ``E``) but not held, and
    raises ``RECEIVE_STATE`` two cycles after the landing. The flit may already be
-   acknowledged, so it cannot be replayed, and the link fails. No new signal is needed at the
-   top, because the existing cross-check sees the loss.
+   acknowledged, so it cannot be replayed, and the link fails. The hold buffer needs no new
+   signal at the top, because the existing cross-check sees the loss. The unpacker takes the
+   block's combined fatal causes (``block_fatal``) from the top.
 
    The hold buffer stays stopped until the session restart of ``CTRL.RESTART``, and it reads
-   as empty once the flit being written is complete, so the restart can go ahead. Note that
-   the unpacker is still inside the flit that lost its beat. Its own fatal errors discard an
-   open flit, but ``RECEIVE_STATE`` does not stop it, so after a restart it takes the first
-   beats of the new session as the rest of the old flit. This is listed in the known issues,
-   and the fix is for the unpacker to stop on every fatal cause.
+   as empty once the flit being written is complete, so the restart can go ahead. The
+   unpacker is then inside a flit that will never end. It stops on ``RECEIVE_STATE`` as on
+   any fatal cause, which drops the open messages, and at the session end it drops the rest
+   of that flit (see `Sessions`_). Without that, it would take the first beats of the new
+   session as the rest of the old flit.
 
    For example, with flit 4 held behind lost flit 3 and two bits of one group of flit 4's
    beat 0 flipped, the replayed flit 3 leaves by the bypass, the read of flit 4's beat 0

@@ -151,7 +151,9 @@ hold          test_hold_buffer.py           in-order release against random arri
                                             wraps, reset under traffic, at full and small sizes
 unpacker      test_unpacker.py              the framing model: random traffic with pauses, aborts
                                             and pads, full directory, long stalls, credit grants,
-                                            every fatal cause, session end, reset, throughput
+                                            every fatal cause, session end, a flit cut short
+                                            with and without another unit's fatal cause, reset,
+                                            throughput
 link_manager  test_link_manager.py          a far end written from the specification: bring-up,
                                             reversed lanes, differing masks, far reset, sessions,
                                             check time-out, every retrain trigger, degrade, fatal and

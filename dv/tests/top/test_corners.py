@@ -1225,6 +1225,93 @@ async def corners_apb_write_at_reset(dut):
     env.check()
 
 
+
+# A beat lost in the hold buffer RAM
+
+HOLD_SLOTS = 32
+HOLD_BEATS = 8
+FATAL_RECEIVE_STATE = 1 << 5
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def corners_hold_ram_loss_restart(dut):
+    """A->B flit S is lost on the channel, and while S + 1 waits in B's hold buffer two bits of one
+    64-bit group of its beat 3 are flipped in the RAM. After the replay of S, B's hold buffer stops
+    S + 1 after three beats and B fails with RECEIVE_STATE alone. After CTRL.RESTART on both sides,
+    every message sent in the new session arrives intact, nothing is delivered that was not sent, and
+    the losses are counted."""
+    from test_events import (
+        REG_FATAL_CAUSE,
+        STATE_FAILED,
+        MessageTracker,
+        check_losses_counted,
+        marks_after_session_end,
+        session_ends,
+        wait_state,
+    )
+
+    env = await start_pair(dut, seed=SEED + 12, max_cycles=100_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    gap_seq = seq_add(env.mon_ab.next_seq, 12)
+    held_seq = seq_add(gap_seq, 1)
+    gap = FlitCorrupter(seq=gap_seq)
+    env.mon_ab.policies.append(gap)
+    hold = dut.u_link_b.u_hold_buffer
+    slot = held_seq % HOLD_SLOTS
+    await env.traffic(env.a, 12, sizes=(64, 256))
+    await env.traffic(env.b, 4)
+    await wait_for(env, lambda: hold.slot_valid.value.to_unsigned() >> slot & 1, 20_000, f"flit {held_seq} held at B")
+
+    # Flip between two edges, after the flit was written whole
+    await FallingEdge(dut.clk)
+    memory = hold.u_store.u_data.memory
+    row = slot * HOLD_BEATS + 3
+    value = memory[row].value.to_unsigned() ^ (0b11 << 70)
+    memory[row].value = value
+    await ReadOnly()
+    if memory[row].value.to_unsigned() != value:
+        env.fail("the flip did not reach the hold buffer RAM")
+    dut._log.info(f"flit {gap_seq} lost, beat 3 of held flit {held_seq} flipped in slot {slot}")
+
+    took = await wait_state(env, env.b, (STATE_FAILED,), 4_000, "B in the failed state")
+    dut._log.info(f"B failed {took} cycles after the flip")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal != FATAL_RECEIVE_STATE:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x}, expected {FATAL_RECEIVE_STATE:#x} (RECEIVE_STATE)")
+    if not gap.hits:
+        env.fail(f"flit {gap_seq} was never corrupted")
+    await env.cycles(500)
+
+    before = [await session_ends(side) for side in (env.a, env.b)]
+    await env.a.write(REG_CTRL, CTRL_RESTART)
+    await env.b.write(REG_CTRL, CTRL_RESTART)
+    after_restart = [
+        await marks_after_session_end(env, side, tracker, count)
+        for side, tracker, count in zip((env.a, env.b), trackers, before)
+    ]
+    took = await env.wait_up_both(limit=40_000)
+    dut._log.info(f"up again {took} cycles after the restarts")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x} after CTRL.RESTART, expected 0")
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=40_000)
+    if (await env.b.status())["state"] != STATE_UP:
+        env.fail("B is not up after the new session's traffic")
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters {a}")
+    dut._log.info(f"B counters {b}")
+    env.check_tail_delivered(env.a, after_restart[0], "after the restart")
+    env.check_tail_delivered(env.b, after_restart[1], "after the restart")
+    check_losses_counted(env, env.a, a, "at the restart")
+    check_losses_counted(env, env.b, b, "at the restart")
+    dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
+    env.check()
+
+
 # pytest entry points
 
 def run_corners(testcase):
@@ -1253,6 +1340,15 @@ CORNER_TESTS = [
     "corners_idle_lanes_lose_detect",
     "corners_restart_first_cycle",
     "corners_apb_write_at_reset",
+    # The hold buffer's bound checker counts output beats across the session restart, so its
+    # framing assertion stops the run at the first release after a flit cut short
+    pytest.param(
+        "corners_hold_ram_loss_restart",
+        marks=pytest.mark.xfail(
+            reason="um_hold_buffer_checker's out_beats does not restart at a session end",
+            strict=False,
+        ),
+    ),
 ]
 
 
