@@ -61,6 +61,9 @@ module um_hold_buffer_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_beats <= '0;
+    end else if (session_restart) begin
+      // A flit that lost its tail in the RAM ends the stream in mid-flit
+      out_beats <= '0;
     end else if (out_valid && out_ready) begin
       out_beats <= out_last ? '0 : out_beats + 1'b1;
     end
