@@ -154,17 +154,19 @@ module um_sequencer_checker
       beat_valid && beat_first && header.flit_type == FLIT_CONTROL |->
       header.seq == '0 && header.record_count == '0 && link_ctrl == '0);
 
-  // Link control is taken exactly at beat 0 of idle and payload flits
+  // Link control is taken exactly at beat 0 of idle and payload flits, reported a cycle later
   taken_at_first_beat :
-  assert property (@(posedge clk) disable iff (!checking)
-      lc_taken |-> beat_take && beat_first && header.flit_type != FLIT_CONTROL);
+  assert property (@(posedge clk) disable iff (!checking) lc_taken |-> $past(
+      beat_take && beat_first && header.flit_type != FLIT_CONTROL
+  ));
 
   taken_every_flit :
   assert property (@(posedge clk) disable iff (!checking)
-      beat_take && beat_first && header.flit_type != FLIT_CONTROL |-> lc_taken);
+      beat_take && beat_first && header.flit_type != FLIT_CONTROL |=> lc_taken);
 
   link_ctrl_kind_legal :
-  assert property (@(posedge clk) disable iff (!checking) lc_taken |-> link_ctrl.kind != LC_NONE);
+  assert property (@(posedge clk) disable iff (!checking)
+      beat_take && beat_first && header.flit_type != FLIT_CONTROL |-> link_ctrl.kind != LC_NONE);
 
   // Retry writes: eight contiguous beats, never into a full window
   write_framing :

@@ -1,7 +1,8 @@
 // Link control to send next: a pending go-back NAK for E, then the lowest queued selective
 // NAK unless the two flits before both carried a NAK, then the ACK of E - 1. The choice is
-// registered, so it trails the receiver state by one cycle. The sequencer takes at most one
-// choice per flit, so a choice is never taken twice.
+// registered, so it trails the receiver state by one cycle. The sequencer reports a taken choice
+// one cycle after its beat 0 left, so the choice offered in each cycle is kept for one more
+// cycle and the report is applied to that copy.
 module um_lc_select
   import um_pkg::*;
   import um_rx_check_pkg::*;
@@ -11,6 +12,7 @@ module um_lc_select
     input  logic                     clear,
     input  logic     [SEQ_WIDTH-1:0] expected_seq,
     input  window_t                  pending,
+    input  window_t                  nak_mask,
     input  logic                     goback_pending,
     input  logic                     taken,
     output lc_kind_e                 kind,
@@ -21,6 +23,15 @@ module um_lc_select
     output logic                     goback_sent
 );
 
+  typedef struct packed {
+    logic  nak;
+    logic  goback;
+    logic  unqueue;
+    slot_t slot;
+    logic  goback_clear;
+    logic  counted;
+  } offered_t;
+
   logic     [                 1:0] nak_history;
   slot_t                           oldest_distance;
   lc_kind_e                        kind_next;
@@ -28,6 +39,8 @@ module um_lc_select
   logic     [       SEQ_WIDTH-1:0] seq_next;
   logic                            carries_nak;
   logic     [       SEQ_WIDTH-1:0] offer_distance;
+  offered_t                        offered_next;
+  offered_t                        offered;
 
   assign oldest_distance = first_set_from(pending, slot_t'(expected_seq));
 
@@ -71,20 +84,40 @@ module um_lc_select
       .q   (seq)
   );
 
-  // Taken choice
-  assign carries_nak = kind == LC_NAK || kind == LC_GOBACK;
-  assign goback_taken = taken && kind == LC_GOBACK;
+  // Offered choice, kept for the next cycle's taken report. What the report will change is
+  // decided with the state of the cycle the beat left, so a NAK queued again, a go-back raised
+  // or a history clear in that cycle still wins over the take, as if it had been reported then.
   // A choice made just before E moved may name a number now behind E, whose slot already
   // stands for a number 32 further on, so the dequeue is limited to the window.
   assign offer_distance = seq - expected_seq;
-  assign unqueue_mask = (taken && kind == LC_NAK && offer_distance < SEQ_WIDTH'(WINDOW)) ? slot_bit(
-      slot_t'(seq)
-  ) : '0;
+
+  always_comb begin
+    offered_next.nak = kind == LC_NAK;
+    offered_next.goback = kind == LC_GOBACK;
+    offered_next.unqueue = kind == LC_NAK && offer_distance < SEQ_WIDTH'(WINDOW)
+        && !nak_mask[slot_t'(seq)];
+    offered_next.slot = slot_t'(seq);
+    offered_next.goback_clear = kind == LC_GOBACK && goback_pending;
+    offered_next.counted = !clear;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered <= '0;
+    end else begin
+      offered <= offered_next;
+    end
+  end
+
+  // Taken choice
+  assign carries_nak  = offered.nak || offered.goback;
+  assign goback_taken = taken && offered.goback_clear;
+  assign unqueue_mask = (taken && offered.unqueue) ? slot_bit(offered.slot) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       nak_history <= '0;
-    end else if (taken) begin
+    end else if (taken && offered.counted) begin
       nak_history <= {nak_history[0], carries_nak};
     end
   end
@@ -94,8 +127,8 @@ module um_lc_select
       nak_sent    <= 1'b0;
       goback_sent <= 1'b0;
     end else begin
-      nak_sent    <= taken && kind == LC_NAK;
-      goback_sent <= goback_taken;
+      nak_sent    <= taken && offered.nak;
+      goback_sent <= taken && offered.goback;
     end
   end
 

@@ -144,6 +144,7 @@ module um_rx_checker
       .clear(link.retrain || link.session_end),
       .expected_seq,
       .pending,
+      .nak_mask,
       .goback_pending,
       .taken(tx_lc.taken),
       .kind(tx_lc.kind),

@@ -85,6 +85,7 @@ module um_lc_merge
   link_ctrl_t                     link_ctrl;
   logic       [    CRC_WIDTH-1:0] correction_next;
   logic       [    CRC_WIDTH-1:0] correction;
+  logic                           link_ctrl_taken;
 
   // Buffer write, with the CRC placed into beat 7. A replay sends the CRC stored with its
   // first transmission instead, so an upset of the slot fails the CRC at the far end.
@@ -200,10 +201,21 @@ module um_lc_merge
   assign first_taken = beat_taken & head_flags.first;
   assign carries_link_ctrl = head_flags.flit_type != FLIT_CONTROL;
   assign flit_sent = first_taken & head_flags.is_new;
-  assign tx_lc.taken = first_taken & carries_link_ctrl;
+
+  // The taken report goes out one cycle late, to keep the lane units' ready out of the receive
+  // checker's state. The checker applies it to the choice it offered in the cycle before.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_ctrl_taken <= 1'b0;
+    end else begin
+      link_ctrl_taken <= first_taken & carries_link_ctrl;
+    end
+  end
+
+  assign tx_lc.taken = rst_n & link_ctrl_taken;
 
   // Link control, sampled in the cycle beat 0 is taken
-  assign link_ctrl = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
+  assign link_ctrl   = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
 
   always_comb begin
     beat_out.data = head_data;

@@ -151,6 +151,10 @@ class ReceiverModel:
         self.timer = 0
         self.history = [False, False]
         self.offer = (LC_ACK, SEQ_SPACE - 1)
+        self.last_offer = self.offer
+        self.last_naked = set()
+        self.last_goback_raised = False
+        self.last_cleared = False
 
     def choose(self):
         if self.goback_pending:
@@ -176,6 +180,7 @@ class ReceiverModel:
         if not self.goback_sent:
             self.goback_pending = True
             self.goback_sent = True
+            self._goback_raised = True
 
     def _clear(self):
         self.held = set()
@@ -188,24 +193,29 @@ class ReceiverModel:
     def step(self, now, state_up, taken, flit=None, release=0, retrain=False, session_end=False):
         """One cycle. `flit` is (Received, judged, up_at_result) when V1 holds a flit this cycle.
 
+        `taken` is the sequencer's report, which names the choice offered in the previous cycle.
         Returns (offer during this cycle, report or None, write flag).
         """
         offer = self.offer
         next_offer = self.choose()
         self._naked = set()
+        self._goback_raised = False
         start_e = self.E
         expected_advanced = False
         report = None
         write = False
         judged = flit is not None and flit[1] and not retrain and not session_end
 
+        # A take counts as if seen in the cycle its beat left, so what that cycle queued,
+        # raised or cleared wins over it
         if taken:
-            kind, seq = offer
-            if kind == LC_NAK and dist(seq, self.E) < WINDOW:
+            kind, seq = self.last_offer
+            if kind == LC_NAK and dist(seq, self.E) < WINDOW and seq not in self.last_naked:
                 self.pending.discard(seq)
-            if kind == LC_GOBACK:
+            if kind == LC_GOBACK and not self.last_goback_raised:
                 self.goback_pending = False
-            self.history = [self.history[1], kind in (LC_NAK, LC_GOBACK)]
+            if not self.last_cleared:
+                self.history = [self.history[1], kind in (LC_NAK, LC_GOBACK)]
 
         running = state_up and (self.E != self.H or self.E in self.marks)
         limit = max(self.nak_timeout, 1)
@@ -237,6 +247,10 @@ class ReceiverModel:
         elif not fire:
             self.timer += 1
         self.offer = next_offer
+        self.last_offer = offer
+        self.last_naked = self._naked
+        self.last_goback_raised = self._goback_raised
+        self.last_cleared = retrain or session_end
         return offer, report, write
 
     def _judge(self, received, up, release, now):

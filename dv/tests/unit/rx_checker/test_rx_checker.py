@@ -118,6 +118,8 @@ class Bench:
         self.expected_lc_events = {}
         self.take_rate = 0.0
         self.last_taken = -100
+        self.taken = 0
+        self.reported = 0
         self.taken_log = []
         self.drops = []
         self.retrains = []
@@ -229,6 +231,8 @@ class Bench:
             dut.beat_last.value = int(beat == BEATS - 1)
         else:
             dut.beat_valid.value = 0
+        # Beat 0 leaves in this cycle, and the sequencer reports it in the next
+        self.reported = self.taken
         self.taken = 0
         if (
             self.state == STATE_UP
@@ -237,7 +241,7 @@ class Bench:
         ):
             self.taken = 1
             self.last_taken = c
-        dut.tx_lc_taken.value = self.taken
+        dut.tx_lc_taken.value = self.reported
         dut.release_seq.value = self.release
         dut.slot_valid.value = sum(1 << (seq % HOLD_SLOTS) for seq in self.stored)
         dut.release_active.value = 0
@@ -345,7 +349,7 @@ class Bench:
         assert offer == self.model.offer, f"cycle {c}: tx_lc {offer} expected {self.model.offer}"
         if self.taken:
             self.taken_log.append((c, offer))
-            self.expected_lc_events[c + 1] = (int(offer[0] == LC_NAK), int(offer[0] == LC_GOBACK))
+            self.expected_lc_events[c + 2] = (int(offer[0] == LC_NAK), int(offer[0] == LC_GOBACK))
             if self.far is not None:
                 self.far_inbox.setdefault(c + LOOP_DELAY, []).append(offer)
 
@@ -371,7 +375,7 @@ class Bench:
         _, report, write = self.model.step(
             c,
             self.state == STATE_UP,
-            self.taken,
+            self.reported,
             flit,
             self.release,
             retrain,
@@ -571,6 +575,51 @@ async def nak_retry_timer(dut):
     since = bench.cycle
     await bench.run(700)
     assert not [s for k, s in taken_kinds(bench, since) if k == LC_NAK]
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def taken_report_meets_renak(dut):
+    """The retry timer NAKs E again in the cycle a NAK of E leaves, which the late report must keep."""
+    for timeout in (7, 9):
+        bench = await started(dut, SEED + 30 + timeout, nak_timeout=timeout, clock=timeout == 7)
+        bench.take_rate = 1.0
+        bench.send(flit(bench, TYPE_PAYLOAD, 0))
+        bench.send(flit(bench, TYPE_PAYLOAD, 2))
+        await bench.drain()
+        await bench.run(300)
+        naks = [seq for kind, seq in taken_kinds(bench) if kind == LC_NAK]
+        assert naks and set(naks) == {1}, naks
+        bench.send(flit(bench, TYPE_PAYLOAD, 1))
+        await bench.drain()
+        assert bench.model.E == 3
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def taken_report_after_retrain(dut):
+    """A NAK leaves in the cycle of a retrain, so its late report must not count in the history."""
+    bench = await started(dut, SEED + 33)
+    bench.take_rate = 1.0
+    bench.last_taken = 1 << 30
+    bench.send(flit(bench, TYPE_PAYLOAD, 0))
+    bench.send(flit(bench, TYPE_PAYLOAD, 3))
+    await bench.drain()
+    assert bench.model.offer == (LC_NAK, 1)
+
+    # Flit 5 is judged three cycles after the retrain and queues NAKs of 1 to 4 again
+    bench.send(flit(bench, TYPE_PAYLOAD, 5))
+    judged_at = max(bench.results) + 1
+    retrain_at = judged_at - 3
+    assert retrain_at > bench.cycle + 1
+    bench.retrain_cycles.add(retrain_at)
+    bench.last_taken = retrain_at - 8
+    await bench.drain()
+    await bench.run(40)
+    kinds = taken_kinds(bench, retrain_at)
+    assert kinds[:4] == [(LC_NAK, 1), (LC_NAK, 1), (LC_NAK, 2), (LC_ACK, 0)], kinds
+    for seq in range(1, 5):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await bench.drain()
+    assert bench.model.E == 6
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")

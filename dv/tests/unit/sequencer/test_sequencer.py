@@ -94,6 +94,7 @@ class Env:
         self.out_entry = None
         self.lc = (1, 0, 0)
         self.previous_take = None
+        self.lc_report_at = None
         self.crc_due = deque()
 
     # Inputs of one cycle
@@ -171,7 +172,11 @@ class Env:
         if self.reset_low:
             assert not (flit_ready or write_valid or replay_start or beat_valid or lc_taken or crc_valid
                         or int(dut.replay_beat_ready.value)), f"transfer offered in reset, cycle {self.cycle}"
+            self.lc_report_at = None
             return
+
+        # link control taken at a beat 0, reported in the next cycle
+        assert lc_taken == int(self.lc_report_at == self.cycle), f"tx_lc.taken at cycle {self.cycle}"
 
         # stored CRC of each new flit, a fixed time after its last beat
         due = bool(self.crc_due) and self.crc_due[0][0] == self.cycle
@@ -269,13 +274,13 @@ class Env:
             if not beat_valid:
                 self.stats["holes"] += 1
                 raise AssertionError(f"hole on beat_out at cycle {self.cycle}")
-            self.take_beat(lc_taken, events)
+            self.take_beat(events)
             self.previous_take = self.cycle
         else:
-            assert not lc_taken and not (events >> FLIT_SENT_BIT) & 1
+            assert not (events >> FLIT_SENT_BIT) & 1
         assert events & ~(1 << FLIT_SENT_BIT) == 0, "event outside the sequencer's field"
 
-    def take_beat(self, lc_taken, events):
+    def take_beat(self, events):
         dut = self.dut
         first = int(dut.beat_first.value)
         last = int(dut.beat_last.value)
@@ -294,7 +299,8 @@ class Env:
             self.out_mode = self.distributor.slot_mode
             self.out_next_seq = self.replay.next_seq
             carries = entry.kind != "control"
-            assert lc_taken == int(carries), f"tx_lc.taken at cycle {self.cycle}"
+            if carries:
+                self.lc_report_at = self.cycle + 1
             assert (events >> FLIT_SENT_BIT) & 1 == int(entry.kind == "new"), "flit_sent event"
             if entry.valid_cycle is not None and entry.mode in (MODE_CONTROL, MODE_FLITS):
                 self.stats["valid_latency"].append(entry.valid_cycle - entry.decided)
@@ -303,7 +309,7 @@ class Env:
             if entry.steady and back_to_back:
                 self.stats["take_latency"].append(self.cycle - entry.decided)
         else:
-            assert not lc_taken and not (events >> FLIT_SENT_BIT) & 1
+            assert not (events >> FLIT_SENT_BIT) & 1
         self.out_beats.append(data)
         if last:
             self.check_flit()
