@@ -13,8 +13,9 @@ issues and a synthesis run of the registers unit, and rows 37 to 39 by the readi
 upsets of the receive-side control registers, and row 40 by a reading of the rest of the
 unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed after the
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
-several units and for single upsets, row 47 by the same reading of the sequencer, and row 48 by
-the sequencer's unit test once row 47 had moved its timing. They are kept here in the same form. A row whose test is listed as a known issue in
+several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
+the sequencer's unit test once row 47 had moved its timing, and row 49 by the path that row 47
+left open. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -420,8 +421,8 @@ the sequencer's unit test once row 47 had moved its timing. They are kept here i
      - medium
      - The sequencer registers ``valid`` and the head's flags from the next state of its
        buffer, and registers the mode and the retrain pulse, so it acts on them in the same cycle
-       as the lanes and no beat is offered later than before. ``tx_lc.taken`` is still taken by
-       the receive checker in the same cycle (see :doc:`known_issues`).
+       as the lanes and no beat is offered later than before. ``tx_lc.taken`` was still taken by
+       the receive checker in the same cycle (row 49).
      - ``test_sequencer`` (all ten cases, the checker's ``offer_follows_buffer`` and
        ``first_follows_head``), ``test_tx_upset`` (``offer_upsets``, ``first_flag_upsets``),
        ``test_tx_lanes``, top ``pair_throughput`` and ``pair_uncorrectable_flit``. No path report
@@ -433,6 +434,28 @@ the sequencer's unit test once row 47 had moved its timing. They are kept here i
      - low
      - The strobe is gated with ``rst_n`` like the other handshakes.
      - ``test_sequencer`` (``reset_under_traffic``)
+   * - 49
+     - After row 47, ``tx_lc.taken`` was still the AND of the sequencer's registered offer and first
+       flag with the lane units' ``beat_in.ready``, and the receive checker used it in the same
+       cycle to unqueue the NAK, clear the go-back and move the NAK history. A path ran from the
+       sequencer's flops through the lane units and the sequencer into the receive checker's
+       state. Registering ``taken`` alone would have applied it to the next cycle's choice,
+       because the offered kind and number load in every cycle.
+     - medium
+     - The sequencer registers ``taken``. The receive checker keeps, for one cycle, what the
+       offered choice would change (kind, slot, whether the slot may leave the queue, whether a
+       go-back was pending, whether a clear came) and applies the report to that copy. A take
+       has the same effect as before, and only the NAK events and the stale offer move by one
+       cycle (see :doc:`specification`, Receiver rules). The go-back guard needs two verdicts in
+       consecutive cycles, which one verdict per flit rules out, and no test reaches it.
+     - ``test_rx_checker`` (all 13 cases, with the model applying the report one cycle after the
+       beat, and ``taken_report_meets_renak`` and ``taken_report_after_retrain``, which fail on
+       copies of the design without the NAK or the clear guard), ``test_rx_control_upset``,
+       ``test_rx_state_upset``, ``test_sequencer`` (report one cycle after beat 0, the checker's
+       ``taken_every_flit``), ``test_tx_upset``, top ``test_top`` (bring-up, uncorrectable flit,
+       corrupted replay, 1e-4, lane death mid-replay, wrap during replay), ``test_events`` (all
+       11), ``test_corners`` (``lost_nak`` and ``cex1`` to ``cex7``). ``make elab`` is clean. No
+       path report has been made
 
 Independent message-port clocks
 -------------------------------

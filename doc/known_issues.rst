@@ -67,11 +67,16 @@ state (row 40), which are now voted, and so is the link manager's session state 
    * - Some receive-side registers are still single flops. In the hold buffer these are the
        slot sideband and the tags of a RAM read in flight (``read_issued`` and ``read_tag``:
        first, last, number and slot, each used up to two cycles after its read). In the
-       receive checker it is the NAK history, and in the FEC decoder the write beat count.
+       receive checker it is the NAK history and the copy of the offered choice kept for the
+       sequencer's taken report (whose own flop is single too), and in the FEC decoder the write
+       beat count.
      - By reading the RTL, an upset of a read's first or last mark misframes one release, and
        one of its number matters only when the beat is lost.
        This was not tested. The write count is covered by the framing check (a replay), and the
-       NAK history only chooses between a NAK and an ACK.
+       NAK history only chooses between a NAK and an ACK. An upset of the kept choice or of the
+       taken report in the cycle of a report drops one queued NAK or go-back, or lets one be sent
+       twice. The NAK retry timer or the far end's replay timer makes up a lost one, and the far
+       end ignores a repeat. This was not tested either.
    * - ``test_rx_control_upset`` fails before its upset, because it reaches the vote register's
        copies as ``copy_q``, which the named copies (``copy0_q`` to ``copy2_q``) replaced.
        ``test_fec_decoder_upset`` uses the same name and was not run.
@@ -195,19 +200,6 @@ Figures and physical design
        ``rst_n``. Since that run the port gate became a flop, the registers unit registers its
        status and event inputs (about 100 flops) and keeps its configuration in three copies
        (about 320 flops more), and none of the synthesis or layout runs has been repeated.
-   * - The sequencer's ``tx_lc.taken`` is still the AND of its registered offer and first flag
-       with ``beat_in.ready``, and the receive checker uses it in the same cycle for its NAK
-       unqueue mask, the go-back taken flag and the NAK history. So a path still starts at the
-       sequencer's flops, runs through two gates in the lane units and two in the sequencer and
-       ends in the receive checker's flops. The unit-by-unit layout times each unit against its
-       own port budgets, which do not bound a path through three units.
-     - Registering ``taken`` in the sequencer alone would be wrong, because the receive
-       checker's ``kind`` and ``seq`` registers load in every cycle, so a late ``taken`` would
-       unqueue the choice of the following cycle instead of the one sent. The receive checker
-       would have to keep the choice it offered for one more cycle and apply a registered
-       ``taken`` to that copy. This is safe, because at x4 the next beat 0 leaves at least eight
-       cycles later, but it changes the receive checker and is not made here. No path report has
-       been made.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the

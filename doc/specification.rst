@@ -436,6 +436,24 @@ So queued NAKs may take consecutive flits, and an ACK goes out at least every th
 choice is registered, so a flit sent in the cycle after ``E`` moves may carry the previous ACK,
 which is harmless.
 
+The sequencer reports a taken choice from a flop, in the cycle after the beat 0 that carried it.
+The receive checker keeps the choice it offered in each cycle for one more cycle and applies the
+report to that copy. A taken selective NAK leaves the queue, a taken go-back NAK is no longer
+pending, and the NAK history moves. The result is the same as if the take had been seen in the
+cycle the beat left. A NAK of the same number queued in that cycle stays queued, a go-back NAK
+raised in that cycle stays pending, and a retrain or session end in that cycle leaves the history
+clear. The NAK retry timer, the go-back-sent flag and the marks do not depend on the take. Only
+two things trail the beat by more than one cycle:
+
+* The ``nak_sent`` and ``goback_sent`` events of a taken NAK come two cycles after its beat 0.
+* The offered choice can repeat the one just taken until two cycles after its beat. For example,
+  a selective NAK of 12 that leaves with beat 0 in cycle 100 is reported in cycle 101, leaves the
+  queue at the end of cycle 101, and cycle 103 is the first that offers the next choice. The next
+  beat 0 leaves in cycle 108 at the earliest, because a flit has eight beats.
+
+Reports must therefore be at least three cycles apart, which the receive checker's bound checker
+asserts.
+
 Transmitter rules
 ~~~~~~~~~~~~~~~~~
 
@@ -921,6 +939,10 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
 
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
+The copy of the offered choice that the receive checker keeps for the taken report is not voted
+either. It is read only in the cycle of a report, and an upset there can drop one queued NAK or
+pending go-back NAK, or let one be sent twice, as an upset of the NAK queue can. The copy itself
+is never sent to the far end.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires
@@ -1230,7 +1252,9 @@ The sequencer's ``valid`` and ``first`` toward the lanes come from flops, loaded
 state of its output buffer, so that the handshake starts at a flop. This adds no cycle to the
 table, because a beat written into the buffer is offered in the next cycle as before. The
 sequencer reacts to a change of mode and to a retrain one cycle after the link manager makes it,
-in the same cycle as the lanes.
+in the same cycle as the lanes. Its taken report to the receive checker comes from a flop as well,
+one cycle after beat 0 (see `Receiver rules`_), so the lanes' ``ready`` no longer reaches the
+receive checker's state in the cycle it is raised.
 
 Performance
 -----------

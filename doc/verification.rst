@@ -125,7 +125,9 @@ rx_checker    test_rx_checker.py            a cycle model of the receiver rules:
                                             every byte, NAKs and ACKs, bad-flit rule, NAK retry
                                             timer, go-back once per E, idle marks, control and
                                             reserved flits, retrain and session end, random closed
-                                            loop, reset, the per-lane charge of rejected flits
+                                            loop, reset, the per-lane charge of rejected flits,
+                                            a taken report one cycle after its beat 0 that meets
+                                            a NAK queued again or a retrain in the beat's cycle
 replay        test_replay.py                transmitter model at full size and at the formal sizes
                                             (4-bit numbers, 4 slots): full buffer, replay freed in
                                             the same cycle, go-back overtaken by an ACK, ignored
