@@ -289,6 +289,12 @@ Checks
        copy with that change the case passed: ``RECEIVE_STATE`` alone, the restart, every
        message of the new session delivered intact and the losses counted. On a copy with the
        old unpacker as well, it failed, because the link was not up again within 40,000 cycles.
+   * - ``test_reset_start[19]`` (expected to fail): with simulator seed 19 the unpacker's bound
+       checker on side A fires at the second clock edge, first its closed-port assertion and, on
+       this version, its release framing assertion. The other 19 seeds pass.
+     - The run starts every flop at random with ``rst_n`` low from before the first edge, so the
+       checker cannot be armed at that edge by the rule below. The cause has not been found, so
+       it is not known whether the checker or the unit is at fault.
    * - The bound checkers arm at their unit's second low reset edge in a row, so they check
        nothing in the first cycle of a run's first reset. They also assume the two reset tree
        flops in front of each unit that the specification gives. With a third flop, a random
