@@ -289,23 +289,20 @@ Checks
        copy with that change the case passed: ``RECEIVE_STATE`` alone, the restart, every
        message of the new session delivered intact and the losses counted. On a copy with the
        old unpacker as well, it failed, because the link was not up again within 40,000 cycles.
-   * - ``test_reset_start[19]`` (expected to fail): with simulator seed 19 the unpacker's bound
-       checker on side A fires at the second clock edge, first its closed-port assertion and, on
-       this version, its release framing assertion. The other 19 seeds pass.
-     - The run starts every flop at random with ``rst_n`` low from before the first edge, so the
-       checker cannot be armed at that edge by the rule below. The cause has not been found, so
-       it is not known whether the checker or the unit is at fault.
-   * - The bound checkers arm at their unit's second low reset edge in a row, so they check
-       nothing in the first cycle of a run's first reset. They also assume the two reset tree
-       flops in front of each unit that the specification gives. With a third flop, a random
-       start could give a unit two low edges and then release it beside neighbours in random
-       state, and its checker could fire. The replay checker's assertions in the replay control
-       proof are armed the same way, so they are proved only on traces whose first reset lasts
-       two cycles, where a register without a reset value that is written in reset no longer
-       starts from any value.
+   * - The bound checkers arm at their unit's second low reset edge in a row, not counting a
+       rising edge at 0 ps, so they check nothing in the first cycle of a run's first reset, nor
+       in the second when a unit testbench starts its clock high at 0 ps. They also assume the
+       two reset tree flops in front of each unit that the specification gives. With a third
+       flop, a random start could give a unit two low edges and then release it beside
+       neighbours in random state, and its checker could fire. The replay checker's assertions
+       in the replay control proof are armed the same way, so they are proved only on traces
+       whose first reset lasts two cycles, where a register without a reset value that is
+       written in reset no longer starts from any value.
      - Two random tree flops give a unit two low edges only when both start low, and then
        ``rst_n``, which every top-level testbench holds low from the first edge, keeps the unit in
        reset. The properties of a unit in reset (closed ports) are checked in every later reset.
+       The 0 ps rule relies on Verilator producing its spurious edges only in the first settle,
+       which is what the generated code of version 5.052 does.
    * - Mutant M001 (a forced ``patch`` in the packer arbiter) is waived as equivalent by
        argument. ``make equiv`` runs a SymbiYosys miter of the arbiter as built against the
        mutated copy, and it has not decided. M005 was proved with eqy before the sequencer's

@@ -20,6 +20,17 @@ gated by ``rst_n`` alone could judge random state. Each checker therefore instan
 in a row and keeps it armed from then on. Its two flags have a declared initial value of zero,
 and a run that never arms a checker ends with an error.
 
+A rising edge at 0 ps is not counted. Verilator keeps a copy of ``clk`` in every module instance,
+each with its own random start, and its first settle gives a rising edge at 0 ps to those
+instances whose copy started low while the testbench clock is high. The checker's own flags can
+therefore be clocked at 0 ps while the reset tree is not. This is what failed simulator seed 19 of
+``test_reset_start.py``. The unpacker of side A had its tree flops start low then high, so it was
+reset at the first real edge only. Its checker also took the random low reset at 0 ps, armed at the
+first real edge, and at the second edge judged the release port, where the hold buffer, not yet
+reset, offered a beat that was not the first of a flit. The design behaved as the specification
+(Clock and reset) allows before ``rst_n`` reaches the units, so the arming was at fault. A formal
+trace has no such edge, and the exception is left out when ``UM_FORMAL`` is defined.
+
 The rule comes from the reset tree (specification, Clock and reset). A top-level ``rst_n`` that is
 low for two cycles reaches every unit as two low edges in a row, two cycles later. The tree's two
 flops in front of a unit start at random values, and they can reset the unit at the first edge
@@ -28,19 +39,22 @@ low edge, so the checker waits for ``rst_n`` itself. When both flops start low t
 low edges of its own, and the rule then relies on ``rst_n`` being low from the first edge, so
 that the unit stays in reset until ``rst_n`` has reached it. The top-level testbenches therefore
 hold ``rst_n`` low from the first rising edge for at least four cycles, and a unit testbench must
-hold its unit's reset low for at least two cycles before the checker arms. A later one-cycle pulse
-of ``rst_n`` leaves the checkers armed, and they resume in the first cycle after the units leave
-reset (``corners_one_cycle_reset``).
+hold its unit's reset low at two rising edges after 0 ps before the checker arms. A later
+one-cycle pulse of ``rst_n`` leaves the checkers armed, and they resume in the first cycle after
+the units leave reset (``corners_one_cycle_reset``).
 
 The top-level tests start the reset tree from random values like every other flop. At their
 fixed seed (20261220) five units of side A are reset at the first edge and released at the
 second, and ``test_top.py`` and ``test_corners.py`` pass. ``test_reset_start.py`` starts the pair
 as every top-level test does, on simulator seeds 1 to 20, and runs 300 idle cycles with the
 checkers on. On a copy with the earlier rule, which armed at the first low edge, 10 of those 20
-runs failed on a checker in their first two cycles. The replay, FEC decoder, receive checker, registers, sequencer, lane, link manager,
-hold buffer, unpacker and aligner unit tests were run on simulator seeds 1 to 20 with the earlier
-rule and passed. The packer's were not swept, and the unit sweep has not been repeated with the
-current rule.
+runs failed on a checker in their first two cycles. With the second-edge rule that still counted
+an edge at 0 ps, seed 19 failed and the other 19 passed, and with the current rule all 20 pass.
+The replay, FEC decoder, receive checker, registers, sequencer, lane, link manager, hold buffer,
+unpacker and aligner unit tests were run on simulator seeds 1 to 20 with the first-edge rule and
+passed. The packer's were not swept. With the current rule the main test file of each of those
+units and of the packer (``test_replay.py``, ``test_link_manager.py`` and so on, not the upset
+tests) passed at its default seed, and the seed sweep has not been repeated.
 
 Reference model
 ---------------

@@ -13,14 +13,27 @@ module um_reset_seen (
   logic seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  // Edges at 0 ps are not counted. Verilator gives every instance its own copy of clk with a
+  // random start, so the first settle can clock this flop and not the reset tree, and a random
+  // low unit reset would then count twice. A formal trace has no such edge.
+  function automatic logic counted_edge();
+`ifdef UM_FORMAL
+    return 1'b1;
+`else
+    return $realtime > 0.0;
+`endif
+  endfunction
+
   // Arm at the second low edge in a row, not the first. The two reset tree flops in front of a
   // unit can start as low then high, which resets the unit for one edge and lets it run for a
   // cycle beside neighbours that still hold random state. A top-level rst_n that is low for two
   // edges always reaches the unit as two low edges in a row.
   always_ff @(posedge clk) begin
-    low_before <= !rst_n;
-    if (!rst_n && low_before) begin
-      seen <= 1'b1;
+    if (counted_edge()) begin
+      low_before <= !rst_n;
+      if (!rst_n && low_before) begin
+        seen <= 1'b1;
+      end
     end
   end
 

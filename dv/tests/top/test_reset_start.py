@@ -18,18 +18,7 @@ SEED = 17
 IDLE_CYCLES = 300
 # Many of these seeds start some unit's reset flop low and the top flop high, which resets
 # that unit at the first edge and releases it at the second beside neighbours in random state
-START_SEEDS = [
-    pytest.param(
-        seed,
-        marks=pytest.mark.xfail(
-            reason="the unpacker's bound checker fires at the second clock edge of this seed",
-            strict=False,
-        ),
-    )
-    if seed == 19
-    else seed
-    for seed in range(1, 21)
-]
+START_SEEDS = list(range(1, 21))
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
