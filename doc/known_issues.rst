@@ -185,37 +185,39 @@ Figures and physical design
        the hold buffer's release beat and write count into the RAM addresses. The hold buffer
        reached detailed routing at -0.020 ns on an earlier netlist.
      - Neither ``make synth`` nor ``make pnr`` has been run since the registers were voted.
-   * - ``make synth`` was last run to its end on this version without the top-level reset tree
-       (14 flops): 375,893 cells (150,282 of them synthesis buffers), 44,331 flops and 8.84 mm2
-       with 33 macros, worst setup slack +1.346 ns at the slow corner without wire delay, no
-       failing endpoint, no path from an APB input to an output, reset check passed. The run of
-       the final version stopped at the script's 50-minute limit for the flow's Yosys step.
-     - The machine ran a CI check and three layouts beside it. The reset tree adds 14 flops at the
-       top and moves every unit's reset behind a flop, so it can only remove paths that start at
-       ``rst_n``. Since that run the port gate became a flop, the registers unit registers its
-       status and event inputs (about 100 flops) and keeps its configuration in three copies
-       (about 320 flops more), and none of the synthesis or layout runs has been repeated.
+   * - ``make synth`` ran to its end on the version with the reset tree and before the vote
+       registers, the check bits and this version's registered paths: 374,770 cells (149,323 of
+       them synthesis buffers), 44,345 flops and 8.84 mm2 with 33 macros, worst setup slack
+       +1.569 ns at the slow corner without wire delay (``rst_n`` through the port gate to
+       ``phy_tx_data``, a path this version removes), no failing endpoint, reset check passed,
+       in 53 minutes beside other runs. The worst unit-to-unit path ran from a retry buffer
+       macro's output into the sequencer's CRC pipeline at +4.660 ns. SYNTH_RESULT_PLACEHOLDER
+     - The vote registers, the check bits (one macro more in the hold buffer and two in the
+       unpacker) and the stored CRC (about 640 flops in the retry buffer) all came after that
+       run, so its figures are below this version's.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the
        block the link manager is reset with both units, so the copies hold the link manager's
        reset values after the first edge of a reset.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
-       the version before its vote registers and the sequencer on an earlier netlist. The
-       registers unit failed its first attempt on the APB read path and was laid out again after
-       the wait state
-       (its second attempt had no setup violation after clock tree synthesis and 6,533 router
-       violations after the first detailed-routing pass when the session ended). The packer and unpacker passed global route with -0.005 ns (one output
-       bit, ``flit_out.data[112]``) and +0.005 ns of setup slack and hold met, and the lane units
-       had 7,405 router violations 30% into the first detailed-routing pass after 75 minutes. The
-       hold buffer reached detailed routing at -0.020 ns on an earlier netlist. The retry
-       buffer's global route did not clear its overflow in two attempts (known from the previous
-       version and not tried again). The aligner, FEC decoder and receive checker have not been
-       laid out.
-     - The layouts ran beside a CI check, two synthesis runs and the design work on one 8-core
-       machine, at a load of 10 to 30, and every run still open was ended with the session. The
-       lane and register units place every pin on two edges of a small die (579 um for the lane
-       units), which is the likely cause of their router violations. The packer's one output path is at the edge of its port budget.
+       the version before its vote registers and the sequencer on an earlier netlist. No unit
+       has been laid out on this version's netlist. The registers unit failed its first attempt
+       on the APB read path, and its second attempt had 6,533 router violations after the first
+       detailed-routing pass when that session ended. The packer and unpacker passed global route
+       with -0.005 ns (one output bit, ``flit_out.data[112]``) and +0.005 ns. The lane units'
+       second attempt, with pins on all four edges of a 583 um die, had +0.75 ns after global
+       route and 10,445 router violations after the first detailed-routing pass, 6,402 after
+       the second and 6,010 at 90% of the third, where it was stopped at the end of the session.
+       The aligner's first attempt (28,201 instances, 1191 um die) had +1.51 ns after global
+       route and 27,760 router violations after the first detailed-routing pass. The hold buffer reached detailed routing at -0.020 ns on an
+       earlier netlist, and the retry buffer's global route did not clear its overflow in two
+       attempts. The FEC decoder and receive checker have not been laid out.
+     - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
+       detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
+       keep their router violations with pins on all four edges, so the cause is more likely the
+       wiring of their 256-bit striping and scrambler logic than the pins. Two attempts are
+       counted for the lane units, the registers and the retry buffer.
    * - ``make pnr UM_PNR_UNITS=um_link`` places the whole instance and its 33 macros through
        global placement only (die 4400 x 3800 um, 311,719 cells, 50.5% utilization). Its placed
        timing failed setup at the slow corner by up to -3.598 ns at 1,528 endpoints, 1,496 of
@@ -344,7 +346,10 @@ Checks
        against the next flit's words is left to the write buffer and the data checks.
    * - The replay control proof's run time depends on the machine's load. One ``make formal`` run
        hit the old 420-second limit with ``goback_next_inside_window`` undecided, and the next
-       passed in 146 seconds. The limit is now 900 seconds.
+       passed in 146 seconds. With the stored CRC's waiting word the proof passed in 359 seconds
+       on a lightly loaded machine and reached the 900-second limit at a load of about 17 with
+       ``first_beat_after_start``, ``goback_next_inside_window`` and ``start_inside_window``
+       undecided. The limit is now 1,800 seconds.
      - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.

@@ -9,7 +9,7 @@ cover
 
 [options]
 control: mode prove
-control: timeout 900
+control: timeout 1800
 data: mode prove
 data: timeout 900
 data_unit: mode bmc

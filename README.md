@@ -54,7 +54,8 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   known issues.
 
 This is version 0.9. Release 1.0 waits for the open items in `doc/known_issues.rst`, above all
-the upsets that can still corrupt data and the layouts. The later work named for the block (x8
+the upsets that can still corrupt data (the flops that carry a flit after its CRC check), the
+layouts, and a synthesis and gate-level run of this version. The later work named for the block (x8
 width, standby with a retained retry buffer, release before the CRC with poison marking and
 independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
@@ -106,8 +107,8 @@ that printed it.
 
 | Figure | Requirement | Measured |
 |---|---|---|
-| Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.5 / 90.5 / 90.5 / 90.6 / 90.6 / 90.3 / 90.7 / 90.9% |
-| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 68.2% (see known issues) |
+| Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.4 / 90.4 / 90.4 / 90.3 / 90.7 / 91.5% |
+| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 68.1% (see known issues) |
 | Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.2% and 99.1% by direction (89.94% of raw against 90.64%, 89.81% against 90.66%) |
 | Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 305 of 306 and 294 of 298 by direction (99.7% and 98.7%), after 230 and 200 uncorrectable flits |
 | Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 15.8, largest 32 flits in both directions |
@@ -115,10 +116,10 @@ that printed it.
 | Replay release latency, one uncorrectable flit in steady traffic, failed flit's last lane word to the replayed flit's first beat leaving the hold buffer (`pair_uncorrectable_flit`) | 160 cycles | 137 cycles |
 | The same for two flits failed by one burst (`events_boundary_burst`) | 160 cycles | 137 and 137 cycles |
 
-The `make perf` figures and the two release latencies were measured on the design before this
-version's upset fixes, register wait state and reset tree. On this version the latency tests pass
-their 160-cycle bound, and the short CI version of the bit error rate case (`pair_ber_1e4`), which
-fails below 40 replays or under the targets, passes.
+The `make perf` figures were measured on an earlier version, before the upset protection, the
+register wait state and the reset tree, and have not been measured again. The throughput and
+release latency figures above are from this version. Its short CI version of the bit error rate
+case (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes.
 
 Other checks, each from its own target:
 
@@ -140,15 +141,17 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 
 | Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
 |---|---|---|---|---|---|---|
-| `um_link_manager` | 8,090 | 333 x 333 | +1.358 / +2.051 | +0.462 / +0.194 | 0 | routed, checks pass |
+| `um_link_manager` | 8,090 | 333 x 333 | +1.358 / +2.051 | +0.462 / +0.194 | 0 | routed, checks pass, on the netlist before its vote registers |
 | `um_sequencer` | 64,987 | 928 x 928 | +0.197 / +1.576 | +0.393 / +0.191 | 0 | routed, checks pass, on the netlist of an earlier version |
-| `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass, still routing at the end of the session. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
+| `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
 | `um_msg_packer` | 95,221 in the netlist | 1785 x 1785 | -0.005 after global route | met after global route | | detailed routing not finished |
-| `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished |
-| `um_tx_lanes` | 7,749 in the netlist | 579 x 579 | | | 7,405 at 30% of the first pass | detailed routing not finished |
-| `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version |
+| `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
+| `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass at the end of the session |
+| `um_rx_aligner` | 28,201 | 1191 x 1191 | +1.51 after global route | | 27,760 after the first detailed-routing pass | first attempt, stopped in its second pass at the end of the session |
+| `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version (before its ninth macro and the 2000 x 1400 die) |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
-| `um_rx_aligner`, `um_fec_decoder`, `um_rx_checker` | | | | | | not laid out |
+| `um_fec_decoder`, `um_rx_checker` | | | | | | not laid out |
 
-The packer, unpacker and lane rows come from the netlist before this version's upset fixes and
-register changes, which leave the packer and unpacker logic as it was.
+The lane and aligner rows come from the netlist of the version with the reset tree and before
+this version's vote registers, check bits and registered paths. The packer, unpacker and hold
+buffer rows are older still. No unit has been laid out on this version's netlist.
