@@ -185,16 +185,19 @@ Figures and physical design
        the hold buffer's release beat and write count into the RAM addresses. The hold buffer
        reached detailed routing at -0.020 ns on an earlier netlist.
      - Neither ``make synth`` nor ``make pnr`` has been run since the registers were voted.
-   * - ``make synth`` ran to its end on the version with the reset tree and before the vote
-       registers, the check bits and this version's registered paths: 374,770 cells (149,323 of
-       them synthesis buffers), 44,345 flops and 8.84 mm2 with 33 macros, worst setup slack
-       +1.569 ns at the slow corner without wire delay (``rst_n`` through the port gate to
-       ``phy_tx_data``, a path this version removes), no failing endpoint, reset check passed,
-       in 53 minutes beside other runs. The worst unit-to-unit path ran from a retry buffer
-       macro's output into the sequencer's CRC pipeline at +4.660 ns. SYNTH_RESULT_PLACEHOLDER
-     - The vote registers, the check bits (one macro more in the hold buffer and two in the
-       unpacker) and the stored CRC (about 640 flops in the retry buffer) all came after that
-       run, so its figures are below this version's.
+   * - ``make synth`` ran to its end on this version before its last three changes (the
+       sequencer's registered offer, the unpacker's stop on every fatal cause and the registered
+       take report): 403,632 cells (164,738 of them synthesis buffers), 47,517 flops and
+       9.54 mm2 with 36 macros, worst setup slack +3.613 ns at the slow corner without wire
+       delay, no failing endpoint, reset check passed, in about 80 minutes beside other runs. The worst
+       unit-to-unit path runs from a retry buffer macro's output into the sequencer's CRC
+       pipeline at +4.622 ns. The run before the vote registers and check bits gave 374,770
+       cells, 44,345 flops and 8.84 mm2 with 33 macros and +1.569 ns (``rst_n`` through the port
+       gate, a path now removed).
+     - The last three changes move paths between the sequencer, the lane units and the receive
+       checker onto flops and add a few flops, and have not been synthesized. Neither netlist has
+       been laid out or run through ``make gate``. The area went up by 0.70 mm2 with the vote
+       registers, the stored CRC and the three check-bit macros.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the

@@ -418,30 +418,29 @@ none needed an exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` in CI's script on this version (213 tests passed and 2 expected
-failures in 1,713 s on 8 loaded cores) merged 104 unit runs and 47 top-level runs. The row
-"top" is ``rtl/um_link.sv``.
+One run of ``make coverage`` on this version (298 tests passed in 1,492 s on 8 loaded cores)
+merged 162 unit runs and 70 top-level runs. The row "top" is ``rtl/um_link.sv``.
 
 ============  ===============  ===============
 Unit          Lines            Branches
 ============  ===============  ===============
-fec_decoder   39/39 (100%)     54/54 (100%)
-hold          22/22 (100%)     50/50 (100%)
-lib           7/7 (100%)       10/10 (100%)
-link_manager  77/78 (98.7%)    79/81 (97.5%)
-packer        88/91 (96.7%)    141/150 (94.0%)
-registers     45/45 (100%)     22/22 (100%)
-replay        53/54 (98.1%)    109/114 (95.6%)
+fec_decoder   39/39 (100%)     50/50 (100%)
+hold          27/27 (100%)     42/42 (100%)
+lib           13/13 (100%)     16/16 (100%)
+link_manager  78/79 (98.7%)    83/85 (97.6%)
+packer        88/91 (96.7%)    144/150 (96.0%)
+registers     37/37 (100%)     24/24 (100%)
+replay        63/64 (98.4%)    136/140 (97.1%)
 rx_aligner    80/80 (100%)     71/74 (95.9%)
-rx_checker    71/71 (100%)     96/100 (96.0%)
-sequencer     55/55 (100%)     76/76 (100%)
-tx_lanes      52/52 (100%)     38/38 (100%)
-unpacker      110/110 (100%)   148/148 (100%)
+rx_checker    70/70 (100%)     94/98 (95.9%)
+sequencer     61/61 (100%)     92/92 (100%)
 top           1/1 (100%)       4/4 (100%)
-total         700/705 (99.3%)  898/921 (97.5%)
+tx_lanes      53/53 (100%)     38/38 (100%)
+unpacker      111/111 (100%)   142/142 (100%)
+total         721/726 (99.3%)  936/955 (98.0%)
 ============  ===============  ===============
 
-All 49 cover points were hit. Most of the 28 missed points are the packer arbiter's early flit
+All 49 cover points were hit. Most of the 24 missed points are the packer arbiter's early flit
 close and abort paths and the saturation of timers and counts that no test runs long enough to
 reach.
 

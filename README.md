@@ -125,17 +125,17 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | 213 pytest items passed and 2 are expected to fail (both listed in the known issues): unit tests of all eleven units with their upset cases, the top-level simulations and the reference model checks |
-| `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 33 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | 99.3% of RTL lines (700 of 705) and 97.5% of branches (898 of 921) after the listed exclusions, all 49 cover points hit |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin |
+| `make test` | 298 pytest items pass: unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
+| `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 36 SRAM macros and finds no latch, loop, undriven or multiply driven net |
+| `make coverage` | 99.3% of RTL lines (721 of 726) and 98.0% of branches (936 of 955) after the listed exclusions, all 49 cover points hit |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. The replay control proof took 837 s of its 1,800 s limit on a loaded machine |
 | `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
-| `make synth` | on this version before the top-level reset tree: 375,893 cells (150,282 of them synthesis buffers), 44,331 flops and 8.84 mm² with 33 macros, worst setup slack +1.346 ns at the slow corner without wire delay, no failing endpoint, gate-level reset check passed. The design before this version's area work had 398,160 cells, 46,016 flops and 9.13 mm² |
-| `make gate` | `loop_bringup_traffic` passes on the same netlist, flattened by Yosys and simulated in Verilator (6,851 cycles, 23 minutes on a loaded machine, about 11 on a quieter one) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check and the others are not routed to the end (table below and known issues) |
-| `make pnr UM_PNR_UNITS=um_link` | the whole instance with its 33 macros through global placement: die 4400 x 3800 um, 50.5% utilization, placed setup slack -3.598 ns at the slow corner, 1,496 of its 1,528 failing endpoints starting at `rst_n`. That run predates the reset tree and the APB wait state, which remove those paths, and has not been repeated |
+| `make synth` | on this version before its last three changes (see known issues): 403,632 cells (164,738 of them synthesis buffers), 47,517 flops and 9.54 mm² with 36 macros, worst setup slack +3.613 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +4.622 ns, gate-level reset check passed. Before the vote registers and check bits: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
+| `make gate` | `loop_bringup_traffic` passed on the netlist of an earlier version, flattened by Yosys and simulated in Verilator (6,851 cycles, 23 minutes on a loaded machine, about 11 on a quieter one). It has not been run on a netlist of this version |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check on earlier netlists and the others are not routed to the end (table below and known issues). No unit has been laid out on this version's netlist |
+| `make pnr UM_PNR_UNITS=um_link` | the whole instance of an earlier version with 33 macros through global placement: die 4400 x 3800 um, 50.5% utilization, placed setup slack -3.598 ns at the slow corner, 1,496 of its 1,528 failing endpoints starting at `rst_n`. That run predates the reset tree, the APB wait state and the registered port gates, which remove those paths, and has not been repeated |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 
