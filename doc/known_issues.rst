@@ -211,7 +211,7 @@ Figures and physical design
        with -0.005 ns (one output bit, ``flit_out.data[112]``) and +0.005 ns. The lane units'
        second attempt, with pins on all four edges of a 583 um die, had +0.75 ns after global
        route and 10,445 router violations after the first detailed-routing pass, 6,402 after
-       the second and 6,010 at 90% of the third, where it was stopped at the end of the session.
+       the second and 6,010 at 90% of the third, where the run was stopped.
        The aligner's first attempt (28,201 instances, 1191 um die) had +1.51 ns after global
        route and 27,760 router violations after the first detailed-routing pass. The hold buffer reached detailed routing at -0.020 ns on an
        earlier netlist, and the retry buffer's global route did not clear its overflow in two

@@ -146,8 +146,8 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
 | `um_msg_packer` | 95,221 in the netlist | 1785 x 1785 | -0.005 after global route | met after global route | | detailed routing not finished |
 | `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
-| `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass at the end of the session |
-| `um_rx_aligner` | 28,201 | 1191 x 1191 | +1.51 after global route | | 27,760 after the first detailed-routing pass | first attempt, stopped in its second pass at the end of the session |
+| `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass |
+| `um_rx_aligner` | 28,201 | 1191 x 1191 | +1.51 after global route | | 27,760 after the first detailed-routing pass | first attempt, stopped in its second pass |
 | `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version (before its ninth macro and the 2000 x 1400 die) |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
 | `um_fec_decoder`, `um_rx_checker` | | | | | | not laid out |
