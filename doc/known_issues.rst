@@ -215,7 +215,9 @@ Figures and physical design
        The aligner's first attempt (28,201 instances, 1191 um die) had +1.51 ns after global
        route and 27,760 router violations after the first detailed-routing pass. The hold buffer reached detailed routing at -0.020 ns on an
        earlier netlist, and the retry buffer's global route did not clear its overflow in two
-       attempts. The FEC decoder and receive checker have not been laid out.
+       attempts. The FEC decoder's first attempt (31,795 instances, 1251 um die) had +0.04 ns after
+       clock tree synthesis and the receive checker's (29,749 instances, 1096 um die) +0.32 ns
+       after global route, and both were stopped before detailed routing finished.
      - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
        detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
        keep their router violations with pins on all four edges, so the cause is more likely the

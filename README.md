@@ -150,8 +150,9 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_rx_aligner` | 28,201 | 1191 x 1191 | +1.51 after global route | | 27,760 after the first detailed-routing pass | first attempt, stopped in its second pass |
 | `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version (before its ninth macro and the 2000 x 1400 die) |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
-| `um_fec_decoder`, `um_rx_checker` | | | | | | not laid out |
+| `um_fec_decoder` | 31,795 | 1251 x 1251 | +0.04 after clock tree synthesis | | | first attempt, stopped in global route |
+| `um_rx_checker` | 29,749 | 1096 x 1096 | +0.32 after global route | | | first attempt, stopped at the start of detailed routing |
 
-The lane and aligner rows come from the netlist of the version with the reset tree and before
+The lane, aligner, FEC decoder and receive checker rows come from the netlist of the version with the reset tree and before
 this version's vote registers, check bits and registered paths. The packer, unpacker and hold
 buffer rows are older still. No unit has been laid out on this version's netlist.
