@@ -2,8 +2,8 @@
 // corrected in flits that passed the CRC and eight per block error, and is
 // restarted at the end of every window. A lane whose count exceeds the
 // threshold is marked bad, one lane per cycle so that every mark gives its
-// own event, and stays marked until clear. The marks are held in a vote
-// register and every count carries a parity bit.
+// own event, and stays marked until clear. The marks and the event are held in
+// vote registers and every count carries a parity bit.
 module um_degrade_monitor
   import um_pkg::*;
 (
@@ -120,12 +120,15 @@ module um_degrade_monitor
 
   assign {pending, degraded} = marks;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      degrade_event <= 1'b0;
-    end else begin
-      degrade_event <= |pick;
-    end
-  end
+  // The event retrains a link that is up, so it is voted like the marks
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_event_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d(!clear && |pick),
+      .q(degrade_event)
+  );
 
 endmodule

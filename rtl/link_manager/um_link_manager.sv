@@ -2,7 +2,8 @@
 // failed state. The state machine below takes registered copies of the lane,
 // receive, alarm and hold buffer inputs. Far parameters come through
 // um_param_filter, the session rules sit in um_session and the lane sets in
-// um_lane_choice. The state, lane sets and session flags are held in vote
+// um_lane_choice. The state, lane sets, session flags, the commands to other
+// units and the inputs that can move the state while up are held in vote
 // registers, and every link output is a flop or a small decode of flops.
 module um_link_manager
   import um_pkg::*;
@@ -51,6 +52,7 @@ module um_link_manager
   logic                                escalate_q;
   logic                                fatal_q;
   logic                                hold_empty_q;
+  logic         [  NUM_LANES+1:0]      input_votes;
 
   // State
   link_state_e                         state;
@@ -58,6 +60,8 @@ module um_link_manager
   logic         [ STATE_BITS-1:0]      state_bits;
   lane_set_t                           lane_set;
   tx_mode_e                            tx_mode;
+  tx_mode_e                            tx_mode_next;
+  logic         [            2:0]      mode_votes;
   logic         [TIMER_WIDTH-1:0]      state_timer;
   logic         [  NUM_LANES-1:0]      allowed_lanes;
   logic         [  NUM_LANES-1:0]      frozen_mask;
@@ -72,6 +76,10 @@ module um_link_manager
   logic         [  SEQ_WIDTH-1:0]      link_up_seq;
   logic                                retrain_pulse;
   logic                                retrain_event;
+  logic                                retrain_entry;
+  logic         [  SEQ_WIDTH-1:0]      link_up_seq_next;
+  logic         [    SEQ_WIDTH:0]      link_up_votes;
+  logic         [            1:0]      retrain_votes;
 
   // Decisions
   logic         [  NUM_LANES-1:0]      config_lanes;
@@ -121,7 +129,6 @@ module um_link_manager
   // Input stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_good_q       <= '0;
       block_error_q     <= '0;
       param_valid_q     <= 1'b0;
       param_q           <= '0;
@@ -131,11 +138,8 @@ module um_link_manager
       expected_seq_q    <= '0;
       corrected_valid_q <= 1'b0;
       lane_corrected_q  <= '0;
-      escalate_q        <= 1'b0;
-      fatal_q           <= 1'b0;
       hold_empty_q      <= 1'b0;
     end else begin
-      lane_good_q       <= lane_status.lane_good;
       block_error_q     <= lane_status.block_error;
       param_valid_q     <= lane_status.param_valid;
       param_q           <= lane_status.param;
@@ -145,12 +149,23 @@ module um_link_manager
       expected_seq_q    <= rx_status.expected_seq;
       corrected_valid_q <= rx_status.corrected_valid;
       lane_corrected_q  <= rx_status.lane_corrected;
-      escalate_q        <= alarm.escalate;
-      // The cause bits clear on session_end, so a copy taken in that cycle is stale
-      fatal_q           <= (|alarm.fatal) && !session_end;
       hold_empty_q      <= hold_empty;
     end
   end
+
+  // A single upset of these copies would retrain a link that is up or fail it, so they are voted.
+  // The cause bits clear on session_end, so a copy taken in that cycle is stale.
+  um_vote_reg #(
+      .WIDTH(NUM_LANES + 2)
+  ) u_input_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({lane_status.lane_good, alarm.escalate, (|alarm.fatal) && !session_end}),
+      .q(input_votes)
+  );
+
+  assign {lane_good_q, escalate_q, fatal_q} = input_votes;
 
   // Lane masks
   always_comb begin
@@ -257,21 +272,29 @@ module um_link_manager
   assign state = link_state_e'(state_bits);
 
   // The transmit mode and rx_enable are loaded from the next state, so they change with the
-  // state and leave the unit straight from a flop. The sequencer and lanes register the mode again.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tx_mode   <= TX_MODE_OFF;
-      rx_enable <= 1'b0;
-    end else begin
-      case (next_state)
-        LINK_DISABLED: tx_mode <= TX_MODE_OFF;
-        LINK_CHECK:    tx_mode <= TX_MODE_CONTROL;
-        LINK_UP:       tx_mode <= TX_MODE_FLITS;
-        default:       tx_mode <= TX_MODE_FILLER;
-      endcase
-      rx_enable <= next_state inside {LINK_CHECK, LINK_UP};
-    end
+  // state and leave the unit from a vote of flops. The sequencer and lanes register the mode again.
+  always_comb begin
+    case (next_state)
+      LINK_DISABLED: tx_mode_next = TX_MODE_OFF;
+      LINK_CHECK:    tx_mode_next = TX_MODE_CONTROL;
+      LINK_UP:       tx_mode_next = TX_MODE_FLITS;
+      default:       tx_mode_next = TX_MODE_FILLER;
+    endcase
   end
+
+  um_vote_reg #(
+      .WIDTH(3),
+      .RESET_VALUE({TX_MODE_OFF, 1'b0})
+  ) u_mode_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({tx_mode_next, next_state inside {LINK_CHECK, LINK_UP}}),
+      .q(mode_votes)
+  );
+
+  assign tx_mode   = tx_mode_e'(mode_votes[2:1]);
+  assign rx_enable = mode_votes[0];
 
   // State timer. The training time runs on from exchange into check.
   always_ff @(posedge clk) begin
@@ -352,23 +375,40 @@ module um_link_manager
     end
   end
 
-  // Pulses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_up_pulse <= 1'b0;
-      link_up_seq   <= '0;
-      retrain_pulse <= 1'b0;
-      retrain_event <= 1'b0;
-    end else begin
-      link_up_pulse <= going_up;
-      if (going_up) begin
-        link_up_seq <= far_expected_seq;
-      end
-      retrain_event <= next_state == LINK_RETRAIN && state != LINK_RETRAIN;
-      retrain_pulse <= (next_state == LINK_RETRAIN && state != LINK_RETRAIN)
-          || (enter_lock && state != LINK_RETRAIN);
+  // Commands
+  // The replay controller starts its go-back from link_up_seq at link_up, and an upset of either
+  // pulse would flush or restart other units, so both are voted with the number.
+  always_comb begin
+    retrain_entry = next_state == LINK_RETRAIN && state != LINK_RETRAIN;
+    link_up_seq_next = link_up_seq;
+    if (going_up) begin
+      link_up_seq_next = far_expected_seq;
     end
   end
+
+  um_vote_reg #(
+      .WIDTH(SEQ_WIDTH + 1)
+  ) u_link_up_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({going_up, link_up_seq_next}),
+      .q(link_up_votes)
+  );
+
+  assign {link_up_pulse, link_up_seq} = link_up_votes;
+
+  um_vote_reg #(
+      .WIDTH(2)
+  ) u_retrain_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({retrain_entry, retrain_entry || (enter_lock && state != LINK_RETRAIN)}),
+      .q(retrain_votes)
+  );
+
+  assign {retrain_event, retrain_pulse} = retrain_votes;
 
   um_param_filter u_param_filter (
       .clk,

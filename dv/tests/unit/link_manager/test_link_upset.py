@@ -1,16 +1,18 @@
-"""Single upsets of the link manager's persistent state while the link is up."""
+"""Single upsets of the link manager's registers while the link is up."""
 
 import cocotb
 import pytest
-from cocotb.triggers import Timer
+from cocotb.triggers import ReadOnly, Timer
 
 from cocotb_run import run
 from test_link_manager import (
     BLOCK_PERIOD,
+    EXCHANGE,
     STATUS,
     UP,
     WATCHDOG_MS,
     Block,
+    FarEnd,
     bring_up,
     start,
     unit_files,
@@ -24,6 +26,18 @@ VOTES = {
     "lane_set": "u_lane_set_vote",
     "session_flags": "u_session.u_flags_vote",
     "degrade_marks": "u_degrade_monitor.u_marks_vote",
+}
+# Registers voted for their effect in other units, with the bits inverted in one copy. The far
+# state is flipped from up to lock with its valid bit kept.
+COMMANDS = {
+    "link_up": ("u_link_up_vote", None),
+    "retrain": ("u_retrain_vote", None),
+    "mode": ("u_mode_vote", None),
+    "degrade_event": ("u_degrade_monitor.u_event_vote", None),
+    "far_state": ("u_param_filter.u_far_state_vote", 0b0101),
+    "lane_good": ("u_input_vote", 0b111100),
+    "escalate": ("u_input_vote", 0b000010),
+    "fatal": ("u_input_vote", 0b000001),
 }
 SETTLE_CYCLES = 2 * BLOCK_PERIOD
 STATUS_FIELDS = ("state", "tx_lanes", "rx_lanes", "lane_degraded", "session", "session_confirmed")
@@ -47,12 +61,25 @@ def snapshot(env):
         rx_enable=int(dut.rx_enable.value),
         accept_messages=int(dut.accept_messages.value),
         advertised=(local.state, local.ready, local.lane_good, local.session),
+        far_expected_seq=int(dut.far_expected_seq.value),
+        pulses=(int(dut.link_up.value), int(dut.retrain.value), int(dut.session_end.value)),
+        events=int(dut.events.value),
     )
     return picture
 
 
 async def expect_undisturbed(env, before, mark, label):
-    await env.run(SETTLE_CYCLES)
+    # The outputs are compared in the cycle of the upset and in every cycle after it, because a
+    # plain flop would be reloaded at the next edge and show only until then
+    await ReadOnly()
+    changes = []
+    for cycle in range(SETTLE_CYCLES + 1):
+        if cycle:
+            await env.run(1)
+        now = snapshot(env)
+        if now != before:
+            changes.append((env.now, {key: value for key, value in now.items() if before[key] != value}))
+    assert not changes, f"{label}: outputs changed {changes[:4]} from {before}"
     assert env.dut_state == UP and env.far.state == UP, f"{label}: link left up"
     assert not env.states_since(mark), f"{label}: transitions {env.states_since(mark)}"
     assert not [when for when, _ in env.events if when >= mark], f"{label}: events after the upset"
@@ -81,6 +108,136 @@ async def vote_upsets_while_up(dut):
         await expect_undisturbed(env, before, mark, label)
         after = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
         assert after == values, f"{label}: copies {after} not scrubbed back to {values[0]}"
+
+
+async def command_upset(dut, label):
+    """One copy of a command, mode, far state or input vote register upset while up."""
+    path, mask = COMMANDS[label]
+    env = await start(dut)
+    await bring_up(env)
+    # The far state is forgotten at link-up and comes back with the second block after it
+    await env.run(3 * BLOCK_PERIOD)
+    before = snapshot(env)
+    vote = handle_of(dut, path)
+    width = len(vote.copy0_q)
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values[0] == values[1] == values[2], f"{label}: copies differ before the upset"
+    if label == "far_state":
+        assert values[0] == 1 << 3 | UP, f"far state {values[0]} is not a valid up"
+    mark = env.now + 1
+    await Timer(1, unit="ns")
+    vote.copy1_q.value = values[0] ^ (mask if mask is not None else (1 << width) - 1)
+    await expect_undisturbed(env, before, mark, label)
+    after = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert after == values, f"{label}: copies {after} not scrubbed back to {values[0]}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def link_up_copy(dut):
+    """link_up and its sequence number."""
+    await command_upset(dut, "link_up")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def retrain_copy(dut):
+    """The retrain pulse and the retrain event."""
+    await command_upset(dut, "retrain")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def mode_copy(dut):
+    """tx_mode and rx_enable."""
+    await command_upset(dut, "mode")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def degrade_event_copy(dut):
+    """The degrade event, which would retrain the link."""
+    await command_upset(dut, "degrade_event")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def far_state_copy(dut):
+    """The far state turned from up to lock."""
+    await command_upset(dut, "far_state")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def lane_good_copy(dut):
+    """Every lane of the input copy of lane_good dropped."""
+    await command_upset(dut, "lane_good")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def escalate_copy(dut):
+    """The input copy of the replay escalation raised."""
+    await command_upset(dut, "escalate")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def fatal_copy(dut):
+    """The input copy of the fatal flag raised, which would fail the link."""
+    await command_upset(dut, "fatal")
+
+
+FAR_EXPECTED = 0x155
+FAR_VALID_BIT = 1 << 11
+SEQ_MASK = (1 << 10) - 1
+
+
+async def retrain_to(env, state):
+    env.pulse("retrain_request")
+    await env.wait_state(state, 8 * BLOCK_PERIOD)
+
+
+async def expect_same_session(env, mark, label):
+    await bring_up(env)
+    await env.run(BLOCK_PERIOD)
+    assert [seq for when, seq in env.link_ups if when >= mark] == [FAR_EXPECTED], (
+        f"{label}: link-up numbers {env.link_ups}"
+    )
+    assert not [when for when, _ in env.session_ends if when >= mark], f"{label}: session ended"
+    assert STATUS.get(env.status(), "session") == 1, f"{label}: session lost"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def far_valid_copy(dut):
+    """The far exchange flag raised in one copy in exchange after a retrain, before the far end's
+    blocks agree. Without the vote the flag would stand for a far end without a session, which
+    ends ours."""
+    env = await start(dut, far=FarEnd(expected_seq=FAR_EXPECTED))
+    await bring_up(env)
+    await env.run(BLOCK_PERIOD)
+    await retrain_to(env, EXCHANGE)
+    vote = handle_of(dut, "u_param_filter.u_far_vote")
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values == [0, 0, 0], f"far exchange already taken: {values}"
+    mark = env.now + 1
+    await Timer(1, unit="ns")
+    vote.copy1_q.value = FAR_VALID_BIT
+    await ReadOnly()
+    assert int(dut.session_end.value) == 0, "session end in the cycle of the upset"
+    await expect_same_session(env, mark, "far valid")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def far_number_copy(dut):
+    """The far end's expected number inverted in one copy in the cycle before link-up after a
+    retrain. Without the vote the go-back would start from the wrong number."""
+    env = await start(dut, far=FarEnd(expected_seq=FAR_EXPECTED))
+    await bring_up(env)
+    await env.run(BLOCK_PERIOD)
+    await retrain_to(env, EXCHANGE)
+    going_up = dut.u_link_manager.going_up
+    reached = await env.run(16 * BLOCK_PERIOD, until=lambda: int(going_up.value) == 1)
+    assert reached, "no link-up after the retrain"
+    vote = handle_of(dut, "u_param_filter.u_far_vote")
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values == [values[0]] * 3 and values[0] & SEQ_MASK == FAR_EXPECTED, values
+    mark = env.now
+    await Timer(1, unit="ns")
+    vote.copy1_q.value = values[0] ^ SEQ_MASK
+    await expect_same_session(env, mark, "far number")
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
@@ -117,7 +274,20 @@ def test_link_upset():
         toplevel="um_link_manager_tb",
         rtl=RTL,
         sources=SOURCES,
-        testcase=["vote_upsets_while_up", "degrade_count_upset"],
+        testcase=[
+            "vote_upsets_while_up",
+            "degrade_count_upset",
+            "link_up_copy",
+            "retrain_copy",
+            "mode_copy",
+            "degrade_event_copy",
+            "far_state_copy",
+            "lane_good_copy",
+            "escalate_copy",
+            "fatal_copy",
+            "far_valid_copy",
+            "far_number_copy",
+        ],
     )
 
 
