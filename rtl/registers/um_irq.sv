@@ -1,4 +1,4 @@
-// Interrupt cause bits, write one to clear, and the level interrupt
+// Interrupt cause bits, write one to clear, and the level interrupt, all voted
 module um_irq #(
     parameter int unsigned CAUSES = 11
 ) (
@@ -15,13 +15,16 @@ module um_irq #(
 );
 
   // A cause that sets in the cycle of its clear stays set
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status <= '0;
-    end else begin
-      status <= (status & ~clear) | set;
-    end
-  end
+  um_vote_reg #(
+      .WIDTH(CAUSES),
+      .RESET_VALUE('0)
+  ) u_status (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d((status & ~clear) | set),
+      .q(status)
+  );
 
   // Enable mask in three copies
   um_vote_reg #(

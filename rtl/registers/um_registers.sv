@@ -1,8 +1,9 @@
 // APB4 register block with configuration, status, statistics counters and
 // interrupt causes. Every access takes one wait state, in which the address is
 // decoded, any write is applied and the response is registered for pready in
-// the next cycle. Status and events from the other units enter through flops,
-// and the configuration is kept in three voted copies.
+// the next cycle. Status and events from the other units enter through flops.
+// The configuration, the write-one pulses, the events, the state and the
+// interrupt causes are kept in three voted copies, the counters in one.
 module um_registers
   import um_pkg::*;
 (
@@ -41,6 +42,7 @@ module um_registers
   localparam int unsigned AMOUNT_WIDTH = 7;
   localparam int unsigned CTRL_WIDTH = NUM_LANES + 1;
   localparam int unsigned LIMITS_WIDTH = 20;
+  localparam int unsigned STATE_BITS = $bits(link_state_e);
   localparam logic [WORD_WIDTH-1:0] FIRST_COUNTER_WORD = REG_LANE_CORRECTED[APB_ADDR_WIDTH-1:2];
   localparam logic [WORD_WIDTH-1:0] LAST_COUNTER_WORD = FIRST_COUNTER_WORD
       + WORD_WIDTH'(ALL_COUNTERS - 1);
@@ -81,8 +83,15 @@ module um_registers
   logic        [              31:0]                   respond_data;
 
   // Inputs from the other units
+  // The state field of status_q is left unread, because every reader takes the voted state_q
+  /* verilator lint_off UNUSEDSIGNAL */
   um_status_t                                         status_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   um_events_t                                         events_q;
+  link_state_e                                        state_q;
+  logic        [    STATE_BITS-1:0]                   state_votes;
+  logic        [    STATE_BITS-1:0]                   previous_votes;
+  logic        [               1:0]                   pulse_votes;
 
   // Configuration writes
   logic                                               ctrl_load;
@@ -270,15 +279,18 @@ module um_registers
   assign limits = {limits_fields[19:12], 4'b0, limits_fields[11:0]};
 
   // Write-one pulses
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_restart    <= 1'b0;
-      retrain_request <= 1'b0;
-    end else begin
-      link_restart    <= write && {word, 2'b00} == REG_CTRL && apb_pstrb[0] && apb_pwdata[1];
-      retrain_request <= write && {word, 2'b00} == REG_CTRL && apb_pstrb[0] && apb_pwdata[2];
-    end
-  end
+  // A flipped restart pulse would end the session, so both pulses are voted
+  um_vote_reg #(
+      .WIDTH(2)
+  ) u_pulse_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({ctrl_load && apb_pwdata[1], ctrl_load && apb_pwdata[2]}),
+      .q(pulse_votes)
+  );
+
+  assign {link_restart, retrain_request} = pulse_votes;
 
   // A timer or limit of zero acts as one
   function automatic logic [23:0] at_least_one(input logic [23:0] value);
@@ -309,31 +321,59 @@ module um_registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_q <= '0;
-      events_q <= '0;
     end else begin
       status_q <= status;
-      events_q <= events;
     end
   end
+
+  // The events and the state set counters and interrupt causes that nothing rebuilds, so a
+  // single upset of them must not show. The rest of the status is read only.
+  um_vote_reg #(
+      .WIDTH($bits(um_events_t))
+  ) u_events_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d(events),
+      .q(events_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(STATE_BITS),
+      .RESET_VALUE(LINK_DISABLED)
+  ) u_state_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d(status.state),
+      .q(state_votes)
+  );
+
+  assign state_q = link_state_e'(state_votes);
 
   // Interrupt causes. A far reset is the one session end that happens in
   // exchange; a restart ends the session in lock.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      previous_state <= LINK_DISABLED;
-    end else begin
-      previous_state <= status_q.state;
-    end
-  end
+  um_vote_reg #(
+      .WIDTH(STATE_BITS),
+      .RESET_VALUE(LINK_DISABLED)
+  ) u_previous_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d(state_q),
+      .q(previous_votes)
+  );
+
+  assign previous_state = link_state_e'(previous_votes);
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_LINK_UP] = status_q.state == LINK_UP && previous_state != LINK_UP;
-    irq_set[IRQ_LINK_DOWN] = previous_state == LINK_UP && status_q.state != LINK_UP;
+    irq_set[IRQ_LINK_UP] = state_q == LINK_UP && previous_state != LINK_UP;
+    irq_set[IRQ_LINK_DOWN] = previous_state == LINK_UP && state_q != LINK_UP;
     irq_set[IRQ_RETRAIN] = events_q.retrain;
     irq_set[IRQ_DEGRADE] = events_q.degrade;
-    irq_set[IRQ_FATAL] = status_q.state == LINK_FAILED && previous_state != LINK_FAILED;
-    irq_set[IRQ_FAR_RESET] = events_q.session_end && status_q.state == LINK_EXCHANGE;
+    irq_set[IRQ_FATAL] = state_q == LINK_FAILED && previous_state != LINK_FAILED;
+    irq_set[IRQ_FAR_RESET] = events_q.session_end && state_q == LINK_EXCHANGE;
     irq_set[IRQ_INGRESS] = events_q.ingress_drop || events_q.ingress_abort;
     irq_set[IRQ_UNCORRECTABLE] = events_q.flit_uncorrectable;
     irq_set[IRQ_ESCALATION] = events_q.replay_escalation;
@@ -417,7 +457,7 @@ module um_registers
       REG_VERSION: read_data = BLOCK_VERSION;
       REG_CTRL: read_data = {24'b0, ctrl_lanes, 3'b0, ctrl_enable};
       REG_STATUS: begin
-        read_data[2:0] = status_q.state;
+        read_data[2:0] = state_q;
         read_data[4:3] = status_q.tx_lanes.width;
         read_data[6:5] = status_q.rx_lanes.width;
         read_data[7] = status_q.session;

@@ -765,6 +765,71 @@ async def configuration_upsets(dut):
     harness.done()
 
 
+async def input_upset(dut, path):
+    """Every bit of one copy of a vote register of the inputs, the pulses or the causes inverted
+    for a cycle while the link is up. No cause, count, pulse or irq may follow from it."""
+    harness, apb = await start(dut, seed=9)
+    harness.status = STATUS.pack(state=LINK_UP)
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    await apb.write(IRQ_ENABLE, 0x7FF)
+    await apb.write(IRQ_STATUS, 0x7FF)
+    assert await read(apb, IRQ_STATUS) == 0
+    assert int(dut.irq.value) == 0
+
+    # Upset just after an edge, so that a plain flop would hold it for a whole cycle
+    vote = voted(dut, path)
+    width = len(vote.copy0_q)
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values == [values[0]] * 3, f"{path}: copies differ before the upset"
+    await RisingEdge(dut.clk)
+    await Timer(1, "ns")
+    vote.copy2_q.value = values[0] ^ ((1 << width) - 1)
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    copies = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert copies == values, f"{path}: copies {copies} not scrubbed back to {values[0]}"
+    assert not harness.errors, f"{path}: " + "; ".join(harness.errors[:4])
+    assert int(dut.irq.value) == 0, f"{path}: irq raised"
+
+    assert await read(apb, IRQ_STATUS) == 0, f"{path}: cause set"
+    for address in all_counter_addresses():
+        await read(apb, address)
+    assert not harness.errors, f"{path}: " + "; ".join(harness.errors[:4])
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def events_copy(dut):
+    """Every registered event raised in one copy."""
+    await input_upset(dut, "u_events_vote")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def state_copy(dut):
+    """The registered state moved from up in one copy."""
+    await input_upset(dut, "u_state_vote")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def previous_state_copy(dut):
+    """previous_state moved from up in one copy."""
+    await input_upset(dut, "u_previous_vote")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def irq_status_copy(dut):
+    """Every IRQ_STATUS bit raised in one copy, with every cause enabled."""
+    await input_upset(dut, "u_irq.u_status")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def pulse_copy(dut):
+    """link_restart and retrain_request raised in one copy."""
+    await input_upset(dut, "u_pulse_vote")
+
+
 def unit_files(unit):
     # The unit list holds only the unit's own files, after the package here
     listing = rtl_root() / unit / f"um_{unit}.f"
