@@ -15,7 +15,8 @@ unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed 
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
 several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, and row 50 by the path that row 47 left open. They are kept here in
+hold buffer's check bits, row 50 by the path that row 47 left open, and row 51 by a reading
+of the single flops left in the link manager and the registers unit. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -470,6 +471,25 @@ the same form. A row whose test is listed as a known issue in
        corrupted replay, 1e-4, lane death mid-replay, wrap during replay), ``test_events`` (all
        11), ``test_corners`` (``lost_nak`` and ``cex1`` to ``cex7``). ``make elab`` is clean. No
        path report has been made
+   * - 51
+     - One upset of a single flop in the link manager or the registers unit acts on other units.
+       A fatal flag copy raised for one cycle while up fails the link until software restarts
+       it. A far exchange flag raised in exchange after a retrain ends the session. A far number
+       flipped in the cycle before link-up starts the go-back from the wrong place. The far state,
+       ``lane_good``, escalation and degrade event copies retrain a link that is up, and
+       ``link_up``, ``retrain``, ``tx_mode`` and ``rx_enable`` misdrive the other units for a
+       cycle. In the registers unit, a flipped state, previous state or event sets a cause or
+       counts an event that did not happen, a flipped ``IRQ_STATUS`` bit raises ``irq``, and a
+       flipped ``CTRL`` pulse restarts or retrains the link.
+     - high
+     - These registers are held in vote registers, loaded in every cycle as before, so no
+       output moves by a cycle. The far lane mask, ready bit, state timer, check count, other
+       input copies and the 32 counters keep one copy (:doc:`specification`, Single upsets).
+     - ``test_link_upset`` (``link_up_copy``, ``retrain_copy``, ``mode_copy``,
+       ``degrade_event_copy``, ``far_state_copy``, ``lane_good_copy``, ``escalate_copy``,
+       ``fatal_copy``, ``far_valid_copy``, ``far_number_copy``), ``test_registers``
+       (``events_copy``, ``state_copy``, ``previous_state_copy``, ``irq_status_copy``,
+       ``pulse_copy``). All 15 fail on a copy of the design whose vote acts as one plain flop
 
 Independent message-port clocks
 -------------------------------

@@ -133,9 +133,11 @@ of requests that meet below speaks of the cycle of an access, it means its first
 The registers take the link's status and events through one register stage, so ``STATUS``,
 ``LANE_STATUS``, ``FATAL_CAUSE``, ``OCCUPANCY``, the counters and the interrupt causes follow the
 units one cycle late. Every RW field (``CTRL.ENABLE``, ``CTRL.LANES``, ``IRQ_ENABLE`` and the timer
-and limit registers) is kept in three copies with a majority vote. An upset of one copy changes
-neither the value read nor the value in use, and the copy is rewritten from the vote at the next
-clock edge.
+and limit registers) is kept in three copies with a majority vote, and so are the ``IRQ_STATUS``
+bits, the pulses of ``CTRL.RESTART`` and ``CTRL.RETRAIN`` and the registered state and events
+that set the causes and counters. An upset of one copy changes neither the value read nor the
+value in use, and the copy is rewritten from the vote at the next clock edge. The counters keep
+one copy, so an upset of a counter changes its value until software clears it.
 
 An access to an address not listed below reads zero, has no effect and sets ``apb_pslverr``. A
 write to a read-only register is ignored without an error. Writes honour ``apb_pstrb`` byte by

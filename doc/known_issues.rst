@@ -15,8 +15,9 @@ showed in the lane framing, the FEC decoder's framing, the lane lock, the transm
 receive state, the retry RAM and ``N`` are fixed (:doc:`design_review`, rows 20 to 27 and 41
 to 43), and so are the credit counters (row 31), the receive-side control registers that
 could corrupt a flit or stop the link (rows 37 to 39), and the rest of the unpacker's control
-state (row 40), which are now voted, and so is the link manager's session state (rows 45 and
-46). The unpacker now stops on every fatal cause and drops a flit that lost its tail in the hold
+state (row 40), which are now voted, and so are the link manager's session state (rows 45 and
+46), its commands, far state and input copies that reach other units, and the registers unit's
+state, events, causes and pulses (row 51). The unpacker now stops on every fatal cause and drops a flit that lost its tail in the hold
 buffer RAM (row 49). These remain.
 
 .. list-table::
@@ -124,23 +125,28 @@ buffer RAM (row 49). These remain.
        Its replays are rejected and the link ends in ``REPLAY_STUCK``.
      - The rejection is what keeps the data safe. The age limit of the waiting word (7 cycles)
        keeps a lost CRC from blocking the RAM port.
-   * - The link manager's one-cycle commands (``link_up``, ``retrain``, the degrade event), its
-       ``tx_mode`` and ``rx_enable`` flops, state timer, check count and far parameters have one
-       copy. An upset of the far state can start a retrain while the link is up, and an upset of
-       a command lasts one cycle with effects in other units that no test shows.
-     - These are rebuilt within a cycle, a block or a state change. The upset test
-       (``test_link_upset``) covers the vote registers and the degrade counts, and only while
-       the link is up.
+   * - Some link manager registers keep one copy. At a restart, an upset of the input copy of
+       the hold buffer's empty flag or of the drain count in ``um_session`` can end the session
+       while the hold buffer still holds flits or flits are still in the receive pipeline. An
+       upset of the good-traffic copy after a link-up can confirm the session before its first
+       good flit. The sequencer's and the lane units' copies of the mode and the sequencer's copy
+       of ``retrain`` keep one copy and were not examined for what one wrong cycle costs there.
+     - The empty flag and the good-traffic copy are loaded again in the next cycle, and the
+       drain count restarts whenever ``rx_enable`` is high. They matter only between a restart
+       (or a far end's reset) and the session end, or between a link-up and the first good flit. The effects were read
+       from the RTL, and no test injects them.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock.
      - This follows the specification and has not been changed for upsets.
-   * - In the registers unit only the RW configuration fields are voted. An upset of a counter or
-       an ``IRQ_STATUS`` bit leaves a wrong count or cause until software clears it. An upset of
-       the registered state or of ``previous_state`` for one cycle can set ``LINK_UP``,
-       ``LINK_DOWN`` or ``FATAL`` without a change of state, and one of the registered events
-       counts an event that did not happen.
-     - Counters and causes are not rebuilt from anything, and voting them would triple about
-       1,040 flops. No test shows these upsets.
+   * - The 32 statistics counters keep one copy. An upset of a counter leaves a wrong count
+       until software clears it.
+     - Voting them would add 2,048 flops for values that no decision in the block reads.
+   * - The APB response flops keep one copy. An upset of ``respond`` in the first access cycle
+       raises ``apb_pready`` at once with zero data, so a read returns zero and a write is
+       dropped, both without ``apb_pslverr``. An upset of ``respond_data`` returns one wrong
+       read value.
+     - Found by reading the RTL, not tested. Software that must not lose a write can read the
+       register back.
 
 A way to protect the data after the CRC check has been sketched but not built or reviewed. The
 eight CRC bytes already travel with the flit in beat 7 and are stored in the hold buffer RAM. A
@@ -183,7 +189,9 @@ Figures and physical design
        link-control kind and number into the sequencer's link-control merge and CRC correction,
        the flit buffer's read half and beat into its read multiplexer and correction compare, and
        the hold buffer's release beat and write count into the RAM addresses. The hold buffer
-       reached detailed routing at -0.020 ns on an earlier netlist.
+       reached detailed routing at -0.020 ns on an earlier netlist. The link manager's mode,
+       commands and input copies and the registers unit's events now pass the same vote on their
+       way into the lane units, the sequencer, the state logic and the counters' adders.
      - Neither ``make synth`` nor ``make pnr`` has been run since the registers were voted.
    * - ``make synth`` ran to its end on this version before its last three changes (the
        sequencer's registered offer, the unpacker's stop on every fatal cause and the registered

@@ -995,21 +995,69 @@ marked) in vote registers of the same kind. These cannot be rebuilt within a ses
 single upset of the state or of a degrade mark would otherwise retrain the link or narrow it
 until software restarts it. Each lane's degrade count carries a parity bit instead, and a count
 whose parity fails restarts from the current cycle's step and marks nothing, so an upset can
-only delay a degrade by up to one window. The other registers of the link manager (the state
-timer, the check count, the far parameters and the input copies) are rebuilt at the next state
-change, parameter block or window. An upset there can end or repeat one training step, or start
-one retrain (a far state flipped to lock while up, for example), but the session and the lane
-sets survive it. The one-cycle commands (``link_up``, ``retrain``, the degrade event), the
-flops of ``tx_mode`` and ``rx_enable``, the copies of the mode in the sequencer and the lanes and
-the sequencer's copy of ``retrain`` are reloaded in every cycle, so an upset there lasts one
-cycle. What such a cycle costs in the other units, for example a retrain pulse while the link
-stays up, has not been tested.
+only delay a degrade by up to one window.
+
+The registers of the link manager whose upset reaches other units are voted as well, although
+most of them are loaded in every cycle. The table lists them with what one upset would cost
+without the vote. The effects in other units were read from their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Voted register
+     - Effect of an upset without the vote
+   * - ``link_up`` and the far end's expected number sent with it
+     - The replay controller starts a go-back at a wrong number. A number flipped upward frees
+       flits that the far end never received. A stray pulse while up replays every flit not
+       yet acknowledged.
+   * - ``retrain`` and the retrain event
+     - The transmit and receive pipelines are flushed while the link stays up, and a retrain is
+       counted and its interrupt cause set.
+   * - ``tx_mode`` and ``rx_enable``
+     - The lanes and the sequencer send filler or nothing for a cycle, or the receive path is
+       turned off for a cycle, while the link is up.
+   * - Degrade event
+     - A link that is up retrains, and a degrade is counted.
+   * - Far state and its valid flag
+     - A far state flipped to lock, exchange, retrain or failed retrains a link that is up.
+   * - Far exchange flag, session flag and expected number, loaded together from two agreeing
+       blocks
+     - In exchange after a retrain, a raised exchange flag or a cleared session flag makes the
+       far end look as if it had lost its session, so ours ends. A flipped number starts the
+       go-back at link-up from the wrong place.
+   * - Input copies of ``lane_good`` and the replay escalation
+     - A link that is up retrains.
+   * - Input copy of the fatal flag
+     - The link fails and stays failed until software restarts it.
+
+Every other register of the link manager keeps one copy and is rebuilt. The state timer and the
+check count restart at the next state change, the far lane mask and ready bit come again with
+the next two agreeing blocks, the degrade window count restarts with the next window and the
+other input copies are loaded again in the next cycle. An upset there can end or repeat one
+training step, or add up to 8 to one lane's degrade count, but the session and the lane sets
+survive it. While the link is up only the degrade inputs and the good-traffic flag of these
+registers are read, and a flipped good-traffic flag can confirm a new session before its first
+good flit. At a restart, a flipped copy of the hold buffer's empty flag or of the drain count
+can end the session before the hold buffer or the receive pipeline has emptied. The copies of the
+mode in the sequencer and the lanes and the sequencer's copy of ``retrain`` belong to those units
+and keep one copy. They are loaded in every cycle, so an upset there lasts one cycle, and what
+that cycle costs there has not been tested.
 
 The configuration registers are kept in three copies with a majority vote that every copy takes
 back in each cycle without a write, so a single upset is outvoted at once and gone after one
-edge (:doc:`interface`, Registers). Status registers are not voted, because they are rebuilt from
-the units in every cycle. Counters and interrupt causes are not voted either, so an upset there
-leaves a wrong count or a wrong cause bit until software clears it.
+edge (:doc:`interface`, Registers). The registers unit votes in the same way the restart and
+retrain pulses of ``CTRL``, the ``IRQ_STATUS`` bits, its registered copy of the events and of
+the link state, and the previous state that the link-up, link-down and fatal causes compare with.
+Without the vote, one upset there would restart or retrain the link, set a cause bit that stays
+until software clears it, or count an event that did not happen. The rest of the registered
+status is not voted, because it is rebuilt from the units in every cycle and a flipped bit shows
+in one read at most.
+
+The 32 statistics counters (1,024 flops) keep one copy, so an upset there leaves a wrong count
+until software clears the counter. Voting them would add 2,048 flops and a vote in front of every
+adder, and nothing in the block reads a count. The APB response flops keep one copy too, so an
+upset there can cut one transfer short (see :doc:`known_issues`).
 
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops

@@ -319,7 +319,16 @@ test_state_upset.py           one copy of each other vote register of the unpack
                               streams whole, no fatal error, and grants as the model counts them
 test_link_upset.py            one copy of each link manager vote register inverted while up, and
                               a high bit of a degrade count flipped: the link stays up with the
-                              same lane sets, session flags, outputs and no event
+                              same lane sets, session flags, outputs and no event, with the
+                              outputs compared from the cycle of the upset on. One copy of the far
+                              exchange flag raised in exchange after a retrain, and of the far
+                              number inverted in the cycle before link-up: the session survives
+                              and the link-up carries the far end's number
+test_registers.py             one copy of each configuration register, of the registered events
+                              and state, of the previous state, of ``IRQ_STATUS`` and of the
+                              ``CTRL`` pulses inverted (``configuration_upsets`` and the
+                              ``*_copy`` cases): reads, ``irq``, pulses and counters match the
+                              model
 test_ram_upset.py             one bit flipped in each of 20 committed rows of the receive message
                               buffer RAM (data, check bits, metadata and its check bits): streams
                               whole, no fatal error. Two bits flipped in one data group or in one
