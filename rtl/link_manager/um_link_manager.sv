@@ -3,8 +3,8 @@
 // receive, alarm and hold buffer inputs. Far parameters come through
 // um_param_filter, the session rules sit in um_session and the lane sets in
 // um_lane_choice. The state, lane sets, session flags, the commands to other
-// units and the inputs that can move the state while up are held in vote
-// registers, and every link output is a flop or a small decode of flops.
+// units and the inputs that can move the state or end the session are held in
+// vote registers, and every link output is a flop or a small decode of flops.
 module um_link_manager
   import um_pkg::*;
 (
@@ -53,6 +53,7 @@ module um_link_manager
   logic                                fatal_q;
   logic                                hold_empty_q;
   logic         [  NUM_LANES+1:0]      input_votes;
+  logic         [            1:0]      session_input_votes;
 
   // State
   link_state_e                         state;
@@ -133,23 +134,19 @@ module um_link_manager
       param_valid_q     <= 1'b0;
       param_q           <= '0;
       good_control_q    <= 1'b0;
-      good_traffic_q    <= 1'b0;
       bad_flit_q        <= 1'b0;
       expected_seq_q    <= '0;
       corrected_valid_q <= 1'b0;
       lane_corrected_q  <= '0;
-      hold_empty_q      <= 1'b0;
     end else begin
       block_error_q     <= lane_status.block_error;
       param_valid_q     <= lane_status.param_valid;
       param_q           <= lane_status.param;
       good_control_q    <= rx_status.good_control;
-      good_traffic_q    <= rx_status.good_traffic;
       bad_flit_q        <= rx_status.bad_flit;
       expected_seq_q    <= rx_status.expected_seq;
       corrected_valid_q <= rx_status.corrected_valid;
       lane_corrected_q  <= rx_status.lane_corrected;
-      hold_empty_q      <= hold_empty;
     end
   end
 
@@ -166,6 +163,20 @@ module um_link_manager
   );
 
   assign {lane_good_q, escalate_q, fatal_q} = input_votes;
+
+  // A flipped traffic flag confirms a new session early, and a flipped empty flag ends a session
+  // while the hold buffer still holds flits
+  um_vote_reg #(
+      .WIDTH(2)
+  ) u_session_input_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({rx_status.good_traffic, hold_empty}),
+      .q(session_input_votes)
+  );
+
+  assign {good_traffic_q, hold_empty_q} = session_input_votes;
 
   // Lane masks
   always_comb begin

@@ -41,13 +41,16 @@ module um_session
   logic                   restart_pending_next;
   logic [            2:0] flags;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || rx_enable) begin
-      drain_count <= '0;
-    end else if (!drained) begin
-      drain_count <= drain_count + DRAIN_WIDTH'(1);
-    end
-  end
+  // A count flipped toward its end would end the session before the receive path has drained
+  um_vote_reg #(
+      .WIDTH(DRAIN_WIDTH)
+  ) u_drain_vote (
+      .clk,
+      .rst_n,
+      .load(rx_enable || !drained),
+      .d(rx_enable ? '0 : drain_count + DRAIN_WIDTH'(1)),
+      .q(drain_count)
+  );
 
   always_comb begin
     drained = drain_count == DRAIN_WIDTH'(DRAIN_CYCLES);

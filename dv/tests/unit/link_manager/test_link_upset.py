@@ -1,4 +1,4 @@
-"""Single upsets of the link manager's registers while the link is up."""
+"""Single upsets of the link manager's registers, while up and around a retrain or a restart."""
 
 import cocotb
 import pytest
@@ -8,6 +8,7 @@ from cocotb_run import run
 from test_link_manager import (
     BLOCK_PERIOD,
     EXCHANGE,
+    LOCK,
     STATUS,
     UP,
     WATCHDOG_MS,
@@ -78,7 +79,8 @@ async def expect_undisturbed(env, before, mark, label):
             await env.run(1)
         now = snapshot(env)
         if now != before:
-            changes.append((env.now, {key: value for key, value in now.items() if before[key] != value}))
+            moved = {key: value for key, value in now.items() if before[key] != value}
+            changes.append((env.now, moved))
     assert not changes, f"{label}: outputs changed {changes[:4]} from {before}"
     assert env.dut_state == UP and env.far.state == UP, f"{label}: link left up"
     assert not env.states_since(mark), f"{label}: transitions {env.states_since(mark)}"
@@ -240,6 +242,89 @@ async def far_number_copy(dut):
     await expect_same_session(env, mark, "far number")
 
 
+DRAIN_CYCLES = 31
+HOLD_EMPTY_BIT = 0b01
+GOOD_TRAFFIC_BIT = 0b10
+
+
+async def restart_to_lock(env):
+    env.pulse("link_restart")
+    await env.wait_state(LOCK, 4)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def hold_empty_copy(dut):
+    """The copy of the hold buffer's empty flag raised in one copy while a restart waits for the
+    hold buffer. Without the vote the session would end with flits still held."""
+    env = await start(dut)
+    await bring_up(env)
+    await env.run(BLOCK_PERIOD)
+    env.hold_empty = 0
+    await restart_to_lock(env)
+    await env.run(2 * DRAIN_CYCLES)
+    assert not env.session_ends, "session ended with the hold buffer in use"
+    vote = handle_of(dut, "u_session_input_vote")
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values == [values[0]] * 3 and not values[0] & HOLD_EMPTY_BIT, values
+    mark = env.now + 1
+    await Timer(1, unit="ns")
+    vote.copy1_q.value = values[0] | HOLD_EMPTY_BIT
+    await ReadOnly()
+    assert int(dut.session_end.value) == 0, "session end in the cycle of the upset"
+    await env.run(2 * DRAIN_CYCLES)
+    assert not [when for when, _ in env.session_ends if when >= mark], "session ended early"
+    env.hold_empty = 1
+    emptied = env.now
+    await env.run(8)
+    assert [when for when, _ in env.session_ends] and env.session_ends[0][0] > emptied
+    assert len(env.session_ends) == 1
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def drain_count_copy(dut):
+    """The drain count set to its end in one copy a few cycles after a restart turned reception
+    off. Without the vote the session would end while flits can still be in the receive path."""
+    env = await start(dut)
+    await bring_up(env)
+    await env.run(BLOCK_PERIOD)
+    await restart_to_lock(env)
+    off = env.now
+    assert int(dut.rx_enable.value) == 0
+    await env.run(4)
+    vote = handle_of(dut, "u_session.u_drain_vote")
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values == [values[0]] * 3 and values[0] < DRAIN_CYCLES, values
+    await Timer(1, unit="ns")
+    vote.copy1_q.value = DRAIN_CYCLES
+    await ReadOnly()
+    assert int(dut.session_end.value) == 0, "session end in the cycle of the upset"
+    await env.run(2 * DRAIN_CYCLES)
+    ends = [when for when, _ in env.session_ends]
+    assert len(ends) == 1 and ends[0] >= off + DRAIN_CYCLES, f"session end {ends}, rx off at {off}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def good_traffic_copy(dut):
+    """The copy of the good-traffic flag raised in one copy after link-up while the far end's
+    traffic is held back. Without the vote the new session would be confirmed early."""
+    env = await start(dut)
+    env.suppress_traffic_to_dut = True
+    await env.wait_state(UP, 20 * BLOCK_PERIOD)
+    await env.run(BLOCK_PERIOD)
+    assert STATUS.get(env.status(), "session_confirmed") == 0
+    vote = handle_of(dut, "u_session_input_vote")
+    values = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+    assert values == [values[0]] * 3 and not values[0] & GOOD_TRAFFIC_BIT, values
+    await Timer(1, unit="ns")
+    vote.copy1_q.value = values[0] | GOOD_TRAFFIC_BIT
+    await env.run(BLOCK_PERIOD)
+    assert int(dut.accept_messages.value) == 0, "messages accepted before a good flit"
+    assert STATUS.get(env.status(), "session_confirmed") == 0
+    env.suppress_traffic_to_dut = False
+    await env.run(BLOCK_PERIOD)
+    assert int(dut.accept_messages.value) == 1
+
+
 @cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
 async def degrade_count_upset(dut):
     """A high bit flipped in a lane's error count marks nothing, and the count restarts."""
@@ -287,6 +372,9 @@ def test_link_upset():
             "fatal_copy",
             "far_valid_copy",
             "far_number_copy",
+            "hold_empty_copy",
+            "drain_count_copy",
+            "good_traffic_copy",
         ],
     )
 
