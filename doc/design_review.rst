@@ -478,18 +478,21 @@ the same form. A row whose test is listed as a known issue in
        flipped in the cycle before link-up starts the go-back from the wrong place. The far state,
        ``lane_good``, escalation and degrade event copies retrain a link that is up, and
        ``link_up``, ``retrain``, ``tx_mode`` and ``rx_enable`` misdrive the other units for a
-       cycle. In the registers unit, a flipped state, previous state or event sets a cause or
-       counts an event that did not happen, a flipped ``IRQ_STATUS`` bit raises ``irq``, and a
-       flipped ``CTRL`` pulse restarts or retrains the link.
+       cycle. At a restart a flipped hold-empty copy or drain count ends the session with flits
+       still held or in flight, and after a link-up a flipped good-traffic copy confirms the
+       session early. In the registers unit, a flipped state, previous state or event sets a
+       cause or counts an event that did not happen, a flipped ``IRQ_STATUS`` bit raises
+       ``irq``, and a flipped ``CTRL`` pulse restarts or retrains the link.
      - high
      - These registers are held in vote registers, loaded in every cycle as before, so no
        output moves by a cycle. The far lane mask, ready bit, state timer, check count, other
        input copies and the 32 counters keep one copy (:doc:`specification`, Single upsets).
      - ``test_link_upset`` (``link_up_copy``, ``retrain_copy``, ``mode_copy``,
        ``degrade_event_copy``, ``far_state_copy``, ``lane_good_copy``, ``escalate_copy``,
-       ``fatal_copy``, ``far_valid_copy``, ``far_number_copy``), ``test_registers``
-       (``events_copy``, ``state_copy``, ``previous_state_copy``, ``irq_status_copy``,
-       ``pulse_copy``). All 15 fail on a copy of the design whose vote acts as one plain flop
+       ``fatal_copy``, ``far_valid_copy``, ``far_number_copy``, ``hold_empty_copy``,
+       ``drain_count_copy``, ``good_traffic_copy``), ``test_registers`` (``events_copy``,
+       ``state_copy``, ``previous_state_copy``, ``irq_status_copy``, ``pulse_copy``). All 18 fail
+       on a copy of the design whose vote acts as one plain flop
 
 Independent message-port clocks
 -------------------------------

@@ -125,16 +125,11 @@ buffer RAM (row 49). These remain.
        Its replays are rejected and the link ends in ``REPLAY_STUCK``.
      - The rejection is what keeps the data safe. The age limit of the waiting word (7 cycles)
        keeps a lost CRC from blocking the RAM port.
-   * - Some link manager registers keep one copy. At a restart, an upset of the input copy of
-       the hold buffer's empty flag or of the drain count in ``um_session`` can end the session
-       while the hold buffer still holds flits or flits are still in the receive pipeline. An
-       upset of the good-traffic copy after a link-up can confirm the session before its first
-       good flit. The sequencer's and the lane units' copies of the mode and the sequencer's copy
-       of ``retrain`` keep one copy and were not examined for what one wrong cycle costs there.
-     - The empty flag and the good-traffic copy are loaded again in the next cycle, and the
-       drain count restarts whenever ``rx_enable`` is high. They matter only between a restart
-       (or a far end's reset) and the session end, or between a link-up and the first good flit. The effects were read
-       from the RTL, and no test injects them.
+   * - The sequencer's and the lane units' copies of the link manager's mode and the
+       sequencer's copy of ``retrain`` keep one copy. What one wrong cycle of them costs there was
+       not examined.
+     - They are loaded in every cycle, so an upset lasts one cycle. The link manager's own flops
+       of these commands are voted.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock.
      - This follows the specification and has not been changed for upsets.

@@ -1030,19 +1030,21 @@ without the vote. The effects in other units were read from their RTL.
      - A link that is up retrains.
    * - Input copy of the fatal flag
      - The link fails and stays failed until software restarts it.
+   * - Input copies of the good-traffic flag and the hold buffer's empty flag, and the drain
+       count
+     - A new session is confirmed before its first good flit, so messages are accepted that a
+       far end without the session would lose. At a restart or far reset, the session ends
+       while the hold buffer still holds flits or flits are still in the receive pipeline.
 
 Every other register of the link manager keeps one copy and is rebuilt. The state timer and the
 check count restart at the next state change, the far lane mask and ready bit come again with
 the next two agreeing blocks, the degrade window count restarts with the next window and the
 other input copies are loaded again in the next cycle. An upset there can end or repeat one
 training step, or add up to 8 to one lane's degrade count, but the session and the lane sets
-survive it. While the link is up only the degrade inputs and the good-traffic flag of these
-registers are read, and a flipped good-traffic flag can confirm a new session before its first
-good flit. At a restart, a flipped copy of the hold buffer's empty flag or of the drain count
-can end the session before the hold buffer or the receive pipeline has emptied. The copies of the
-mode in the sequencer and the lanes and the sequencer's copy of ``retrain`` belong to those units
-and keep one copy. They are loaded in every cycle, so an upset there lasts one cycle, and what
-that cycle costs there has not been tested.
+survive it. While the link is up only the degrade inputs of these registers are read. The
+copies of the mode in the sequencer and the lanes and the sequencer's copy of ``retrain`` belong
+to those units and keep one copy. They are loaded in every cycle, so an upset there lasts one
+cycle, and what that cycle costs there has not been tested.
 
 The configuration registers are kept in three copies with a majority vote that every copy takes
 back in each cycle without a write, so a single upset is outvoted at once and gone after one

@@ -323,7 +323,11 @@ test_link_upset.py            one copy of each link manager vote register invert
                               outputs compared from the cycle of the upset on. One copy of the far
                               exchange flag raised in exchange after a retrain, and of the far
                               number inverted in the cycle before link-up: the session survives
-                              and the link-up carries the far end's number
+                              and the link-up carries the far end's number. One copy of the
+                              hold-empty flag or the drain count moved during a restart: the
+                              session ends only when both allow it. One copy of the good-traffic
+                              flag raised before the first good flit: the session stays
+                              unconfirmed
 test_registers.py             one copy of each configuration register, of the registered events
                               and state, of the previous state, of ``IRQ_STATUS`` and of the
                               ``CTRL`` pulses inverted (``configuration_upsets`` and the
