@@ -16,6 +16,10 @@ package um_pkg;
   localparam int unsigned BEAT_INDEX_WIDTH = $clog2(BEATS_PER_FLIT);
   localparam int unsigned FLIT_BYTE_INDEX_WIDTH = $clog2(FLIT_BYTES);
 
+  // Parity of the transmit data in front of the CRC, one bit per 16-bit group of flit bytes
+  localparam int unsigned PARITY_GROUP_WIDTH = 16;
+  localparam int unsigned BEAT_PARITY_WIDTH = BEAT_WIDTH / PARITY_GROUP_WIDTH;
+
   // Flit byte map
   localparam int unsigned HEADER_BYTE = 0;
   localparam int unsigned HEADER_BYTES = 2;
@@ -322,6 +326,15 @@ package um_pkg;
     logic [SEQ_WIDTH-1:0] distance;
     distance = to_seq - from_seq;
     return ~distance[SEQ_WIDTH-1];
+  endfunction
+
+  // Parity of every 16-bit group of a beat
+  function automatic logic [BEAT_PARITY_WIDTH-1:0] beat_parity(input logic [BEAT_WIDTH-1:0] data);
+    logic [BEAT_PARITY_WIDTH-1:0] parity;
+    for (int unsigned g = 0; g < BEAT_PARITY_WIDTH; g++) begin
+      parity[g] = ^data[g*PARITY_GROUP_WIDTH+:PARITY_GROUP_WIDTH];
+    end
+    return parity;
   endfunction
 
 endpackage

@@ -42,6 +42,7 @@ module um_sequencer_checker
     input logic                            crc_ready,
     input logic       [               4:0] owed,
     input logic                            staged_valid,
+    input logic                            parity_error,
     input um_events_t                      events,
 
     // Output buffer head, unregistered
@@ -232,6 +233,10 @@ module um_sequencer_checker
   first_beat_of_staged_flit :
   assert property (@(posedge clk) disable iff (!checking) beat_take && beat_first |-> staged_valid);
 
+  // Without an upset every packer beat reaches the CRC with the parity it had at the ingress
+  packer_parity_holds :
+  assert property (@(posedge clk) disable iff (!checking) !parity_error);
+
   events_own_field_only :
   assert property (@(posedge clk) disable iff (!checking) other_events == '0);
 
@@ -272,6 +277,7 @@ bind um_sequencer um_sequencer_checker u_sequencer_checker (
     .crc_ready(u_crc.partial_valid),
     .owed(u_select.owed),
     .staged_valid(u_select.staged_valid),
+    .parity_error(u_select.parity_error),
     .events,
     .buffer_flush(u_merge.flush),
     .head_first(u_merge.entries[u_merge.read_pointer[BEAT_INDEX_WIDTH-1:0]].flags.first),

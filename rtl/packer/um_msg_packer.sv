@@ -22,30 +22,31 @@ module um_msg_packer
 
   localparam int unsigned PENDING_WIDTH = 8;
 
-  logic                                                     flush;
-  logic       [       NUM_CLASSES-1:0][1:0]                 entry_valid;
-  beat_info_t [       NUM_CLASSES-1:0][1:0]                 entry_info;
-  logic       [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data;
-  logic       [       NUM_CLASSES-1:0][1:0]                 pop_count;
-  logic                                                     flush_q;
-  logic                                                     ending;
-  logic       [       NUM_CLASSES-1:0]                      drop_event;
-  logic       [       NUM_CLASSES-1:0]                      abort_event;
-  logic       [       NUM_CLASSES-1:0]                      message_taken;
-  logic       [       NUM_CLASSES-1:0]                      message_cancelled;
-  plan_t                                                    plan;
-  logic       [                   1:0]                      buffer_full;
-  logic                                                     present_buffer;
-  logic       [  BEAT_INDEX_WIDTH-1:0]                      present_beat;
-  logic                                                     flit_taken;
-  logic       [RECORD_COUNT_WIDTH-1:0]                      taken_message_ends;
+  logic                                                            flush;
+  logic       [       NUM_CLASSES-1:0][1:0]                        entry_valid;
+  beat_info_t [       NUM_CLASSES-1:0][1:0]                        entry_info;
+  logic       [       NUM_CLASSES-1:0][1:0][       BEAT_WIDTH-1:0] entry_data;
+  logic       [       NUM_CLASSES-1:0][1:0][BEAT_PARITY_WIDTH-1:0] entry_parity;
+  logic       [       NUM_CLASSES-1:0][1:0]                        pop_count;
+  logic                                                            flush_q;
+  logic                                                            ending;
+  logic       [       NUM_CLASSES-1:0]                             drop_event;
+  logic       [       NUM_CLASSES-1:0]                             abort_event;
+  logic       [       NUM_CLASSES-1:0]                             message_taken;
+  logic       [       NUM_CLASSES-1:0]                             message_cancelled;
+  plan_t                                                           plan;
+  logic       [                   1:0]                             buffer_full;
+  logic                                                            present_buffer;
+  logic       [  BEAT_INDEX_WIDTH-1:0]                             present_beat;
+  logic                                                            flit_taken;
+  logic       [RECORD_COUNT_WIDTH-1:0]                             taken_message_ends;
 
-  logic       [     PENDING_WIDTH-1:0]                      in_flight_q;
-  logic       [     PENDING_WIDTH-1:0]                      in_flight_next;
-  logic       [     PENDING_WIDTH-1:0]                      drops_pending_q;
-  logic       [     PENDING_WIDTH-1:0]                      drops_pending_next;
-  logic       [     PENDING_WIDTH-1:0]                      aborts_pending_q;
-  logic       [     PENDING_WIDTH-1:0]                      aborts_pending_next;
+  logic       [     PENDING_WIDTH-1:0]                             in_flight_q;
+  logic       [     PENDING_WIDTH-1:0]                             in_flight_next;
+  logic       [     PENDING_WIDTH-1:0]                             drops_pending_q;
+  logic       [     PENDING_WIDTH-1:0]                             drops_pending_next;
+  logic       [     PENDING_WIDTH-1:0]                             aborts_pending_q;
+  logic       [     PENDING_WIDTH-1:0]                             aborts_pending_next;
 
   assign flush = link.session_end;
 
@@ -66,6 +67,7 @@ module um_msg_packer
         .entry_valid      (entry_valid[c]),
         .entry_info       (entry_info[c]),
         .entry_data       (entry_data[c]),
+        .entry_parity     (entry_parity[c]),
         .pop_count        (pop_count[c]),
         .drop_event       (drop_event[c]),
         .abort_event      (abort_event[c]),
@@ -94,15 +96,17 @@ module um_msg_packer
       .flush,
       .plan,
       .entry_data,
+      .entry_parity,
       .buffer_full,
       .present_buffer,
       .present_beat,
       .flit_taken,
       .taken_message_ends,
-      .out_valid(flit_out.valid),
-      .out_ready(flit_out.ready),
-      .out_data (flit_out.data),
-      .out_last (flit_out.last)
+      .out_valid (flit_out.valid),
+      .out_ready (flit_out.ready),
+      .out_data  (flit_out.data),
+      .out_parity(flit_out.parity),
+      .out_last  (flit_out.last)
   );
 
   // Messages held in the packer, dropped as a whole at a session end. A beat taken in the

@@ -4,62 +4,83 @@
 // the directory of the flit being filled, which moves to its buffer when the
 // flit closes. A closed flit is sent as eight beats, header count and directory
 // included. The buffer being sent can already take new dwords in beats that
-// have been taken, which the arbiter's write limit guarantees.
+// have been taken, which the arbiter's write limit guarantees. Parity bits move
+// with the dwords and records and go out with every beat, so the sequencer can
+// check the image it feeds to the CRC.
 module um_packer_flit_buffer
   import um_pkg::*;
   import um_packer_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                flush,
-    input  plan_t                                               plan,
-    input  logic  [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data,
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       flush,
+    input  plan_t                                                      plan,
+    input  logic  [       NUM_CLASSES-1:0][1:0][       BEAT_WIDTH-1:0] entry_data,
+    input  logic  [       NUM_CLASSES-1:0][1:0][BEAT_PARITY_WIDTH-1:0] entry_parity,
     // State to the arbiter
-    output logic  [                   1:0]                      buffer_full,
-    output logic                                                present_buffer,
-    output logic  [  BEAT_INDEX_WIDTH-1:0]                      present_beat,
+    output logic  [                   1:0]                             buffer_full,
+    output logic                                                       present_buffer,
+    output logic  [  BEAT_INDEX_WIDTH-1:0]                             present_beat,
     // Messages ended in a flit that the sequencer has taken
-    output logic                                                flit_taken,
-    output logic  [RECORD_COUNT_WIDTH-1:0]                      taken_message_ends,
+    output logic                                                       flit_taken,
+    output logic  [RECORD_COUNT_WIDTH-1:0]                             taken_message_ends,
     // Flit output
-    output logic                                                out_valid,
-    input  logic                                                out_ready,
-    output logic  [        BEAT_WIDTH-1:0]                      out_data,
-    output logic                                                out_last
+    output logic                                                       out_valid,
+    input  logic                                                       out_ready,
+    output logic  [        BEAT_WIDTH-1:0]                             out_data,
+    output logic  [ BEAT_PARITY_WIDTH-1:0]                             out_parity,
+    output logic                                                       out_last
 );
 
   localparam int unsigned SPAN_DWORDS = 64;
   localparam int unsigned SPAN_WIDTH = SPAN_DWORDS * DWORD_WIDTH;
   localparam int unsigned WINDOW_WIDTH = WINDOW_DWORDS * DWORD_WIDTH;
+  localparam int unsigned DWORD_GROUPS = DWORD_WIDTH / PARITY_GROUP_WIDTH;
+  localparam int unsigned WINDOW_GROUPS = WINDOW_DWORDS * DWORD_GROUPS;
+  localparam int unsigned SPAN_GROUPS = SPAN_DWORDS * DWORD_GROUPS;
+  localparam int unsigned FLIT_GROUPS = FLIT_BYTES * 8 / PARITY_GROUP_WIDTH;
+  localparam int unsigned GROUP_BYTES = PARITY_GROUP_WIDTH / 8;
+  localparam int unsigned PAYLOAD_GROUP = PAYLOAD_BYTE / GROUP_BYTES;
 
   // Executed plan and its beats. The class and entry selects are used when the
   // beats are captured, so their copies in plan_q are never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  plan_t                                                                        plan_q;
+  plan_t plan_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [        BEAT_WIDTH-1:0]                                          first_data_q;
-  logic       [        BEAT_WIDTH-1:0]                                          second_data_q;
+  logic [BEAT_WIDTH-1:0] first_data_q;
+  logic [BEAT_WIDTH-1:0] second_data_q;
+  logic [BEAT_PARITY_WIDTH-1:0] first_parity_q;
+  logic [BEAT_PARITY_WIDTH-1:0] second_parity_q;
 
   // Storage
-  logic       [                   1:0][    PAYLOAD_DWORDS-1:0][DWORD_WIDTH-1:0] data_q;
-  directory_t                                                                   fill_directory_q;
-  logic       [RECORD_COUNT_WIDTH-1:0]                                          fill_ends_q;
-  directory_t [                   1:0]                                          directory_q;
-  logic       [                   1:0][RECORD_COUNT_WIDTH-1:0]                  records_q;
-  logic       [                   1:0][    POSITION_WIDTH-1:0]                  data_end_q;
-  logic       [                   1:0][RECORD_COUNT_WIDTH-1:0]                  ends_q;
-  logic       [                   1:0]                                          complete_q;
-  logic                                                                         out_buffer_q;
-  logic       [  BEAT_INDEX_WIDTH-1:0]                                          out_beat_q;
+  logic [1:0][PAYLOAD_DWORDS-1:0][DWORD_WIDTH-1:0] data_q;
+  logic [1:0][PAYLOAD_DWORDS-1:0][DWORD_GROUPS-1:0] data_parity_q;
+  logic [MAX_RECORDS-1:0] fill_record_parity_q;
+  logic [1:0][MAX_RECORDS-1:0] record_parity_q;
+  logic [1:0] layout_parity_q;
+  directory_t fill_directory_q;
+  logic [RECORD_COUNT_WIDTH-1:0] fill_ends_q;
+  directory_t [1:0] directory_q;
+  logic [1:0][RECORD_COUNT_WIDTH-1:0] records_q;
+  logic [1:0][POSITION_WIDTH-1:0] data_end_q;
+  logic [1:0][RECORD_COUNT_WIDTH-1:0] ends_q;
+  logic [1:0] complete_q;
+  logic out_buffer_q;
+  logic [BEAT_INDEX_WIDTH-1:0] out_beat_q;
 
-  logic       [        BEAT_WIDTH-1:0]                                          first_aligned;
-  logic       [      WINDOW_WIDTH-1:0]                                          window;
-  logic       [        SPAN_WIDTH-1:0]                                          span;
-  logic       [       SPAN_DWORDS-1:0]                                          span_enable;
-  directory_t                                                                   directory_next;
-  logic       [RECORD_COUNT_WIDTH-1:0]                                          ends_next;
-  logic       [        FLIT_BYTES-1:0][                   7:0]                  image;
-  logic                                                                         take;
+  logic [BEAT_WIDTH-1:0] first_aligned;
+  logic [WINDOW_WIDTH-1:0] window;
+  logic [SPAN_WIDTH-1:0] span;
+  logic [SPAN_DWORDS-1:0] span_enable;
+  logic [BEAT_PARITY_WIDTH-1:0] first_parity_aligned;
+  logic [WINDOW_GROUPS-1:0] window_parity;
+  logic [SPAN_GROUPS-1:0] span_parity;
+  directory_t directory_next;
+  logic [MAX_RECORDS-1:0] record_parity_next;
+  logic [RECORD_COUNT_WIDTH-1:0] ends_next;
+  logic [FLIT_BYTES-1:0][7:0] image;
+  logic [FLIT_GROUPS-1:0] image_parity;
+  logic take;
 
   // Capture
   always_ff @(posedge clk) begin
@@ -93,6 +114,8 @@ module um_packer_flit_buffer
     plan_q.close_data_end <= plan.close_data_end;
     first_data_q          <= entry_data[plan.first_class][0];
     second_data_q         <= entry_data[plan.second_class][plan.second_entry];
+    first_parity_q        <= entry_parity[plan.first_class][0];
+    second_parity_q       <= entry_parity[plan.second_class][plan.second_entry];
   end
 
   // Window alignment: the rest of the first beat, then the second beat
@@ -109,26 +132,45 @@ module um_packer_flit_buffer
     span_enable = ((SPAN_DWORDS'(1) << plan_q.write_dwords) - 1'b1) << plan_q.write_start;
   end
 
+  // The same alignment for the parity bits, two per dword
+  always_comb begin
+    first_parity_aligned = first_parity_q >> (DWORD_GROUPS * plan_q.first_offset);
+    for (int unsigned d = 0; d < BEAT_DWORDS; d++) begin
+      if (d >= plan_q.first_dwords) begin
+        first_parity_aligned[d*DWORD_GROUPS+:DWORD_GROUPS] = '0;
+      end
+    end
+    window_parity = WINDOW_GROUPS'(first_parity_aligned)
+        | (WINDOW_GROUPS'(second_parity_q) << (DWORD_GROUPS * plan_q.first_dwords));
+    span_parity = SPAN_GROUPS'(window_parity) << (DWORD_GROUPS * plan_q.write_start);
+  end
+
   always_ff @(posedge clk) begin
     if (plan_q.valid) begin
       for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
         if (span_enable[d]) begin
-          data_q[plan_q.buffer][d] <= span[d*DWORD_WIDTH+:DWORD_WIDTH];
+          data_q[plan_q.buffer][d]        <= span[d*DWORD_WIDTH+:DWORD_WIDTH];
+          data_parity_q[plan_q.buffer][d] <= span_parity[d*DWORD_GROUPS+:DWORD_GROUPS];
         end
       end
     end
   end
 
-  // Directory of the flit being filled
+  // Directory of the flit being filled. A patched record's parity is updated by the change of
+  // its class, not taken again from the stored record, so an upset before the patch still shows.
   always_comb begin
     directory_next = fill_directory_q;
+    record_parity_next = fill_record_parity_q;
     if (plan_q.patch) begin
       directory_next[plan_q.patch_index].msg_class = plan_q.patch_class;
+      record_parity_next[plan_q.patch_index] = fill_record_parity_q[plan_q.patch_index]
+          ^ (^fill_directory_q[plan_q.patch_index].msg_class) ^ (^plan_q.patch_class);
     end
     for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
       for (int unsigned i = 0; i < RECORDS_PER_CYCLE; i++) begin
         if (i < plan_q.record_count && 32'(plan_q.record_base) + i == r) begin
           directory_next[r] = plan_q.records[i];
+          record_parity_next[r] = ^plan_q.records[i];
         end
       end
     end
@@ -147,15 +189,18 @@ module um_packer_flit_buffer
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      fill_directory_q <= '0;
-      fill_ends_q      <= '0;
-      complete_q       <= '0;
-      out_buffer_q     <= 1'b0;
-      out_beat_q       <= '0;
-      directory_q      <= '0;
-      records_q        <= '0;
-      data_end_q       <= '0;
-      ends_q           <= '0;
+      fill_directory_q     <= '0;
+      fill_record_parity_q <= '0;
+      fill_ends_q          <= '0;
+      complete_q           <= '0;
+      out_buffer_q         <= 1'b0;
+      out_beat_q           <= '0;
+      directory_q          <= '0;
+      record_parity_q      <= '0;
+      records_q            <= '0;
+      data_end_q           <= '0;
+      layout_parity_q      <= '0;
+      ends_q               <= '0;
     end else begin
       if (take) begin
         out_beat_q <= out_beat_q + 1'b1;
@@ -166,16 +211,20 @@ module um_packer_flit_buffer
       end
       if (plan_q.valid) begin
         if (plan_q.close) begin
-          directory_q[plan_q.buffer] <= directory_next;
-          records_q[plan_q.buffer]   <= plan_q.close_records;
-          data_end_q[plan_q.buffer]  <= plan_q.close_data_end;
-          ends_q[plan_q.buffer]      <= ends_next;
-          complete_q[plan_q.buffer]  <= 1'b1;
-          fill_directory_q           <= '0;
-          fill_ends_q                <= '0;
+          directory_q[plan_q.buffer]     <= directory_next;
+          record_parity_q[plan_q.buffer] <= record_parity_next;
+          records_q[plan_q.buffer]       <= plan_q.close_records;
+          data_end_q[plan_q.buffer]      <= plan_q.close_data_end;
+          layout_parity_q[plan_q.buffer] <= ^{plan_q.close_records, plan_q.close_data_end};
+          ends_q[plan_q.buffer]          <= ends_next;
+          complete_q[plan_q.buffer]      <= 1'b1;
+          fill_directory_q               <= '0;
+          fill_record_parity_q           <= '0;
+          fill_ends_q                    <= '0;
         end else begin
-          fill_directory_q <= directory_next;
-          fill_ends_q      <= ends_next;
+          fill_directory_q     <= directory_next;
+          fill_record_parity_q <= record_parity_next;
+          fill_ends_q          <= ends_next;
         end
       end
     end
@@ -198,5 +247,23 @@ module um_packer_flit_buffer
   end
 
   assign out_data = image[out_beat_q*BEAT_BYTES+:BEAT_BYTES];
+
+  // Parity of the image. The data end is not in the image, so its parity is taken out of the
+  // header group's bit, and an upset of the data end or the record count shows there.
+  always_comb begin
+    image_parity    = '0;
+    image_parity[0] = layout_parity_q[out_buffer_q] ^ (^data_end_q[out_buffer_q]);
+    for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
+      if (d < data_end_q[out_buffer_q]) begin
+        image_parity[PAYLOAD_GROUP+DWORD_GROUPS*d+:DWORD_GROUPS] = data_parity_q[out_buffer_q][d];
+      end
+    end
+    for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
+      image_parity[(DIRECTORY_TOP_BYTE-r)/GROUP_BYTES] =
+          image_parity[(DIRECTORY_TOP_BYTE-r)/GROUP_BYTES] ^ record_parity_q[out_buffer_q][r];
+    end
+  end
+
+  assign out_parity = image_parity[out_beat_q*BEAT_PARITY_WIDTH+:BEAT_PARITY_WIDTH];
 
 endmodule

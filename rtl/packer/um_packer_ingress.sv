@@ -8,29 +8,30 @@ module um_packer_ingress
   import um_pkg::*;
   import um_packer_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             accept,
-    input  logic                                             flush,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    accept,
+    input  logic                                                    flush,
     // AXI4-Stream sink
-    input  logic                                             s_tvalid,
-    output logic                                             s_tready,
-    input  logic       [     BEAT_WIDTH-1:0]                 s_tdata,
-    input  logic       [     KEEP_WIDTH-1:0]                 s_tkeep,
-    input  logic                                             s_tlast,
+    input  logic                                                    s_tvalid,
+    output logic                                                    s_tready,
+    input  logic       [     BEAT_WIDTH-1:0]                        s_tdata,
+    input  logic       [     KEEP_WIDTH-1:0]                        s_tkeep,
+    input  logic                                                    s_tlast,
     // Credit
-    input  logic       [ROW_COUNT_WIDTH-1:0]                 rows_available,
-    output logic                                             row_consume,
+    input  logic       [ROW_COUNT_WIDTH-1:0]                        rows_available,
+    output logic                                                    row_consume,
     // Skid entries to the arbiter, entry 0 is the head
-    output logic       [                1:0]                 entry_valid,
-    output beat_info_t [                1:0]                 entry_info,
-    output logic       [                1:0][BEAT_WIDTH-1:0] entry_data,
-    input  logic       [                1:0]                 pop_count,
+    output logic       [                1:0]                        entry_valid,
+    output beat_info_t [                1:0]                        entry_info,
+    output logic       [                1:0][       BEAT_WIDTH-1:0] entry_data,
+    output logic       [                1:0][BEAT_PARITY_WIDTH-1:0] entry_parity,
+    input  logic       [                1:0]                        pop_count,
     // Events
-    output logic                                             drop_event,
-    output logic                                             abort_event,
-    output logic                                             message_taken,
-    output logic                                             message_cancelled
+    output logic                                                    drop_event,
+    output logic                                                    abort_event,
+    output logic                                                    message_taken,
+    output logic                                                    message_cancelled
 );
 
   localparam int unsigned BEAT_COUNT_WIDTH = $clog2(MAX_MESSAGE_BEATS);
@@ -41,50 +42,51 @@ module um_packer_ingress
   localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
 
   // Port register
-  logic                                               beat_valid_q;
-  logic       [       KEEP_WIDTH-1:0]                 beat_keep_q;
-  logic                                               beat_last_q;
-  logic       [       SLOT_WIDTH-1:0]                 beat_slot_q;
-  logic                                               beat_in_flush_q;
-  logic       [      QUEUE_DEPTH-1:0][BEAT_WIDTH-1:0] slot_data_q;
+  logic                                                      beat_valid_q;
+  logic       [       KEEP_WIDTH-1:0]                        beat_keep_q;
+  logic                                                      beat_last_q;
+  logic       [       SLOT_WIDTH-1:0]                        beat_slot_q;
+  logic                                                      beat_in_flush_q;
+  logic       [      QUEUE_DEPTH-1:0][       BEAT_WIDTH-1:0] slot_data_q;
+  logic       [      QUEUE_DEPTH-1:0][BEAT_PARITY_WIDTH-1:0] slot_parity_q;
 
   // Checked beats
-  logic       [      QUEUE_DEPTH-1:0]                 queue_valid_q;
-  beat_info_t [      QUEUE_DEPTH-1:0]                 queue_info_q;
-  logic       [      QUEUE_DEPTH-1:0][SLOT_WIDTH-1:0] queue_slot_q;
-  logic       [QUEUE_COUNT_WIDTH-1:0]                 queue_count_q;
+  logic       [      QUEUE_DEPTH-1:0]                        queue_valid_q;
+  beat_info_t [      QUEUE_DEPTH-1:0]                        queue_info_q;
+  logic       [      QUEUE_DEPTH-1:0][       SLOT_WIDTH-1:0] queue_slot_q;
+  logic       [QUEUE_COUNT_WIDTH-1:0]                        queue_count_q;
 
   // Message state
-  logic                                               source_open_q;
-  logic                                               in_message_q;
-  logic                                               draining_q;
-  logic       [ BEAT_COUNT_WIDTH-1:0]                 beat_count_q;
-  logic                                               consume_q;
+  logic                                                      source_open_q;
+  logic                                                      in_message_q;
+  logic                                                      draining_q;
+  logic       [ BEAT_COUNT_WIDTH-1:0]                        beat_count_q;
+  logic                                                      consume_q;
 
-  logic                                               take;
-  logic       [      QUEUE_DEPTH-1:0]                 slot_used;
-  logic                                               slot_free;
-  logic       [       SLOT_WIDTH-1:0]                 free_slot;
-  logic                                               space_ok;
-  logic                                               drain_ok;
-  logic                                               ending;
-  logic                                               first_beat;
-  logic                                               keep_prefix;
-  logic       [DWORD_COUNT_WIDTH-1:0]                 prefix_dwords;
-  logic       [                  5:0]                 kept_bytes;
-  logic                                               too_short;
-  logic                                               push;
-  logic                                               push_kept;
-  beat_info_t                                         push_info;
-  logic                                               in_message_d;
-  logic                                               draining_d;
-  logic       [ BEAT_COUNT_WIDTH-1:0]                 beat_count_d;
-  logic       [QUEUE_COUNT_WIDTH-1:0]                 count_after_pop;
-  logic       [      QUEUE_DEPTH-1:0]                 queue_valid_d;
-  beat_info_t [      QUEUE_DEPTH-1:0]                 queue_info_d;
-  logic       [      QUEUE_DEPTH-1:0][SLOT_WIDTH-1:0] queue_slot_d;
-  logic       [  ROW_COUNT_WIDTH+1:0]                 rows_committed;
-  logic                                               rows_ok;
+  logic                                                      take;
+  logic       [      QUEUE_DEPTH-1:0]                        slot_used;
+  logic                                                      slot_free;
+  logic       [       SLOT_WIDTH-1:0]                        free_slot;
+  logic                                                      space_ok;
+  logic                                                      drain_ok;
+  logic                                                      ending;
+  logic                                                      first_beat;
+  logic                                                      keep_prefix;
+  logic       [DWORD_COUNT_WIDTH-1:0]                        prefix_dwords;
+  logic       [                  5:0]                        kept_bytes;
+  logic                                                      too_short;
+  logic                                                      push;
+  logic                                                      push_kept;
+  beat_info_t                                                push_info;
+  logic                                                      in_message_d;
+  logic                                                      draining_d;
+  logic       [ BEAT_COUNT_WIDTH-1:0]                        beat_count_d;
+  logic       [QUEUE_COUNT_WIDTH-1:0]                        count_after_pop;
+  logic       [      QUEUE_DEPTH-1:0]                        queue_valid_d;
+  beat_info_t [      QUEUE_DEPTH-1:0]                        queue_info_d;
+  logic       [      QUEUE_DEPTH-1:0][       SLOT_WIDTH-1:0] queue_slot_d;
+  logic       [  ROW_COUNT_WIDTH+1:0]                        rows_committed;
+  logic                                                      rows_ok;
 
   // Slots held by the queue and the port register
   always_comb begin
@@ -116,7 +118,8 @@ module um_packer_ingress
   assign take = s_tvalid & s_tready;
   assign row_consume = consume_q;
 
-  // Port register and data slots
+  // Port register and data slots. The parity is taken at the port and travels with the data up
+  // to the sequencer's CRC input, so an upset of the stored data is caught there.
   always_ff @(posedge clk) begin
     beat_keep_q     <= s_tkeep;
     beat_last_q     <= s_tlast;
@@ -124,7 +127,8 @@ module um_packer_ingress
     beat_in_flush_q <= flush;
     for (int unsigned s = 0; s < QUEUE_DEPTH; s++) begin
       if (take && slot_free && free_slot == SLOT_WIDTH'(s)) begin
-        slot_data_q[s] <= s_tdata;
+        slot_data_q[s]   <= s_tdata;
+        slot_parity_q[s] <= beat_parity(s_tdata);
       end
     end
   end
@@ -262,9 +266,10 @@ module um_packer_ingress
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_entry
-    assign entry_valid[e] = queue_valid_q[e];
-    assign entry_info[e]  = queue_info_q[e];
-    assign entry_data[e]  = slot_data_q[queue_slot_q[e]];
+    assign entry_valid[e]  = queue_valid_q[e];
+    assign entry_info[e]   = queue_info_q[e];
+    assign entry_data[e]   = slot_data_q[queue_slot_q[e]];
+    assign entry_parity[e] = slot_parity_q[queue_slot_q[e]];
   end
 
   // Rows left once the beats reported in this cycle and held in the port register are counted

@@ -2,6 +2,7 @@
 // The beat matrix is pre-multiplied by the inverse of the 14-byte tail shift, so the
 // accumulator after beat 7 (its bytes 242-255 fed as zero) is already the CRC register
 // after byte 241. The final CRC is therefore on `crc` in the cycle after the last beat.
+// A beat marked poisoned adds a constant to the running value, so the flit's CRC is wrong.
 module um_crc64_pipe
   import um_pkg::*;
   import um_crc64_table_pkg::*;
@@ -11,17 +12,20 @@ module um_crc64_pipe
     input  logic                  in_valid,
     input  logic                  in_first,
     input  logic [BEAT_WIDTH-1:0] in_data,
+    input  logic                  in_poison,
     output logic [          63:0] crc
 );
 
   localparam int unsigned CRC_WIDTH = 64;
   localparam int unsigned SLICES = 4;
   localparam int unsigned SLICE_WIDTH = BEAT_WIDTH / SLICES;
+  localparam logic [CRC_WIDTH-1:0] POISON = '1;
 
   logic [   SLICES-1:0][CRC_WIDTH-1:0] partial_next;
   logic [   SLICES-1:0][CRC_WIDTH-1:0] partial;
   logic                                partial_valid;
   logic                                partial_first;
+  logic                                partial_poison;
   logic [CRC_WIDTH-1:0]                carry;
   logic [CRC_WIDTH-1:0]                accumulator_next;
   logic [CRC_WIDTH-1:0]                accumulator;
@@ -38,11 +42,13 @@ module um_crc64_pipe
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      partial_valid <= 1'b0;
-      partial_first <= 1'b0;
+      partial_valid  <= 1'b0;
+      partial_first  <= 1'b0;
+      partial_poison <= 1'b0;
     end else begin
-      partial_valid <= in_valid;
-      partial_first <= in_first;
+      partial_valid  <= in_valid;
+      partial_first  <= in_first;
+      partial_poison <= in_valid & in_poison;
     end
   end
 
@@ -60,6 +66,9 @@ module um_crc64_pipe
     accumulator_next = partial_first ? CRC_FIRST_CONSTANT : carry;
     for (int slice = 0; slice < SLICES; slice++) begin
       accumulator_next ^= partial[slice];
+    end
+    if (partial_poison) begin
+      accumulator_next ^= POISON;
     end
   end
 

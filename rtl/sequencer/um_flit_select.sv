@@ -7,6 +7,8 @@
 // idle and control generator. The owed count is set again whenever a first beat leaves
 // and cleared whenever nothing is in flight, so an upset of the framing state costs at
 // most a few slots, and a flush on retrain drops everything that has not been sent.
+// Packer beats carry parity from the packer's ingress, which is checked on the beat
+// that enters the CRC pipeline.
 module um_flit_select
   import um_pkg::*;
 (
@@ -28,6 +30,7 @@ module um_flit_select
     output logic                  entry_valid,
     output logic                  entry_first,
     output logic [BEAT_WIDTH-1:0] entry_data,
+    output logic                  parity_error,
 
     // Entry stage one cycle later, into the output buffer
     output logic                        beat_valid,
@@ -64,6 +67,9 @@ module um_flit_select
   localparam int unsigned FEC_LOW = (FEC_BYTE % BEAT_BYTES) * 8;
   localparam logic [BEAT_INDEX_WIDTH-1:0] LAST_BEAT = BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
   localparam logic [OWED_WIDTH-1:0] FLIT_BEATS = OWED_WIDTH'(BEATS_PER_FLIT);
+  localparam int unsigned LINK_CTRL_GROUP = LINK_CTRL_LOW / PARITY_GROUP_WIDTH;
+  localparam int unsigned LINK_CTRL_GROUPS = LINK_CTRL_WIDTH / PARITY_GROUP_WIDTH;
+  localparam int unsigned TAIL_GROUP = TAIL_LOW / PARITY_GROUP_WIDTH;
 
   typedef enum logic [1:0] {
     SOURCE_LOCAL  = 2'd0,
@@ -88,50 +94,66 @@ module um_flit_select
     return cleared;
   endfunction
 
+  // Parity of the cleared fields, which the CRC never sees from the packer
+  function automatic logic [BEAT_PARITY_WIDTH-1:0] clear_parity(
+      input logic [BEAT_PARITY_WIDTH-1:0] parity, input logic first, input logic last);
+    logic [BEAT_PARITY_WIDTH-1:0] cleared;
+    cleared = parity;
+    if (first) begin
+      cleared[LINK_CTRL_GROUP+:LINK_CTRL_GROUPS] = '0;
+    end
+    if (last) begin
+      cleared[BEAT_PARITY_WIDTH-1:TAIL_GROUP] = '0;
+    end
+    return cleared;
+  endfunction
+
   // Decision state
-  logic         [      OWED_WIDTH-1:0] owed;
-  logic         [      OWED_WIDTH-1:0] owed_next;
-  logic         [       DUE_WIDTH-1:0] due;
-  logic         [       DUE_WIDTH-1:0] due_next;
-  logic         [                 1:0] pace_shift;
-  logic                                staged_valid;
-  flit_type_e                          staged_type;
-  logic                                decide;
-  logic                                flits_mode;
-  logic                                packer_ready;
-  logic                                pick_replay;
-  logic                                pick_packer;
-  source_e                             pick_source;
-  flit_type_e                          pick_type;
+  logic         [       OWED_WIDTH-1:0] owed;
+  logic         [       OWED_WIDTH-1:0] owed_next;
+  logic         [        DUE_WIDTH-1:0] due;
+  logic         [        DUE_WIDTH-1:0] due_next;
+  logic         [                  1:0] pace_shift;
+  logic                                 staged_valid;
+  flit_type_e                           staged_type;
+  logic                                 decide;
+  logic                                 flits_mode;
+  logic                                 packer_ready;
+  logic                                 pick_replay;
+  logic                                 pick_packer;
+  source_e                              pick_source;
+  flit_type_e                           pick_type;
 
   // Fetch state
-  logic                                fetch_active;
-  source_e                             fetch_source;
-  logic         [BEAT_INDEX_WIDTH-1:0] fetch_count;
-  flit_type_e                          fetch_type;
-  logic                                fetch_new;
-  logic                                fetch_drop;
-  logic                                fetch_free;
-  logic                                in_flight;
-  logic                                entry_last;
-  logic                                entry_drop;
-  logic                                source_valid;
-  logic         [      BEAT_WIDTH-1:0] source_data;
-  flit_header_t                        local_header;
+  logic                                 fetch_active;
+  source_e                              fetch_source;
+  logic         [ BEAT_INDEX_WIDTH-1:0] fetch_count;
+  flit_type_e                           fetch_type;
+  logic                                 fetch_new;
+  logic                                 fetch_drop;
+  logic                                 fetch_free;
+  logic                                 in_flight;
+  logic                                 entry_last;
+  logic                                 entry_drop;
+  logic                                 source_valid;
+  logic         [       BEAT_WIDTH-1:0] source_data;
+  flit_header_t                         local_header;
 
   // Packer beats and retry writes
-  logic                                packer_active;
-  logic         [BEAT_INDEX_WIDTH-1:0] packer_count;
-  logic         [BEAT_INDEX_WIDTH-1:0] packer_index;
-  logic                                packer_take;
-  logic         [      BEAT_WIDTH-1:0] packer_beat;
-  logic                                hold_valid;
-  logic         [      BEAT_WIDTH-1:0] hold_data;
+  logic                                 packer_active;
+  logic         [ BEAT_INDEX_WIDTH-1:0] packer_count;
+  logic         [ BEAT_INDEX_WIDTH-1:0] packer_index;
+  logic                                 packer_take;
+  logic         [       BEAT_WIDTH-1:0] packer_beat;
+  logic         [BEAT_PARITY_WIDTH-1:0] packer_parity;
+  logic                                 hold_valid;
+  logic         [       BEAT_WIDTH-1:0] hold_data;
+  logic         [BEAT_PARITY_WIDTH-1:0] hold_parity;
 
   // Registered entry
-  logic                                stage_valid;
-  logic                                stage_drop;
-  logic                                stage_newest;
+  logic                                 stage_valid;
+  logic                                 stage_drop;
+  logic                                 stage_newest;
 
   // Entry
   always_comb begin
@@ -161,6 +183,11 @@ module um_flit_select
       source_data, entry_first, entry_last, fetch_source == SOURCE_REPLAY
   );
   assign entry_drop = fetch_drop | discard | flush;
+
+  // Parity check of packer beats on the CRC input
+  assign parity_error = entry_valid & (fetch_source == SOURCE_PACKER) & (beat_parity(
+      entry_data
+  ) != hold_parity);
   assign retry.replay_beat_ready = rst_n & fetch_active & (fetch_source == SOURCE_REPLAY);
 
   // Boundary decision
@@ -210,8 +237,10 @@ module um_flit_select
 
   always_comb begin
     packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LAST_BEAT, 1'b0);
+    packer_parity = clear_parity(flit_in.parity, packer_index == '0, packer_index == LAST_BEAT);
     if (packer_index == '0) begin
       packer_beat[SEQ_WIDTH-1:0] = retry.next_seq;
+      packer_parity[0] = packer_parity[0] ^ (^retry.next_seq);
     end
   end
 
@@ -236,7 +265,8 @@ module um_flit_select
 
   always_ff @(posedge clk) begin
     if (packer_take) begin
-      hold_data <= packer_beat;
+      hold_data   <= packer_beat;
+      hold_parity <= packer_parity;
     end
   end
 

@@ -5,7 +5,8 @@
 // the distributor takes it. New payload flits are written to the retry buffer on the
 // way in, with their CRC three cycles after the last beat, and a replay goes out under
 // that stored CRC. A retrain flushes the output buffer and the flit being fetched. We act
-// on the link manager's mode and retrain one cycle late, as the lanes do.
+// on the link manager's mode and retrain one cycle late, as the lanes do. A packer beat
+// whose parity fails at the CRC input spoils its flit's CRC and raises TRANSMIT_STATE.
 module um_sequencer
   import um_pkg::*;
 (
@@ -18,12 +19,15 @@ module um_sequencer
     um_tx_beat_if.source beat_out,
     um_link_status_if.consumer link,
     input um_config_t config_regs,
-    output um_events_t events
+    output um_events_t events,
+    output fatal_cause_t fatal
 );
 
   logic                        entry_valid;
   logic                        entry_first;
   logic       [BEAT_WIDTH-1:0] entry_data;
+  logic                        parity_error;
+  logic                        parity_fault;
   logic                        beat_valid;
   logic                        beat_first;
   logic                        beat_last;
@@ -74,6 +78,7 @@ module um_sequencer
       .entry_valid,
       .entry_first,
       .entry_data,
+      .parity_error,
       .beat_valid,
       .beat_first,
       .beat_last,
@@ -89,9 +94,10 @@ module um_sequencer
   um_crc64_pipe u_crc (
       .clk,
       .rst_n,
-      .in_valid(entry_valid),
-      .in_first(entry_first),
-      .in_data (entry_data),
+      .in_valid (entry_valid),
+      .in_first (entry_first),
+      .in_data  (entry_data),
+      .in_poison(parity_error),
       .crc
   );
 
@@ -145,6 +151,20 @@ module um_sequencer
   logic unused_inputs;
   assign unused_inputs = ^{config_regs, flit_in.last, retry.replay_seq, retry.replay_beat_last};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Kept until the session ends, like the other fatal causes
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.session_end) begin
+      parity_fault <= 1'b0;
+    end else if (parity_error) begin
+      parity_fault <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    fatal = '0;
+    fatal.transmit_state = parity_fault;
+  end
 
   // Only the flit counter is ours
   always_comb begin

@@ -17,6 +17,16 @@ CODE_PAD = 62
 CODE_START = 63
 CODE_RESERVED = 59
 MAGIC = 0xA5
+PARITY_GROUP_BITS = 16
+
+
+def group_parity(beat: int) -> int:
+    """One even-parity bit per 16-bit group of a beat, group 0 in bit 0."""
+    parity = 0
+    for group in range(BEAT_BYTES * 8 // PARITY_GROUP_BITS):
+        bits = (beat >> (PARITY_GROUP_BITS * group)) & ((1 << PARITY_GROUP_BITS) - 1)
+        parity |= (bin(bits).count("1") & 1) << group
+    return parity
 
 
 class FramingError(AssertionError):

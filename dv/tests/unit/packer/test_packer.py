@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from cocotb_run import REPO_ROOT, build_root, run
-from packer_model import FlitDecoder, Message, message_id
+from packer_model import FlitDecoder, Message, group_parity, message_id
 
 CLASSES = 4
 BEAT_WIDTH = 256
@@ -219,6 +219,8 @@ class Harness:
             assert flit_valid, "flit valid dropped before beat 7"
         self.previous_flit = None
         if flit_valid and live:
+            assert int(dut.flit_parity.value) == group_parity(flit_data), \
+                f"flit parity does not match the beat, cycle {self.cycle}"
             if ready:
                 assert flit_last == (len(self.beats) == 7), "last is not on beat 7"
                 self.beats.append(flit_data)

@@ -14,6 +14,7 @@ module um_msg_packer_tb
     output logic                                   flit_valid,
     input  logic                                   flit_ready,
     output logic [                 BEAT_WIDTH-1:0] flit_data,
+    output logic [          BEAT_PARITY_WIDTH-1:0] flit_parity,
     output logic                                   flit_last,
     input  logic                                   accept_messages,
     input  logic                                   session_end,
@@ -44,6 +45,7 @@ module um_msg_packer_tb
 
   assign flit_valid = flit_out.valid;
   assign flit_data = flit_out.data;
+  assign flit_parity = flit_out.parity;
   assign flit_last = flit_out.last;
   assign flit_out.ready = flit_ready;
 

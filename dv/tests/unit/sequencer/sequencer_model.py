@@ -44,6 +44,18 @@ def crc64_xz(data: bytes) -> int:
     return crc ^ CRC64_MASK
 
 
+# The packer sends one parity bit with every 16-bit group of a beat
+PARITY_GROUP_BITS = 16
+
+
+def group_parity(beat: int) -> int:
+    parity = 0
+    for group in range(BEAT_BYTES * 8 // PARITY_GROUP_BITS):
+        bits = (beat >> (PARITY_GROUP_BITS * group)) & ((1 << PARITY_GROUP_BITS) - 1)
+        parity |= (bin(bits).count("1") & 1) << group
+    return parity
+
+
 # The sequencer hands each new flit's CRC to the retry buffer three cycles after its last beat
 CRC_DELAY = 3
 

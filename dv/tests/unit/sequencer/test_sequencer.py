@@ -30,6 +30,7 @@ from sequencer_model import (
     Distributor,
     ReplaySide,
     crc64_xz,
+    group_parity,
     header_fields,
     join_beats,
     link_ctrl_value,
@@ -128,10 +129,12 @@ class Env:
             beats = split_beats(self.packer_current)
             dut.flit_valid.value = 1
             dut.flit_data.value = beats[self.packer_beat]
+            dut.flit_parity.value = group_parity(beats[self.packer_beat])
             dut.flit_last.value = int(self.packer_beat == FLIT_BEATS - 1)
         else:
             dut.flit_valid.value = 0
             dut.flit_data.value = 0
+            dut.flit_parity.value = 0
             dut.flit_last.value = 0
 
         # retry buffer and replay controller
@@ -174,6 +177,8 @@ class Env:
                         or int(dut.replay_beat_ready.value)), f"transfer offered in reset, cycle {self.cycle}"
             self.lc_report_at = None
             return
+
+        assert not int(dut.transmit_state.value), f"parity alarm without an upset, cycle {self.cycle}"
 
         # link control taken at a beat 0, reported in the next cycle
         assert lc_taken == int(self.lc_report_at == self.cycle), f"tx_lc.taken at cycle {self.cycle}"

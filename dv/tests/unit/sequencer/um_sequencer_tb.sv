@@ -7,6 +7,7 @@ module um_sequencer_tb
     input  logic                                        flit_valid,
     output logic                                        flit_ready,
     input  logic [                      BEAT_WIDTH-1:0] flit_data,
+    input  logic [               BEAT_PARITY_WIDTH-1:0] flit_parity,
     input  logic                                        flit_last,
     input  logic [                       SEQ_WIDTH-1:0] next_seq,
     input  logic                                        retry_full,
@@ -34,7 +35,8 @@ module um_sequencer_tb
     output logic                                        beat_last,
     input  logic [                                 1:0] tx_mode,
     input  logic [                                 1:0] tx_width,
-    output logic [              $bits(um_events_t)-1:0] events
+    output logic [              $bits(um_events_t)-1:0] events,
+    output logic                                        transmit_state
 );
 
   um_flit_if flit_in ();
@@ -43,11 +45,13 @@ module um_sequencer_tb
   um_credit_if credit ();
   um_tx_beat_if beat_out ();
   um_link_status_if link ();
-  um_config_t config_regs;
-  um_events_t sequencer_events;
+  um_config_t   config_regs;
+  um_events_t   sequencer_events;
+  fatal_cause_t sequencer_fatal;
 
   assign flit_in.valid = flit_valid;
   assign flit_in.data = flit_data;
+  assign flit_in.parity = flit_parity;
   assign flit_in.last = flit_last;
   assign flit_ready = flit_in.ready;
 
@@ -99,6 +103,7 @@ module um_sequencer_tb
   end
 
   assign events = sequencer_events;
+  assign transmit_state = sequencer_fatal.transmit_state;
 
   um_sequencer u_dut (
       .clk,
@@ -110,7 +115,8 @@ module um_sequencer_tb
       .beat_out,
       .link,
       .config_regs,
-      .events(sequencer_events)
+      .events(sequencer_events),
+      .fatal (sequencer_fatal)
   );
 
 endmodule

@@ -24,11 +24,13 @@ module um_tx_path_tb
   um_link_status_if link ();
   um_config_t config_regs;
   um_events_t events;
+  fatal_cause_t fatal;
   logic [NUM_LANES-1:0][LANE_WIDTH-1:0] lanes;
 
   // No packer flits and no replays
   assign flit_in.valid = 1'b0;
   assign flit_in.data = '0;
+  assign flit_in.parity = '0;
   assign flit_in.last = 1'b0;
   assign retry.next_seq = next_seq;
   assign retry.full = 1'b0;
@@ -76,7 +78,8 @@ module um_tx_path_tb
       .beat_out(beat),
       .link,
       .config_regs,
-      .events
+      .events,
+      .fatal
   );
 
   um_tx_lanes u_lanes (
@@ -94,7 +97,7 @@ module um_tx_path_tb
   assign unused_outputs = ^{flit_in.ready, retry.write_valid, retry.write_data, retry.write_first,
                             retry.write_last, retry.write_crc_valid, retry.write_crc,
                             retry.replay_start, retry.replay_beat_ready,
-                            tx_lc.taken, events};
+                            tx_lc.taken, events, fatal};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
