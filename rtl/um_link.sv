@@ -131,6 +131,7 @@ module um_link
   um_events_t checker_events;
   fatal_cause_t checker_fatal;
   fatal_cause_t replay_fatal;
+  fatal_cause_t sequencer_fatal;
   um_events_t replay_events;
   um_events_t unpacker_events;
   um_events_t manager_events;
@@ -237,7 +238,8 @@ module um_link
       .beat_out(tx_beat),
       .link,
       .config_regs,
-      .events(sequencer_events)
+      .events(sequencer_events),
+      .fatal(sequencer_fatal)
   );
 
   um_tx_lanes u_tx_lanes (
@@ -326,8 +328,8 @@ module um_link
       .events(unpacker_events)
   );
 
-  // Fatal causes of the unpacker, the receive checker and the replay controller
-  assign alarm.fatal = unpacker_alarm.fatal | checker_fatal | replay_fatal;
+  // Fatal causes of the unpacker, the receive checker, the replay controller and the sequencer
+  assign alarm.fatal = unpacker_alarm.fatal | checker_fatal | replay_fatal | sequencer_fatal;
 
   // Escalation comes from the replay controller alone
   assign unpacker_alarm.escalate = 1'b0;
