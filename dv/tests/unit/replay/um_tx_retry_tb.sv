@@ -37,9 +37,11 @@ module um_tx_retry_tb
   um_events_t replay_events;
   logic [6:0] outstanding;
   fatal_cause_t replay_fatal;
+  fatal_cause_t sequencer_fatal;
 
   assign flit_in.valid = flit_valid;
   assign flit_in.data = flit_data;
+  assign flit_in.parity = beat_parity(flit_data);
   assign flit_in.last = flit_last;
   assign flit_ready = flit_in.ready;
 
@@ -98,7 +100,8 @@ module um_tx_retry_tb
       .beat_out(beat),
       .link,
       .config_regs,
-      .events  (sequencer_events)
+      .events  (sequencer_events),
+      .fatal   (sequencer_fatal)
   );
 
   um_replay u_replay (
@@ -117,7 +120,8 @@ module um_tx_retry_tb
   // Only the handshake, the escalation and the protocol error are watched
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{tx_lc.taken, sequencer_events, replay_events, outstanding};
+  assign unused_outputs = ^{tx_lc.taken, sequencer_events, sequencer_fatal, replay_events,
+                            outstanding};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
