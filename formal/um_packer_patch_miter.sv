@@ -18,6 +18,7 @@ module um_packer_patch_miter
   // Message data never steers the framing, so every beat carries zeros and the data
   // registers drop out of the proof
   localparam logic [NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] NO_DATA = '0;
+  localparam logic [NUM_CLASSES-1:0][1:0][BEAT_PARITY_WIDTH-1:0] NO_PARITY = '0;
 
   logic       [       NUM_CLASSES-1:0]      s_tready;
   logic       [       NUM_CLASSES-1:0]      row_consume;
@@ -68,6 +69,7 @@ module um_packer_patch_miter
         .entry_valid      (entry_valid[c]),
         .entry_info       (entry_info[c]),
         .entry_data       (),
+        .entry_parity     (),
         .pop_count        (pop_count[c]),
         .drop_event       (drop_event[c]),
         .abort_event      (abort_event[c]),
@@ -111,6 +113,7 @@ module um_packer_patch_miter
       .flush,
       .plan,
       .entry_data        (NO_DATA),
+      .entry_parity      (NO_PARITY),
       .buffer_full,
       .present_buffer,
       .present_beat,
@@ -119,6 +122,7 @@ module um_packer_patch_miter
       .out_valid,
       .out_ready,
       .out_data,
+      .out_parity        (),
       .out_last
   );
 
@@ -128,6 +132,7 @@ module um_packer_patch_miter
       .flush,
       .plan              (plan_mutant),
       .entry_data        (NO_DATA),
+      .entry_parity      (NO_PARITY),
       .buffer_full       (buffer_full_mutant),
       .present_buffer    (present_buffer_mutant),
       .present_beat      (present_beat_mutant),
@@ -136,6 +141,7 @@ module um_packer_patch_miter
       .out_valid         (out_valid_mutant),
       .out_ready,
       .out_data          (out_data_mutant),
+      .out_parity        (),
       .out_last          (out_last_mutant)
   );
 
