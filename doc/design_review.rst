@@ -15,7 +15,8 @@ unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed 
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
 several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, and row 50 by the path that row 47 left open. They are kept here in
+hold buffer's check bits, row 50 by the path that row 47 left open, and row 51 by the known
+issue of the transmit data in front of the CRC. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -470,6 +471,21 @@ the same form. A row whose test is listed as a known issue in
        corrupted replay, 1e-4, lane death mid-replay, wrap during replay), ``test_events`` (all
        11), ``test_corners`` (``lost_nak`` and ``cex1`` to ``cex7``). ``make elab`` is clean. No
        path report has been made
+   * - 51
+     - One bit flips in the packer's flit buffer, or in the sequencer's packer beat register
+       (``hold_data``), after the flit was closed. The CRC is computed over the flipped data, so
+       the first transmission is accepted at the far end and its message delivered with the
+       flipped bit.
+     - high
+     - Every 16-bit group of flit bytes carries even parity from the packer's ingress (records,
+       record count and data end included) to the CRC input, where the sequencer checks each
+       packer beat. A failing beat spoils the flit's CRC on the lanes and in its retry slot,
+       and the sequencer raises ``TRANSMIT_STATE``.
+     - ``test_tx_parity`` (skid slot bits, flit buffer data, directory and layout bits and
+       ``hold_data`` bits in all eight beats, each failing on a copy of the design with the
+       check removed, and
+       cleared fields and clean traffic without an alarm), ``test_packer`` (parity of every
+       beat against the model), ``test_sequencer`` (the checker's ``packer_parity_holds``)
 
 Independent message-port clocks
 -------------------------------

@@ -17,7 +17,8 @@ to 43), and so are the credit counters (row 31), the receive-side control regist
 could corrupt a flit or stop the link (rows 37 to 39), and the rest of the unpacker's control
 state (row 40), which are now voted, and so is the link manager's session state (rows 45 and
 46). The unpacker now stops on every fatal cause and drops a flit that lost its tail in the hold
-buffer RAM (row 49). These remain.
+buffer RAM (row 49), and the transmit data in front of the CRC carries parity (row 51). These
+remain.
 
 .. list-table::
    :header-rows: 1
@@ -113,12 +114,32 @@ buffer RAM (row 49). These remain.
        restart it. The flits not yet acknowledged are lost and counted at the restart.
      - No corrupted flit is delivered, but the slot cannot be repaired, because the flit's only
        good copy was sent and rejected. Check bits that correct the RAM are not designed.
-   * - The packer's flit buffer and the sequencer's packer beat register (``hold_data``), which
-       sit in front of the CRC pipeline, are not protected. An upset there goes out under a good
-       CRC on the first transmission. The retry buffer stores the beat from before that
-       register, so a later replay of the flit fails the CRC and ends in ``REPLAY_STUCK``.
-     - The CRC is computed two register stages after the retry write. Moving the write behind
-       the CRC pipeline changes the window's timing and has not been designed.
+   * - The parity in front of the CRC pipeline only detects. An upset in the packer's skid slots
+       or flit buffer, or in ``hold_data``, fails the link with ``TRANSMIT_STATE``, and the
+       flits not yet acknowledged are lost. An upset of a parity bit, of the sequencer's
+       ``parity_fault`` flag or of the CRC pipeline's ``partial_poison`` flag does the same (the
+       last through ``REPLAY_STUCK``) although the data was good. Two flipped bits in one
+       16-bit group are not seen.
+     - Correcting the beat would need check bits per group and a corrector in front of the
+       CRC. A ``hold_data`` upset leaves a good copy in the retry slot, but its stored CRC is
+       spoiled, because the true CRC cannot be computed from the corrupted beat.
+   * - The flit buffer's plan register (``plan_q``) is not covered by the parity. An upset of
+       its offsets, counts or write start places a good dword in the wrong place together with
+       its parity, and one of its records writes a wrong record with a matching parity bit, so
+       the flit leaves corrupted under a good CRC. The window registers (``first_data_q``,
+       ``second_data_q``) and a patched record's parity update are covered by reading the RTL
+       but have no upset case in ``test_tx_parity``.
+     - The plan register holds each plan for one cycle. Protecting it would take parity on the
+       plan fields, computed in the arbiter, and a check in the flit buffer.
+   * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
+       16-input exclusive OR per group at the ingress, and a check from ``hold_data`` into the
+       CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
+     - No ``make synth`` or ``make pnr`` has been run since. The poison adds one exclusive OR
+       level to the accumulator's next value.
+   * - The miter of ``make equiv`` feeds zero parity to both flit buffers and does not compare
+       their parity outputs. It has not been run since the parity was added.
+     - The forced patch of mutant M001 rewrites a record with the class it already holds, which
+       leaves the record's parity as it was, so the waiver's argument covers the parity too.
    * - An upset of the stored CRC's register in the sequencer, of the retry buffer's waiting last
        word, or of its valid, CRC or age flags leaves one slot with a wrong CRC or a zero CRC.
        Its replays are rejected and the link ends in ``REPLAY_STUCK``.

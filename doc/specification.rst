@@ -793,6 +793,7 @@ credit counter step above 16 units                  fatal
 receive state and hold buffer disagree              fatal
 fourth escalation without a flit freed              fatal
 transmit window ``N - A`` above 64                  fatal, also counted once as a protocol error
+parity error on a packer beat at the CRC input      fatal, the flit and its retry slot get a wrong CRC
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
 block error                                         counted per lane, adds to the degrade count
@@ -811,7 +812,8 @@ message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segmen
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
 ``RECEIVE_STATE`` when the receiver's ``E``, ``H`` and held numbers and the hold buffer's ``R``
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
-rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64, and ``RECEIVE_STATE`` also when the
+rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64 or a packer beat fails its parity check at
+the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the
 receive message buffer reads a row that it cannot correct or a beat is lost in the hold
 buffer RAM (`Single upsets`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
@@ -969,9 +971,40 @@ one AND-OR level after each of these flops. Two upsets of one register within a 
 covered.
 
 On the transmit side the data is protected from the CRC pipeline's input to the far end's CRC
-check, across the retry buffer, on first transmissions and on replays. The flops in front of the
-CRC pipeline (the packer's flit buffer and the sequencer's packer beat register) are not
-protected.
+check, across the retry buffer, on first transmissions and on replays. In front of the CRC
+pipeline it carries parity. Every 16-bit group of flit bytes (bytes 0-1, 2-3 and so on) has an
+even-parity bit, so a payload dword has two. We chose 16 bits because payload dword 0 starts at
+byte 6. A dword therefore spans two 4-byte groups of a beat, and dword 6 (bytes 30 to 33) spans
+beats 0 and 1, but every 16-bit group stays inside one beat and inside one dword.
+
+The packer takes the parity of each message beat at its ingress and keeps it beside the data in
+the skid slots and in the flit buffer, where the bits move with their dwords through the window
+alignment. Each directory record keeps a parity bit, and a patched record's bit is updated by
+the change of its class. The record count and the data end share one more bit, which the flit
+buffer folds into the header group's parity, so an upset of the data end shows there although
+the data end itself is not sent. The sequencer adds the parity of the sequence number it
+inserts, keeps the parity beside its packer beat register (``hold_data``) and checks every packer
+beat as it enters the CRC pipeline. The link-control and CRC fields are cleared on the way into
+the CRC, so upsets there do no harm and are not checked.
+
+A beat that fails the check adds a constant to the CRC pipeline's running value, so its flit
+leaves with a wrong CRC and its retry slot keeps that same wrong CRC. The sequencer also raises
+the fatal error ``TRANSMIT_STATE``, which is kept until the session ends. The outcome depends on
+where the bit flipped.
+
+* In the packer (a skid slot, the flit buffer's data or directory, the record count or the data
+  end), the retry slot holds the same corrupted bytes. The first transmission and every replay
+  fail the CRC at the far end, which counts the error and NAKs the flit.
+* In ``hold_data``, the retry slot holds the good beat, because the slot is written from the
+  packer beat before that register. The stored CRC is the spoiled one, so a replay of the good
+  bytes is rejected as well. It would only be accepted if the CRC change of the flipped bit
+  equalled the added constant, and no column of the CRC pipeline's beat matrix equals it.
+
+Either way the far end never accepts the flit, and the link fails at once. Software restarts
+it, and the flits not yet acknowledged are lost and counted. An upset of a parity bit cannot be
+told from one of its data and fails the link in the same way. An upset of the CRC pipeline's
+poison flag spoils one flit's CRC and ends in ``REPLAY_STUCK``, as an upset of the CRC
+accumulator does. Two flipped bits in one 16-bit group are not seen.
 
 The rest of the unpacker's control state is voted in the same way, because an upset there would
 corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with

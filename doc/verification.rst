@@ -272,6 +272,16 @@ test_tx_upset.py              the sequencer's read pointer moved by +1, -1 and +
                               count upset, and its registered offer and first flag flipped in
                               five cycles of a flit, at x4 and x1, with and without a retrain,
                               and a retrain in mid-flit: slots realign and traffic continues
+test_tx_parity.py             packer and sequencer together at x4 under traffic on four classes.
+                              One bit of a closed flit in the flit buffer (payload bits in all
+                              eight beats, both halves of dword 6, three records, the record
+                              count and the data end) or of ``hold_data`` (eight beats, the
+                              sequence number and record count included), or of a skid slot of
+                              each class (the flit is found by its CRC): that flit alone leaves
+                              with a wrong CRC, its stored CRC does not match its stored bytes, and
+                              ``TRANSMIT_STATE`` is raised and kept. Bits of ``hold_data`` in the
+                              link-control and CRC fields, and 4,000 cycles without an upset:
+                              every flit and stored CRC is good and no cause is raised
 test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idle lanes with zero
                               data from the first cycle of reset
 test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vote hides it and the
