@@ -1,8 +1,8 @@
 // Flit boundary decision and beat fetch of the transmit sequencer.
-// We count the beats the distributor is still owed and predict, from the lane width,
-// the earliest cycle its next slot can start. The next flit is chosen DECISION_LEAD
-// cycles before that, so replay offers and link control are sampled as late as the
-// pipeline allows. The chosen flit is then fetched one beat per cycle from the replay
+// We count the beats the distributor is still owed and predict, from the width of the
+// slot on the lanes, the earliest cycle its next slot can start. The next flit is chosen
+// DECISION_LEAD cycles before that, so replay offers and link control are sampled as late
+// as the pipeline allows. The chosen flit is then fetched one beat per cycle from the replay
 // stream, from the packer (written to the retry buffer on the way) or from the local
 // idle and control generator. The owed count is set again whenever a first beat leaves
 // and cleared whenever nothing is in flight, so an upset of the framing state costs at
@@ -113,7 +113,9 @@ module um_flit_select
   logic         [       OWED_WIDTH-1:0] owed_next;
   logic         [        DUE_WIDTH-1:0] due;
   logic         [        DUE_WIDTH-1:0] due_next;
+  logic         [        DUE_WIDTH-1:0] discard_cycles;
   logic         [                  1:0] pace_shift;
+  logic         [                  1:0] slot_shift;
   logic                                 staged_valid;
   flit_type_e                           staged_type;
   logic                                 decide;
@@ -190,13 +192,25 @@ module um_flit_select
   ) != hold_parity);
   assign retry.replay_beat_ready = rst_n & fetch_active & (fetch_source == SOURCE_REPLAY);
 
-  // Boundary decision
+  // Boundary decision. The pace is that of the slot on the lanes, which keeps the width it
+  // started with, so a wider link does not pull the next decision into a slower slot.
   always_comb begin
     case (tx_width)
       WIDTH_X4: pace_shift = 2'd0;
       WIDTH_X2: pace_shift = 2'd1;
       default:  pace_shift = 2'd2;
     endcase
+    if (!first_taken) begin
+      pace_shift = slot_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_shift <= '0;
+    end else if (first_taken) begin
+      slot_shift <= pace_shift;
+    end
   end
 
   assign fetch_free = ~fetch_active | (entry_valid & entry_last);
@@ -308,7 +322,8 @@ module um_flit_select
   // Beats owed to the distributor and the earliest start of the next slot. No flit can
   // be decided while one waits for its first beat to be taken, so seven beats are owed
   // after every first beat.
-  assign fetching  = fetch_active | stage_valid;
+  assign fetching = fetch_active | stage_valid;
+  assign discard_cycles = DUE_WIDTH'(BEATS_PER_FLIT) << pace_shift;
   assign in_flight = fetching | ~buffer_empty;
 
   always_comb begin
@@ -330,6 +345,10 @@ module um_flit_select
       due_next = ((DUE_WIDTH'(owed_next) + 1'b1) << pace_shift) - 1'b1;
     end else begin
       due_next = (due == '0) ? '0 : due - 1'b1;
+      // A discarded flit takes its beats out of the cycles due
+      if (discard) begin
+        due_next = (due_next > discard_cycles) ? due_next - discard_cycles : '0;
+      end
     end
   end
 

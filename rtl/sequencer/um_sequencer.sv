@@ -23,37 +23,39 @@ module um_sequencer
     output fatal_cause_t fatal
 );
 
-  logic                        entry_valid;
-  logic                        entry_first;
-  logic       [BEAT_WIDTH-1:0] entry_data;
-  logic                        parity_error;
-  logic                        parity_fault;
-  logic                        beat_valid;
-  logic                        beat_first;
-  logic                        beat_last;
-  flit_type_e                  beat_type;
-  logic                        beat_new;
-  logic                        beat_replay;
-  logic       [BEAT_WIDTH-1:0] beat_data;
-  logic                        crc_store;
-  logic                        discard;
-  logic       [          63:0] crc;
-  logic                        beat_taken;
-  logic                        first_taken;
-  logic                        flit_sent;
-  logic                        buffer_empty;
-  logic                        flush;
-  logic                        fetching;
-  tx_mode_e                    mode_seen;
-  logic                        retrain_seen;
-  logic                        crc_store_valid;
+  logic                         entry_valid;
+  logic                         entry_first;
+  logic        [BEAT_WIDTH-1:0] entry_data;
+  logic                         parity_error;
+  logic                         parity_fault;
+  logic                         beat_valid;
+  logic                         beat_first;
+  logic                         beat_last;
+  flit_type_e                   beat_type;
+  logic                         beat_new;
+  logic                         beat_replay;
+  logic        [BEAT_WIDTH-1:0] beat_data;
+  logic                         crc_store;
+  logic                         discard;
+  logic        [          63:0] crc;
+  logic                         beat_taken;
+  logic                         first_taken;
+  logic                         flit_sent;
+  logic                         buffer_empty;
+  logic                         flush;
+  logic                         fetching;
+  tx_mode_e                     mode_seen;
+  link_width_e                  width_seen;
+  logic                         retrain_seen;
+  logic                         crc_store_valid;
 
   // Link commands, one cycle late. The output buffer registers its offer from the mode that
-  // the lanes' slot start will use, so both must see the same cycle's mode. The mode is
-  // loaded in reset as well, as in the lanes, so a packer flit offered in the first cycle
-  // after reset is still taken.
+  // the lanes' slot start will use, so both must see the same cycle's mode, and the decision
+  // paces a slot by the width the lanes start it with. Both are loaded in reset as well, as
+  // in the lanes, so a packer flit offered in the first cycle after reset is still taken.
   always_ff @(posedge clk) begin
-    mode_seen <= link.tx_mode;
+    mode_seen  <= link.tx_mode;
+    width_seen <= link.tx_lanes.width;
   end
 
   always_ff @(posedge clk) begin
@@ -70,7 +72,7 @@ module um_sequencer
       .flit_in,
       .retry,
       .tx_mode (mode_seen),
-      .tx_width(link.tx_lanes.width),
+      .tx_width(width_seen),
       .flush,
       .beat_taken,
       .first_taken,

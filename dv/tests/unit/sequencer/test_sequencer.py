@@ -1,5 +1,6 @@
 """Sequencer and CRC generator against Python models of its neighbours."""
 
+import os
 import random
 from collections import deque
 
@@ -41,6 +42,9 @@ from sequencer_model import (
 )
 
 WATCHDOG_US = 2000
+# Seed of mode_changes and a log of its schedule, for sweeps outside CI
+MODE_SEED = int(os.environ.get("SEQUENCER_MODE_SEED", "61"))
+MODE_TRACE = bool(os.environ.get("SEQUENCER_MODE_TRACE"))
 CLOCK_STARTED = False
 DECISION_TO_VALID = 4
 LC_BYTES = slice(2, 6)
@@ -507,17 +511,49 @@ def legal_mode_schedule(rng, mean_hold):
     return schedule
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def mode_changes(dut):
-    env = Env(dut, seed=61, offer_rate=0.05, ack_rate=0.1)
+async def random_mode_changes(dut, seed):
+    env = Env(dut, seed=seed, offer_rate=0.05, ack_rate=0.1)
     env.mode = MODE_OFF
-    env.schedule = legal_mode_schedule(env.rng, mean_hold=60)
+    env.stats["width_grows_in_slot"] = 0
+    schedule = legal_mode_schedule(env.rng, mean_hold=60)
+
+    def traced(cycle, mode, width):
+        new = schedule(cycle, mode, width)
+        if new[1] > width and env.distributor.takes:
+            env.stats["width_grows_in_slot"] += 1
+        if MODE_TRACE and new != (mode, width):
+            dut._log.info("cycle %d mode %d width %d", cycle, *new)
+        return new
+
+    env.schedule = traced
     await env.start()
     await env.run(24000)
     env.finish(min_flits=300)
     kinds = env.stats["kinds"]
     assert kinds.get("control", 0) > 50 and kinds.get("idle", 0) + kinds.get("new", 0) > 100
     assert env.stats["discards"] > 10
+    return env
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mode_changes(dut):
+    await random_mode_changes(dut, MODE_SEED)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mode_changes_width_grows(dut):
+    # Seed 66 moves x1 to x4 four cycles after CONTROL ends, with an x1 control flit still on
+    # the lanes, which overflowed the output buffer while decisions were paced by the new width
+    env = await random_mode_changes(dut, 66)
+    assert env.stats["width_grows_in_slot"] > 0, "the width never grew during a slot"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mode_changes_short_filler(dut):
+    # Seed 79 leaves FLITS for two cycles of FILLER and enters CONTROL at x1. The idle flit
+    # chosen in FLITS is discarded, and no control flit can be fetched before the slot start at
+    # cycle 807, where this model of the lanes counts a hole
+    await random_mode_changes(dut, 79)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -612,6 +648,14 @@ TESTBENCH = [
         "replay_offers_change",
         "replay_bubble_x4",
         "mode_changes",
+        "mode_changes_width_grows",
+        pytest.param(
+            "mode_changes_short_filler",
+            marks=pytest.mark.xfail(
+                reason="a slot start two cycles after FLITS ends finds no beat (known issues)",
+                strict=False,
+            ),
+        ),
         "discard_after_decision",
         "control_mode_only",
         "reset_under_traffic",
