@@ -15,8 +15,9 @@ unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed 
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
 several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, row 50 by the path that row 47 left open, and row 51 by the known
-issue of the transmit data in front of the CRC. They are kept here in
+hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by the known
+issue of the transmit data in front of the CRC, and row 52 by the sequencer's mode test run
+with other seeds. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -486,6 +487,21 @@ the same form. A row whose test is listed as a known issue in
        check removed, and
        cleared fields and clean traffic without an alarm), ``test_packer`` (parity of every
        beat against the model), ``test_sequencer`` (the checker's ``packer_parity_holds``)
+   * - 52
+     - The link goes from x1 to x4 four cycles after CONTROL ends, while an x1 control flit
+       still has beats on the lanes. The sequencer paced its decisions by the new width, chose
+       the next flit too early and overfilled its output buffer (the checker's
+       ``buffer_no_overflow``). The link manager never changes the width during a slot, but the
+       sequencer's own rules allow it. With seed 63 a second fault showed: a flit discarded
+       when FLITS ends kept its beats in the count of cycles due, so after a short FILLER the
+       first x4 control slot found no flit.
+     - medium
+     - The sequencer registers the width as the lanes do and paces each decision by the width
+       that the slot on the lanes started with, taken at its first beat. A discard takes the
+       flit's beats out of the cycles due.
+     - ``test_sequencer`` (``mode_changes_width_grows``, the seed-66 schedule, and
+       ``mode_changes`` with seeds 61 to 80, of which 63 and 66 failed before the change and 79
+       still fails, see :doc:`known_issues`)
 
 Independent message-port clocks
 -------------------------------

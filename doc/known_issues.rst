@@ -136,10 +136,10 @@ remain.
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
      - No ``make synth`` or ``make pnr`` has been run since. The poison adds one exclusive OR
        level to the accumulator's next value.
-   * - The miter of ``make equiv`` feeds zero parity to both flit buffers and does not compare
-       their parity outputs. It has not been run since the parity was added.
-     - The forced patch of mutant M001 rewrites a record with the class it already holds, which
-       leaves the record's parity as it was, so the waiver's argument covers the parity too.
+   * - An upset of the sequencer's slot pace (``slot_shift``) has no test. By reading the RTL it
+       mistimes one decision, and an early one overfills the output buffer, which empties itself.
+     - The pace is taken again at every first beat. The other framing upsets of the sequencer
+       are covered by ``test_tx_upset``.
    * - An upset of the stored CRC's register in the sequencer, of the retry buffer's waiting last
        word, or of its valid, CRC or age flags leaves one slot with a wrong CRC or a zero CRC.
        Its replays are rejected and the link ends in ``REPLAY_STUCK``.
@@ -290,16 +290,15 @@ Checks
 
    * - Item
      - Reason
-   * - The sequencer paces its decisions by the width of the current cycle. If the width grows
-       while a slower slot is still on the lanes, it decides the next flit too early and its
-       output buffer overflows. The sequencer's ``mode_changes`` case run with seed 66 instead
-       of its own seed 61 does this (x1 to x4 four cycles after CONTROL ends, with an x1 control
-       flit still on the lanes) and fails the checker's ``buffer_no_overflow`` at 24,950 ns, on
-       this version and on the one before the registered offer.
-     - The link manager clears the lane set to no width on entering lock and sets the new width
-       only on the way from exchange to check, long after the last slot of the old width, so the
-       block should never do this. The unit test's mode schedule is looser than the link manager.
-       Only seeds 61 to 66 were tried.
+   * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
+       runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
+       FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no
+       control flit can be fetched before the slot start one cycle into CONTROL, where the
+       test's model of the lanes counts a hole. The lanes would send that slot as filler.
+     - Between leaving up and entering check the link manager passes through lock and exchange
+       (and retrain), which take block periods, so the block does not do this. The test's mode
+       schedule is looser than the link manager, and its lane model takes no filler slot. Of
+       seeds 61 to 80 of ``mode_changes``, only 79 fails.
    * - A frozen lane that dies while its side is in exchange, with other frozen lanes still
        good, no longer ends the exchange. If it is an active receive lane the check ends at once
        and training runs again, a few block periods later than before. If it is not, the link
@@ -340,6 +339,10 @@ Checks
      - The miter's run on this version (limit 4 hours) had reached frame 30 of abc pdr after about
        80 minutes of solving, with no counterexample, when the session ended. An undecided run
        proves nothing, so the waiver rests on the argument in the table.
+   * - The miter of ``make equiv`` feeds zero parity to both flit buffers and does not compare
+       their parity outputs. It has not been run since the parity was added.
+     - The forced patch of mutant M001 rewrites a record with the class it already holds, which
+       leaves the record's parity as it was, so the waiver's argument covers the parity too.
    * - The mutant test for M003 (the packer's early pause when a message end fits only without
        its records) reaches that corner through exact cycle timing.
      - A change in the packer's pipeline timing could make the test miss the corner without

@@ -285,7 +285,11 @@ start in the first cycle of lock, retrain or disabled. It is sent whole on the l
 on, and the retrain flush waits for it. A slot boundary that falls in the first cycle of check is
 sent as filler, which can delay the first control flit by one slot. The width and the lane set
 change only on entering check or lock, together with the mode, and a slot keeps the width it
-started with, so a slot never straddles a width change. The block counter
+started with, so a slot never straddles a width change. The sequencer registers the width as
+well and paces its next flit decision by the width the slot on the lanes started with. For
+example, when x1 becomes x4 while an x1 control flit still has four beats to send, the next
+decision waits for those beats at the x1 pace, so the output buffer never holds more than one
+flit. The block counter
 and the switching off of lanes are not delayed, so the block cadence is unchanged.
 
 The block is one unscrambled 64-bit word:
@@ -882,9 +886,12 @@ and it is replayed. The sequencer sets its count of beats owed to the lanes to s
 first beat leaves, clears it whenever no flit is in flight and never lets it go below zero. Its
 output buffer empties itself if its pointers claim more than eight beats. Its offer and first
 flag are loaded from the pointers in every cycle, so an upset of either is gone a cycle later and
-costs at most the slot it falls in. On every retrain
-pulse, once the flit on the lanes has finished, it drops the output buffer and the flit being
-fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
+costs at most the slot it falls in. The pace of the slot on the lanes is taken again at every
+first beat. By reading the RTL (no test injects it), an upset of the pace mistimes the next
+decision only. A decision that comes too early overfills the output buffer, which then empties
+itself. The far end rejects the broken slots, and the payload flits among them are replayed. On
+every retrain pulse, once the flit on the lanes has
+finished, it drops the output buffer and the flit being fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
 at link-up, so the rules on sequence numbers and the retry buffer across a retrain still hold.
 
 The transmitter keeps ``A`` and ``N`` in three copies each. Every cycle each copy is loaded from
@@ -1033,9 +1040,9 @@ timer, the check count, the far parameters and the input copies) are rebuilt at 
 change, parameter block or window. An upset there can end or repeat one training step, or start
 one retrain (a far state flipped to lock while up, for example), but the session and the lane
 sets survive it. The one-cycle commands (``link_up``, ``retrain``, the degrade event), the
-flops of ``tx_mode`` and ``rx_enable``, the copies of the mode in the sequencer and the lanes and
-the sequencer's copy of ``retrain`` are reloaded in every cycle, so an upset there lasts one
-cycle. What such a cycle costs in the other units, for example a retrain pulse while the link
+flops of ``tx_mode`` and ``rx_enable``, the copies of the mode and width in the sequencer and
+the lanes and the sequencer's copy of ``retrain`` are reloaded in every cycle, so an upset
+there lasts one cycle. What such a cycle costs in the other units, for example a retrain pulse while the link
 stays up, has not been tested.
 
 The configuration registers are kept in three copies with a majority vote that every copy takes

@@ -116,10 +116,12 @@ packer        test_packer.py                every flit decoded with the director
                                             sizes, source pauses, credit starvation, bad ``TKEEP``
                                             and long messages, short messages, backpressure, session
                                             end and reset under traffic, first cycle after reset,
-                                            throughput
+                                            throughput, and the parity of every beat
 sequencer     test_sequencer.py             sequence numbers, link-control merge and CRC at x4, x2,
-                                            x1, full retry window, replay offers, mode changes,
-                                            control mode, reset under traffic
+                                            x1, full retry window, replay offers, mode changes
+                                            (``SEQUENCER_MODE_SEED`` picks another schedule) and
+                                            the width growing during a slot, control mode, reset
+                                            under traffic
 tx_lanes      test_tx_lanes.py              FEC parity against ``reedsolo`` and ``galois``, striping
                                             and lane subsets, alignment blocks, scrambler, random
                                             configurations, reset under traffic
