@@ -128,7 +128,8 @@ remain.
        its parity, and one of its records writes a wrong record with a matching parity bit, so
        the flit leaves corrupted under a good CRC. The window registers (``first_data_q``,
        ``second_data_q``) and a patched record's parity update are covered by reading the RTL
-       but have no upset case in ``test_tx_parity``.
+       but have no upset case in ``test_tx_parity``. The arbiter's registers that build the
+       plan were not examined for upsets.
      - The plan register holds each plan for one cycle. Protecting it would take parity on the
        plan fields, computed in the arbiter, and a check in the flit buffer.
    * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
