@@ -5,7 +5,8 @@
 // the distributor takes it. New payload flits are written to the retry buffer on the
 // way in, with their CRC three cycles after the last beat, and a replay goes out under
 // that stored CRC. A retrain flushes the output buffer and the flit being fetched. We act
-// on the link manager's mode and retrain one cycle late, as the lanes do.
+// on the link manager's mode and retrain one cycle late, as the lanes do. A packer beat
+// whose parity fails at the CRC input spoils its flit's CRC and raises TRANSMIT_STATE.
 module um_sequencer
   import um_pkg::*;
 (
@@ -18,38 +19,43 @@ module um_sequencer
     um_tx_beat_if.source beat_out,
     um_link_status_if.consumer link,
     input um_config_t config_regs,
-    output um_events_t events
+    output um_events_t events,
+    output fatal_cause_t fatal
 );
 
-  logic                        entry_valid;
-  logic                        entry_first;
-  logic       [BEAT_WIDTH-1:0] entry_data;
-  logic                        beat_valid;
-  logic                        beat_first;
-  logic                        beat_last;
-  flit_type_e                  beat_type;
-  logic                        beat_new;
-  logic                        beat_replay;
-  logic       [BEAT_WIDTH-1:0] beat_data;
-  logic                        crc_store;
-  logic                        discard;
-  logic       [          63:0] crc;
-  logic                        beat_taken;
-  logic                        first_taken;
-  logic                        flit_sent;
-  logic                        buffer_empty;
-  logic                        flush;
-  logic                        fetching;
-  tx_mode_e                    mode_seen;
-  logic                        retrain_seen;
-  logic                        crc_store_valid;
+  logic                         entry_valid;
+  logic                         entry_first;
+  logic        [BEAT_WIDTH-1:0] entry_data;
+  logic                         parity_error;
+  logic                         parity_fault;
+  logic                         beat_valid;
+  logic                         beat_first;
+  logic                         beat_last;
+  flit_type_e                   beat_type;
+  logic                         beat_new;
+  logic                         beat_replay;
+  logic        [BEAT_WIDTH-1:0] beat_data;
+  logic                         crc_store;
+  logic                         discard;
+  logic        [          63:0] crc;
+  logic                         beat_taken;
+  logic                         first_taken;
+  logic                         flit_sent;
+  logic                         buffer_empty;
+  logic                         flush;
+  logic                         fetching;
+  tx_mode_e                     mode_seen;
+  link_width_e                  width_seen;
+  logic                         retrain_seen;
+  logic                         crc_store_valid;
 
   // Link commands, one cycle late. The output buffer registers its offer from the mode that
-  // the lanes' slot start will use, so both must see the same cycle's mode. The mode is
-  // loaded in reset as well, as in the lanes, so a packer flit offered in the first cycle
-  // after reset is still taken.
+  // the lanes' slot start will use, so both must see the same cycle's mode, and the decision
+  // paces a slot by the width the lanes start it with. Both are loaded in reset as well, as
+  // in the lanes, so a packer flit offered in the first cycle after reset is still taken.
   always_ff @(posedge clk) begin
-    mode_seen <= link.tx_mode;
+    mode_seen  <= link.tx_mode;
+    width_seen <= link.tx_lanes.width;
   end
 
   always_ff @(posedge clk) begin
@@ -66,7 +72,7 @@ module um_sequencer
       .flit_in,
       .retry,
       .tx_mode (mode_seen),
-      .tx_width(link.tx_lanes.width),
+      .tx_width(width_seen),
       .flush,
       .beat_taken,
       .first_taken,
@@ -74,6 +80,7 @@ module um_sequencer
       .entry_valid,
       .entry_first,
       .entry_data,
+      .parity_error,
       .beat_valid,
       .beat_first,
       .beat_last,
@@ -89,9 +96,10 @@ module um_sequencer
   um_crc64_pipe u_crc (
       .clk,
       .rst_n,
-      .in_valid(entry_valid),
-      .in_first(entry_first),
-      .in_data (entry_data),
+      .in_valid (entry_valid),
+      .in_first (entry_first),
+      .in_data  (entry_data),
+      .in_poison(parity_error),
       .crc
   );
 
@@ -145,6 +153,20 @@ module um_sequencer
   logic unused_inputs;
   assign unused_inputs = ^{config_regs, flit_in.last, retry.replay_seq, retry.replay_beat_last};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Kept until the session ends, like the other fatal causes
+  always_ff @(posedge clk) begin
+    if (!rst_n || link.session_end) begin
+      parity_fault <= 1'b0;
+    end else if (parity_error) begin
+      parity_fault <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    fatal = '0;
+    fatal.transmit_state = parity_fault;
+  end
 
   // Only the flit counter is ours
   always_comb begin
