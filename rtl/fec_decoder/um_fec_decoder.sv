@@ -24,6 +24,7 @@ module um_fec_decoder
 
   logic                                     write_half;
   logic       [  BEAT_INDEX_WIDTH-1:0]      write_beat;
+  logic       [  BEAT_INDEX_WIDTH-1:0]      write_beat_next;
   logic                                     write_last;
   logic                                     start_misframed;
   logic                                     end_misframed;
@@ -61,17 +62,20 @@ module um_fec_decoder
   // Write position
   //
   // The count restarts at every last beat rather than on the first one, to keep a mux off the
-  // syndrome weight select. A count knocked out of step therefore spoils at most the flit it is
-  // in, which the framing check turns into an uncorrectable flit.
+  // syndrome weight select. The count is voted. A count that still gets knocked out of step
+  // spoils at most the flit it is in, which the framing check turns into an uncorrectable flit.
   assign write_last = write_beat == BEAT_INDEX_WIDTH'(LAST_BEAT);
+  assign write_beat_next = beat_in.last ? '0 : write_beat + 1'b1;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_beat <= '0;
-    end else if (beat_in.valid) begin
-      write_beat <= beat_in.last ? '0 : write_beat + 1'b1;
-    end
-  end
+  um_vote_reg #(
+      .WIDTH(BEAT_INDEX_WIDTH)
+  ) u_write_beat (
+      .clk,
+      .rst_n,
+      .load(beat_in.valid),
+      .d   (write_beat_next),
+      .q   (write_beat)
+  );
 
   // The half is voted, because a flipped half would write the next flit over the one being read
   um_vote_reg u_write_half (

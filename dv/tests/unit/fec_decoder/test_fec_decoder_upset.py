@@ -139,8 +139,11 @@ def check(flits, gap, results, delivered, spoilt):
 
 
 def shift_write_beat(dut):
-    decoder = dut.u_dut
-    decoder.write_beat.value = (int(decoder.write_beat.value) + 1) % model.BEATS
+    # every copy at once, which the vote cannot mask, so the framing check is what recovers
+    count = dut.u_dut.u_write_beat
+    for copy in range(COPIES):
+        handle = getattr(count, f"copy{copy}_q")
+        handle.value = (int(handle.value) + 1) % model.BEATS
 
 
 # Fields of the flit buffer's voted read state, lowest bit first
@@ -173,7 +176,8 @@ def flip_one_copy(path, mask, copy=0):
 
 @cocotb.test()
 async def write_beat_shift_back_to_back(dut):
-    """The write count jumps by one at beat 3 of flit 5 in a back-to-back stream.
+    """The write count jumps by one in all three copies at beat 3 of flit 5 in a back-to-back
+    stream.
 
     Flit 5 is reported uncorrectable, so the receiver drops it and asks for a replay, and every
     other flit is judged and delivered as the reference decodes it.
@@ -187,7 +191,8 @@ async def write_beat_shift_back_to_back(dut):
 
 @cocotb.test()
 async def write_beat_shift_between_flits(dut):
-    """The write count moves while the input is idle, and only the next flit is lost."""
+    """The write count moves in all three copies while the input is idle, and only the next flit
+    is lost."""
     rng = random.Random(SEED + 1)
     flits = [random_flit(rng) for _ in range(12)]
     gap = 6
@@ -296,6 +301,27 @@ async def located_half_copy_flip(dut):
 
 
 @cocotb.test()
+async def write_beat_copy_back_to_back(dut):
+    """One copy of the write count drops from 3 to 2 at beat 3 of flit 5, back to back, and no
+    flit is spoilt."""
+    await one_copy_case(
+        flip_one_copy(["u_write_beat"], 1), 5 * model.BEATS + 3, seed_offset=6
+    )(dut)
+
+
+@cocotb.test()
+async def write_beat_copy_between_flits(dut):
+    """One copy of the write count moves in the gap after flit 3, and flit 4 is not spoilt."""
+    gap = 6
+    await one_copy_case(
+        flip_one_copy(["u_write_beat"], 4, copy=2),
+        3 * (model.BEATS + gap) + 10,
+        seed_offset=7,
+        gap=gap,
+    )(dut)
+
+
+@cocotb.test()
 async def write_half_copy_flip(dut):
     """One copy of the write half flips at beat 3 of flit 5, while flit 4 is being read."""
     await one_copy_case(
@@ -347,6 +373,8 @@ def test_fec_decoder_upset(testcase):
         "partial_half_copy_flip",
         "located_half_copy_flip",
         "write_half_copy_flip",
+        "write_beat_copy_back_to_back",
+        "write_beat_copy_between_flits",
     ],
 )
 def test_fec_decoder_vote(testcase):
