@@ -23,6 +23,8 @@ module um_lc_select
     output logic                     goback_sent
 );
 
+  localparam int unsigned HISTORY_LENGTH = 2;
+
   typedef struct packed {
     logic  nak;
     logic  goback;
@@ -32,7 +34,8 @@ module um_lc_select
     logic  counted;
   } offered_t;
 
-  logic     [                 1:0] nak_history;
+  logic     [  HISTORY_LENGTH-1:0] nak_history;
+  logic     [  HISTORY_LENGTH-1:0] history_next;
   slot_t                           oldest_distance;
   lc_kind_e                        kind_next;
   logic     [$bits(lc_kind_e)-1:0] kind_vote;
@@ -101,26 +104,36 @@ module um_lc_select
     offered_next.counted = !clear;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offered <= '0;
-    end else begin
-      offered <= offered_next;
-    end
-  end
+  // The copy is voted, because a flipped bit in the cycle of a report would drop a queued NAK
+  // or go-back, or count a NAK that was never sent
+  um_vote_reg #(
+      .WIDTH($bits(offered_t))
+  ) u_offered (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (offered_next),
+      .q   (offered)
+  );
 
   // Taken choice
   assign carries_nak  = offered.nak || offered.goback;
   assign goback_taken = taken && offered.goback_clear;
   assign unqueue_mask = (taken && offered.unqueue) ? slot_bit(offered.slot) : '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      nak_history <= '0;
-    end else if (taken && offered.counted) begin
-      nak_history <= {nak_history[0], carries_nak};
-    end
-  end
+  // NAK history, voted so that an upset cannot hold back a queued NAK or let a third one
+  // follow two others
+  assign history_next = clear ? '0 : {nak_history[0], carries_nak};
+
+  um_vote_reg #(
+      .WIDTH(HISTORY_LENGTH)
+  ) u_nak_history (
+      .clk,
+      .rst_n,
+      .load(clear || (taken && offered.counted)),
+      .d   (history_next),
+      .q   (nak_history)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

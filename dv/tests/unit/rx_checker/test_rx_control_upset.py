@@ -17,11 +17,20 @@ COPIES = 3
 FLITS = 12
 UPSET_AFTER = 4
 
-# Fields of the voted stream state, lowest bit first
+# Fields of the voted stream state and offered choice, lowest bit first
 STREAM_WRITE_BIT = 1 << 0
 STREAM_ACTIVE_BIT = 1 << 1
 STREAM_SEQ_BIT = 1 << 3
 LC_KIND_ACK_TO_GOBACK = 0b10
+OFFERED_SLOT_SHIFT = 2
+OFFERED_UNQUEUE_BIT = 1 << 7
+OFFERED_NAK_BIT = 1 << 9
+HISTORY_TWO_NAKS = 0b11
+
+# Flits 4 to 6 lost in the gap case
+GAP_START = 4
+GAP_LENGTH = 3
+GAP_FLITS = 13
 
 
 def copies(register):
@@ -66,6 +75,61 @@ async def in_order_run(dut, seed, register_path, copy, mask, moment):
     return bench
 
 
+async def gap_run(dut, seed, register_path, copy, mask, moment):
+    """Flits 4 to 6 lost as bad flits and 7 to 12 held, then the three sent again.
+
+    Every choice offered to the sequencer is checked against the model, so a NAK dropped,
+    repeated or held back shows in the cycle after it.
+    """
+    bench = await started(dut, seed)
+    bench.take_rate = 1.0
+    for seq in range(GAP_START):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    for _ in range(GAP_LENGTH):
+        bench.send(flit(bench, TYPE_PAYLOAD, GAP_START, "unc"))
+    for seq in range(GAP_START + GAP_LENGTH, GAP_FLITS):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    register = dut.u_dut
+    for name in register_path:
+        register = getattr(register, name)
+    await tick_with_upset(bench, register, copy, mask, moment)
+    await bench.run(200)
+    gap = list(range(GAP_START, GAP_START + GAP_LENGTH))
+    naks = [seq for _, (kind, seq) in bench.taken_log if kind == LC_NAK]
+    assert sorted(naks) == gap, f"NAKs sent {naks}"
+    for seq in gap:
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await bench.drain()
+    assert bench.model.E == GAP_FLITS
+    held = list(range(GAP_START + GAP_LENGTH, GAP_FLITS))
+    assert bench.writes == list(range(GAP_START)) + held + gap
+    assert len(set(copies(register))) == 1, "the flipped copy was not scrubbed"
+
+
+def lc_select(bench):
+    return bench.dut.u_dut.u_lc_select
+
+
+def nak_report(bench):
+    offered = int(lc_select(bench).offered.value)
+    return bool(bench.reported) and offered & OFFERED_UNQUEUE_BIT
+
+
+def nak_chosen_next(bench):
+    """A NAK is queued and about to be chosen, with no report in this cycle."""
+    checker = bench.dut.u_dut
+    return (
+        not bench.reported
+        and int(checker.u_nak_tracker.pending.value) != 0
+        and int(checker.goback_pending.value) == 0
+        and int(lc_select(bench).nak_history.value) == 0
+    )
+
+
+def ack_reported(bench):
+    return bool(bench.reported)
+
+
 def ack_taken(bench):
     return bench.taken and bench.model.offer[0] == LC_ACK
 
@@ -98,6 +162,41 @@ async def ack_kind_copy(dut):
         dut, SEED + 1, ["u_lc_select", "u_kind"], 2, LC_KIND_ACK_TO_GOBACK, ack_taken
     )
     assert not any(kind == LC_NAK for _, (kind, _) in bench.taken_log)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def ack_report_nak_copy(dut):
+    """One copy of the kept choice turns an ACK into a NAK in the cycle the ACK is reported.
+
+    Without the vote a NAK would be counted that was never sent, and the NAK history would
+    hold back the next queued NAK.
+    """
+    await in_order_run(
+        dut, SEED + 5, ["u_lc_select", "u_offered"], 0, OFFERED_NAK_BIT, ack_reported
+    )
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def nak_report_slot_copy(dut):
+    """One copy of the kept choice names the next slot in the cycle a NAK is reported.
+
+    Without the vote the reported NAK would stay queued and be sent twice, or another queued
+    NAK would be dropped.
+    """
+    await gap_run(
+        dut, SEED + 6, ["u_lc_select", "u_offered"], 1, 1 << OFFERED_SLOT_SHIFT, nak_report
+    )
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def nak_history_copy(dut):
+    """One copy of the NAK history claims two NAKs just before the first queued NAK is chosen.
+
+    Without the vote an ACK would go out in its place.
+    """
+    await gap_run(
+        dut, SEED + 7, ["u_lc_select", "u_nak_history"], 2, HISTORY_TWO_NAKS, nak_chosen_next
+    )
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -139,6 +238,9 @@ async def stream_active_copy(dut):
         "stream_write_copy",
         "stream_seq_copy",
         "stream_active_copy",
+        "ack_report_nak_copy",
+        "nak_report_slot_copy",
+        "nak_history_copy",
     ],
 )
 def test_rx_control_upset(testcase):
