@@ -331,6 +331,15 @@ module um_hold_buffer_formal
         && u_dut.read_issued.seq == flight_seq
         && u_dut.read_issued.select == HOLD_FLITS'(1) << slot_t'(flight_seq)));
 
+    // The proof has no upsets, so the copies of the read tags agree. Without this lemma the
+    // induction also searches states with copies apart, and it ran past the time limit.
+    lemma_read_tag_copies :
+    assert property (@(posedge clk)
+        !rst_n || (u_dut.u_read_issued.copy0_q == u_dut.u_read_issued.copy1_q
+        && u_dut.u_read_issued.copy0_q == u_dut.u_read_issued.copy2_q
+        && u_dut.u_read_tag.copy0_q == u_dut.u_read_tag.copy1_q
+        && u_dut.u_read_tag.copy0_q == u_dut.u_read_tag.copy2_q));
+
     lemma_not_lost :
     assert property (@(posedge clk) !rst_n || !u_dut.lost);
 

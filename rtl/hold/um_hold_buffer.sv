@@ -102,6 +102,7 @@ module um_hold_buffer
   logic                                    fetch_last;
   logic                                    read_flight;
   logic                                    read_landing;
+  read_tag_t                               issued_next;
   read_tag_t                               read_issued;
   read_tag_t                               read_tag;
   logic           [RECORD_COUNT_WIDTH-1:0] read_record_count;
@@ -314,18 +315,35 @@ module um_hold_buffer
       .q   (read_landing)
   );
 
-  always_ff @(posedge clk) begin
-    if (fetch_ram) begin
-      read_issued.first <= fetch_beat == '0;
-      read_issued.last <= fetch_last;
-      read_issued.seq <= release_seq;
-      read_issued.select <= '0;
-      read_issued.select[release_slot] <= 1'b1;
-    end
-    if (read_flight) begin
-      read_tag <= read_issued;
-    end
+  // The tags are voted as well. A flipped mark would misframe a release, and a flipped number
+  // would send R to the wrong flit after a lost beat.
+  always_comb begin
+    issued_next.first = fetch_beat == '0;
+    issued_next.last = fetch_last;
+    issued_next.seq = release_seq;
+    issued_next.select = '0;
+    issued_next.select[release_slot] = 1'b1;
   end
+
+  um_vote_reg #(
+      .WIDTH($bits(read_tag_t))
+  ) u_read_issued (
+      .clk,
+      .rst_n,
+      .load(fetch_ram),
+      .d   (issued_next),
+      .q   (read_issued)
+  );
+
+  um_vote_reg #(
+      .WIDTH($bits(read_tag_t))
+  ) u_read_tag (
+      .clk,
+      .rst_n,
+      .load(read_flight),
+      .d   (read_issued),
+      .q   (read_tag)
+  );
 
   // Lost beat
   // The flags are OR'd over the beat, because every row is written whole. Only a landing

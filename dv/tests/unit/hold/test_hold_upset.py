@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from cocotb_run import build_root, run
 from test_hold_buffer import started, window_order
+from test_hold_ecc import GROUP_BITS, SETTLE_CYCLES, flip, held_behind_stall, row_of
 
 SEED = 8870
 FLITS = 40
@@ -25,6 +26,11 @@ RELEASE_STORED_SHIFT = 3
 RELEASE_ACTIVE_SHIFT = 4
 WRITE_COUNT_SHIFT = 0
 WRITE_ACTIVE_SHIFT = 3
+SEQ_BITS = 10
+TAG_SELECT_SHIFT = 0
+TAG_SEQ_SHIFT = HOLD_SLOTS
+TAG_LAST_SHIFT = TAG_SEQ_SHIFT + SEQ_BITS
+TAG_FIRST_SHIFT = TAG_LAST_SHIFT + 1
 
 
 def out_queue_busy(dut):
@@ -57,6 +63,40 @@ def seq_to_release(dut):
     return int(hold.write_active_seq.value) ^ int(hold.release_seq.value)
 
 
+def tag(dut, register, shift, width=1):
+    return (int(getattr(dut.u_dut, register).value) >> shift) & ((1 << width) - 1)
+
+
+def tag_seq(dut, register):
+    return tag(dut, register, TAG_SEQ_SHIFT, SEQ_BITS)
+
+
+def issued_mid_flit(dut):
+    return int(dut.u_dut.read_flight.value) and not tag(dut, "read_issued", TAG_FIRST_SHIFT)
+
+
+def issued_first(dut):
+    return int(dut.u_dut.read_flight.value) and tag(dut, "read_issued", TAG_FIRST_SHIFT)
+
+
+def landing_mid_flit(dut):
+    return int(dut.u_dut.read_landing.value) and not tag(dut, "read_tag", TAG_LAST_SHIFT)
+
+
+def landing_first(dut):
+    return int(dut.u_dut.read_landing.value) and tag(dut, "read_tag", TAG_FIRST_SHIFT)
+
+
+def other_slot(register):
+    """Select bit of the slot after the read's own, so the lookup would OR in its sideband."""
+
+    def mask(dut):
+        slot = (tag_seq(dut, register) + 1) % HOLD_SLOTS
+        return 1 << (TAG_SELECT_SHIFT + slot)
+
+    return mask
+
+
 # register, bit mask, copy, and when the flip is made
 UPSETS = {
     "out_write": ("u_out_queue", 1 << OUT_WRITE_SHIFT, 0, out_queue_busy),
@@ -69,6 +109,10 @@ UPSETS = {
     "write_active": ("u_write_state", 1 << WRITE_ACTIVE_SHIFT, 1, writing),
     "read_landing": ("u_read_landing", 1, 2, out_queue_busy),
     "write_active_seq": ("u_write_active_seq", seq_to_release, 0, seq_one_bit_from_release),
+    "read_issued_first": ("u_read_issued", 1 << TAG_FIRST_SHIFT, 0, issued_mid_flit),
+    "read_issued_select": ("u_read_issued", other_slot("read_issued"), 1, issued_first),
+    "read_tag_last": ("u_read_tag", 1 << TAG_LAST_SHIFT, 2, landing_mid_flit),
+    "read_tag_select": ("u_read_tag", other_slot("read_tag"), 0, landing_first),
 }
 
 
@@ -176,6 +220,93 @@ async def write_active_seq_copy(dut):
     await upset_run(dut, "write_active_seq")
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_issued_first_copy(dut):
+    """One copy of a read's first mark rises while a middle beat's read is in flight."""
+    await upset_run(dut, "read_issued_first")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_issued_select_copy(dut):
+    """One copy of a beat 0 read's slot select gains the next slot while the read is in
+    flight."""
+    await upset_run(dut, "read_issued_select")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_tag_last_copy(dut):
+    """One copy of a landing read's last mark rises on a beat before the last."""
+    await upset_run(dut, "read_tag_last")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_tag_select_copy(dut):
+    """One copy of a landing beat 0's slot select gains the next slot."""
+    await upset_run(dut, "read_tag_select")
+
+
+LOST_BEAT = 0
+LOST_FLIT = 1
+SEQ_FLIP = 1 << 2
+
+
+def lost_read_in_flight(dut):
+    return issued_first(dut) and tag_seq(dut, "read_issued") == LOST_FLIT
+
+
+def lost_read_landing(dut):
+    return int(dut.u_dut.lose.value)
+
+
+async def lost_beat_upset(dut, path, copy, moment):
+    """Beat 0 of flit 1 is lost in the RAM, and one copy of its read's number flips.
+
+    R must go back to flit 1, whose slot the receive checker compares with E, and not to the
+    flipped number.
+    """
+    bench = await held_behind_stall(dut, SEED + 1)
+    mask = (1 << 2) | (1 << (GROUP_BITS - 3))
+    await flip([(dut.u_dut.u_store.u_data.memory, row_of(LOST_FLIT, LOST_BEAT), mask)])
+    bench.ready_rate = 1.0
+
+    register = getattr(dut.u_dut, path)
+    while True:
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        if moment(dut):
+            break
+        bench.drive()
+        await ReadOnly()
+        bench.check()
+    handle = copy_handle(register, copy)
+    handle.value = int(handle.value) ^ (SEQ_FLIP << TAG_SEQ_SHIFT)
+    bench.drive()
+    await ReadOnly()
+    bench.check()
+    await bench.run(SETTLE_CYCLES)
+
+    assert bench.released == [0]
+    assert bench.next_out == LOST_FLIT and bench.out_beat == LOST_BEAT
+    assert int(dut.u_dut.lost.value)
+    assert int(dut.release_seq.value) == LOST_FLIT, (
+        f"R went to {int(dut.release_seq.value)} after the lost beat"
+    )
+    assert int(dut.slot_valid.value) == 0
+    assert len(set(copies(register))) == 1, "the flipped copy was not scrubbed"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_issued_seq_copy(dut):
+    """One copy of the number of the read that will be lost flips while it is in flight."""
+    await lost_beat_upset(dut, "u_read_issued", 2, lost_read_in_flight)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_tag_seq_copy(dut):
+    """One copy of the landing read's number flips in the cycle its beat is found lost."""
+    await lost_beat_upset(dut, "u_read_tag", 1, lost_read_landing)
+
+
 # The bound checkers are left out, as in the other upset tests, so the release checks of the
 # testbench are what decide
 @pytest.mark.parametrize(
@@ -191,6 +322,12 @@ async def write_active_seq_copy(dut):
         "write_active_copy",
         "read_landing_copy",
         "write_active_seq_copy",
+        "read_issued_first_copy",
+        "read_issued_select_copy",
+        "read_tag_last_copy",
+        "read_tag_select_copy",
+        "read_issued_seq_copy",
+        "read_tag_seq_copy",
     ],
 )
 def test_hold_upset(testcase):
