@@ -15,8 +15,9 @@ unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed 
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
 several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, and row 50 by the path that row 47 left open. They are kept here in
-the same form. A row whose test is listed as a known issue in
+hold buffer's check bits, row 50 by the path that row 47 left open, and row 51 by the known
+issues of the receive-side registers that still had one copy. They are kept here in the same
+form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -470,6 +471,27 @@ the same form. A row whose test is listed as a known issue in
        corrupted replay, 1e-4, lane death mid-replay, wrap during replay), ``test_events`` (all
        11), ``test_corners`` (``lost_nak`` and ``cex1`` to ``cex7``). ``make elab`` is clean. No
        path report has been made
+   * - 51
+     - A receive-side register with one copy flips. The first or last mark of a hold buffer
+       read in flight misframes one release, its slot select merges another slot's record count
+       and directory into the flit's first beat, and its number sends ``R`` to the wrong flit
+       after a lost beat. In the receive checker, the choice kept for the taken report flipped in
+       the cycle of a report counts a NAK that was never sent or leaves a sent NAK queued, and a
+       flipped NAK history sends an ACK in place of a queued NAK. A flipped write count in the
+       FEC decoder costs one flit and a replay.
+     - high
+     - The hold buffer's read tags (at issue and at landing), the receive checker's kept choice
+       and NAK history, and the FEC decoder's write count are voted. Every unit keeps its cycle
+       timing. The slot sideband stays single, and so does the sequencer's flop of the taken
+       report (see :doc:`known_issues`).
+     - ``test_hold_upset`` (``read_issued_first_copy``, ``read_issued_select_copy``,
+       ``read_issued_seq_copy``, ``read_tag_last_copy``, ``read_tag_select_copy``,
+       ``read_tag_seq_copy``), ``test_rx_control_upset`` (``ack_report_nak_copy``,
+       ``nak_report_slot_copy``, ``nak_history_copy``), ``test_fec_decoder_upset``
+       (``write_beat_copy_back_to_back``, ``write_beat_copy_between_flits``). All 11 fail on a
+       copy of the design whose vote acts as a plain flop. ``make formal`` passes with the
+       voted tags, with a lemma in the hold proof that their copies agree (the hold prove task
+       took 104 s of its 300 s limit on a loaded machine, and timed out without the lemma)
 
 Independent message-port clocks
 -------------------------------

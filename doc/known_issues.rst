@@ -14,10 +14,10 @@ A reading of the RTL for tape-out forced single registers on copies of the desig
 showed in the lane framing, the FEC decoder's framing, the lane lock, the transmit window, the
 receive state, the retry RAM and ``N`` are fixed (:doc:`design_review`, rows 20 to 27 and 41
 to 43), and so are the credit counters (row 31), the receive-side control registers that
-could corrupt a flit or stop the link (rows 37 to 39), and the rest of the unpacker's control
-state (row 40), which are now voted, and so is the link manager's session state (rows 45 and
-46). The unpacker now stops on every fatal cause and drops a flit that lost its tail in the hold
-buffer RAM (row 49). These remain.
+could corrupt a flit or stop the link (rows 37 to 39 and 51), and the rest of the unpacker's
+control state (row 40), which are now voted, and so is the link manager's session state (rows
+45 and 46). The unpacker now stops on every fatal cause and drops a flit that lost its tail in
+the hold buffer RAM (row 49). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -64,23 +64,19 @@ buffer RAM (row 49). These remain.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.
-   * - Some receive-side registers are still single flops. In the hold buffer these are the
-       slot sideband and the tags of a RAM read in flight (``read_issued`` and ``read_tag``:
-       first, last, number and slot, each used up to two cycles after its read). In the
-       receive checker it is the NAK history and the copy of the offered choice kept for the
-       sequencer's taken report (whose own flop is single too), and in the FEC decoder the write
-       beat count.
-     - By reading the RTL, an upset of a read's first or last mark misframes one release, and
-       one of its number matters only when the beat is lost.
-       This was not tested. The write count is covered by the framing check (a replay), and the
-       NAK history only chooses between a NAK and an ACK. An upset of the kept choice or of the
-       taken report in the cycle of a report drops one queued NAK or go-back, or lets one be sent
-       twice. The NAK retry timer or the far end's replay timer makes up a lost one, and the far
-       end ignores a repeat. This was not tested either.
+   * - The hold buffer's slot sideband (record count and directory per slot) and the
+       sequencer's flop of the taken report (``link_ctrl_taken``), which the receive checker
+       applies to its kept choice, still have one copy.
+     - The sideband is data stored beside the flit and belongs with the check bits planned for
+       the data after the CRC check (first row). By reading the RTL, an upset of the taken
+       report's flop drops one queued NAK or go-back, or lets one be sent twice. The NAK retry
+       timer or the far end's replay timer makes up a lost one, and the far end ignores a
+       repeat. No test injects it.
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
        20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
-       ``test_fec_decoder_upset`` fail on that copy.
+       ``test_fec_decoder_upset`` failed on that copy when they were added, and the 11 cases
+       added for row 51 of :doc:`design_review` fail on it too.
      - By reading the RTL, an upset of ``write_active`` in mid-write only holds back the release
        of that flit until its last beat is written. It is voted with the write count because
        the two share a load.
@@ -181,8 +177,10 @@ Figures and physical design
        size. The behaviour follows the specification and the 95% target is met.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
-       the flit buffer's read half and beat into its read multiplexer and correction compare, and
-       the hold buffer's release beat and write count into the RAM addresses. The hold buffer
+       the flit buffer's read half and beat into its read multiplexer and correction compare, the
+       FEC decoder's write count into the syndrome weights and the flit buffer's write address,
+       the hold buffer's release beat and write count into the RAM addresses, and its landing
+       read's slot select into the sideband lookup and the output queue. The hold buffer
        reached detailed routing at -0.020 ns on an earlier netlist.
      - Neither ``make synth`` nor ``make pnr`` has been run since the registers were voted.
    * - ``make synth`` ran to its end on this version before its last three changes (the
@@ -288,14 +286,6 @@ Checks
        some frozen lanes cannot end an exchange (specification, Exchange). The training model
        has no lane fault during training, and the unit test drops lanes only while the far end
        waits in lock.
-   * - The top-level case ``corners_hold_ram_loss_restart`` fails and is marked as expected to
-       fail. The hold buffer's bound checker counts output beats across the session restart, so
-       ``a_out_framing`` stops the run at the first release of the new session, after the flit
-       that lost beat 3.
-     - The checker's beat count should restart with the hold buffer at the session end. On a
-       copy with that change the case passed: ``RECEIVE_STATE`` alone, the restart, every
-       message of the new session delivered intact and the losses counted. On a copy with the
-       old unpacker as well, it failed, because the link was not up again within 40,000 cycles.
    * - The bound checkers arm at their unit's second low reset edge in a row, not counting a
        rising edge at 0 ps, so they check nothing in the first cycle of a run's first reset, nor
        in the second when a unit testbench starts its clock high at 0 ps. They also assume the

@@ -904,10 +904,11 @@ then and writes it with the CRC in place, and a replay's read of that word waits
 
 On the receive side the FEC decoder takes flit framing from the aligner's first and last marks.
 Its beat count restarts at every last beat, and a flit whose count disagrees with the marks is
-reported uncorrectable, so the receiver drops it and the replay recovers it. An upset of the count
-between two flits costs the next flit. The decoder's read side returns to beat 0 while no half of
-its flit buffer is ready, and to the ready half when its own is empty. A lane lock in its spare
-state code goes back to search.
+reported uncorrectable, so the receiver drops it and the replay recovers it. The count is voted
+(see below), so this check matters for misframed input and for upsets of two copies. Such an
+upset between two flits costs the next flit. The decoder's read side returns to beat 0 while no
+half of its flit buffer is ready, and to the ready half when its own is empty. A lane lock in its
+spare state code goes back to search.
 
 The small receive-side registers that cannot be rebuilt from the data, and whose upset would
 corrupt a flit or stop the link, are voted. Each is kept in three copies (``um_vote_reg``), the
@@ -924,31 +925,38 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
      - Voted registers
      - Effect of an upset without the vote
    * - FEC decoder
-     - write half, the half tags of the syndrome and locator stages, and the read state of the
-       flit buffer (read half, read beat and the two ready flags)
+     - write half, write beat count, the half tags of the syndrome and locator stages, and the
+       read state of the flit buffer (read half, read beat and the two ready flags)
      - A flit is written over the one being read, or two flits swap beats, under good verdicts.
-       At x4 both halves are ready about a quarter of the time.
+       At x4 both halves are ready about a quarter of the time. A count out of step costs one
+       flit and a replay.
    * - Receive checker
-     - kind and sequence number of the link control offered to the sequencer, and the stream
+     - kind and sequence number of the link control offered to the sequencer, the copy of the
+       offered choice kept for the sequencer's taken report, the NAK history, and the stream
        flags and number (``stream_active``, ``stream_write``, ``stream_seq``)
      - An ACK names flits that never arrived. The far end frees them and ignores later NAKs,
-       and the link retrains until software restarts it. A flipped stream flag takes or writes
-       the beats of one flit as another's, and a flipped stream number files them in another
-       slot.
+       and the link retrains until software restarts it. A flipped kept choice drops a queued
+       NAK or go-back, leaves a sent one queued to go out again, or counts a NAK that was never
+       sent, and a flipped history sends an ACK in place of a queued NAK. A flipped stream flag
+       takes or writes the beats of one flit as another's, and a flipped stream number files
+       them in another slot.
    * - Hold buffer
      - output queue count and pointers, the release state (active, stored whole, beat), the
-       write state (active, beat count, number), the two flags of a RAM read in flight and the
-       lost-beat flag
+       write state (active, beat count, number), the two flags of a RAM read in flight, the
+       tags of those reads (first and last marks, number and one-hot slot select, both when
+       issued and when landing) and the lost-beat flag
      - The output queue misframes every later release until ``rst_n``. The others misframe one
-       release or release rows never written, and a flipped lost-beat flag stops the release
-       or lets it go on after a lost beat.
+       release or release rows never written. A flipped slot select merges another slot's
+       record count and directory into a flit's first beat, and a flipped number sends ``R`` to
+       the wrong flit after a lost beat. A flipped lost-beat flag stops the release or lets it
+       go on after a lost beat.
 
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
-The copy of the offered choice that the receive checker keeps for the taken report is not voted
-either. It is read only in the cycle of a report, and an upset there can drop one queued NAK or
-pending go-back NAK, or let one be sent twice, as an upset of the NAK queue can. The copy itself
-is never sent to the far end.
+The hold buffer's slot sideband (record count and directory per slot) is data and has one copy.
+The taken report itself comes from a single flop in the sequencer. An upset of that flop can
+drop one queued NAK or pending go-back NAK, or let one be sent twice, as an upset of the NAK
+queue can.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires

@@ -263,7 +263,8 @@ Where an injected fault breaks the handshake rules that the bound checkers asser
 leaves the checkers out. Each test was run against a copy of the design without its fix and
 failed there. For the voted registers that copy replaced the vote with the exclusive OR of the
 three copies, which acts as one plain flop, and every single-copy case but
-``test_hold_upset[write_active_copy]`` failed on it.
+``test_hold_upset[write_active_copy]`` failed on it. The two write count cases that move all
+three copies reach the framing check behind the vote, so they pass on that copy.
 
 ============================  ===================================================================
 Test                          What is checked
@@ -284,15 +285,18 @@ test_retry_integrity.py       a data bit, a stored CRC bit and a header bit of a
 test_replay_stuck.py          four escalations with ``A`` standing still raise ``REPLAY_STUCK`` at
                               the fourth and not before, a freed flit or a link-up that frees one
                               restarts the count, and a session end clears it
-test_fec_decoder_upset.py     the write count moved inside and between flits, and the read half
-                              flipped in all three copies while idle and mid-read: only the
-                              affected flit is lost. One copy of the read half, read beat, a
-                              ready flag, the write half or a half tag flipped, also while both
-                              halves are ready: every flit is delivered as the reference decodes it
+test_fec_decoder_upset.py     the write count moved in all three copies inside and between
+                              flits, and the read half flipped in all three copies while idle
+                              and mid-read: only the affected flit is lost. One copy of the read
+                              half, read beat, a ready flag, the write half, a half tag or the
+                              write count flipped, also while both halves are ready: every flit
+                              is delivered as the reference decodes it
 test_hold_upset.py            one copy of the output queue count or a pointer, the release
-                              state, the write state, the number being written or the read
-                              landing flag flipped under random order and backpressure: every
-                              flit leaves whole and in order
+                              state, the write state, the number being written, the read
+                              landing flag, or a read tag's first or last mark or slot select
+                              flipped under random order and backpressure: every flit leaves
+                              whole and in order. One copy of a read tag's number flipped for a
+                              beat lost in the RAM: ``R`` returns to that flit
 test_hold_ecc.py              one bit flipped in each data group and in two check bytes of
                               held flits: every flit leaves with the data written. Two bits of
                               one group in beat 0, 3 or 7 of a held flit: the release stops
@@ -302,8 +306,10 @@ test_hold_ecc.py              one bit flipped in each data group and in two chec
                               ``RECEIVE_STATE`` rises. Fails on copies without the correction
                               or without the stop
 test_rx_control_upset.py      one copy of the offered ACK number or kind flipped in a cycle the
-                              sequencer takes it, and of a stream flag or number in mid-flit
-                              or while idle: the offers and hold writes match the model
+                              sequencer takes it, of the kept choice in the cycle of a report
+                              (ACK and NAK), of the NAK history before a queued NAK, and of a
+                              stream flag or number in mid-flit or while idle: the offers, NAK
+                              events and hold writes match the model
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
                               x4 again
 test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
