@@ -17,8 +17,9 @@ several units and for single upsets, row 47 by the same reading of the sequencer
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
 hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a reading
 of the single flops left in the link manager and the registers unit, row 52 by the known
-issue of the transmit data in front of the CRC, and row 53 by the sequencer's mode test run
-with other seeds. They are kept here in
+issue of the transmit data in front of the CRC, row 53 by the sequencer's mode test run
+with other seeds, and row 54 by the known issues of the receive-side registers that still had
+one copy. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -525,6 +526,27 @@ the same form. A row whose test is listed as a known issue in
      - ``test_sequencer`` (``mode_changes_width_grows``, the seed-66 schedule, and
        ``mode_changes`` with seeds 61 to 80, of which 63 and 66 failed before the change and 79
        still fails, see :doc:`known_issues`)
+   * - 54
+     - A receive-side register with one copy flips. The first or last mark of a hold buffer
+       read in flight misframes one release, its slot select merges another slot's record count
+       and directory into the flit's first beat, and its number sends ``R`` to the wrong flit
+       after a lost beat. In the receive checker, the choice kept for the taken report flipped in
+       the cycle of a report counts a NAK that was never sent or leaves a sent NAK queued, and a
+       flipped NAK history sends an ACK in place of a queued NAK. A flipped write count in the
+       FEC decoder costs one flit and a replay.
+     - high
+     - The hold buffer's read tags (at issue and at landing), the receive checker's kept choice
+       and NAK history, and the FEC decoder's write count are voted. Every unit keeps its cycle
+       timing. The slot sideband stays single, and so does the sequencer's flop of the taken
+       report (see :doc:`known_issues`).
+     - ``test_hold_upset`` (``read_issued_first_copy``, ``read_issued_select_copy``,
+       ``read_issued_seq_copy``, ``read_tag_last_copy``, ``read_tag_select_copy``,
+       ``read_tag_seq_copy``), ``test_rx_control_upset`` (``ack_report_nak_copy``,
+       ``nak_report_slot_copy``, ``nak_history_copy``), ``test_fec_decoder_upset``
+       (``write_beat_copy_back_to_back``, ``write_beat_copy_between_flits``). All 11 fail on a
+       copy of the design whose vote acts as a plain flop. ``make formal`` passes with the
+       voted tags, with a lemma in the hold proof that their copies agree (the hold prove task
+       took 104 s of its 300 s limit on a loaded machine, and timed out without the lemma)
 
 Independent message-port clocks
 -------------------------------
