@@ -24,6 +24,7 @@ lib/um_ram_1p.sv
 lib/um_ram_2p.sv
 lib/um_secded_encode.sv
 lib/um_secded_decode.sv
+lib/um_ram_1p_ecc.sv
 lib/um_ram_2p_ecc.sv
 lib/um_sync.sv
 lib/um_reset_tree.sv

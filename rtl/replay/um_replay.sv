@@ -3,7 +3,8 @@
 // acknowledged. Received ACKs and NAKs, the replay timer and the link manager's commands drive
 // the window, the go-back replay and the selective queue, and the offered replay is prefetched
 // so that the sequencer can stream it at a flit boundary without a bubble. Each slot keeps the
-// CRC of the flit's first transmission, which the sequencer sends again on a replay.
+// CRC of the flit's first transmission, which the sequencer sends again on a replay, and the RAM
+// keeps check bits that correct a single upset per 64-bit group on the replay read.
 module um_replay
   import um_pkg::*;
 #(
@@ -41,6 +42,7 @@ module um_replay
   logic                   replay_pending;
   logic [   SEQ_BITS-1:0] replay_seq;
   logic                   slot_busy;
+  logic                   offer_primed;
   logic [            9:0] round_trip;
   logic                   window_broken;
   logic                   window_broken_q;
@@ -176,6 +178,7 @@ module um_replay
       .replay_beat_ready(retry.replay_beat_ready),
       .replay_beat_data(retry.replay_beat_data),
       .replay_beat_last(retry.replay_beat_last),
+      .offer_primed,
       .slot_busy
   );
 
@@ -224,7 +227,8 @@ module um_replay
     fatal.transmit_state = window_fault;
   end
 
-  assign retry.replay_pending = replay_pending;
+  // The sequencer sees an offer once the retry buffer has read its first word
+  assign retry.replay_pending = replay_pending & offer_primed;
   assign outstanding = 7'(window_count);
   assign alarm.escalate = escalate;
 

@@ -1,11 +1,12 @@
-// Retry store of the transmitter: one single-port RAM shared by new-flit writes and replay reads.
-// Beats are paired into 512-bit words and queued in a two-word write buffer; replay words are
-// read into a small ring ahead of the stream, and while a replay is offered its first words are
-// prefetched into the same ring, so a started replay has beat 0 in the next cycle. Writes win the
-// port unless the stream would otherwise run dry, and a read never passes a queued write of the
-// same word. The last word of a flit waits apart from the write buffer until the sequencer's CRC
-// of the flit arrives and is placed into its CRC field, and it is written before the next flit's
-// last word.
+// Retry store of the transmitter: one single-port RAM with SECDED check bits, shared by new-flit
+// writes and replay reads. Beats are paired into 512-bit words and queued in a two-word write
+// buffer; a read lands two cycles after it is issued, corrected, in a ring ahead of the stream.
+// While a replay is offered its first words are prefetched into the same ring, and the offer is
+// shown to the sequencer only once its first word is on the way, so a started replay has beat 0
+// in the next cycle. Writes win the port unless the stream would otherwise run dry, and a read
+// never passes a queued write of the same word. The last word of a flit waits apart until the
+// sequencer's CRC of the flit arrives and is placed into its CRC field, and it is written whole
+// before the next flit's last word.
 module um_retry_buffer
   import um_pkg::*;
 #(
@@ -35,6 +36,9 @@ module um_retry_buffer
     output logic [BEAT_WIDTH-1:0] replay_beat_data,
     output logic                  replay_beat_last,
 
+    // The offered flit's first word is read, so the offer may be started
+    output logic offer_primed,
+
     // Slot of next_seq still has words to be read by the stream
     output logic slot_busy
 );
@@ -53,10 +57,16 @@ module um_retry_buffer
   localparam int unsigned AGE_BITS = 3;
 
   // Ring of words read ahead of the stream, and words prefetched for an offer
-  localparam int unsigned RING_WORDS = 3;
+  localparam int unsigned RING_WORDS = 4;
   localparam int unsigned RING_BITS = 2;
   localparam int unsigned PREFETCH_WORDS = (SLOT_WORDS > 1) ? 2 : 1;
   localparam int unsigned WRITE_DEPTH = 2;
+
+  // The decode does not fit behind the macro in front of the sequencer's CRC pipeline, so the
+  // wrapper registers it and a read lands two cycles after it is issued. The stream therefore
+  // claims the port while two words or fewer are ahead of it.
+  localparam int unsigned READ_STAGE = 1;
+  localparam int unsigned URGENT_WORDS = 2;
 
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
   localparam logic [WORD_COUNT_BITS-1:0] ALL_WORDS = WORD_COUNT_BITS'(SLOT_WORDS);
@@ -158,10 +168,14 @@ module um_retry_buffer
   logic [      RING_BITS-1:0] ring_head;
   logic [      RING_BITS-1:0] ring_tail;
   logic [        RING_BITS:0] ring_reserved;
-  logic                       inflight_valid;
-  logic                       inflight_prefetch;
-  logic [      RING_BITS-1:0] inflight_index;
-  logic                       inflight_keep;
+  logic                       issued_valid;
+  logic                       issued_prefetch;
+  logic [      RING_BITS-1:0] issued_index;
+  logic                       issued_keep;
+  logic                       arriving_valid;
+  logic                       arriving_prefetch;
+  logic [      RING_BITS-1:0] arriving_index;
+  logic                       arriving_keep;
   logic                       head_ready;
   logic [     WORD_WIDTH-1:0] head_data;
 
@@ -322,7 +336,8 @@ module um_retry_buffer
   // read waits for the write buffer to drain.
   assign stream_wants = view_active & (view_issued != ALL_WORDS);
   if (SLOT_WORDS > 1) begin : g_urgent
-    assign stream_urgent = stream_wants & ((view_issued - view_consumed) <= WORD_COUNT_BITS'(1));
+    assign stream_urgent = stream_wants
+        & ((view_issued - view_consumed) <= WORD_COUNT_BITS'(URGENT_WORDS));
   end else begin : g_urgent_single
     // One word per slot: its read is always the next one the stream needs
     assign stream_urgent = stream_wants;
@@ -364,9 +379,12 @@ module um_retry_buffer
     end
   end
 
-  um_ram_1p #(
+  // A word that cannot be corrected is replayed as read. Its stored CRC then fails at the far
+  // end, as before the check bits, so the flags are not used.
+  um_ram_1p_ecc #(
       .WORDS(RAM_WORDS),
-      .WIDTH(WORD_WIDTH)
+      .WIDTH(WORD_WIDTH),
+      .READ_STAGE(READ_STAGE)
   ) u_ram (
       .clk,
       .enable(ram_enable),
@@ -374,13 +392,19 @@ module um_retry_buffer
       .address(ram_address),
       .write_data(ram_write_data),
       .write_mask({WORD_WIDTH{1'b1}}),
-      .read_data(ram_read_data)
+      .read_data(ram_read_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .read_corrected(),
+      .read_uncorrectable()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Ring of read words. The read issued last cycle is on ram_read_data now and is bypassed to
-  // the stream before it lands in its entry.
-  assign inflight_keep = inflight_valid & ~(inflight_prefetch & prefetch_drop);
-  assign head_ready = ring_filled[ring_head] | (inflight_keep & (inflight_index == ring_head));
+  // Reads in flight and ring. A read issued two cycles ago is on ram_read_data now and is
+  // bypassed to the stream before it is written into its entry. A start takes over the prefetched words
+  // still in flight, so they can no longer be dropped.
+  assign issued_keep = issued_valid & ~(issued_prefetch & prefetch_drop);
+  assign arriving_keep = arriving_valid & ~(arriving_prefetch & prefetch_drop);
+  assign head_ready = ring_filled[ring_head] | (arriving_keep & (arriving_index == ring_head));
   assign head_data = ring_filled[ring_head] ? ring_data[ring_head] : ram_read_data;
 
   always_ff @(posedge clk) begin
@@ -389,9 +413,12 @@ module um_retry_buffer
       ring_head         <= '0;
       ring_tail         <= '0;
       ring_reserved     <= '0;
-      inflight_valid    <= 1'b0;
-      inflight_prefetch <= 1'b0;
-      inflight_index    <= '0;
+      issued_valid      <= 1'b0;
+      issued_prefetch   <= 1'b0;
+      issued_index      <= '0;
+      arriving_valid    <= 1'b0;
+      arriving_prefetch <= 1'b0;
+      arriving_index    <= '0;
     end else begin
       for (int entry = 0; entry < RING_WORDS; entry++) begin
         if (ring_sub(RING_BITS'(entry), view_tail) < drop_words) begin
@@ -402,20 +429,23 @@ module um_retry_buffer
         ring_filled[ring_head] <= 1'b0;
         ring_head <= ring_add(ring_head, RING_BITS'(1));
       end
-      if (inflight_keep) begin
-        ring_filled[inflight_index] <= 1'b1;
+      if (arriving_keep) begin
+        ring_filled[arriving_index] <= 1'b1;
       end
       ring_tail <= read_go ? ring_add(view_tail, RING_BITS'(1)) : view_tail;
       ring_reserved <= view_reserved + (RING_BITS + 1)'(read_go);
-      inflight_valid <= read_go;
-      inflight_prefetch <= ~stream_wants;
-      inflight_index <= view_tail;
+      issued_valid <= read_go;
+      issued_prefetch <= ~stream_wants;
+      issued_index <= view_tail;
+      arriving_valid <= issued_keep;
+      arriving_prefetch <= issued_prefetch & ~replay_start;
+      arriving_index <= issued_index;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (inflight_keep) begin
-      ring_data[inflight_index] <= ram_read_data;
+    if (arriving_keep) begin
+      ring_data[arriving_index] <= ram_read_data;
     end
   end
 
@@ -449,6 +479,10 @@ module um_retry_buffer
   assign replay_beat_data = stream_beat[0] ? head_data[WORD_WIDTH-1:BEAT_WIDTH]
                                            : head_data[BEAT_WIDTH-1:0];
   assign replay_beat_last = stream_active & (stream_beat == LAST_BEAT);
+
+  // Offer gate. A word counted in prefetch_issued was read in an earlier cycle, so it is on
+  // ram_read_data or in the ring by the cycle after a start.
+  assign offer_primed = prefetch_match & (prefetch_issued != '0);
 
   // A new flit must not be written into the slot the stream still reads
   assign slot_busy = stream_active & (stream_issued != ALL_WORDS)

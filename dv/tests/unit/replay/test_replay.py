@@ -138,6 +138,9 @@ class Env:
         outstanding = int(dut.outstanding.value)
         full = int(dut.full.value)
         pending = int(dut.replay_pending.value)
+        # the sequencer sees the offer once the retry buffer has read its first word
+        offered = int(dut.u_dut.replay_pending.value)
+        assert offered or not pending, f"cycle {self.cycle}: offer shown that the controller does not make"
         offer = int(dut.replay_seq.value)
         beat_valid = int(dut.replay_beat_valid.value)
         assert next_seq == m.N, f"cycle {self.cycle}: N {next_seq} != model {m.N}"
@@ -150,7 +153,7 @@ class Env:
         elif full:
             self.stats["busy_full"] += 1
         self.check_events()
-        self.check_offer(pending, offer)
+        self.check_offer(offered, offer)
 
         # replay stream
         beat_take = False
@@ -890,7 +893,11 @@ RTL = [
     "if/um_rx_lc_if.sv",
     "if/um_alarm_if.sv",
     "if/um_link_status_if.sv",
+    "lib/um_secded_pkg.sv",
+    "lib/um_secded_encode.sv",
+    "lib/um_secded_decode.sv",
     "lib/um_ram_1p.sv",
+    "lib/um_ram_1p_ecc.sv",
     "lib/um_vote_reg.sv",
     "replay/um_retry_buffer.sv",
     "replay/um_replay_queue.sv",

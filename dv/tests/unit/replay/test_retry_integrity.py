@@ -1,4 +1,5 @@
-"""An upset in the retry RAM must not reach the far end as a flit with a good CRC."""
+"""An upset in the retry RAM is corrected on the replay read, or else it must not reach the far end
+as a flit with a good CRC."""
 
 import random
 import sys
@@ -116,10 +117,13 @@ class Bench:
         assert len(flits) == before + 1, f"flit {seq} was not replayed"
         return flits[-1]
 
-    async def flip(self, address, bit):
+    async def flip(self, address, *bits):
         await Timer(1, unit="ns")
-        ram = self.dut.u_replay.u_buffer.u_ram
-        ram.memory[address].value = int(ram.memory[address].value) ^ (1 << bit)
+        ram = self.dut.u_replay.u_buffer.u_ram.u_data
+        value = int(ram.memory[address].value)
+        for bit in bits:
+            value ^= 1 << bit
+        ram.memory[address].value = value
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -138,27 +142,44 @@ async def corrupted_slot_not_delivered(dut):
     assert replay[2:6] != first[0][2:6], "the replay repeated the link control"
     assert replay[6:CRC_BYTE] == first[0][6:CRC_BYTE] and crc_good(replay)
 
-    # Bit 40 of beat 1 flips in the RAM, where beat 1 is the upper half of the first word
+    # Bit 40 of beat 1, the upper half of the first word, flips in the RAM. The check bits
+    # correct it on the read.
     await bench.flip(0, BEAT_BITS + 40)
     replay = await bench.replay(0)
-    assert replay[6:CRC_BYTE] != first[0][6:CRC_BYTE], "the upset did not reach the replay"
+    assert replay[6:CRC_BYTE] == first[0][6:CRC_BYTE] and crc_good(replay), \
+        "a single upset was not corrected"
+
+    # Bit 41 of the same group flips too. The pair is replayed as read and fails the CRC.
+    await bench.flip(0, BEAT_BITS + 41)
+    replay = await bench.replay(0)
+    assert replay[6:CRC_BYTE] != first[0][6:CRC_BYTE], "the upsets did not reach the replay"
     assert not crc_good(replay), "the corrupted replay carries a good CRC, so the far end would deliver it"
 
-    # The same bit flips back, and the stored CRC is upset instead (beat 7, word 3)
-    await bench.flip(0, BEAT_BITS + 40)
+    # Both bits flip back, and the stored CRC is upset instead (beat 7, word 3), once and then
+    # twice in one group
+    await bench.flip(0, BEAT_BITS + 40, BEAT_BITS + 41)
     await bench.flip(3, BEAT_BITS + CRC_BIT + 9)
+    replay = await bench.replay(0)
+    assert replay[6:CRC_BYTE] == first[0][6:CRC_BYTE] and crc_good(replay), \
+        "a single upset of the stored CRC was not corrected"
+    await bench.flip(3, BEAT_BITS + CRC_BIT + 10)
     replay = await bench.replay(0)
     assert replay[6:CRC_BYTE] == first[0][6:CRC_BYTE]
     assert not crc_good(replay), "an upset of the stored CRC was replayed under a good CRC"
 
-    # A header bit of the slot (the sequence number) is not rebuilt on a replay either
-    await bench.flip(3, BEAT_BITS + CRC_BIT + 9)
+    # A header bit of the slot (the sequence number) is not rebuilt on a replay either. One bit
+    # is corrected, and two bits send the flit under another number with a bad CRC.
+    await bench.flip(3, BEAT_BITS + CRC_BIT + 9, BEAT_BITS + CRC_BIT + 10)
     replay = await bench.replay(0)
     assert crc_good(replay)
     await bench.flip(0, 3)
+    replay = await bench.replay(0)
+    assert crc_good(replay) and replay[6:CRC_BYTE] == first[0][6:CRC_BYTE], \
+        "a single upset of the sequence number was not corrected"
+    await bench.flip(0, 2)
     bench.lc = (LC_NAK, 0)
     await bench.run(NAK_SPACING)
-    flits = bench.payloads(8)
+    flits = bench.payloads(12)
     assert len(flits) == 1, "the replay with the upset sequence number was not sent"
     assert not crc_good(flits[0]), "a replay with an upset sequence number carries a good CRC"
 
@@ -178,7 +199,11 @@ RTL = [
     "sequencer/um_flit_select.sv",
     "sequencer/um_lc_merge.sv",
     "sequencer/um_sequencer.sv",
+    "lib/um_secded_pkg.sv",
+    "lib/um_secded_encode.sv",
+    "lib/um_secded_decode.sv",
     "lib/um_ram_1p.sv",
+    "lib/um_ram_1p_ecc.sv",
     "lib/um_vote_reg.sv",
     "replay/um_retry_buffer.sv",
     "replay/um_replay_queue.sv",
