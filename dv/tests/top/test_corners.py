@@ -1312,6 +1312,61 @@ async def corners_hold_ram_loss_restart(dut):
     env.check()
 
 
+# A bit flipped in a retry slot
+
+RETRY_SLOTS = 64
+RETRY_SLOT_WORDS = 4
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def corners_retry_ram_upset(dut):
+    """A->B flit S is lost on the channel, and one bit of word 1 of its retry slot at A is flipped
+    in the RAM before the NAK comes back. The check bits correct the bit on the replay read, so the
+    replay passes B's CRC, no fatal cause is raised, and both streams stay intact."""
+    from test_events import REG_FATAL_CAUSE
+
+    env = await start_pair(dut, seed=SEED + 13, max_cycles=60_000)
+    before_a = await env.a.counters()
+    before_b = await env.b.counters()
+    gap_seq = seq_add(env.mon_ab.next_seq, 12)
+    gap = FlitCorrupter(seq=gap_seq)
+    env.mon_ab.policies.append(gap)
+    await env.traffic(env.a, 12, sizes=(64, 256))
+    await env.traffic(env.b, 4)
+    await wait_for(env, lambda: gap.hits, 20_000, f"payload flit {gap_seq}")
+
+    # Flip between two edges. Word 1 left the write buffer long before the flit reached the lanes.
+    await FallingEdge(dut.clk)
+    memory = dut.u_link_a.u_replay.u_buffer.u_ram.u_data.memory
+    row = (gap_seq % RETRY_SLOTS) * RETRY_SLOT_WORDS + 1
+    value = memory[row].value.to_unsigned() ^ (1 << 300)
+    memory[row].value = value
+    await ReadOnly()
+    if memory[row].value.to_unsigned() != value:
+        env.fail("the flip did not reach the retry buffer RAM")
+    dut._log.info(f"flit {gap_seq} lost, bit 300 of word 1 flipped in its retry slot")
+
+    await env.drain(limit=20_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters {a}")
+    dut._log.info(f"B counters {b}")
+    for side, name in ((env.a, "A"), (env.b, "B")):
+        fatal = await side.read(REG_FATAL_CAUSE)
+        if fatal:
+            env.fail(f"{name} FATAL_CAUSE reads {fatal:#x}, expected 0")
+        if (await side.status())["state"] != STATE_UP:
+            env.fail(f"{name} is not up after the replay")
+    if b["CRC_ERRORS"] != before_b["CRC_ERRORS"]:
+        env.fail(f"B counted {b['CRC_ERRORS'] - before_b['CRC_ERRORS']} CRC errors, so the replay "
+                 "carried the flipped bit")
+    replays = a["REPLAYS_SELECTIVE"] + a["REPLAYS_GOBACK"]
+    if replays == before_a["REPLAYS_SELECTIVE"] + before_a["REPLAYS_GOBACK"]:
+        env.fail("A did not replay the lost flit")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # pytest entry points
 
 def run_corners(testcase):
@@ -1341,6 +1396,7 @@ CORNER_TESTS = [
     "corners_restart_first_cycle",
     "corners_apb_write_at_reset",
     "corners_hold_ram_loss_restart",
+    "corners_retry_ram_upset",
 ]
 
 
