@@ -3,7 +3,11 @@ um_retry_if.sv
 um_rx_lc_if.sv
 um_alarm_if.sv
 um_link_status_if.sv
+um_secded_pkg.sv
+um_secded_encode.sv
+um_secded_decode.sv
 um_ram_1p.sv
+um_ram_1p_ecc.sv
 um_vote_reg.sv
 um_retry_buffer.sv
 um_replay_queue.sv

@@ -1,5 +1,6 @@
 # Retry buffer and replay controller at 4-bit numbers, 4 slots and 2 beats per flit. The data
-# proofs compare bit 0 of each beat and bit 144, the first bit of the stored CRC.
+# proofs compare bit 0 of each beat and bit 144, the first bit of the stored CRC. The proof of the
+# buffer alone cuts the RAM's decode out, because with its XOR trees pdr ran past the time limit.
 [tasks]
 control
 data
@@ -33,6 +34,7 @@ cover: smtbmc yices
 control: read_slang -D UM_FORMAL -F replay.f -F checker.f --top um_replay_formal -G CHECK_DATA=0 -G CHECK_PROGRESS=0
 control: prep -top um_replay_formal
 data: read_slang -D UM_FORMAL -F buffer.f --top um_retry_buffer_formal -G DATA_MASK=256'h1000000000000000000000000000000000001
+data: cutpoint w:u_dut.u_ram.decoded_data w:u_dut.u_ram.decoded_single w:u_dut.u_ram.decoded_double
 data: prep -top um_retry_buffer_formal
 data_unit: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_PROGRESS=0 -G DATA_MASK=256'h1000000000000000000000000000000000001
 data_unit: prep -top um_replay_formal
@@ -50,7 +52,11 @@ buffer.f
 ../rtl/if/um_rx_lc_if.sv
 ../rtl/if/um_alarm_if.sv
 ../rtl/if/um_link_status_if.sv
+../rtl/lib/um_secded_pkg.sv
+../rtl/lib/um_secded_encode.sv
+../rtl/lib/um_secded_decode.sv
 ../rtl/lib/um_ram_1p.sv
+../rtl/lib/um_ram_1p_ecc.sv
 ../rtl/lib/um_vote_reg.sv
 ../rtl/replay/um_retry_buffer.sv
 ../rtl/replay/um_replay_queue.sv

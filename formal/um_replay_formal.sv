@@ -5,7 +5,7 @@ module um_replay_formal
     parameter int unsigned SEQ_BITS = 4,
     parameter int unsigned RETRY_FLITS = 4,
     parameter int unsigned FLIT_BEATS = 2,
-    parameter int unsigned PROGRESS_BOUND = 5,
+    parameter int unsigned PROGRESS_BOUND = 3,
     parameter bit CHECK_CONTROL = 1'b1,
     parameter bit CHECK_DATA = 1'b1,
     parameter bit CHECK_PROGRESS = 1'b1,
@@ -171,5 +171,31 @@ module um_replay_formal
       .timer_expired(u_dut.u_controller.timer_expired),
       .track_choice
   );
+
+`ifdef UM_FORMAL
+  // No RAM upset
+  // A word on the RAM's output has a zero syndrome in every group that holds a followed bit, as
+  // it has in a store without upsets. The assumption sits in front of the read stage, where the
+  // decode is one step from the RAM's output, and the correction itself is left to the unit
+  // tests. Only the data proofs take it, so that the RAM stays out of the control proofs.
+  if (CHECK_DATA) begin : g_clean_reads
+    localparam int unsigned GROUP_WIDTH = 64;
+    localparam int unsigned WORD_GROUPS = 2 * BEAT_WIDTH / GROUP_WIDTH;
+
+    logic [WORD_GROUPS-1:0] followed_groups;
+
+    always_comb begin
+      for (int group = 0; group < WORD_GROUPS; group++) begin
+        followed_groups[group] = |DATA_MASK[(group%(WORD_GROUPS/2))*GROUP_WIDTH+:GROUP_WIDTH];
+      end
+    end
+
+    env_read_clean :
+    assume property (@(posedge clk)
+        !rst_n || !u_dut.u_buffer.issued_valid
+        || ((u_dut.u_buffer.u_ram.decoded_single | u_dut.u_buffer.u_ram.decoded_double)
+        & followed_groups) == '0);
+  end
+`endif
 
 endmodule

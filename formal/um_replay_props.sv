@@ -6,7 +6,7 @@ module um_replay_props
     parameter int unsigned FLIT_BEATS = 2,
     // Cycles a go-back may wait for its next replay start while the sequencer takes every
     // offer at once
-    parameter int unsigned PROGRESS_BOUND = 5,
+    parameter int unsigned PROGRESS_BOUND = 3,
     // Property groups: window and order, replayed data, and progress
     parameter bit CHECK_CONTROL = 1'b1,
     parameter bit CHECK_DATA = 1'b1,
@@ -257,6 +257,7 @@ module um_replay_props
   logic                goback_begins;
   logic [SEQ_BITS-1:0] goback_begin_seq;
   logic [SEQ_BITS-1:0] goback_advanced;
+  logic                goback_overtaken;
   logic                link_up_starts;
   logic [SEQ_BITS-1:0] link_up_from;
 
@@ -275,9 +276,11 @@ module um_replay_props
     end else if (timer_expired) begin
       goback_begins = 1'b1;
     end
-    goback_advanced = (replay_start && goback_active) ? goback_next + 1'b1 : goback_next;
+    goback_advanced  = (replay_start && goback_active) ? goback_next + 1'b1 : goback_next;
+    goback_overtaken = 1'b0;
     if (lc_ack_frees && !commands && (goback_advanced - oldest) <= (lc_seq - oldest)) begin
-      goback_advanced = lc_seq + 1'b1;
+      goback_advanced  = lc_seq + 1'b1;
+      goback_overtaken = goback_active;
     end
   end
 
@@ -303,7 +306,10 @@ module um_replay_props
   end
 
   // Cycles a go-back has waited for its next start while the sequencer took every offer at
-  // a flit boundary and was ready for every replay beat
+  // a flit boundary and was ready for every replay beat. An ACK that frees the go-back's next
+  // flit also restarts the count. The retry buffer shows the new offer only once it has read
+  // its first word, so ACKs a few cycles apart could otherwise hold the start back for as long
+  // as they keep coming.
   logic       declined;
   logic [7:0] goback_wait;
 
@@ -311,7 +317,8 @@ module um_replay_props
       || (stream_active && !replay_beat_ready);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !goback_active || replay_start || goback_begins || commands || declined) begin
+    if (!rst_n || !goback_active || replay_start || goback_begins || commands || declined
+        || goback_overtaken) begin
       goback_wait <= '0;
     end else if (goback_wait != '1) begin
       goback_wait <= goback_wait + 1'b1;
@@ -474,7 +481,7 @@ module um_replay_props
     goback_start_within_bound :
     assert property (@(posedge clk) disable iff (!checking)
         goback_active && !replay_start && !goback_begins && !commands && !declined
-        [* PROGRESS_BOUND + 1] |-> 1'b0);
+        && !goback_overtaken [* PROGRESS_BOUND + 1] |-> 1'b0);
   end
 
   if (CHECK_CONTROL) begin : g_control

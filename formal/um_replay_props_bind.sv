@@ -13,7 +13,7 @@ bind um_replay um_replay_props #(
     .write_crc(retry.write_crc),
     .next_seq(next_seq),
     .full(retry.full),
-    .replay_pending(replay_pending),
+    .replay_pending(retry.replay_pending),
     .replay_seq(replay_seq),
     .replay_start(retry.replay_start),
     .replay_beat_valid(retry.replay_beat_valid),

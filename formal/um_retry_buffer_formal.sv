@@ -151,4 +151,15 @@ module um_retry_buffer_formal
       .track_choice
   );
 
+`ifdef UM_FORMAL
+  // No RAM upset
+  // The proof script cuts the decode out of the wrapper, and its output is taken here as the
+  // stored word in the followed bits, as a store without upsets returns it. The read stage, the
+  // ring and the bypass stay in the proof, and the correction is left to the unit tests.
+  env_read_clean :
+  assume property (@(posedge clk)
+      !rst_n || !u_dut.issued_valid
+      || ((u_dut.u_ram.decoded_data ^ u_dut.u_ram.stored_data) & {2{DATA_MASK}}) == '0);
+`endif
+
 endmodule
