@@ -91,8 +91,12 @@ endif
 
 # Units with SRAM macros get a fixed die around their macro columns
 ifeq ($(UM_UNIT),um_replay)
-  export DIE_AREA = 0 0 1600 1760
-  export CORE_AREA = 20 20 1580 1740
+  # The check bits take a ninth macro, so the macros split into two columns
+  # of five and four at a quarter and three quarters of the core width. The
+  # columns end about 1,010 um up the core, which leaves 148 um of logic
+  # outside each column, 296 um between them and about 470 um above.
+  export DIE_AREA = 0 0 2200 1500
+  export CORE_AREA = 20 20 2180 1480
   # The retry buffer macros have 64-bit ports, twice the nets per channel of
   # the others. With 60 um channels and Metal5 as the top routing layer the
   # global router could not clear the overflow over and beside the column,
