@@ -186,9 +186,10 @@ the same form. A row whose test is listed as a known issue in
      - A bit of a retry slot flips in the RAM. The replay runs through the CRC pipeline again,
        so the far end receives the flipped bit under a good CRC and delivers it.
      - high
-     - None yet (known issue). Keeping the first CRC with the slot turns the fault into a
-       replay loop, which then needs a fatal cause of its own.
-     - ``test_retry_integrity`` (expected to fail)
+     - The slot keeps the CRC of the first transmission, which every replay sends, and the RAM
+       keeps check bits that correct one bit per 64-bit group on the replay read (row E2). Two
+       bits of a group fail the stored CRC on every replay and end in ``REPLAY_STUCK``.
+     - ``test_retry_integrity``, ``test_retry_ecc``
    * - 23
      - ``phy_tx_idle`` comes from a flop with a synchronous reset, so it is low in the first
        cycle of reset and from power-on, against the rule for ports in reset.
@@ -539,10 +540,9 @@ before any of it was built. The tests named below are planned, not written.
 Check bits in the RAMs
 ----------------------
 
-The plan for check bits in the three buffer RAMs (:doc:`specification`, Single upsets) answers
-the failing cases below. The ECC wrappers it uses are built and pass ``test_ram_ecc``. The
-hold buffer (E1) and the receive message buffer (E3) use them. E2 is still open and listed in
-:doc:`known_issues`.
+The check bits in the three buffer RAMs (:doc:`specification`, Single upsets) answer the
+failing cases below. The ECC wrappers are built and pass ``test_ram_ecc``, and the hold buffer
+(E1), the retry buffer (E2) and the receive message buffer (E3) use them.
 
 .. list-table::
    :header-rows: 1
@@ -568,10 +568,18 @@ hold buffer (E1) and the receive message buffer (E3) use them. E2 is still open 
      - A bit of a retry slot flips in the RAM (row 22). The replay runs through the CRC pipeline
        again, so the far end accepts the flipped bit and delivers it.
      - high
-     - Plan written, not built: ``um_ram_1p_ecc`` with ``READ_STAGE = 1`` and one more macro, the
-       first CRC kept in the slot and sent with every replay, the slot's last word written only
-       when its CRC is known, and a new fatal cause for an uncorrectable word.
-     - ``test_ram_ecc`` for the wrapper, ``test_retry_integrity`` (expected to fail until built)
+     - Built: the first CRC kept in the slot and sent with every replay, the slot's last word
+       written whole once its CRC is known, and ``um_ram_1p_ecc`` with ``READ_STAGE = 1`` and
+       one more macro. A single error per group is corrected on the replay read. A double error
+       is replayed as read, fails the stored CRC at the far end and ends in ``REPLAY_STUCK``,
+       so no new fatal cause is needed. The offer is shown to the sequencer once its first word
+       is read, so beat 0 still follows a start in the next cycle.
+     - ``test_retry_ecc`` (one bit in a header, in each of the eight groups of a word, in the
+       stored CRC and in the check bits, all replays accepted and acknowledged without an
+       escalation, and two bits of one group replayed as read until ``REPLAY_STUCK``),
+       ``test_retry_integrity`` (one bit corrected and two bits rejected by the CRC, for data,
+       stored CRC and sequence number), ``corners_retry_ram_upset`` at the top level,
+       ``test_ram_ecc`` for the wrapper
    * - E3
      - A bit of a committed row flips in the receive message buffer RAM, and the row leaves its
        message port with it.

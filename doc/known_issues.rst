@@ -52,10 +52,12 @@ buffer RAM (row 49). These remain.
        about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
        The receive message buffer now reads through ``um_ram_2p_ecc`` with ``READ_STAGE = 1``
        and decodes its metadata slice before a register of its own. ``make synth`` and
-       ``make pnr`` have not been run on it. The hold buffer takes the wrapper with its read stage
-       as well, and its die was widened for the ninth macro without a layout.
+       ``make pnr`` have not been run on it. The hold buffer and the retry buffer take the
+       wrapper with its read stage as well, and their dies were widened for the ninth macro
+       (2000 x 1400 um and 2200 x 1500 um) without a layout.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
-       No timing run has been made since the unpacker took them.
+       No timing run has been made since the unpacker took them. ``make elab`` counts 37
+       macros with the retry buffer's check bits.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -108,11 +110,13 @@ buffer RAM (row 49). These remain.
      - These fields are stored with the data they describe (about 810 bits in all) and belong
        with the check bits planned for the data stages, together with the RAM, the staging rows
        and the output FIFO rows. The effects were read from the RTL, and no test injects them.
-   * - A flipped bit in a retry slot is now rejected at the far end on every replay, so the
-       link fails with ``REPLAY_STUCK`` about four retrain periods later and software must
-       restart it. The flits not yet acknowledged are lost and counted at the restart.
+   * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
+       replayed as read and rejected at the far end on every replay, so the link fails with
+       ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits
+       not yet acknowledged are lost and counted at the restart.
      - No corrupted flit is delivered, but the slot cannot be repaired, because the flit's only
-       good copy was sent and rejected. Check bits that correct the RAM are not designed.
+       good copy was sent and rejected. One upset per group is corrected on every replay read
+       (``test_retry_ecc``).
    * - The packer's flit buffer and the sequencer's packer beat register (``hold_data``), which
        sit in front of the CRC pipeline, are not protected. An upset there goes out under a good
        CRC on the first transmission. The retry buffer stores the beat from before that
@@ -177,7 +181,7 @@ Figures and physical design
        go-backs against 305 and 294 selective replays.
      - The hold buffer covers 256 cycles at full x4 load. A re-NAK would have to leave within
        about 120 cycles of the first NAK to bring the replay back in time, but the first replay
-       itself takes about 137 cycles, so no NAK retry timer avoids the go-back at this buffer
+       itself takes about 145 cycles, so no NAK retry timer avoids the go-back at this buffer
        size. The behaviour follows the specification and the 95% target is met.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
@@ -354,20 +358,40 @@ Checks
        passed in 146 seconds. With the stored CRC's waiting word the proof passed in 359 seconds
        on a lightly loaded machine and reached the 900-second limit at a load of about 17 with
        ``first_beat_after_start``, ``goback_next_inside_window`` and ``start_inside_window``
-       undecided. The limit is now 1,800 seconds.
+       undecided. The limit is now 1,800 seconds. With the retry RAM's check bits the control
+       proof passed in 837 seconds and the retry data proof in 601 seconds of its 900-second
+       limit, beside other runs on the machine.
      - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.
      - It is caught in simulation by ``test_retry_slot_busy`` (replayed data) and by
        ``test_replay[replay_freed_in_same_cycle]`` (bound checker). At the top level the
        sequencer never overlaps a write with a replay read, so the guard is redundant there.
-   * - Removing ``read_hazard`` from the retry buffer's read start survives every test, including
-       ``test_retry_read_hazard``, which drives the closest approach at full size (the replayed
-       flit's last word lands one cycle before its replay starts).
+   * - Removing ``read_hazard`` from the retry buffer's read start survived every test, including
+       ``test_retry_read_hazard``, which drives the closest approach at full size (on the buffer
+       before its check bits, the replayed flit's last word landed one cycle before its replay
+       started). That was not run again on the buffer with check bits, where the guard still
+       held back no read in the sweep.
      - The guard cannot act while the unit's interface rules hold, because a slot is rewritten only
        after its replay has read every word, and a just-written flit's last word reaches the RAM
        before its own replay can need it. SymbiYosys proved the checker's read-after-queued-write
        property without the guard at 2 and 8 beats per flit, on a copy. The guard is kept.
+   * - ``test_retry_read_hazard`` ends as an expected failure (``pytest.xfail``) once its replayed
+       data has passed. Its sweep no longer reaches the corner it was written for, a new flit
+       replayed three cycles after its last beat and one cycle after its last word landed. The
+       closest it reaches is five cycles and two.
+     - The retry buffer now shows an offer to the sequencer only once the offered flit's first
+       word was read in an earlier cycle, and that read waits behind the last word's write. All
+       640 replays of the sweep still match what was written, which the test still requires.
+   * - The go-back start bound restarts its count when an ACK frees the go-back's next flit. On
+       the count without that restart, which gave 5 cycles on the buffer before its check bits,
+       the progress proof now fails at every bound tried up to 13, because ACKs that free the
+       go-back's next flit every two or three cycles, with new flits written between them, hold
+       the start back for as long as they come.
+     - The retry buffer shows a changed offer only once it has read the new flit's first word,
+       which takes a few cycles after the ACK. A freed flit needs no replay, and at the
+       top level ACKs come at most once per received flit, so the offer shows between them.
+       With the restart the bound is 3 cycles to depth 20, and a bound of 2 fails.
    * - Not proved formally: the selective replay queue (order and "recently replayed"),
        escalation counting, the replay timer and hold-buffer progress. The go-back start bound is
        proved to depth 20 only.

@@ -210,13 +210,17 @@ first transmission, computed with the link-control bytes (2-5) at zero, and a re
 stored value corrected for its own link control. The CRC is affine, so the correction is a
 constant linear map of the 32 link-control bits, and it is the same correction that a first
 transmission gets. Only the link-control bytes and the FEC bytes change between transmissions.
-The header, payload and directory of a replay are the stored bytes, so a bit that flips in the
-slot leaves the stored CRC wrong for the replay, and the far end rejects it.
+The header, payload and directory of a replay are the stored bytes as the retry RAM's check bits
+return them (see `Check bits in the RAMs`_). A single upset in a 64-bit group of the slot is
+corrected on the read. Any other change, such as two flipped bits in one group or a flip in the
+flops between the RAM and the lanes, leaves the stored CRC wrong for the replay, and the far end
+rejects it.
 
 For example, flit 5 goes out first with an ACK of 17 and is NAKed. Its replay carries a NAK of
 40 instead. The transmitter sends ``stored CRC ^ L(link control of the replay)``, where ``L`` is
-the map above. With the slot intact this equals the CRC of the replayed bytes. With one bit of
-the slot flipped it does not, because a CRC-64 detects every single-bit error.
+the map above. With the slot intact, or with one bit of a group flipped and corrected, this
+equals the CRC of the replayed bytes. With one bit flipped after the read it does not, because a
+CRC-64 detects every single-bit error.
 
 FEC
 ---
@@ -504,9 +508,9 @@ These details were settled with the protocol model and the design:
 * A retrain clears the go-back, the selective queue, the replay marks and the count, and keeps
   the retry entries, ``A`` and ``N``.
 * Because a retrain keeps the retry buffer, a flit that the far end can never accept (a slot
-  upset, see `Single upsets`_) would escalate again after every retrain. The transmitter
-  therefore counts escalations since ``A`` last moved, for any reason (ACK, go-back NAK or the
-  far end's expected number at link-up). The fourth such escalation still asks for the retrain,
+  with an upset that the check bits cannot correct, see `Single upsets`_) would escalate again
+  after every retrain. The transmitter therefore counts escalations since ``A`` last moved, for
+  any reason (ACK, go-back NAK or the far end's expected number at link-up). The fourth such escalation still asks for the retrain,
   and it also raises ``REPLAY_STUCK``. A session end clears the count. The limit of four is a
   constant of the design, not a register field. With the default limits and timers the link
   fails about four retrain periods after the first escalation.
@@ -893,14 +897,17 @@ raises the fatal error ``TRANSMIT_STATE``, because an ``N`` that has moved canno
 without a session end. Software restarts the link with ``CTRL.RESTART``.
 
 A retry slot keeps the CRC of the flit's first transmission (see `CRC`_), and the CRC field is the
-only part of the slot that a replay does not take as stored. A flipped bit in the slot's RAM
-word, or in the buffers between the RAM and the lanes, therefore fails the CRC at the far end,
-which NAKs the flit again. An upset outside the RAM costs one replay. An upset of the RAM word
-fails every replay of that flit, and after four escalations without a flit freed the transmitter
-raises ``REPLAY_STUCK`` (see `Transmitter rules`_). The session then ends at the restart and the
-flits not yet acknowledged are lost and counted, but no corrupted flit is delivered. The sequencer hands the CRC to the retry buffer three cycles after
-the flit's last beat. The retry buffer keeps the slot's last word in a register of its own until
-then and writes it with the CRC in place, and a replay's read of that word waits for the write.
+only part of the slot that a replay does not take as stored. The retry RAM keeps check bits
+(see `Check bits in the RAMs`_), so a single upset per 64-bit group of a slot is corrected on
+every replay read and the replay is accepted. A flipped bit in the buffers between the RAM and
+the lanes fails the CRC at the far end, which NAKs the flit again, so it costs one replay. Two
+upsets in one group of a slot are replayed as read and fail every replay of that flit, and after
+four escalations without a flit freed the transmitter raises ``REPLAY_STUCK`` (see `Transmitter
+rules`_). The session then ends at the restart and the flits not yet acknowledged are lost and
+counted, but no corrupted flit is delivered. The sequencer hands the CRC to the retry buffer
+three cycles after the flit's last beat. The retry buffer keeps the slot's last word in a
+register of its own until then and writes it whole, with the CRC in place and its check bits
+computed over it, and a replay's read of that word waits for the write.
 
 On the receive side the FEC decoder takes flit framing from the aligner's first and last marks.
 Its beat count restarts at every last beat, and a flit whose count disagrees with the marks is
@@ -1012,9 +1019,9 @@ the units in every cycle. Counters and interrupt causes are not voted either, so
 leaves a wrong count or a wrong cause bit until software clears it.
 
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
-(see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops
-the release or the class. The flops that carry a flit after its CRC check keep no check bits,
-so an upset there can still reach a message port. In the unpacker this includes the decoded
+as well, so a single upset there is corrected and a double one stops the release or the
+class. The flops that carry a flit after its CRC check keep no check bits, so an upset there
+can still reach a message port. In the unpacker this includes the decoded
 directory in the parser and its plan FIFO, the write queue, whose entries carry each word's
 class, address, row mask and commit pointer along with its data, and the rows in its output
 FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a restart,
@@ -1082,12 +1089,11 @@ written, and every later read of it corrects it again. In normal use the buffers
 slot as their rings wrap, so a word that is read again is soon rewritten. A second upset in the
 same group before that makes the word uncorrectable.
 
-Plan for the three buffers
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Check bits in the three buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The hold buffer and receive message buffer parts are built as described below. The retry
-buffer part is not built, because the stored first CRC already keeps a corrupted replay from
-being accepted. The failing cases are rows E1 to E3 of :doc:`design_review`.
+The retry buffer, the hold buffer and the receive message buffer all keep check bits, as
+described below. The failing cases that led to them are rows E1 to E3 of :doc:`design_review`.
 
 .. list-table::
    :header-rows: 1
@@ -1095,10 +1101,10 @@ being accepted. The failing cases are rows E1 to E3 of :doc:`design_review`.
 
    * - Unit
      - Wrapper
-     - Macros now
-     - Extra macros
-     - Write masks today
-   * - hold buffer (built)
+     - Data macros
+     - Check macros
+     - Write masks
+   * - hold buffer
      - ``um_ram_2p_ecc``, 256 bits, ``READ_STAGE = 1``
      - 8 two-port
      - 1
@@ -1108,17 +1114,17 @@ being accepted. The failing cases are rows E1 to E3 of :doc:`design_review`.
      - 8 single-port
      - 1
      - all ones, every write is a whole 512-bit word of two beats
-   * - receive message buffer (built)
+   * - receive message buffer
      - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 1``, with the metadata slice kept apart
      - 16 + 1 two-port
      - 2
      - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field
        with its 8 check bits in the 32-bit slice
 
-The block has 35 macros with the check bits of the hold buffer and the receive message buffer,
-and will have 36 with the retry buffer's as well. The unpacker's 19 macros stand in two
-columns of 10 and 9 on its 2,700 um die, and the taller column ends about 1,990 um above the
-die's lower edge.
+The block has 37 macros, 9 in the retry buffer, 9 in the hold buffer and 19 in the unpacker.
+The unpacker's macros stand in two columns of 10 and 9 on its 2,700 um die, and the taller
+column ends about 1,990 um above the die's lower edge. The retry buffer's stand in two columns
+of 5 and 4 on a die of 2,200 x 1,500 um.
 
 We estimate the decode at the slow corner (1.08 V, 125 C). The macros' Liberty files give a
 clock-to-output of 5.04 to 5.46 ns for ``A_DOUT`` of the 256x64 single-port macro and 5.25 to
@@ -1141,9 +1147,8 @@ Hold buffer
    With the decode in the macro's read cycle the flag would arrive about 10.4 ns into the
    period and then gate the write enables of the whole queue. The stage costs one cycle on
    every beat read from the RAM. It costs nothing on the bypass, which takes the beat from the
-   write port and is how the replayed flit that closes a gap normally leaves, so the release
-   latency after an uncorrectable flit stays at 137 cycles in ``pair_uncorrectable_flit``
-   against the limit of 160.
+   write port and is how the replayed flit that closes a gap normally leaves, so the hold
+   buffer's stage adds nothing to the release latency after an uncorrectable flit.
 
    The output queue has four entries instead of three, so that a steady release of one beat
    per cycle keeps going with two reads in flight. A RAM read is issued only while the queue
@@ -1182,28 +1187,46 @@ Hold buffer
    instead, ``R`` would already read 5 when the beat lands and is set back to 4.
 
 Retry buffer
-   The read data feeds the replay stream, which runs through the sequencer's flit select into
-   its entry register, so the decode does not fit after the macro and ``READ_STAGE = 1`` is used.
-   A read then lands two cycles after it is issued. The ring counts two reads in flight, gets one
-   more entry, and its bypass takes the stage output instead of the RAM's. The prefetch still
-   fills the ring while an offer is pending. Whether a replay started in the first cycle of its
-   offer still has beat 0 in the next cycle must be checked when this is built, with the replay
-   proofs run again on the changed buffer. The flags are OR'd over the word's eight groups,
-   because every word is written whole. They travel with the word into the ring and count only
-   when the stream takes the word, because a dropped prefetch is never used.
+   The store is ``um_ram_1p_ecc`` with ``READ_STAGE = 1``, so a read lands two cycles after it
+   is issued. We chose the stage for timing. The read data feeds the replay stream, which runs
+   through the sequencer's flit select into its CRC pipeline, and that path from a retry macro's
+   output was already the worst path between two units (+4.622 ns without wire delay in the last
+   synthesis). The corrected data is ready about 3.7 ns after the macro's output, which would
+   leave under a nanosecond for the wires of a path that crosses two units. With the stage the
+   path into the sequencer starts at a flop.
 
-   The slot also keeps the CRC of its first transmission, taken over the flit with zero link
-   control as the sequencer computes it (bytes 242 to 249, zero in the RAM today). A replay sends
-   the stored CRC with the new link control's contribution added as today, instead of one
-   recomputed over the data read back, so any change to the data after the first transmission
-   makes the far end reject the flit. The CRC bytes are bits 400 to 463 of word 3 and span
-   groups 6 and 7, so a late write of the CRC alone would be a partial group write. The write
-   buffer therefore holds word 3 until the CRC pipeline has produced the CRC and writes the
-   word whole. On an uncorrectable word the replay still goes out, the far end rejects it, and
-   the transmitter raises a new fatal cause (its ``FATAL_CAUSE`` code is assigned when it is
-   built), because the data is lost and every later replay of the slot would fail the same way.
-   A miscorrected triple error is caught only by the far end's CRC, so a limit on retrains
-   without progress is still needed.
+   The ring in front of the stream has four words instead of three and counts two reads in
+   flight, the read issued in the last cycle and the one on the stage's output. A read in flight
+   that belongs to a dropped prefetch is not written into the ring. The bypass takes the stage's
+   output, so a word reaches the stream in the cycle it lands. The stream claims the port ahead
+   of queued writes while two words or fewer are ahead of it, which leaves
+   three cycles in which a forced write can take the port before the stream would run dry.
+
+   A replay started in the first cycle of its offer would have its beat 0 a cycle late, because
+   no prefetch has been read yet. The buffer therefore shows the controller's offer to the
+   sequencer (``replay_pending``) only once the offered flit's first word was read in an earlier
+   cycle, so beat 0 still follows every start in the next cycle and the stream has no bubble.
+   The controller's own offer, its withdrawal and its order are unchanged. The offer shows one
+   cycle after the controller makes it when the port is free, and later while queued writes,
+   a waiting last word or the previous stream's reads take the port. A replay that misses a
+   flit boundary by that cycle waits for the next one, so at x4 the release latency after an
+   uncorrectable flit went from 137 to 145 cycles in ``pair_uncorrectable_flit``, against the
+   limit of 160.
+
+   Every word is written whole, with check bits computed over all eight groups. The last word
+   of a flit waits in its own register for the CRC (bits 400 to 463 span groups 6 and 7) and is
+   written whole once the CRC is in place, so no group is ever written in part. A single error
+   per group is corrected on the read and replayed as first sent. The flags are not used. A
+   word with a double error is replayed as read, the stored CRC then fails at the far end on
+   every replay, and the link fails with ``REPLAY_STUCK`` as before the check bits, with no
+   new fatal cause. A triple error that the decode miscorrects ends the same way. A corrected
+   word is not written back, so every replay of the slot corrects it again until the slot is
+   rewritten.
+
+   For example, with bit 300 of word 1 of flit 40's slot flipped, the replay read returns
+   beats 2 and 3 as first written and the far end accepts the replay. With bits 130 and 141 of
+   word 2 flipped (both in group 2), beat 4 of every replay carries both flipped bits, flit 40
+   is never acknowledged, and the fourth escalation raises ``REPLAY_STUCK``.
 
 Receive message buffer
    The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``. The unpacker passed its last

@@ -154,7 +154,8 @@ replay        test_replay.py                transmitter model at full size and a
                                             checked at full size (fails with ``slot_busy`` tied
                                             to zero on a copy)
               test_retry_read_hazard.py     replay of a flit just written, 320 rounds of write
-                                            offset and stall pattern, every replayed beat checked.
+                                            offset and stall pattern, every replayed beat checked
+                                            (an expected failure, see :doc:`known_issues`).
                                             It shares its bench with the slot test
                                             (``retry_bench.py``)
               test_replay_crc.py            sequencer and replay unit together, 300 flits under
@@ -229,8 +230,9 @@ traffic (every port closed in the two cycles after the pulse, state back at its 
 message lost or duplicated), each counterexample of
 :doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, receive masks of
 different widths with signal detect dropped on idle lanes, a restart with an access in the
-first cycle after it, and APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
-completes before the reset, one held from the next cycle completes once after it).
+first cycle after it, APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
+completes before the reset, one held from the next cycle completes once after it), a beat lost
+in the hold buffer RAM, and a bit flipped in a retry slot before the replay of its lost flit.
 ``dv/tests/top/test_events.py`` drives the events that the
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
@@ -279,8 +281,14 @@ test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vo
                               reads full, one protocol error is counted and ``TRANSMIT_STATE`` is
                               raised until the session ends
 test_retry_integrity.py       a data bit, a stored CRC bit and a header bit of a retry slot
-                              flipped before its NAK: each replay fails the CRC, and the intact
-                              slot's replays pass it under new link control
+                              flipped before its NAK: each replay is corrected and passes the
+                              CRC. A second bit of the same group: each replay fails the CRC.
+                              The intact slot's replays pass it under new link control
+test_retry_ecc.py             one bit flipped in a header, in each of the eight groups of a
+                              word, in the stored CRC and in the check bits of four retry slots:
+                              every replay matches the flit as written and is acknowledged, with
+                              no escalation. Two bits of one group: every replay carries both
+                              bits as read, and the fourth escalation raises ``REPLAY_STUCK``
 test_replay_stuck.py          four escalations with ``A`` standing still raise ``REPLAY_STUCK`` at
                               the fourth and not before, a freed flit or a link-up that frees one
                               restarts the count, and a session end clears it
@@ -476,8 +484,14 @@ more than the depth outstanding, no slot overwritten while valid or read, go-bac
 inside the window) are proved unbounded with ``abc pdr``, and the hold-buffer properties (release
 in strict order, nothing released twice or lost, never more than the depth held, no write to a
 busy slot, the bypass only for ``R``) by k-induction. The go-back start bound is proved to depth
-20. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
-of the stored CRC, so it also shows that each flit's CRC lands in its own slot. The proof tops
+20. It says that a go-back whose next flit is neither started nor freed by an ACK starts within
+3 cycles while the sequencer takes every offer at a flit boundary. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
+of the stored CRC, so it also shows that each flit's CRC lands in its own slot. The retry data
+proofs take the RAM as free of upsets. The proof of the retry buffer alone cuts the decode out of
+``um_ram_1p_ecc`` and takes its output as the stored word, and the bounded runs of the whole unit
+keep the decode and assume a zero syndrome in the groups they follow. Both cover the read stage
+and the ring but not the correction, which ``test_retry_ecc`` and ``test_ram_ecc`` cover in
+simulation. The proof tops
 deliver the CRC one cycle after the last beat, which at 2 beats per flit is the latest the retry
 buffer accepts, where the sequencer takes three cycles at full size. The limits of the proofs are
 listed in :doc:`known_issues`.
