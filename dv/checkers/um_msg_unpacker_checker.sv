@@ -1,4 +1,5 @@
-// Assertions for the message unpacker: output handshakes, FIFOs, occupancy, credit, commits
+// Assertions for the message unpacker: output handshakes, FIFOs, occupancy, credit, commits,
+// release check
 module um_msg_unpacker_checker
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -51,7 +52,13 @@ module um_msg_unpacker_checker
     input close_e                                                     close_a,
     input logic         [     CLASS_WIDTH-1:0]                        class_b,
     input close_e                                                     close_b,
-    input word_write_t  [                 1:0]                        push_entry
+    input word_write_t  [                 1:0]                        push_entry,
+    // Release check
+    input logic                                                       verdict_pass,
+    input logic                                                       verdict_fail,
+    input logic                                                       check_failed,
+    input logic         [  FLIT_TAG_WIDTH-1:0]                        write_flits_ahead,
+    input logic                                                       write_commit
 );
 
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
@@ -166,6 +173,23 @@ module um_msg_unpacker_checker
       4'(QUEUE_DEPTH));
   assert property (@(posedge clk) disable iff (!checking) queue_push[1] |-> queue_push[0]);
 
+  // Release check
+  // Every flit is judged two cycles after its last beat is taken, until one fails
+  assert property (@(posedge clk) disable iff (!checking)
+      release_valid && release_ready && release_beat == '1 && !session_restart |-> ##2
+      verdict_pass || verdict_fail || check_failed);
+  assert property (@(posedge clk) disable iff (!checking) !(verdict_pass && verdict_fail));
+
+  // A failed verdict raises RECEIVE_STATE, and nothing passes until the restart
+  assert property (@(posedge clk) disable iff (!checking)
+      verdict_fail && !session_end |=> fatal.receive_state);
+  assert property (@(posedge clk) disable iff (!checking) check_failed |-> !verdict_pass);
+
+  // Words reach the RAM at most one flit ahead of the judged one, which the two waiting
+  // commits per class rely on
+  assert property (@(posedge clk) disable iff (!checking)
+      write_commit |-> write_flits_ahead != FLIT_TAG_WIDTH'(2));
+
   // A commit comes only from an ending record of its class
   for (genvar port = 0; port < 2; port++) begin : g_commit
     assert property (@(posedge clk) disable iff (!checking)
@@ -220,5 +244,10 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .close_a(u_router.in_piece_a.close),
     .class_b(u_router.in_piece_b.msg_class),
     .close_b(u_router.in_piece_b.close),
-    .push_entry(u_router.push_entry)
+    .push_entry(u_router.push_entry),
+    .verdict_pass(verdict_pass),
+    .verdict_fail(verdict_fail),
+    .check_failed(check_failed),
+    .write_flits_ahead(u_buffer.write_flits_ahead),
+    .write_commit(u_buffer.write_valid && u_buffer.write_head.commit)
 );

@@ -4,7 +4,9 @@
 // router assembles them into rows per class and the receive message buffer delivers committed
 // messages on the four outputs. Any fatal error of the block stops decoding and drops the open
 // messages until the session ends, and a session end takes effect once the beats already released
-// have been decoded. A flit that lost its tail is dropped at the session end.
+// have been decoded. A flit that lost its tail is dropped at the session end. A second CRC over
+// every released flit holds back the commits of its messages until the flit has passed, and a
+// mismatch is a fatal error.
 module um_msg_unpacker
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -35,52 +37,64 @@ module um_msg_unpacker
     logic         stopped;
   } control_t;
 
-  control_t                                              control;
-  control_t                                              control_next;
-  logic                                                  release_taken;
-  logic                                                  session_pending;
-  logic                                                  session_restart;
-  logic                                                  stopped;
-  fatal_cause_t                                          fatal_cause;
-  fatal_cause_t                                          router_error;
-  logic                                                  credit_overflow;
-  logic                                                  buffer_uncorrectable;
-  fatal_cause_t                                          new_error;
+  control_t                                                 control;
+  control_t                                                 control_next;
+  logic                                                     release_taken;
+  logic                                                     session_pending;
+  logic                                                     session_restart;
+  logic                                                     stopped;
+  fatal_cause_t                                             fatal_cause;
+  fatal_cause_t                                             router_error;
+  logic                                                     credit_overflow;
+  logic                                                     buffer_uncorrectable;
+  fatal_cause_t                                             new_error;
+
+  // Release check
+  logic                                                     verdict_pass;
+  logic                                                     verdict_fail;
+  logic         [FLIT_TAG_WIDTH-1:0]                        judge_tag;
+  logic                                                     check_failed;
+  logic                                                     check_idle;
+  logic                                                     writes_drained;
+  logic         [FLIT_TAG_WIDTH-1:0]                        piece_flit_tag;
 
   // Parser and walker
-  flit_plan_t                                            plan;
-  logic                                                  plan_valid;
-  logic                                                  plan_pop;
-  logic         [            2:0]                        plans_outstanding;
-  logic                                                  parser_drained;
-  logic         [            2:0]                        beat_count;
-  logic                                                  walker_drained;
-  logic                                                  piece_valid;
-  logic         [ BEAT_WIDTH-1:0]                        piece_window;
-  piece_t                                                piece_a;
-  piece_t                                                piece_b;
-  logic                                                  piece_malformed;
-  logic                                                  piece_no_message;
-  logic                                                  accept_all;
-  logic                                                  accept_a_only;
+  flit_plan_t                                               plan;
+  logic                                                     plan_valid;
+  logic                                                     plan_pop;
+  logic         [               2:0]                        plans_outstanding;
+  logic                                                     parser_drained;
+  logic         [               2:0]                        beat_count;
+  logic                                                     walker_drained;
+  logic                                                     piece_valid;
+  logic         [    BEAT_WIDTH-1:0]                        piece_window;
+  piece_t                                                   piece_a;
+  piece_t                                                   piece_b;
+  logic                                                     piece_malformed;
+  logic                                                     piece_no_message;
+  logic                                                     accept_all;
+  logic                                                     accept_a_only;
 
   // Router and buffer
-  logic         [NUM_CLASSES-1:0]                        row_open;
-  logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end;
-  logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer;
-  logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held;
-  logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows;
-  logic                                                  queue_has_room;
-  logic         [            1:0]                        push_valid;
-  word_write_t  [            1:0]                        push_entry;
-  logic         [NUM_CLASSES-1:0]                        out_valid;
-  logic         [NUM_CLASSES-1:0]                        out_ready;
-  egress_row_t  [NUM_CLASSES-1:0]                        out_row;
+  logic         [   NUM_CLASSES-1:0]                        row_open;
+  logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end;
+  logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer;
+  logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
+  logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held;
+  logic         [   NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows;
+  logic                                                     queue_has_room;
+  logic         [               1:0]                        push_valid;
+  word_write_t  [               1:0]                        push_entry;
+  logic         [   NUM_CLASSES-1:0]                        out_valid;
+  logic         [   NUM_CLASSES-1:0]                        out_ready;
+  egress_row_t  [   NUM_CLASSES-1:0]                        out_row;
 
   // Session end waits for the released beats to be decoded
   // The hold buffer is empty at the session end, so no more beats will come. A flit that is
-  // still open here stopped without its last beat, and the walker drops it.
-  assign session_restart = session_pending && walker_drained && parser_drained;
+  // still open here stopped without its last beat, and the walker drops it. The router takes its
+  // rows back to the committed ends at the restart, so every word and verdict must be in first.
+  assign session_restart = session_pending && walker_drained && parser_drained &&
+      writes_drained && check_idle;
 
   // Release port
   // The walker counts the beats of each flit itself, so the last mark is not used here
@@ -93,6 +107,21 @@ module um_msg_unpacker
   assign release_in.ready = rst_n && beat_count < 3'(BEAT_FIFO_DEPTH) &&
       plans_outstanding < 3'(MAX_PLANS_OUTSTANDING) && !session_restart;
   assign release_taken = release_in.valid && release_in.ready;
+
+  um_release_check u_release_check (
+      .clk,
+      .rst_n,
+      .beat_valid  (release_taken),
+      .beat_data   (release_in.data),
+      .record_count(release_in.record_count),
+      .directory   (release_in.directory),
+      .restart     (session_restart),
+      .verdict_pass,
+      .verdict_fail,
+      .judge_tag,
+      .failed      (check_failed),
+      .idle        (check_idle)
+  );
 
   um_directory_parser u_parser (
       .clk,
@@ -125,6 +154,7 @@ module um_msg_unpacker
       .out_piece_b(piece_b),
       .out_malformed(piece_malformed),
       .out_no_message(piece_no_message),
+      .out_flit_tag(piece_flit_tag),
       .accept_all,
       .accept_a_only,
       .drained(walker_drained)
@@ -139,10 +169,13 @@ module um_msg_unpacker
       .in_piece_b(piece_b),
       .in_malformed(piece_malformed),
       .in_no_message(piece_no_message),
+      .in_flit_tag(piece_flit_tag),
       .accept_all,
       .accept_a_only,
       .stopped,
       .drop_open(stopped || session_restart),
+      .session_restart,
+      .committed_end,
       .credit_rows,
       .row_open,
       .received_end,
@@ -158,6 +191,13 @@ module um_msg_unpacker
       .push_valid,
       .push_entry,
       .queue_has_room,
+      .writes_drained,
+      .verdict_pass,
+      .verdict_fail,
+      .judge_tag,
+      .check_failed,
+      .session_restart,
+      .committed_end,
       .read_pointer,
       .out_valid,
       .out_ready,
@@ -188,12 +228,12 @@ module um_msg_unpacker
   );
 
   // Fatal errors
-  // A row that the receive buffer cannot correct has lost data after the flit was
-  // acknowledged, so it is reported as a receive state fault.
+  // A row that the receive buffer cannot correct, or a flit that fails the release check, has
+  // lost data after the flit was acknowledged, so both are reported as a receive state fault.
   always_comb begin
     new_error = router_error;
     new_error.credit_overflow = credit_overflow;
-    new_error.receive_state = buffer_uncorrectable;
+    new_error.receive_state = buffer_uncorrectable || verdict_fail;
   end
 
   // Session and error state

@@ -2,7 +2,8 @@
 // Word writes from the router pass through a short queue into a two-port RAM of 256 words of
 // two rows each (64 words per class), with SECDED check bits per 64-bit group and each row's
 // last and dword-count bits under a shortened code in a slice of their own. A write that
-// carries a commit moves its class's committed end once the word is in the RAM. The read side
+// carries a commit moves its class's committed end once the word is in the RAM and its flit's
+// release check has passed, and until then the commit waits with its flit's tag. The read side
 // fetches up to two committed rows per cycle and files them two cycles later, decoded, into a
 // four-row FIFO per class. A row with an uncorrectable group is poisoned there, never offered,
 // and reported as uncorrectable for as long as it sits at the head.
@@ -11,19 +12,27 @@ module um_rx_message_buffer
   import um_unpack_pkg::*;
   import um_secded_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
     // Word writes
-    input  logic        [            1:0]                        push_valid,
-    input  word_write_t [            1:0]                        push_entry,
-    output logic                                                 queue_has_room,
+    input  logic        [               1:0]                        push_valid,
+    input  word_write_t [               1:0]                        push_entry,
+    output logic                                                    queue_has_room,
+    output logic                                                    writes_drained,
+    // Release check
+    input  logic                                                    verdict_pass,
+    input  logic                                                    verdict_fail,
+    input  logic        [FLIT_TAG_WIDTH-1:0]                        judge_tag,
+    input  logic                                                    check_failed,
+    input  logic                                                    session_restart,
+    output logic        [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
     // Rows freed by reading
-    output logic        [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
+    output logic        [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
     // Outputs
-    output logic        [NUM_CLASSES-1:0]                        out_valid,
-    input  logic        [NUM_CLASSES-1:0]                        out_ready,
-    output egress_row_t [NUM_CLASSES-1:0]                        out_row,
-    output logic                                                 uncorrectable
+    output logic        [   NUM_CLASSES-1:0]                        out_valid,
+    input  logic        [   NUM_CLASSES-1:0]                        out_ready,
+    output egress_row_t [   NUM_CLASSES-1:0]                        out_row,
+    output logic                                                    uncorrectable
 );
 
   localparam int unsigned QUEUE_DEPTH = 3;
@@ -39,40 +48,49 @@ module um_rx_message_buffer
   localparam int unsigned META_USED_WIDTH = ROWS_PER_WORD * META_ROW_WIDTH;
 
   // Write queue
-  word_write_t                                                            write_head;
-  logic                                                                   write_valid;
-  logic        [           QUEUE_COUNT_WIDTH-1:0]                         queue_count;
-  logic        [        BUFFER_ADDRESS_WIDTH-1:0]                         write_address;
-  logic        [                  WORD_WIDTH-1:0]                         write_data;
-  logic        [                  WORD_WIDTH-1:0]                         write_mask;
-  logic        [            META_SLICE_WIDTH-1:0]                         meta_write_data;
-  logic        [            META_SLICE_WIDTH-1:0]                         meta_write_mask;
-  logic        [               ROWS_PER_WORD-1:0][SECDED_CHECK_WIDTH-1:0] meta_write_check;
+  word_write_t                                                    write_head;
+  logic                                                           write_valid;
+  logic        [   QUEUE_COUNT_WIDTH-1:0]                         queue_count;
+  logic        [BUFFER_ADDRESS_WIDTH-1:0]                         write_address;
+  logic        [          WORD_WIDTH-1:0]                         write_data;
+  logic        [          WORD_WIDTH-1:0]                         write_mask;
+  logic        [    META_SLICE_WIDTH-1:0]                         meta_write_data;
+  logic        [    META_SLICE_WIDTH-1:0]                         meta_write_mask;
+  logic        [       ROWS_PER_WORD-1:0][SECDED_CHECK_WIDTH-1:0] meta_write_check;
 
-  logic        [                 NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end;
-  logic        [                 NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
-  logic        [                 NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] read_pointer_next;
+  logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
+  logic        [      FLIT_TAG_WIDTH-1:0]                         write_flits_ahead;
+
+  // Commits waiting for a verdict: [0] for the flit being judged, [1] for the one after
+  typedef struct packed {
+    logic                         valid;
+    logic [ROW_POINTER_WIDTH-1:0] pointer;
+  } pending_t;
+
+  pending_t  [                 NUM_CLASSES-1:0][                  1:0] pending;
+  pending_t  [                 NUM_CLASSES-1:0][                  1:0] pending_next;
+  logic      [                 NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer_next;
 
   // Read request
-  logic        [                 NUM_CLASSES-1:0]                         request;
-  logic        [                 NUM_CLASSES-1:0]                         two_rows;
-  logic        [                 NUM_CLASSES-1:0]                         grant;
-  logic        [                 CLASS_WIDTH-1:0]                         grant_class;
-  logic        [                 CLASS_WIDTH-1:0]                         last_grant;
-  logic                                                                   read_enable;
-  logic        [        BUFFER_ADDRESS_WIDTH-1:0]                         read_address;
-  logic        [                  WORD_WIDTH-1:0]                         read_data;
+  logic      [                 NUM_CLASSES-1:0]                        request;
+  logic      [                 NUM_CLASSES-1:0]                        two_rows;
+  logic      [                 NUM_CLASSES-1:0]                        grant;
+  logic      [                 CLASS_WIDTH-1:0]                        grant_class;
+  logic      [                 CLASS_WIDTH-1:0]                        last_grant;
+  logic                                                                read_enable;
+  logic      [        BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
+  logic      [                  WORD_WIDTH-1:0]                        read_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // A corrected group is used as it is, and the spare bits of the metadata slice stay unused
-  logic        [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                         read_corrected;
-  logic        [            META_SLICE_WIDTH-1:0]                         meta_read_data;
-  logic        [               ROWS_PER_WORD-1:0]                         meta_single;
+  logic      [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_corrected;
+  logic      [            META_SLICE_WIDTH-1:0]                        meta_read_data;
+  logic      [               ROWS_PER_WORD-1:0]                        meta_single;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                         read_uncorrectable;
-  logic        [               ROWS_PER_WORD-1:0][ SECDED_DATA_WIDTH-1:0] meta_decoded;
-  logic        [               ROWS_PER_WORD-1:0]                         meta_double;
-  row_meta_t   [               ROWS_PER_WORD-1:0]                         meta_stage;
-  logic        [               ROWS_PER_WORD-1:0]                         meta_bad_stage;
+  logic      [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_uncorrectable;
+  logic      [               ROWS_PER_WORD-1:0][SECDED_DATA_WIDTH-1:0] meta_decoded;
+  logic      [               ROWS_PER_WORD-1:0]                        meta_double;
+  row_meta_t [               ROWS_PER_WORD-1:0]                        meta_stage;
+  logic      [               ROWS_PER_WORD-1:0]                        meta_bad_stage;
 
   // Read in flight
   typedef struct packed {
@@ -124,6 +142,7 @@ module um_rx_message_buffer
   // Room for the two writes a cycle can bring. The head goes to the RAM in every cycle that the
   // queue holds a word, so a queue that is not full can take two more.
   assign queue_has_room = queue_count < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH);
+  assign writes_drained = queue_count == '0;
 
   // Row data
   // A row is four whole groups, so the per-row mask never splits a group.
@@ -207,11 +226,47 @@ module um_rx_message_buffer
     end
   end
 
-  // Committed rows become readable once their last word is written
+  // Commits
+  // Committed rows become readable once their last word is written and its flit has passed the
+  // release check. Only the flit being judged and the next one can have words in the RAM before
+  // the verdict, because the verdict comes two cycles after beat 7 is taken. A word of any other
+  // tag belongs to a flit that has passed already. After a failed verdict no commit of that flit
+  // or a later one is taken.
+  assign write_flits_ahead = write_head.flit_tag - judge_tag;
+
   always_comb begin
     committed_end_next = committed_end;
-    if (write_valid && write_head.commit) begin
-      committed_end_next[write_head.msg_class] = write_head.commit_pointer;
+    pending_next = pending;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (verdict_pass) begin
+        if (pending[c][0].valid) begin
+          committed_end_next[c] = pending[c][0].pointer;
+        end
+        pending_next[c][0] = pending[c][1];
+        pending_next[c][1] = '0;
+      end else if (verdict_fail || session_restart) begin
+        pending_next[c] = '0;
+      end
+
+      if (write_valid && write_head.commit && write_head.msg_class == CLASS_WIDTH'(c)) begin
+        case (write_flits_ahead)
+          FLIT_TAG_WIDTH'(0): begin
+            if (verdict_pass) begin
+              committed_end_next[c] = write_head.commit_pointer;
+            end else if (!verdict_fail && !check_failed) begin
+              pending_next[c][0] = '{valid: 1'b1, pointer: write_head.commit_pointer};
+            end
+          end
+          FLIT_TAG_WIDTH'(1): begin
+            if (verdict_pass) begin
+              pending_next[c][0] = '{valid: 1'b1, pointer: write_head.commit_pointer};
+            end else if (!verdict_fail && !check_failed) begin
+              pending_next[c][1] = '{valid: 1'b1, pointer: write_head.commit_pointer};
+            end
+          end
+          default: committed_end_next[c] = write_head.commit_pointer;
+        endcase
+      end
     end
   end
 
@@ -312,9 +367,19 @@ module um_rx_message_buffer
 
   // Row pointers
   // The committed end and the read pointer decide which rows are held, and so the credit
-  // returned for them. They sit in vote registers so that an upset cannot move them for the
-  // rest of the session.
+  // returned for them, and a waiting commit decides which rows become readable. They sit in
+  // vote registers so that an upset cannot move them for the rest of the session.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pointer
+    um_vote_reg #(
+        .WIDTH($bits(pending_t) * 2)
+    ) u_pending (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (pending_next[c]),
+        .q   (pending[c])
+    );
+
     um_vote_reg #(
         .WIDTH(ROW_POINTER_WIDTH)
     ) u_committed_end (

@@ -8,28 +8,29 @@ module um_segment_walker
   import um_pkg::*;
   import um_unpack_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Beats from the release port
-    input  logic                        beat_push,
-    input  logic       [BEAT_WIDTH-1:0] beat_data,
-    output logic       [           2:0] beat_count,
+    input  logic                            beat_push,
+    input  logic       [    BEAT_WIDTH-1:0] beat_data,
+    output logic       [               2:0] beat_count,
     // Plan of the flit at the head
-    input  flit_plan_t                  plan,
-    input  logic                        plan_valid,
-    output logic                        plan_pop,
-    input  logic                        stopped,
-    input  logic                        drop_flit,
+    input  flit_plan_t                      plan,
+    input  logic                            plan_valid,
+    output logic                            plan_pop,
+    input  logic                            stopped,
+    input  logic                            drop_flit,
     // Pieces to the router
-    output logic                        out_valid,
-    output logic       [BEAT_WIDTH-1:0] out_window,
-    output piece_t                      out_piece_a,
-    output piece_t                      out_piece_b,
-    output logic                        out_malformed,
-    output logic                        out_no_message,
-    input  logic                        accept_all,
-    input  logic                        accept_a_only,
-    output logic                        drained
+    output logic                            out_valid,
+    output logic       [    BEAT_WIDTH-1:0] out_window,
+    output piece_t                          out_piece_a,
+    output piece_t                          out_piece_b,
+    output logic                            out_malformed,
+    output logic                            out_no_message,
+    output logic       [FLIT_TAG_WIDTH-1:0] out_flit_tag,
+    input  logic                            accept_all,
+    input  logic                            accept_a_only,
+    output logic                            drained
 );
 
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
@@ -37,6 +38,7 @@ module um_segment_walker
   localparam int unsigned CARRY_BITS = 16;
 
   typedef struct packed {
+    logic [FLIT_TAG_WIDTH-1:0]      flit_tag;
     logic [BEAT_INDEX_WIDTH-1:0]    beat_index;
     logic [SEGMENT_INDEX_WIDTH-1:0] segment_index;
     logic [POSITION_WIDTH-1:0]      position;
@@ -45,6 +47,7 @@ module um_segment_walker
   } walk_t;
 
   localparam walk_t WALK_RESET = '{
+      flit_tag: '0,
       beat_index: '0,
       segment_index: '0,
       position: POSITION_WIDTH'(WINDOW_OFFSET),
@@ -53,11 +56,12 @@ module um_segment_walker
   };
 
   typedef struct packed {
-    logic   valid;
+    logic [FLIT_TAG_WIDTH-1:0] flit_tag;
+    logic valid;
     piece_t piece_a;
     piece_t piece_b;
-    logic   malformed;
-    logic   no_message;
+    logic malformed;
+    logic no_message;
   } output_t;
 
   walk_t                              walk;
@@ -190,6 +194,7 @@ module um_segment_walker
         walk_next.segment_index = '0;
         walk_next.position = POSITION_WIDTH'(WINDOW_OFFSET);
         walk_next.flit_started = 1'b0;
+        walk_next.flit_tag = walk.flit_tag + FLIT_TAG_WIDTH'(1);
       end else begin
         walk_next.flit_started = 1'b1;
         if (window_done) begin
@@ -238,6 +243,7 @@ module um_segment_walker
       output_next.piece_b = piece_b;
       output_next.malformed = report_error && plan.malformed;
       output_next.no_message = report_error && !plan.malformed;
+      output_next.flit_tag = walk.flit_tag;
     end else if (accept_all) begin
       output_next.valid = 1'b0;
     end else if (accept_a_only) begin
@@ -260,6 +266,7 @@ module um_segment_walker
   assign out_piece_b    = output_q.piece_b;
   assign out_malformed  = output_q.malformed;
   assign out_no_message = output_q.no_message;
+  assign out_flit_tag   = output_q.flit_tag;
 
   always_ff @(posedge clk) begin
     if (load_output) begin

@@ -19,6 +19,8 @@ package um_unpack_pkg;
   // Window position: flit dword d sits at window position d + 2 (beat 3 bits, slot 3 bits)
   localparam int unsigned WINDOW_POSITION_WIDTH = BEAT_INDEX_WIDTH + SLOT_WIDTH;
   localparam int unsigned WINDOW_OFFSET = 2;
+  // Released flits counted modulo 4, so a word can be matched with its flit's verdict
+  localparam int unsigned FLIT_TAG_WIDTH = 2;
 
   // How a segment, or the piece of it in one window, is closed
   typedef enum logic [1:0] {
@@ -65,6 +67,7 @@ package um_unpack_pkg;
     row_meta_t [ROWS_PER_WORD-1:0]           meta;
     logic                                    commit;
     logic [ROW_POINTER_WIDTH-1:0]            commit_pointer;
+    logic [FLIT_TAG_WIDTH-1:0]               flit_tag;
     logic [ROWS_PER_WORD-1:0][ROW_WIDTH-1:0] data;
   } word_write_t;
 

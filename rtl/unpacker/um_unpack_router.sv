@@ -9,28 +9,32 @@ module um_unpack_router
   import um_pkg::*;
   import um_unpack_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
     // Pieces from the walker
-    input  logic                                                  in_valid,
-    input  logic         [ BEAT_WIDTH-1:0]                        in_window,
-    input  piece_t                                                in_piece_a,
-    input  piece_t                                                in_piece_b,
-    input  logic                                                  in_malformed,
-    input  logic                                                  in_no_message,
-    output logic                                                  accept_all,
-    output logic                                                  accept_a_only,
+    input  logic                                                     in_valid,
+    input  logic         [    BEAT_WIDTH-1:0]                        in_window,
+    input  piece_t                                                   in_piece_a,
+    input  piece_t                                                   in_piece_b,
+    input  logic                                                     in_malformed,
+    input  logic                                                     in_no_message,
+    input  logic         [FLIT_TAG_WIDTH-1:0]                        in_flit_tag,
+    output logic                                                     accept_all,
+    output logic                                                     accept_a_only,
     // Control
-    input  logic                                                  stopped,
-    input  logic                                                  drop_open,
-    input  logic         [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
-    output logic         [NUM_CLASSES-1:0]                        row_open,
-    output logic         [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
-    output fatal_cause_t                                          error,
+    input  logic                                                     stopped,
+    input  logic                                                     drop_open,
+    // Rows past the verified commits are given back at a session restart
+    input  logic                                                     session_restart,
+    input  logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
+    input  logic         [   NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
+    output logic         [   NUM_CLASSES-1:0]                        row_open,
+    output logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
+    output fatal_cause_t                                             error,
     // Word writes
-    input  logic                                                  queue_has_room,
-    output logic         [            1:0]                        push_valid,
-    output word_write_t  [            1:0]                        push_entry
+    input  logic                                                     queue_has_room,
+    output logic         [               1:0]                        push_valid,
+    output word_write_t  [               1:0]                        push_entry
 );
 
   localparam int unsigned LENGTH_WIDTH = MESSAGE_LENGTH_WIDTH;
@@ -340,6 +344,13 @@ module um_unpack_router
         next_state[c].fill = '0;
         next_state[c].dirty = '0;
       end
+
+      // A message that ended in a flit whose verdict never passed was not committed, so its
+      // rows are reused from the committed end on. Nothing is in flight at the restart.
+      if (session_restart) begin
+        next_state[c].start_row = committed_end[c];
+        next_state[c].row = committed_end[c];
+      end
     end
   end
 
@@ -402,6 +413,7 @@ module um_unpack_router
     first_a.meta = effect_a.first_meta;
     first_a.commit = effect_a.first_commit;
     first_a.commit_pointer = effect_a.commit_pointer;
+    first_a.flit_tag = in_flit_tag;
     first_a.data =
         first_word(staging[in_piece_a.msg_class], rotated_a, state_a.row[0], state_a.fill);
 
@@ -411,6 +423,7 @@ module um_unpack_router
     first_b.meta = effect_b.first_meta;
     first_b.commit = effect_b.first_commit;
     first_b.commit_pointer = effect_b.commit_pointer;
+    first_b.flit_tag = in_flit_tag;
     first_b.data =
         first_word(staging[in_piece_b.msg_class], rotated_b, state_b.row[0], state_b.fill);
 

@@ -52,6 +52,8 @@ UPSETS = {
     "session_pending": ("u_control", 0, 1, 7, None),
     "stopped": ("u_control", 0, 2, 0, None),
     "fatal_cause": ("u_control", 0, 0, 1, None),
+    "judge_tag": ("u_release_check.u_control", 0, 1, 1, None),
+    "pending_commit": ("u_buffer.g_pointer[{c}].u_pending", 1, 2, 8, None),
 }
 
 

@@ -628,7 +628,8 @@ async def run_lost_tail(dut, seed, other_fatal):
     bench.auto_refill = False
     await bench.run(40, until=lambda: not bench.beats and bench.current is None)
 
-    # The cut flit: a 6-dword message ends in beat 0, the next one would end in beat 6
+    # The cut flit: a 6-dword message ends in beat 0, the next one would end in beat 6. The flit
+    # never gets its verdict, so the first message is not delivered either.
     idle_classes = [c for c in range(um.CLASSES) if bench.decoder.open[c] is None]
     assert idle_classes and len(idle_classes) < um.CLASSES, "seed gives no class to cut"
     cut_class = idle_classes[0]
@@ -643,7 +644,7 @@ async def run_lost_tail(dut, seed, other_fatal):
         bench.beats.append((beats[index], index == 0, False, count, directory))
     await bench.run(40, until=lambda: not bench.beats and bench.current is None)
     await bench.run(30)
-    assert len(bench.decoder.delivered[cut_class]) == delivered_before[cut_class] + 1
+    assert len(bench.decoder.delivered[cut_class]) == delivered_before[cut_class]
 
     if other_fatal:
         dut.other_fatal.value = um.RECEIVE_STATE
@@ -731,6 +732,7 @@ RTL = [
     "lib/um_vote_reg.sv",
     "lib/um_secded_pkg.sv",
     "unpacker/um_unpack_pkg.sv",
+    "sequencer/um_crc64_table_pkg.sv",
     "if/um_release_if.sv",
     "if/um_axis_bank_if.sv",
     "if/um_credit_if.sv",
@@ -745,6 +747,7 @@ RTL = [
     "unpacker/um_directory_parser.sv",
     "unpacker/um_segment_walker.sv",
     "unpacker/um_unpack_router.sv",
+    "unpacker/um_release_check.sv",
     "unpacker/um_rx_message_buffer.sv",
     "unpacker/um_credit_manager.sv",
     "unpacker/um_msg_unpacker.sv",

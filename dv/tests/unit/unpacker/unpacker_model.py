@@ -17,6 +17,11 @@ ROW_DWORDS = 8
 ROWS_PER_CLASS = 128
 START_ROWS = 16
 
+CRC_BYTE = 242
+CRC_BYTES = 8
+CRC64_POLY_REFLECTED = 0xC96C5795D7870F42
+CRC64_MASK = (1 << 64) - 1
+
 RESERVED, PAUSE, ABORT, PAD, START = 59, 60, 61, 62, 63
 
 # Fatal cause bits, as in FATAL_CAUSE
@@ -33,8 +38,19 @@ def last_data_dword(count):
     return PAYLOAD_DWORDS - 1 - (count + 3) // 4
 
 
+def crc64_xz(data):
+    """CRC-64/XZ, bit by bit: reflected, initial value and final XOR all ones."""
+    crc = CRC64_MASK
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ CRC64_POLY_REFLECTED if crc & 1 else crc >> 1
+    return crc ^ CRC64_MASK
+
+
 def build_flit(records, data, seq=0):
-    """Payload flit bytes for a directory and data dwords (bytes past the data area are zero)."""
+    """Payload flit bytes for a directory and data dwords (bytes past the data area are zero),
+    with the CRC of bytes 0-241 in bytes 242-249. The FEC bytes stay zero."""
     assert len(records) <= MAX_RECORDS
     flit = bytearray(FLIT_BYTES)
     header = seq | (len(records) << 12)
@@ -43,6 +59,7 @@ def build_flit(records, data, seq=0):
         flit[6 + 4 * index : 10 + 4 * index] = dword.to_bytes(4, "little")
     for index, value in enumerate(records):
         flit[DIRECTORY_TOP - index] = value
+    flit[CRC_BYTE : CRC_BYTE + CRC_BYTES] = crc64_xz(flit[:CRC_BYTE]).to_bytes(CRC_BYTES, "little")
     return bytes(flit)
 
 
@@ -129,8 +146,23 @@ class Decoder:
         self.open = [None] * CLASSES
 
     def decode(self, flit, beats=BEATS):
-        """With fewer beats, the flit stopped early and only dwords wholly inside the beats
-        that arrived can close a message. The rest of the flit never comes."""
+        """Messages that end in a flit are delivered once the whole flit has passed the release
+        check. With fewer beats the flit stopped early and never gets a verdict, so none of its
+        messages is delivered, and the rest of the flit never comes."""
+        ended = []
+        self._decode(flit, beats, ended)
+        if beats == BEATS:
+            for msg_class, message in ended:
+                self.delivered[msg_class].append(message)
+
+    def decode_failed(self):
+        """A flit that fails the release check: nothing of it or of any later flit is delivered,
+        and the open messages are dropped."""
+        self.fatal |= RECEIVE_STATE
+        self.open = [None] * CLASSES
+        self.stopped = True
+
+    def _decode(self, flit, beats, ended):
         if self.fatal or self.stopped:
             return
         usable = BEAT_BYTES * beats // 4 - 3 if beats < BEATS else PAYLOAD_DWORDS
@@ -173,7 +205,7 @@ class Decoder:
                 if len(message) < MIN_DWORDS:
                     self.fail(BAD_LENGTH)
                     return
-                self.delivered[current].append(message)
+                ended.append((current, message))
                 self.open[current] = None
             modifier = None
             first_unused = code + 1
