@@ -1312,6 +1312,102 @@ async def corners_hold_ram_loss_restart(dut):
     env.check()
 
 
+# A bit flipped on the hold buffer's way out
+
+# Fields of a hold buffer output queue entry, from the least significant bit: directory (120 bits),
+# record count (4), last, first, beat data (256)
+OUT_ENTRY_FIRST_BIT = 125
+OUT_ENTRY_DATA_LOW = 126
+FLIPPED_FLIT_BYTE = 12
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def corners_hold_output_upset_restart(dut):
+    """A->B flit S is lost on the channel, so S + 1 waits in B's hold buffer. When the replay of S
+    has passed and beat 0 of S + 1 sits at the head of the hold buffer's output queue, one payload
+    bit of that entry is flipped. The unpacker's release check fails the flit, B fails with
+    RECEIVE_STATE alone, and no corrupted message is delivered. After CTRL.RESTART on both sides
+    every message sent in the new session arrives intact."""
+    from test_events import (
+        REG_FATAL_CAUSE,
+        STATE_FAILED,
+        MessageTracker,
+        check_losses_counted,
+        marks_after_session_end,
+        session_ends,
+        wait_state,
+    )
+
+    env = await start_pair(dut, seed=SEED + 13, max_cycles=100_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    gap_seq = seq_add(env.mon_ab.next_seq, 12)
+    held_seq = seq_add(gap_seq, 1)
+    gap = FlitCorrupter(seq=gap_seq)
+    env.mon_ab.policies.append(gap)
+    hold = dut.u_link_b.u_hold_buffer
+    slot = held_seq % HOLD_SLOTS
+    await env.traffic(env.a, 12, sizes=(64, 256))
+    await env.traffic(env.b, 4)
+    await wait_for(env, lambda: hold.slot_valid.value.to_unsigned() >> slot & 1, 20_000, f"flit {held_seq} held at B")
+
+    # Flip between two edges, while beat 0 of the held flit waits at the head of the queue
+    flipped = False
+    for _ in range(4_000):
+        await FallingEdge(dut.clk)
+        if not hold.out_count.value.to_unsigned() or hold.release_seq.value.to_unsigned() != held_seq:
+            continue
+        entry = hold.out_entry[hold.out_read.value.to_unsigned()]
+        value = entry.value.to_unsigned()
+        if not value >> OUT_ENTRY_FIRST_BIT & 1:
+            continue
+        value ^= 1 << (OUT_ENTRY_DATA_LOW + 8 * FLIPPED_FLIT_BYTE + 2)
+        entry.value = value
+        await ReadOnly()
+        if entry.value.to_unsigned() != value:
+            env.fail("the flip did not reach the hold buffer's output queue")
+        flipped = True
+        break
+    if not flipped:
+        env.fail(f"beat 0 of flit {held_seq} never reached the head of B's output queue")
+    dut._log.info(f"flit {gap_seq} lost, byte {FLIPPED_FLIT_BYTE} of held flit {held_seq} flipped on its way out")
+
+    took = await wait_state(env, env.b, (STATE_FAILED,), 4_000, "B in the failed state")
+    dut._log.info(f"B failed {took} cycles after the flip")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal != FATAL_RECEIVE_STATE:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x}, expected {FATAL_RECEIVE_STATE:#x} (RECEIVE_STATE)")
+    if not gap.hits:
+        env.fail(f"flit {gap_seq} was never corrupted")
+    await env.cycles(500)
+
+    before = [await session_ends(side) for side in (env.a, env.b)]
+    await env.a.write(REG_CTRL, CTRL_RESTART)
+    await env.b.write(REG_CTRL, CTRL_RESTART)
+    after_restart = [
+        await marks_after_session_end(env, side, tracker, count)
+        for side, tracker, count in zip((env.a, env.b), trackers, before)
+    ]
+    took = await env.wait_up_both(limit=40_000)
+    dut._log.info(f"up again {took} cycles after the restarts")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x} after CTRL.RESTART, expected 0")
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=40_000)
+    if (await env.b.status())["state"] != STATE_UP:
+        env.fail("B is not up after the new session's traffic")
+    a = await env.a.counters()
+    b = await env.b.counters()
+    env.check_tail_delivered(env.a, after_restart[0], "after the restart")
+    env.check_tail_delivered(env.b, after_restart[1], "after the restart")
+    check_losses_counted(env, env.a, a, "at the restart")
+    check_losses_counted(env, env.b, b, "at the restart")
+    dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
+    env.check()
+
+
 # pytest entry points
 
 def run_corners(testcase):
@@ -1341,6 +1437,7 @@ CORNER_TESTS = [
     "corners_restart_first_cycle",
     "corners_apb_write_at_reset",
     "corners_hold_ram_loss_restart",
+    "corners_hold_output_upset_restart",
 ]
 
 
