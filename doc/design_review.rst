@@ -15,7 +15,8 @@ unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed 
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
 several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, and row 50 by the path that row 47 left open. They are kept here in
+hold buffer's check bits, row 50 by the path that row 47 left open, and row 51 by the known
+issues of data after the receiver's CRC check. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -470,6 +471,20 @@ the same form. A row whose test is listed as a known issue in
        corrupted replay, 1e-4, lane death mid-replay, wrap during replay), ``test_events`` (all
        11), ``test_corners`` (``lost_nak`` and ``cex1`` to ``cex7``). ``make elab`` is clean. No
        path report has been made
+   * - 51
+     - A bit of a held flit flips in the hold buffer's output queue after the flit passed the
+       receiver's CRC check (or in the FEC decoder's flit buffer, the receive checker's beat
+       stream or the hold buffer's slot sideband). The flit is released with it and the message
+       is delivered corrupted, or the flit is walked with a wrong directory.
+     - high
+     - The unpacker runs a second CRC-64 over bytes 0 to 241 of every released flit and compares
+       it and the sideband (record count, directory) with the flit's bytes. Commits wait per
+       class until their flit passes, a failure raises ``RECEIVE_STATE`` and stops the unpacker,
+       and the session restart takes the router's rows back to the committed ends
+       (:doc:`specification`, Release check).
+     - ``test_release_check`` (one bit of each beat, the header, link control, CRC field,
+       record count and directory, each with a session end after it, a clean random run with
+       every flit passing, and an unchecked FEC byte). Top ``corners_hold_output_upset_restart``
 
 Independent message-port clocks
 -------------------------------

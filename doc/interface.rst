@@ -96,6 +96,10 @@ last, and a run of whole dwords from byte 0 on the last. ``TLAST`` marks the las
 independent. A class that is not read holds up only itself once its buffer is full, and its
 credit then stops the far transmitter for that class alone.
 
+A message is presented only after the flit in which it ends has passed the unpacker's release
+check (:doc:`specification`, Release check). A flit that fails it sets
+``FATAL_CAUSE.RECEIVE_STATE``, and no message that ends in it or in a later flit is presented.
+
 After a fatal error of any cause, an output presents only the messages that had arrived whole
 when the unpacker stopped, a cycle or two after the cause, and nothing from later beats.
 After the restart, every output starts with a whole message of the new session, also when the

@@ -17,7 +17,8 @@ to 43), and so are the credit counters (row 31), the receive-side control regist
 could corrupt a flit or stop the link (rows 37 to 39), and the rest of the unpacker's control
 state (row 40), which are now voted, and so is the link manager's session state (rows 45 and
 46). The unpacker now stops on every fatal cause and drops a flit that lost its tail in the hold
-buffer RAM (row 49). These remain.
+buffer RAM (row 49), and it checks the CRC of every released flit again before any of its
+messages can leave (row 51). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -25,15 +26,41 @@ buffer RAM (row 49). These remain.
 
    * - Item
      - Reason
-   * - Data after the receiver's CRC check is not protected outside the hold buffer and receive
-       message buffer RAMs. An upset in the FEC decoder's flit buffer or its result and header
-       registers, the hold buffer's output queue, read stage and slot directory, or the
-       unpacker's data flops (the read stage after the RAM's decode, the output FIFO rows and
-       their poison bits) can reach a message port, and a header upset files a good flit under a
-       wrong number. A flipped poison bit stops its class with a false ``RECEIVE_STATE`` until
-       ``rst_n``.
-     - The CRC is checked on the decoder's output before the data is stored. Both RAMs keep
-       check bits. The flops have no such plan.
+   * - The unpacker's data flops after its release check are not protected: the beat FIFO and
+       walker window, the router's staging rows, the write queue data, the read stage after the
+       receive message buffer RAM's decode, and the output FIFO rows and their poison bits. An
+       upset there can reach a message port. A flipped poison bit stops its class with a false
+       ``RECEIVE_STATE`` until ``rst_n``.
+     - The release check ends where the flit is split into messages, and the CRC no longer fits
+       after that. Parity per row has not been designed.
+   * - The release check does not see a flit filed under a wrong number. An upset of the
+       sequence number in the FEC decoder's result header or on the hold buffer's write side
+       stores a good flit in the wrong slot, and its bytes still pass the check.
+     - The released bytes carry the true number in the header, so the unpacker could compare it
+       with a count of its own, but that count would have to follow retrains and session ends.
+       Not built.
+   * - The ``first`` and ``last`` marks of the release port are not checked. The parser captures
+       the directory at ``first``, so a spurious mark in the hold buffer's output queue adds a
+       plan and every later flit is walked with the wrong one.
+     - The release check counts beats itself, so it does not catch this. The unit's checker
+       asserts the framing, so a test that flips a mark fails on the assertion.
+   * - A flit that fails the release check fails the link with ``RECEIVE_STATE``. Its messages,
+       and those of the flits released behind it, were acknowledged and are lost without a count
+       when software restarts the session.
+     - The flit cannot be NAKed once acknowledged (see the note below the table). No corrupted
+       message is delivered, which ``test_release_check`` and
+       ``corners_hold_output_upset_restart`` show.
+   * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
+       kept directory) fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
+       ``CTRL.RESTART``, and the messages of that flit and the flits already released behind it
+       are lost without a count.
+     - A false failure loses data but never delivers bad data. These flops are not voted. No
+       test flips them.
+   * - A flipped flit number in a write queue entry commits its message one flit early or one
+       flit late. Early matters only if that flit also fails its check. Late loses the message
+       if the next flit never gets a verdict.
+     - Read from the RTL, not tested. The number sits with the entry's other single-copy
+       fields (see below).
    * - The unpacker also stops on the transmit-side causes ``TRANSMIT_STATE`` and
        ``REPLAY_STUCK``. Whole flits that the hold buffer releases after such a cause are
        decoded and dropped, and they may already be acknowledged, so their messages are lost
@@ -99,13 +126,13 @@ buffer RAM (row 49). These remain.
    * - In the unpacker, the fields that travel with the data have one copy: the captured and
        classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
        kinds and data end) and the write queue entries (class, word address, row mask, row
-       metadata and commit pointer). An upset of a plan entry cuts that flit's segments in the
-       wrong places or files one under another class, so its messages can be corrupted or a false
-       fatal error raised. An upset of a queue entry writes a word to the wrong place or moves a
+       metadata, commit pointer and flit number). An upset of a plan entry cuts that flit's
+       segments in the wrong places or files one under another class, so its messages can be
+       corrupted or a false fatal error raised. An upset of a queue entry writes a word to the wrong place or moves a
        message end. One of its commit pointer moves the class's committed end, so rows that were
        never written are delivered and the read pointer can pass the received rows, which leaves
        that class's rows and credit wrong until ``rst_n``.
-     - These fields are stored with the data they describe (about 810 bits in all) and belong
+     - These fields are stored with the data they describe (about 820 bits in all) and belong
        with the check bits planned for the data stages, together with the RAM, the staging rows
        and the output FIFO rows. The effects were read from the RTL, and no test injects them.
    * - A flipped bit in a retry slot is now rejected at the far end on every replay, so the
@@ -142,18 +169,16 @@ buffer RAM (row 49). These remain.
      - Counters and causes are not rebuilt from anything, and voting them would triple about
        1,040 flops. No test shows these upsets.
 
-A way to protect the data after the CRC check has been sketched but not built or reviewed. The
-eight CRC bytes already travel with the flit in beat 7 and are stored in the hold buffer RAM. A
-second CRC-64 pipeline on the hold buffer's release port would compute the CRC over bytes 0 to
-241 of every released flit and compare it with the stored bytes when beat 7 leaves. That covers
-the decoder's flit buffer and corrections, the checker's beat stream, the hold buffer RAM and its
-output queue. A mismatch would travel as a poison mark on the last beat, and the unpacker would
-have to keep every message of the flit from its ports until that beat is judged, then drop them.
-Because the flit has already been acknowledged, a poisoned flit cannot simply be NAKed. Either
-the ACK moves to the release check, which changes the protocol and its model, or the mark raises
-a fatal cause so that software restarts the session. The receive message buffer RAM keeps check
-bits of its own, but the unpacker's staging rows, write queue and output FIFO rows would need
-parity per row, since the CRC no longer fits once messages are split out.
+The data after the receiver's CRC check is now checked again at the unpacker's input
+(:doc:`specification`, Release check). A flit that fails raises ``RECEIVE_STATE`` and the link
+fails, because the flit has already been acknowledged and cannot be NAKed. Moving the ACK behind
+the release check would let the flit be replayed instead, but it changes the protocol and its
+model and has not been designed. The unit tests flip one bit of a released flit at the
+unpacker's input (``test_release_check``), and one top-level test flips a bit in the hold
+buffer's output queue (``corners_hold_output_upset_restart``). No test flips the FEC decoder's
+flit buffer or result registers, the receive checker's beat stream or the hold buffer's slot
+sideband directly, and ``make synth`` has not been run with the check, which adds about 800
+flops and a 256-bit CRC stage to the unpacker.
 
 Figures and physical design
 ---------------------------

@@ -795,6 +795,7 @@ fourth escalation without a flit freed              fatal
 transmit window ``N - A`` above 64                  fatal, also counted once as a protocol error
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
+released flit fails the release check               fatal, nothing of the flit or later flits delivered
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -805,15 +806,17 @@ before any of its data, so no message that ends in it is delivered, and every me
 open is discarded. Messages committed in earlier flits are still delivered. The unpacker stops
 in the same way on every fatal cause of the block, not only its own. From the cycle after the
 cause it discards every open message and every beat it takes, until the session ends. A message
-that ended in a beat decoded before that cycle is whole and is delivered. The causes are
+that ended in a beat decoded before that cycle is whole and is delivered once its flit has
+passed the release check (see `Release check`_). The causes are
 ``BAD_LENGTH`` for a message that ends with fewer than 2 dwords or grows past 128 (an aborted
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
 ``RECEIVE_STATE`` when the receiver's ``E``, ``H`` and held numbers and the hold buffer's ``R``
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
 rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64, and ``RECEIVE_STATE`` also when the
-receive message buffer reads a row that it cannot correct or a beat is lost in the hold
-buffer RAM (`Single upsets`_). Like the other causes, the last two are
+receive message buffer reads a row that it cannot correct, a beat is lost in the hold
+buffer RAM or a released flit fails the release check (`Single upsets`_). Like the other
+causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
 disabled. The unpacker still stops on them until the next session end. Software restarts the
 link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
@@ -1013,12 +1016,14 @@ leaves a wrong count or a wrong cause bit until software clears it.
 
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops
-the release or the class. The flops that carry a flit after its CRC check keep no check bits,
-so an upset there can still reach a message port. In the unpacker this includes the decoded
-directory in the parser and its plan FIFO, the write queue, whose entries carry each word's
-class, address, row mask and commit pointer along with its data, and the rows in its output
-FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a restart,
-are listed in the known issues.
+the release or the class. The flops that carry a flit from the receiver's CRC check to the
+unpacker are covered by a second CRC check at the unpacker's input (see `Release check`_). The
+unpacker's own flops after that check keep no check bits, so an upset there can still reach a
+message port. This includes its beat FIFO and walker window, the decoded directory in the parser
+and its plan FIFO, the router's staging rows, the write queue, whose entries carry each word's
+class, address, row mask, commit pointer and flit tag along with its data, and the rows in its
+output FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a
+restart, are listed in the known issues.
 
 Check bits in the RAMs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1172,7 +1177,8 @@ Hold buffer
    as empty once the flit being written is complete, so the restart can go ahead. The
    unpacker is then inside a flit that will never end. It stops on ``RECEIVE_STATE`` as on
    any fatal cause, which drops the open messages, and at the session end it drops the rest
-   of that flit (see `Sessions`_). Without that, it would take the first beats of the new
+   of that flit (see `Sessions`_). The flit never gets its release verdict, so no message
+   that ended in its first beats is delivered either. Without that, it would take the first beats of the new
    session as the rest of the old flit.
 
    For example, with flit 4 held behind lost flit 3 and two bits of one group of flit 4's
@@ -1235,6 +1241,65 @@ Receive message buffer
    after every restart, the link fails again, and only ``rst_n`` clears the FIFO. The other
    classes deliver their committed messages as after any fatal error.
 
+Release check
+~~~~~~~~~~~~~
+
+The unpacker checks every released payload flit a second time. The released beats carry the
+flit as the FEC decoder corrected it, all 256 bytes, with the header and link control as
+received and the CRC field in bytes 242 to 249 of beat 7. As the unpacker takes each beat from
+the release port, ``um_release_check`` runs it through a CRC-64/XZ pipeline built like the
+sequencer's, with the same generated tables, two register stages and bytes 242 to 255 of beat 7
+taken as zero. When beat 7 is taken it keeps the CRC field, and two cycles later it compares the
+CRC of bytes 0 to 241 with that field and gives the verdict.
+
+The record count and directory that come with beat 0 are what the parser decodes, so they are
+checked against the bytes they were taken from. The record count must equal bits 15:12 of the
+header in beat 0, and the 15 directory entries must equal bytes 241 down to 227 in beat 7. All
+15 entries are compared whatever the count, because the FEC decoder passes those bytes on as
+they are. A flit passes when the CRC and both sideband fields agree.
+
+Messages leave the unpacker only through committed rows, so we hold back the commits. The walker
+numbers the flits modulo 4 and every word write carries its flit's number. The row data is
+written to the RAM as before, so the release port is never stalled. A commit whose flit has not
+yet passed waits in one of two slots per class, one for the flit being judged and one for the
+flit after it. No other flit can have a word in the RAM before its predecessor's verdict,
+because the verdict comes two cycles after beat 7 and the next flit but one starts eight beats
+later, and the unit's checker asserts this. A pass moves the first slot to the committed end
+and the second slot into the first. A failed verdict drops both slots and raises
+``RECEIVE_STATE``, the unpacker stops as on any fatal cause, and no commit of that flit or a
+later one is taken until the session restarts. Messages that ended in earlier flits are still
+delivered.
+
+At the session restart the router sets each class's next row back to its committed end, so
+the rows of messages that ended in a failed flit, or in a flit that lost its tail, are reused
+and never read. The restart therefore also waits until the write queue is empty and no
+verdict is pending. The grant that follows counts only the committed rows still waiting.
+
+For example, flit 9 carries the end of a class 2 message in beat 3. The commit reaches the RAM
+before beat 7 and waits in class 2's first slot. Beat 7 is taken in cycle 100, the verdict
+comes in cycle 102, and the rows are readable from cycle 103. Had one bit of beat 5 flipped in
+the hold buffer's output queue, the verdict in cycle 102 would fail, ``FATAL_CAUSE`` would read
+``RECEIVE_STATE``, and the class 2 message would never be offered.
+
+The check covers the FEC decoder's flit buffer, corrections and result registers, the receive
+checker's beat stream, the hold buffer's RAM, read stage, output queue and slot sideband, and
+the release port. It does not cover:
+
+* the unpacker's own flops after the check (see above),
+* the FEC bytes 250 to 255, which the unpacker does not use,
+* the ``first`` and ``last`` marks of the release port (the parser captures the directory at
+  ``first``, and the walker counts beats itself),
+* a flit filed under a wrong number in the hold buffer, whose bytes are still consistent.
+
+The beat count, stage flags, judged number and failed flag of the check and the waiting
+commits sit in vote registers. The CRC stages and the kept CRC field and directory are single
+flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
+number in the write queue commits its message one flit early or one flit late.
+
+Every commit waits for its flit's verdict, so a message is readable at the earliest in the
+third cycle after its flit's beat 7 is taken, rather than as soon as its last word is written.
+The throughput does not change, because the release port is never stalled for the check.
+
 Latencies
 ---------
 
@@ -1253,6 +1318,7 @@ last lane word to the last beat at the FEC decoder          3 or less
 last beat to the FEC decode result                          3
 decode result to the verdict                                2
 verdict to the first released beat (bypass)                 1
+last released beat to the unpacker's release verdict        2
 ==========================================================  ==========
 
 The sequencer's ``valid`` and ``first`` toward the lanes come from flops, loaded from the next

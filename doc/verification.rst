@@ -327,6 +327,12 @@ test_ram_upset.py             one bit flipped in each of 20 committed rows of th
                               the rows before the flipped one, and a session end does not release
                               it. On a copy without the correction the first case fails, and on
                               one that offers poisoned rows the other two fail
+test_release_check.py         one bit flipped at the unpacker's input in each beat, the header,
+                              link control, CRC field, record count or directory of a flit that
+                              ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a
+                              later one leaves, and after a session end every class is granted
+                              16 units and delivers whole messages. A clean random run passes
+                              every flit, and a flipped FEC byte passes unchecked
 ============================  ===================================================================
 
 Long measurement
