@@ -56,9 +56,9 @@ messages can leave (row 51). These remain.
        are lost without a count.
      - A false failure loses data but never delivers bad data. These flops are not voted. No
        test flips them.
-   * - A flipped flit number in a write queue entry commits its message one flit early or one
-       flit late. Early matters only if that flit also fails its check. Late loses the message
-       if the next flit never gets a verdict.
+   * - A flipped flit number in a write queue entry makes its message readable before its flit
+       has passed, which matters only if that flit also fails its check, or holds the message
+       back until a later commit of its class.
      - Read from the RTL, not tested. The number sits with the entry's other single-copy
        fields (see below).
    * - The unpacker also stops on the transmit-side causes ``TRANSMIT_STATE`` and
@@ -177,7 +177,7 @@ model and has not been designed. The unit tests flip one bit of a released flit 
 unpacker's input (``test_release_check``), and one top-level test flips a bit in the hold
 buffer's output queue (``corners_hold_output_upset_restart``). No test flips the FEC decoder's
 flit buffer or result registers, the receive checker's beat stream or the hold buffer's slot
-sideband directly, and ``make synth`` has not been run with the check, which adds about 800
+sideband directly, and ``make synth`` has not been run with the check, which adds about 670
 flops and a 256-bit CRC stage to the unpacker.
 
 Figures and physical design

@@ -1260,15 +1260,14 @@ they are. A flit passes when the CRC and both sideband fields agree.
 
 Messages leave the unpacker only through committed rows, so we hold back the commits. The walker
 numbers the flits modulo 4 and every word write carries its flit's number. The row data is
-written to the RAM as before, so the release port is never stalled. A commit whose flit has not
-yet passed waits in one of two slots per class, one for the flit being judged and one for the
-flit after it. No other flit can have a word in the RAM before its predecessor's verdict,
-because the verdict comes two cycles after beat 7 and the next flit but one starts eight beats
-later, and the unit's checker asserts this. A pass moves the first slot to the committed end
-and the second slot into the first. A failed verdict drops both slots and raises
-``RECEIVE_STATE``, the unpacker stops as on any fatal cause, and no commit of that flit or a
-later one is taken until the session restarts. Messages that ended in earlier flits are still
-delivered.
+written to the RAM as before, so the release port is never stalled. A beat takes three cycles
+from the release port to the RAM write and the verdict comes two cycles after beat 7, so a
+commit reaches the RAM either from the flit being judged or from the one before it, which has
+already passed. The unit's checker asserts this. A commit of the flit being judged waits in one
+slot per class, and a pass moves it to the committed end. A failed verdict clears the slots and
+raises ``RECEIVE_STATE``, the unpacker stops as on any fatal cause, and no commit of that flit
+or a later one is taken until the session restarts. Messages that ended in earlier flits are
+still delivered.
 
 At the session restart the router sets each class's next row back to its committed end, so
 the rows of messages that ended in a failed flit, or in a flit that lost its tail, are reused
@@ -1276,7 +1275,7 @@ and never read. The restart therefore also waits until the write queue is empty 
 verdict is pending. The grant that follows counts only the committed rows still waiting.
 
 For example, flit 9 carries the end of a class 2 message in beat 3. The commit reaches the RAM
-before beat 7 and waits in class 2's first slot. Beat 7 is taken in cycle 100, the verdict
+before beat 7 and waits in class 2's slot. Beat 7 is taken in cycle 100, the verdict
 comes in cycle 102, and the rows are readable from cycle 103. Had one bit of beat 5 flipped in
 the hold buffer's output queue, the verdict in cycle 102 would fail, ``FATAL_CAUSE`` would read
 ``RECEIVE_STATE``, and the class 2 message would never be offered.
@@ -1294,7 +1293,8 @@ the release port. It does not cover:
 The beat count, stage flags, judged number and failed flag of the check and the waiting
 commits sit in vote registers. The CRC stages and the kept CRC field and directory are single
 flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
-number in the write queue commits its message one flit early or one flit late.
+number in the write queue makes its message readable before its flit has passed, or holds it
+back until a later commit of its class.
 
 Every commit waits for its flit's verdict, so a message is readable at the earliest in the
 third cycle after its flit's beat 7 is taken, rather than as soon as its last word is written.

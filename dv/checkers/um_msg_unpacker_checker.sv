@@ -185,10 +185,11 @@ module um_msg_unpacker_checker
       verdict_fail && !session_end |=> fatal.receive_state);
   assert property (@(posedge clk) disable iff (!checking) check_failed |-> !verdict_pass);
 
-  // Words reach the RAM at most one flit ahead of the judged one, which the two waiting
-  // commits per class rely on
+  // Until a verdict fails, a commit reaches the RAM only from the flit being judged or the one
+  // before it, which the single waiting commit per class relies on
   assert property (@(posedge clk) disable iff (!checking)
-      write_commit |-> write_flits_ahead != FLIT_TAG_WIDTH'(2));
+      write_commit && !check_failed |->
+      write_flits_ahead == '0 || write_flits_ahead == '1);
 
   // A commit comes only from an ending record of its class
   for (genvar port = 0; port < 2; port++) begin : g_commit

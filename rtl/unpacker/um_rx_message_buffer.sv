@@ -61,14 +61,14 @@ module um_rx_message_buffer
   logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
   logic        [      FLIT_TAG_WIDTH-1:0]                         write_flits_ahead;
 
-  // Commits waiting for a verdict: [0] for the flit being judged, [1] for the one after
+  // Commit waiting for the verdict of the flit being judged
   typedef struct packed {
     logic                         valid;
     logic [ROW_POINTER_WIDTH-1:0] pointer;
   } pending_t;
 
-  pending_t  [                 NUM_CLASSES-1:0][                  1:0] pending;
-  pending_t  [                 NUM_CLASSES-1:0][                  1:0] pending_next;
+  pending_t  [                 NUM_CLASSES-1:0]                        pending;
+  pending_t  [                 NUM_CLASSES-1:0]                        pending_next;
   logic      [                 NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer_next;
 
   // Read request
@@ -228,44 +228,29 @@ module um_rx_message_buffer
 
   // Commits
   // Committed rows become readable once their last word is written and its flit has passed the
-  // release check. Only the flit being judged and the next one can have words in the RAM before
-  // the verdict, because the verdict comes two cycles after beat 7 is taken. A word of any other
-  // tag belongs to a flit that has passed already. After a failed verdict no commit of that flit
-  // or a later one is taken.
+  // release check. A beat takes three cycles from the release port to the RAM write, and the
+  // verdict comes two cycles after beat 7 is taken, so only the flit being judged can have a
+  // commit waiting and the words of the flit before it are written before the verdict. A word
+  // of any other tag can only follow a failed verdict, and its commit is dropped.
   assign write_flits_ahead = write_head.flit_tag - judge_tag;
 
   always_comb begin
     committed_end_next = committed_end;
     pending_next = pending;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (verdict_pass) begin
-        if (pending[c][0].valid) begin
-          committed_end_next[c] = pending[c][0].pointer;
-        end
-        pending_next[c][0] = pending[c][1];
-        pending_next[c][1] = '0;
-      end else if (verdict_fail || session_restart) begin
+      if (verdict_pass && pending[c].valid) begin
+        committed_end_next[c] = pending[c].pointer;
+      end
+      if (verdict_pass || verdict_fail || session_restart) begin
         pending_next[c] = '0;
       end
 
       if (write_valid && write_head.commit && write_head.msg_class == CLASS_WIDTH'(c)) begin
-        case (write_flits_ahead)
-          FLIT_TAG_WIDTH'(0): begin
-            if (verdict_pass) begin
-              committed_end_next[c] = write_head.commit_pointer;
-            end else if (!verdict_fail && !check_failed) begin
-              pending_next[c][0] = '{valid: 1'b1, pointer: write_head.commit_pointer};
-            end
-          end
-          FLIT_TAG_WIDTH'(1): begin
-            if (verdict_pass) begin
-              pending_next[c][0] = '{valid: 1'b1, pointer: write_head.commit_pointer};
-            end else if (!verdict_fail && !check_failed) begin
-              pending_next[c][1] = '{valid: 1'b1, pointer: write_head.commit_pointer};
-            end
-          end
-          default: committed_end_next[c] = write_head.commit_pointer;
-        endcase
+        if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
+          committed_end_next[c] = write_head.commit_pointer;
+        end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
+          pending_next[c] = '{valid: 1'b1, pointer: write_head.commit_pointer};
+        end
       end
     end
   end
@@ -371,7 +356,7 @@ module um_rx_message_buffer
   // vote registers so that an upset cannot move them for the rest of the session.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pointer
     um_vote_reg #(
-        .WIDTH($bits(pending_t) * 2)
+        .WIDTH($bits(pending_t))
     ) u_pending (
         .clk,
         .rst_n,

@@ -26,13 +26,17 @@ class CheckBench(Bench):
     def __init__(self, dut, seed):
         super().__init__(dut, seed, pause_chance=0.05, switch_chance=0.1)
         self.check = dut.u_unpacker.u_release_check
+        self.buffer_checker = dut.u_unpacker.u_um_msg_unpacker_checker
         self.passed = 0
         self.failed = 0
         self.flits_queued = 0
+        self.commits_ahead = [0] * 4
 
     async def step(self):
         self.passed += int(self.check.verdict_pass.value)
         self.failed += int(self.check.verdict_fail.value)
+        if int(self.buffer_checker.write_commit.value):
+            self.commits_ahead[int(self.buffer_checker.write_flits_ahead.value)] += 1
         await super().step()
 
     def queue_flit(self, flit):
@@ -169,7 +173,8 @@ async def release_clean_random(dut):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     assert bench.failed == 0, f"{bench.failed} false verdicts"
     assert bench.passed == bench.flits_queued, (bench.passed, bench.flits_queued)
-    dut._log.info("%d flits passed the release check", bench.passed)
+    dut._log.info("%d flits passed the release check, commits by flits ahead of the judged one %s",
+                  bench.passed, bench.commits_ahead)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
