@@ -484,7 +484,9 @@ the same form. A row whose test is listed as a known issue in
        (:doc:`specification`, Release check).
      - ``test_release_check`` (one bit of each beat, the header, link control, CRC field,
        record count and directory, each with a session end after it, a clean random run with
-       every flit passing, and an unchecked FEC byte). Top ``corners_hold_output_upset_restart``
+       every flit passing, and an unchecked FEC byte). Top ``corners_hold_output_upset_restart``.
+       On a copy whose check never fails, the 15 upset cases fail and the top case delivers a
+       corrupted class 2 message
 
 Independent message-port clocks
 -------------------------------
