@@ -18,8 +18,8 @@ the sequencer's unit test once row 47 had moved its timing, row 49 by the known 
 hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a reading
 of the single flops left in the link manager and the registers unit, row 52 by the known
 issue of the transmit data in front of the CRC, row 53 by the sequencer's mode test run
-with other seeds, and row 54 by the known issues of the receive-side registers that still had
-one copy. They are kept here in
+with other seeds, row 54 by the known issues of the receive-side registers that still had
+one copy, and row 55 by the known issues of data after the receiver's CRC check. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -548,6 +548,22 @@ the same form. A row whose test is listed as a known issue in
        copy of the design whose vote acts as a plain flop. ``make formal`` passes with the
        voted tags, with a lemma in the hold proof that their copies agree (the hold prove task
        took 104 s of its 300 s limit on a loaded machine, and timed out without the lemma)
+   * - 55
+     - A bit of a held flit flips in the hold buffer's output queue after the flit passed the
+       receiver's CRC check (or in the FEC decoder's flit buffer, the receive checker's beat
+       stream or the hold buffer's slot sideband). The flit is released with it and the message
+       is delivered corrupted, or the flit is walked with a wrong directory.
+     - high
+     - The unpacker runs a second CRC-64 over bytes 0 to 241 of every released flit and compares
+       it and the sideband (record count, directory) with the flit's bytes. Commits wait per
+       class until their flit passes, a failure raises ``RECEIVE_STATE`` and stops the unpacker,
+       and the session restart takes the router's rows back to the committed ends
+       (:doc:`specification`, Release check).
+     - ``test_release_check`` (one bit of each beat, the header, link control, CRC field,
+       record count and directory, each with a session end after it, a clean random run with
+       every flit passing, and an unchecked FEC byte). Top ``corners_hold_output_upset_restart``.
+       On a copy whose check never fails, the 15 upset cases fail and the top case delivers a
+       corrupted class 2 message
 
 Independent message-port clocks
 -------------------------------
