@@ -2,8 +2,9 @@
 // interrupt causes. Every access takes one wait state, in which the address is
 // decoded, any write is applied and the response is registered for pready in
 // the next cycle. Status and events from the other units enter through flops.
-// The configuration, the write-one pulses, the events, the state and the
-// interrupt causes are kept in three voted copies, the counters in one.
+// The configuration, the write-one pulses, the events, the state, the
+// interrupt causes and the response are kept in three voted copies, the
+// counters in one.
 module um_registers
   import um_pkg::*;
 (
@@ -68,6 +69,9 @@ module um_registers
   localparam int unsigned RETRAINS = 17;
   localparam int unsigned DEGRADES = 18;
   localparam int unsigned SESSION_ENDS = 19;
+
+  // Ready, error and read data
+  localparam int unsigned RESPONSE_WIDTH = 34;
 
   // Access decode
   logic                                               access;
@@ -144,17 +148,17 @@ module um_registers
   end
 
   // Response from flops
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      respond       <= 1'b0;
-      respond_error <= 1'b0;
-      respond_data  <= '0;
-    end else begin
-      respond       <= access;
-      respond_error <= access && !mapped;
-      respond_data  <= (access && !apb_pwrite) ? read_data : '0;
-    end
-  end
+  // The response is voted because one flipped copy of respond would raise pready in the first
+  // access cycle without data, or hold it back and decode the transfer twice.
+  um_vote_reg #(
+      .WIDTH(RESPONSE_WIDTH)
+  ) u_response_vote (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d({access, access && !mapped, (access && !apb_pwrite) ? read_data : 32'b0}),
+      .q({respond, respond_error, respond_data})
+  );
 
   // The response flops still hold their values in the first reset cycle, so rst_n gates them
   assign apb_pready  = rst_n && respond;

@@ -830,6 +830,88 @@ async def pulse_copy(dut):
     await input_upset(dut, "u_pulse_vote")
 
 
+# Bits of the voted response: pready, pslverr and prdata
+RESPONSE_READY = 33
+RESPONSE_ERROR = 32
+
+
+async def upset_transfer(dut, vote, address, writing, data, copy, cycle, bit):
+    """One transfer with bit `bit` of one response copy inverted just after the edge that starts
+    access cycle `cycle` (0 is the wait state, 1 the ready cycle). Returns (pready per access
+    cycle, prdata and pslverr in the ready cycle)."""
+    await FallingEdge(dut.clk)
+    await Timer(1, "ns")
+    dut.apb_psel.value = 1
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = int(writing)
+    dut.apb_paddr.value = address
+    dut.apb_pwdata.value = data
+    dut.apb_pstrb.value = 0xF if writing else 0
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    ready_seen = []
+    result = None
+    for access_cycle in range(4):
+        if access_cycle == cycle:
+            handle = getattr(vote, f"copy{copy}_q")
+            handle.value = int(handle.value) ^ (1 << bit)
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        ready = int(dut.apb_pready.value)
+        ready_seen.append(ready)
+        if ready:
+            result = (int(dut.apb_prdata.value), int(dut.apb_pslverr.value))
+            break
+        await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_pstrb.value = 0
+    return ready_seen, result
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def response_upsets(dut):
+    """One copy of the registered response (ready, error or a data bit) flips in the wait state or
+    in the ready cycle of a read or a write. Every transfer still takes exactly one wait state with
+    the model's data and no error, is decoded once, and the copies agree again after the edge."""
+    harness, apb = await start(dut, seed=12)
+    rng = random.Random(1211)
+    await apb.write(0x020, 0x1234_5678)
+    await apb.write(0x02C, 0x0065_4321)
+    vote = voted(dut, "u_response_vote")
+
+    upsets = 0
+    for copy in range(3):
+        for cycle in (0, 1):
+            for bit in (RESPONSE_READY, RESPONSE_ERROR, rng.randrange(32)):
+                for writing in (False, True):
+                    address = rng.choice([0x020, 0x02C, 0x000])
+                    if writing:
+                        address = rng.choice([0x020, 0x02C])
+                    data = rng.getrandbits(24)
+                    case = f"copy {copy} cycle {cycle} bit {bit} {'write' if writing else 'read'}"
+                    ready_seen, result = await upset_transfer(dut, vote, address, writing, data, copy,
+                                                              cycle, bit)
+                    upsets += 1
+                    assert ready_seen == [0, 1], f"{case}: pready per access cycle {ready_seen}"
+                    await ReadOnly()
+                    copies = [int(getattr(vote, f"copy{index}_q").value) for index in range(3)]
+                    assert copies == [copies[0]] * 3, f"{case}: copies not scrubbed"
+                    assert result[1] == 0, f"{case}: pslverr"
+                    if writing:
+                        assert await read(apb, address) == data, f"{case}: write not applied once"
+                    else:
+                        expected = harness.model.read(address, 0)
+                        assert result[0] == expected, f"{case}: read 0x{result[0]:08x}, expected 0x{expected:08x}"
+                    assert not harness.errors, f"{case}: " + "; ".join(harness.errors[:4])
+
+    assert upsets == 36
+    assert harness.transfers >= 2 + 36 + 18
+    harness.done()
+
+
 def unit_files(unit):
     # The unit list holds only the unit's own files, after the package here
     listing = rtl_root() / unit / f"um_{unit}.f"
