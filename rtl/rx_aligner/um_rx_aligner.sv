@@ -205,7 +205,8 @@ module um_rx_aligner
     end
   end
 
-  // Flits are framed only once the lane set and its delays have settled
+  // Flits are framed only once the lane set and its delays have settled. An upset of last_setup
+  // holds delivery off for three cycles and costs one slot at most, so it keeps one copy.
   assign setup = {link.rx_lanes, reversed, delay};
 
   always_ff @(posedge clk) begin

@@ -127,6 +127,8 @@ module um_tx_lanes
   // Link commands, one cycle late. We register them so that no path runs from the link manager
   // through this unit into the sequencer's handshake. They are loaded in reset as well, from the
   // link manager's reset values, so a beat offered in the first cycle after reset is still taken.
+  // They keep one copy, because they are read only at a slot start, where a wrong value costs one
+  // flit that the far end rejects.
   always_ff @(posedge clk) begin
     sampled_flit_mode <= flit_mode;
     sampled_width     <= new_width;
