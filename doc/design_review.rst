@@ -15,8 +15,9 @@ unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed 
 layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
 several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
 the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, row 50 by the path that row 47 left open, and row 51 by a reading
-of the single flops left in the link manager and the registers unit. They are kept here in
+hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a reading
+of the single flops left in the link manager and the registers unit, and row 52 by the same
+reading of the APB response. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -493,6 +494,16 @@ the same form. A row whose test is listed as a known issue in
        ``drain_count_copy``, ``good_traffic_copy``), ``test_registers`` (``events_copy``,
        ``state_copy``, ``previous_state_copy``, ``irq_status_copy``, ``pulse_copy``). All 18 fail
        on a copy of the design whose vote acts as one plain flop
+   * - 52
+     - One upset of the APB response's ready flop in the wait state raises ``apb_pready`` at
+       once with zero data and no error, so a read returns zero and a write is dropped. One in
+       the ready cycle holds the transfer, which is then decoded a second time. An upset of a
+       data flop returns one wrong read value.
+     - medium
+     - The ready, error and data flops are one 34-bit vote register loaded in every cycle, so
+       the wait state and the outputs keep their timing.
+     - ``test_registers`` (``response_upsets``, which fails on a copy of the design whose
+       response vote gives copy 0 alone)
 
 Independent message-port clocks
 -------------------------------

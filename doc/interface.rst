@@ -127,7 +127,9 @@ samples its register there and a write takes effect at the end of it. In the sec
 ``apb_pready`` is high with ``apb_prdata`` and ``apb_pslverr`` valid, and the transfer completes.
 While ``apb_pready`` is low, ``apb_prdata`` and ``apb_pslverr`` are zero, and ``apb_prdata`` is
 zero in a write. A transfer may follow the previous one with no idle cycle between them. The
-response comes from flops, so no output depends combinationally on an APB input. Where the table
+response comes from flops, so no output depends combinationally on an APB input. Those flops are
+kept in three voted copies as well, so an upset of one copy neither moves ``apb_pready`` nor
+changes ``apb_prdata`` or ``apb_pslverr``. Where the table
 of requests that meet below speaks of the cycle of an access, it means its first access cycle.
 
 The registers take the link's status and events through one register stage, so ``STATUS``,

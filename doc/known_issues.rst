@@ -17,8 +17,9 @@ to 43), and so are the credit counters (row 31), the receive-side control regist
 could corrupt a flit or stop the link (rows 37 to 39), and the rest of the unpacker's control
 state (row 40), which are now voted, and so are the link manager's session state (rows 45 and
 46), its commands, far state and input copies that reach other units, and the registers unit's
-state, events, causes and pulses (row 51). The unpacker now stops on every fatal cause and drops a flit that lost its tail in the hold
-buffer RAM (row 49). These remain.
+state, events, causes and pulses (row 51), and its APB response (row 52). The unpacker now
+stops on every fatal cause and drops a flit that lost its tail in the hold buffer RAM (row 49).
+These remain.
 
 .. list-table::
    :header-rows: 1
@@ -125,23 +126,27 @@ buffer RAM (row 49). These remain.
        Its replays are rejected and the link ends in ``REPLAY_STUCK``.
      - The rejection is what keeps the data safe. The age limit of the waiting word (7 cycles)
        keeps a lost CRC from blocking the RAM port.
-   * - The sequencer's and the lane units' copies of the link manager's mode and the
-       sequencer's copy of ``retrain`` keep one copy. What one wrong cycle of them costs there was
-       not examined.
+   * - The sequencer's copies of the link manager's mode and of ``retrain`` keep one copy. What
+       one wrong cycle of them costs there was not examined.
      - They are loaded in every cycle, so an upset lasts one cycle. The link manager's own flops
        of these commands are voted.
+   * - The lane units' registered copy of the mode and lane set and the aligner's copy of its
+       previous setup keep one copy. One wrong cycle of the lanes' copy at a slot start sends
+       that flit as filler a slot late, or misstripes it so that the far end sees one to four
+       bad slots and replays it. One wrong cycle of the aligner's copy just before a slot start
+       drops that slot without a verdict, and the flit is NAKed once a later number arrives.
+     - ``test_mode_upset`` shows for every bit of the lanes' copy at x4, x2 and x1 that no wrong
+       flit passes the FEC and CRC, lane lock holds and at most one flit is lost. The cost is
+       one replay, so the copies were not voted. By the receiver rules four bad slots in a row
+       can also NAK up to three later numbers, which was read from the specification and not
+       run at the top level. A wrong copy while the mode is not a flit mode, or at a mode
+       change, was not tested, because the sequencer offers no beat then.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock.
      - This follows the specification and has not been changed for upsets.
    * - The 32 statistics counters keep one copy. An upset of a counter leaves a wrong count
        until software clears it.
      - Voting them would add 2,048 flops for values that no decision in the block reads.
-   * - The APB response flops keep one copy. An upset of ``respond`` in the first access cycle
-       raises ``apb_pready`` at once with zero data, so a read returns zero and a write is
-       dropped, both without ``apb_pslverr``. An upset of ``respond_data`` returns one wrong
-       read value.
-     - Found by reading the RTL, not tested. Software that must not lose a write can read the
-       register back.
 
 A way to protect the data after the CRC check has been sketched but not built or reviewed. The
 eight CRC bytes already travel with the flit in beat 7 and are stored in the hold buffer RAM. A
@@ -205,7 +210,9 @@ Figures and physical design
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the
        block the link manager is reset with both units, so the copies hold the link manager's
-       reset values after the first edge of a reset.
+       reset values after the first edge of a reset. A copy of the lane units with a reset value
+       for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
+       first beat after reset not taken), so the copy still loads in reset.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
        the version before its vote registers and the sequencer on an earlier netlist. No unit
        has been laid out on this version's netlist. The registers unit failed its first attempt

@@ -1042,9 +1042,27 @@ the next two agreeing blocks, the degrade window count restarts with the next wi
 other input copies are loaded again in the next cycle. An upset there can end or repeat one
 training step, or add up to 8 to one lane's degrade count, but the session and the lane sets
 survive it. While the link is up only the degrade inputs of these registers are read. The
-copies of the mode in the sequencer and the lanes and the sequencer's copy of ``retrain`` belong
-to those units and keep one copy. They are loaded in every cycle, so an upset there lasts one
-cycle, and what that cycle costs there has not been tested.
+sequencer's copies of the mode and of ``retrain`` belong to the sequencer and keep one copy.
+They are loaded in every cycle, so an upset there lasts one cycle, and what that cycle costs
+has not been tested.
+
+The lanes' registered copy of the mode and lane set keeps one copy as well, because one wrong
+cycle of it costs at most one flit, which the far end rejects. The copy is read only at a slot
+start, so an upset in any other cycle has no effect. At a slot start a cleared flit mode sends
+the slot as filler and the flit goes out one slot later. A wrong lane set stripes that one flit
+onto the wrong lanes, and a wrong width takes it at the wrong pace. The far end then sees one to
+four bad slots and the flit is replayed. Four is the worst case, for an x4 link whose width
+reads x1 at a slot start that is also an x1 slot start. The block counter and the lanes that
+are switched on do not read the copy, so blocks and lane lock are not disturbed, and the next
+slot start reads the right copy again.
+
+The aligner keeps no copy of the mode or lane set and reads the link manager's voted registers.
+It does keep the previous cycle's setup (lane set, order and delays) to see when they have
+settled. One wrong cycle of that copy holds delivery off for three cycles, so at most one slot
+is not delivered at all. The receiver then NAKs its number when the next flit announces a later
+one. For example, a bit of the previous setup flipped one or three cycles before a slot start
+at x4 drops that slot, and one flipped in the cycle of the slot start or four cycles after it
+drops nothing.
 
 The configuration registers are kept in three copies with a majority vote that every copy takes
 back in each cycle without a write, so a single upset is outvoted at once and gone after one
@@ -1058,8 +1076,10 @@ in one read at most.
 
 The 32 statistics counters (1,024 flops) keep one copy, so an upset there leaves a wrong count
 until software clears the counter. Voting them would add 2,048 flops and a vote in front of every
-adder, and nothing in the block reads a count. The APB response flops keep one copy too, so an
-upset there can cut one transfer short (see :doc:`known_issues`).
+adder, and nothing in the block reads a count. The APB response flops (ready, error and the
+32 data bits) are voted. With one copy, an upset of the ready flop in the wait state would end
+the transfer at once with zero data, so a read would return zero and a write would be dropped,
+and one in the ready cycle would hold the transfer and decode it a second time.
 
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops

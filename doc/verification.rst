@@ -185,7 +185,8 @@ registers     test_registers.py             the register model through ``cocotbe
                                             transfers, a write in the first cycle after reset,
                                             accesses while the ports are closed, random traffic,
                                             ``LANE_UNCORRECTABLE0-3``, one copy of each voted
-                                            register flipped during a read or write of it
+                                            register and of the response flipped during a read
+                                            or write
 ============  ============================  ==========================================================
 
 Top-level tests
@@ -263,7 +264,9 @@ Where an injected fault breaks the handshake rules that the bound checkers asser
 leaves the checkers out. Each test was run against a copy of the design without its fix and
 failed there. For the voted registers that copy replaced the vote with the exclusive OR of the
 three copies, which acts as one plain flop, and every single-copy case but
-``test_hold_upset[write_active_copy]`` failed on it.
+``test_hold_upset[write_active_copy]`` failed on it. ``response_upsets`` failed at its first case
+on a copy whose response vote gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
+of registers that keep one copy, so it has no such faulty copy.
 
 ============================  ===================================================================
 Test                          What is checked
@@ -306,6 +309,13 @@ test_rx_control_upset.py      one copy of the offered ACK number or kind flipped
                               or while idle: the offers and hold writes match the model
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
                               x4 again
+test_mode_upset.py            every bit of the lanes' registered mode and lane set inverted for
+                              one cycle at and around a slot start, at x4, x2 and x1 through the
+                              aligner, and the width at every slot phase: lanes stay locked, no
+                              wrong flit passes the model's FEC and CRC check, at most one flit
+                              is lost and nothing outside a slot start. Bits of the aligner's
+                              previous setup before and after a slot start: at most one slot is
+                              not delivered and no bad slot appears
 test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
                               ``RECEIVE_STATE``, and a run without an upset raises no fault
 test_credit_upset.py          one copy of each credit counter and row pointer of the unpacker
@@ -332,7 +342,10 @@ test_registers.py             one copy of each configuration register, of the re
                               and state, of the previous state, of ``IRQ_STATUS`` and of the
                               ``CTRL`` pulses inverted (``configuration_upsets`` and the
                               ``*_copy`` cases): reads, ``irq``, pulses and counters match the
-                              model
+                              model. One copy of the response's ready, error or a data bit
+                              inverted in the wait state or the ready cycle of reads and writes
+                              (``response_upsets``): one wait state, the model's data, one
+                              decode
 test_ram_upset.py             one bit flipped in each of 20 committed rows of the receive message
                               buffer RAM (data, check bits, metadata and its check bits): streams
                               whole, no fatal error. Two bits flipped in one data group or in one
