@@ -207,6 +207,8 @@ async def transmit_upsets(dut, lanes, seed, skew):
             assert bad <= lm.words_per_flit(1) // length, f"{case}: {bad} bad slots"
             worst[name] = max(worst.get(name, (0, 0)), (bad, lost))
     dut._log.info(f"x{len(lanes)} worst (bad slots, lost) per copy: {worst}")
+
+    # An empty mask writes the copy back unchanged
     bad, lost = await loop.upset_at("tx_boundary", 0, dut.u_tx_lanes.sampled_flit_mode, 0)
     assert (bad, lost) == (0, 0), "flits lost without an upset"
 
