@@ -19,7 +19,8 @@ hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a 
 of the single flops left in the link manager and the registers unit, row 52 by the known
 issue of the transmit data in front of the CRC, row 53 by the sequencer's mode test run
 with other seeds, row 54 by the known issues of the receive-side registers that still had
-one copy, and row 55 by the known issues of data after the receiver's CRC check. They are kept here in
+one copy, row 55 by the known issues of data after the receiver's CRC check, and row 56 by
+the reading of the APB response. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -564,6 +565,16 @@ the same form. A row whose test is listed as a known issue in
        every flit passing, and an unchecked FEC byte). Top ``corners_hold_output_upset_restart``.
        On a copy whose check never fails, the 15 upset cases fail and the top case delivers a
        corrupted class 2 message
+   * - 56
+     - One upset of the APB response's ready flop in the wait state raises ``apb_pready`` at
+       once with zero data and no error, so a read returns zero and a write is dropped. One in
+       the ready cycle holds the transfer, which is then decoded a second time. An upset of a
+       data flop returns one wrong read value.
+     - medium
+     - The ready, error and data flops are one 34-bit vote register loaded in every cycle, so
+       the wait state and the outputs keep their timing.
+     - ``test_registers`` (``response_upsets``, which fails on a copy of the design whose
+       response vote gives copy 0 alone)
 
 Independent message-port clocks
 -------------------------------
