@@ -18,7 +18,8 @@ import modelpath  # noqa: E402,F401
 from env import LONG, LENGTH, REG_CTRL, REG_ID, RESET_DELAY, Env, TestFailure  # noqa: E402
 from model.flit import TYPE_PAYLOAD  # noqa: E402
 
-SEED = 20261220
+# UM_TOP_SEED moves the traffic and channel seeds of every top-level case, for sweeps outside CI
+SEED = int(os.environ.get("UM_TOP_SEED", "20261220"))
 RESET_OFFSET = int(os.environ.get("UM_RESET_OFFSET", "0"))
 THROUGHPUT_SIZES = (64, 68, 100, 132, 196, 228, 260, 512)
 RAW_BYTES_PER_CYCLE = 4 * 8
