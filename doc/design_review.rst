@@ -581,4 +581,6 @@ hold buffer (E1) and the receive message buffer (E3) use them. E2 is still open 
        back from its port with ``RECEIVE_STATE``. The class's output stays stopped until
        ``rst_n``, so the message never ends at the port.
      - ``test_ram_upset`` (``single_flips_corrected``, ``double_flip_data``,
-       ``double_flip_meta``), ``test_ram_ecc`` for the wrapper
+       ``double_flip_meta``), ``test_ram_ecc`` for the wrapper. Top
+       ``failures_message_buffer_double_upset`` (the class stops in front of the row, the link
+       fails again after each restart, and every class is intact after ``rst_n``)

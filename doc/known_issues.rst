@@ -37,11 +37,16 @@ buffer RAM (row 49). These remain.
    * - The unpacker also stops on the transmit-side causes ``TRANSMIT_STATE`` and
        ``REPLAY_STUCK``. Whole flits that the hold buffer releases after such a cause are
        decoded and dropped, and they may already be acknowledged, so their messages are lost
-       without a count. This happens only while flits wait for the unpacker (a slow message
-       port or a full class) when the cause is raised, and the link fails anyway.
+       without a count. The top-level case ``failures_replay_stuck_waiting_flits`` shows it and
+       is marked as expected to fail. A fails with ``REPLAY_STUCK`` while B sends on every
+       class and A's class 1 output is held not ready. Class 3 message 111, which ended in a
+       flit that A had acknowledged, is never delivered at A, and neither side counts it. The
+       held class loses nothing that was acknowledged, and everything else in that case passes
+       (no corrupted or repeated message, ``RETRY_DISCARDED`` equal to the 58 flits outstanding
+       on the lanes, the link back up after ``CTRL.RESTART``).
      - The stop follows every fatal cause of the block, so a corrupted receive state never
        reaches a port. Stopping on the receive-side causes alone would keep these messages.
-       No test raises a transmit-side cause with flits waiting at the unpacker.
+       The case was run at one seed, and ``TRANSMIT_STATE`` is not raised at the top level.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.
@@ -59,8 +64,9 @@ buffer RAM (row 49). These remain.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
-       and only ``rst_n`` brings it back. The unit test shows the cause after a session end; the
-       link's return to failed was read from the link manager's RTL and has no top-level test.
+       and only ``rst_n`` brings it back. The unit test shows the cause after a session end, and
+       the top-level case ``failures_message_buffer_double_upset`` shows the return to failed
+       after each of two restarts and the recovery after ``rst_n``.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.

@@ -194,7 +194,9 @@ Top-level tests
 ``dv/tests/top/test_top.py`` drives the message ports with ``cocotbext-axi`` and the registers
 with ``cocotbext-apb``. The pair testbench (``dv/tb/um_pair_tb.sv``) joins two links through the
 lane channel, which adds 40 cycles of latency, up to 16 cycles of skew, lane reversal, random and
-burst bit errors and dead lanes. ``UM_TOP_LENGTH=long`` runs the long versions.
+burst bit errors and dead lanes. ``UM_TOP_LENGTH=long`` runs the long versions, and
+``UM_TOP_SEED`` replaces the seed of the traffic and the channel in every case (each case adds
+its own offset to it).
 
 ==========================  =====================================================================
 Test                        What is checked
@@ -236,6 +238,22 @@ other tests never reach: ingress aborts, a forged flit with a reserved record (f
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
 buffer, zero written to every timer and limit, and a burst across a flit boundary with the
 release latency of both replayed flits at the released beat.
+
+``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
+from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit
+group are flipped in B's receive message buffer RAM, in the first row of a message that no read
+has fetched yet. Once the output is ready again, B must deliver exactly the messages in front of
+that row (counted from the message lengths, one row per 8 dwords) and fail with
+``RECEIVE_STATE`` alone. Each of two ``CTRL.RESTART`` writes must take B out of the failed state
+and back into it with the same cause, and after ``rst_n`` of B the link comes up and new traffic
+on every class both ways arrives intact. The test reaches the RAM, its read pointer and its
+committed end through ``u_link_b.u_msg_unpacker.u_buffer``, with the row layout of the unpacker's
+unit test. In the second case ``LIMITS.ESCALATE`` is 2 and every copy of one A->B flit is lost,
+so A fails with ``REPLAY_STUCK`` while B sends on every class and A's class 1 output is held not
+ready. Nothing corrupted or repeated may be delivered, every B->A message that ended in a flit A
+had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover the flits outstanding on
+the lanes, and the link must come back after ``CTRL.RESTART``. This case fails and is listed in
+:doc:`known_issues`.
 
 The release latency is taken from the failed flit's last word at the receiver's PHY inputs to
 the replayed flit's first beat on the hold buffer's release interface inside ``um_link``.
