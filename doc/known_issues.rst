@@ -46,7 +46,9 @@ buffer RAM (row 49). These remain.
        on the lanes, the link back up after ``CTRL.RESTART``).
      - The stop follows every fatal cause of the block, so a corrupted receive state never
        reaches a port. Stopping on the receive-side causes alone would keep these messages.
-       The case was run at one seed, and ``TRANSMIT_STATE`` is not raised at the top level.
+       The case was run at one seed. A scratch copy of it with the class 1 output ready lost
+       nothing that was acknowledged at that seed. ``TRANSMIT_STATE`` is not raised at the top
+       level.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.
@@ -294,14 +296,6 @@ Checks
        some frozen lanes cannot end an exchange (specification, Exchange). The training model
        has no lane fault during training, and the unit test drops lanes only while the far end
        waits in lock.
-   * - The top-level case ``corners_hold_ram_loss_restart`` fails and is marked as expected to
-       fail. The hold buffer's bound checker counts output beats across the session restart, so
-       ``a_out_framing`` stops the run at the first release of the new session, after the flit
-       that lost beat 3.
-     - The checker's beat count should restart with the hold buffer at the session end. On a
-       copy with that change the case passed: ``RECEIVE_STATE`` alone, the restart, every
-       message of the new session delivered intact and the losses counted. On a copy with the
-       old unpacker as well, it failed, because the link was not up again within 40,000 cycles.
    * - The bound checkers arm at their unit's second low reset edge in a row, not counting a
        rising edge at 0 ps, so they check nothing in the first cycle of a run's first reset, nor
        in the second when a unit testbench starts its clock high at 0 ps. They also assume the
