@@ -36,6 +36,7 @@ CTRL_RESTART = 0xF3
 STATE_UP = 4
 FATAL_RECEIVE_STATE = 1 << 5
 FATAL_REPLAY_STUCK = 1 << 6
+FATAL_TRANSMIT_STATE = 1 << 7
 
 # Receive message buffer of the unpacker, as its unit test lays it out: a RAM word holds rows 2k
 # and 2k + 1 of one class, each row is four 64-bit groups, and every pointer is 8 bits per class.
@@ -255,41 +256,63 @@ class Feeder:
             await env.cycles(16)
 
 
-@cocotb.test(timeout_time=10, timeout_unit="ms")
-async def failures_replay_stuck_waiting_flits(dut):
-    """A's LIMITS.ESCALATE is 2 and every copy of A->B flit S is lost, so A escalates four times in a
-    row without freeing a flit and fails with REPLAY_STUCK. All the while B sends on every class and
-    A's class 1 output is held not ready, so B->A flits wait at A's unpacker when the cause is raised.
-    No corrupted or repeated message is delivered, every B->A message that ended in a flit A had
-    acknowledged is delivered, the other losses are counted at the restart, and after CTRL.RESTART on
-    A the link comes up and carries new traffic both ways."""
-    env = await start_pair(dut, seed=SEED + 202, max_cycles=300_000)
+async def escalate_until_stuck(env):
+    """Every copy of one A->B flit is lost with LIMITS.ESCALATE at 2, until A fails."""
+    dut = env.dut
+    await env.a.write(REG_LIMITS, limits(escalate=2))
+    corrupter = EveryCopyCorrupter(seq=(env.mon_ab.next_seq + 10) % 1024)
+    env.mon_ab.policies.append(corrupter)
+    await env.traffic(env.a, 16, sizes=(64, 512))
+    took = await wait_state(env, env.a, (STATE_FAILED,), 150_000, "A in the failed state", step=32)
+    corrupter.stopped = True
+    escalations = (await env.a.counters())["ESCALATIONS"]
+    dut._log.info(
+        f"A failed {took} cycles after its traffic began, {len(corrupter.copies)} copies of flit "
+        f"{corrupter.seq} lost, ESCALATIONS {escalations}"
+    )
+    if escalations < 4:
+        env.fail(f"A counts {escalations} escalations before REPLAY_STUCK, expected at least 4")
+
+
+async def break_window(env):
+    """Two copies of A's N move 100 on in one cycle under traffic, as test_window_upset does."""
+    dut = env.dut
+    await env.traffic(env.a, 16, sizes=(64, 512))
+    await env.cycles(3_000)
+    controller = dut.u_link_a.u_replay.u_controller
+    await FallingEdge(dut.clk)
+    value = (controller.next.value.to_unsigned() + 100) % 1024
+    for copy in (0, 2):
+        getattr(controller.u_next, f"copy{copy}_q").value = value
+    took = await wait_state(env, env.a, (STATE_FAILED,), 2_000, "A in the failed state", step=8)
+    errors = (await env.a.counters())["PROTOCOL_ERRORS"]
+    dut._log.info(f"two copies of A's N set to {value}, A failed {took} cycles later, PROTOCOL_ERRORS {errors}")
+    if errors != 1:
+        env.fail(f"A counts {errors} protocol errors for the broken window, expected 1")
+
+
+async def transmit_fatal_with_waiting_flits(dut, seed, cause, expected, name, window_kept=True):
+    """A fails on a transmit-side cause while B sends on every class and A's class 1 output is held
+    not ready, so B->A flits wait at A's unpacker when the cause is raised. No corrupted or repeated
+    message may be delivered, every message that ended in a flit the far receiver had acknowledged
+    must be delivered, the other losses must be counted at the restart, and after CTRL.RESTART on A
+    the link must come up and carry new traffic both ways. A window that was kept whole cannot
+    discard more than 64 flits at the session end."""
+    env = await start_pair(dut, seed=seed, max_cycles=300_000)
     env.a.gaps_allowed = env.b.gaps_allowed = 1
     trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
     commits_ab, commits_ba = CommitMarks(), CommitMarks()
     env.mon_ab.policies.append(commits_ab)
     env.mon_ba.policies.append(commits_ba)
-    await env.a.write(REG_LIMITS, limits(escalate=2))
     held = 1
     env.a.sinks[held].pause = True
     feeder = Feeder(env, env.b)
-    corrupter = EveryCopyCorrupter(seq=(env.mon_ab.next_seq + 10) % 1024)
-    env.mon_ab.policies.append(corrupter)
-    await env.traffic(env.a, 16, sizes=(64, 512))
 
-    took = await wait_state(env, env.a, (STATE_FAILED,), 150_000, "A in the failed state", step=32)
+    await cause(env)
     feeder.running = False
-    a_counters = await env.a.counters()
-    dut._log.info(
-        f"A failed {took} cycles after the traffic began, {len(corrupter.copies)} copies of flit "
-        f"{corrupter.seq} lost, ESCALATIONS {a_counters['ESCALATIONS']}"
-    )
     fatal = await fatal_cause(env.a)
-    if fatal != FATAL_REPLAY_STUCK:
-        env.fail(f"A FATAL_CAUSE reads {fatal:#x}, expected {FATAL_REPLAY_STUCK:#x} (REPLAY_STUCK)")
-    if a_counters["ESCALATIONS"] < 4:
-        env.fail(f"A counts {a_counters['ESCALATIONS']} escalations before REPLAY_STUCK, expected at least 4")
-    corrupter.stopped = True
+    if fatal != expected:
+        env.fail(f"A FATAL_CAUSE reads {fatal:#x}, expected {expected:#x} ({name})")
 
     # Link control still on the lanes lands before the marks are taken
     await env.cycles(400)
@@ -325,19 +348,33 @@ async def failures_replay_stuck_waiting_flits(dut):
     b = await env.b.counters()
     dut._log.info(f"A counters {a}")
     dut._log.info(f"B counters {b}")
-    if not outstanding_a <= a["RETRY_DISCARDED"] <= 64:
+    if a["RETRY_DISCARDED"] < outstanding_a or window_kept and a["RETRY_DISCARDED"] > 64:
         env.fail(
             f"A RETRY_DISCARDED reads {a['RETRY_DISCARDED']}, expected the {outstanding_a} flits outstanding on "
-            f"the lanes or more, and at most 64"
+            f"the lanes or more" + (", and at most 64" if window_kept else "")
         )
     env.check_tail_delivered(env.a, after_restart[0], "after the restart")
     env.check_tail_delivered(env.b, after_restart[1], "after the restart")
-    check_acknowledged_delivered(env, env.a, acked_a, "before REPLAY_STUCK")
-    check_acknowledged_delivered(env, env.b, acked_b, "before REPLAY_STUCK")
+    check_acknowledged_delivered(env, env.a, acked_a, f"before {name}")
+    check_acknowledged_delivered(env, env.b, acked_b, f"before {name}")
     check_losses_counted(env, env.a, a, "at the restart")
     check_losses_counted(env, env.b, b, "at the restart")
     dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
     env.check()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def failures_replay_stuck_waiting_flits(dut):
+    """REPLAY_STUCK at A from one A->B flit that is lost on every copy, with B->A flits waiting."""
+    await transmit_fatal_with_waiting_flits(dut, SEED + 202, escalate_until_stuck, FATAL_REPLAY_STUCK, "REPLAY_STUCK")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def failures_transmit_state_waiting_flits(dut):
+    """TRANSMIT_STATE at A from two copies of its N upset at once, with B->A flits waiting."""
+    await transmit_fatal_with_waiting_flits(
+        dut, SEED + 203, break_window, FATAL_TRANSMIT_STATE, "TRANSMIT_STATE", window_kept=False
+    )
 
 
 # pytest entry points
@@ -352,6 +389,7 @@ FAILURE_TESTS = [
             strict=False,
         ),
     ),
+    "failures_transmit_state_waiting_flits",
 ]
 
 
@@ -359,4 +397,10 @@ FAILURE_TESTS = [
 def test_failures(testcase):
     from test_top import PAIR_SOURCES, run_top
 
+    if testcase == "failures_transmit_state_waiting_flits":
+        # The broken window is the fault itself and trips the replay checker's window_bounded, so
+        # this case builds without that one checker. The other checkers stay bound.
+        sources = [source for source in PAIR_SOURCES if not source.endswith("um_replay_checker.sv")]
+        run_top("top_pair_window", "um_pair_tb", sources, testcase, test_module="test_failures")
+        return
     run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_failures")
