@@ -47,8 +47,15 @@ buffer RAM (row 49). These remain.
      - The stop follows every fatal cause of the block, so a corrupted receive state never
        reaches a port. Stopping on the receive-side causes alone would keep these messages.
        The case was run at one seed. A scratch copy of it with the class 1 output ready lost
-       nothing that was acknowledged at that seed. ``TRANSMIT_STATE`` is not raised at the top
-       level.
+       nothing that was acknowledged at that seed, and neither did the ``TRANSMIT_STATE`` case
+       (``failures_transmit_state_waiting_flits``) at its own seed.
+   * - After ``TRANSMIT_STATE``, the session end counts the broken window in
+       ``RETRY_DISCARDED``. In ``failures_transmit_state_waiting_flits`` two copies of ``N``
+       move 100 on while no flit is outstanding on the lanes, and ``RETRY_DISCARDED`` reads 100
+       after the restart, although the retry buffer holds at most 64 flits.
+     - Found by the top-level case, which checks only that the count covers the flits
+       outstanding on the lanes. The count is wrong only after two upsets of ``N`` in one cycle,
+       and no data is lost or repeated.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.

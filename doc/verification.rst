@@ -248,12 +248,16 @@ that row (counted from the message lengths, one row per 8 dwords) and fail with
 and back into it with the same cause, and after ``rst_n`` of B the link comes up and new traffic
 on every class both ways arrives intact. The test reaches the RAM, its read pointer and its
 committed end through ``u_link_b.u_msg_unpacker.u_buffer``, with the row layout of the unpacker's
-unit test. In the second case ``LIMITS.ESCALATE`` is 2 and every copy of one A->B flit is lost,
-so A fails with ``REPLAY_STUCK`` while B sends on every class and A's class 1 output is held not
-ready. Nothing corrupted or repeated may be delivered, every B->A message that ended in a flit A
-had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover the flits outstanding on
-the lanes, and the link must come back after ``CTRL.RESTART``. This case fails and is listed in
-:doc:`known_issues`.
+unit test. The other two cases raise a transmit-side cause at A while B sends on every class and
+A's class 1 output is held not ready. In one, ``LIMITS.ESCALATE`` is 2 and every copy of one
+A->B flit is lost, so A fails with ``REPLAY_STUCK``. In the other, two copies of A's ``N`` are
+moved 100 on in one cycle through ``u_link_a.u_replay.u_controller.u_next``, as the replay unit's
+``test_window_upset`` does, and A fails with ``TRANSMIT_STATE`` and one protocol error. This case
+builds without the replay checker, because its ``window_bounded`` assertion is the injected fault.
+In both, nothing corrupted or repeated may be delivered, every message that ended in a flit the far
+receiver had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover the flits
+outstanding on the lanes (and stay at 64 or less when the window was kept), and the link must come
+back after ``CTRL.RESTART``. The ``REPLAY_STUCK`` case fails and is listed in :doc:`known_issues`.
 
 The release latency is taken from the failed flit's last word at the receiver's PHY inputs to
 the replayed flit's first beat on the hold buffer's release interface inside ``um_link``.
