@@ -46,9 +46,12 @@ buffer RAM (row 49). These remain.
        on the lanes, the link back up after ``CTRL.RESTART``).
      - The stop follows every fatal cause of the block, so a corrupted receive state never
        reaches a port. Stopping on the receive-side causes alone would keep these messages.
-       The case was run at one seed. A scratch copy of it with the class 1 output ready lost
-       nothing that was acknowledged at that seed, and neither did the ``TRANSMIT_STATE`` case
-       (``failures_transmit_state_waiting_flits``) at its own seed.
+       The loss depends on the cycle in which the cause falls. The same case with the
+       ``LIMITS`` write a few cycles later lost nothing that was acknowledged, so the case can
+       pass after an unrelated change of timing. It was run at one seed. A scratch copy with the
+       class 1 output ready lost nothing acknowledged either, which with this dependence on
+       timing does not show that a held port is needed. The ``TRANSMIT_STATE`` case
+       (``failures_transmit_state_waiting_flits``) lost nothing acknowledged at its own seed.
    * - After ``TRANSMIT_STATE``, the session end counts the broken window in
        ``RETRY_DISCARDED``. In ``failures_transmit_state_waiting_flits`` two copies of ``N``
        move 100 on while no flit is outstanding on the lanes, and ``RETRY_DISCARDED`` reads 100

@@ -256,14 +256,18 @@ class Feeder:
             await env.cycles(16)
 
 
-async def escalate_until_stuck(env):
+async def lower_escalation_limit(env):
+    await env.a.write(REG_LIMITS, limits(escalate=2))
+
+
+async def escalate_until_stuck(env, feeder):
     """Every copy of one A->B flit is lost with LIMITS.ESCALATE at 2, until A fails."""
     dut = env.dut
-    await env.a.write(REG_LIMITS, limits(escalate=2))
     corrupter = EveryCopyCorrupter(seq=(env.mon_ab.next_seq + 10) % 1024)
     env.mon_ab.policies.append(corrupter)
     await env.traffic(env.a, 16, sizes=(64, 512))
     took = await wait_state(env, env.a, (STATE_FAILED,), 150_000, "A in the failed state", step=32)
+    feeder.running = False
     corrupter.stopped = True
     escalations = (await env.a.counters())["ESCALATIONS"]
     dut._log.info(
@@ -274,7 +278,7 @@ async def escalate_until_stuck(env):
         env.fail(f"A counts {escalations} escalations before REPLAY_STUCK, expected at least 4")
 
 
-async def break_window(env):
+async def break_window(env, feeder):
     """Two copies of A's N move 100 on in one cycle under traffic, as test_window_upset does."""
     dut = env.dut
     await env.traffic(env.a, 16, sizes=(64, 512))
@@ -285,13 +289,14 @@ async def break_window(env):
     for copy in (0, 2):
         getattr(controller.u_next, f"copy{copy}_q").value = value
     took = await wait_state(env, env.a, (STATE_FAILED,), 2_000, "A in the failed state", step=8)
+    feeder.running = False
     errors = (await env.a.counters())["PROTOCOL_ERRORS"]
     dut._log.info(f"two copies of A's N set to {value}, A failed {took} cycles later, PROTOCOL_ERRORS {errors}")
     if errors != 1:
         env.fail(f"A counts {errors} protocol errors for the broken window, expected 1")
 
 
-async def transmit_fatal_with_waiting_flits(dut, seed, cause, expected, name, window_kept=True):
+async def transmit_fatal_with_waiting_flits(dut, seed, setup, cause, expected, name, window_kept=True):
     """A fails on a transmit-side cause while B sends on every class and A's class 1 output is held
     not ready, so B->A flits wait at A's unpacker when the cause is raised. No corrupted or repeated
     message may be delivered, every message that ended in a flit the far receiver had acknowledged
@@ -304,12 +309,15 @@ async def transmit_fatal_with_waiting_flits(dut, seed, cause, expected, name, wi
     commits_ab, commits_ba = CommitMarks(), CommitMarks()
     env.mon_ab.policies.append(commits_ab)
     env.mon_ba.policies.append(commits_ba)
+    # Setup comes before the held port and the feeder. Moving the limit write after them shifts
+    # the cause by a few cycles, and at the REPLAY_STUCK case's seed the loss is then not seen.
+    if setup is not None:
+        await setup(env)
     held = 1
     env.a.sinks[held].pause = True
     feeder = Feeder(env, env.b)
 
-    await cause(env)
-    feeder.running = False
+    await cause(env, feeder)
     fatal = await fatal_cause(env.a)
     if fatal != expected:
         env.fail(f"A FATAL_CAUSE reads {fatal:#x}, expected {expected:#x} ({name})")
@@ -366,14 +374,16 @@ async def transmit_fatal_with_waiting_flits(dut, seed, cause, expected, name, wi
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def failures_replay_stuck_waiting_flits(dut):
     """REPLAY_STUCK at A from one A->B flit that is lost on every copy, with B->A flits waiting."""
-    await transmit_fatal_with_waiting_flits(dut, SEED + 202, escalate_until_stuck, FATAL_REPLAY_STUCK, "REPLAY_STUCK")
+    await transmit_fatal_with_waiting_flits(
+        dut, SEED + 202, lower_escalation_limit, escalate_until_stuck, FATAL_REPLAY_STUCK, "REPLAY_STUCK"
+    )
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def failures_transmit_state_waiting_flits(dut):
     """TRANSMIT_STATE at A from two copies of its N upset at once, with B->A flits waiting."""
     await transmit_fatal_with_waiting_flits(
-        dut, SEED + 203, break_window, FATAL_TRANSMIT_STATE, "TRANSMIT_STATE", window_kept=False
+        dut, SEED + 203, None, break_window, FATAL_TRANSMIT_STATE, "TRANSMIT_STATE", window_kept=False
     )
 
 
