@@ -259,6 +259,14 @@ receiver had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover 
 outstanding on the lanes (and stay at 64 or less when the window was kept), and the link must come
 back after ``CTRL.RESTART``. The ``REPLAY_STUCK`` case fails and is listed in :doc:`known_issues`.
 
+``dv/tests/top/test_seeds.py`` keeps the cases of a seed sweep that failed, each at its
+``UM_TOP_SEED``. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
+``pair_ber_1e4``, ``pair_bursts_17``, ``events_boundary_burst``, ``events_degrade``,
+``corners_noise_lane_degrade``, ``events_replay_escalation``, ``pair_lane_death_mid_replay``,
+``pair_far_reset`` and ``corners_far_reset_x2``. Of the 99 runs, 98 passed, and
+``pair_ber_1e4`` at seed 1005 missed the selective share (:doc:`known_issues`). No run showed
+corrupted, lost or repeated data or a hang.
+
 The release latency is taken from the failed flit's last word at the receiver's PHY inputs to
 the replayed flit's first beat on the hold buffer's release interface inside ``um_link``.
 ``dv/tb/um_hold_probe.sv`` reads that interface and the hold buffer's write side by hierarchical

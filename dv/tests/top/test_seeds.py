@@ -1,0 +1,29 @@
+"""Top-level cases at the seeds of a sweep that failed them."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
+
+SEED_CASES = [
+    pytest.param(
+        "pair_ber_1e4",
+        1005,
+        marks=pytest.mark.xfail(
+            reason="51 of 54 replays selective (94.4%), below the 95% target, after two lost NAKs and one "
+            "lost replay",
+            strict=False,
+        ),
+    ),
+]
+
+
+@pytest.mark.parametrize("testcase, seed", SEED_CASES)
+def test_seed(testcase, seed):
+    from test_top import PAIR_SOURCES, run_top
+
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, {"UM_TOP_SEED": str(seed)})
