@@ -259,8 +259,10 @@ receiver had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover 
 outstanding on the lanes (and stay at 64 or less when the window was kept), and the link must come
 back after ``CTRL.RESTART``. The ``REPLAY_STUCK`` case fails and is listed in :doc:`known_issues`.
 
-``dv/tests/top/test_seeds.py`` keeps the cases of a seed sweep that failed, each at its
-``UM_TOP_SEED``. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
+``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
+each at its ``UM_TOP_SEED`` and marked as expected to fail: ``pair_ber_1e4`` at 1005 from the
+sweep below, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause
+cases were run at the sweep's first seeds. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
 ``pair_ber_1e4``, ``pair_bursts_17``, ``events_boundary_burst``, ``events_degrade``,
 ``corners_noise_lane_degrade``, ``events_replay_escalation``, ``pair_lane_death_mid_replay``,
 ``pair_far_reset`` and ``corners_far_reset_x2``. Of the 99 runs, 98 passed, and

@@ -403,14 +403,18 @@ FAILURE_TESTS = [
 ]
 
 
-@pytest.mark.parametrize("testcase", FAILURE_TESTS)
-def test_failures(testcase):
+def run_failure(testcase, extra_env=None):
     from test_top import PAIR_SOURCES, run_top
 
     if testcase == "failures_transmit_state_waiting_flits":
         # The broken window is the fault itself and trips the replay checker's window_bounded, so
         # this case builds without that one checker. The other checkers stay bound.
         sources = [source for source in PAIR_SOURCES if not source.endswith("um_replay_checker.sv")]
-        run_top("top_pair_window", "um_pair_tb", sources, testcase, test_module="test_failures")
+        run_top("top_pair_window", "um_pair_tb", sources, testcase, extra_env, test_module="test_failures")
         return
-    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_failures")
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, extra_env, test_module="test_failures")
+
+
+@pytest.mark.parametrize("testcase", FAILURE_TESTS)
+def test_failures(testcase):
+    run_failure(testcase)

@@ -1,4 +1,4 @@
-"""Top-level cases at the seeds of a sweep that failed them."""
+"""Top-level cases at the seeds that failed them, each kept as an expected failure."""
 
 import sys
 from pathlib import Path
@@ -19,6 +19,15 @@ SEED_CASES = [
             strict=False,
         ),
     ),
+    pytest.param(
+        "failures_transmit_state_waiting_flits",
+        1001,
+        marks=pytest.mark.xfail(
+            reason="B class 0 message 93 ended in a flit A had acknowledged before TRANSMIT_STATE and is "
+            "never delivered",
+            strict=False,
+        ),
+    ),
 ]
 
 
@@ -26,4 +35,9 @@ SEED_CASES = [
 def test_seed(testcase, seed):
     from test_top import PAIR_SOURCES, run_top
 
+    if testcase.startswith("failures_"):
+        from test_failures import run_failure
+
+        run_failure(testcase, {"UM_TOP_SEED": str(seed)})
+        return
     run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, {"UM_TOP_SEED": str(seed)})
