@@ -48,13 +48,13 @@ buffer RAM (row 49). These remain.
        reaches a port. Stopping on the receive-side causes alone would keep these messages.
        The loss depends on the cycle in which the cause falls. The same case with the
        ``LIMITS`` write a few cycles later lost nothing that was acknowledged, so the case can
-       pass after an unrelated change of timing. It was run at one seed. A scratch copy with the
-       class 1 output ready lost nothing acknowledged either, which with this dependence on
-       timing does not show that a held port is needed. The ``TRANSMIT_STATE`` case
-       (``failures_transmit_state_waiting_flits``) lost nothing acknowledged at its own seed,
-       but at ``UM_TOP_SEED=1001`` it loses B's class 0 message 93 in the same way, and that
-       run is kept in ``test_seeds.py`` as an expected failure. At that seed the
-       ``REPLAY_STUCK`` case passes.
+       pass after an unrelated change of timing. At ``UM_TOP_SEED=1002`` it loses B's class 2
+       message 109, and at 1001 it passes. A scratch copy with the class 1 output ready lost
+       nothing acknowledged either, which with this dependence on timing does not show that a
+       held port is needed. The ``TRANSMIT_STATE`` case
+       (``failures_transmit_state_waiting_flits``) loses nothing acknowledged at its own seed
+       or at 1002, but at ``UM_TOP_SEED=1001`` it loses B's class 0 message 93 in the same
+       way. That run is kept in ``test_seeds.py`` as an expected failure.
    * - After ``TRANSMIT_STATE``, the session end counts the broken window in
        ``RETRY_DISCARDED``. In ``failures_transmit_state_waiting_flits`` two copies of ``N``
        move 100 on while no flit is outstanding on the lanes, and ``RETRY_DISCARDED`` reads 100
