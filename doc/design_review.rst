@@ -693,4 +693,6 @@ failing cases below. The ECC wrappers are built and pass ``test_ram_ecc``, and t
        back from its port with ``RECEIVE_STATE``. The class's output stays stopped until
        ``rst_n``, so the message never ends at the port.
      - ``test_ram_upset`` (``single_flips_corrected``, ``double_flip_data``,
-       ``double_flip_meta``), ``test_ram_ecc`` for the wrapper
+       ``double_flip_meta``), ``test_ram_ecc`` for the wrapper. Top
+       ``failures_message_buffer_double_upset`` (the class stops in front of the row, the link
+       fails again after each restart, and every class is intact after ``rst_n``)

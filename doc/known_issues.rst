@@ -66,11 +66,31 @@ transmit data in front of the CRC carries parity (row 52). These remain.
    * - The unpacker also stops on the transmit-side causes ``TRANSMIT_STATE`` and
        ``REPLAY_STUCK``. Whole flits that the hold buffer releases after such a cause are
        decoded and dropped, and they may already be acknowledged, so their messages are lost
-       without a count. This happens only while flits wait for the unpacker (a slow message
-       port or a full class) when the cause is raised, and the link fails anyway.
+       without a count. The top-level case ``failures_replay_stuck_waiting_flits`` shows it and
+       is marked as expected to fail. A fails with ``REPLAY_STUCK`` while B sends on every
+       class and A's class 1 output is held not ready. Class 3 message 111, which ended in a
+       flit that A had acknowledged, is never delivered at A, and neither side counts it. The
+       held class loses nothing that was acknowledged, and everything else in that case passes
+       (no corrupted or repeated message, ``RETRY_DISCARDED`` equal to the 58 flits outstanding
+       on the lanes, the link back up after ``CTRL.RESTART``).
      - The stop follows every fatal cause of the block, so a corrupted receive state never
        reaches a port. Stopping on the receive-side causes alone would keep these messages.
-       No test raises a transmit-side cause with flits waiting at the unpacker.
+       The loss depends on the cycle in which the cause falls. The same case with the
+       ``LIMITS`` write a few cycles later lost nothing that was acknowledged, so the case can
+       pass after an unrelated change of timing. At ``UM_TOP_SEED=1002`` it loses B's class 2
+       message 109, and at 1001 it passes. A scratch copy with the class 1 output ready lost
+       nothing acknowledged either, which with this dependence on timing does not show that a
+       held port is needed. The ``TRANSMIT_STATE`` case
+       (``failures_transmit_state_waiting_flits``) loses nothing acknowledged at its own seed
+       or at 1002, but at ``UM_TOP_SEED=1001`` it loses B's class 0 message 93 in the same
+       way. That run is kept in ``test_seeds.py`` as an expected failure.
+   * - After ``TRANSMIT_STATE``, the session end counts the broken window in
+       ``RETRY_DISCARDED``. In ``failures_transmit_state_waiting_flits`` two copies of ``N``
+       move 100 on while no flit is outstanding on the lanes, and ``RETRY_DISCARDED`` reads 100
+       after the restart, although the retry buffer holds at most 64 flits.
+     - Found by the top-level case, which checks only that the count covers the flits
+       outstanding on the lanes. The count is wrong only after two upsets of ``N`` in one cycle,
+       and no data is lost or repeated.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.
@@ -90,8 +110,9 @@ transmit data in front of the CRC carries parity (row 52). These remain.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
-       and only ``rst_n`` brings it back. The unit test shows the cause after a session end; the
-       link's return to failed was read from the link manager's RTL and has no top-level test.
+       and only ``rst_n`` brings it back. The unit test shows the cause after a session end, and
+       the top-level case ``failures_message_buffer_double_upset`` shows the return to failed
+       after each of two restarts and the recovery after ``rst_n``.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.
@@ -231,6 +252,15 @@ Figures and physical design
        about 120 cycles of the first NAK to bring the replay back in time, but the first replay
        itself takes about 145 cycles, so no NAK retry timer avoids the go-back at this buffer
        size. The behaviour follows the specification and the 95% target is met.
+   * - ``pair_ber_1e4`` misses the 95% selective share at ``UM_TOP_SEED=1005``. Over both
+       directions 51 of 54 replays are selective (94.4%). Two go-backs follow a NAK lost in a bad
+       flit and one follows a lost replay, as in the row above. The case is kept in
+       ``test_seeds.py`` and marked as expected to fail. Throughput at that seed is 98.6% and
+       98.3% of the error-free figure by direction.
+     - The short window of ``make test`` gives about 55 replays, so three go-backs fall below
+       the target. A sweep outside CI ran the bit error rate, burst, degrade, retrain and far-end
+       reset cases on seeds 1001 to 1011, and this was its only failure. ``make perf``, whose
+       longer run measured 99.7% and 98.7% by direction, has not been repeated on this version.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
        the flit buffer's read half and beat into its read multiplexer and correction compare, the

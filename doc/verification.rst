@@ -198,7 +198,9 @@ Top-level tests
 ``dv/tests/top/test_top.py`` drives the message ports with ``cocotbext-axi`` and the registers
 with ``cocotbext-apb``. The pair testbench (``dv/tb/um_pair_tb.sv``) joins two links through the
 lane channel, which adds 40 cycles of latency, up to 16 cycles of skew, lane reversal, random and
-burst bit errors and dead lanes. ``UM_TOP_LENGTH=long`` runs the long versions.
+burst bit errors and dead lanes. ``UM_TOP_LENGTH=long`` runs the long versions, and
+``UM_TOP_SEED`` replaces the seed of the traffic and the channel in every case (each case adds
+its own offset to it).
 
 ==========================  =====================================================================
 Test                        What is checked
@@ -241,6 +243,36 @@ other tests never reach: ingress aborts, a forged flit with a reserved record (f
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
 buffer, zero written to every timer and limit, and a burst across a flit boundary with the
 release latency of both replayed flits at the released beat.
+
+``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
+from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit
+group are flipped in B's receive message buffer RAM, in the first row of a message that no read
+has fetched yet. Once the output is ready again, B must deliver exactly the messages in front of
+that row (counted from the message lengths, one row per 8 dwords) and fail with
+``RECEIVE_STATE`` alone. Each of two ``CTRL.RESTART`` writes must take B out of the failed state
+and back into it with the same cause, and after ``rst_n`` of B the link comes up and new traffic
+on every class both ways arrives intact. The test reaches the RAM, its read pointer and its
+committed end through ``u_link_b.u_msg_unpacker.u_buffer``, with the row layout of the unpacker's
+unit test. The other two cases raise a transmit-side cause at A while B sends on every class and
+A's class 1 output is held not ready. In one, ``LIMITS.ESCALATE`` is 2 and every copy of one
+A->B flit is lost, so A fails with ``REPLAY_STUCK``. In the other, two copies of A's ``N`` are
+moved 100 on in one cycle through ``u_link_a.u_replay.u_controller.u_next``, as the replay unit's
+``test_window_upset`` does, and A fails with ``TRANSMIT_STATE`` and one protocol error. This case
+builds without the replay checker, because its ``window_bounded`` assertion is the injected fault.
+In both, nothing corrupted or repeated may be delivered, every message that ended in a flit the far
+receiver had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover the flits
+outstanding on the lanes (and stay at 64 or less when the window was kept), and the link must come
+back after ``CTRL.RESTART``. The ``REPLAY_STUCK`` case fails and is listed in :doc:`known_issues`.
+
+``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
+each at its ``UM_TOP_SEED`` and marked as expected to fail: ``pair_ber_1e4`` at 1005 from the
+sweep below, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause
+cases were run at the sweep's first seeds. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
+``pair_ber_1e4``, ``pair_bursts_17``, ``events_boundary_burst``, ``events_degrade``,
+``corners_noise_lane_degrade``, ``events_replay_escalation``, ``pair_lane_death_mid_replay``,
+``pair_far_reset`` and ``corners_far_reset_x2``. Of the 99 runs, 98 passed, and
+``pair_ber_1e4`` at seed 1005 missed the selective share (:doc:`known_issues`). No run showed
+corrupted, lost or repeated data or a hang.
 
 The release latency is taken from the failed flit's last word at the receiver's PHY inputs to
 the replayed flit's first beat on the hold buffer's release interface inside ``um_link``.
