@@ -628,32 +628,110 @@ module um_packer_arbiter
     end
   end
 
+  // Framing state
+  // An upset of any of these misplaces or drops dwords or records of the flit being filled,
+  // and the parity moves with them, so each is voted. A flush loads the reset value.
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_fill (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (fill_d & ~flush),
+      .q   (fill_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(POSITION_WIDTH)
+  ) u_write (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : write_d),
+      .q   (write_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(RECORD_COUNT_WIDTH)
+  ) u_records (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : records_d),
+      .q   (records_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_open (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (open_d & ~flush),
+      .q   (open_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(CLASS_WIDTH)
+  ) u_current (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : current_d),
+      .q   (current_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(POSITION_WIDTH)
+  ) u_segment_start (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : segment_start_d),
+      .q   (segment_start_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(NUM_CLASSES * DWORD_OFFSET_WIDTH)
+  ) u_offset (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : offset_d),
+      .q   (offset_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_force (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (force_d & ~flush),
+      .q   (force_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(CLASS_WIDTH)
+  ) u_force_class (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : force_class_d),
+      .q   (force_class_q)
+  );
+
+  // Order and pacing
+  // These only change which class goes next or when a segment pauses, never the bytes of a
+  // flit, so they keep one copy.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      fill_q          <= 1'b0;
-      write_q         <= '0;
-      records_q       <= '0;
-      open_q          <= 1'b0;
-      current_q       <= '0;
-      segment_start_q <= '0;
-      offset_q        <= '0;
       previous_q      <= CLASS_WIDTH'(NUM_CLASSES - 1);
       idle_q          <= '0;
-      force_q         <= 1'b0;
-      force_class_q   <= '0;
       timeout_limit_q <= 8'd1;
     end else begin
-      fill_q          <= fill_d;
-      write_q         <= write_d;
-      records_q       <= records_d;
-      open_q          <= open_d;
-      current_q       <= current_d;
-      segment_start_q <= segment_start_d;
-      offset_q        <= offset_d;
       previous_q      <= previous_d;
       idle_q          <= idle_d;
-      force_q         <= force_d;
-      force_class_q   <= force_class_d;
       timeout_limit_q <= (pause_timeout == 8'd0) ? 8'd1 : pause_timeout;
     end
   end

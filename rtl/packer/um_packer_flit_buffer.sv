@@ -6,7 +6,8 @@
 // included. The buffer being sent can already take new dwords in beats that
 // have been taken, which the arbiter's write limit guarantees. Parity bits move
 // with the dwords and records and go out with every beat, so the sequencer can
-// check the image it feeds to the CRC.
+// check the image it feeds to the CRC. The plan carries parity of its own, and a
+// plan that fails it spoils the parity of every later beat.
 module um_packer_flit_buffer
   import um_pkg::*;
   import um_packer_pkg::*;
@@ -41,12 +42,34 @@ module um_packer_flit_buffer
   localparam int unsigned FLIT_GROUPS = FLIT_BYTES * 8 / PARITY_GROUP_WIDTH;
   localparam int unsigned GROUP_BYTES = PARITY_GROUP_WIDTH / 8;
   localparam int unsigned PAYLOAD_GROUP = PAYLOAD_BYTE / GROUP_BYTES;
+  localparam int unsigned PLAN_PARITY_WIDTH = 3 + RECORDS_PER_CYCLE;
+
+  // Parity of the plan fields that the buffer reads, in groups of at most 19 bits. The valid
+  // bit and the selects are left out, as they are not read from plan_q.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PLAN_PARITY_WIDTH-1:0] plan_parity(input plan_t p);
+    logic [PLAN_PARITY_WIDTH-1:0] parity;
+    parity[0] = ^{p.buffer, p.first_offset, p.first_dwords, p.write_start, p.write_dwords};
+    parity[1] = ^{p.record_base, p.record_count, p.patch, p.patch_index, p.patch_class,
+                  p.message_end};
+    parity[2] = ^{p.close, p.close_records, p.close_data_end};
+    for (int unsigned i = 0; i < RECORDS_PER_CYCLE; i++) begin
+      parity[3+i] = ^p.records[i];
+    end
+    return parity;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Executed plan and its beats. The class and entry selects are used when the
-  // beats are captured, so their copies in plan_q are never read.
+  // beats are captured and the valid bit is voted in plan_valid, so their copies in
+  // plan_q are never read.
   /* verilator lint_off UNUSEDSIGNAL */
   plan_t plan_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic plan_valid;
+  logic [PLAN_PARITY_WIDTH-1:0] plan_parity_q;
+  logic plan_fault;
+  logic plan_fault_q;
   logic [BEAT_WIDTH-1:0] first_data_q;
   logic [BEAT_WIDTH-1:0] second_data_q;
   logic [BEAT_PARITY_WIDTH-1:0] first_parity_q;
@@ -65,8 +88,11 @@ module um_packer_flit_buffer
   logic [1:0][POSITION_WIDTH-1:0] data_end_q;
   logic [1:0][RECORD_COUNT_WIDTH-1:0] ends_q;
   logic [1:0] complete_q;
+  logic [1:0] complete_next;
   logic out_buffer_q;
+  logic out_buffer_next;
   logic [BEAT_INDEX_WIDTH-1:0] out_beat_q;
+  logic [BEAT_INDEX_WIDTH-1:0] out_beat_next;
 
   logic [BEAT_WIDTH-1:0] first_aligned;
   logic [WINDOW_WIDTH-1:0] window;
@@ -83,17 +109,20 @@ module um_packer_flit_buffer
   logic take;
 
   // Capture
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      plan_q.valid <= 1'b0;
-    end else begin
-      plan_q.valid <= plan.valid;
-    end
-  end
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_plan_valid (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (plan.valid & ~flush),
+      .q   (plan_valid)
+  );
 
-  // The fields are read only while plan_q.valid is set, so they are taken in every cycle and
+  // The fields are read only while plan_valid is set, so they are taken in every cycle and
   // plan.valid does not fan out to them
   always_ff @(posedge clk) begin
+    plan_q.valid          <= plan.valid;
     plan_q.buffer         <= plan.buffer;
     plan_q.first_class    <= plan.first_class;
     plan_q.second_class   <= plan.second_class;
@@ -116,6 +145,21 @@ module um_packer_flit_buffer
     second_data_q         <= entry_data[plan.second_class][plan.second_entry];
     first_parity_q        <= entry_parity[plan.first_class][0];
     second_parity_q       <= entry_parity[plan.second_class][plan.second_entry];
+    plan_parity_q         <= plan_parity(plan);
+  end
+
+  // Plan check
+  // A plan that fails its parity has already placed dwords or records with good parity, maybe
+  // in the buffer being sent. We flip group 0 of every beat from then on until the flush, so
+  // the sequencer fails each flit that can hold them and raises TRANSMIT_STATE.
+  assign plan_fault = plan_valid & (plan_parity(plan_q) != plan_parity_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      plan_fault_q <= 1'b0;
+    end else if (plan_fault) begin
+      plan_fault_q <= 1'b1;
+    end
   end
 
   // Window alignment: the rest of the first beat, then the second beat
@@ -146,7 +190,7 @@ module um_packer_flit_buffer
   end
 
   always_ff @(posedge clk) begin
-    if (plan_q.valid) begin
+    if (plan_valid) begin
       for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
         if (span_enable[d]) begin
           data_q[plan_q.buffer][d]        <= span[d*DWORD_WIDTH+:DWORD_WIDTH];
@@ -187,14 +231,62 @@ module um_packer_flit_buffer
   assign flit_taken         = take & out_last;
   assign taken_message_ends = ends_q[out_buffer_q];
 
+  // Send state
+  // A flipped beat index or buffer select sends good beats in the wrong order or from the
+  // wrong flit, and their parity still matches, so these are voted.
+  always_comb begin
+    complete_next   = complete_q;
+    out_buffer_next = out_buffer_q;
+    out_beat_next   = out_beat_q;
+    if (take) begin
+      out_beat_next = out_beat_q + 1'b1;
+      if (out_last) begin
+        complete_next[out_buffer_q] = 1'b0;
+        out_buffer_next             = ~out_buffer_q;
+      end
+    end
+    if (plan_valid && plan_q.close) begin
+      complete_next[plan_q.buffer] = 1'b1;
+    end
+  end
+
+  um_vote_reg #(
+      .WIDTH(2)
+  ) u_complete (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? 2'b00 : complete_next),
+      .q   (complete_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_out_buffer (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (out_buffer_next & ~flush),
+      .q   (out_buffer_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(BEAT_INDEX_WIDTH)
+  ) u_out_beat (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (flush ? '0 : out_beat_next),
+      .q   (out_beat_q)
+  );
+
+  // Message ends stay single because they only feed the count of messages dropped at a session
+  // end, never the flit
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       fill_directory_q     <= '0;
       fill_record_parity_q <= '0;
       fill_ends_q          <= '0;
-      complete_q           <= '0;
-      out_buffer_q         <= 1'b0;
-      out_beat_q           <= '0;
       directory_q          <= '0;
       record_parity_q      <= '0;
       records_q            <= '0;
@@ -202,14 +294,7 @@ module um_packer_flit_buffer
       layout_parity_q      <= '0;
       ends_q               <= '0;
     end else begin
-      if (take) begin
-        out_beat_q <= out_beat_q + 1'b1;
-        if (out_last) begin
-          complete_q[out_buffer_q] <= 1'b0;
-          out_buffer_q             <= ~out_buffer_q;
-        end
-      end
-      if (plan_q.valid) begin
+      if (plan_valid) begin
         if (plan_q.close) begin
           directory_q[plan_q.buffer]     <= directory_next;
           record_parity_q[plan_q.buffer] <= record_parity_next;
@@ -217,7 +302,6 @@ module um_packer_flit_buffer
           data_end_q[plan_q.buffer]      <= plan_q.close_data_end;
           layout_parity_q[plan_q.buffer] <= ^{plan_q.close_records, plan_q.close_data_end};
           ends_q[plan_q.buffer]          <= ends_next;
-          complete_q[plan_q.buffer]      <= 1'b1;
           fill_directory_q               <= '0;
           fill_record_parity_q           <= '0;
           fill_ends_q                    <= '0;
@@ -264,6 +348,7 @@ module um_packer_flit_buffer
     end
   end
 
-  assign out_parity = image_parity[out_beat_q*BEAT_PARITY_WIDTH+:BEAT_PARITY_WIDTH];
+  assign out_parity = image_parity[out_beat_q*BEAT_PARITY_WIDTH+:BEAT_PARITY_WIDTH]
+      ^ BEAT_PARITY_WIDTH'(plan_fault_q);
 
 endmodule
