@@ -203,14 +203,17 @@ module um_lc_merge
   assign flit_sent = first_taken & head_flags.is_new;
 
   // The taken report goes out one cycle late, to keep the lane units' ready out of the receive
-  // checker's state. The checker applies it to the choice it offered in the cycle before.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_ctrl_taken <= 1'b0;
-    end else begin
-      link_ctrl_taken <= first_taken & carries_link_ctrl;
-    end
-  end
+  // checker's state. The checker applies it to the choice it offered in the cycle before. It is
+  // voted because one flip drops a queued NAK or go-back, or sends one twice.
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_link_ctrl_taken (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (first_taken & carries_link_ctrl),
+      .q   (link_ctrl_taken)
+  );
 
   assign tx_lc.taken = rst_n & link_ctrl_taken;
 

@@ -372,9 +372,11 @@ class Env:
             await self.run(self.rng.randrange(50, 200))
             self.mode = target
 
-    async def tick(self):
+    async def tick(self, upset=None):
         await FallingEdge(self.dut.clk)
         self.drive()
+        if upset:
+            upset()
         await ReadOnly()
         self.sample()
         self.cycle += 1
@@ -619,6 +621,7 @@ async def reset_under_traffic(dut):
 # pytest entry points, one build shared by the cocotb tests
 RTL = [
     "um_pkg.sv",
+    "lib/um_vote_reg.sv",
     "if/um_flit_if.sv",
     "if/um_retry_if.sv",
     "if/um_tx_lc_if.sv",
@@ -636,6 +639,30 @@ TESTBENCH = [
     "dv/checkers/um_sequencer_checker.sv",
     "dv/tests/unit/sequencer/um_sequencer_tb.sv",
 ]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def taken_report_copy_flipped(dut):
+    """One copy of the taken report flips, 12 times in a report cycle and 12 times between.
+
+    The vote must keep tx_lc.taken exactly on the cycle after each beat 0 with link control."""
+    env = Env(dut, seed=31, ack_rate=0.06, offer_rate=0.03)
+    await env.start()
+    report = dut.u_dut.u_merge.u_link_ctrl_taken
+    flips = {"report": 0, "between": 0}
+
+    def upset():
+        kind = "report" if env.lc_report_at == env.cycle else "between"
+        if flips[kind] >= 12 or (kind == "between" and env.rng.random() > 0.05):
+            return
+        handle = getattr(report, f"copy{(flips['report'] + flips['between']) % 3}_q")
+        handle.value = int(handle.value) ^ 1
+        flips[kind] += 1
+
+    for _ in range(6000):
+        await env.tick(upset)
+    env.finish(min_flits=600)
+    assert flips == {"report": 12, "between": 12}, flips
 
 
 @pytest.mark.parametrize(
@@ -659,6 +686,7 @@ TESTBENCH = [
         "discard_after_decision",
         "control_mode_only",
         "reset_under_traffic",
+        "taken_report_copy_flipped",
     ],
 )
 def test_sequencer(testcase):

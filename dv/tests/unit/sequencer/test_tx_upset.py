@@ -305,6 +305,7 @@ async def retrain_mid_flit(dut):
 
 RTL = [
     "um_pkg.sv",
+    "lib/um_vote_reg.sv",
     "if/um_flit_if.sv",
     "if/um_retry_if.sv",
     "if/um_tx_lc_if.sv",
