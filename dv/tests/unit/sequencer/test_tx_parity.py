@@ -323,6 +323,100 @@ async def flit_buffer_directory(dut):
         await flit_buffer_case(bench, label, locate)
 
 
+# Fields of the flit buffer's plan register as (low bit, width), from the layout of plan_t
+PLAN_VALID_BIT = 82
+PLAN_FIELDS = {
+    "buffer": (81, 1),
+    "first_offset": (76, 3),
+    "first_dwords": (72, 4),
+    "write_start": (63, 6),
+    "write_dwords": (58, 5),
+    "record_count": (51, 3),
+    "records": (19, 32),
+    "patch": (18, 1),
+    "patch_class": (12, 2),
+    "close": (10, 1),
+    "close_data_end": (0, 6),
+}
+
+
+def plan_field(plan, name):
+    low, width = PLAN_FIELDS[name]
+    return (plan >> low) & ((1 << width) - 1)
+
+
+# (case, field, bit in the field, condition on the plan that is about to be executed)
+PLAN_CASES = [
+    ("write_start", "write_start", 0, lambda p: plan_field(p, "write_dwords") > 0),
+    ("write_dwords", "write_dwords", 1, lambda p: plan_field(p, "write_dwords") > 0),
+    ("first_offset", "first_offset", 0,
+     lambda p: plan_field(p, "write_dwords") > 0 and plan_field(p, "first_dwords") > 1),
+    ("buffer", "buffer", 0, lambda p: plan_field(p, "write_dwords") > 0),
+    ("record", "records", 0, lambda p: plan_field(p, "record_count") > 0),
+    ("record_count", "record_count", 0, lambda p: plan_field(p, "record_count") > 0),
+    ("close", "close", 0, lambda p: plan_field(p, "close") == 0),
+    ("data_end", "close_data_end", 2, lambda p: plan_field(p, "close") == 1),
+    ("patch_class", "patch_class", 0, lambda p: plan_field(p, "patch") == 1),
+]
+
+
+async def plan_case(bench, label, field, bit, condition):
+    """Flip one bit of the plan that the flit buffer executes at the next edge."""
+    await bench.start()
+    await bench.run(200)
+    state = {}
+
+    def upset():
+        handle = bench.packer("plan_q")
+        plan = int(handle.value)
+        if not (plan >> PLAN_VALID_BIT & 1) or not condition(plan):
+            return False
+        state["cycle"] = bench.cycle
+        flip(handle, PLAN_FIELDS[field][0] + bit)
+        return True
+
+    for _ in range(3000):
+        if await bench.step(upset=upset):
+            break
+    else:
+        raise AssertionError(f"{label}: no plan had the field")
+    await bench.run(600)
+
+    # Every packer flit from the first failing one on is spoiled, and none before it
+    payload = [flit for flit in bench.sent if flit["type"] == FLIT_PAYLOAD]
+    others = [flit for flit in bench.sent if flit["type"] != FLIT_PAYLOAD]
+    assert all(flit["good"] for flit in others), f"{label}: an idle flit left with a bad CRC"
+    failed = [number for number, flit in enumerate(payload) if not flit["good"]]
+    assert failed, f"{label}: no payload flit failed the CRC"
+    first = failed[0]
+    assert payload[first]["cycle"] > state["cycle"], f"{label}: a flit failed before the upset"
+    assert failed == list(range(first, len(payload))), f"{label}: good flits after the fault"
+    assert len(payload) - first >= 3, f"{label}: only {len(payload) - first} flits after the fault"
+    for number, write in enumerate(bench.writes):
+        if write["crc"] is None:
+            continue
+        matches = write["crc"] == crc64_xz(write["flit"][:CRC_BYTE])
+        assert matches == (number < first), f"{label}: stored CRC of flit {number}"
+    assert bench.alarm_cycles, f"{label}: no TRANSMIT_STATE"
+    assert bench.alarm_cycles[0] > state["cycle"], f"{label}: alarm before the upset"
+    assert bench.alarm_cycles[-1] == bench.cycle - 1, f"{label}: TRANSMIT_STATE not kept"
+
+
+def plan_test(number, name, field, bit, condition):
+    async def case(dut):
+        bench = Bench(dut, SEED + 10 + number)
+        await plan_case(bench, f"plan {name} bit {bit}", field, bit, condition)
+
+    case.__name__ = case.__qualname__ = f"plan_{name}"
+    return cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")(case)
+
+
+PLAN_TESTS = []
+for _number, (_name, _field, _bit, _condition) in enumerate(PLAN_CASES):
+    PLAN_TESTS.append(f"plan_{_name}")
+    globals()[PLAN_TESTS[-1]] = plan_test(_number, _name, _field, _bit, _condition)
+
+
 async def hold_case(bench, beat, bit, label, detected=True):
     """Flip one bit of hold_data while it holds beat `beat` of a packer flit."""
     await bench.start()
@@ -430,7 +524,7 @@ TESTBENCH = ["dv/tests/unit/sequencer/um_tx_parity_tb.sv"]
 @pytest.mark.parametrize(
     "testcase",
     ["clean_traffic", "flit_buffer_data", "flit_buffer_directory", "hold_data",
-     "hold_data_cleared_fields", "skid_slots"],
+     "hold_data_cleared_fields", "skid_slots"] + PLAN_TESTS,
 )
 def test_tx_parity(testcase):
     run(
