@@ -547,6 +547,26 @@ the same form. A row whose test is listed as a known issue in
        copy of the design whose vote acts as a plain flop. ``make formal`` passes with the
        voted tags, with a lemma in the hold proof that their copies agree (the hold prove task
        took 104 s of its 300 s limit on a loaded machine, and timed out without the lemma)
+   * - 55
+     - One transmit-side control flop flips. In the packer arbiter, a flipped write position,
+       record count, buffer select, segment flag or class, or head offset places good dwords
+       or records in the wrong place, and in the flit buffer a flipped plan field, plan valid
+       bit, beat index, buffer select or complete flag does the same or sends beats out of
+       order. The parity moves with the bytes, so the flit leaves corrupted under a good CRC.
+       The sequencer's flop of the taken report flipped in the cycle of a report drops one
+       queued NAK or go-back, or lets one be sent twice.
+     - high
+     - The arbiter's framing state, the flit buffer's plan valid bit and send state, and the
+       taken report are voted. The plan register carries seven parity bits, and a plan that
+       fails them flips the parity of every later packer beat until the session ends, so the
+       sequencer spoils those flits and raises ``TRANSMIT_STATE``. The arbiter's last class
+       and pause timer and the flit buffer's message-end counts stay single, because they never
+       change the bytes of a flit. Every unit keeps its cycle timing.
+     - ``test_packer_upset`` (one case per voted packer register with 24 flips of one copy,
+       and ``force_class_copy_flipped_while_forced``),
+       ``test_tx_parity`` (``flit_buffer_plan``, nine plan fields), ``test_sequencer``
+       (``taken_report_copy_flipped``). See :doc:`known_issues` for the cases that also pass
+       on a copy without the protection
 
 Independent message-port clocks
 -------------------------------

@@ -18,8 +18,10 @@ could corrupt a flit or stop the link (rows 37 to 39 and 54), and the rest of th
 control state (row 40), which are now voted, and so are the link manager's session state
 (rows 45 and 46), its commands, far state and input copies that reach other units, and the
 registers unit's state, events, causes and pulses (row 51). The unpacker now stops on every
-fatal cause and drops a flit that lost its tail in the hold buffer RAM (row 49), and the
-transmit data in front of the CRC carries parity (row 52). These remain.
+fatal cause and drops a flit that lost its tail in the hold buffer RAM (row 49), the
+transmit data in front of the CRC carries parity (row 52), and the packer's framing state and
+the sequencer's taken report are voted, with parity on the flit buffer's plan (row 55). These
+remain.
 
 .. list-table::
    :header-rows: 1
@@ -66,14 +68,10 @@ transmit data in front of the CRC carries parity (row 52). These remain.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.
-   * - The hold buffer's slot sideband (record count and directory per slot) and the
-       sequencer's flop of the taken report (``link_ctrl_taken``), which the receive checker
-       applies to its kept choice, still have one copy.
+   * - The hold buffer's slot sideband (record count and directory per slot) still has one
+       copy.
      - The sideband is data stored beside the flit and belongs with the check bits planned for
-       the data after the CRC check (first row). By reading the RTL, an upset of the taken
-       report's flop drops one queued NAK or go-back, or lets one be sent twice. The NAK retry
-       timer or the far end's replay timer makes up a lost one, and the far end ignores a
-       repeat. No test injects it.
+       the data after the CRC check (first row).
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
        20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
@@ -120,15 +118,34 @@ transmit data in front of the CRC carries parity (row 52). These remain.
      - Correcting the beat would need check bits per group and a corrector in front of the
        CRC. A ``hold_data`` upset leaves a good copy in the retry slot, but its stored CRC is
        spoiled, because the true CRC cannot be computed from the corrupted beat.
-   * - The flit buffer's plan register (``plan_q``) is not covered by the parity. An upset of
-       its offsets, counts or write start places a good dword in the wrong place together with
-       its parity, and one of its records writes a wrong record with a matching parity bit, so
-       the flit leaves corrupted under a good CRC. The window registers (``first_data_q``,
-       ``second_data_q``) and a patched record's parity update are covered by reading the RTL
-       but have no upset case in ``test_tx_parity``. The arbiter's registers that build the
-       plan were not examined for upsets.
-     - The plan register holds each plan for one cycle. Protecting it would take parity on the
-       plan fields, computed in the arbiter, and a check in the flit buffer.
+   * - The flit buffer's window registers (``first_data_q``, ``second_data_q``) and a patched
+       record's parity update are covered by the parity by reading the RTL, but have no upset
+       case in ``test_tx_parity``.
+     - Their parity is captured with them from the skid slots, and the patch changes the
+       record's bit by the change of its class.
+   * - A failing plan parity in the packer's flit buffer spoils every packer flit after it until
+       the session ends, not only the flits that the plan touched. An upset of one of the
+       seven plan parity bits or of the sticky flag fails the link with ``TRANSMIT_STATE``
+       although the data was good. Two flipped bits in one parity group of the plan are not
+       seen, and nor are upsets of two copies of one voted packer register in one cycle.
+     - The plan may have written into either buffer, so we spoil everything that leaves after
+       it. The link fails with ``TRANSMIT_STATE`` anyway.
+   * - Three cases of ``test_packer_upset`` also pass on a copy of the design whose vote acts
+       as a plain flop: ``segment_start_copy_flipped``, ``force_copy_flipped`` and
+       ``force_class_copy_flipped``. The other 11 voted packer cases, the taken report case of
+       ``test_sequencer`` and ``force_class_copy_flipped_while_forced`` fail on that copy. The
+       nine plan cases of ``test_tx_parity`` fail on a copy without the plan check, because no
+       flit fails its CRC. The flits of that copy were not compared with the messages sent.
+     - By reading the RTL, the segment start only steers how the last dword of a segment is
+       split off, and a flipped force flag either drops the forcing or waits for the forced
+       class. A flipped forced class waits for a class that may have stopped sending, which the
+       targeted case shows as a stall on that copy.
+   * - The packer's vote registers and plan parity add 94 flops (70 in the arbiter, 14 for the
+       flit buffer's plan valid bit and send state, 8 for the plan parity and its flag, 2 for
+       the taken report), an AND-OR after each voted flop in front of the arbiter's plan logic
+       and the flit buffer's beat select, and seven parity trees of at most 19 inputs on the plan.
+     - No ``make synth`` or ``make pnr`` has been run since. The parity trees sit on the path
+       from the arbiter's state through the plan logic into the plan register.
    * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
        16-input exclusive OR per group at the ingress, and a check from ``hold_data`` into the
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).

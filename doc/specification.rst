@@ -963,9 +963,8 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
 The hold buffer's slot sideband (record count and directory per slot) is data and has one copy.
-The taken report itself comes from a single flop in the sequencer. An upset of that flop can
-drop one queued NAK or pending go-back NAK, or let one be sent twice, as an upset of the NAK
-queue can.
+The sequencer's flop of the taken report is voted too, because a flip in the cycle of a report
+would drop one queued NAK or pending go-back NAK, or let one be sent twice.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires
@@ -1020,6 +1019,28 @@ it, and the flits not yet acknowledged are lost and counted. An upset of a parit
 told from one of its data and fails the link in the same way. An upset of the CRC pipeline's
 poison flag spoils one flit's CRC and ends in ``REPLAY_STUCK``, as an upset of the CRC
 accumulator does. Two flipped bits in one 16-bit group are not seen.
+
+The parity travels with the bytes, so it cannot see a good dword or record that the packer
+puts in the wrong place. The packer's framing registers are therefore protected as well. The
+arbiter's registers that say where the next dword and record go are voted: the buffer being
+filled, the write position, the record count, the open flag, class and start of the segment,
+the offset into each class's head beat, and the forced class with its flag. So are the flit
+buffer's plan valid bit and its send state (the complete flags, the buffer being sent and its
+beat), since a flipped beat or buffer sends good beats in the wrong order or from the wrong
+flit. The arbiter's last class, pause timer and timer limit keep one copy, because an upset there only
+changes which class goes next or when a segment pauses. The same holds for the flit buffer's
+message-end counts, which only feed the count of messages dropped at a session end.
+
+The plan register of the flit buffer holds each plan for one cycle and is wider (77 bits are
+read), so it carries parity instead of a vote. Seven bits are taken from the arbiter's plan as
+it is captured: one over the window placement (buffer, offset, dword counts and write start),
+one over the record base, count and patch fields with the message end, one over the close
+fields, and one per record. The flit buffer checks them while it executes the plan. The plan
+has then already moved dwords or records with matching parity, maybe into the buffer being
+sent, so a failing plan sets a flag that flips the parity of group 0 in every beat that the
+flit buffer sends until the session ends. The sequencer then spoils every later packer flit
+and raises ``TRANSMIT_STATE`` as above. An upset of the flag or of a plan parity bit fails the
+link in the same way although the data was good.
 
 The rest of the unpacker's control state is voted in the same way, because an upset there would
 corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with

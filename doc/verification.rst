@@ -121,7 +121,8 @@ sequencer     test_sequencer.py             sequence numbers, link-control merge
                                             x1, full retry window, replay offers, mode changes
                                             (``SEQUENCER_MODE_SEED`` picks another schedule) and
                                             the width growing during a slot, control mode, reset
-                                            under traffic
+                                            under traffic, one copy of the taken report flipped
+                                            in 12 report cycles and 12 other cycles
 tx_lanes      test_tx_lanes.py              FEC parity against ``reedsolo`` and ``galois``, striping
                                             and lane subsets, alignment blocks, scrambler, random
                                             configurations, reset under traffic
@@ -265,7 +266,8 @@ Where an injected fault breaks the handshake rules that the bound checkers asser
 leaves the checkers out. Each test was run against a copy of the design without its fix and
 failed there. For the voted registers that copy replaced the vote with the exclusive OR of the
 three copies, which acts as one plain flop, and every single-copy case but
-``test_hold_upset[write_active_copy]`` failed on it. The two write count cases that move all
+``test_hold_upset[write_active_copy]`` and three framing cases of ``test_packer_upset`` (listed
+in :doc:`known_issues`) failed on it. The two write count cases that move all
 three copies reach the framing check behind the vote, so they pass on that copy.
 
 ============================  ===================================================================
@@ -284,7 +286,11 @@ test_tx_parity.py             packer and sequencer together at x4 under traffic 
                               with a wrong CRC, its stored CRC does not match its stored bytes, and
                               ``TRANSMIT_STATE`` is raised and kept. Bits of ``hold_data`` in the
                               link-control and CRC fields, and 4,000 cycles without an upset:
-                              every flit and stored CRC is good and no cause is raised
+                              every flit and stored CRC is good and no cause is raised. One bit
+                              of nine fields of the plan register in a cycle it is executed:
+                              every packer flit from the first failing one on leaves with a
+                              wrong CRC, none before it, and ``TRANSMIT_STATE`` is raised and
+                              kept
 test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idle lanes with zero
                               data from the first cycle of reset
 test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vote hides it and the
@@ -330,7 +336,11 @@ test_credit_upset.py          one copy of each credit counter and row pointer of
                               flipped under traffic: streams whole, no fatal error, and the
                               grants and available rows match the model's count
 test_packer_upset.py          one copy of each class's row consume flipped under traffic: every
-                              class consumes exactly one row per beat sent
+                              class consumes exactly one row per beat sent. One copy of each
+                              voted framing register of the arbiter and the flit buffer flipped
+                              24 times under traffic, and the forced class flipped while it
+                              forces class 0 after the other classes stopped: every beat's
+                              parity holds and every stream decodes whole
 test_state_upset.py           one copy of each other vote register of the unpacker (FIFO
                               pointers, parser and walker state, the read in flight, session and
                               fatal flags) flipped under traffic, in a cycle where it is in use:
