@@ -1020,16 +1020,16 @@ told from one of its data and fails the link in the same way. An upset of the CR
 poison flag spoils one flit's CRC and ends in ``REPLAY_STUCK``, as an upset of the CRC
 accumulator does. Two flipped bits in one 16-bit group are not seen.
 
-The parity travels with the bytes, so it cannot see a good dword or record that the packer
-puts in the wrong place. The packer's framing registers are therefore protected as well. The
-arbiter's registers that say where the next dword and record go are voted: the buffer being
-filled, the write position, the record count, the open flag, class and start of the segment,
-the offset into each class's head beat, and the forced class with its flag. So are the flit
-buffer's plan valid bit and its send state (the complete flags, the buffer being sent and its
-beat), since a flipped beat or buffer sends good beats in the wrong order or from the wrong
-flit. The arbiter's last class, pause timer and timer limit keep one copy, because an upset there only
-changes which class goes next or when a segment pauses. The same holds for the flit buffer's
-message-end counts, which only feed the count of messages dropped at a session end.
+The parity travels with the bytes, so it cannot see a good dword or record that the packer puts in
+the wrong place. The packer's framing registers are therefore protected as well. The arbiter's
+registers that say where the next dword and record go are voted: the buffer being filled, the
+write position, the record count, the open flag, class and start of the segment, the offset into
+each class's head beat, and the forced class with its flag. So are the flit buffer's plan valid
+bit and its send state (the complete flags, the buffer being sent and its beat), since a flipped
+beat or buffer sends good beats in the wrong order or from the wrong flit. The arbiter's last
+class, pause timer and timer limit keep one copy, because an upset there only changes which class
+goes next or when a segment pauses. The same holds for the flit buffer's message-end counts, which
+only feed the count of messages dropped at a session end.
 
 The plan register of the flit buffer holds each plan for one cycle and is wider (77 bits are
 read), so it carries parity instead of a vote. Seven bits are taken from the arbiter's plan as
