@@ -133,9 +133,7 @@ remain.
    * - Three cases of ``test_packer_upset`` also pass on a copy of the design whose vote acts
        as a plain flop: ``segment_start_copy_flipped``, ``force_copy_flipped`` and
        ``force_class_copy_flipped``. The other 11 voted packer cases, the taken report case of
-       ``test_sequencer`` and ``force_class_copy_flipped_while_forced`` fail on that copy. The
-       nine plan cases of ``test_tx_parity`` fail on a copy without the plan check, because no
-       flit fails its CRC. The flits of that copy were not compared with the messages sent.
+       ``test_sequencer`` and ``force_class_copy_flipped_while_forced`` fail on that copy.
      - By reading the RTL, the segment start only steers how the last dword of a segment is
        split off, and a flipped force flag either drops the forcing or waits for the forced
        class. A flipped forced class waits for a class that may have stopped sending, which the

@@ -289,8 +289,10 @@ test_tx_parity.py             packer and sequencer together at x4 under traffic 
                               every flit and stored CRC is good and no cause is raised. One bit
                               of nine fields of the plan register in a cycle it is executed:
                               every packer flit from the first failing one on leaves with a
-                              wrong CRC, none before it, and ``TRANSMIT_STATE`` is raised and
-                              kept
+                              wrong CRC, none before it, ``TRANSMIT_STATE`` is raised and kept,
+                              and the flits with a good stored CRC decode into whole messages.
+                              On a copy without the plan check all nine deliver a corrupted or
+                              misframed message under a good CRC
 test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idle lanes with zero
                               data from the first cycle of reset
 test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vote hides it and the

@@ -24,7 +24,7 @@ from sequencer_model import (
 )
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "packer"))
-from packer_model import Message  # noqa: E402
+from packer_model import FlitDecoder, Message, message_id  # noqa: E402
 
 CLASSES = 4
 BEAT_BITS = 256
@@ -56,11 +56,13 @@ class Source:
         self.rng = rng
         self.index = 0
         self.beats = []
+        self.messages = []
         self.next_message()
 
     def next_message(self):
         message = Message(self.cls, self.index, 4 * self.rng.randint(16, 128), self.rng)
         self.index += 1
+        self.messages.append(message)
         self.beats = list(message.beats)
 
     def current(self):
@@ -348,16 +350,41 @@ def plan_field(plan, name):
 # (case, field, bit in the field, condition on the plan that is about to be executed)
 PLAN_CASES = [
     ("write_start", "write_start", 0, lambda p: plan_field(p, "write_dwords") > 0),
-    ("write_dwords", "write_dwords", 1, lambda p: plan_field(p, "write_dwords") > 0),
+    # Bits that are set, so the flip leaves dwords unwritten or cuts the data area short
+    ("write_dwords", "write_dwords", 1, lambda p: plan_field(p, "write_dwords") & 2),
     ("first_offset", "first_offset", 0,
      lambda p: plan_field(p, "write_dwords") > 0 and plan_field(p, "first_dwords") > 1),
     ("buffer", "buffer", 0, lambda p: plan_field(p, "write_dwords") > 0),
     ("record", "records", 0, lambda p: plan_field(p, "record_count") > 0),
     ("record_count", "record_count", 0, lambda p: plan_field(p, "record_count") > 0),
     ("close", "close", 0, lambda p: plan_field(p, "close") == 0),
-    ("data_end", "close_data_end", 2, lambda p: plan_field(p, "close") == 1),
+    ("data_end", "close_data_end", 0,
+     lambda p: plan_field(p, "close") == 1 and plan_field(p, "close_data_end") & 1),
     ("patch_class", "patch_class", 0, lambda p: plan_field(p, "patch") == 1),
 ]
+
+
+def check_accepted_streams(bench, label):
+    """Decode the retry writes whose stored CRC matches, up to the first one that does not, as
+    the far end would accept them. Each class must receive its messages in order and intact."""
+    decoder = FlitDecoder()
+    for write in bench.writes:
+        if write["crc"] is None or write["crc"] != crc64_xz(write["flit"][:CRC_BYTE]):
+            break
+        flit = bytearray(write["flit"])
+        # Sequence number, type, link control and CRC are the sequencer's, not the packer's
+        flit[0] = 0
+        flit[1] &= 0xF0
+        flit[2:6] = bytes(4)
+        flit[CRC_BYTE:] = bytes(len(flit) - CRC_BYTE)
+        decoder.decode(bytes(flit))
+    for source in bench.sources:
+        for number, (status, dwords) in enumerate(decoder.delivered[source.cls]):
+            ident = message_id(dwords)
+            assert ident == (source.cls, number), f"{label}: class {source.cls} got {ident}"
+            assert status == "ok", f"{label}: class {source.cls} message {number} aborted"
+            assert dwords == source.messages[number].dwords, (
+                f"{label}: class {source.cls} message {number} corrupted")
 
 
 async def plan_case(bench, label, field, bit, condition):
@@ -381,6 +408,7 @@ async def plan_case(bench, label, field, bit, condition):
     else:
         raise AssertionError(f"{label}: no plan had the field")
     await bench.run(600)
+    check_accepted_streams(bench, label)
 
     # Every packer flit from the first failing one on is spoiled, and none before it
     payload = [flit for flit in bench.sent if flit["type"] == FLIT_PAYLOAD]
