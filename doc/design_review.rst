@@ -564,7 +564,7 @@ the same form. A row whose test is listed as a known issue in
        change the bytes of a flit. Every unit keeps its cycle timing.
      - ``test_packer_upset`` (one case per voted packer register with 24 flips of one copy,
        and ``force_class_copy_flipped_while_forced``),
-       ``test_tx_parity`` (``flit_buffer_plan``, nine plan fields), ``test_sequencer``
+       ``test_tx_parity`` (nine ``plan_`` cases, one per plan field), ``test_sequencer``
        (``taken_report_copy_flipped``). See :doc:`known_issues` for the cases that also pass
        on a copy without the protection
 
