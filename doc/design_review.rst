@@ -19,9 +19,9 @@ hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a 
 of the single flops left in the link manager and the registers unit, row 52 by the known
 issue of the transmit data in front of the CRC, row 53 by the sequencer's mode test run
 with other seeds, row 54 by the known issues of the receive-side registers that still had
-one copy, row 55 by the known issues of data after the receiver's CRC check, and row 56 by
-the reading of the APB response. They are kept here in
-the same form. A row whose test is listed as a known issue in
+one copy, row 55 by the known issues of data after the receiver's CRC check, row 56 by the
+reading of the APB response, and row 57 by a reading of the packer's and sequencer's control
+flops. They are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -575,6 +575,26 @@ the same form. A row whose test is listed as a known issue in
        the wait state and the outputs keep their timing.
      - ``test_registers`` (``response_upsets``, which fails on a copy of the design whose
        response vote gives copy 0 alone)
+   * - 57
+     - One transmit-side control flop flips. In the packer arbiter, a flipped write position,
+       record count, buffer select, segment flag or class, or head offset places good dwords
+       or records in the wrong place, and in the flit buffer a flipped plan field, plan valid
+       bit, beat index, buffer select or complete flag does the same or sends beats out of
+       order. The parity moves with the bytes, so the flit leaves corrupted under a good CRC.
+       The sequencer's flop of the taken report flipped in the cycle of a report drops one
+       queued NAK or go-back, or lets one be sent twice.
+     - high
+     - The arbiter's framing state, the flit buffer's plan valid bit and send state, and the
+       taken report are voted. The plan register carries seven parity bits, and a plan that
+       fails them flips the parity of every later packer beat until the session ends, so the
+       sequencer spoils those flits and raises ``TRANSMIT_STATE``. The arbiter's last class
+       and pause timer and the flit buffer's message-end counts stay single, because they never
+       change the bytes of a flit. Every unit keeps its cycle timing.
+     - ``test_packer_upset`` (one case per voted packer register with 24 flips of one copy,
+       and ``force_class_copy_flipped_while_forced``),
+       ``test_tx_parity`` (nine ``plan_`` cases, one per plan field), ``test_sequencer``
+       (``taken_report_copy_flipped``). See :doc:`known_issues` for the cases that also pass
+       on a copy without the protection
 
 Independent message-port clocks
 -------------------------------
