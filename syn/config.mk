@@ -130,6 +130,11 @@ else ifeq ($(UM_UNIT),)
   # The whole instance is not routed, so placement skips the routability
   # passes, which re-run the placement from a snapshot several times.
   export GPL_ROUTABILITY_DRIVEN = 0
+else ifeq ($(UM_UNIT),um_rx_aligner)
+  # The first attempt at 40% left 27,760 violations after the first detailed
+  # routing pass, so the aligner gets a larger die.
+  export CORE_UTILIZATION = 30
+  export CORE_ASPECT_RATIO = 1
 else
   export CORE_UTILIZATION = 40
   export CORE_ASPECT_RATIO = 1
