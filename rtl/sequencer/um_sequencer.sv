@@ -23,41 +23,64 @@ module um_sequencer
     output fatal_cause_t fatal
 );
 
-  logic                         entry_valid;
-  logic                         entry_first;
-  logic        [BEAT_WIDTH-1:0] entry_data;
-  logic                         parity_error;
-  logic                         parity_fault;
-  logic                         beat_valid;
-  logic                         beat_first;
-  logic                         beat_last;
-  flit_type_e                   beat_type;
-  logic                         beat_new;
-  logic                         beat_replay;
-  logic        [BEAT_WIDTH-1:0] beat_data;
-  logic                         crc_store;
-  logic                         discard;
-  logic        [          63:0] crc;
-  logic                         beat_taken;
-  logic                         first_taken;
-  logic                         flit_sent;
-  logic                         buffer_empty;
-  logic                         flush;
-  logic                         fetching;
-  tx_mode_e                     mode_seen;
-  link_width_e                  width_seen;
-  logic                         retrain_seen;
-  logic                         crc_store_valid;
+  logic                                  entry_valid;
+  logic                                  entry_first;
+  logic        [         BEAT_WIDTH-1:0] entry_data;
+  logic                                  parity_error;
+  logic                                  parity_fault;
+  logic                                  beat_valid;
+  logic                                  beat_first;
+  logic                                  beat_last;
+  flit_type_e                            beat_type;
+  logic                                  beat_new;
+  logic                                  beat_replay;
+  logic        [         BEAT_WIDTH-1:0] beat_data;
+  logic                                  crc_store;
+  logic                                  discard;
+  logic        [                   63:0] crc;
+  logic                                  beat_taken;
+  logic                                  first_taken;
+  logic                                  flit_sent;
+  logic                                  buffer_empty;
+  logic                                  flush;
+  logic                                  fetching;
+  logic        [   $bits(tx_mode_e)-1:0] mode_vote;
+  tx_mode_e                              mode_seen;
+  logic        [$bits(link_width_e)-1:0] width_vote;
+  link_width_e                           width_seen;
+  logic                                  retrain_seen;
+  logic                                  crc_store_valid;
 
   // Link commands, one cycle late. The output buffer registers its offer from the mode that
   // the lanes' slot start will use, so both must see the same cycle's mode, and the decision
   // paces a slot by the width the lanes start it with. Both are loaded in reset as well, as
   // in the lanes, so a packer flit offered in the first cycle after reset is still taken.
-  always_ff @(posedge clk) begin
-    mode_seen  <= link.tx_mode;
-    width_seen <= link.tx_lanes.width;
-  end
+  // They are voted because one wrong cycle just before a slot start overfills the output
+  // buffer. Their copies are loaded in every cycle, so the vote has no reset.
+  um_vote_reg #(
+      .WIDTH($bits(tx_mode_e))
+  ) u_mode_seen (
+      .clk,
+      .rst_n(1'b1),
+      .load (1'b1),
+      .d    (link.tx_mode),
+      .q    (mode_vote)
+  );
 
+  um_vote_reg #(
+      .WIDTH($bits(link_width_e))
+  ) u_width_seen (
+      .clk,
+      .rst_n(1'b1),
+      .load (1'b1),
+      .d    (link.tx_lanes.width),
+      .q    (width_vote)
+  );
+
+  assign mode_seen  = tx_mode_e'(mode_vote);
+  assign width_seen = link_width_e'(width_vote);
+
+  // A wrong cycle of retrain costs one slot, so it keeps one copy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retrain_seen <= 1'b0;
