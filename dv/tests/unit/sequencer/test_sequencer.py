@@ -665,6 +665,45 @@ async def taken_report_copy_flipped(dut):
     assert flips == {"report": 12, "between": 12}, flips
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def command_copies_flipped(dut):
+    """One copy of the mode or width flips at slot starts, mid-flit and during replays.
+
+    Every bit of every copy is flipped at each of these points under packer and replay
+    traffic at x4 and x1, and the model must still match exactly."""
+    targets = [(register, copy, bit) for register in ("u_mode_seen", "u_width_seen")
+               for copy in range(3) for bit in (0, 1)]
+    for seed, width in ((33, WIDTH_X4), (34, WIDTH_X1)):
+        env = Env(dut, seed=seed, width=width, ack_rate=0.06, offer_rate=0.05)
+        await env.start()
+        flips = {"slot start": 0, "mid-flit": 0, "replay": 0}
+        state = {"target": 0}
+
+        def upset():
+            if env.distributor.takes and env.distributor.takes[0] == env.cycle \
+                    and len(env.out_beats) == 0:
+                point = "slot start"
+            elif len(env.out_beats) == FLIT_BEATS // 2:
+                point = "mid-flit"
+            elif env.replay.stream:
+                point = "replay"
+            else:
+                return
+            if flips[point] >= 2 * len(targets) or env.rng.random() > 0.1:
+                return
+            register, copy, bit = targets[state["target"] % len(targets)]
+            handle = getattr(getattr(dut.u_dut, register), f"copy{copy}_q")
+            handle.value = int(handle.value) ^ (1 << bit)
+            state["target"] += 1
+            flips[point] += 1
+
+        for _ in range(8000):
+            await env.tick(upset)
+        env.finish(min_flits=150)
+        assert all(count >= len(targets) for count in flips.values()), flips
+        assert env.stats["kinds"].get("replay", 0) > 10
+
+
 @pytest.mark.parametrize(
     "testcase",
     [
@@ -687,6 +726,7 @@ async def taken_report_copy_flipped(dut):
         "control_mode_only",
         "reset_under_traffic",
         "taken_report_copy_flipped",
+        "command_copies_flipped",
     ],
 )
 def test_sequencer(testcase):
