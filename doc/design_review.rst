@@ -7,22 +7,22 @@ fault that the reviewers could show with a failing case, what was changed, and t
 that covers it now. Rows 16 to 19 were found later, by the top-level tests and by probing the
 built design, rows 20 to 27 by a reading of the RTL for tape-out that injected single upsets
 into registers on copies of the design, rows 28 and 29 by the layouts, row 30 by the link
-manager's unit tests against a far end that leaves check on two lock blocks, row 31 by the
-same reading of the credit counters, and rows 32 to 36 by the synthesis report, the known
-issues and a synthesis run of the registers unit, and rows 37 to 39 by the reading for
-upsets of the receive-side control registers, and row 40 by a reading of the rest of the
-unpacker's registers, and rows 41 to 43 by the same reading for tape-out, fixed after the
-layouts, and rows 44 to 46 by a reading of the link manager and lane units for paths through
-several units and for single upsets, row 47 by the same reading of the sequencer, row 48 by
-the sequencer's unit test once row 47 had moved its timing, row 49 by the known issues of the
-hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a reading
-of the single flops left in the link manager and the registers unit, row 52 by the known
-issue of the transmit data in front of the CRC, row 53 by the sequencer's mode test run
-with other seeds, row 54 by the known issues of the receive-side registers that still had
-one copy, row 55 by the known issues of data after the receiver's CRC check, row 56 by the
-reading of the APB response, and row 57 by a reading of the packer's and sequencer's control
-flops. They are kept here in the same form. A row whose test is listed as a known issue in
-:doc:`known_issues` is not yet shown to hold on the design.
+manager's unit tests against a far end that leaves check on two lock blocks, row 31 by the same
+reading of the credit counters, and rows 32 to 36 by the synthesis report, the known issues and
+a synthesis run of the registers unit, and rows 37 to 39 by the reading for upsets of the
+receive-side control registers, and row 40 by a reading of the rest of the unpacker's registers,
+and rows 41 to 43 by the same reading for tape-out, fixed after the layouts, and rows 44 to 46
+by a reading of the link manager and lane units for paths through several units and for single
+upsets, row 47 by the same reading of the sequencer, row 48 by the sequencer's unit test once
+row 47 had moved its timing, row 49 by the known issues of the hold buffer's check bits, row 50
+by the path that row 47 left open, row 51 by a reading of the single flops left in the link
+manager and the registers unit, row 52 by the known issue of the transmit data in front of the
+CRC, row 53 by the sequencer's mode test run with other seeds, row 54 by the known issues of the
+receive-side registers that still had one copy, row 55 by the known issues of data after the
+receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
+packer's and sequencer's control flops, and row 58 by the known issue of the sequencer's single
+copies of the link commands. They are kept here in the same form. A row whose test is listed as
+a known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -595,6 +595,21 @@ flops. They are kept here in the same form. A row whose test is listed as a know
        ``test_tx_parity`` (nine ``plan_`` cases, one per plan field), ``test_sequencer``
        (``taken_report_copy_flipped``). See :doc:`known_issues` for the cases that also pass
        on a copy without the protection
+   * - 58
+     - The sequencer's flop of the link manager's mode or width flips for one cycle. A wrong
+       mode at a decision or before its slot start costs one slot, and in the cycle before a
+       slot start it overfills the output buffer at every width. A width read as x4 at the
+       start of an x1 slot overfills it too. The buffer then empties itself and the broken
+       slots are replayed.
+     - medium
+     - Both are vote registers loaded in every cycle and in reset, so the timing and the first
+       cycle after reset are unchanged. The copy of ``retrain`` stays single, because a false
+       or lost retrain costs at most one slot (:doc:`specification`, Single upsets).
+     - ``test_command_upset`` (``commands_copy_flipped_x4``, ``_x2`` and ``_x1``, every bit
+       of every copy at every cycle of a slot, and ``around_retrain``), ``test_sequencer``
+       (``command_copies_flipped``, at slot starts, mid-flit and during replays against the
+       model). All five fail on a copy whose vote gives copy 0 alone. ``retrain_flipped_x4``,
+       ``_x2`` and ``_x1`` bound the cost of the single ``retrain`` copy
 
 Independent message-port clocks
 -------------------------------

@@ -21,8 +21,8 @@ registers unit's state, events, causes, pulses (row 51) and APB response (row 56
 fatal cause and drops a flit that lost its tail in the hold buffer RAM (row 49), and it checks
 the CRC of every released flit again before any of its messages can leave (row 55). The
 transmit data in front of the CRC carries parity (row 52), and the packer's framing state and
-the sequencer's taken report are voted, with parity on the flit buffer's plan (row 57). These
-remain.
+the sequencer's taken report are voted, with parity on the flit buffer's plan (row 57), and so
+are the sequencer's copies of the mode and width (row 58). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -210,10 +210,16 @@ remain.
        Its replays are rejected and the link ends in ``REPLAY_STUCK``.
      - The rejection is what keeps the data safe. The age limit of the waiting word (7 cycles)
        keeps a lost CRC from blocking the RAM port.
-   * - The sequencer's copies of the link manager's mode and of ``retrain`` keep one copy. What
-       one wrong cycle of them costs there was not examined.
-     - They are loaded in every cycle, so an upset lasts one cycle. The link manager's own flops
-       of these commands are voted.
+   * - The sequencer's copy of ``retrain`` keeps one flop. A false retrain costs one slot and
+       may cut the flit on the lanes short, and a flushed new flit is replayed after the far end
+       NAKs it. A flushed replay is not reported to the replay controller, so only a later NAK
+       or the replay timer sends it again.
+     - ``test_command_upset`` ran the false retrain at every cycle of a slot at x4, x2 and x1
+       with idle flits only, and the lost pulse at four cycles of a slot. A flushed new or
+       replayed flit was not run, at the unit or the top level.
+   * - The votes of the sequencer's mode and width copies add 8 flops and an AND-OR of two
+       levels in front of the boundary decision and the slot pace.
+     - No ``make synth`` or ``make pnr`` has been run since.
    * - The lane units' registered copy of the mode and lane set and the aligner's copy of its
        previous setup keep one copy. One wrong cycle of the lanes' copy at a slot start sends
        that flit as filler a slot late, or misstripes it so that the far end sees one to four

@@ -900,6 +900,21 @@ every retrain pulse, once the flit on the lanes has
 finished, it drops the output buffer and the flit being fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
 at link-up, so the rules on sequence numbers and the retry buffer across a retrain still hold.
 
+The sequencer's copies of the link manager's mode and width are voted (``u_mode_seen`` and
+``u_width_seen``, see the vote below). Their copies are loaded in every cycle, in reset as well, so
+the vote keeps the timing of the single flop it replaced and has no reset value. With one flop, a
+wrong mode at a decision or between a decision and its slot start chooses a control flit or
+discards the flit already chosen, which costs one slot. In the cycle before a slot start it also
+overfills the output buffer at x4, x2 and x1, and a width read as x4 at the start of an x1 slot
+does the same. The copy of ``retrain`` keeps one flop, because one wrong cycle of it costs at most
+one slot (run with idle flits at every cycle of a slot, at each width). A false retrain flushes the
+output buffer once the flit on the lanes is done, or cuts that flit short, and the far end rejects
+the broken slot. By reading the RTL, a new flit that is flushed is already in the retry buffer, so
+it is replayed when the far end NAKs its number. A flushed replay is not reported to the replay
+controller, so only a later NAK or the replay timer sends it again. Neither case was run. A lost
+retrain pulse costs nothing in the unit test, because the mode leaves FLITS in the same cycle and
+the chosen flit is discarded.
+
 The transmitter keeps ``A`` and ``N`` in three copies each. Every cycle each copy is loaded from
 the majority of the three, so an upset of one copy never shows and is gone a cycle later. Only
 upsets of two copies of one bit in the same cycle can break the window. The transmitter treats
@@ -973,7 +988,8 @@ The steering of the decoder's read side stays, so an upset that hits two copies 
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
 The hold buffer's slot sideband (record count and directory per slot) is data and has one copy.
 The sequencer's flop of the taken report is voted too, because a flip in the cycle of a report
-would drop one queued NAK or pending go-back NAK, or let one be sent twice.
+would drop one queued NAK or pending go-back NAK, or let one be sent twice. Its copies of the mode
+and width are voted as described above.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires

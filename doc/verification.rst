@@ -305,7 +305,8 @@ three copies, which acts as one plain flop, and every single-copy case but
 in :doc:`known_issues`) failed on it. The two write count cases that move all
 three copies reach the framing check behind the vote, so they pass on that copy. ``response_upsets`` failed at its first case
 on a copy whose response vote gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
-of registers that keep one copy, so it has no such faulty copy.
+of registers that keep one copy, so it has no such faulty copy. The ``retrain_flipped`` cases of
+``test_command_upset`` do the same for the sequencer's ``retrain`` flop.
 
 ============================  ===================================================================
 Test                          What is checked
@@ -314,6 +315,12 @@ test_tx_upset.py              the sequencer's read pointer moved by +1, -1 and +
                               count upset, and its registered offer and first flag flipped in
                               five cycles of a flit, at x4 and x1, with and without a retrain,
                               and a retrain in mid-flit: slots realign and traffic continues
+test_command_upset.py         every bit of every copy of the sequencer's mode and width
+                              flipped at every cycle of a slot at x4, x2 and x1: no slot is
+                              lost. The same copies at the edges of a retrain, and the retrain
+                              pulse lost: traffic is clean after training. The single
+                              ``retrain`` flop flipped at every cycle of a slot: at most one
+                              slot is lost and the output buffer never overfills
 test_tx_parity.py             packer and sequencer together at x4 under traffic on four classes.
                               One bit of a closed flit in the flit buffer (payload bits in all
                               eight beats, both halves of dword 6, three records, the record
