@@ -65,6 +65,11 @@ module um_msg_unpacker_checker
   localparam int unsigned PLAN_FIFO_DEPTH = 2;
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned EGRESS_DEPTH = 4;
+  localparam fatal_cause_t RECEIVE_SIDE_CAUSES = '{
+      transmit_state: 1'b0,
+      replay_stuck: 1'b0,
+      default: 1'b1
+  };
 
   logic [BEAT_INDEX_WIDTH-1:0] release_beat;
 
@@ -107,9 +112,22 @@ module um_msg_unpacker_checker
   assert property (@(posedge clk) disable iff (!checking)
       uncorrectable && !session_end |=> fatal.receive_state);
 
-  // Every fatal cause of the block stops decoding
+  // Receive-side causes stop decoding
   assert property (@(posedge clk) disable iff (!checking)
-      (|block_fatal) && !session_restart |=> stopped);
+      (|(block_fatal & RECEIVE_SIDE_CAUSES)) && !session_restart |=> stopped);
+
+  // Transmit-side causes alone do not
+  logic         receive_cause_seen;
+  fatal_cause_t fatal_before;
+  logic         stop_allowed;
+
+  always_ff @(posedge clk) begin
+    receive_cause_seen <= |(block_fatal & RECEIVE_SIDE_CAUSES);
+    fatal_before <= fatal;
+  end
+
+  assign stop_allowed = receive_cause_seen || |(fatal & ~fatal_before);
+  assert property (@(posedge clk) disable iff (!checking) $rose(stopped) |-> stop_allowed);
 
   // A session restart leaves at most the plan of a flit that lost its tail
   assert property (@(posedge clk) disable iff (!checking)

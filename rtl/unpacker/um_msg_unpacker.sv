@@ -2,9 +2,9 @@
 // Released payload flits are decoded segment by segment: the directory parser turns each
 // flit's records into a plan, the walker cuts the beats into pieces of one segment each, the
 // router assembles them into rows per class and the receive message buffer delivers committed
-// messages on the four outputs. Any fatal error of the block stops decoding and drops the open
-// messages until the session ends, and a session end takes effect once the beats already released
-// have been decoded. A flit that lost its tail is dropped at the session end. A second CRC over
+// messages on the four outputs. A receive-side fatal error of the block stops decoding and drops
+// the open messages until the session ends, and a session end takes effect once the beats already
+// released have been decoded. A flit that lost its tail is dropped at the session end. A second CRC over
 // every released flit holds back the commits of its messages until the flit has passed, and a
 // mismatch is a fatal error.
 module um_msg_unpacker
@@ -48,6 +48,7 @@ module um_msg_unpacker
   logic                                                     credit_overflow;
   logic                                                     buffer_uncorrectable;
   fatal_cause_t                                             new_error;
+  fatal_cause_t                                             receive_fatal;
 
   // Release check
   logic                                                     verdict_pass;
@@ -236,6 +237,15 @@ module um_msg_unpacker
     new_error.receive_state = buffer_uncorrectable || verdict_fail;
   end
 
+  // Receive-side causes only
+  // TRANSMIT_STATE and REPLAY_STUCK leave the receive path sound, and the flits still to be
+  // released may already be acknowledged, so we keep decoding them up to the session end.
+  always_comb begin
+    receive_fatal = block_fatal;
+    receive_fatal.transmit_state = 1'b0;
+    receive_fatal.replay_stuck = 1'b0;
+  end
+
   // Session and error state
   // A false stop or restart would drop messages without a cause, and a false cause stops the
   // link, so these flags sit in one vote register.
@@ -252,7 +262,7 @@ module um_msg_unpacker
     control_next.stopped = stopped;
     if (session_restart) begin
       control_next.stopped = 1'b0;
-    end else if (|new_error || |block_fatal) begin
+    end else if (|new_error || |receive_fatal) begin
       control_next.stopped = 1'b1;
     end
   end

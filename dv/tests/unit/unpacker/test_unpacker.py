@@ -687,6 +687,59 @@ async def lost_tail_session_end(dut):
     await run_lost_tail(dut, SEED + 81, other_fatal=False)
 
 
+# Transmit-side causes
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def transmit_cause_waiting_flits(dut):
+    """TRANSMIT_STATE and REPLAY_STUCK arrive while flits wait at the release port and class 1's
+    output is held. Every message of those flits is delivered, and a receive-side cause raised
+    later still stops decoding."""
+    bench = Bench(dut, SEED + 90, pause_chance=0.05, switch_chance=0.1)
+    await bench.start()
+    rng = bench.rng
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(rng, 30))
+    bench.ready_chance = [0.8, 1.0, 0.6, 0.9]
+    await bench.run(300)
+    bench.stall_until[1] = bench.cycle + 800
+    await bench.run(300)
+    assert bench.beats or bench.current is not None, "no flit waiting at the release port"
+    assert len(bench.decoder.delivered[1]) > len(bench.received[1]), "no class 1 message held"
+
+    # Both transmit-side causes, held as the replay controller holds them
+    transmit_causes = um.TRANSMIT_STATE | um.REPLAY_STUCK
+    dut.other_fatal.value = transmit_causes
+    bench.decoder.block_cause(transmit_causes)
+    await bench.run(200)
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    await bench.drain()
+    bench.check_streams()
+
+    # A receive-side cause on top of them stops decoding at a flit boundary
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(rng, 10))
+    await bench.run(300)
+    bench.auto_refill = False
+    await bench.run(40, until=lambda: not bench.beats and bench.current is None)
+    await bench.run(30)
+    dut.other_fatal.value = transmit_causes | um.RECEIVE_STATE
+    bench.decoder.block_cause(um.RECEIVE_STATE)
+    bench.auto_refill = True
+    await bench.run(400)
+    assert int(dut.release_ready.value) == 1, "release port not open while stopped"
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    bench.check_streams()
+
+    # The next session delivers again
+    await bench.session_end()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(rng, 8))
+    await bench.drain()
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+
+
 # Throughput
 
 THROUGHPUT_SIZES = [64, 68, 100, 132, 196, 228, 260, 512]
@@ -770,6 +823,7 @@ TESTCASES = [
     "reset_under_traffic",
     "lost_tail_fatal_restart",
     "lost_tail_session_end",
+    "transmit_cause_waiting_flits",
     "throughput",
 ] + [f"fatal_{name}" for name in FATAL_CASES]
 

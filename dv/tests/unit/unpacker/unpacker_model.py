@@ -25,9 +25,11 @@ CRC64_MASK = (1 << 64) - 1
 RESERVED, PAUSE, ABORT, PAD, START = 59, 60, 61, 62, 63
 
 # Fatal cause bits, as in FATAL_CAUSE
-BAD_LENGTH, MALFORMED, NO_MESSAGE, BEYOND_CREDIT, CREDIT_OVERFLOW, RECEIVE_STATE = (
-    1 << i for i in range(6)
+BAD_LENGTH, MALFORMED, NO_MESSAGE, BEYOND_CREDIT, CREDIT_OVERFLOW, RECEIVE_STATE, REPLAY_STUCK, TRANSMIT_STATE = (
+    1 << i for i in range(8)
 )
+# The transmitter's causes leave the receive path sound, so decoding goes on after them
+RECEIVE_SIDE = BAD_LENGTH | MALFORMED | NO_MESSAGE | BEYOND_CREDIT | CREDIT_OVERFLOW | RECEIVE_STATE
 
 
 def record(msg_class, code):
@@ -144,6 +146,11 @@ class Decoder:
         until the session ends."""
         self.stopped = True
         self.open = [None] * CLASSES
+
+    def block_cause(self, cause):
+        """A fatal cause raised by another unit of the block."""
+        if cause & RECEIVE_SIDE:
+            self.stop()
 
     def decode(self, flit, beats=BEATS):
         """Messages that end in a flit are delivered once the whole flit has passed the release
