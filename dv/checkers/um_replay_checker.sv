@@ -48,6 +48,7 @@ module um_replay_checker
     input logic [SEQ_BITS-1:0] goback_next,
     input logic [         3:0] replay_count,
     input logic                write_abandoned,
+    input logic [         6:0] stored_count,
 
     // Buffer
     input logic                       ram_enable,
@@ -199,6 +200,13 @@ module um_replay_checker
   // Window
   window_bounded :
   assert property (@(posedge clk) !checking || window_count <= DEPTH);
+
+  stored_follows_window :
+  assert property (@(posedge clk) !checking || window_count > DEPTH
+      || SEQ_BITS'(stored_count) == window_count);
+
+  discarded_bounded :
+  assert property (@(posedge clk) !checking || events.retry_discarded <= 7'(RETRY_FLITS));
 
   full_at_depth :
   assert property (@(posedge clk) !checking || window_count != DEPTH || full);
@@ -371,6 +379,7 @@ bind um_replay um_replay_checker #(
     .goback_next(u_controller.goback_next),
     .replay_count(u_controller.replay_count),
     .write_abandoned(u_controller.write_abandoned),
+    .stored_count(u_controller.stored_now),
     .ram_enable(u_buffer.ram_enable),
     .ram_write_enable(u_buffer.ram_write_enable),
     .ram_address(u_buffer.ram_address),

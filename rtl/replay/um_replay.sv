@@ -87,7 +87,8 @@ module um_replay
   end
 
   um_replay_controller #(
-      .SEQ_BITS(SEQ_BITS)
+      .SEQ_BITS(SEQ_BITS),
+      .RETRY_FLITS(RETRY_FLITS)
   ) u_controller (
       .clk,
       .rst_n,

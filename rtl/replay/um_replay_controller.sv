@@ -10,6 +10,7 @@ module um_replay_controller
   import um_pkg::*;
 #(
     parameter int unsigned SEQ_BITS = SEQ_WIDTH,
+    parameter int unsigned RETRY_FLITS = RETRY_DEPTH,
     // Escalations in a row with no flit freed between them before the link is failed
     parameter int unsigned RETRAIN_LIMIT = 4
 ) (
@@ -74,6 +75,8 @@ module um_replay_controller
   localparam logic [3:0] COUNT_MAX = '1;
   localparam int unsigned STALL_BITS = $clog2(RETRAIN_LIMIT + 1);
   localparam logic [STALL_BITS-1:0] STALL_LIMIT = STALL_BITS'(RETRAIN_LIMIT);
+  localparam int unsigned STORED_BITS = 7;
+  localparam logic [STORED_BITS-1:0] STORED_MAX = STORED_BITS'(RETRY_FLITS);
 
   // Window and go-back
   logic [SEQ_BITS-1:0] oldest;
@@ -281,6 +284,55 @@ module um_replay_controller
         | (ack_frees & ((offer_d_seq - oldest) <= distance));
   end
 
+  // Flits held in the retry buffer
+  // N - A is the count while the window is whole. After two upsets of A or N it is not, so we
+  // also count the flits written and freed by the window's own moves. The count lags by a cycle
+  // to keep it off the link-control path, and it saturates at the depth.
+  logic [   SEQ_BITS-1:0] freed_now;
+  logic [   SEQ_BITS-1:0] freed;
+  logic                   stored_write;
+  logic [STORED_BITS-1:0] stored_count;
+  logic [STORED_BITS-1:0] stored_kept;
+  logic [STORED_BITS-1:0] stored_now;
+  logic                   window_whole;
+
+  always_comb begin
+    freed_now = '0;
+    if (link_up_usable) begin
+      freed_now = link_up_from - oldest;
+    end else if (ack_frees) begin
+      freed_now = distance + 1'b1;
+    end else if (goback_by_nak) begin
+      freed_now = distance;
+    end
+  end
+
+  always_comb begin
+    if (freed >= SEQ_BITS'(stored_count)) begin
+      stored_kept = '0;
+    end else begin
+      stored_kept = stored_count - STORED_BITS'(freed);
+    end
+    stored_now = stored_kept;
+    if (stored_write && stored_kept != STORED_MAX) begin
+      stored_now = stored_kept + 1'b1;
+    end
+  end
+
+  assign window_whole = outstanding <= SEQ_BITS'(RETRY_FLITS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || session_end) begin
+      freed        <= '0;
+      stored_write <= 1'b0;
+      stored_count <= '0;
+    end else begin
+      freed        <= freed_now;
+      stored_write <= write_last && !write_abandoned;
+      stored_count <= stored_now;
+    end
+  end
+
   // Escalations since A last moved. A session end starts over.
   logic                  progress;
   logic [STALL_BITS-1:0] stalled_retrains;
@@ -401,7 +453,13 @@ module um_replay_controller
       event_escalation     <= escalation_now;
       event_ignored        <= ignored;
       event_protocol_error <= ack_error | (link_up_usable & ~far_in_window);
-      event_discarded      <= session_end ? 7'(outstanding) : '0;
+      if (!session_end) begin
+        event_discarded <= '0;
+      end else if (window_whole) begin
+        event_discarded <= 7'(outstanding);
+      end else begin
+        event_discarded <= stored_now;
+      end
     end
   end
 

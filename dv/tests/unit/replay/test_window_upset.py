@@ -195,6 +195,52 @@ async def oldest_single_upset(dut):
     await single_upset(dut, "oldest", SPACE - 128)
 
 
+async def discard_after_break(dut, name, offset, written, acked):
+    """The session end after a broken window counts the flits written and not yet freed."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.write_flits(written)
+    first = int(bench.controller().oldest.value)
+    vote = getattr(bench.controller(), f"u_{name}")
+    upset(vote, (int(vote.q.value) + offset) % SPACE, (0, 2))
+    await bench.tick()
+    assert bench.window() > DEPTH, f"window {bench.window()} after the upset"
+    await hold_broken(bench, 20)
+    if acked:
+        await bench.ack(first + acked - 1)
+    for _ in range(4):
+        await bench.tick()
+
+    dut.session_end.value = 1
+    await bench.tick()
+    dut.session_end.value = 0
+    discarded = int(dut.event_discarded.value)
+    assert discarded == written - acked, f"{discarded} flits discarded, {written - acked} were held"
+    await bench.tick()
+    assert int(dut.event_discarded.value) == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def discard_after_next_upset_empty(dut):
+    await discard_after_break(dut, "next", 100, written=0, acked=0)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def discard_after_next_upset_acked(dut):
+    await discard_after_break(dut, "next", 100, written=5, acked=2)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def discard_after_oldest_upset(dut):
+    await discard_after_break(dut, "oldest", SPACE - 128, written=4, acked=0)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def discard_after_oldest_upset_acked(dut):
+    # The ACK sets A from the far end's number, so the window is whole again before the end
+    await discard_after_break(dut, "oldest", SPACE - 128, written=4, acked=1)
+
+
 RTL = [
     "um_pkg.sv",
     "if/um_retry_if.sv",
@@ -221,6 +267,8 @@ def test_window_upset():
 
     results = run(name="replay_window_upset", toplevel="um_replay_tb", rtl=RTL, sources=TESTBENCH,
                   testcase=["next_upset", "oldest_upset", "next_single_upset",
-                            "oldest_single_upset"])
+                            "oldest_single_upset", "discard_after_next_upset_empty",
+                            "discard_after_next_upset_acked", "discard_after_oldest_upset",
+                            "discard_after_oldest_upset_acked"])
     _, failures = get_results(results)
     assert failures == 0, f"{failures} window upset cases failed"
