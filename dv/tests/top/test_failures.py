@@ -391,14 +391,7 @@ async def failures_transmit_state_waiting_flits(dut):
 
 FAILURE_TESTS = [
     "failures_message_buffer_double_upset",
-    pytest.param(
-        "failures_replay_stuck_waiting_flits",
-        marks=pytest.mark.xfail(
-            reason="the unpacker drops flits that the receiver had acknowledged once REPLAY_STUCK is raised, "
-            "and no counter names their messages",
-            strict=False,
-        ),
-    ),
+    "failures_replay_stuck_waiting_flits",
     "failures_transmit_state_waiting_flits",
 ]
 

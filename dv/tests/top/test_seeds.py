@@ -19,15 +19,7 @@ SEED_CASES = [
             strict=False,
         ),
     ),
-    pytest.param(
-        "failures_transmit_state_waiting_flits",
-        1001,
-        marks=pytest.mark.xfail(
-            reason="B class 0 message 93 ended in a flit A had acknowledged before TRANSMIT_STATE and is "
-            "never delivered",
-            strict=False,
-        ),
-    ),
+    ("failures_transmit_state_waiting_flits", 1001),
 ]
 
 
