@@ -19,8 +19,9 @@ hold buffer's check bits, row 50 by the path that row 47 left open, row 51 by a 
 of the single flops left in the link manager and the registers unit, row 52 by the known
 issue of the transmit data in front of the CRC, row 53 by the sequencer's mode test run
 with other seeds, row 54 by the known issues of the receive-side registers that still had
-one copy, row 55 by the known issues of data after the receiver's CRC check, and row 56 by
-the reading of the APB response. They are kept here in
+one copy, row 55 by the known issues of data after the receiver's CRC check, row 56 by
+the reading of the APB response, and rows 57 and 58 by the top-level cases of transmit-side
+fatal causes. They are kept here in
 the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -575,6 +576,32 @@ the same form. A row whose test is listed as a known issue in
        the wait state and the outputs keep their timing.
      - ``test_registers`` (``response_upsets``, which fails on a copy of the design whose
        response vote gives copy 0 alone)
+   * - 57
+     - A fails with ``REPLAY_STUCK`` (or ``TRANSMIT_STATE``) while B->A flits that A has
+       acknowledged wait in its hold buffer behind a class output held not ready. The unpacker
+       stops on every fatal cause, so those flits are decoded and dropped, and their messages
+       are lost without a count (B class 3 message 111 in the ``REPLAY_STUCK`` case, B class 0
+       message 93 in the ``TRANSMIT_STATE`` case at ``UM_TOP_SEED=1001``).
+     - high
+     - The unpacker stops only on the receive-side causes (``BAD_LENGTH``, ``MALFORMED``,
+       ``NO_MESSAGE``, ``BEYOND_CREDIT``, ``CREDIT_OVERFLOW``, ``RECEIVE_STATE``) and keeps
+       decoding after the transmitter's two causes up to the session end, where only messages
+       of flits never accepted are still open (:doc:`specification`, Errors).
+     - ``test_unpacker`` (``transmit_cause_waiting_flits``, which fails on the previous
+       unpacker), top ``failures_replay_stuck_waiting_flits`` and
+       ``failures_transmit_state_waiting_flits`` at their own seeds and at 1001 and 1002
+   * - 58
+     - Two copies of ``N`` move 100 on with no flit outstanding. ``TRANSMIT_STATE`` is raised,
+       and the session end counts 100 flits in ``RETRY_DISCARDED``, although the retry buffer
+       holds none.
+     - low
+     - The replay controller keeps a count of the flits written and not freed, which follows
+       only the window's own moves and saturates at 64. The session end counts ``N - A`` while
+       the window is whole and that count otherwise (:doc:`specification`, Single upsets).
+     - ``test_window_upset`` (``discard_after_next_upset_empty`` reads 100 on the previous
+       controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
+       ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
+       and ``discarded_bounded`` in every run with the checker bound
 
 Independent message-port clocks
 -------------------------------

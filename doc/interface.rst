@@ -100,8 +100,11 @@ A message is presented only after the flit in which it ends has passed the unpac
 check (:doc:`specification`, Release check). A flit that fails it sets
 ``FATAL_CAUSE.RECEIVE_STATE``, and no message that ends in it or in a later flit is presented.
 
-After a fatal error of any cause, an output presents only the messages that had arrived whole
-when the unpacker stopped, a cycle or two after the cause, and nothing from later beats.
+After a fatal error with a receive-side cause (every cause but ``REPLAY_STUCK`` and
+``TRANSMIT_STATE``), an output presents only the messages that had arrived whole when the
+unpacker stopped, a cycle or two after the cause, and nothing from later beats. After
+``REPLAY_STUCK`` or ``TRANSMIT_STATE`` alone, the outputs go on presenting every message that
+ends in a flit the receiver had accepted, up to the session end and after it.
 After the restart, every output starts with a whole message of the new session, also when the
 release of the old session stopped inside a flit.
 
@@ -109,7 +112,8 @@ A row that the receive buffer cannot correct (two upsets in one 64-bit group of 
 the row's metadata) is never presented. Its output stops in front of that row, so the message
 that holds it never shows ``TLAST``, although its earlier beats may already have been taken.
 ``FATAL_CAUSE.RECEIVE_STATE`` is set, and it is set again after every restart, because that
-output stays stopped until ``rst_n``. The other outputs go on as after any fatal error.
+output stays stopped until ``rst_n``. The other outputs go on as after any receive-side fatal
+error.
 
 PHY
 ~~~
@@ -226,7 +230,7 @@ i    Name                Counts
 13   PROTOCOL_ERRORS     ACKs of N, reserved flit types and a transmit window above 64
 14   INGRESS_DROPS       messages dropped at ingress, and messages discarded at a session end
 15   INGRESS_ABORTS      messages aborted at ingress
-16   RETRY_DISCARDED     retry-buffer flits discarded at a session end
+16   RETRY_DISCARDED     retry-buffer flits discarded at a session end, at most 64
 17   RETRAINS            retrains started
 18   DEGRADES            lanes marked bad
 19   SESSION_ENDS        sessions ended

@@ -18,9 +18,11 @@ could corrupt a flit or stop the link (rows 37 to 39 and 54), and the rest of th
 control state (row 40), which are now voted, and so are the link manager's session state
 (rows 45 and 46), its commands, far state and input copies that reach other units, and the
 registers unit's state, events, causes, pulses (row 51) and APB response (row 56). The unpacker now stops on every
-fatal cause and drops a flit that lost its tail in the hold buffer RAM (row 49), and it checks
+receive-side fatal cause and drops a flit that lost its tail in the hold buffer RAM (row 49),
+it keeps delivering acknowledged flits after the transmit-side causes (row 57), and it checks
 the CRC of every released flit again before any of its messages can leave (row 55). The
-transmit data in front of the CRC carries parity (row 52). These remain.
+transmit data in front of the CRC carries parity (row 52), and a broken transmit window no
+longer inflates ``RETRY_DISCARDED`` (row 58). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -63,34 +65,27 @@ transmit data in front of the CRC carries parity (row 52). These remain.
        back until a later commit of its class.
      - Read from the RTL, not tested. The number sits with the entry's other single-copy
        fields (see below).
-   * - The unpacker also stops on the transmit-side causes ``TRANSMIT_STATE`` and
-       ``REPLAY_STUCK``. Whole flits that the hold buffer releases after such a cause are
-       decoded and dropped, and they may already be acknowledged, so their messages are lost
-       without a count. The top-level case ``failures_replay_stuck_waiting_flits`` shows it and
-       is marked as expected to fail. A fails with ``REPLAY_STUCK`` while B sends on every
-       class and A's class 1 output is held not ready. Class 3 message 111, which ended in a
-       flit that A had acknowledged, is never delivered at A, and neither side counts it. The
-       held class loses nothing that was acknowledged, and everything else in that case passes
-       (no corrupted or repeated message, ``RETRY_DISCARDED`` equal to the 58 flits outstanding
-       on the lanes, the link back up after ``CTRL.RESTART``).
-     - The stop follows every fatal cause of the block, so a corrupted receive state never
-       reaches a port. Stopping on the receive-side causes alone would keep these messages.
-       The loss depends on the cycle in which the cause falls. The same case with the
-       ``LIMITS`` write a few cycles later lost nothing that was acknowledged, so the case can
-       pass after an unrelated change of timing. At ``UM_TOP_SEED=1002`` it loses B's class 2
-       message 109, and at 1001 it passes. A scratch copy with the class 1 output ready lost
-       nothing acknowledged either, which with this dependence on timing does not show that a
-       held port is needed. The ``TRANSMIT_STATE`` case
-       (``failures_transmit_state_waiting_flits``) loses nothing acknowledged at its own seed
-       or at 1002, but at ``UM_TOP_SEED=1001`` it loses B's class 0 message 93 in the same
-       way. That run is kept in ``test_seeds.py`` as an expected failure.
-   * - After ``TRANSMIT_STATE``, the session end counts the broken window in
-       ``RETRY_DISCARDED``. In ``failures_transmit_state_waiting_flits`` two copies of ``N``
-       move 100 on while no flit is outstanding on the lanes, and ``RETRY_DISCARDED`` reads 100
-       after the restart, although the retry buffer holds at most 64 flits.
-     - Found by the top-level case, which checks only that the count covers the flits
-       outstanding on the lanes. The count is wrong only after two upsets of ``N`` in one cycle,
-       and no data is lost or repeated.
+   * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
+       acknowledged, also one that it had accepted and whose ACK was still on its way or was
+       never sent because the far side failed first. That flit's messages are delivered and
+       counted, so the count can exceed the loss.
+     - Found by reading the session rules for the transmit-side causes. The count is an upper
+       bound, and no message is lost without a count. The transmitter cannot tell such a flit
+       from a lost one.
+   * - After upsets of two copies of ``A`` and two copies of ``N`` together, the count of flits
+       held in the retry buffer can be wrong, and ``RETRY_DISCARDED`` then reads a value between
+       0 and 64 that is not the number discarded.
+     - By reading the RTL, not tested. The count follows the window's own moves, which are
+       right while one of ``A`` and ``N`` is. The count itself has one copy, but it is used
+       only while the window is broken. ``make synth`` has not been run with it.
+   * - ``UM_TOP_SEED`` set in the calling environment overrides the seed that
+       ``test_seeds.py`` keeps for each case, so a run such as ``UM_TOP_SEED=1002 python3 -m
+       pytest dv/tests/top/test_seeds.py`` runs every kept case at 1002 and names it by its kept
+       seed.
+     - Found when the transmit-side cases were run at 1002 and ``pair_ber_1e4-1005`` passed with
+       a selective share of 100%. The cocotb runner merges the calling environment over the
+       test's own settings. Not changed, because the top-level runner is shared by every top
+       test.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
        Three or more upsets in one group can be miscorrected without a flag.

@@ -813,10 +813,10 @@ On a fatal error the link enters the failed state, ``FATAL_CAUSE`` records the c
 interrupt cause is set. A flit whose directory breaks the decoding rules is rejected whole
 before any of its data, so no message that ends in it is delivered, and every message still
 open is discarded. Messages committed in earlier flits are still delivered. The unpacker stops
-in the same way on every fatal cause of the block, not only its own. From the cycle after the
-cause it discards every open message and every beat it takes, until the session ends. A message
-that ended in a beat decoded before that cycle is whole and is delivered once its flit has
-passed the release check (see `Release check`_). The causes are
+in the same way on every receive-side cause of the block, not only its own. From the cycle after
+the cause it discards every open message and every beat it takes, until the session ends. A
+message that ended in a beat decoded before that cycle is whole and is delivered once its flit
+has passed the release check (see `Release check`_). The causes are
 ``BAD_LENGTH`` for a message that ends with fewer than 2 dwords or grows past 128 (an aborted
 message past 128 dwords included), ``NO_MESSAGE`` for a flit with no open segment and no start
 record, ``MALFORMED`` for every other decoding error, the two credit causes above, and
@@ -827,8 +827,43 @@ the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive me
 reads a row that it cannot correct, a beat is lost in the hold buffer RAM or a released flit
 fails the release check (`Single upsets`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
-disabled. The unpacker still stops on them until the next session end. Software restarts the
-link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+disabled. The unpacker still stops on the receive-side ones until the next session end. Software
+restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+
+The receive-side causes are those after which the unpacker's input or its own state can no
+longer be trusted:
+
+===============================  =================================================================
+Cause                            Why the unpacker stops
+===============================  =================================================================
+``BAD_LENGTH``                   the far end's framing is broken, so the rest of the flit and the
+                                 open messages cannot be split correctly
+``MALFORMED``                    the directory cannot be decoded, so later segments have no plan
+``NO_MESSAGE``                   the segment belongs to no message, so the far end's framing and
+                                 ours disagree
+``BEYOND_CREDIT``                the far end sent rows it had no credit for, so the receive buffer
+                                 cannot hold them
+``CREDIT_OVERFLOW``              the credit counters disagree with the far end's, so further rows
+                                 may overrun the buffer
+``RECEIVE_STATE``                the receive state, the hold buffer, a released flit or a buffer
+                                 row is corrupt, so later beats may be missing, repeated or wrong
+===============================  =================================================================
+
+``TRANSMIT_STATE`` and ``REPLAY_STUCK`` concern only the transmitter (its window, its retry
+buffer and its CRC input). The receive path is sound after them, and the flits that the hold
+buffer still releases may already be acknowledged, so the unpacker keeps decoding and
+delivering them until the session ends. The failed state stops reception, so only the flits
+that were already accepted are released. For example, with a class output held not ready when
+``REPLAY_STUCK`` is raised, the messages of the acknowledged flits waiting behind it are
+delivered once the output is read again, also after ``CTRL.RESTART``.
+
+At the session end every flit below ``E`` has been released and decoded (see `Sessions`_). A
+message that ended in one of them is delivered. A message still open there ends in a flit at or
+above ``E``, which was never acknowledged, and a flit held behind a gap is dropped
+unacknowledged as well. The far end counts those flits in ``RETRY_DISCARDED``. Every message is
+therefore delivered exactly once or is in a flit that a session end counts. A flit that the
+receiver accepted but whose ACK never reached the far end is delivered and also counted, so the
+count can exceed the loss.
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~
@@ -906,6 +941,17 @@ upsets of two copies of one bit in the same cycle can break the window. The tran
 ``N - A`` above 64 as a full retry buffer, counts the broken window once as a protocol error and
 raises the fatal error ``TRANSMIT_STATE``, because an ``N`` that has moved cannot be repaired
 without a session end. Software restarts the link with ``CTRL.RESTART``.
+
+At the session end ``RETRY_DISCARDED`` counts the flits that the retry buffer holds. While the
+window is whole that is ``N - A``. A broken window says nothing about them, so the transmitter
+also keeps a count of the flits written and not yet freed, which follows the window's own moves
+(written last beats, ACKs, go-back NAKs and link-up) but not an upset. The count is taken a cycle
+late to keep it off the link-control path, and it saturates at 64. After two copies of ``N``
+move, ``A`` is still right, so every free is counted exactly. After two copies of ``A`` move,
+the first ACK, go-back NAK or link-up sets ``A`` from the far end's number and makes the window
+whole again. For example, when ``N`` moves 100 on with three flits outstanding and one of them
+is acknowledged before the restart, ``RETRY_DISCARDED`` counts 2. Only upsets of both ``A`` and
+``N`` can make the count wrong, and it never exceeds 64.
 
 A retry slot keeps the CRC of the flit's first transmission (see `CRC`_), and the CRC field is the
 only part of the slot that a replay does not take as stored. The retry RAM keeps check bits
@@ -1298,7 +1344,7 @@ Hold buffer
    The hold buffer stays stopped until the session restart of ``CTRL.RESTART``, and it reads
    as empty once the flit being written is complete, so the restart can go ahead. The
    unpacker is then inside a flit that will never end. It stops on ``RECEIVE_STATE`` as on
-   any fatal cause, which drops the open messages, and at the session end it drops the rest
+   every receive-side cause, which drops the open messages, and at the session end it drops the rest
    of that flit (see `Sessions`_). The flit never gets its release verdict, so no message
    that ended in its first beats is delivered either. Without that, it would take the first beats of the new
    session as the rest of the old flit.
@@ -1374,7 +1420,7 @@ Receive message buffer
    A poisoned row is written into its output FIFO with a poison bit and is never offered, so
    the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the cycle
    after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
-   for any fatal error, decoding stops and the open messages are dropped. Rows of the same
+   for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the same
    message that already left cannot be recalled, and the message never shows its last beat. A
    restart does not release the row, because the port has no way to end the partial message,
    and rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again
@@ -1405,7 +1451,7 @@ from the release port to the RAM write and the verdict comes two cycles after be
 commit reaches the RAM either from the flit being judged or from the one before it, which has
 already passed. The unit's checker asserts this. A commit of the flit being judged waits in one
 slot per class, and a pass moves it to the committed end. A failed verdict clears the slots and
-raises ``RECEIVE_STATE``, the unpacker stops as on any fatal cause, and no commit of that flit
+raises ``RECEIVE_STATE``, the unpacker stops as on every receive-side cause, and no commit of that flit
 or a later one is taken until the session restarts. Messages that ended in earlier flits are
 still delivered.
 

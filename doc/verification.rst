@@ -171,8 +171,9 @@ hold          test_hold_buffer.py           in-order release against random arri
 unpacker      test_unpacker.py              the framing model: random traffic with pauses, aborts
                                             and pads, full directory, long stalls, credit grants,
                                             every fatal cause, session end, a flit cut short
-                                            with and without another unit's fatal cause, reset,
-                                            throughput
+                                            with and without another unit's fatal cause, the
+                                            transmit-side causes with flits waiting and then a
+                                            receive-side one, reset, throughput
 link_manager  test_link_manager.py          a far end written from the specification: bring-up,
                                             reversed lanes, differing masks, far reset, sessions,
                                             check time-out, every retrain trigger, degrade, fatal and
@@ -262,12 +263,15 @@ builds without the replay checker, because its ``window_bounded`` assertion is t
 In both, nothing corrupted or repeated may be delivered, every message that ended in a flit the far
 receiver had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover the flits
 outstanding on the lanes (and stay at 64 or less when the window was kept), and the link must come
-back after ``CTRL.RESTART``. The ``REPLAY_STUCK`` case fails and is listed in :doc:`known_issues`.
+back after ``CTRL.RESTART``. Both cases were also run outside CI at ``UM_TOP_SEED`` 1001 and 1002,
+and pass there. In the ``TRANSMIT_STATE`` case A counts 0 flits in ``RETRY_DISCARDED`` at all three
+seeds, because no flit was held when the window broke.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
-each at its ``UM_TOP_SEED`` and marked as expected to fail: ``pair_ber_1e4`` at 1005 from the
-sweep below, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause
-cases were run at the sweep's first seeds. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
+each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below, marked as expected
+to fail, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
+were run at the sweep's first seeds, which passes since the unpacker keeps decoding after the
+transmit-side causes. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
 ``pair_ber_1e4``, ``pair_bursts_17``, ``events_boundary_burst``, ``events_degrade``,
 ``corners_noise_lane_degrade``, ``events_replay_escalation``, ``pair_lane_death_mid_replay``,
 ``pair_far_reset`` and ``corners_far_reset_x2``. Of the 99 runs, 98 passed, and
@@ -327,7 +331,9 @@ test_lanes_upset.py           a missing beat at x4 and x2, a stray beat, and idl
 test_window_upset.py          each copy of ``N`` and ``A`` upset in turn: the vote hides it and the
                               copy is scrubbed a cycle later. Two copies upset past 64: the buffer
                               reads full, one protocol error is counted and ``TRANSMIT_STATE`` is
-                              raised until the session ends
+                              raised until the session ends. After a broken window the session end
+                              counts only the flits written and not freed (0, 3 after an ACK of 2
+                              of 5, and 4 and 3 after an upset of ``A``)
 test_retry_integrity.py       a data bit, a stored CRC bit and a header bit of a retry slot
                               flipped before its NAK: each replay is corrected and passes the
                               CRC. A second bit of the same group: each replay fails the CRC.
