@@ -917,8 +917,9 @@ Single upsets
 
 The buyer's chip runs where single upsets in flops and SRAM are routine, so the framing state of
 both pipelines is rebuilt from the data at every flit, and state that cannot be rebuilt is
-cross-checked and reported. The rules below say what one upset in a register costs. They were
-shown by forcing the register for one cycle in the unit tests named in the verification plan.
+cross-checked and reported. The rules below say what one upset in a register costs. Most were
+shown by forcing the register for one cycle in the unit tests named in the verification plan,
+and a rule that was only read from the RTL says so.
 
 On the transmit side the lanes start a flit slot only with a beat marked first. A beat without
 the mark at a slot start, or outside a slot, is dropped. If the next beat of a slot is missing, or
@@ -931,9 +932,10 @@ costs at most the slot it falls in. The pace of the slot on the lanes is taken a
 first beat. By reading the RTL (no test injects it), an upset of the pace mistimes the next
 decision only. A decision that comes too early overfills the output buffer, which then empties
 itself. The far end rejects the broken slots, and the payload flits among them are replayed. On
-every retrain pulse, once the flit on the lanes has
-finished, it drops the output buffer and the flit being fetched. A packer flit is still written to the retry buffer whole and goes out with the go-back
-at link-up, so the rules on sequence numbers and the retry buffer across a retrain still hold.
+every retrain pulse, once the flit on the lanes has finished, the sequencer drops the output
+buffer and the flit being fetched. A packer flit is still written to the retry buffer whole and
+goes out with the go-back at link-up, so the rules on sequence numbers and the retry buffer
+across a retrain still hold.
 
 The sequencer's copies of the link manager's mode and width are voted (``u_mode_seen`` and
 ``u_width_seen``, see the vote below). Their copies are loaded in every cycle, in reset as well, so
@@ -1182,9 +1184,7 @@ the next two agreeing blocks, the degrade window count restarts with the next wi
 other input copies are loaded again in the next cycle. An upset there can end or repeat one
 training step, or add up to 8 to one lane's degrade count, but the session and the lane sets
 survive it. While the link is up only the degrade inputs of these registers are read. The
-sequencer's copies of the mode and of ``retrain`` belong to the sequencer and keep one copy.
-They are loaded in every cycle, so an upset there lasts one cycle, and what that cycle costs
-has not been tested.
+sequencer's own copies of the mode, width and ``retrain`` are described with the sequencer above.
 
 The lanes' registered copy of the mode and lane set keeps one copy as well, because one wrong
 cycle of it costs at most one flit, which the far end rejects. The copy is read only at a slot
