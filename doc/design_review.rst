@@ -282,8 +282,8 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        first seen low, which is still a cycle before the units enter reset, and open in the cycle
        the units leave it.
      - ``test_lib`` (``reset_tree_random`` checks the gate against the units' resets),
-       ``corners_one_cycle_reset``, ``pair_reset_under_traffic``. No synthesis or layout has been
-       run on it
+       ``corners_one_cycle_reset``, ``pair_reset_under_traffic``, ``make synth`` (the previous
+       run's worst path, from ``rst_n`` through the gate, is gone). No layout has been run on it
    * - 33
      - An APB write decoded in the cycle in which ``rst_n`` is first low, or in the next one,
        takes effect while its ``pready`` is held low, so the master never sees it complete. Beats
@@ -305,7 +305,8 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - The registers unit registers every status and event input before it is used, so the
        counters, interrupt causes and status reads follow the units one cycle late.
      - ``test_registers`` (its model takes the inputs one cycle late), top ``test_top`` and the
-       reset corners. No path report has been made after the change
+       reset corners. ``make synth`` ran after the change, and its worst unit-to-unit path
+       (+4.622 ns) runs from a retry buffer macro into the sequencer. No layout has been made
    * - 35
      - An upset of ``CTRL.ENABLE`` takes the link down with ``IRQ_LINK_DOWN``. Upsets of the
        other RW fields change timers and limits until software rewrites them.
@@ -323,7 +324,9 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        (``syn/canonicalize.tcl``) turns the processes of the vote registers and the reset tree
        into flops and marks them keep.
      - A small design with two vote registers of 4 and 2 bits, read and synthesized the same way
-       by hand, keeps 18 flops with that step and 6 without. ``make synth`` has not been run on it
+       by hand, keeps 18 flops with that step and 6 without. ``make synth`` then ran on a version
+       with vote registers (47,517 flops, against 44,345 before the vote registers, the stored CRC
+       and the check bits), but its netlist was not checked vote by vote
    * - 37
      - The ACK number or kind in the receive checker's link-control choice flips in the cycle
        the sequencer takes it. The far end frees flits that never arrived and ignores the NAKs
@@ -367,8 +370,8 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - ``test_state_upset`` (13 cases, each failing on a copy with plain registers),
        ``test_unpacker``, ``test_credit_upset``. The derived length and dirty marks were compared
        with the old registers in every cycle of ``test_unpacker`` on a copy. The last mark and
-       length cases were read from the RTL and not injected. No synthesis or layout has been run
-       on it
+       length cases were read from the RTL and not injected. ``make synth`` ran on it with no
+       failing endpoint without wire delay. No layout has been run on it
    * - 41
      - A bit flips in a retry slot's RAM word. The replay runs the stored bytes through the CRC
        pipeline again, so the far end accepts the corrupted flit and delivers it.
@@ -404,8 +407,9 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        for a beat on offer, so a slot start lags the mode by one cycle.
      - ``test_tx_lanes`` (its model takes the mode and lane set one cycle late),
        ``test_lanes_loopback``, ``test_link_manager``, top ``test_bringup``,
-       ``test_param_block`` and the degrade, retrain and lane corners. No path report has been
-       made
+       ``test_param_block`` and the degrade, retrain and lane corners. ``make synth`` ran after the
+       change (worst unit-to-unit path +4.622 ns, from a retry buffer macro into the sequencer).
+       No layout has been made
    * - 45
      - One upset of the link manager's state can send a link that is up to failed or disabled,
        and one of a degrade mark, the lane sets or the session flags narrows the link, breaks
@@ -451,7 +455,8 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - high
      - The unpacker takes the block's combined fatal causes (``block_fatal``) and stops on any
        of them. Its session restart waits only for the beats already taken, then resets the
-       walker and drops the plan of a flit that never got its last beat.
+       walker and drops the plan of a flit that never got its last beat. Row 59 later limited
+       the stop to the receive-side causes.
      - ``test_unpacker`` (``lost_tail_fatal_restart``, ``lost_tail_session_end``, both failing
        on a copy with the old unpacker). Top ``corners_hold_ram_loss_restart``, with the hold buffer's
        checker restarting its beat count at the session restart
@@ -540,8 +545,8 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - high
      - The hold buffer's read tags (at issue and at landing), the receive checker's kept choice
        and NAK history, and the FEC decoder's write count are voted. Every unit keeps its cycle
-       timing. The slot sideband stays single, and so does the sequencer's flop of the taken
-       report (see :doc:`known_issues`).
+       timing. The slot sideband stays single (see :doc:`known_issues`). The sequencer's flop of
+       the taken report was voted later (row 57).
      - ``test_hold_upset`` (``read_issued_first_copy``, ``read_issued_select_copy``,
        ``read_issued_seq_copy``, ``read_tag_last_copy``, ``read_tag_select_copy``,
        ``read_tag_seq_copy``), ``test_rx_control_upset`` (``ack_report_nak_copy``,
