@@ -62,11 +62,6 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        are lost without a count.
      - A false failure loses data but never delivers bad data. These flops are not voted. No
        test flips them.
-   * - A flipped flit number in a write queue entry makes its message readable before its flit
-       has passed, which matters only if that flit also fails its check, or holds the message
-       back until a later commit of its class.
-     - Read from the RTL, not tested. The number sits with the entry's other single-copy
-       fields (see below).
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -96,14 +91,15 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        again is soon rewritten.
    * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data
        about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
-       The receive message buffer now reads through ``um_ram_2p_ecc`` with ``READ_STAGE = 1``
-       and decodes its metadata slice before a register of its own. ``make synth`` and
-       ``make pnr`` have not been run on it. The hold buffer and the retry buffer take the
-       wrapper with its read stage as well, and their dies were widened for the ninth macro
-       (2000 x 1400 um and 2200 x 1500 um) without a layout.
+       The hold buffer, the retry buffer and the receive message buffer read through the
+       wrappers with ``READ_STAGE = 1``, and the receive message buffer decodes its metadata
+       slice before a register of its own. No unit with a wrapper has been laid out, and the
+       hold and retry buffer dies were widened for the ninth macro (2000 x 1400 um and
+       2200 x 1500 um) without a layout.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
-       No timing run has been made since the unpacker took them. ``make elab`` counts 37
-       macros with the retry buffer's check bits.
+       The hold buffer's and the receive message buffer's wrappers were in the synthesis run
+       with 36 macros (no failing endpoint without wire delay). The retry buffer's came
+       later and has had no timing run. ``make elab`` counts 37 macros with it.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -113,10 +109,11 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.
-   * - The hold buffer's slot sideband (record count and directory per slot) still has one
-       copy.
-     - The sideband is data stored beside the flit and belongs with the check bits planned for
-       the data after the CRC check (first row).
+   * - The hold buffer's slot sideband (record count and directory per slot) has one copy. An
+       upset there fails the release check of that flit, so the link fails with
+       ``RECEIVE_STATE`` and loses acknowledged messages as in the release check rows above.
+     - The sideband is data stored beside the flit, and the release check compares it with the
+       flit's own bytes. No test flips it in the hold buffer itself.
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
        20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
@@ -125,12 +122,14 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - By reading the RTL, an upset of ``write_active`` in mid-write only holds back the release
        of that flit until its last beat is written. It is voted with the write count because
        the two share a load.
-   * - ``make synth`` has not yet been run on a version with vote registers. The slang front end
-       drops the ``keep`` attribute of a process, so synthesis merged the three copies of
-       ``um_vote_reg`` into one flop. The reading step of ``make synth`` now turns the processes
-       of the vote registers and the reset tree into flops and marks those keep.
-     - That step was checked on a small design with two vote registers of 4 and 2 bits read the
-       same way: 18 flops with it and 6 without.
+   * - The three copies of every ``um_vote_reg`` survive synthesis only through the reading
+       step of ``make synth``, which turns the processes of the vote registers and the reset
+       tree into flops and marks those keep. The slang front end drops the ``keep`` attribute
+       of a process, and without that step synthesis merges the copies into one flop.
+     - The step was checked on a small design with two vote registers of 4 and 2 bits read the
+       same way (18 flops with it and 6 without). The synthesis run with 36 macros kept 47,517
+       flops, against 44,345 before the vote registers, the stored CRC and the check bits, but
+       its netlist was not checked vote by vote.
    * - An upset of a received credit counter after the CRC check (in the receive checker's
        verdict report) is taken as a step. A value flipped low is made good by the next flit,
        and one flipped high gives extra rows for a while or ends in ``CREDIT_OVERFLOW``.
@@ -142,13 +141,16 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        kinds and data end) and the write queue entries (class, word address, row mask, row
        metadata, commit pointer and flit number). An upset of a plan entry cuts that flit's
        segments in the wrong places or files one under another class, so its messages can be
-       corrupted or a false fatal error raised. An upset of a queue entry writes a word to the wrong place or moves a
-       message end. One of its commit pointer moves the class's committed end, so rows that were
-       never written are delivered and the read pointer can pass the received rows, which leaves
-       that class's rows and credit wrong until ``rst_n``.
-     - These fields are stored with the data they describe (about 820 bits in all) and belong
-       with the check bits planned for the data stages, together with the RAM, the staging rows
-       and the output FIFO rows. The effects were read from the RTL, and no test injects them.
+       corrupted or a false fatal error raised. An upset of a queue entry writes a word to the
+       wrong place or moves a message end. One of its commit pointer moves the class's committed
+       end, so rows that were never written are delivered and the read pointer can pass the
+       received rows, which leaves that class's rows and credit wrong until ``rst_n``. A flipped
+       flit number makes its message readable before its flit has passed, which matters only if
+       that flit also fails its check, or holds the message back until a later commit of its
+       class.
+     - These fields are stored with the data they describe (about 820 bits in all) and have no
+       check bits, like the data stages of the first row. The effects were read from the RTL,
+       and no test injects them.
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits
@@ -233,16 +235,16 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        until software clears it.
      - Voting them would add 2,048 flops for values that no decision in the block reads.
 
-The data after the receiver's CRC check is now checked again at the unpacker's input
-(:doc:`specification`, Release check). A flit that fails raises ``RECEIVE_STATE`` and the link
-fails, because the flit has already been acknowledged and cannot be NAKed. Moving the ACK behind
-the release check would let the flit be replayed instead, but it changes the protocol and its
-model and has not been designed. The unit tests flip one bit of a released flit at the
-unpacker's input (``test_release_check``), and one top-level test flips a bit in the hold
-buffer's output queue (``corners_hold_output_upset_restart``). No test flips the FEC decoder's
-flit buffer or result registers, the receive checker's beat stream or the hold buffer's slot
-sideband directly, and ``make synth`` has not been run with the check, which adds about 670
-flops and a 256-bit CRC stage to the unpacker.
+The release check at the unpacker's input (:doc:`specification`, Release check) checks the data
+after the receiver's CRC check a second time. A flit that fails it cannot be NAKed, because it
+has already been acknowledged, so the link fails. Moving the ACK behind the release check would
+let the flit be replayed instead, but it changes the protocol and its model and has not been
+designed. The unit tests flip one bit of a released flit at the unpacker's input
+(``test_release_check``), and one top-level test flips a bit in the hold buffer's output queue
+(``corners_hold_output_upset_restart``). No test flips the FEC decoder's flit buffer or result
+registers, the receive checker's beat stream or the hold buffer's slot sideband directly, and
+``make synth`` has not been run with the check, which adds about 670 flops and a 256-bit CRC
+stage to the unpacker.
 
 Figures and physical design
 ---------------------------
@@ -286,20 +288,30 @@ Figures and physical design
        reached detailed routing at -0.020 ns on an earlier netlist. The link manager's mode,
        commands and input copies and the registers unit's events now pass the same vote on their
        way into the lane units, the sequencer, the state logic and the counters' adders.
-     - Neither ``make synth`` nor ``make pnr`` has been run since the registers were voted.
-   * - ``make synth`` ran to its end on this version before its last three changes (the
+     - The synthesis run below had the votes of the link-control choice, the flit buffer's
+       read state and the hold buffer's release and write state, and no failing endpoint without
+       wire delay. The FEC decoder's write count, the hold buffer's read tags and the link
+       manager's and registers unit's votes came after it. No ``make pnr`` has been run on any
+       of them.
+   * - ``make synth`` ran to its end on an earlier state of this version, before the
        sequencer's registered offer, the unpacker's stop on every fatal cause and the registered
-       take report): 403,632 cells (164,738 of them synthesis buffers), 47,517 flops and
+       take report: 403,632 cells (164,738 of them synthesis buffers), 47,517 flops and
        9.54 mm2 with 36 macros, worst setup slack +3.613 ns at the slow corner without wire
-       delay, no failing endpoint, reset check passed, in about 80 minutes beside other runs. The worst
-       unit-to-unit path runs from a retry buffer macro's output into the sequencer's CRC
-       pipeline at +4.622 ns. The run before the vote registers and check bits gave 374,770
+       delay, no failing endpoint, reset check passed, in about 80 minutes beside other runs.
+       The worst unit-to-unit path runs from a retry buffer macro's output into the sequencer's
+       CRC pipeline at +4.622 ns. The run before the vote registers and check bits gave 374,770
        cells, 44,345 flops and 8.84 mm2 with 33 macros and +1.569 ns (``rst_n`` through the port
        gate, a path now removed).
-     - The last three changes move paths between the sequencer, the lane units and the receive
-       checker onto flops and add a few flops, and have not been synthesized. Neither netlist has
-       been laid out or run through ``make gate``. The area went up by 0.70 mm2 with the vote
-       registers, the stored CRC and the three check-bit macros.
+     - Those three changes move paths between the sequencer, the lane units and the receive
+       checker onto flops and add a few flops. They have not been synthesized, and neither has
+       anything merged after them: the retry RAM's check bits (the 37th macro), the release
+       check, the transmit parity, the ``RETRY_DISCARDED`` count of a broken window and the
+       votes of the link manager's commands and input copies, the registers unit's state and APB
+       response, the receive-side read tags, NAK history and kept choice, the FEC decoder's
+       write count, the packer's framing state and the sequencer's taken report, mode and width.
+       Neither netlist has been laid out or run through ``make gate``. The area went up by
+       0.70 mm2 with the vote registers, the stored CRC and the hold and receive message
+       buffers' three check-bit macros.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the
@@ -315,22 +327,24 @@ Figures and physical design
        with -0.005 ns (one output bit, ``flit_out.data[112]``) and +0.005 ns. The lane units'
        second attempt, with pins on all four edges of a 583 um die, had +0.75 ns after global
        route and 10,445 router violations after the first detailed-routing pass, 6,402 after
-       the second and 6,010 at 90% of the third, where the run was stopped.
-       The aligner's first attempt (28,201 instances, 1191 um die) had +1.51 ns after global
-       route and 27,760 router violations after the first detailed-routing pass. The hold buffer reached detailed routing at -0.020 ns on an
-       earlier netlist, and the retry buffer's global route did not clear its overflow in two
-       attempts. The FEC decoder's first attempt (31,795 instances, 1251 um die) had +0.04 ns after
-       clock tree synthesis and the receive checker's (29,749 instances, 1096 um die) +0.32 ns
-       after global route, and both were stopped before detailed routing finished.
+       the second and 6,010 at 90% of the third, where the run was stopped. The aligner's first
+       attempt (28,201 instances, 1191 um die) had +1.51 ns after global route and 27,760 router
+       violations after the first detailed-routing pass. The hold buffer reached detailed
+       routing at -0.020 ns on an earlier netlist, and the retry buffer's global route did not
+       clear its overflow in two attempts. The FEC decoder's first attempt (31,795 instances,
+       1251 um die) had +0.04 ns after clock tree synthesis and the receive checker's (29,749
+       instances, 1096 um die) +0.32 ns after global route, and both were stopped before
+       detailed routing finished.
      - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
        detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
        keep their router violations with pins on all four edges, so the cause is more likely the
        wiring of their 256-bit striping and scrambler logic than the pins. Two attempts are
        counted for the lane units, the registers and the retry buffer.
-   * - ``make pnr UM_PNR_UNITS=um_link`` places the whole instance and its 33 macros through
-       global placement only (die 4400 x 3800 um, 311,719 cells, 50.5% utilization). Its placed
-       timing failed setup at the slow corner by up to -3.598 ns at 1,528 endpoints, 1,496 of
-       them starting at ``rst_n`` and 32 on the APB read path, and failed hold at SRAM inputs
+   * - ``make pnr UM_PNR_UNITS=um_link`` placed the whole instance of an earlier version, with
+       the 33 macros it then had, through global placement only (die 4400 x 3800 um, 311,719
+       cells, 50.5% utilization). Its placed timing failed setup at the slow corner by up to
+       -3.598 ns at 1,528 endpoints, 1,496 of them starting at ``rst_n`` and 32 on the APB read
+       path, and failed hold at SRAM inputs
        (-0.261 ns at 633 endpoints at the fast corner), since the flow repairs hold only after
        the clock tree.
      - The reset tree and the APB wait state, which remove both groups of setup paths, came
@@ -343,16 +357,18 @@ Figures and physical design
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.
-     - The gate comes from a flop and costs one gate on each of these input paths. No timing run
-       has been made since.
-   * - The unpacker's latest vote registers (about 200 flops more, while the 40 flops of length
-       and dirty marks and the beat FIFO's 4 last marks were removed) have not been through
-       ``make synth`` or ``make pnr``. The unit passed global route with +0.005 ns before any of
-       its registers were voted, and each vote adds an AND-OR level after its flops. The write
-       queue count, the beat FIFO count and the walker's counters feed the router's stall and the
-       walker's step in the same cycle, and the output FIFO heads select ``m_axisN_tdata``.
-     - The throughput tests pass with the same cycle timing, but no timing run has been made
-       since.
+     - The gate comes from a flop and costs one gate on each of these input paths. The synthesis
+       run above had the gate and no failing endpoint without wire delay, and no layout has been
+       made since.
+   * - The unpacker's vote registers (about 200 flops more, while the 40 flops of length and
+       dirty marks and the beat FIFO's 4 last marks were removed) have not been through
+       ``make pnr``. The unit passed global route with +0.005 ns before any of its registers
+       were voted, and each vote adds an AND-OR level after its flops. The write queue count,
+       the beat FIFO count and the walker's counters feed the router's stall and the walker's
+       step in the same cycle, and the output FIFO heads select ``m_axisN_tdata``.
+     - The throughput tests pass with the same cycle timing. The synthesis run above had these
+       votes and no failing endpoint without wire delay, but the release check, the waiting
+       commits and the stop on receive-side causes came after it.
    * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
        beat 7 first would remove. The unpacker's egress store (4,176 bits), staging (1,920 bits),
        write queue (1,617 bits) and beat FIFO (1,024 bits), the sequencer's output buffer
@@ -432,9 +448,9 @@ Checks
        proved formally.
      - They are covered by ``test_replay_stuck`` and ``test_window_upset``. The replay control
        proof runs on the voted registers.
-   * - The formal proofs compare data on a few bits only (bit 0 of each beat and the
-       stored CRC's bit 144 in the retry buffer, bits 0 and 255 and the sideband in the hold buffer). Full-width data is checked by
-       the simulation twins.
+   * - The formal proofs compare data on a few bits only (bit 0 of each beat and the stored
+       CRC's bit 144 in the retry buffer, bits 0 and 255 and the sideband in the hold buffer).
+       Full-width data is checked by the simulation twins.
      - Full-width solver runs stalled near depth 9.
    * - The hold buffer proofs assume that every RAM read lands with a zero syndrome, as it does
        from a store without upsets. The lost-beat path is not proved.
