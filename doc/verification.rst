@@ -122,7 +122,9 @@ sequencer     test_sequencer.py             sequence numbers, link-control merge
                                             (``SEQUENCER_MODE_SEED`` picks another schedule) and
                                             the width growing during a slot, control mode, reset
                                             under traffic, one copy of the taken report flipped
-                                            in 12 report cycles and 12 other cycles
+                                            in 12 report cycles and 12 other cycles, and copies
+                                            of the mode and width flipped at slot starts,
+                                            mid-flit and during replays
 tx_lanes      test_tx_lanes.py              FEC parity against ``reedsolo`` and ``galois``, striping
                                             and lane subsets, alignment blocks, scrambler, random
                                             configurations, reset under traffic
@@ -306,9 +308,11 @@ leaves the checkers out. Each test was run against a copy of the design without 
 failed there. For the voted registers that copy replaced the vote with the exclusive OR of the
 three copies, which acts as one plain flop, and every single-copy case but
 ``test_hold_upset[write_active_copy]`` and three framing cases of ``test_packer_upset`` (listed
-in :doc:`known_issues`) failed on it. The two write count cases that move all
-three copies reach the framing check behind the vote, so they pass on that copy. ``response_upsets`` failed at its first case
-on a copy whose response vote gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
+in :doc:`known_issues`) failed on it. The two write count cases that move all three copies
+reach the framing check behind the vote, so they pass on that copy. ``response_upsets`` failed
+at its first case on a copy whose response vote gives copy 0 alone, and so did the mode and
+width cases of ``test_command_upset`` and ``test_sequencer[command_copies_flipped]`` on a copy
+whose vote of those copies gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
 of registers that keep one copy, so it has no such faulty copy. The ``retrain_flipped`` cases of
 ``test_command_upset`` do the same for the sequencer's ``retrain`` flop.
 
