@@ -98,9 +98,9 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        hold and retry buffer dies were widened for the ninth macro (2000 x 1400 um and
        2200 x 1500 um) without a layout.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
-       The hold buffer's and the receive message buffer's wrappers were in the synthesis run
-       with 36 macros (no failing endpoint without wire delay). The retry buffer's came
-       later and has had no timing run. ``make elab`` counts 37 macros with it.
+       All three wrappers were in the latest synthesis run with 37 macros, where the paths
+       from the macros' outputs through the decode end at +4.120 ns (hold buffer), +4.203 ns
+       (receive message buffer) and +4.799 ns (retry buffer) without wire delay.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -192,13 +192,15 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        flit buffer's plan valid bit and send state, 8 for the plan parity and its flag, 2 for
        the taken report), an AND-OR after each voted flop in front of the arbiter's plan logic
        and the flit buffer's beat select, and seven parity trees of at most 19 inputs on the plan.
-     - No ``make synth`` or ``make pnr`` has been run since. The parity trees sit on the path
-       from the arbiter's state through the plan logic into the plan register.
+     - In the latest ``make synth`` the block's worst path runs from a copy of the arbiter's
+       voted write position into an ingress queue at +3.313 ns without wire delay. No ``make
+       pnr`` has been run since.
    * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
        16-input exclusive OR per group at the ingress, and a check from ``hold_data`` into the
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
-     - No ``make synth`` or ``make pnr`` has been run since. The poison adds one exclusive OR
-       level to the accumulator's next value.
+     - The latest ``make synth`` had the parity and no failing endpoint without wire delay. No
+       ``make pnr`` has been run since. The poison adds one exclusive OR level to the
+       accumulator's next value.
    * - An upset of the sequencer's slot pace (``slot_shift``) has no test. By reading the RTL it
        mistimes one decision, and an early one overfills the output buffer, which empties itself.
      - The pace is taken again at every first beat. The other framing upsets of the sequencer
@@ -244,8 +246,8 @@ designed. The unit tests flip one bit of a released flit at the unpacker's input
 (``test_release_check``), and one top-level test flips a bit in the hold buffer's output queue
 (``corners_hold_output_upset_restart``). No test flips the FEC decoder's flit buffer or result
 registers, the receive checker's beat stream or the hold buffer's slot sideband directly, and
-``make synth`` has not been run with the check, which adds about 670 flops and a 256-bit CRC
-stage to the unpacker.
+the latest ``make synth`` had the check (the unpacker has 11,979 flops and 3.65 mm2 with its
+19 macros there), and no layout has been made with it.
 
 Figures and physical design
 ---------------------------
@@ -289,30 +291,22 @@ Figures and physical design
        reached detailed routing at -0.020 ns on an earlier netlist. The link manager's mode,
        commands and input copies and the registers unit's events now pass the same vote on their
        way into the lane units, the sequencer, the state logic and the counters' adders.
-     - The synthesis run below had the votes of the link-control choice, the flit buffer's
-       read state and the hold buffer's release and write state, and no failing endpoint without
-       wire delay. The FEC decoder's write count, the hold buffer's read tags and the link
-       manager's and registers unit's votes came after it. No ``make pnr`` has been run on any
-       of them.
-   * - ``make synth`` ran to its end on an earlier state of this version, before the
-       sequencer's registered offer, the unpacker's stop on every fatal cause and the registered
-       take report: 403,632 cells (164,738 of them synthesis buffers), 47,517 flops and
-       9.54 mm2 with 36 macros, worst setup slack +3.613 ns at the slow corner without wire
-       delay, no failing endpoint, reset check passed, in about 80 minutes beside other runs.
-       The worst unit-to-unit path runs from a retry buffer macro's output into the sequencer's
-       CRC pipeline at +4.622 ns. The run before the vote registers and check bits gave 374,770
-       cells, 44,345 flops and 8.84 mm2 with 33 macros and +1.569 ns (``rst_n`` through the port
-       gate, a path now removed).
-     - Those three changes move paths between the sequencer, the lane units and the receive
-       checker onto flops and add a few flops. They have not been synthesized, and neither has
-       anything merged after them: the retry RAM's check bits (the 37th macro), the release
-       check, the transmit parity, the ``RETRY_DISCARDED`` count of a broken window and the
-       votes of the link manager's commands and input copies, the registers unit's state and APB
-       response, the receive-side read tags, NAK history and kept choice, the FEC decoder's
-       write count, the packer's framing state and the sequencer's taken report, mode and width.
-       Neither netlist has been laid out or run through ``make gate``. The area went up by
-       0.70 mm2 with the vote registers, the stored CRC and the hold and receive message
-       buffers' three check-bit macros.
+     - The latest synthesis run below had all of these votes except the sequencer's mode and
+       width copies, and no failing endpoint without wire delay. No ``make pnr`` has been run on
+       any of them.
+   * - ``make synth`` ran to its end on this version before its last two merges: 451,027 cells
+       (188,611 of them synthesis buffers), 50,261 flops and 10.19 mm2 with 37 macros, worst
+       setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, reset
+       check passed, in 2,976 seconds beside a CI run. The worst unit-to-unit path runs from the
+       replay controller's voted oldest number through the sequencer into the packer's drop
+       count at +5.427 ns. The area is a miss against the aim of making the block smaller. It
+       grew from 8.84 mm2 (374,770 cells, 44,345 flops, 33 macros) before the upset protection
+       to 9.54 mm2 with the first vote registers and check-bit macros, and to 10.19 mm2 with the
+       retry RAM's check bits, the release check, the transmit parity and the later votes.
+     - The two merges after the run are the votes of the sequencer's mode and width copies
+       (8 flops) and the unpacker's stop on receive-side causes with the replay controller's
+       count of stored flits. They have not been synthesized. The flop arrays over 1,000 bits
+       that the plan does not name are listed below, and none of them was removed.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the
@@ -371,11 +365,12 @@ Figures and physical design
        votes and no failing endpoint without wire delay, but the release check, the waiting
        commits and the stop on receive-side causes came after it.
    * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
-       beat 7 first would remove. The unpacker's egress store (4,176 bits), staging (1,920 bits),
-       write queue (1,617 bits) and beat FIFO (1,024 bits), the sequencer's output buffer
-       (2,088 bits) and the retry buffer's ring and write buffer (1,536 and 1,024 bits) are the
-       other arrays over 1,000 bits not named in the plan. The retry buffer's register for a last
-       word waiting for its CRC adds 512 bits.
+       beat 7 first would remove, and a 1,528-bit output queue. The unpacker's egress store
+       (4,176 bits), staging (1,920 bits), write queue (1,623 bits) and beat FIFO (1,024 bits),
+       the sequencer's output buffer (2,088 bits) and the retry buffer's read ring and write
+       buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read stage) are
+       the other arrays over 1,000 bits not named in the plan (``make synth``, flop arrays). The
+       retry buffer's register for a last word waiting for its CRC adds 512 bits.
      - Each needs a change of timing and its proofs or tests, which did not fit in this version.
        The beat FIFO cannot simply be made shorter. With 3 or 2 entries the unpacker's throughput
        test takes 0.889 or 0.800 beats per cycle (178 or 320 release stalls at every message

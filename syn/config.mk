@@ -118,8 +118,11 @@ else ifeq ($(UM_UNIT),)
   # after placement) and 3.15 mm2 of macros. The cells take about 40% of the
   # core beside the macros, which leaves room under the 0.60 placement
   # density for the buffers that timing-driven placement adds.
-  export DIE_AREA = 0 0 4400 3800
-  export CORE_AREA = 20 20 4380 3780
+  # The retry buffer's ninth macro gives it a second column, so six columns
+  # of macros up to 784 um wide share the core width, which needs about 860 um
+  # per column.
+  export DIE_AREA = 0 0 5200 3800
+  export CORE_AREA = 20 20 5180 3780
   export UM_MACRO_GROUPS = u_replay 80 u_hold_buffer 60 u_msg_unpacker 60
   # The floorplan step would otherwise repair setup on the unplaced netlist
   # with wire-load delays. Thousands of endpoints fail there by several ns,

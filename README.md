@@ -46,18 +46,21 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   errors and rejected flits), interrupt causes and a C header (`sw/um_link_regs.h`).
 - Single upsets: the framing state of both pipelines is rebuilt at every flit, so an upset in it
   costs a replay, and the receive state is cross-checked against the hold buffer every cycle.
-  Control state that cannot be rebuilt (credit counters, window pointers, queue pointers, link
-  state, configuration) is held in three copies with a majority vote that scrubs every cycle. The
-  hold buffer and receive message buffer RAMs keep SECDED check bits, and a replay carries the CRC
-  of the first transmission, so a corrupted retry slot is rejected at the far end and ends in a
-  fatal cause instead of being delivered. The upsets that are not yet covered are listed in the
-  known issues.
+  Control state that cannot be rebuilt (credit counters, window pointers, queue pointers, the
+  packer's framing state, link state and commands, configuration, interrupt causes and the APB
+  response) is held in three copies with a majority vote that scrubs every cycle. The retry, hold
+  and receive message buffer RAMs keep SECDED check bits. On the transmit side every 16-bit group
+  carries parity from the packer's ingress to the CRC input, and a replay carries the CRC of the
+  first transmission. On the receive side the unpacker checks the CRC of every released flit again
+  and lets no message of it leave before the check passes. A detected upset that cannot be
+  corrected ends in a fatal cause instead of a delivered error. The upsets that are not yet
+  covered are listed in the known issues.
 
 This is version 0.9. Release 1.0 waits for the open items in `doc/known_issues.rst`, above all
-the upsets that can still corrupt data (the flops that carry a flit after its CRC check), the
-layouts, and a synthesis and gate-level run of this version. The later work named for the block (x8
-width, standby with a retained retry buffer, release before the CRC with poison marking and
-independent message-port clocks) is not built. The plan for the message-port clocks is in
+the upsets that can still corrupt data (the unpacker's own flops after its release check) and the
+layouts, none of which has been made on this version's netlist. The later work named for the
+block (x8 width, standby with a retained retry buffer, release before the CRC with poison marking
+and independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
 
 The specification is in `doc/specification.rst`, the ports and registers in
@@ -107,32 +110,35 @@ that printed it.
 
 | Figure | Requirement | Measured |
 |---|---|---|
-| Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.4 / 90.4 / 90.4 / 90.3 / 90.7 / 91.5% |
-| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 68.1% (see known issues) |
+| Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.5 / 90.4 / 90.4 / 90.6 / 90.3 / 91.5% |
+| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 67.8% (see known issues) |
 | Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.2% and 99.1% by direction (89.94% of raw against 90.64%, 89.81% against 90.66%) |
 | Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 305 of 306 and 294 of 298 by direction (99.7% and 98.7%), after 230 and 200 uncorrectable flits |
 | Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 15.8, largest 32 flits in both directions |
 | Replay release latency at 1e-4 (`make perf`) | reported as a distribution | median 137, 99th percentile 139 and 393, largest 409 and 394 cycles by direction |
-| Replay release latency, one uncorrectable flit in steady traffic, failed flit's last lane word to the replayed flit's first beat leaving the hold buffer (`pair_uncorrectable_flit`) | 160 cycles | 137 cycles |
-| The same for two flits failed by one burst (`events_boundary_burst`) | 160 cycles | 137 and 137 cycles |
+| Replay release latency, one uncorrectable flit in steady traffic, failed flit's last lane word to the replayed flit's first beat leaving the hold buffer (`pair_uncorrectable_flit`) | 160 cycles | 145 cycles |
+| The same for two flits failed by one burst (`events_boundary_burst`) | 160 cycles | 145 and 145 cycles |
 
 The `make perf` figures were measured on an earlier version, before the upset protection, the
 register wait state and the reset tree, and have not been measured again. The throughput and
-release latency figures above are from this version. Its short CI version of the bit error rate
-case (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes.
+release latency figures above are from this version. The release latency went from 137 to 145
+cycles when the retry RAM took its check bits and their read stage. The short CI version of the
+bit error rate case (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at
+its own seed. Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run
+is kept as an expected failure (see known issues).
 
 Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | 298 pytest items pass: unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
-| `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 36 SRAM macros and finds no latch, loop, undriven or multiply driven net |
+| `make test` | 369 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
+| `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | 99.3% of RTL lines (721 of 726) and 98.0% of branches (936 of 955) after the listed exclusions, all 49 cover points hit |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. The replay control proof took 837 s of its 1,800 s limit on a loaded machine |
 | `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
-| `make synth` | on this version before its last three changes (see known issues): 403,632 cells (164,738 of them synthesis buffers), 47,517 flops and 9.54 mm² with 36 macros, worst setup slack +3.613 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +4.622 ns, gate-level reset check passed. Before the vote registers and check bits: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
+| `make synth` | on this version before its last two merges (see known issues): 451,027 cells (188,611 of them synthesis buffers), 50,261 flops and 10.19 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.427 ns, gate-level reset check passed, 50 minutes. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
 | `make gate` | `loop_bringup_traffic` passed on the netlist of an earlier version, flattened by Yosys and simulated in Verilator (6,851 cycles, 23 minutes on a loaded machine, about 11 on a quieter one). It has not been run on a netlist of this version |
 | `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check on earlier netlists and the others are not routed to the end (table below and known issues). No unit has been laid out on this version's netlist |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of an earlier version with 33 macros through global placement: die 4400 x 3800 um, 50.5% utilization, placed setup slack -3.598 ns at the slow corner, 1,496 of its 1,528 failing endpoints starting at `rst_n`. That run predates the reset tree, the APB wait state and the registered port gates, which remove those paths, and has not been repeated |
