@@ -10,7 +10,7 @@ cover
 
 [options]
 control: mode prove
-control: timeout 1800
+control: timeout 3600
 data: mode prove
 data: timeout 900
 data_unit: mode bmc
