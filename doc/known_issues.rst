@@ -5,8 +5,7 @@ Each line below is a missed figure, a check that is weaker than the plan asks, a
 and is kept as a known issue, a weakness found by probing, or a feature not built yet. Work may
 land with them, but a release has all its features and no known data corruption or hang, so
 release 1.0 is not made and this is version 0.9. The upsets that can corrupt data or stop the
-link (below) are what stand in the way, besides the layouts and a synthesis and gate-level run
-of this version.
+link (below) are what stand in the way, besides the layouts.
 
 Upsets
 ------
@@ -465,9 +464,13 @@ Checks
        passed in 146 seconds. With the stored CRC's waiting word the proof passed in 359 seconds
        on a lightly loaded machine and reached the 900-second limit at a load of about 17 with
        ``first_beat_after_start``, ``goback_next_inside_window`` and ``start_inside_window``
-       undecided. The limit is now 1,800 seconds. With the retry RAM's check bits the control
-       proof passed in 837 seconds and the retry data proof in 601 seconds of its 900-second
-       limit, beside other runs on the machine.
+       undecided. With the retry RAM's check bits the control proof passed in 837 seconds and
+       the retry data proof in 601 seconds of its 900-second limit, beside other runs on the
+       machine. On the final version the control proof ran out of its 1,800-second limit inside
+       a CI run at a load of about 7, with ``start_inside_window``, ``first_beat_after_start``
+       and ``goback_next_inside_window`` still open at frame 30, and passed in 560 seconds (all
+       40 properties, the last two at frame 39) at a load of about 5. The limit is now 3,600
+       seconds.
      - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.

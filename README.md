@@ -134,12 +134,12 @@ Other checks, each from its own target:
 | `make test` | 369 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | 99.3% of RTL lines (721 of 726) and 98.0% of branches (936 of 955) after the listed exclusions, all 49 cover points hit |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. The replay control proof took 837 s of its 1,800 s limit on a loaded machine |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. The replay control proof took 560 s of its 3,600 s limit, and the whole target 632 s. One CI run at a higher load had it reach the old 1,800 s limit undecided (see known issues) |
 | `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on this version before its last two merges (see known issues): 451,027 cells (188,611 of them synthesis buffers), 50,261 flops and 10.19 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.427 ns, gate-level reset check passed, 50 minutes. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
-| `make gate` | `loop_bringup_traffic` passed on the netlist of an earlier version, flattened by Yosys and simulated in Verilator (6,851 cycles, 23 minutes on a loaded machine, about 11 on a quieter one). It has not been run on a netlist of this version |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above, flattened by Yosys and simulated in Verilator: 6,851 cycles, 13 minutes (6 to flatten, 7 to build, 23 s to simulate) |
 | `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check on earlier netlists and the others are not routed to the end (table below and known issues). No unit has been laid out on this version's netlist |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of an earlier version with 33 macros through global placement: die 4400 x 3800 um, 50.5% utilization, placed setup slack -3.598 ns at the slow corner, 1,496 of its 1,528 failing endpoints starting at `rst_n`. That run predates the reset tree, the APB wait state and the registered port gates, which remove those paths, and has not been repeated |
 
@@ -153,12 +153,15 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_msg_packer` | 95,221 in the netlist | 1785 x 1785 | -0.005 after global route | met after global route | | detailed routing not finished |
 | `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
 | `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass |
-| `um_rx_aligner` | 28,201 | 1191 x 1191 | +1.51 after global route | | 27,760 after the first detailed-routing pass | first attempt, stopped in its second pass |
+| `um_rx_aligner` | 28,201 | 1191 x 1191 at 40%, 1371 x 1371 at 30% | +1.51 at 40%, +1.549 at 30% after global route | | 27,760 after the first detailed-routing pass at 40%, 6,095 at 30% of the first pass at 30% | second attempt (30% utilization, netlist of an earlier version whose aligner logic is the same as this one's) stopped in its first detailed-routing pass |
 | `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version (before its ninth macro and the 2000 x 1400 die) |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
-| `um_fec_decoder` | 31,795 | 1251 x 1251 | +0.04 after clock tree synthesis | | | first attempt, stopped in global route |
+| `um_fec_decoder` | 31,795 | 1251 x 1251 | +0.04 after clock tree synthesis, -0.041 after global route | | | second attempt (same settings, netlist before the write count was voted) stopped at the start of detailed routing |
 | `um_rx_checker` | 29,749 | 1096 x 1096 | +0.32 after global route | | | first attempt, stopped at the start of detailed routing |
 
-The lane, aligner, FEC decoder and receive checker rows come from the netlist of the version with the reset tree and before
-this version's vote registers, check bits and registered paths. The packer, unpacker and hold
-buffer rows are older still. No unit has been laid out on this version's netlist.
+The lane and receive checker rows and the aligner's first attempt come from the netlist of the
+version with the reset tree, before the vote registers, check bits and registered paths. The
+FEC decoder's and aligner's second attempts come from a later netlist with the first vote
+registers and check-bit macros. The packer, unpacker and hold buffer rows are older still. No
+unit has been routed to the end on this version's netlist, and the aligner, whose logic has
+not changed since its second attempt's netlist, came closest.
