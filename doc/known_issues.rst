@@ -467,9 +467,10 @@ Checks
        undecided. With the retry RAM's check bits the control proof passed in 837 seconds and
        the retry data proof in 601 seconds of its 900-second limit, beside other runs on the
        machine. On the final version the control proof ran out of its 1,800-second limit inside
-       a CI run at a load of about 7, with ``start_inside_window``, ``first_beat_after_start``
-       and ``goback_next_inside_window`` still open at frame 30, and passed in 560 seconds (all
-       40 properties, the last two at frame 39) at a load of about 5. The limit is now 3,600
+       a CI run at a load of about 7, with ``goback_next_inside_window``, ``goback_start_in_order``
+       and ``start_inside_window`` still open after frame 30, and passed in 560 seconds (all 40
+       properties, ``goback_next_inside_window`` and ``start_inside_window`` last, at frame 39)
+       at a load of about 5. The limit is now 3,600
        seconds.
      - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
