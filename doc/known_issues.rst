@@ -384,6 +384,14 @@ Checks
 
    * - Item
      - Reason
+   * - One ``make coverage`` run on the final version failed because the kernel's out-of-memory
+       killer stopped C++ compiles of 6.6, 9.7 and 18.6 GB while a whole-instance placement
+       (3 GB) ran beside it on the 24 GB machine. The builds of ``test_ram_ecc_macros`` and
+       ``test_hold_ecc_receive_state`` failed there, and both built and passed when run again
+       alone under coverage (peak 0.3 GB each). Every other test passed, and the coverage
+       figures of that run met the targets.
+     - Which coverage build needed 18.6 GB was not found. Coverage builds run eight at a time in
+       CI, so the largest ones leave little memory to spare on such a machine.
    * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
        runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
        FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no

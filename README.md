@@ -133,9 +133,9 @@ Other checks, each from its own target:
 |---|---|
 | `make test` | 369 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | 99.3% of RTL lines (721 of 726) and 98.0% of branches (936 of 955) after the listed exclusions, all 49 cover points hit |
+| `make coverage` | 99.5% of RTL lines (750 of 754) and 98.1% of branches (960 of 979) after the listed exclusions, all 49 cover points hit. In that run the builds of two unit tests were killed by the machine's out-of-memory killer beside a layout run, so the target failed; run again alone under coverage, both built and passed |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. The replay control proof took 560 s of its 3,600 s limit, and the whole target 632 s. One CI run at a higher load had it reach the old 1,800 s limit undecided (see known issues) |
-| `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table |
+| `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table (186 s) |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on this version before its last two merges (see known issues): 451,027 cells (188,611 of them synthesis buffers), 50,261 flops and 10.19 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.427 ns, gate-level reset check passed, 50 minutes. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
