@@ -726,14 +726,17 @@ def run_top(name, toplevel, sources, testcase, extra_env=None, test_module="test
         stamp = build_dir / "inputs.stamp"
         inputs = build_inputs(root, files, filelists)
         if not stamp.is_file() or stamp.read_text() != inputs or not (build_dir / toplevel).is_file():
-            runner.build(
-                sources=files,
-                hdl_toplevel=toplevel,
-                build_args=cocotb_run.BUILD_ARGS + ["-Wno-fatal", "-CFLAGS", "-O2"] + list_args,
-                build_dir=build_dir,
-                timescale=cocotb_run.TIMESCALE,
-                waves=False,
-            )
+            # A top-level build takes many GB to compile, more with coverage, so they take turns
+            with open(build_dir.parent / "top_builds.lock", "w") as turn:
+                fcntl.flock(turn, fcntl.LOCK_EX)
+                runner.build(
+                    sources=files,
+                    hdl_toplevel=toplevel,
+                    build_args=cocotb_run.BUILD_ARGS + ["-Wno-fatal", "-CFLAGS", "-O2"] + list_args,
+                    build_dir=build_dir,
+                    timescale=cocotb_run.TIMESCALE,
+                    waves=False,
+                )
             stamp.write_text(inputs)
     # only this folder: dv/ holds folders that shadow installed packages
     # cocotb would rewrite the asserts of every module, galois's numba kernels included, which
