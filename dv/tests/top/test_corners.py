@@ -576,6 +576,99 @@ async def corners_lost_nak(dut):
     env.check()
 
 
+class AckLoser:
+    """Makes B->A idle and payload flits that carry an ACK fail their CRC, the first `limit` of them
+    once armed, or every one while armed."""
+
+    def __init__(self, limit=None):
+        self.limit = limit
+        self.armed = False
+        self.hits = []
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if not self.armed or parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        if self.limit is not None and len(self.hits) >= self.limit:
+            return
+        if parsed.link_control.kind == KIND_ACK:
+            fail_crc(monitor, info)
+            self.hits.append((parsed.link_control.seq, monitor.cycle))
+
+
+def replay_counts(monitor):
+    counts = monitor.counts
+    return counts["selective_replays"], counts["goback_replays"], counts["replayed"]
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_lost_ack(dut):
+    """B->A flits carrying ACKs fail their CRC while only A sends. First four in a row: the next good ACK
+    frees A's flits and nothing is replayed. Then every one for 3,000 cycles: A frees nothing, its replay
+    timer sends go-backs from the oldest unacknowledged flit, B drops each replayed flit as a duplicate,
+    and no message is lost or repeated."""
+    env = await start_pair(dut, seed=SEED + 21, max_cycles=60_000)
+    before = (await env.a.counters(), await env.b.counters())
+    replays_before = replay_counts(env.mon_ab)
+
+    # phase 1: four ACKs lost in a row
+    first = AckLoser(limit=4)
+    env.mon_ba.policies.append(first)
+    await env.traffic(env.a, 6, sizes=(64, 512))
+    # arm once an ACK has freed flits, so that the lost ones carry numbers that would free more
+    start = env.mon_ab.acked_early
+    await wait_for(env, lambda: env.mon_ab.acked_early != start, 5_000, "an ACK that frees A->B flits")
+    first.armed = True
+    await wait_for(env, lambda: len(first.hits) == 4, 5_000, "four ACKs lost")
+    await env.drain(limit=20_000)
+    middle = (await env.a.counters(), await env.b.counters())
+    replays_middle = replay_counts(env.mon_ab)
+    dut._log.info(f"phase 1: lost ACKs {first.hits}")
+    if replays_middle != replays_before:
+        env.fail(f"A->B replays (selective, go-back, flits) went from {replays_before} to {replays_middle}")
+    for name in ("REPLAYS_SELECTIVE", "REPLAYS_GOBACK", "REPLAY_TIMEOUTS"):
+        if middle[0][name] != before[0][name]:
+            env.fail(f"A's {name} moved from {before[0][name]} to {middle[0][name]} for four lost ACKs")
+    crc_errors = middle[0]["CRC_ERRORS"] - before[0]["CRC_ERRORS"]
+    if crc_errors != len(first.hits):
+        env.fail(f"A counts {crc_errors} CRC errors for {len(first.hits)} lost ACKs")
+
+    # phase 2: every ACK lost for 3,000 cycles
+    second = AckLoser()
+    env.mon_ba.policies.append(second)
+    second.armed = True
+    await env.traffic(env.a, 20, sizes=(256, 512))
+    await env.cycles(3000)
+    second.armed = False
+    await env.drain(limit=30_000)
+    after = (await env.a.counters(), await env.b.counters())
+    selective, gobacks, replayed = (now - then for now, then in zip(replay_counts(env.mon_ab), replays_middle))
+    timeouts = after[0]["REPLAY_TIMEOUTS"] - middle[0]["REPLAY_TIMEOUTS"]
+    duplicates = after[1]["DUPLICATES"] - middle[1]["DUPLICATES"]
+    dut._log.info(
+        f"phase 2: {len(second.hits)} lost ACKs, A->B go-backs {gobacks} ({replayed} flits), selective {selective}, "
+        f"A REPLAY_TIMEOUTS {timeouts}, B DUPLICATES {duplicates}, "
+        f"max outstanding {env.mon_ab.counts['max_outstanding']}"
+    )
+    if not second.hits:
+        env.fail("phase 2 lost no ACK")
+    if selective:
+        env.fail(f"{selective} selective replays A->B, though B never sent a NAK")
+    if not timeouts or gobacks != timeouts:
+        env.fail(f"A counts {timeouts} replay time-outs, and the lanes show {gobacks} go-back replays")
+    if duplicates != replayed:
+        env.fail(f"B counts {duplicates} duplicates for {replayed} replayed flits it had already received")
+    crc_errors = after[0]["CRC_ERRORS"] - middle[0]["CRC_ERRORS"]
+    if crc_errors != len(second.hits):
+        env.fail(f"A counts {crc_errors} CRC errors for {len(second.hits)} lost ACKs")
+    for side, start, end in zip((env.a, env.b), before, after):
+        for name in ("ESCALATIONS", "RETRAINS", "SESSION_ENDS"):
+            if end[name] != start[name]:
+                env.fail(f"{side.name} counts {end[name] - start[name]} {name} for lost ACKs")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # Protocol model counterexamples
 
 
@@ -1479,6 +1572,7 @@ CORNER_TESTS = [
     "corners_noise_lane_degrade",
     "corners_error_after_first_up",
     "corners_lost_nak",
+    "corners_lost_ack",
     "corners_cex1_out_of_window_nak",
     "corners_cex2_stale_check_block",
     "corners_cex3_stale_payload_after_reset",
