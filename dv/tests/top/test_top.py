@@ -16,7 +16,8 @@ if str(HERE) not in sys.path:
 import modelpath  # noqa: E402,F401
 
 from env import LONG, LENGTH, REG_CTRL, REG_ID, RESET_DELAY, Env, TestFailure  # noqa: E402
-from model.flit import TYPE_PAYLOAD  # noqa: E402
+from model.flit import KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_PAYLOAD  # noqa: E402
+from model.replay import at_or_after, seq_add, seq_diff  # noqa: E402
 
 # UM_TOP_SEED moves the traffic and channel seeds of every top-level case, for sweeps outside CI
 SEED = int(os.environ.get("UM_TOP_SEED", "20261220"))
@@ -674,6 +675,144 @@ async def pair_seq_wrap_replay(dut):
     env.check()
 
 
+def log_payloads(monitor):
+    """The number of every payload flit sent on a direction from now on, first copies and replays."""
+    sent = []
+    monitor.policies.append(
+        lambda m, info: sent.append(info["parsed"].seq) if info["parsed"].flit_type == TYPE_PAYLOAD else None
+    )
+    return sent
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def pair_seq_wrap_goback(dut):
+    """Flit 1020 and its selective replay are both lost under load, so B's hold buffer overflows and the
+    go-back from 1020 replays across the wrap, past 1023 to 0 and on. No go-back NAK twice for one E,
+    no retrain, streams intact."""
+    log_length(dut)
+    env, sent, _ = await goback_under_load(dut, 1020, 1100)
+    copies = {seq: sent.count(seq) for seq in (1020, 1023, 0, 1)}
+    dut._log.info(f"copies sent A->B {copies}; {env.summary()}")
+    if copies[1020] < 3 or copies[1023] < 2 or copies[0] < 2:
+        env.fail(f"the go-back from 1020 did not replay across the wrap: copies sent {copies}")
+    env.check()
+
+
+class GobackOrder:
+    """Checks the transmitter's order during a go-back: every flit of a running go-back goes before any
+    new payload flit. A new flit may only follow once the go-back reached N, or once the ACKs seen at
+    the transmitter's inputs have freed every flit it still had to send."""
+
+    def __init__(self):
+        self.violations = []
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        running = monitor.goback_next
+        if parsed.flit_type != TYPE_PAYLOAD or parsed.seq != monitor.next_seq or running is None:
+            return
+        left = seq_diff(monitor.next_seq, running)
+        freed = seq_diff(monitor.acked_early, running) if at_or_after(monitor.acked_early, running) else 0
+        if freed < left:
+            self.violations.append(
+                f"new flit {parsed.seq} sent at cycle {monitor.cycle} while the go-back still had flits "
+                f"{seq_add(running, freed)}..{seq_add(monitor.next_seq, -1)} to send"
+            )
+
+
+async def goback_under_load(dut, seq, until):
+    """Flit `seq` and its selective replay are lost while both sides are kept busy on every class, so
+    B's hold buffer overflows and A replays from `seq` with a go-back. Runs until `until` new payload
+    flits have been sent A->B."""
+    env = await pair_up(dut, max_cycles=600_000)
+    corrupter = FlitCorrupter(seq=seq, times=2)
+    order = GobackOrder()
+    env.mon_ab.policies += [corrupter, order]
+    sent = log_payloads(env.mon_ab)
+    control = []
+    env.mon_ba.policies.append(
+        lambda m, info: control.append((info["parsed"].link_control.kind, info["parsed"].link_control.seq, m.cycle))
+        if info["parsed"].flit_type != TYPE_CONTROL and info["parsed"].link_control.kind in (KIND_NAK, KIND_GOBACK)
+        else None
+    )
+    feeder = Feeder(env, 256)
+    while env.mon_ab.counts["new_payload"] < until and not env.failures and env.cycle < 500_000:
+        await env.cycles(1000)
+    feeder.running = False
+    await env.drain(limit=100_000)
+    dut._log.info(f"B->A NAKs (kind, number, cycle): {control}")
+    if len(corrupter.hits) != 2:
+        env.fail(f"flit {seq} corrupted {len(corrupter.hits)} times, expected 2")
+    if env.mon_ab.counts["goback_replays"] < 1:
+        env.fail(f"no go-back replay A->B after two losses of flit {seq}")
+    gobacks = [number for kind, number, _ in control if kind == KIND_GOBACK]
+    repeated = sorted({number for number in gobacks if gobacks.count(number) > 1})
+    if repeated:
+        env.fail(f"go-back NAKs sent more than once for E = {repeated}: {control}")
+    for side in (env.a, env.b):
+        retrains = (await side.counters())["RETRAINS"]
+        if retrains:
+            env.fail(f"{side.name} counts {retrains} retrains")
+    return env, sent, order
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def pair_goback_order(dut):
+    """A go-back from flit 500 under load, during which B's ACK frees past the go-back's next number. The
+    go-back must carry on from the new A to N before any new flit, so B's hold buffer overflows only
+    once and B sends one go-back NAK."""
+    log_length(dut)
+    env, _, order = await goback_under_load(dut, 500, 700)
+    # the monitor's view of the go-back is lost after the first break, so only that one is reported
+    if order.violations:
+        env.fail(order.violations[0])
+    gobacks = env.mon_ba.counts["gobacks"]
+    if gobacks != 1:
+        env.fail(f"B sent {gobacks} go-back NAKs for one flit lost twice, expected 1")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def pair_lane_death_mid_goback(dut):
+    """Flit 30 and its selective replay are lost under saturated traffic, and A->B lane 3 dies after the
+    eighth flit of the go-back that follows has left A, so the go-back is cut off on the lanes. The link
+    retrains to x2 A->B and loses nothing."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=400_000)
+    corrupter = FlitCorrupter(seq=30, times=2)
+    killed = []
+    base = env.mon_ab.counts["goback_flits"]
+
+    def kill_in_goback(monitor, info):
+        if len(corrupter.hits) == 2 and not killed and monitor.counts["goback_flits"] - base >= 8:
+            monitor.channel.kill(3, ("valid", "detect", "noise"))
+            killed.append((monitor.cycle, info["parsed"].seq))
+
+    env.mon_ab.policies += [corrupter, kill_in_goback]
+    feeder = Feeder(env, 256)
+    start = env.cycle
+    while not killed and not env.failures and env.cycle - start < 40_000:
+        await env.cycles(500)
+    if not killed:
+        feeder.running = False
+        raise TestFailure(f"no go-back of 8 flits after flit 30 was lost twice ({len(corrupter.hits)} losses)")
+    dut._log.info(f"lane 3 killed at cycle {killed[0][0]} as flit {killed[0][1]} left A")
+    after_kill = env.mon_ab.counts["new_payload"]
+    while env.mon_ab.counts["new_payload"] < after_kill + 200 and not env.failures and env.cycle - start < 200_000:
+        await env.cycles(1000)
+    feeder.running = False
+    await env.drain(limit=150_000)
+    widths = {len(env.mon_ab.deframer.active or ())}
+    if widths != {2}:
+        env.fail(f"A->B runs at width {widths} after lane 3 died, expected 2")
+    retrains = (await env.b.counters())["RETRAINS"]
+    if not retrains:
+        env.fail("B counts no retrain after its receive lane 3 died")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # pytest entry points
 
 # The bound checkers of every unit ride along, so their assertions run at the top level too
@@ -793,6 +932,16 @@ PAIR_TESTS = [
     "pair_lane_death_mid_replay",
     "pair_far_reset",
     "pair_seq_wrap_replay",
+    "pair_seq_wrap_goback",
+    "pair_lane_death_mid_goback",
+    pytest.param(
+        "pair_goback_order",
+        marks=pytest.mark.xfail(
+            reason="an ACK that frees past a running go-back's next number lets one new flit out ahead of "
+            "the rest of the go-back, which then stops one flit short, so B overflows again",
+            strict=True,
+        ),
+    ),
 ]
 
 
