@@ -1133,6 +1133,105 @@ async def corners_idle_lanes_lose_detect(dut):
     env.check()
 
 
+async def watch_class_message(env, side, msg_class, message, limit=40_000):
+    """Watch a message offered on `msg_class` in the first cycle after reset until its handshake."""
+    dut = env.dut
+    stream = side.sources[msg_class].bus
+    for cycle in range(limit):
+        await ReadOnly()
+        ready = int(stream.tready.value)
+        if cycle < RESET_DELAY and ready:
+            env.fail(f"s_axis{msg_class}_tready high in cycle {cycle} after reset, before the block left reset")
+        if ready and int(stream.tvalid.value):
+            side.sent[msg_class].append(message)
+            return cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+    env.fail(f"class {msg_class} message offered in the first cycle after reset not taken in {limit} cycles")
+    return None
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_first_cycle_every_port(dut):
+    """A is reset for eight cycles while B keeps sending. In the first cycle after A's rst_n rises a
+    one-beat message is offered on every class and an APB write of TRAIN_TIMEOUT begins. Every port
+    stays closed for two cycles, the write then completes once and keeps its value, no output of A
+    offers data before the block leaves reset, and each message is taken once and delivered once."""
+    env = await start_pair(dut, seed=SEED + 22, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    side = env.a
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 16)
+    for source in side.sources:
+        await source.wait()
+    messages = [env.message(env.rng, 32) for _ in range(4)]
+    if all(source.idle() for source in env.b.sources):
+        env.fail("B's sources are idle at A's reset, so the reset is not under traffic")
+
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    await env.cycles(8)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+
+    # every input offered in the first cycle after reset
+    watchers = []
+    for msg_class, message in enumerate(messages):
+        stream = side.sources[msg_class].bus
+        stream.tdata.value = int.from_bytes(message, "little")
+        stream.tkeep.value = (1 << len(message)) - 1
+        stream.tlast.value = 1
+        stream.tvalid.value = 1
+        side.queued[msg_class] += 1
+        watchers.append(cocotb.start_soon(watch_class_message(env, side, msg_class, message)))
+    apb = side.apb.bus
+    apb.psel.value = 1
+    apb.penable.value = 0
+    apb.pwrite.value = 1
+    apb.paddr.value = REG_TRAIN_TIMEOUT
+    apb.pwdata.value = TRAIN_TIMEOUT_CHANGED
+    apb.pstrb.value = 0xF
+
+    written_at = None
+    for cycle in range(RESET_DELAY + 4):
+        await ReadOnly()
+        if cycle < RESET_DELAY:
+            offered = [index for index in range(4) if int(getattr(dut, f"a_m_axis{index}_tvalid").value)]
+            if offered:
+                env.fail(f"m_axis{offered} of A valid in cycle {cycle} after reset")
+        if cycle > 0 and int(apb.pready.value):
+            written_at = cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if written_at is not None:
+            break
+        apb.penable.value = 1
+    apb.psel.value = 0
+    apb.penable.value = 0
+    apb.pwrite.value = 0
+    dut._log.info(f"write offered in the first cycle after reset done in cycle {written_at}")
+    if written_at is None or written_at < RESET_DELAY:
+        env.fail(f"APB write offered in the first cycle after reset completed in cycle {written_at}")
+    timeout = await side.read(REG_TRAIN_TIMEOUT)
+    if timeout != TRAIN_TIMEOUT_CHANGED:
+        env.fail(f"TRAIN_TIMEOUT reads {timeout:#x} after the write, expected {TRAIN_TIMEOUT_CHANGED:#x}")
+
+    taken = [await watcher for watcher in watchers]
+    dut._log.info(f"messages offered in the first cycle after reset taken in cycles {taken}")
+    await env.wait_up_both(limit=35_000)
+    await env.traffic(env.a, 2)
+    await env.traffic(env.b, 2)
+    await env.drain(limit=30_000)
+    for msg_class, message in enumerate(messages):
+        copies = env.b.delivered[msg_class].count(message)
+        if copies != 1:
+            env.fail(f"class {msg_class} message offered in the first cycle after reset delivered {copies} times")
+    dut._log.info(env.summary())
+    env.check()
+
+
 async def restart_with_first_cycle_access(env, side, message):
     """Write CTRL.RESTART, offer `message` on class 3 in the cycle of the pulse and read CTRL right after the write."""
     dut = env.dut
@@ -1583,6 +1682,7 @@ CORNER_TESTS = [
     "corners_far_reset_x2",
     "corners_idle_lanes_lose_detect",
     "corners_restart_first_cycle",
+    "corners_first_cycle_every_port",
     "corners_apb_write_at_reset",
     "corners_hold_ram_loss_restart",
     "corners_retry_ram_upset",
