@@ -392,6 +392,19 @@ Checks
        figures of that run met the targets.
      - Which coverage build needed 18.6 GB was not found. Coverage builds run eight at a time in
        CI, so the largest ones leave little memory to spare on such a machine.
+   * - ``pair_goback_order`` fails and is marked as expected to fail. Flit 500 and its selective
+       replay are lost under load on every class both ways, so B's hold buffer overflows and A
+       replays from 500 with a go-back. After A has replayed 500 to 515, an ACK from B frees up
+       to 531. A then sends new flit 548 (``N`` when the go-back began) and only after it 532 to
+       546, so 547 is left out of the go-back. The specification wants 532 to 547 before any new
+       flit. Flit 548 reaches B more than 32 after ``R`` and is dropped as an overflow, B sends a
+       second go-back NAK
+       (for 532) and selective NAKs for 547 and 548, and the streams still arrive whole. The same
+       order was seen across the wrap in ``pair_seq_wrap_goback``, which does not check it.
+     - The cause in the replay controller has not been looked for, since the test was written
+       from the specification and the lanes only. Each go-back that an ACK overtakes can add a
+       hold-buffer overflow and a second go-back, which lowers the selective share at a bit error
+       rate of 1e-4.
    * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
        runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
        FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no

@@ -226,20 +226,34 @@ pair_bursts_17              17-bit bursts on every lane are corrected with no re
 pair_ber_1e4                bit error rate 1e-4 both ways on all classes: throughput per
                             direction against its own error-free figure, at least 40 replays,
                             and the selective share over both directions
-pair_lane_death_mid_replay  a lane dies during a replay: retrain to x2, nothing lost
+pair_lane_death_mid_replay  lane 3 dies one flit after a lost flit, before its NAK reaches the
+                            transmitter: retrain to x2, nothing lost
+pair_lane_death_mid_goback  flit 30 and its replay are lost under load, and lane 3 dies once
+                            eight flits of the go-back that follows have left A, so the rest of
+                            the go-back is cut off on the lanes: retrain to x2, nothing lost
 pair_far_reset              a far-end reset ends the session, and both sides come back
 pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in order
+pair_seq_wrap_goback        flit 1020 and its replay are lost under load, so the hold buffer
+                            overflows and a go-back from 1020 replays 1023, 0 and on. No
+                            go-back NAK twice for one ``E``, no retrain
+pair_goback_order           the same at flit 500, where B's ACK frees past the running go-back's
+                            next number. Every flit of the go-back must leave before any new
+                            flit, and B must send one go-back NAK. An expected failure
+                            (:doc:`known_issues`)
 ==========================  =====================================================================
 
 ``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the
 protocol model's counterexamples: a short reset of one side under traffic, a lane that locks
 late, reversed wiring with a dead lane, a lane that delivers noise, an error right after the
-first link-up, a NAK lost in a flit that fails the CRC, a one-cycle ``rst_n`` pulse under
+first link-up, a NAK lost in a flit that fails the CRC, ACKs lost the same way (four in a row
+with no replay, then every one for 3,000 cycles, repaired by replay time-outs whose replayed
+flits the far end counts as duplicates), a one-cycle ``rst_n`` pulse under
 traffic (every port closed in the two cycles after the pulse, state back at its reset values, no
 message lost or duplicated), each counterexample of
 :doc:`protocol_model` as closely as the channel allows, a far-end reset at x2, receive masks of
 different widths with signal detect dropped on idle lanes, a restart with an access in the
-first cycle after it, APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
+first cycle after it, a reset of A under traffic with a message on every class and an APB write
+offered in the first cycle after it, APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
 completes before the reset, one held from the next cycle completes once after it), a beat lost
 in the hold buffer RAM, and a bit flipped in a retry slot before the replay of its lost flit.
 ``dv/tests/top/test_events.py`` drives the events that the
@@ -297,6 +311,44 @@ sides check at different widths, and the link must come back at a width both sid
 or x2 on lanes 0 and 1 when the relock misses the lock limit). A second case delays lane 3 by
 four cycles, comes back at x2 and, after ``CTRL.RETRAIN``, at x4. ``test_bringup.py`` holds one side in lock while the other is
 in exchange and checks that the near side goes from check to up without returning to exchange.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each corner case that the requirements name, and their rule for resets, is run at the top level by
+the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Case
+     - Tests
+     - How the case is reached
+   * - Sequence-number wrap during a replay
+     - ``pair_seq_wrap_replay``, ``pair_seq_wrap_goback``, ``corners_cex1_out_of_window_nak``
+     - selective replays of 1022, 1023 and 0 after ``N`` has wrapped, a go-back from 1020 that
+       runs through the wrap, and bad-flit NAKs past ``N`` across the wrap
+   * - An ACK or NAK lost inside a flit that fails the CRC
+     - ``corners_lost_nak``, ``corners_lost_ack``
+     - the link-control byte of the B->A flit is changed and its check symbols recomputed, so
+       every codeword is clean and only the CRC fails
+   * - A corrupted replayed flit
+     - ``pair_corrupted_replay``, ``pair_seq_wrap_goback``, ``pair_lane_death_mid_goback``
+     - a flit and its selective replay are both lost, and a go-back follows
+   * - A lane dying mid-replay, the link degrading to x2
+     - ``pair_lane_death_mid_replay``, ``pair_lane_death_mid_goback``
+     - lane 3 dies while a replay is owed, and while a go-back is on the lanes
+   * - A far-end reset under traffic
+     - ``pair_far_reset``, ``corners_far_reset_x2``, ``corners_short_reset_under_traffic``,
+       ``corners_one_cycle_reset``
+     - ``rst_n`` of one side, for 8, 4 and 1 cycles, at x4 and x2
+   * - Each reset alone, in mid-traffic, with an access in the first cycle after it
+     - ``pair_reset_under_traffic``, ``corners_first_cycle_every_port``,
+       ``corners_restart_first_cycle``, ``corners_apb_write_at_reset``
+     - ``rst_n`` is the block's only reset. B is reset with an APB read and a class 0 message in
+       the first cycle after it, and A with a message on every class and an APB write.
+       ``CTRL.RESTART`` is tried with a class 3 message and a read of ``CTRL``
 
 Upset tests
 ~~~~~~~~~~~
