@@ -232,7 +232,8 @@ pair_lane_death_mid_goback  flit 30 and its replay are lost under load, and lane
                             eight flits of the go-back that follows have left A, so the rest of
                             the go-back is cut off on the lanes: retrain to x2, nothing lost
 pair_far_reset              a far-end reset ends the session, and both sides come back
-pair_seq_wrap_replay        flits 1022, 1023 and 0 are lost and replayed in order
+pair_seq_wrap_replay        flits 1022, 1023 and 0 after the wrap are lost once each and
+                            replayed in order
 pair_seq_wrap_goback        flit 1020 and its replay are lost under load, so the hold buffer
                             overflows and a go-back from 1020 replays 1023, 0 and on. No
                             go-back NAK twice for one ``E``, no retrain

@@ -268,15 +268,19 @@ def corrupt_codeword(monitor, info, codeword=0, count=2):
 
 
 class FlitCorrupter:
-    """Corrupts payload flit `seq` on its first `times` transmissions."""
+    """Corrupts payload flit `seq` on its first `times` transmissions, counting only once the direction
+    has sent `after` new payload flits (so that a number can be picked after the wrap)."""
 
-    def __init__(self, seq, times=1):
+    def __init__(self, seq, times=1, after=0):
         self.seq = seq
         self.times = times
+        self.after = after
         self.hits = []
 
     def __call__(self, monitor, info):
         parsed = info["parsed"]
+        if monitor.counts["new_payload"] < self.after:
+            return
         if parsed.flit_type == TYPE_PAYLOAD and parsed.seq == self.seq and len(self.hits) < self.times:
             corrupt_codeword(monitor, info)
             self.hits.append(info["cycles"][-1] + 40)
@@ -658,23 +662,6 @@ async def pair_far_reset(dut):
     env.check()
 
 
-@cocotb.test(timeout_time=300, timeout_unit="ms")
-async def pair_seq_wrap_replay(dut):
-    """Flits 1022, 1023 and 0 are lost around the sequence wrap and replayed in order."""
-    log_length(dut)
-    env = await pair_up(dut, max_cycles=600_000)
-    for seq in (1022, 1023, 0):
-        env.mon_ab.policies.append(FlitCorrupter(seq=seq))
-    while env.mon_ab.counts["new_payload"] < 1040:
-        await env.traffic(env.a, 20, sizes=(480, 512))
-        await env.cycles(2000)
-        if env.failures:
-            break
-    await env.drain(limit=100_000)
-    dut._log.info(env.summary())
-    env.check()
-
-
 def log_payloads(monitor):
     """The number of every payload flit sent on a direction from now on, first copies and replays."""
     sent = []
@@ -685,13 +672,39 @@ def log_payloads(monitor):
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
+async def pair_seq_wrap_replay(dut):
+    """Flits 1022, 1023 and 0 are lost around the sequence wrap and replayed in order."""
+    log_length(dut)
+    env = await pair_up(dut, max_cycles=600_000)
+    # flit 0 of the session start goes by before the wrap
+    corrupters = [FlitCorrupter(seq=seq, after=1000) for seq in (1022, 1023, 0)]
+    env.mon_ab.policies += corrupters
+    sent = log_payloads(env.mon_ab)
+    while env.mon_ab.counts["new_payload"] < 1040:
+        await env.traffic(env.a, 20, sizes=(480, 512))
+        await env.cycles(2000)
+        if env.failures:
+            break
+    await env.drain(limit=100_000)
+    wrapped = sent[sent.index(1022):] if 1022 in sent else []
+    copies = {corrupter.seq: wrapped.count(corrupter.seq) for corrupter in corrupters}
+    dut._log.info(f"copies sent A->B {copies}; {env.summary()}")
+    for corrupter in corrupters:
+        if len(corrupter.hits) != 1 or copies[corrupter.seq] < 2:
+            hits = len(corrupter.hits)
+            env.fail(f"flit {corrupter.seq} corrupted {hits} times and sent {copies[corrupter.seq]} times after the wrap")
+    env.check()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
 async def pair_seq_wrap_goback(dut):
     """Flit 1020 and its selective replay are both lost under load, so B's hold buffer overflows and the
     go-back from 1020 replays across the wrap, past 1023 to 0 and on. No go-back NAK twice for one E,
     no retrain, streams intact."""
     log_length(dut)
     env, sent, _ = await goback_under_load(dut, 1020, 1100)
-    copies = {seq: sent.count(seq) for seq in (1020, 1023, 0, 1)}
+    wrapped = sent[sent.index(1020):] if 1020 in sent else []
+    copies = {seq: wrapped.count(seq) for seq in (1020, 1023, 0, 1)}
     dut._log.info(f"copies sent A->B {copies}; {env.summary()}")
     if copies[1020] < 3 or copies[1023] < 2 or copies[0] < 2:
         env.fail(f"the go-back from 1020 did not replay across the wrap: copies sent {copies}")
