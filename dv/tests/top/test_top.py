@@ -335,6 +335,8 @@ async def pair_corrupted_replay(dut):
     await env.traffic(env.a, 40, sizes=(64, 512))
     await env.traffic(env.b, 10)
     await env.drain(limit=80_000)
+    if len(corrupter.hits) != 2:
+        env.fail(f"flit 50 corrupted {len(corrupter.hits)} times, expected 2")
     if env.mon_ba.counts["gobacks"] > 1:
         env.fail(f"{env.mon_ba.counts['gobacks']} go-back NAKs for one corrupted replay")
     retrains = (await env.a.counters())["RETRAINS"]
