@@ -266,12 +266,16 @@ Figures and physical design
        ingress and flit buffer, both pipelines, the lanes twice and the grant granularity of 8
        rows are all in the loop. Traffic on all four classes is not affected.
    * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
-       and a go-back, with a release latency of about 394 cycles. ``make perf`` measured 1 and 4
-       go-backs against 305 and 294 selective replays.
+       and a go-back, and the flits behind it miss the release target of 160 cycles (one round
+       trip plus three flit times). ``make perf`` on this version measured 3 and 7 go-backs
+       against 299 and 304 selective replays by direction, and 3 of 296 and 9 of 298 released
+       flits above 160 cycles, the largest at 427 and 410 cycles.
      - The hold buffer covers 256 cycles at full x4 load. A re-NAK would have to leave within
        about 120 cycles of the first NAK to bring the replay back in time, but the first replay
        itself takes about 145 cycles, so no NAK retry timer avoids the go-back at this buffer
-       size. The behaviour follows the specification and the 95% target is met.
+       size. The selective share target of 95% is met. Some of these go-backs may also come
+       from the order fault of ``pair_goback_order`` (under Checks), which adds an overflow
+       when an ACK overtakes a go-back.
    * - ``pair_ber_1e4`` misses the 95% selective share at ``UM_TOP_SEED=1005``. Over both
        directions 51 of 54 replays are selective (94.4%). Two go-backs follow a NAK lost in a bad
        flit and one follows a lost replay, as in the row above. The case is kept in
@@ -279,8 +283,8 @@ Figures and physical design
        98.3% of the error-free figure by direction.
      - The short window of ``make test`` gives about 55 replays, so three go-backs fall below
        the target. A sweep outside CI ran the bit error rate, burst, degrade, retrain and far-end
-       reset cases on seeds 1001 to 1011, and this was its only failure. ``make perf``, whose
-       longer run measured 99.7% and 98.7% by direction, has not been repeated on this version.
+       reset cases on seeds 1001 to 1011, and this was its only failure. ``make perf``, run on
+       this version, measured 99.0% and 97.7% by direction.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
        the flit buffer's read half and beat into its read multiplexer and correction compare, the
@@ -405,6 +409,14 @@ Checks
        from the specification and the lanes only. Each go-back that an ACK overtakes can add a
        hold-buffer overflow and a second go-back, which lowers the selective share at a bit error
        rate of 1e-4.
+   * - In the ``make perf`` run on this version the lane monitor counted 304 selective replays
+       B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
+       ``REPLAYS_SELECTIVE`` reads 296. A->B the monitor and A's counter agree (299). A replay
+       that no NAK asked for is neither selective by the specification's rules nor counted by
+       B, so at least four of the monitor's selective replays are something else.
+     - Not looked into yet. The monitor takes a replay for selective when it is not part of the
+       go-back it is tracking, so a go-back that leaves the order of the specification, as in
+       ``pair_goback_order``, can be split by it. The share measured by either count is 97.7%.
    * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
        runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
        FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no

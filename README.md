@@ -112,20 +112,21 @@ that printed it.
 |---|---|---|
 | Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.5 / 90.4 / 90.4 / 90.6 / 90.3 / 91.5% |
 | One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 67.8% (see known issues) |
-| Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.2% and 99.1% by direction (89.94% of raw against 90.64%, 89.81% against 90.66%) |
-| Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 305 of 306 and 294 of 298 by direction (99.7% and 98.7%), after 230 and 200 uncorrectable flits |
-| Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 15.8, largest 32 flits in both directions |
-| Replay release latency at 1e-4 (`make perf`) | reported as a distribution | median 137, 99th percentile 139 and 393, largest 409 and 394 cycles by direction |
+| Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.1% and 98.9% by direction (89.83% of raw against 90.64%, 89.61% against 90.64%) |
+| Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 299 of 302 and 304 of 311 by direction (99.0% and 97.7%), after 226 and 201 uncorrectable flits |
+| Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 16.7 and 16.0, largest 32 flits in both directions |
+| Replay release latency at 1e-4 (`make perf`) | reported as a distribution | median 145 and 137, 99th percentile 409 in both directions, largest 427 and 410 cycles. 3 of 296 and 9 of 298 flits above 160 cycles (see known issues) |
 | Replay release latency, one uncorrectable flit in steady traffic, failed flit's last lane word to the replayed flit's first beat leaving the hold buffer (`pair_uncorrectable_flit`) | 160 cycles | 145 cycles |
 | The same for two flits failed by one burst (`events_boundary_burst`) | 160 cycles | 145 and 145 cycles |
 
-The `make perf` figures were measured on an earlier version, before the upset protection, the
-register wait state and the reset tree, and have not been measured again. The throughput and
-release latency figures above are from this version. The release latency went from 137 to 145
-cycles when the retry RAM took its check bits and their read stage. The short CI version of the
-bit error rate case (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at
-its own seed. Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run
-is kept as an expected failure (see known issues).
+The `make perf` figures come from one run on commit 760ee71 of main, 334,000 cycles at 1e-4 after
+40,000 error-free ones (39 minutes). The share counts replays as the lane monitor sees them. B's
+own counters give 296 selective replays and 7 go-backs for B->A, the same 97.7%, and A's give 299
+and 3. The other figures above are from this version too. The release latency went from 137 to 145
+cycles when the retry RAM took its check bits and their read stage. The short CI version of the bit
+error rate case (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at its
+own seed. Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run is kept
+as an expected failure (see known issues).
 
 Other checks, each from its own target:
 
