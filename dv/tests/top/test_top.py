@@ -781,6 +781,12 @@ async def pair_goback_order(dut):
     # the monitor's view of the go-back is lost after the first break, so only that one is reported
     if order.violations:
         env.fail(order.violations[0])
+    counters = await env.a.counters()
+    dut._log.info(
+        f"A->B replays on the lanes: selective {env.mon_ab.counts['selective_replays']}, go-back "
+        f"{env.mon_ab.counts['goback_replays']}; A counts REPLAYS_SELECTIVE {counters['REPLAYS_SELECTIVE']}, "
+        f"REPLAYS_GOBACK {counters['REPLAYS_GOBACK']}, IGNORED {counters['IGNORED']}"
+    )
     gobacks = env.mon_ba.counts["gobacks"]
     if gobacks != 1:
         env.fail(f"B sent {gobacks} go-back NAKs for one flit lost twice, expected 1")
