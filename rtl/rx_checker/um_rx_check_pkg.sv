@@ -26,9 +26,26 @@ package um_rx_check_pkg;
     logic                      duplicate;
     logic                      hold_overflow;
     logic                      protocol_error;
-    logic                      link_ctrl_valid;
-    link_ctrl_t                link_ctrl;
   } verdict_report_t;
+
+  // Link control of a good idle or payload flit, for the replay controller and credit manager
+  typedef struct packed {
+    logic       valid;
+    link_ctrl_t link_ctrl;
+  } received_lc_t;
+
+  // Flags of a decoder result in V0
+  typedef struct packed {
+    logic valid;
+    logic judge;
+    logic up;
+  } v0_flags_t;
+
+  // Fields of a result header that decide the link control reported
+  typedef struct packed {
+    flit_type_e flit_type;
+    link_ctrl_t link_ctrl;
+  } v0_control_t;
 
   // What happens to a flit's corrected beats
   typedef struct packed {

@@ -50,6 +50,7 @@ module um_rx_checker
   window_t                         held;
   logic            [          9:0] round_trip;
   verdict_report_t                 report;
+  received_lc_t                    received_lc;
   disposition_t                    disposition;
 
   stream_state_t                   stream;
@@ -113,6 +114,7 @@ module um_rx_checker
       .highest_seq,
       .held,
       .report,
+      .received_lc,
       .disposition
   );
 
@@ -242,8 +244,8 @@ module um_rx_checker
   end
 
   // Link control and status
-  assign rx_lc.valid = report.link_ctrl_valid;
-  assign rx_lc.link_ctrl = report.link_ctrl;
+  assign rx_lc.valid = received_lc.valid;
+  assign rx_lc.link_ctrl = received_lc.link_ctrl;
 
   assign rx_status.good_control = report.good_control;
   assign rx_status.good_traffic = report.good_traffic;

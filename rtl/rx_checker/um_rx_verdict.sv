@@ -40,6 +40,7 @@ module um_rx_verdict
     output logic            [SEQ_WIDTH-1:0] highest_seq,
     output window_t                         held,
     output verdict_report_t                 report,
+    output received_lc_t                    received_lc,
     output disposition_t                    disposition
 );
 
@@ -47,77 +48,76 @@ module um_rx_verdict
   localparam logic [BAD_RUN_WIDTH-1:0] BAD_RUN_MAX = BAD_RUN_WIDTH'(WINDOW);
 
   // V0 registers
-  logic                                                    v0_valid;
-  logic                                                    v0_judge;
-  logic                                                    v0_up;
-  logic                                                    v0_uncorrectable;
-  logic            [                   NUM_LANES-1:0][1:0] v0_lane_corrected;
-  logic            [HEADER_BYTES+LINK_CTRL_BYTES-1:0][7:0] v0_header;
-  directory_t                                              v0_directory;
+  flit_header_t                                  result_flit;
+  v0_flags_t                                     v0_flags_next;
+  v0_flags_t                                     v0_flags;
+  v0_control_t                                   v0_control_next;
+  v0_control_t                                   v0_control;
+  logic                                          v0_uncorrectable;
+  logic            [         NUM_LANES-1:0][1:0] v0_lane_corrected;
+  logic            [         SEQ_WIDTH-1:0]      v0_seq;
+  logic            [RECORD_COUNT_WIDTH-1:0]      v0_record_count;
+  directory_t                                    v0_directory;
 
   // Receiver state
-  logic            [                   SEQ_WIDTH-1:0]      expected_next;
-  logic            [                   SEQ_WIDTH-1:0]      highest_next;
-  window_t                                                 held_next;
-  logic            [               BAD_RUN_WIDTH-1:0]      bad_run;
-  logic            [               BAD_RUN_WIDTH-1:0]      bad_run_next;
-  logic            [               BAD_RUN_WIDTH-1:0]      bad_run_step;
-  logic                                                    goback_pending_next;
-  logic                                                    goback_sent;
-  logic                                                    goback_sent_next;
-  logic            [                            15:0]      nak_timer;
-  logic            [                            15:0]      nak_timer_limit;
-  logic                                                    nak_timer_running;
-  logic                                                    nak_timer_fire;
-  logic                                                    expected_missing;
+  logic            [         SEQ_WIDTH-1:0]      expected_next;
+  logic            [         SEQ_WIDTH-1:0]      highest_next;
+  window_t                                       held_next;
+  logic            [     BAD_RUN_WIDTH-1:0]      bad_run;
+  logic            [     BAD_RUN_WIDTH-1:0]      bad_run_next;
+  logic            [     BAD_RUN_WIDTH-1:0]      bad_run_step;
+  logic                                          goback_pending_next;
+  logic                                          goback_sent;
+  logic                                          goback_sent_next;
+  logic            [                  15:0]      nak_timer;
+  logic            [                  15:0]      nak_timer_limit;
+  logic                                          nak_timer_running;
+  logic                                          nak_timer_fire;
+  logic                                          expected_missing;
 
   // V1 decode
-  logic                                                    judge;
-  flit_header_t                                            header;
-  link_ctrl_t                                              link_ctrl;
-  logic                                                    crc_passed;
-  logic            [                   NUM_LANES-1:0]      lanes_corrected;
-  logic                                                    bad;
-  logic            [                   SEQ_WIDTH-1:0]      from_expected;
-  logic            [                   SEQ_WIDTH-1:0]      from_release;
-  logic            [                   SEQ_WIDTH-1:0]      from_highest;
-  logic                                                    at_or_after_expected;
-  logic                                                    beyond_hold;
-  slot_t                                                   seq_slot;
-  slot_t                                                   expected_slot;
-  slot_t                                                   highest_slot;
-  length_t                                                 advance;
-  logic            [                   SEQ_WIDTH-1:0]      candidate;
-  logic                                                    expected_advances;
-  verdict_report_t                                         report_next;
-  disposition_t                                            disposition_next;
+  logic                                          judge;
+  flit_header_t                                  header;
+  link_ctrl_t                                    link_ctrl;
+  logic                                          crc_passed;
+  logic            [         NUM_LANES-1:0]      lanes_corrected;
+  logic                                          bad;
+  logic            [         SEQ_WIDTH-1:0]      from_expected;
+  logic            [         SEQ_WIDTH-1:0]      from_release;
+  logic            [         SEQ_WIDTH-1:0]      from_highest;
+  logic                                          at_or_after_expected;
+  logic                                          beyond_hold;
+  slot_t                                         seq_slot;
+  slot_t                                         expected_slot;
+  slot_t                                         highest_slot;
+  length_t                                       advance;
+  logic            [         SEQ_WIDTH-1:0]      candidate;
+  logic                                          expected_advances;
+  verdict_report_t                               report_next;
+  received_lc_t                                  received_lc_next;
+  disposition_t                                  disposition_next;
 
-  // V0
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      v0_valid <= 1'b0;
-      v0_judge <= 1'b0;
-      v0_up    <= 1'b0;
-    end else begin
-      v0_valid <= result_valid;
-      v0_judge <= rx_enable && !retrain && !session_end;
-      v0_up    <= state == LINK_UP;
-    end
-  end
+  // V0, with the flags, flit type and link control in vote registers below
+  assign result_flit = flit_header_t'({result_header[1], result_header[0]});
+  assign v0_flags_next.valid = result_valid;
+  assign v0_flags_next.judge = rx_enable && !retrain && !session_end;
+  assign v0_flags_next.up = state == LINK_UP;
+  assign v0_control_next = '{flit_type: result_flit.flit_type, link_ctrl: result_header[5:2]};
 
   always_ff @(posedge clk) begin
     if (result_valid) begin
       v0_uncorrectable  <= result_uncorrectable;
       v0_lane_corrected <= result_lane_corrected;
-      v0_header         <= result_header;
+      v0_seq            <= result_flit.seq;
+      v0_record_count   <= result_flit.record_count;
       v0_directory      <= result_directory;
     end
   end
 
   // V1 decode
-  assign judge = v0_valid && v0_judge && !retrain && !session_end;
-  assign header = flit_header_t'({v0_header[1], v0_header[0]});
-  assign link_ctrl = link_ctrl_t'({v0_header[5], v0_header[4], v0_header[3], v0_header[2]});
+  assign judge = v0_flags.valid && v0_flags.judge && !retrain && !session_end;
+  assign header = '{record_count: v0_record_count, flit_type: v0_control.flit_type, seq: v0_seq};
+  assign link_ctrl = v0_control.link_ctrl;
   assign crc_passed = !v0_uncorrectable && crc_match;
   assign bad = !crc_passed || header.flit_type == FLIT_RESERVED;
 
@@ -145,7 +145,6 @@ module um_rx_verdict
   assign candidate = highest_seq + SEQ_WIDTH'(bad_run_step) - 1'b1;
 
   // NAK retry timer; a time-out of zero counts as one
-  assign nak_timer_limit = (nak_retry_timeout == '0) ? 16'd1 : nak_retry_timeout;
   assign expected_missing = expected_seq != highest_seq || marked[expected_slot];
   assign nak_timer_running = state == LINK_UP && expected_missing;
   assign nak_timer_fire = nak_timer_running && nak_timer >= nak_timer_limit - 1'b1;
@@ -162,8 +161,9 @@ module um_rx_verdict
     hold_unqueue_mask = '0;
     expected_advances = 1'b0;
     report_next = '0;
+    received_lc_next = '0;
     disposition_next = '{
-        valid: v0_valid,
+        valid: v0_flags.valid,
         write: 1'b0,
         seq: header.seq,
         record_count: header.record_count,
@@ -195,7 +195,7 @@ module um_rx_verdict
         report_next.lane_uncorrectable = crc_passed ? '0 : lanes_corrected;
         report_next.protocol_error = crc_passed;
         // Bad flits take part in the rules only once the link is up
-        if (v0_up) begin
+        if (v0_flags.up) begin
           bad_run_next = bad_run_step;
           if (expected_nak_aged) begin
             nak_mask = slot_bit(expected_slot);
@@ -207,8 +207,8 @@ module um_rx_verdict
         report_next.good_control = 1'b1;
       end else begin
         report_next.good_traffic = 1'b1;
-        report_next.link_ctrl_valid = 1'b1;
-        report_next.link_ctrl = link_ctrl;
+        received_lc_next.valid = 1'b1;
+        received_lc_next.link_ctrl = link_ctrl;
         bad_run_next = '0;
         if (header.flit_type == FLIT_PAYLOAD) begin
           if (at_or_after_expected && beyond_hold) begin
@@ -286,6 +286,8 @@ module um_rx_verdict
     end
   end
 
+  assign nak_timer_limit = (nak_retry_timeout == '0) ? 16'd1 : nak_retry_timeout;
+
   always_ff @(posedge clk) begin
     if (!rst_n || retrain || session_end || !nak_timer_running || expected_advances ||
         nak_mask[expected_slot]) begin
@@ -309,11 +311,45 @@ module um_rx_verdict
   end
 
   always_ff @(posedge clk) begin
-    if (v0_valid) begin
+    if (v0_flags.valid) begin
       disposition.seq <= disposition_next.seq;
       disposition.record_count <= disposition_next.record_count;
       disposition.directory <= disposition_next.directory;
     end
   end
+
+  // The link control of a good flit is voted from V0 to the replay controller and credit
+  // manager, because an upset there would be acted on with a good CRC behind it. A NAK is an
+  // event, and the report's valid is shared by the credits, so parity with a dropped report
+  // would lose NAKs. The flags and flit type decide whether the link control is used at all.
+  um_vote_reg #(
+      .WIDTH($bits(v0_flags_t))
+  ) u_v0_flags (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (v0_flags_next),
+      .q   (v0_flags)
+  );
+
+  um_vote_reg #(
+      .WIDTH($bits(v0_control_t))
+  ) u_v0_control (
+      .clk,
+      .rst_n,
+      .load(result_valid),
+      .d   (v0_control_next),
+      .q   (v0_control)
+  );
+
+  um_vote_reg #(
+      .WIDTH($bits(received_lc_t))
+  ) u_received_lc (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (received_lc_next),
+      .q   (received_lc)
+  );
 
 endmodule
