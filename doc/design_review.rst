@@ -21,8 +21,8 @@ CRC, row 53 by the sequencer's mode test run with other seeds, row 54 by the kno
 receive-side registers that still had one copy, row 55 by the known issues of data after the
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
-copies of the link commands, and rows 59 and 60 by the top-level cases of transmit-side fatal
-causes. They are kept here in the same form. A row whose test is listed as
+copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
+causes, and row 67 by the known issue of the link control after the receiver's CRC check. They are kept here in the same form. A row whose test is listed as
 a known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -642,6 +642,22 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 67
+     - One bit of the received link control flips after the CRC check has passed, in the
+       receive checker's V0 registers or in its report to the replay controller and credit
+       manager. An ACK number read 512 away, or a NAK read as an ACK, frees flits that the far
+       end never received. A flipped credit counter grants rows that were never freed or raises
+       a false ``CREDIT_OVERFLOW``. A flipped V0 flag or flit type drops the flit's verdict and
+       link control, or judges the last flit again. On the way out, a flipped ``E`` is offered as
+       an ACK in the next cycle, before ``RECEIVE_STATE`` fails the link.
+     - high
+     - The V0 flags, V0's flit type and link control, the reported link control with its valid,
+       and ``E`` are vote registers. Parity with a dropped report was not used, because a NAK is
+       an event and shares the report's valid with the credits. The latency and cycle timing of
+       every stage are unchanged. The rest of the transmit path was already voted
+       (:doc:`specification`, Single upsets).
+     - ``test_rx_lc_upset`` (15 cases with one copy flipped in mid-traffic, each failing on a
+       copy whose vote is the exclusive OR of the copies)
 
 Independent message-port clocks
 -------------------------------

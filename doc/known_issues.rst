@@ -24,7 +24,8 @@ hold buffer RAM (row 49), it keeps delivering acknowledged flits after the trans
 leave (row 55). The transmit data in front of the CRC carries parity (row 52), the packer's
 framing state and the sequencer's taken report are voted, with parity on the flit buffer's plan
 (row 57), and so are the sequencer's copies of the mode and width (row 58). A broken transmit
-window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
+window no longer inflates ``RETRY_DISCARDED`` (row 60). The received link control after the CRC
+check is voted, and so is ``E``, which the offered ACK is computed from (row 67). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -40,8 +41,9 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - The release check ends where the flit is split into messages, and the CRC no longer fits
        after that. Parity per row has not been designed.
    * - The release check does not see a flit filed under a wrong number. An upset of the
-       sequence number in the FEC decoder's result header or on the hold buffer's write side
-       stores a good flit in the wrong slot, and its bytes still pass the check.
+       sequence number in the FEC decoder's result header, in the receive checker's V0 register
+       or its disposition, or on the hold buffer's write side stores a good flit in the wrong
+       slot, and its bytes still pass the check.
      - The released bytes carry the true number in the header, so the unpacker could compare it
        with a count of its own, but that count would have to follow retrains and session ends.
        Not built.
@@ -130,12 +132,21 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        same way (18 flops with it and 6 without). The synthesis run with 36 macros kept 47,517
        flops, against 44,345 before the vote registers, the stored CRC and the check bits, but
        its netlist was not checked vote by vote.
-   * - An upset of a received credit counter after the CRC check (in the receive checker's
-       verdict report) is taken as a step. A value flipped low is made good by the next flit,
-       and one flipped high gives extra rows for a while or ends in ``CREDIT_OVERFLOW``.
-     - The counters themselves are held in vote registers, but the received link control is
-       carried in the receive checker's registers, which have one copy. The transmit side was
-       not examined for the same fault.
+   * - The received link control is voted from V0 to the replay controller and the credit
+       manager (row 67 of :doc:`design_review`), but upsets of two copies of one of those
+       registers in one cycle are still acted on. The CRC fix-up's two 64-bit registers have one
+       copy. An upset there fails a good flit, which costs a replay and drops the flit's link
+       control like any bad flit, and passes a bad one only if it matches the CRC difference
+       exactly.
+     - The fix-up registers were read, not tested. ``make synth`` has not been run with the 160
+       flops that the votes add.
+   * - On the transmit side, the NAK queue, the NAK marks and the pending go-back flag that the
+       offered link control is chosen from have one copy. An upset can send a NAK that was not
+       needed (one replay, or a NAK that the far end ignores and counts) or drop a queued one,
+       which then waits for the NAK retry timer or the far end's replay timer.
+     - Found by reading the path from the receiver rules to the sequencer's link-control bytes.
+       No flit is acknowledged that was not received, and nothing is lost, so these were left
+       single. ``E``, from which the ACK is computed, is voted.
    * - In the unpacker, the fields that travel with the data have one copy: the captured and
        classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
        kinds and data end) and the write queue entries (class, word address, row mask, row

@@ -995,8 +995,8 @@ The small receive-side registers that cannot be rebuilt from the data, and whose
 corrupt a flit or stop the link, are voted. Each is kept in three copies (``um_vote_reg``), the
 output is the majority of the copies, and every copy is loaded in every cycle with the new value
 or with the vote. One upset in a copy therefore never shows at the output and is gone a cycle
-later. Only flags, counts, pointers and sequence numbers are voted, never data, directories or
-slot arrays. The vote adds an AND-OR of two levels after each of these flops.
+later. Only flags, counts, pointers, sequence numbers and the received link control are voted,
+never data, directories or slot arrays. The vote adds an AND-OR of two levels after each of these flops.
 
 .. list-table::
    :header-rows: 1
@@ -1021,6 +1021,15 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        sent, and a flipped history sends an ACK in place of a queued NAK. A flipped stream flag
        takes or writes the beats of one flit as another's, and a flipped stream number files
        them in another slot.
+   * - Receive checker, received link control
+     - the result flags in V0 (valid, judge, link up), the flit type and the four link-control
+       bytes in V0, and the link control with its valid bit that goes to the replay controller
+       and the credit manager (``u_v0_flags``, ``u_v0_control``, ``u_received_lc``)
+     - These hold the link control after the CRC check, so a flipped bit is acted on as if the
+       far end had sent it. An ACK number moved up, or a NAK read as an ACK, frees flits that
+       the far end never received. A dropped NAK waits for a timer. A flipped credit counter
+       grants rows that were never freed or raises a false ``CREDIT_OVERFLOW``. A flipped type
+       or V0 flag drops the flit's verdict and link control, or judges the last flit again.
    * - Hold buffer
      - output queue count and pointers, the release state (active, stored whole, beat), the
        write state (active, beat count, number), the two flags of a RAM read in flight, the
@@ -1032,12 +1041,29 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        the wrong flit after a lost beat. A flipped lost-beat flag stops the release or lets it
        go on after a lost beat.
 
+The received link control is voted in both stages rather than checked with parity. Dropping a
+report on a parity error would be made good by the next flit only for the cumulative fields (the
+ACK number and the credit counters). A selective or go-back NAK is an event, and it shares the
+report's valid bit with the credits at the replay controller and the credit manager, so a
+dropped credit field would drop the NAK of the same flit as well. The votes keep the receive
+checker's latency, and the report still comes two cycles after the decoder's result. The
+flit's sequence number and record count in V0 keep one copy, like the other fields that
+file a flit (:doc:`known_issues`).
+
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
 The hold buffer's slot sideband (record count and directory per slot) is data and has one copy.
 The sequencer's flop of the taken report is voted too, because a flip in the cycle of a report
 would drop one queued NAK or pending go-back NAK, or let one be sent twice. Its copies of the mode
 and width are voted as described above.
+
+The link control that this side sends is voted up to the lanes. The choice offered by the
+receive checker, the ``E`` it is computed from and the grant counters of the credit manager are
+vote registers, and the sequencer places them into beat 0 in the cycle the lanes take it, with
+no flop of its own between. The CRC contribution of those bits is computed in the same
+cycle and kept in one flop until beat 7 leaves. An upset of that flop fails the flit's CRC at the
+far end, so it costs a replay of a payload flit or the link control of an idle flit, never a
+wrong value under a good CRC.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires
@@ -1046,6 +1072,13 @@ cycle of a retrain or session end and while a retrain's drop is pending. It requ
 when its number is held. The slot being written is left out. A failure is the fatal error
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
+
+``E`` itself is voted (``u_expected``), because the ACK offered to the sequencer is ``E - 1``.
+With one copy, the check would see a flipped ``E`` in the cycle of the upset, but the choice
+register would already take the ACK of the flipped ``E - 1``, and a flit leaving before the link
+fails would carry it. For example, with ``E = 5`` and bit 4 flipped, the ACK of 20 would tell
+the far end to free 16 flits that were never received. The check still covers ``H``, the held
+numbers, the hold buffer's side and upsets of two copies of ``E``.
 
 The credit counts cannot be rebuilt, because credits travel as steps of cumulative counters.
 Every register that takes part in them is therefore held in three copies with a majority vote,

@@ -390,6 +390,13 @@ test_rx_control_upset.py      one copy of the offered ACK number or kind flipped
                               (ACK and NAK), of the NAK history before a queued NAK, and of a
                               stream flag or number in mid-flit or while idle: the offers, NAK
                               events and hold writes match the model
+test_rx_lc_upset.py           one copy of the received link control flipped in mid-traffic, in
+                              V0 (kind, number, each credit counter, flit type, the valid,
+                              judge and link-up flags) and in the report (kind, number, each
+                              credit counter, valid dropped and raised): every link control,
+                              offer and hold write matches the model. One copy of ``E`` moved
+                              16 on while a flit is judged and between flits: the same. All 15
+                              cases fail on a copy without the vote
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
                               x4 again
 test_mode_upset.py            every bit of the lanes' registered mode and lane set inverted for

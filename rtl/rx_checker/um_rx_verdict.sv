@@ -268,16 +268,26 @@ module um_rx_verdict
   end
 
   // State
+  // E is voted, because the ACK offered to the sequencer is E - 1, and a flipped E would be
+  // acknowledged in the next flit before the receive state check could fail the link
+  um_vote_reg #(
+      .WIDTH(SEQ_WIDTH)
+  ) u_expected (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (expected_next),
+      .q   (expected_seq)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      expected_seq   <= '0;
       highest_seq    <= '0;
       held           <= '0;
       bad_run        <= '0;
       goback_pending <= 1'b0;
       goback_sent    <= 1'b0;
     end else begin
-      expected_seq   <= expected_next;
       highest_seq    <= highest_next;
       held           <= held_next;
       bad_run        <= bad_run_next;

@@ -1,4 +1,4 @@
-"""Received link control with one copy of a voted V0 or report register flipped in mid-traffic."""
+"""Received link control and E, each with one copy of its vote register flipped in mid-traffic."""
 
 import fcntl
 
@@ -44,6 +44,9 @@ FLAG_UP_BIT = 1 << 0
 
 # Flit 5 lost as a bad flit in the case of the up flag
 BAD_SEQ = 5
+
+# E moved 16 on
+E_FLIP = 1 << 4
 
 
 def credit_top_bit(lc_class):
@@ -238,6 +241,22 @@ async def v0_up_dropped(dut):
     assert len(set(copies(voted))) == 1, "the flipped copy was not scrubbed"
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def expected_copy_judging(dut):
+    """One copy of E moves 16 on while a good flit is judged against it.
+
+    Without the vote the flit would be judged against the wrong E, and the ACK of the flipped
+    E - 1 would be offered from the next cycle, acknowledging 16 flits never received.
+    """
+    await traffic_run(dut, SEED + 19, "u_expected", 2, E_FLIP, judging_good)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def expected_copy_quiet(dut):
+    """One copy of E moves 16 on between flits, while only the offered ACK reads it."""
+    await traffic_run(dut, SEED + 20, "u_expected", 0, E_FLIP, between_reports)
+
+
 CASES = [
     "report_kind_copy",
     "report_seq_copy",
@@ -252,6 +271,8 @@ CASES = [
     "v0_valid_raised",
     "v0_judge_dropped",
     "v0_up_dropped",
+    "expected_copy_judging",
+    "expected_copy_quiet",
 ]
 
 
