@@ -22,8 +22,9 @@ receive-side registers that still had one copy, row 55 by the known issues of da
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
 copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
-causes, and row 67 by the known issue of the link control after the receiver's CRC check. They are kept here in the same form. A row whose test is listed as
-a known issue in :doc:`known_issues` is not yet shown to hold on the design.
+causes, and row 67 by the known issue of the link control after the receiver's CRC check. They
+are kept here in the same form. A row whose test is listed as a known issue in
+:doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1

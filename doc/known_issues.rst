@@ -139,7 +139,9 @@ check is voted, and so is ``E``, which the offered ACK is computed from (row 67)
        control like any bad flit, and passes a bad one only if it matches the CRC difference
        exactly.
      - The fix-up registers were read, not tested. ``make synth`` has not been run with the 160
-       flops that the votes add.
+       flops that the votes add. The votes of ``E`` and of V0's valid flag drive wide nets (``E``
+       feeds the V1 arithmetic, the state check and the offered choice, and the valid flag loads
+       the disposition), so each adds a gate in front of a buffer tree on V1's paths.
    * - On the transmit side, the NAK queue, the NAK marks and the pending go-back flag that the
        offered link control is chosen from have one copy. An upset can send a NAK that was not
        needed (one replay, or a NAK that the far end ignores and counts) or drop a queued one,
@@ -147,6 +149,14 @@ check is voted, and so is ``E``, which the offered ACK is computed from (row 67)
      - Found by reading the path from the receiver rules to the sequencer's link-control bytes.
        No flit is acknowledged that was not received, and nothing is lost, so these were left
        single. ``E``, from which the ACK is computed, is voted.
+   * - ``H`` and the held marks have one copy and rely on the receive state check. A held mark
+       set by an upset just above ``E``, in the cycle in which the flit at ``E`` is judged, lets
+       ``E`` move over the missing flit at once. ``RECEIVE_STATE`` is raised a cycle later, and
+       the ACK of the moved ``E`` is offered a cycle after that.
+     - By reading the RTL, not tested. Whether a flit can leave with that ACK before the link
+       enters the failed state was not traced through the link manager and sequencer. Voting
+       the 32 held marks would put a vote in front of the search that moves ``E``, and its
+       timing would need a synthesis run.
    * - In the unpacker, the fields that travel with the data have one copy: the captured and
        classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
        kinds and data end) and the write queue entries (class, word address, row mask, row
