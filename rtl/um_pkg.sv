@@ -233,6 +233,7 @@ package um_pkg;
   // Statistics events, one cycle each, to the registers. Fields are added at the top, which
   // keeps the bit offsets that the unit testbenches decode.
   typedef struct packed {
+    logic [2:0]                receive_discarded;
     logic [NUM_LANES-1:0]      lane_uncorrectable;
     logic [NUM_LANES-1:0][1:0] lane_corrected;
     logic [NUM_LANES-1:0]      lane_block_error;
@@ -297,6 +298,7 @@ package um_pkg;
   localparam logic [11:0] REG_COUNTERS = 12'h060;
   localparam int unsigned NUM_COUNTERS = 20;
   localparam logic [11:0] REG_LANE_UNCORRECTABLE = 12'h0B0;
+  localparam logic [11:0] REG_RECEIVE_DISCARDED = 12'h0C0;
   localparam logic [31:0] BLOCK_ID = 32'h554D4C4C;
   localparam logic [31:0] BLOCK_VERSION = 32'h0000_0009;
 

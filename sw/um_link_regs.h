@@ -22,6 +22,7 @@
 #define UM_REG_LANE_BLOCK_ERRORS(n) (0x050u + 4u * (n))
 #define UM_REG_COUNTER(i)         (0x060u + 4u * (i))
 #define UM_REG_LANE_UNCORRECTABLE(n) (0x0B0u + 4u * (n))
+#define UM_REG_RECEIVE_DISCARDED  0x0C0u
 
 /* Reset values */
 #define UM_ID_VALUE                  0x554D4C4Cu

@@ -18,10 +18,11 @@ module um_registers_checker
     input logic [NUM_IRQ_CAUSES-1:0] irq_enable
 );
 
-  // The counter words are decoded as one run from LANE_CORRECTED0 to LANE_UNCORRECTABLE3
+  // The counter words are decoded as one run from LANE_CORRECTED0 to RECEIVE_DISCARDED
   if (REG_LANE_BLOCK_ERRORS != REG_LANE_CORRECTED + 12'(4 * NUM_LANES) ||
       REG_COUNTERS != REG_LANE_BLOCK_ERRORS + 12'(4 * NUM_LANES) ||
-      REG_LANE_UNCORRECTABLE != REG_COUNTERS + 12'(4 * NUM_COUNTERS)) begin : g_counter_run
+      REG_LANE_UNCORRECTABLE != REG_COUNTERS + 12'(4 * NUM_COUNTERS) ||
+      REG_RECEIVE_DISCARDED != REG_LANE_UNCORRECTABLE + 12'(4 * NUM_LANES)) begin : g_counter_run
     $error("counter registers are not contiguous");
   end
 

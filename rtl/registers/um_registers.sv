@@ -39,7 +39,7 @@ module um_registers
   localparam int unsigned WORD_WIDTH = APB_ADDR_WIDTH - 2;
   localparam int unsigned LANE_COUNTERS = 2 * NUM_LANES;
   localparam int unsigned LANE_UNCORRECTABLE = LANE_COUNTERS + NUM_COUNTERS;
-  localparam int unsigned ALL_COUNTERS = LANE_UNCORRECTABLE + NUM_LANES;
+  localparam int unsigned ALL_COUNTERS = LANE_UNCORRECTABLE + NUM_LANES + 1;
   localparam int unsigned AMOUNT_WIDTH = 7;
   localparam int unsigned CTRL_WIDTH = NUM_LANES + 1;
   localparam int unsigned LIMITS_WIDTH = 20;
@@ -402,7 +402,7 @@ module um_registers
       .irq
   );
 
-  // Counters: lane corrected, lane block errors, the counter table, then lane uncorrectable
+  // Counters: lane corrected, lane block errors, the table, lane uncorrectable, receive discarded
   always_comb begin
     counter_amount = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -430,7 +430,7 @@ module um_registers
     counter_amount[LANE_COUNTERS+RETRAINS] = AMOUNT_WIDTH'(events_q.retrain);
     counter_amount[LANE_COUNTERS+DEGRADES] = AMOUNT_WIDTH'(events_q.degrade);
     counter_amount[LANE_COUNTERS+SESSION_ENDS] = AMOUNT_WIDTH'(events_q.session_end);
-
+    counter_amount[ALL_COUNTERS-1] = AMOUNT_WIDTH'(events_q.receive_discarded);
     // Any write with a byte strobe clears the whole counter
     for (int index = 0; index < ALL_COUNTERS; index++) begin
       counter_clear[index] = write && (|apb_pstrb)

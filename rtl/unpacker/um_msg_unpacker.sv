@@ -298,6 +298,25 @@ module um_msg_unpacker
     end
   end
 
-  assign events = '0;
+  // Flits lost to a receive-side stop
+  // A flit released and not yet passed when decoding stops or the session restarts is counted
+  // then, and a flit that starts while stopped at once. The count is statistics only, so it keeps
+  // one copy like the register counters.
+  logic [FLIT_TAG_WIDTH-1:0] flits_unpassed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stopped || session_restart) begin
+      flits_unpassed <= '0;
+    end else begin
+      flits_unpassed <= flits_unpassed + FLIT_TAG_WIDTH'(release_taken && release_in.first) -
+          FLIT_TAG_WIDTH'(verdict_pass);
+    end
+  end
+
+  always_comb begin
+    events = '0;
+    events.receive_discarded = (stopped || session_restart) ? 3'(flits_unpassed) : 3'd0;
+    events.receive_discarded += 3'(stopped && release_taken && release_in.first);
+  end
 
 endmodule

@@ -69,6 +69,7 @@ STATUS = Packed(
 )
 EVENTS = Packed(
     [
+        ("receive_discarded", 3),
         ("lane_uncorrectable", 4),
         ("lane_corrected", 8),
         ("lane_block_error", 4),
@@ -163,6 +164,7 @@ LANE_CORRECTED = 0x040
 LANE_BLOCK_ERRORS = 0x050
 COUNTERS = 0x060
 LANE_UNCORRECTABLE = 0x0B0
+RECEIVE_DISCARDED = 0x0C0
 
 IRQ_NAMES = [
     "LINK_UP",
@@ -188,6 +190,7 @@ def all_counter_addresses():
     addresses += [LANE_BLOCK_ERRORS + 4 * lane for lane in range(4)]
     addresses += [counter_address(index) for index in range(len(COUNTER_NAMES))]
     addresses += [LANE_UNCORRECTABLE + 4 * lane for lane in range(4)]
+    addresses.append(RECEIVE_DISCARDED)
     return addresses
 
 
@@ -325,6 +328,7 @@ class RegisterModel:
             amounts[LANE_UNCORRECTABLE + 4 * lane] = fields["lane_uncorrectable"] >> lane & 1
         for index, name in enumerate(COUNTER_EVENTS):
             amounts[counter_address(index)] = fields[name]
+        amounts[RECEIVE_DISCARDED] = fields["receive_discarded"]
         for address, amount in amounts.items():
             base = 0 if address in cleared else self.counters[address]
             self.counters[address] = min(base + amount, MASK32)

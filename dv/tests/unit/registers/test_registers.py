@@ -27,6 +27,7 @@ from reg_model import (
     LINK_RETRAIN,
     LINK_UP,
     MASK32,
+    RECEIVE_DISCARDED,
     REGISTERS,
     STATUS,
     RegisterModel,
@@ -252,7 +253,7 @@ async def byte_strobes(dut):
 async def unmapped_addresses(dut):
     """Unmapped addresses read zero, change nothing and set pslverr; bits 1:0 are ignored."""
     harness, apb = await start(dut)
-    for address in (0x03C, 0x0C0, 0x0C4, 0x100, 0x7FC, 0xFFC):
+    for address in (0x03C, 0x0C4, 0x0C8, 0x100, 0x7FC, 0xFFC):
         assert await read(apb, address, error=True) == 0
         await apb.write(address, MASK32, error_expected=True)
     for address, (name, _, reset, _) in REGISTERS.items():
@@ -336,6 +337,53 @@ async def lane_uncorrectable_counts(dut):
     for _ in range(6):
         await RisingEdge(dut.clk)
     assert await read(apb, address) == MASK32
+    harness.done()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def receive_discarded_counts(dut):
+    """RECEIVE_DISCARDED at 0x0C0: counts by flits, clears on any write, meet rules, saturation."""
+    harness, apb = await start(dut)
+    amounts = [1, 3, 0, 4, 2, 7]
+    harness.events_now = [EVENTS.pack(receive_discarded=amount) for amount in amounts]
+    for _ in range(len(amounts) + 2):
+        await RisingEdge(dut.clk)
+    assert await read(apb, RECEIVE_DISCARDED) == sum(amounts)
+    for address in all_counter_addresses():
+        if address != RECEIVE_DISCARDED:
+            assert await read(apb, address) == 0, f"0x{address:03x} counted a discarded flit"
+
+    # The neighbours keep their places
+    harness.events_now = [EVENTS.pack(lane_uncorrectable=0b1000, retry_discarded=2)]
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    assert await read(apb, LANE_UNCORRECTABLE + 12) == 1
+    assert await read(apb, counter_address(16)) == 2
+    assert await read(apb, RECEIVE_DISCARDED) == sum(amounts)
+
+    # Any write with a strobe clears it, and one without does not
+    await apb.write(RECEIVE_DISCARDED, 0, strb=0)
+    assert await read(apb, RECEIVE_DISCARDED) == sum(amounts)
+    await apb.write(RECEIVE_DISCARDED, 0x5, strb=0b1000)
+    assert await read(apb, RECEIVE_DISCARDED) == 0
+
+    # Read and clear in the increment cycle
+    harness.on_access(RECEIVE_DISCARDED, EVENTS.pack(receive_discarded=3))
+    assert await read(apb, RECEIVE_DISCARDED) == 0
+    assert await read(apb, RECEIVE_DISCARDED) == 3
+    harness.on_access(RECEIVE_DISCARDED, EVENTS.pack(receive_discarded=2))
+    await apb.write(RECEIVE_DISCARDED, 0)
+    assert await read(apb, RECEIVE_DISCARDED) == 2
+
+    # Saturation
+    index = all_counter_addresses().index(RECEIVE_DISCARDED)
+    await FallingEdge(dut.clk)
+    dut.u_registers.g_counter[index].u_counter.value.value = 0xFFFFFFFB
+    harness.model.counters[RECEIVE_DISCARDED] = 0xFFFFFFFB
+    harness.events_now = [EVENTS.pack(receive_discarded=4)] * 3
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    assert await read(apb, RECEIVE_DISCARDED) == MASK32
     harness.done()
 
 
