@@ -21,8 +21,9 @@ CRC, row 53 by the sequencer's mode test run with other seeds, row 54 by the kno
 receive-side registers that still had one copy, row 55 by the known issues of data after the
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
-copies of the link commands, and rows 59 and 60 by the top-level cases of transmit-side fatal
-causes. They are kept here in the same form. A row whose test is listed as
+copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
+causes, and row 64 by the known issue of acknowledged flits lost after a release check failure.
+They are kept here in the same form. A row whose test is listed as
 a known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -642,6 +643,22 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 64
+     - A->B flit S is lost and S + 1 to S + 3 wait in B's hold buffer. After the replay of S,
+       B's ACK covers S + 3, and one bit of S + 1 flips in the hold buffer's output queue. The
+       release check fails S + 1, the unpacker stops, and the messages of S + 1 to S + 3 are
+       lost. A does not count them, because they were acknowledged, and B counts nothing either,
+       so software sees ``RECEIVE_STATE`` but cannot tell how much was lost.
+     - medium
+     - The unpacker counts the released flits that had not passed the release check when it
+       stopped, and every flit released while stopped, in the new counter
+       ``RECEIVE_DISCARDED`` at 0x0C0 (:doc:`specification`, Flits lost to a receive-side stop).
+       Flits dropped in the hold buffer without being released are still not counted
+       (:doc:`known_issues`).
+     - ``test_registers`` (``receive_discarded_counts``), ``test_release_check`` (every upset
+       case counts the flipped flit and the four behind it, ``release_clean_random`` counts
+       none), top ``corners_hold_output_upset_restart`` against the receiver model and
+       ``corners_hold_ram_loss_restart``
 
 Independent message-port clocks
 -------------------------------

@@ -98,7 +98,8 @@ credit then stops the far transmitter for that class alone.
 
 A message is presented only after the flit in which it ends has passed the unpacker's release
 check (:doc:`specification`, Release check). A flit that fails it sets
-``FATAL_CAUSE.RECEIVE_STATE``, and no message that ends in it or in a later flit is presented.
+``FATAL_CAUSE.RECEIVE_STATE``, no message that ends in it or in a later flit is presented, and
+those flits are counted in ``RECEIVE_DISCARDED``.
 
 After a fatal error with a receive-side cause (every cause but ``REPLAY_STUCK`` and
 ``TRANSMIT_STATE``), an output presents only the messages that had arrived whole when the
@@ -189,6 +190,7 @@ Offset   Register               Access  Reset       Fields
 0x060    counters               RC      0           see the counter table
 0x0B0    LANE_UNCORRECTABLE0-3  RC      0           rejected flits charged per logical lane, at
                                                     0x0B0 + 4n
+0x0C0    RECEIVE_DISCARDED      RC      0           released flits cut off by a receive-side stop
 =======  =====================  ======  ==========  ===============================================
 
 STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` in bits
@@ -204,6 +206,13 @@ and any write with at least one strobe clears a whole counter.
 ``LANE_UNCORRECTABLE0-3`` count, per logical lane, the flits rejected for an uncorrectable
 codeword or a CRC failure in which the FEC decoder corrected at least one byte on that lane. The
 rule and worked examples are in :doc:`specification`, section Bad flits per lane.
+
+``RECEIVE_DISCARDED`` counts the payload flits that the hold buffer released to the unpacker and
+that had not passed the release check when the unpacker stopped on a receive-side fatal cause,
+together with every flit released after that until the session end, and a flit that lost its
+tail at a session end. The flits are counted once each, whether or not some of their messages
+were delivered. It is 32 bits, saturates at all ones and is cleared like the other counters. The
+rule and examples are in :doc:`specification`, section Flits lost to a receive-side stop.
 
 Counters
 ~~~~~~~~
@@ -267,7 +276,9 @@ Case                                                       Outcome
 counter read in the cycle it increments                    the read returns the value before the increment,
                                                            and the increment is kept
 counter write (clear) in the cycle it increments           the counter holds the increment (1, or the
-                                                           number of bytes for LANE_CORRECTED)
+                                                           number of bytes for LANE_CORRECTED and of
+                                                           flits for RETRY_DISCARDED and
+                                                           RECEIVE_DISCARDED)
 W1C write to IRQ_STATUS in the cycle its cause sets        the cause stays set
 CTRL.RESTART under traffic                                 the session ends as specified. Messages not yet
                                                            acknowledged by the far end and partial messages

@@ -24,7 +24,8 @@ hold buffer RAM (row 49), it keeps delivering acknowledged flits after the trans
 leave (row 55). The transmit data in front of the CRC carries parity (row 52), the packer's
 framing state and the sequencer's taken report are voted, with parity on the flit buffer's plan
 (row 57), and so are the sequencer's copies of the mode and width (row 58). A broken transmit
-window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
+window no longer inflates ``RETRY_DISCARDED`` (row 60), and the receiver counts the released flits
+that a receive-side stop cuts off in ``RECEIVE_DISCARDED`` (row 64). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -51,15 +52,29 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - The release check counts beats itself, so it does not catch this. The unit's checker
        asserts the framing, so a test that flips a mark fails on the assertion.
    * - A flit that fails the release check fails the link with ``RECEIVE_STATE``. Its messages,
-       and those of the flits released behind it, were acknowledged and are lost without a count
-       when software restarts the session.
+       and those of the flits released behind it, were acknowledged and are lost when software
+       restarts the session. ``RECEIVE_DISCARDED`` counts those flits, but not their messages.
      - The flit cannot be NAKed once acknowledged (see the note below the table). No corrupted
        message is delivered, which ``test_release_check`` and
-       ``corners_hold_output_upset_restart`` show.
+       ``corners_hold_output_upset_restart`` show, and the count matches the receiver model in
+       the latter.
+   * - Acknowledged flits that never leave the hold buffer are lost without a count. After a
+       beat is lost in the hold buffer RAM, the flits held behind the cut flit are dropped with
+       every slot, and a flit whose beat 0 was the lost one is not released at all.
+     - ``RECEIVE_DISCARDED`` is counted where flits are released. The hold buffer would need a
+       count of the slots it drops below ``E``, which has not been designed.
+       ``corners_hold_ram_loss_restart`` reads 1, the cut flit only.
+   * - After a receive-side cause other than the release check, a flit that passed its release
+       check just before the stop can still have up to four beats and a window waiting in the
+       walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
+     - By reading the RTL, not tested. The count follows the release check's verdicts, and an
+       exact count would also have to follow the walker's end of each flit. For a release check
+       failure the count is exact, because the walker has finished every passed flit before the
+       next verdict.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
        kept directory) fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
        ``CTRL.RESTART``, and the messages of that flit and the flits already released behind it
-       are lost without a count.
+       are lost. The flits are counted in ``RECEIVE_DISCARDED``.
      - A false failure loses data but never delivers bad data. These flops are not voted. No
        test flips them.
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not

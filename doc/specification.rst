@@ -775,7 +775,8 @@ and any partial message (draining its source to ``TLAST``), drops the partial me
 unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero. The
 unpacker first decodes the beats it has already taken. A flit whose release stopped before its
 last beat (see `Single upsets`_) is dropped there, with the messages open in it, so the new
-session starts on a flit boundary. The side's blocks show no session from that cycle on.
+session starts on a flit boundary, and it counts in ``RECEIVE_DISCARDED`` (`Flits lost to a
+receive-side stop`_). The side's blocks show no session from that cycle on.
 Complete messages already in the receive buffer are still delivered. A session that has been confirmed stays confirmed across a retrain, so the
 ports keep accepting messages while the link retrains.
 
@@ -804,7 +805,7 @@ transmit window ``N - A`` above 64                  fatal, also counted once as 
 parity error on a packer beat at the CRC input      fatal, the flit and its retry slot get a wrong CRC
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
-released flit fails the release check               fatal, nothing of the flit or later flits delivered
+released flit fails the release check               fatal, nothing of the flit or later flits delivered, counted
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -864,6 +865,52 @@ unacknowledged as well. The far end counts those flits in ``RETRY_DISCARDED``. E
 therefore delivered exactly once or is in a flit that a session end counts. A flit that the
 receiver accepted but whose ACK never reached the far end is delivered and also counted, so the
 count can exceed the loss.
+
+Flits lost to a receive-side stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a receive-side cause the unpacker drops what it takes until the session end. Those flits
+were accepted by the receiver and may already be acknowledged, so the far end does not count
+them in ``RETRY_DISCARDED``. The receiver counts them itself in ``RECEIVE_DISCARDED``.
+
+The unpacker keeps the number of payload flits whose beat 0 it has taken from the release port
+and whose release check has not passed yet. While decoding runs, that is at most two flits, the
+one being judged and the next one, whose first beats can be taken in the two cycles before the
+verdict. In the first cycle in which the unpacker is stopped, the number is added to
+``RECEIVE_DISCARDED`` and set to zero, and while the unpacker stays stopped it remains zero,
+every verdict is ignored, and each flit adds one in the cycle its beat 0 is taken. A session
+restart without a stop adds the number as well, which can then only be a flit whose release
+stopped before its last beat. The register follows one cycle late, like every counter.
+
+A released flit therefore counts once, exactly when one of these holds:
+
+* it fails the release check,
+* its beat 0 was taken before the stop and it had not passed when the unpacker stopped, also
+  when it passes later and the messages that ended in its beats decoded before the stop are
+  delivered,
+* its beat 0 is taken while the unpacker is stopped, up to the session restart,
+* its release stopped before its last beat, with or without a stop.
+
+A flit that passed the release check before the first stopped cycle does not count, and neither
+does a flit that never left the hold buffer. Messages are not counted. A message open at the stop
+is lost with the flit that would have ended it, which counts if it was released. The
+transmit-side causes do not stop the unpacker, so they count nothing. Messages of passed flits
+that wait behind a row the receive buffer cannot correct are not counted either, because that
+class is held until ``rst_n``, which clears the counter. The count keeps one copy,
+like the register counters, and an upset of it changes only the statistic.
+
+For example, flits 40 to 44 are released back to back, and flit 41 fails the check. Its beat 7 is
+taken in cycle 100, the verdict fails in cycle 102 and the unpacker is stopped from cycle 103.
+Flit 42's beat 0 was taken in cycle 101, so cycle 103 adds 2 (flits 41 and 42), and flits 43 and
+44 add one each when their beats 0 are taken in cycles 109 and 117. ``RECEIVE_DISCARDED`` grows
+by 4, and every message that ended in flit 40 or earlier is delivered. When a beat of flit 5 is
+lost in the hold buffer RAM after its beats 0 to 2 have left, flit 5 counts one at the stop, and
+the flits held behind it are dropped in the hold buffer without a count.
+
+For the release check the rule is exact, because the walker has decoded every beat of a passed
+flit before the next verdict. For the other receive-side causes a flit that passed just before
+the stop can still have beats waiting in the walker (up to four beats and a window), whose
+messages are then dropped without a count (see :doc:`known_issues`).
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~

@@ -191,7 +191,8 @@ registers     test_registers.py             the register model through ``cocotbe
                                             the wait state of every access, back-to-back
                                             transfers, a write in the first cycle after reset,
                                             accesses while the ports are closed, random traffic,
-                                            ``LANE_UNCORRECTABLE0-3``, one copy of each voted
+                                            ``LANE_UNCORRECTABLE0-3``, ``RECEIVE_DISCARDED``,
+                                            one copy of each voted
                                             register and of the response flipped during a read
                                             or write
 ============  ============================  ==========================================================
@@ -241,7 +242,11 @@ message lost or duplicated), each counterexample of
 different widths with signal detect dropped on idle lanes, a restart with an access in the
 first cycle after it, APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
 completes before the reset, one held from the next cycle completes once after it), a beat lost
-in the hold buffer RAM, and a bit flipped in a retry slot before the replay of its lost flit.
+in the hold buffer RAM, a bit flipped in a retry slot before the replay of its lost flit, and a
+bit flipped in the hold buffer's output queue. The two hold buffer cases compare
+``RECEIVE_DISCARDED`` with the flits lost by the receiver model and the scoreboard (1 for the
+cut flit in the first, the flits from the flipped one to the receiver model's ``E`` in the
+second).
 ``dv/tests/top/test_events.py`` drives the events that the
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
@@ -444,8 +449,10 @@ test_release_check.py         one bit flipped at the unpacker's input in each be
                               link control, CRC field, record count or directory of a flit that
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a
                               later one leaves, and after a session end every class is granted
-                              16 units and delivers whole messages. A clean random run passes
-                              every flit, and a flipped FEC byte passes unchecked
+                              16 units and delivers whole messages. The flipped flit and the four
+                              behind it count once each in ``receive_discarded``, from the first
+                              stopped cycle on. A clean random run passes every flit and counts
+                              none, and a flipped FEC byte passes unchecked
 ============================  ===================================================================
 
 Long measurement

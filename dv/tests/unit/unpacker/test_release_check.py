@@ -5,11 +5,10 @@ import fcntl
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, Timer
 
 import unpacker_model as um
 from cocotb_run import build_root, run
-from test_unpacker import RTL, SEED, SOURCES, WATCHDOG_US, Bench, sizes_for
+from test_unpacker import RTL, SEED, SOURCES, WATCHDOG_US, Bench, DiscardWatch, sizes_for
 
 WARMUP_CYCLES = 300
 FLITS_AFTER = 4
@@ -19,8 +18,6 @@ CRC_FIELD_BIT = 8 * (um.CRC_BYTE % um.BEAT_BYTES)
 FEC_BYTE = 250
 RECORD_COUNT_BITS = 4
 DIRECTORY_BITS = 8 * um.MAX_RECORDS
-# receive_discarded is the top field of um_events_t
-DISCARDED_BITS = 3
 
 
 class CheckBench(Bench):
@@ -34,31 +31,7 @@ class CheckBench(Bench):
         self.failed = 0
         self.flits_queued = 0
         self.commits_ahead = [0] * 4
-        # (sample, amount, stopped) of every cycle in which a discarded flit is counted
-        self.discarded = []
-        self.first_stopped = None
-        cocotb.start_soon(self.watch_discarded())
-
-    async def watch_discarded(self):
-        """Samples the count and the stop once the inputs of the cycle are driven, which is what the
-        registers take at the next rising edge."""
-        unpacker = self.dut.u_unpacker
-        sample = 0
-        while True:
-            await FallingEdge(self.dut.clk)
-            await Timer(1, unit="ns")
-            sample += 1
-            events = unpacker.events.value
-            amount = events.to_unsigned() >> (len(events) - DISCARDED_BITS)
-            stopped = int(unpacker.stopped.value)
-            if stopped and self.first_stopped is None:
-                self.first_stopped = sample
-            if amount:
-                self.discarded.append((sample, amount, stopped))
-
-    @property
-    def discarded_total(self):
-        return sum(amount for _, amount, _ in self.discarded)
+        self.watch = DiscardWatch(dut)
 
     async def step(self):
         self.passed += int(self.check.verdict_pass.value)
@@ -138,13 +111,14 @@ async def upset_case(dut, where, bit, seed):
     delivered_old = [len(d) for d in bench.decoder.delivered]
 
     # The flipped flit and the flits behind it are counted once each, and only while stopped
-    dut._log.info("discarded flits counted (cycle, amount, stopped): %s", bench.discarded)
-    assert bench.discarded and bench.discarded[0][0] == bench.first_stopped, (
-        f"first discarded count {bench.discarded[:1]}, first stopped cycle {bench.first_stopped}"
+    dut._log.info("discarded flits counted (cycle, amount, stopped): %s", bench.watch.counted)
+    counted = bench.watch.counted
+    assert counted and counted[0][0] == bench.watch.first_stopped, (
+        f"first discarded count {counted[:1]}, first stopped cycle {bench.watch.first_stopped}"
     )
-    assert bench.discarded_total == 1 + FLITS_AFTER, bench.discarded
-    assert all(stopped for _, _, stopped in bench.discarded), bench.discarded
-    assert all(amount == 1 for _, amount, _ in bench.discarded[1:]), bench.discarded
+    assert bench.watch.total == 1 + FLITS_AFTER, counted
+    assert all(stopped for _, _, stopped in counted), counted
+    assert all(amount == 1 for _, amount, _ in counted[1:]), counted
 
     # The rows of the flipped flit are given back at the restart
     await bench.session_end()
@@ -159,7 +133,7 @@ async def upset_case(dut, where, bit, seed):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     new_messages = [len(bench.received[c]) - delivered_old[c] for c in range(um.CLASSES)]
     assert min(new_messages) >= 8, new_messages
-    assert bench.discarded_total == 1 + FLITS_AFTER, "clean flits of the new session counted"
+    assert bench.watch.total == 1 + FLITS_AFTER, "clean flits of the new session counted"
 
 
 def beat_bit(beat, seed):
@@ -211,7 +185,7 @@ async def release_clean_random(dut):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     assert bench.failed == 0, f"{bench.failed} false verdicts"
     assert bench.passed == bench.flits_queued, (bench.passed, bench.flits_queued)
-    assert not bench.discarded, bench.discarded
+    assert not bench.watch.counted, bench.watch.counted
     dut._log.info("%d flits passed the release check, commits by flits ahead of the judged one %s",
                   bench.passed, bench.commits_ahead)
 

@@ -20,6 +20,8 @@ WATCHDOG_US = 2000
 GRANT_DELAY = 136
 ROWS_PER_UNIT = 8
 FULL_KEEP = (1 << 32) - 1
+# receive_discarded is the top field of um_events_t
+DISCARDED_BITS = 3
 
 
 class Bench:
@@ -251,6 +253,37 @@ class Bench:
     def grant_counters(self):
         value = int(self.dut.grant_counter.value)
         return [(value >> (5 * c)) & 31 for c in range(um.CLASSES)]
+
+
+class DiscardWatch:
+    """Every cycle in which the unpacker counts discarded flits, as (cycle, amount, stopped). It
+    samples once the cycle's inputs are driven, which is what the registers take at the next
+    rising edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.counted = []
+        self.first_stopped = None
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        unpacker = self.dut.u_unpacker
+        cycle = 0
+        while True:
+            await FallingEdge(self.dut.clk)
+            await Timer(1, unit="ns")
+            cycle += 1
+            events = unpacker.events.value
+            amount = events.to_unsigned() >> (len(events) - DISCARDED_BITS)
+            stopped = int(unpacker.stopped.value)
+            if stopped and self.first_stopped is None:
+                self.first_stopped = cycle
+            if amount:
+                self.counted.append((cycle, amount, stopped))
+
+    @property
+    def total(self):
+        return sum(amount for _, amount, _ in self.counted)
 
 
 def sizes_for(rng, count, low=2, high=128):
@@ -620,6 +653,8 @@ async def run_lost_tail(dut, seed, other_fatal):
     follows, and nothing from it may be taken as the rest of the old flit."""
     bench = Bench(dut, seed, pause_chance=0.05, switch_chance=0.1)
     await bench.start()
+    watch = DiscardWatch(dut)
+    discarded = watch.counted
     rng = bench.rng
     for msg_class in range(um.CLASSES):
         bench.queue_messages(msg_class, sizes_for(rng, 12))
@@ -645,6 +680,7 @@ async def run_lost_tail(dut, seed, other_fatal):
     await bench.run(40, until=lambda: not bench.beats and bench.current is None)
     await bench.run(30)
     assert len(bench.decoder.delivered[cut_class]) == delivered_before[cut_class]
+    assert not discarded, f"flits counted before the cut flit was dropped: {discarded}"
 
     if other_fatal:
         dut.other_fatal.value = um.RECEIVE_STATE
@@ -673,6 +709,10 @@ async def run_lost_tail(dut, seed, other_fatal):
     assert sum(open_before) > 0
     new_messages = [len(bench.received[c]) - delivered_old[c] for c in range(um.CLASSES)]
     assert min(new_messages) >= 8, new_messages
+
+    # The cut flit counts once, at the stop or else at the session restart
+    dut._log.info("discarded flits counted (cycle, amount, stopped): %s", discarded)
+    assert [(amount, stopped) for _, amount, stopped in discarded] == [(1, int(other_fatal))], discarded
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
