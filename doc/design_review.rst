@@ -657,8 +657,9 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        (:doc:`known_issues`).
      - ``test_registers`` (``receive_discarded_counts``), ``test_release_check`` (every upset
        case counts the flipped flit and the four behind it, ``release_clean_random`` counts
-       none), top ``corners_hold_output_upset_restart`` against the receiver model and
-       ``corners_hold_ram_loss_restart``
+       none), ``test_unpacker`` (``lost_tail_fatal_restart`` and ``lost_tail_session_end``
+       count the cut flit once), top ``corners_hold_output_upset_restart`` against the receiver
+       model and ``corners_hold_ram_loss_restart``
 
 Independent message-port clocks
 -------------------------------

@@ -174,7 +174,8 @@ hold          test_hold_buffer.py           in-order release against random arri
 unpacker      test_unpacker.py              the framing model: random traffic with pauses, aborts
                                             and pads, full directory, long stalls, credit grants,
                                             every fatal cause, session end, a flit cut short
-                                            with and without another unit's fatal cause, the
+                                            with and without another unit's fatal cause (counted
+                                            once in ``receive_discarded``), the
                                             transmit-side causes with flits waiting and then a
                                             receive-side one, reset, throughput
 link_manager  test_link_manager.py          a far end written from the specification: bring-up,

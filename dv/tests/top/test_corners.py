@@ -23,6 +23,7 @@ from env import (  # noqa: E402
     REG_LANE_BLOCK_ERRORS,
     REG_LIMITS,
     REG_OCCUPANCY,
+    REG_RECEIVE_DISCARDED,
     REG_REPLAY_TIMER,
     REG_ROUND_TRIP,
     REG_TRAIN_TIMEOUT,
@@ -1308,8 +1309,19 @@ async def corners_hold_ram_loss_restart(dut):
     env.check_tail_delivered(env.b, after_restart[1], "after the restart")
     check_losses_counted(env, env.a, a, "at the restart")
     check_losses_counted(env, env.b, b, "at the restart")
+    # Only flit S + 1 leaves the hold buffer, without its tail. The flits held behind it are
+    # dropped in the hold buffer, never released, and so not counted.
+    await check_receive_discarded(env, {env.a: 0, env.b: 1})
     dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
     env.check()
+
+
+async def check_receive_discarded(env, expected):
+    for side, flits in expected.items():
+        count = await side.read(REG_RECEIVE_DISCARDED)
+        env.dut._log.info(f"{side.name} RECEIVE_DISCARDED {count}, expected {flits}")
+        if count != flits:
+            env.fail(f"{side.name} RECEIVE_DISCARDED reads {count}, expected {flits}")
 
 
 # A bit flipped in a retry slot
@@ -1377,14 +1389,18 @@ FLIPPED_FLIT_BYTE = 12
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def corners_hold_output_upset_restart(dut):
-    """A->B flit S is lost on the channel, so S + 1 waits in B's hold buffer. When the replay of S
-    has passed and beat 0 of S + 1 sits at the head of the hold buffer's output queue, one payload
-    bit of that entry is flipped. The unpacker's release check fails the flit, B fails with
-    RECEIVE_STATE alone, and no corrupted message is delivered. After CTRL.RESTART on both sides
-    every message sent in the new session arrives intact."""
+    """A->B flit S is lost on the channel, so S + 1 and the flits after it wait in B's hold buffer.
+    When the replay of S has passed and beat 0 of S + 1 sits at the head of the hold buffer's output
+    queue, one payload bit of that entry is flipped. The unpacker's release check fails the flit, B
+    fails with RECEIVE_STATE alone, and no corrupted message is delivered. B counts in
+    RECEIVE_DISCARDED the flits from S + 1 to the last one it accepted, and A counts none. After
+    CTRL.RESTART on both sides every message sent in the new session arrives intact. A's traffic is
+    short enough that all its flits are on the wire before the replay, so the flits B accepted
+    are the ones the monitor saw."""
     from test_events import (
         REG_FATAL_CAUSE,
         STATE_FAILED,
+        CommitMarks,
         MessageTracker,
         check_losses_counted,
         marks_after_session_end,
@@ -1395,13 +1411,15 @@ async def corners_hold_output_upset_restart(dut):
     env = await start_pair(dut, seed=SEED + 13, max_cycles=100_000)
     env.a.gaps_allowed = env.b.gaps_allowed = 1
     trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
-    gap_seq = seq_add(env.mon_ab.next_seq, 12)
+    marks = CommitMarks()
+    env.mon_ab.policies.append(marks)
+    gap_seq = seq_add(env.mon_ab.next_seq, 2)
     held_seq = seq_add(gap_seq, 1)
     gap = FlitCorrupter(seq=gap_seq)
     env.mon_ab.policies.append(gap)
     hold = dut.u_link_b.u_hold_buffer
     slot = held_seq % HOLD_SLOTS
-    await env.traffic(env.a, 12, sizes=(64, 256))
+    await env.traffic(env.a, 5, sizes=(64, 128))
     await env.traffic(env.b, 4)
     await wait_for(env, lambda: hold.slot_valid.value.to_unsigned() >> slot & 1, 20_000, f"flit {held_seq} held at B")
 
@@ -1425,6 +1443,7 @@ async def corners_hold_output_upset_restart(dut):
     if not flipped:
         env.fail(f"beat 0 of flit {held_seq} never reached the head of B's output queue")
     dut._log.info(f"flit {gap_seq} lost, byte {FLIPPED_FLIT_BYTE} of held flit {held_seq} flipped on its way out")
+    sent_at_flip = env.mon_ab.next_seq
 
     took = await wait_state(env, env.b, (STATE_FAILED,), 4_000, "B in the failed state")
     dut._log.info(f"B failed {took} cycles after the flip")
@@ -1434,6 +1453,26 @@ async def corners_hold_output_upset_restart(dut):
     if not gap.hits:
         env.fail(f"flit {gap_seq} was never corrupted")
     await env.cycles(500)
+
+    # Flits B accepted from the flipped one on, by the receiver model, and the scoreboard's view:
+    # every message that ends before the flipped flit is delivered and none from it on.
+    accepted_end = env.mon_ab.receiver.E
+    if env.mon_ab.next_seq != sent_at_flip or accepted_end != sent_at_flip:
+        env.fail(
+            f"A's flits {sent_at_flip} to {env.mon_ab.next_seq} and the model's E {accepted_end} disagree, "
+            "so the flits B accepted are not known"
+        )
+    if held_seq not in marks.before:
+        env.fail(f"flit {held_seq} was never sent")
+    else:
+        delivered = [len(env.b.delivered[c]) for c in range(4)]
+        if delivered != marks.before[held_seq]:
+            env.fail(f"B delivered {delivered} messages per class, expected the {marks.before[held_seq]} "
+                     f"that end before flit {held_seq}")
+    lost_flits = seq_diff(accepted_end, held_seq)
+    dut._log.info(f"flits {held_seq} to {seq_add(accepted_end, -1)} accepted by B and lost ({lost_flits})")
+    if lost_flits < 2:
+        env.fail(f"only {lost_flits} flits from {held_seq} on, so no flit was released behind the flipped one")
 
     before = [await session_ends(side) for side in (env.a, env.b)]
     await env.a.write(REG_CTRL, CTRL_RESTART)
@@ -1456,8 +1495,11 @@ async def corners_hold_output_upset_restart(dut):
     b = await env.b.counters()
     env.check_tail_delivered(env.a, after_restart[0], "after the restart")
     env.check_tail_delivered(env.b, after_restart[1], "after the restart")
-    check_losses_counted(env, env.a, a, "at the restart")
     check_losses_counted(env, env.b, b, "at the restart")
+    # B had acknowledged every flit that A sent, so A discards none and B counts the loss
+    await check_receive_discarded(env, {env.a: 0, env.b: lost_flits})
+    if sum(env.a.skipped) and not lost_flits:
+        env.fail(f"A lost {sum(env.a.skipped)} messages, but no flit of them was lost at B")
     dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
     env.check()
 
