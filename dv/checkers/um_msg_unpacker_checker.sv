@@ -58,7 +58,10 @@ module um_msg_unpacker_checker
     input logic                                                       verdict_fail,
     input logic                                                       check_failed,
     input logic         [  FLIT_TAG_WIDTH-1:0]                        write_flits_ahead,
-    input logic                                                       write_commit
+    input logic                                                       write_commit,
+    // Discarded flit count
+    input logic         [  FLIT_TAG_WIDTH-1:0]                        flits_unpassed,
+    input logic         [                 2:0]                        receive_discarded
 );
 
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
@@ -209,6 +212,12 @@ module um_msg_unpacker_checker
       write_commit && !check_failed |->
       write_flits_ahead == '0 || write_flits_ahead == '1);
 
+  // Discarded flits: at most the judged flit and the next one wait for a verdict, and a count
+  // leaves only while stopped or at a session restart
+  assert property (@(posedge clk) disable iff (!checking) flits_unpassed <= FLIT_TAG_WIDTH'(2));
+  assert property (@(posedge clk) disable iff (!checking)
+      receive_discarded != '0 |-> stopped || session_restart);
+
   // A commit comes only from an ending record of its class
   for (genvar port = 0; port < 2; port++) begin : g_commit
     assert property (@(posedge clk) disable iff (!checking)
@@ -268,5 +277,7 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .verdict_fail(verdict_fail),
     .check_failed(check_failed),
     .write_flits_ahead(u_buffer.write_flits_ahead),
-    .write_commit(u_buffer.write_valid && u_buffer.write_head.commit)
+    .write_commit(u_buffer.write_valid && u_buffer.write_head.commit),
+    .flits_unpassed(flits_unpassed),
+    .receive_discarded(events.receive_discarded)
 );
