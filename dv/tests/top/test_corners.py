@@ -1496,7 +1496,7 @@ async def corners_hold_output_upset_restart(dut):
     env.check_tail_delivered(env.a, after_restart[0], "after the restart")
     env.check_tail_delivered(env.b, after_restart[1], "after the restart")
     check_losses_counted(env, env.b, b, "at the restart")
-    # B had acknowledged every flit that A sent, so A discards none and B counts the loss
+    # A's lost messages end in flits that B accepted, so B counts them and A's own counters may not
     await check_receive_discarded(env, {env.a: 0, env.b: lost_flits})
     if sum(env.a.skipped) and not lost_flits:
         env.fail(f"A lost {sum(env.a.skipped)} messages, but no flit of them was lost at B")
