@@ -8,7 +8,7 @@ import pytest
 
 import unpacker_model as um
 from cocotb_run import build_root, run
-from test_unpacker import RTL, SEED, SOURCES, WATCHDOG_US, Bench, sizes_for
+from test_unpacker import RTL, SEED, SOURCES, WATCHDOG_US, Bench, DiscardWatch, sizes_for
 
 WARMUP_CYCLES = 300
 FLITS_AFTER = 4
@@ -31,6 +31,7 @@ class CheckBench(Bench):
         self.failed = 0
         self.flits_queued = 0
         self.commits_ahead = [0] * 4
+        self.watch = DiscardWatch(dut)
 
     async def step(self):
         self.passed += int(self.check.verdict_pass.value)
@@ -109,6 +110,16 @@ async def upset_case(dut, where, bit, seed):
     bench.check_streams()
     delivered_old = [len(d) for d in bench.decoder.delivered]
 
+    # The flipped flit and the flits behind it are counted once each, and only while stopped
+    dut._log.info("discarded flits counted (cycle, amount, stopped): %s", bench.watch.counted)
+    counted = bench.watch.counted
+    assert counted and counted[0][0] == bench.watch.first_stopped, (
+        f"first discarded count {counted[:1]}, first stopped cycle {bench.watch.first_stopped}"
+    )
+    assert bench.watch.total == 1 + FLITS_AFTER, counted
+    assert all(stopped for _, _, stopped in counted), counted
+    assert all(amount == 1 for _, amount, _ in counted[1:]), counted
+
     # The rows of the flipped flit are given back at the restart
     await bench.session_end()
     await bench.run(5)
@@ -122,6 +133,7 @@ async def upset_case(dut, where, bit, seed):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     new_messages = [len(bench.received[c]) - delivered_old[c] for c in range(um.CLASSES)]
     assert min(new_messages) >= 8, new_messages
+    assert bench.watch.total == 1 + FLITS_AFTER, "clean flits of the new session counted"
 
 
 def beat_bit(beat, seed):
@@ -173,6 +185,7 @@ async def release_clean_random(dut):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     assert bench.failed == 0, f"{bench.failed} false verdicts"
     assert bench.passed == bench.flits_queued, (bench.passed, bench.flits_queued)
+    assert not bench.watch.counted, bench.watch.counted
     dut._log.info("%d flits passed the release check, commits by flits ahead of the judged one %s",
                   bench.passed, bench.commits_ahead)
 
