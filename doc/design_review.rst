@@ -21,8 +21,9 @@ CRC, row 53 by the sequencer's mode test run with other seeds, row 54 by the kno
 receive-side registers that still had one copy, row 55 by the known issues of data after the
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
-copies of the link commands, and rows 59 and 60 by the top-level cases of transmit-side fatal
-causes. They are kept here in the same form. A row whose test is listed as
+copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
+causes, and rows 62 and 63 by the known issues of the unpacker's input. They are kept here in
+the same form. A row whose test is listed as
 a known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -642,6 +643,40 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 62
+     - The number in the FEC decoder's result header flips from 40 to 41 (bit 0) on a good
+       flit. The hold buffer files it in slot 41, releases it after flit 40's replay as the
+       41st, and its bytes pass the release check, so its messages are delivered twice and out
+       of order. In another case a spurious ``first`` on beat 3 in the hold buffer's output
+       queue makes the parser capture a second plan, and every later flit is walked with the
+       plan of the flit before it. A missing ``first`` leaves a flit without a plan, and the
+       walker waits for it with the release port stalled.
+     - high
+     - The release check counts released flits from 0 at every session restart and requires
+       beat 0 to carry that number and the payload type, and it requires ``first`` and
+       ``last`` exactly on beats 0 and 7 of its own beat count. A flit that fails either is
+       failed like a CRC mismatch. The parser now captures at beat 0 of that count, so a
+       mark is only checked and never used (:doc:`specification`, Release check).
+     - ``test_release_check`` (``release_number_ahead``, ``release_number_behind``,
+       ``release_number_slot_bit2``, ``release_idle_type``, ``release_first_missing``,
+       ``release_first_spurious``, ``release_last_missing``, ``release_last_spurious``, and
+       ``release_number_wrap`` for a clean run past 1,023), the unpacker checker's
+       assertion that such a flit fails its verdict
+   * - 63
+     - A bit of the parser's captured directory, classified directory or a plan FIFO entry
+       flips, for example the last position of segment 1 while the walker is on beat 3. The
+       walker cuts the rest of the flit with it, a message ends 4 dwords early, and the flit
+       passes the release check because its bytes are good.
+     - high
+     - Parity per record or segment and over the flit fields on each of the three stages,
+       formed where the value is computed and checked in the cycle it is used. A stage that
+       fails poisons its plan, and a plan that fails at the FIFO head is not offered to the
+       walker until the unpacker has stopped. The parser's error raises ``RECEIVE_STATE`` and
+       fails the release check from the next cycle (:doc:`specification`, Release check).
+     - ``test_plan_upset`` (``plan_captured_code``, ``plan_captured_count``,
+       ``plan_classified_code``, ``plan_classified_start_class``, ``plan_head_segment0``,
+       ``plan_walked_segment1``), the unpacker checker's assertions that a failing plan raises
+       ``RECEIVE_STATE`` and is never popped
 
 Independent message-port clocks
 -------------------------------

@@ -21,7 +21,8 @@ registers unit's state, events, causes, pulses (row 51) and APB response (row 56
 unpacker now stops on every receive-side fatal cause and drops a flit that lost its tail in the
 hold buffer RAM (row 49), it keeps delivering acknowledged flits after the transmit-side causes
 (row 59), and it checks the CRC of every released flit again before any of its messages can
-leave (row 55). The transmit data in front of the CRC carries parity (row 52), the packer's
+leave (row 55), with its number, type and marks (row 62), while the parser's directory and plans
+carry parity (row 63). The transmit data in front of the CRC carries parity (row 52), the packer's
 framing state and the sequencer's taken report are voted, with parity on the flit buffer's plan
 (row 57), and so are the sequencer's copies of the mode and width (row 58). A broken transmit
 window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
@@ -39,17 +40,22 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        ``RECEIVE_STATE`` until ``rst_n``.
      - The release check ends where the flit is split into messages, and the CRC no longer fits
        after that. Parity per row has not been designed.
-   * - The release check does not see a flit filed under a wrong number. An upset of the
-       sequence number in the FEC decoder's result header or on the hold buffer's write side
-       stores a good flit in the wrong slot, and its bytes still pass the check.
-     - The released bytes carry the true number in the header, so the unpacker could compare it
-       with a count of its own, but that count would have to follow retrains and session ends.
-       Not built.
-   * - The ``first`` and ``last`` marks of the release port are not checked. The parser captures
-       the directory at ``first``, so a spurious mark in the hold buffer's output queue adds a
-       plan and every later flit is walked with the wrong one.
-     - The release check counts beats itself, so it does not catch this. The unit's checker
-       asserts the framing, so a test that flips a mark fails on the assertion.
+   * - The release check's count of released flits assumes that the hold buffer releases
+       nothing between its own restart at the session end and the unpacker's restart a few
+       cycles later. The hold buffer is empty then and the link must train again, so none can
+       come, but no assertion checks it at the top level. A flit filed under a wrong number
+       fails the link with ``RECEIVE_STATE`` like any failed release check (row below).
+     - The number check is shown on the unpacker's unit testbench, which releases good flits
+       out of place, with an idle type and with wrong marks (``test_release_check``). No test
+       flips the number in the FEC decoder's result header, the hold buffer's slot choice or a
+       mark in its output queue itself. The top-level runs pass the check on every flit, which
+       ``test_failures`` showed once with it built.
+   * - A flipped ``first`` or ``last`` mark in the hold buffer's output queue, or a flipped bit
+       of the release check's flit count, fails a good flit. The link then fails with
+       ``RECEIVE_STATE`` and the acknowledged messages of that flit and those behind it are lost
+       without a count.
+     - The marks carry no data, but a wrong mark means the hold buffer's framing can no longer be
+       trusted. The count sits in a vote register, so only two upsets there fail a flit.
    * - A flit that fails the release check fails the link with ``RECEIVE_STATE``. Its messages,
        and those of the flits released behind it, were acknowledged and are lost without a count
        when software restarts the session.
@@ -57,7 +63,8 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        message is delivered, which ``test_release_check`` and
        ``corners_hold_output_upset_restart`` show.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
-       kept directory) fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
+       kept directory, the header and mark flags) or in the parser's parity bits and stage flag
+       fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
        ``CTRL.RESTART``, and the messages of that flit and the flits already released behind it
        are lost without a count.
      - A false failure loses data but never delivers bad data. These flops are not voted. No
@@ -136,21 +143,18 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - The counters themselves are held in vote registers, but the received link control is
        carried in the receive checker's registers, which have one copy. The transmit side was
        not examined for the same fault.
-   * - In the unpacker, the fields that travel with the data have one copy: the captured and
-       classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
-       kinds and data end) and the write queue entries (class, word address, row mask, row
-       metadata, commit pointer and flit number). An upset of a plan entry cuts that flit's
-       segments in the wrong places or files one under another class, so its messages can be
-       corrupted or a false fatal error raised. An upset of a queue entry writes a word to the
-       wrong place or moves a message end. One of its commit pointer moves the class's committed
+   * - In the unpacker, the write queue entries (class, word address, row mask, row metadata,
+       commit pointer and flit number) have one copy. An upset of a queue entry writes a word to
+       the wrong place or moves a message end. One of its commit pointer moves the class's committed
        end, so rows that were never written are delivered and the read pointer can pass the
        received rows, which leaves that class's rows and credit wrong until ``rst_n``. A flipped
        flit number makes its message readable before its flit has passed, which matters only if
        that flit also fails its check, or holds the message back until a later commit of its
        class.
-     - These fields are stored with the data they describe (about 820 bits in all) and have no
-       check bits, like the data stages of the first row. The effects were read from the RTL,
-       and no test injects them.
+     - These fields are stored with the data they describe and have no check bits, like the
+       data stages of the first row. The effects were read from the RTL, and no test injects
+       them. The parser's captured and classified directory and its plan FIFO entries, which
+       had one copy as well, now carry parity (:doc:`design_review`, row 63).
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits

@@ -805,6 +805,7 @@ parity error on a packer beat at the CRC input      fatal, the flit and its retr
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
 released flit fails the release check               fatal, nothing of the flit or later flits delivered
+parser directory or plan fails its parity           fatal, nothing of the flit or later flits delivered
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -824,8 +825,8 @@ record, ``MALFORMED`` for every other decoding error, the two credit causes abov
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
 rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64 or a packer beat fails its parity check at
 the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive message buffer
-reads a row that it cannot correct, a beat is lost in the hold buffer RAM or a released flit
-fails the release check (`Single upsets`_). Like the other causes, the last two are
+reads a row that it cannot correct, a beat is lost in the hold buffer RAM, a released flit
+fails the release check or a parser directory or plan fails its parity (`Single upsets`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
 disabled. The unpacker still stops on the receive-side ones until the next session end. Software
 restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
@@ -1129,7 +1130,7 @@ row, so its length in dwords is 8 times the rows between its first row and the c
 the fill position (first row 10, row 12 and fill 3 give 19 dwords). The dirty-row marks, which
 say which rows of the current word must still be written, follow from the same voted fields. The
 walker also finds the last beat of a payload flit by counting to 8 rather than by a mark kept
-with each beat.
+with each beat, and the parser takes each directory at beat 0 of the release check's own count.
 
 The link manager keeps its state, the allowed and frozen lane masks, the chosen lane sets, the
 session, confirmation and restart flags and the degrade marks (with the lanes waiting to be
@@ -1224,10 +1225,10 @@ and one in the ready cycle would hold the transfer and decode it a second time.
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops
 the release or the class. The flops that carry a flit from the receiver's CRC check to the
-unpacker are covered by a second CRC check at the unpacker's input (see `Release check`_). The
-unpacker's own flops after that check keep no check bits, so an upset there can still reach a
-message port. This includes its beat FIFO and walker window, the decoded directory in the parser
-and its plan FIFO, the router's staging rows, the write queue, whose entries carry each word's
+unpacker are covered by a second CRC check at the unpacker's input, and the parser's directory
+and plans carry parity (see `Release check`_). The unpacker's other flops after that check keep
+no check bits, so an upset there can still reach a message port. This includes its beat FIFO
+and walker window, the router's staging rows, the write queue, whose entries carry each word's
 class, address, row mask, commit pointer and flit tag along with its data, and the rows in its
 output FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a
 restart, are listed in the known issues.
@@ -1479,7 +1480,51 @@ The record count and directory that come with beat 0 are what the parser decodes
 checked against the bytes they were taken from. The record count must equal bits 15:12 of the
 header in beat 0, and the 15 directory entries must equal bytes 241 down to 227 in beat 7. All
 15 entries are compared whatever the count, because the FEC decoder passes those bytes on as
-they are. A flit passes when the CRC and both sideband fields agree.
+they are.
+
+The header must also carry the payload type and the number that the check expects. The hold
+buffer releases payload flits only, each once and in sequence order, from 0 at the start of
+every session. Replays do not change that order, and a retrain keeps the flits that were
+released or are contiguous behind them and drops only held flits that were never released. The
+check therefore counts the flits it takes, modulo 1,024, from 0 after ``rst_n`` and after every
+session restart of the unpacker, and beat 0 must carry that count as its number. The hold buffer
+restarts its own count at the session end, before the unpacker restarts, and it releases nothing
+in between because it is empty then and the link must train again. A good flit that was filed in
+the wrong slot of the hold buffer, for example after an upset of the number in the FEC decoder's
+result header or on the hold buffer's write side, carries its true number and fails here.
+
+The ``first`` and ``last`` marks are checked against the same beat count: ``first`` must come
+with beat 0 and ``last`` with beat 7, and a missing or extra mark fails the flit. Neither mark is
+used for decoding. The parser takes the directory at beat 0 of the check's count and the walker
+counts beats itself, so a wrong mark cannot add or lose a plan. A flit passes when the CRC, the
+record count, the directory, the header and the marks all agree.
+
+The parser's own copies are protected by parity from where they are computed to where they are
+used:
+
+==================================  ===================================================  ==========
+Stage                               Parity groups                                        Checked
+==================================  ===================================================  ==========
+captured count and directory        one per record, one over the count, formed from      stage 1
+                                    the release port's sideband as it is captured
+classified directory                one per record (position flag, ordinal, code, class  stage 2
+                                    and closing kind) and one over the flit fields
+                                    (malformed, start and its class, data end, pad,
+                                    closed tail), formed from stage 1's results
+plan FIFO entry                     one per segment (discard, closing kind, class, last  FIFO head,
+                                    position) and one over malformed, no message and     every cycle
+                                    data end
+==================================  ===================================================  ==========
+
+A stage that fails its check inverts the last parity bit of the plan it builds, so every failure
+shows at the FIFO head. A plan that fails there is not offered to the walker. The parser reports
+it at once, which raises ``RECEIVE_STATE``, stops the unpacker and fails the release check from
+the next cycle. Once the unpacker has stopped the plan is offered again, and the walker discards
+every beat and uses the plan only to find the flit's last beat. A plan reaches the head only
+after the walker has finished the flit before it, so that flit has had its verdict already, and
+the flit's own beat 7 is taken at least three cycles later, so its verdict fails. An upset of a
+plan in the middle of its walk, after the flit has passed, only stops the walk, because the
+pieces cut before it were cut with the good plan.
 
 Messages leave the unpacker only through committed rows, so we hold back the commits. The walker
 numbers the flits modulo 4 and every word write carries its flit's number. The row data is
@@ -1504,18 +1549,16 @@ the hold buffer's output queue, the verdict in cycle 102 would fail, ``FATAL_CAU
 ``RECEIVE_STATE``, and the class 2 message would never be offered.
 
 The check covers the FEC decoder's flit buffer, corrections and result registers, the receive
-checker's beat stream, the hold buffer's RAM, read stage, output queue and slot sideband, and
-the release port. It does not cover:
+checker's beat stream, the hold buffer's RAM, read stage, output queue, slot sideband and slot
+choice, and the release port. It does not cover:
 
-* the unpacker's own flops after the check (see above),
-* the FEC bytes 250 to 255, which the unpacker does not use,
-* the ``first`` and ``last`` marks of the release port (the parser captures the directory at
-  ``first``, and the walker counts beats itself),
-* a flit filed under a wrong number in the hold buffer, whose bytes are still consistent.
+* the unpacker's flops after the check other than the parser's (see above),
+* the FEC bytes 250 to 255, which the unpacker does not use.
 
-The beat count, stage flags, judged number and failed flag of the check and the waiting
-commits sit in vote registers. The CRC stages and the kept CRC field and directory are single
-flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
+The beat count, flit count, stage flags, judged number and failed flag of the check and the
+waiting commits sit in vote registers. The CRC stages, the kept CRC field and directory, the
+header and mark flags and the parser's parity bits and stage flag are single flops, and an upset
+there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
 number in the write queue makes its message readable before its flit has passed, or holds it
 back until a later commit of its class.
 

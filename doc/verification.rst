@@ -444,8 +444,17 @@ test_release_check.py         one bit flipped at the unpacker's input in each be
                               link control, CRC field, record count or directory of a flit that
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a
                               later one leaves, and after a session end every class is granted
-                              16 units and delivers whole messages. A clean random run passes
-                              every flit, and a flipped FEC byte passes unchecked
+                              16 units and delivers whole messages. The same for good flits
+                              released one, minus one or four numbers away from their header's,
+                              with an idle header, or with ``first`` or ``last`` missing or
+                              extra. A clean random run passes every flit, a run of over 1,024
+                              flits passes across the number wrap, and a flipped FEC byte passes
+                              unchecked
+test_plan_upset.py            one bit of the parser's captured code or count, classified code or
+                              start class, or plan FIFO head flipped before it is used, or in
+                              the middle of the flit's walk: only ``RECEIVE_STATE`` rises,
+                              nothing of that flit or a later one leaves, and the next session
+                              delivers whole messages
 ============================  ===================================================================
 
 Long measurement

@@ -17,6 +17,7 @@ module um_msg_unpacker_checker
     input logic                                                       release_ready,
     input logic                                                       release_first,
     input logic                                                       release_last,
+    input flit_header_t                                               release_header,
     // Occupancy and credit
     input logic         [     NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held,
     input logic         [     NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer,
@@ -38,6 +39,7 @@ module um_msg_unpacker_checker
     input logic         [                 1:0]                        plan_count,
     input logic                                                       plan_push,
     input logic                                                       plan_pop,
+    input logic                                                       plan_error,
     input logic         [                 1:0]                        queue_count,
     input logic         [                 1:0]                        queue_push,
     input logic                                                       queue_pop,
@@ -72,14 +74,36 @@ module um_msg_unpacker_checker
   };
 
   logic [BEAT_INDEX_WIDTH-1:0] release_beat;
+  logic [       SEQ_WIDTH-1:0] release_seq;
+  logic                        release_taken;
+  logic                        release_wrong;
+  logic                        flit_wrong;
+
+  assign release_taken = release_valid && release_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_beat <= '0;
+      release_seq  <= '0;
     end else if (session_restart) begin
       release_beat <= '0;
-    end else if (release_valid && release_ready) begin
+      release_seq  <= '0;
+    end else if (release_taken) begin
       release_beat <= release_beat + BEAT_INDEX_WIDTH'(1);
+      if (release_beat == '0) begin
+        release_seq <= release_seq + SEQ_WIDTH'(1);
+      end
+    end
+  end
+
+  // Released flits carry consecutive numbers from 0 in each session and are framed by their marks
+  assign release_wrong = release_first != (release_beat == '0) ||
+      release_last != (release_beat == '1) || (release_beat == '0 &&
+      (release_header.seq != release_seq || release_header.flit_type != FLIT_PAYLOAD));
+
+  always_ff @(posedge clk) begin
+    if (release_taken) begin
+      flit_wrong <= release_wrong || (release_beat != '0 && flit_wrong);
     end
   end
 
@@ -98,11 +122,15 @@ module um_msg_unpacker_checker
   assert property (@(posedge clk) disable iff (!reset_seen)
       !rst_n |-> tvalid == '0 && !release_ready);
 
-  // Release beats frame whole flits
+  // A flit with a wrong mark, number or type fails its verdict
   assert property (@(posedge clk) disable iff (!checking)
-      release_valid && release_ready |-> release_first == (release_beat == '0));
+      release_taken && release_beat == '1 && (release_wrong || flit_wrong) && !session_restart
+      |-> ##2 verdict_fail);
+
+  // A plan that fails its parity is reported and never walked
   assert property (@(posedge clk) disable iff (!checking)
-      release_valid && release_ready |-> release_last == (release_beat == '1));
+      plan_error && !session_end |=> fatal.receive_state);
+  assert property (@(posedge clk) disable iff (!checking) plan_error |-> !plan_pop);
 
   // The walker's beat count follows the release framing
   assert property (@(posedge clk) disable iff (!checking)
@@ -231,6 +259,7 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .release_ready(release_in.ready),
     .release_first(release_in.first),
     .release_last(release_in.last),
+    .release_header(release_in.data[$bits(flit_header_t)-1:0]),
     .rows_held(rows_held),
     .read_pointer(read_pointer),
     .committed_end(u_buffer.committed_end),
@@ -250,6 +279,7 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .plan_count(u_parser.plan_count),
     .plan_push(u_parser.classified_valid),
     .plan_pop(u_parser.plan_pop),
+    .plan_error(u_parser.error),
     .queue_count(u_buffer.queue_count),
     .queue_push(u_buffer.push_valid),
     .queue_pop(u_buffer.write_valid),

@@ -1,8 +1,8 @@
 // Record directory parser of the message unpacker.
 // The directory arrives with the first beat of each payload flit. We check it against the
-// decoding rules and turn it into a list of segments, each with its last window position,
-// class and closing kind, that the segment walker follows while the flit's beats go by.
-// Payload flits are 8 beats long, so the two pipeline stages here never hold two flits.
+// decoding rules and turn it into a list of segments (last window position, class and closing
+// kind) for the segment walker. Flits are 8 beats, so the two stages never hold two flits. The
+// stages and plans carry parity, and a plan that fails it is held back from the walker.
 module um_directory_parser
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -13,17 +13,21 @@ module um_directory_parser
     input  logic       [RECORD_COUNT_WIDTH-1:0] record_count,
     input  directory_t                          directory,
     input  logic                                clear_open_segment,
+    input  logic                                stopped,
     input  logic                                plan_pop,
     output flit_plan_t                          plan,
     output logic                                plan_valid,
+    output logic                                error,
     output logic       [                   2:0] plans_outstanding,
     output logic                                drained
 );
 
-  localparam int unsigned PLAN_WIDTH = $bits(flit_plan_t);
   localparam int unsigned PLAN_DEPTH = 2;
   localparam int unsigned CODE_WIDTH = 6;
   localparam logic [CODE_WIDTH-1:0] LAST_DWORD = CODE_WIDTH'(PAYLOAD_DWORDS - 1);
+  localparam int unsigned CAPTURE_PARITY_WIDTH = MAX_RECORDS + 1;
+  localparam int unsigned CLASSIFIED_PARITY_WIDTH = MAX_RECORDS + 1;
+  localparam int unsigned PLAN_PARITY_WIDTH = MAX_SEGMENTS + 1;
 
   typedef struct packed {
     logic                   capture_valid;
@@ -32,55 +36,51 @@ module um_directory_parser
     logic [CLASS_WIDTH-1:0] open_class;
   } control_t;
 
-  control_t                                                 control;
-  control_t                                                 control_next;
+  control_t                                                  control;
+  control_t                                                  control_next;
 
   // Stage 1: captured directory
-  logic                                                     capture_valid;
-  logic       [    RECORD_COUNT_WIDTH-1:0]                  captured_count;
-  directory_t                                               captured_directory;
+  logic                                                      capture_valid;
+  logic       [     RECORD_COUNT_WIDTH-1:0]                  captured_count;
+  directory_t                                                captured_directory;
+  logic       [   CAPTURE_PARITY_WIDTH-1:0]                  captured_parity;
+  logic                                                      captured_intact;
 
   // Record classes
-  logic       [           MAX_RECORDS-1:0]                  present;
-  logic       [           MAX_RECORDS-1:0]                  is_position;
-  logic       [           MAX_RECORDS-1:0]                  is_reserved;
-  logic       [           MAX_RECORDS-1:0]                  is_pause;
-  logic       [           MAX_RECORDS-1:0]                  is_abort;
-  logic       [           MAX_RECORDS-1:0]                  is_pad;
-  logic       [           MAX_RECORDS-1:0]                  is_start;
-  logic       [           MAX_RECORDS-1:0]                  record_error;
-  logic       [            CODE_WIDTH-1:0]                  last_data_dword;
-  logic       [      RECORD_COUNT_WIDTH:0]                  directory_dwords;
-  logic       [           MAX_RECORDS-1:0][            3:0] position_index;
-  logic       [           MAX_RECORDS-1:0]                  tail_closed;
+  logic       [            MAX_RECORDS-1:0]                  present;
+  logic       [            MAX_RECORDS-1:0]                  is_position;
+  logic       [            MAX_RECORDS-1:0]                  is_reserved;
+  logic       [            MAX_RECORDS-1:0]                  is_pause;
+  logic       [            MAX_RECORDS-1:0]                  is_abort;
+  logic       [            MAX_RECORDS-1:0]                  is_pad;
+  logic       [            MAX_RECORDS-1:0]                  is_start;
+  logic       [            MAX_RECORDS-1:0]                  record_error;
+  logic       [             CODE_WIDTH-1:0]                  last_data_dword;
+  logic       [       RECORD_COUNT_WIDTH:0]                  directory_dwords;
+  logic       [            MAX_RECORDS-1:0][            3:0] position_index;
+  logic       [            MAX_RECORDS-1:0]                  tail_closed;
 
   // Stage 2: classified directory
-  logic                                                     classified_valid;
-  logic       [           MAX_RECORDS-1:0]                  classified_position;
-  logic       [           MAX_RECORDS-1:0][            3:0] classified_index;
-  logic       [           MAX_RECORDS-1:0][ CODE_WIDTH-1:0] classified_code;
-  logic       [           MAX_RECORDS-1:0][CLASS_WIDTH-1:0] classified_class;
-  close_e     [           MAX_RECORDS-1:0]                  classified_close;
-  logic                                                     classified_malformed;
-  logic                                                     classified_start;
-  logic       [           CLASS_WIDTH-1:0]                  classified_start_class;
-  logic       [ WINDOW_POSITION_WIDTH-1:0]                  classified_data_end;
-  logic                                                     classified_pad;
-  logic                                                     classified_tail_closed;
+  logic                                                      classified_valid;
+  logic       [CLASSIFIED_PARITY_WIDTH-1:0]                  classified_parity;
+  logic                                                      captured_corrupt;
+  logic                                                      classified_intact;
 
   // Open segment left by the previous flit
-  logic                                                     open_segment;
-  logic       [           CLASS_WIDTH-1:0]                  open_class;
+  logic                                                      open_segment;
+  logic       [            CLASS_WIDTH-1:0]                  open_class;
 
   // Compacted position records
-  logic       [          MAX_SEGMENTS-1:0]                  closing_found;
-  logic       [          MAX_SEGMENTS-1:0][ CODE_WIDTH-1:0] closing_code;
-  logic       [          MAX_SEGMENTS-1:0][CLASS_WIDTH-1:0] closing_class;
-  close_e     [          MAX_SEGMENTS-1:0]                  closing_close;
-  logic       [           CLASS_WIDTH-1:0]                  first_class;
-  logic       [           CLASS_WIDTH-1:0]                  tail_class;
-  flit_plan_t                                               new_plan;
-  logic       [$clog2(PLAN_DEPTH + 1)-1:0]                  plan_count;
+  logic       [           MAX_SEGMENTS-1:0]                  closing_found;
+  logic       [           MAX_SEGMENTS-1:0][ CODE_WIDTH-1:0] closing_code;
+  logic       [           MAX_SEGMENTS-1:0][CLASS_WIDTH-1:0] closing_class;
+  close_e     [           MAX_SEGMENTS-1:0]                  closing_close;
+  logic       [            CLASS_WIDTH-1:0]                  first_class;
+  logic       [            CLASS_WIDTH-1:0]                  tail_class;
+  flit_plan_t                                                new_plan;
+  logic                                                      plan_waiting;
+  logic                                                      plan_intact;
+  logic       [ $clog2(PLAN_DEPTH + 1)-1:0]                  plan_count;
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -104,6 +104,78 @@ module um_directory_parser
       is_start[r] = present[r] && captured_directory[r].code == RECORD_START;
     end
   end
+
+  // Classified records, plan entries and their check bits
+  typedef struct packed {
+    logic                   position;
+    logic [3:0]             index;
+    logic [CODE_WIDTH-1:0]  code;
+    logic [CLASS_WIDTH-1:0] msg_class;
+    close_e                 close;
+  } classified_record_t;
+
+  typedef struct packed {
+    logic                             malformed;
+    logic                             start;
+    logic [CLASS_WIDTH-1:0]           start_class;
+    logic [WINDOW_POSITION_WIDTH-1:0] data_end;
+    logic                             pad;
+    logic                             tail_closed;
+  } classified_flags_t;
+
+  typedef struct packed {
+    logic [PLAN_PARITY_WIDTH-1:0] parity;
+    flit_plan_t                   plan;
+  } plan_entry_t;
+
+  localparam int unsigned PLAN_WIDTH = $bits(plan_entry_t);
+
+  classified_record_t [MAX_RECORDS-1:0] classify_records;
+  classified_flags_t classify_flags;
+  classified_record_t [MAX_RECORDS-1:0] classified;
+  classified_flags_t classified_flags;
+  plan_entry_t new_entry;
+  plan_entry_t head_entry;
+
+  // Parity groups: a record of the captured directory, a classified record, a segment of the
+  // plan, and the few fields that apply to the whole flit
+  function automatic logic [CAPTURE_PARITY_WIDTH-1:0] capture_parity(
+      logic [RECORD_COUNT_WIDTH-1:0] count, directory_t records);
+    logic [CAPTURE_PARITY_WIDTH-1:0] parity;
+    for (int r = 0; r < MAX_RECORDS; r++) begin
+      parity[r] = ^records[r];
+    end
+    parity[MAX_RECORDS] = ^count;
+    return parity;
+  endfunction
+
+  function automatic logic [CLASSIFIED_PARITY_WIDTH-1:0] classified_parity_of(
+      classified_record_t [MAX_RECORDS-1:0] records, classified_flags_t flags);
+    logic [CLASSIFIED_PARITY_WIDTH-1:0] parity;
+    for (int r = 0; r < MAX_RECORDS; r++) begin
+      parity[r] = ^records[r];
+    end
+    parity[MAX_RECORDS] = ^flags;
+    return parity;
+  endfunction
+
+  function automatic logic [PLAN_PARITY_WIDTH-1:0] plan_parity(flit_plan_t value);
+    logic [PLAN_PARITY_WIDTH-1:0] parity;
+    for (int k = 0; k < MAX_SEGMENTS; k++) begin
+      parity[k] = ^value.segments[k];
+    end
+    parity[MAX_SEGMENTS] = ^{value.malformed, value.no_message, value.data_end};
+    return parity;
+  endfunction
+
+  // Stage 1 check
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      captured_parity <= capture_parity(record_count, directory);
+    end
+  end
+
+  assign captured_intact = capture_parity(captured_count, captured_directory) == captured_parity;
 
   // Rule checks, one per record
   always_comb begin
@@ -164,29 +236,41 @@ module um_directory_parser
     end
   end
 
+  always_comb begin
+    for (int r = 0; r < MAX_RECORDS; r++) begin
+      classify_records[r].position = is_position[r];
+      classify_records[r].index = position_index[r];
+      classify_records[r].code = captured_directory[r].code;
+      classify_records[r].msg_class = captured_directory[r].msg_class;
+      if (r >= 1 && is_pause[r-1]) begin
+        classify_records[r].close = CLOSE_PAUSE;
+      end else if (r >= 1 && is_abort[r-1]) begin
+        classify_records[r].close = CLOSE_ABORT;
+      end else begin
+        classify_records[r].close = CLOSE_END;
+      end
+    end
+    classify_flags.malformed = |record_error;
+    classify_flags.start = is_start[0];
+    classify_flags.start_class = captured_directory[0].msg_class;
+    classify_flags.data_end = last_data_dword + WINDOW_POSITION_WIDTH'(WINDOW_OFFSET);
+    classify_flags.pad = |is_pad;
+    classify_flags.tail_closed = |tail_closed;
+  end
+
+  // Stage 2
   always_ff @(posedge clk) begin
     if (capture_valid) begin
-      classified_position <= is_position;
-      classified_index <= position_index;
-      for (int r = 0; r < MAX_RECORDS; r++) begin
-        classified_code[r]  <= captured_directory[r].code;
-        classified_class[r] <= captured_directory[r].msg_class;
-        if (r >= 1 && is_pause[r-1]) begin
-          classified_close[r] <= CLOSE_PAUSE;
-        end else if (r >= 1 && is_abort[r-1]) begin
-          classified_close[r] <= CLOSE_ABORT;
-        end else begin
-          classified_close[r] <= CLOSE_END;
-        end
-      end
-      classified_malformed <= |record_error;
-      classified_start <= is_start[0];
-      classified_start_class <= captured_directory[0].msg_class;
-      classified_data_end <= last_data_dword + WINDOW_POSITION_WIDTH'(WINDOW_OFFSET);
-      classified_pad <= |is_pad;
-      classified_tail_closed <= |tail_closed;
+      classified <= classify_records;
+      classified_flags <= classify_flags;
+      classified_parity <= classified_parity_of(classify_records, classify_flags);
+      captured_corrupt <= !captured_intact;
     end
   end
+
+  assign classified_intact = classified_parity_of(
+      classified, classified_flags
+  ) == classified_parity;
 
   // Compaction: segment k is closed by the k-th position record
   always_comb begin
@@ -196,17 +280,17 @@ module um_directory_parser
       closing_class[k] = '0;
       closing_close[k] = CLOSE_NONE;
       for (int r = 0; r < MAX_RECORDS; r++) begin
-        if (classified_position[r] && classified_index[r] == 4'(k)) begin
+        if (classified[r].position && classified[r].index == 4'(k)) begin
           closing_found[k] = 1'b1;
-          closing_code[k]  = closing_code[k] | classified_code[r];
-          closing_class[k] = closing_class[k] | classified_class[r];
-          closing_close[k] = classified_close[r];
+          closing_code[k]  = closing_code[k] | classified[r].code;
+          closing_class[k] = closing_class[k] | classified[r].msg_class;
+          closing_close[k] = classified[r].close;
         end
       end
     end
   end
 
-  assign first_class = classified_start ? classified_start_class : open_class;
+  assign first_class = classified_flags.start ? classified_flags.start_class : open_class;
 
   always_comb begin
     tail_class = first_class;
@@ -218,9 +302,9 @@ module um_directory_parser
   end
 
   always_comb begin
-    new_plan.malformed  = classified_malformed;
-    new_plan.no_message = !classified_start && !open_segment;
-    new_plan.data_end   = classified_data_end;
+    new_plan.malformed  = classified_flags.malformed;
+    new_plan.no_message = !classified_flags.start && !open_segment;
+    new_plan.data_end   = classified_flags.data_end;
     for (int k = 0; k < MAX_SEGMENTS; k++) begin
       new_plan.segments[k].msg_class = (k == 0) ? first_class : closing_class[k-1];
       if (closing_found[k]) begin
@@ -230,9 +314,9 @@ module um_directory_parser
             WINDOW_POSITION_WIDTH'(WINDOW_OFFSET);
       end else begin
         // Tail segment up to the end of the data area, open or padding
-        new_plan.segments[k].discard = classified_pad;
+        new_plan.segments[k].discard = classified_flags.pad;
         new_plan.segments[k].close = CLOSE_NONE;
-        new_plan.segments[k].last_position = classified_data_end;
+        new_plan.segments[k].last_position = classified_flags.data_end;
       end
     end
   end
@@ -249,7 +333,7 @@ module um_directory_parser
     if (clear_open_segment) begin
       control_next.open_segment = 1'b0;
     end else if (classified_valid) begin
-      control_next.open_segment = !classified_pad && !classified_tail_closed;
+      control_next.open_segment = !classified_flags.pad && !classified_flags.tail_closed;
       control_next.open_class   = tail_class;
     end
   end
@@ -264,10 +348,18 @@ module um_directory_parser
       .q   (control)
   );
 
-  assign capture_valid    = control.capture_valid;
+  assign capture_valid = control.capture_valid;
   assign classified_valid = control.classified_valid;
-  assign open_segment     = control.open_segment;
-  assign open_class       = control.open_class;
+  assign open_segment = control.open_segment;
+  assign open_class = control.open_class;
+
+  // Plan FIFO
+  // A plan built from a stage that failed its parity gets its flit parity bit inverted, so it is
+  // caught at the head like an upset in the FIFO itself.
+  assign new_entry.plan = new_plan;
+  assign new_entry.parity = plan_parity(
+      new_plan
+  ) ^ {captured_corrupt || !classified_intact, MAX_SEGMENTS'(0)};
 
   um_unpack_fifo #(
       .WIDTH(PLAN_WIDTH),
@@ -276,12 +368,21 @@ module um_directory_parser
       .clk,
       .rst_n,
       .push_valid({1'b0, classified_valid}),
-      .push_data({new_plan, new_plan}),
+      .push_data({new_entry, new_entry}),
       .pop(plan_pop),
-      .head(plan),
-      .not_empty(plan_valid),
+      .head(head_entry),
+      .not_empty(plan_waiting),
       .count(plan_count)
   );
+
+  // Head check
+  // A plan that fails is not offered until the unpacker has stopped, so the walker never cuts a
+  // window with it. Once stopped, the walker discards every beat and uses the plan only to find
+  // the flit's end.
+  assign plan = head_entry.plan;
+  assign plan_intact = plan_parity(head_entry.plan) == head_entry.parity;
+  assign plan_valid = plan_waiting && (plan_intact || stopped);
+  assign error = plan_waiting && !plan_intact && !stopped;
 
   assign plans_outstanding = 3'(capture_valid) + 3'(classified_valid) + 3'(plan_count);
   assign drained = !capture_valid && !classified_valid;

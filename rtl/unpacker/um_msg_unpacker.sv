@@ -56,6 +56,8 @@ module um_msg_unpacker
   logic         [FLIT_TAG_WIDTH-1:0]                        judge_tag;
   logic                                                     check_failed;
   logic                                                     check_idle;
+  logic                                                     flit_start;
+  logic                                                     plan_error;
   logic                                                     writes_drained;
   logic         [FLIT_TAG_WIDTH-1:0]                        piece_flit_tag;
 
@@ -98,13 +100,8 @@ module um_msg_unpacker
       writes_drained && check_idle;
 
   // Release port
-  // The walker counts the beats of each flit itself, so the last mark is not used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic release_last;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign release_last = release_in.last;
-
+  // The release check and the walker count the beats of each flit themselves, and the release
+  // check only checks the first and last marks, so a wrong mark cannot add or lose a plan.
   assign release_in.ready = rst_n && beat_count < 3'(BEAT_FIFO_DEPTH) &&
       plans_outstanding < 3'(MAX_PLANS_OUTSTANDING) && !session_restart;
   assign release_taken = release_in.valid && release_in.ready;
@@ -114,9 +111,13 @@ module um_msg_unpacker
       .rst_n,
       .beat_valid  (release_taken),
       .beat_data   (release_in.data),
+      .beat_first  (release_in.first),
+      .beat_last   (release_in.last),
       .record_count(release_in.record_count),
       .directory   (release_in.directory),
+      .decode_error(plan_error),
       .restart     (session_restart),
+      .flit_start,
       .verdict_pass,
       .verdict_fail,
       .judge_tag,
@@ -127,13 +128,15 @@ module um_msg_unpacker
   um_directory_parser u_parser (
       .clk,
       .rst_n,
-      .capture(release_taken && release_in.first),
+      .capture(flit_start),
       .record_count(release_in.record_count),
       .directory(release_in.directory),
       .clear_open_segment(session_restart),
+      .stopped,
       .plan_pop,
       .plan,
       .plan_valid,
+      .error(plan_error),
       .plans_outstanding,
       .drained(parser_drained)
   );
@@ -229,12 +232,13 @@ module um_msg_unpacker
   );
 
   // Fatal errors
-  // A row that the receive buffer cannot correct, or a flit that fails the release check, has
-  // lost data after the flit was acknowledged, so both are reported as a receive state fault.
+  // A row that the receive buffer cannot correct, a flit that fails the release check or a plan
+  // that fails its parity has lost data after the flit was acknowledged, so all are reported as a
+  // receive state fault.
   always_comb begin
     new_error = router_error;
     new_error.credit_overflow = credit_overflow;
-    new_error.receive_state = buffer_uncorrectable || verdict_fail;
+    new_error.receive_state = buffer_uncorrectable || verdict_fail || plan_error;
   end
 
   // Receive-side causes only

@@ -56,17 +56,33 @@ class CheckBench(Bench):
             self.queue_flit(flit)
 
     def queue_upset_flit(self, flit, where, bit):
-        """Queues the flit with one bit flipped in a beat, the record count or the directory."""
+        """Queues the flit with one bit flipped in a beat, the record count or the directory, a
+        first or last mark flipped on beat `bit`, or, with good bytes, released `bit` numbers
+        away from its header's or with an idle header."""
         self.flits_queued += 1
+        if where == "number":
+            flit = um.renumber(flit, self.release_seq + bit)
+            self.release_seq = (self.release_seq + 1) % um.SEQ_MODULO
+        elif where == "type":
+            flit = um.renumber(flit, self.release_seq, um.IDLE_TYPE)
+            self.release_seq = (self.release_seq + 1) % um.SEQ_MODULO
+        else:
+            flit = self.number(flit)
         beats, count, directory = um.flit_beats(flit)
+        marks = [[index == 0, index == um.BEATS - 1] for index in range(um.BEATS)]
         if where == "count":
             count ^= 1 << bit
         elif where == "directory":
             directory ^= 1 << bit
-        else:
+        elif where == "first":
+            marks[bit][0] = not marks[bit][0]
+        elif where == "last":
+            marks[bit][1] = not marks[bit][1]
+        elif isinstance(where, int):
             beats[where] ^= 1 << bit
-        for index, beat in enumerate(beats):
-            self.beats.append((beat, index == 0, index == um.BEATS - 1, count, directory))
+        for index, (beat, (first, last)) in enumerate(zip(beats, marks)):
+            sideband = (count, directory) if index == 0 else (0, 0)
+            self.beats.append((beat, first, last) + sideband)
 
 
 def start_traffic(bench):
@@ -140,6 +156,15 @@ UPSETS.update(
         "record_count": ("count", 2),
         "directory_record0": ("directory", 5),
         "directory_record14": ("directory", DIRECTORY_BITS - 2),
+        # Good bytes released in the wrong place, as after an upset of the number that files it
+        "number_ahead": ("number", 1),
+        "number_behind": ("number", -1),
+        "number_slot_bit2": ("number", 4),
+        "idle_type": ("type", um.IDLE_TYPE),
+        "first_missing": ("first", 0),
+        "first_spurious": ("first", 3),
+        "last_missing": ("last", um.BEATS - 1),
+        "last_spurious": ("last", 2),
     }
 )
 
@@ -178,6 +203,22 @@ async def release_clean_random(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def release_number_wrap(dut):
+    """More than 1,024 flits in one session: the numbers wrap past 1023 to 0 and every flit
+    passes."""
+    bench = CheckBench(dut, SEED + 122)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 125, 120, 128))
+    await bench.drain(30000)
+    await bench.run(10)
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    assert bench.failed == 0, f"{bench.failed} false verdicts"
+    assert bench.passed == bench.flits_queued > um.SEQ_MODULO, (bench.passed, bench.flits_queued)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def release_fec_bytes_unchecked(dut):
     """A flipped FEC byte (250-255) is outside the check: the flit passes and is delivered."""
     bench = CheckBench(dut, SEED + 121)
@@ -196,7 +237,11 @@ async def release_fec_bytes_unchecked(dut):
     assert bench.failed == 0
 
 
-CASES = [f"release_{name}" for name in UPSETS] + ["release_clean_random", "release_fec_bytes_unchecked"]
+CASES = [f"release_{name}" for name in UPSETS] + [
+    "release_clean_random",
+    "release_number_wrap",
+    "release_fec_bytes_unchecked",
+]
 
 
 @pytest.mark.parametrize("testcase", CASES)

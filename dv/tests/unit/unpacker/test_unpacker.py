@@ -48,6 +48,8 @@ class Bench:
         self.credit_feedback = check_credit
         self.auto_refill = True
         self.max_fatal_seen = 0
+        # The hold buffer releases payload flits in order, numbered from 0 in each session
+        self.release_seq = 0
 
     async def start(self, clock=True):
         dut = self.dut
@@ -74,11 +76,19 @@ class Bench:
         await Timer(1, unit="ns")
 
     # Traffic
+    def number(self, flit):
+        """The flit under the next number that the hold buffer would release."""
+        numbered = um.renumber(flit, self.release_seq)
+        self.release_seq = (self.release_seq + 1) % um.SEQ_MODULO
+        return numbered
+
     def queue_flit(self, flit):
+        flit = self.number(flit)
         self.decoder.decode(flit)
         beats, count, directory = um.flit_beats(flit)
         for index, beat in enumerate(beats):
-            self.beats.append((beat, index == 0, index == um.BEATS - 1, count, directory))
+            sideband = (count, directory) if index == 0 else (0, 0)
+            self.beats.append((beat, index == 0, index == um.BEATS - 1) + sideband)
 
     def refill(self):
         while len(self.beats) < 2 * um.BEATS:
@@ -135,8 +145,9 @@ class Bench:
             dut.release_data.value = beat
             dut.release_first.value = int(first)
             dut.release_last.value = int(last)
-            dut.release_record_count.value = count if first else 0
-            dut.release_directory.value = directory if first else 0
+            # The sideband goes with beat 0, whatever its mark says
+            dut.release_record_count.value = count
+            dut.release_directory.value = directory
             if ready:
                 self.current = None
                 self.beats_taken += 1
@@ -230,6 +241,8 @@ class Bench:
 
     async def session_end(self):
         """End the session at both ends: the far transmitter restarts with no credit."""
+        assert not self.beats and self.current is None, "flits left across the session end"
+        self.release_seq = 0
         self.dut.session_end.value = 1
         await self.step()
         self.dut.session_end.value = 0
@@ -590,6 +603,7 @@ async def reset_under_traffic(dut):
         # Fresh transmitter, decoder and scoreboard for the new session
         bench.beats.clear()
         bench.current = None
+        bench.release_seq = 0
         bench.transmitter = um.Transmitter(random.Random(SEED + round_number), 0.05, 0.1)
         bench.decoder = um.Decoder()
         bench.received = [[] for _ in range(um.CLASSES)]
@@ -635,7 +649,7 @@ async def run_lost_tail(dut, seed, other_fatal):
     cut_class = idle_classes[0]
     open_before = [m is not None for m in bench.decoder.open]
     records = [um.record(cut_class, um.START), um.record(cut_class, 5), um.record(cut_class, 50)]
-    flit = um.build_flit(records, um.random_message(rng, 58))
+    flit = bench.number(um.build_flit(records, um.random_message(rng, 58)))
     delivered_before = [len(d) for d in bench.decoder.delivered]
     beats, count, directory = um.flit_beats(flit)
     kept = 4

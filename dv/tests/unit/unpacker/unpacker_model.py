@@ -17,6 +17,11 @@ ROW_DWORDS = 8
 ROWS_PER_CLASS = 128
 START_ROWS = 16
 
+# Header: sequence number in bits 9:0, flit type in bits 11:10
+SEQ_BITS = 10
+SEQ_MODULO = 1 << SEQ_BITS
+TYPE_SEQ_MASK = (1 << (SEQ_BITS + 2)) - 1
+PAYLOAD_TYPE, IDLE_TYPE = 0, 1
 CRC_BYTE = 242
 CRC_BYTES = 8
 CRC64_POLY_REFLECTED = 0xC96C5795D7870F42
@@ -63,6 +68,17 @@ def build_flit(records, data, seq=0):
         flit[DIRECTORY_TOP - index] = value
     flit[CRC_BYTE : CRC_BYTE + CRC_BYTES] = crc64_xz(flit[:CRC_BYTE]).to_bytes(CRC_BYTES, "little")
     return bytes(flit)
+
+
+def renumber(flit, seq, flit_type=PAYLOAD_TYPE):
+    """The flit under another sequence number and type, with its CRC made good again."""
+    renumbered = bytearray(flit)
+    header = int.from_bytes(flit[0:2], "little") & ~TYPE_SEQ_MASK
+    header |= flit_type << SEQ_BITS | seq % SEQ_MODULO
+    renumbered[0:2] = header.to_bytes(2, "little")
+    crc = crc64_xz(renumbered[:CRC_BYTE])
+    renumbered[CRC_BYTE : CRC_BYTE + CRC_BYTES] = crc.to_bytes(CRC_BYTES, "little")
+    return bytes(renumbered)
 
 
 def flit_beats(flit):
