@@ -661,7 +661,9 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        ``release_number_slot_bit2``, ``release_idle_type``, ``release_first_missing``,
        ``release_first_spurious``, ``release_last_missing``, ``release_last_spurious``, and
        ``release_number_wrap`` for a clean run past 1,023), the unpacker checker's
-       assertion that such a flit fails its verdict
+       assertion that such a flit fails its verdict. On copies without the number, type or
+       mark check their cases fail, also with that assertion removed, and on a copy that
+       captures at ``first`` the missing mark stalls the release port with no fatal cause
    * - 63
      - A bit of the parser's captured directory, classified directory or a plan FIFO entry
        flips, for example the last position of segment 1 while the walker is on beat 3. The
@@ -676,7 +678,8 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - ``test_plan_upset`` (``plan_captured_code``, ``plan_captured_count``,
        ``plan_classified_code``, ``plan_classified_start_class``, ``plan_head_segment0``,
        ``plan_walked_segment1``), the unpacker checker's assertions that a failing plan raises
-       ``RECEIVE_STATE`` and is never popped
+       ``RECEIVE_STATE`` and is never popped. On copies without the stage 1, stage 2 or head
+       check their cases deliver a wrong message or end in another fatal cause
 
 Independent message-port clocks
 -------------------------------

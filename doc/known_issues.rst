@@ -40,22 +40,21 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        ``RECEIVE_STATE`` until ``rst_n``.
      - The release check ends where the flit is split into messages, and the CRC no longer fits
        after that. Parity per row has not been designed.
-   * - The release check's count of released flits assumes that the hold buffer releases
-       nothing between its own restart at the session end and the unpacker's restart a few
-       cycles later. The hold buffer is empty then and the link must train again, so none can
-       come, but no assertion checks it at the top level. A flit filed under a wrong number
-       fails the link with ``RECEIVE_STATE`` like any failed release check (row below).
-     - The number check is shown on the unpacker's unit testbench, which releases good flits
-       out of place, with an idle type and with wrong marks (``test_release_check``). No test
-       flips the number in the FEC decoder's result header, the hold buffer's slot choice or a
-       mark in its output queue itself. The top-level runs pass the check on every flit, which
-       ``test_failures`` showed once with it built.
-   * - A flipped ``first`` or ``last`` mark in the hold buffer's output queue, or a flipped bit
-       of the release check's flit count, fails a good flit. The link then fails with
-       ``RECEIVE_STATE`` and the acknowledged messages of that flit and those behind it are lost
-       without a count.
-     - The marks carry no data, but a wrong mark means the hold buffer's framing can no longer be
-       trusted. The count sits in a vote register, so only two upsets there fail a flit.
+   * - The release check's count of released flits relies on the hold buffer releasing nothing
+       between its own restart at the session end and the unpacker's restart a few cycles
+       later. The hold buffer is empty then and the link must train again, so nothing can come,
+       but no assertion checks it. Were it broken, every later flit of that session would fail
+       with ``RECEIVE_STATE``.
+     - Argued from the session rules. The unit tests release good flits out of place, with an
+       idle header and with wrong marks (``test_release_check``), but no test flips the number
+       in the FEC decoder's result header, the hold buffer's slot choice or a mark in its output
+       queue itself. The three cases of ``test_failures``, with session restarts and ``rst_n``,
+       pass with the check built, so the count followed the hold buffer there.
+   * - A flipped ``first`` or ``last`` mark in the hold buffer's output queue fails a good flit.
+       The link then fails with ``RECEIVE_STATE`` and the acknowledged messages of that flit and
+       those behind it are lost without a count.
+     - The marks carry no data, but a wrong mark means that the hold buffer's framing can no
+       longer be trusted, so the flit is failed rather than decoded.
    * - A flit that fails the release check fails the link with ``RECEIVE_STATE``. Its messages,
        and those of the flits released behind it, were acknowledged and are lost without a count
        when software restarts the session.
@@ -68,7 +67,15 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        ``CTRL.RESTART``, and the messages of that flit and the flits already released behind it
        are lost without a count.
      - A false failure loses data but never delivers bad data. These flops are not voted. No
-       test flips them.
+       test flips them. By reading the RTL, a plan upset at the FIFO head in the very cycle of a
+       session restart, with the plan of a flit that lost its tail still there, is reported
+       after the restart and fails the new session in the same way.
+   * - The parity trees of the parser, the hold-back of a failing plan and the release check's
+       number compare have not been through ``make synth``. By logic depth they add about five
+       XOR levels after the plan is built and about eight between the plan FIFO head and the
+       walker's ``plan_valid``, which runs beside the longer segment compares of the walker.
+     - ``make lint`` and ``make elab`` pass with them. The full synthesis takes about 50 minutes
+       on the shared machine and was not run for this change.
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and

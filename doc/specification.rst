@@ -1521,8 +1521,9 @@ shows at the FIFO head. A plan that fails there is not offered to the walker. Th
 it at once, which raises ``RECEIVE_STATE``, stops the unpacker and fails the release check from
 the next cycle. Once the unpacker has stopped the plan is offered again, and the walker discards
 every beat and uses the plan only to find the flit's last beat. A plan reaches the head only
-after the walker has finished the flit before it, so that flit has had its verdict already, and
-the flit's own beat 7 is taken at least three cycles later, so its verdict fails. An upset of a
+after the walker has finished the flit before it, so that flit's verdict comes at the latest in
+the plan's first cycle at the head and is not affected. The flit's own beat 7 is taken at least
+three cycles later, so its verdict fails. An upset of a
 plan in the middle of its walk, after the flit has passed, only stops the walk, because the
 pieces cut before it were cut with the good plan.
 
@@ -1558,9 +1559,9 @@ choice, and the release port. It does not cover:
 The beat count, flit count, stage flags, judged number and failed flag of the check and the
 waiting commits sit in vote registers. The CRC stages, the kept CRC field and directory, the
 header and mark flags and the parser's parity bits and stage flag are single flops, and an upset
-there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
-number in the write queue makes its message readable before its flit has passed, or holds it
-back until a later commit of its class.
+there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit number in the write queue
+makes its message readable before its flit has passed, or holds it back until a later commit of
+its class.
 
 Every commit waits for its flit's verdict, so a message is readable at the earliest in the
 third cycle after its flit's beat 7 is taken, rather than as soon as its last word is written.

@@ -449,12 +449,14 @@ test_release_check.py         one bit flipped at the unpacker's input in each be
                               with an idle header, or with ``first`` or ``last`` missing or
                               extra. A clean random run passes every flit, a run of over 1,024
                               flits passes across the number wrap, and a flipped FEC byte passes
-                              unchecked
+                              unchecked. On copies without the number, type or mark check the
+                              matching cases fail
 test_plan_upset.py            one bit of the parser's captured code or count, classified code or
                               start class, or plan FIFO head flipped before it is used, or in
                               the middle of the flit's walk: only ``RECEIVE_STATE`` rises,
                               nothing of that flit or a later one leaves, and the next session
-                              delivers whole messages
+                              delivers whole messages. On copies without the check of a stage
+                              its cases fail
 ============================  ===================================================================
 
 Long measurement

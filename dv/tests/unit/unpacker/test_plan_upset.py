@@ -55,7 +55,8 @@ def head_entry(dut):
 
 
 # Register to flip, its bit and the cycle to flip in. Each flip moves an end of the first or
-# second message, or files the first segment under another class.
+# second message or files the first segment under another class, and the count flip adds a record
+# that breaks the directory.
 UPSETS = {
     "captured_code": (lambda dut: parser(dut).captured_directory, RECORD_BITS + 1, capturing),
     "captured_count": (lambda dut: parser(dut).captured_count, 0, capturing),
