@@ -312,7 +312,7 @@ module um_msg_unpacker
     if (!rst_n || stopped || session_restart) begin
       flits_unpassed <= '0;
     end else begin
-      flits_unpassed <= flits_unpassed + FLIT_TAG_WIDTH'(release_taken && release_in.first) -
+      flits_unpassed <= flits_unpassed + FLIT_TAG_WIDTH'(flit_start) -
           FLIT_TAG_WIDTH'(verdict_pass);
     end
   end
@@ -320,7 +320,7 @@ module um_msg_unpacker
   always_comb begin
     events = '0;
     events.receive_discarded = (stopped || session_restart) ? 3'(flits_unpassed) : 3'd0;
-    events.receive_discarded += 3'(stopped && release_taken && release_in.first);
+    events.receive_discarded += 3'(stopped && flit_start);
   end
 
 endmodule
