@@ -138,6 +138,10 @@ module um_msg_unpacker
       .drained(parser_drained)
   );
 
+  // Data parity
+  logic [BEAT_PARITY_WIDTH-1:0] piece_window_parity;
+  logic buffer_parity_fault;
+
   um_segment_walker u_walker (
       .clk,
       .rst_n,
@@ -151,6 +155,7 @@ module um_msg_unpacker
       .drop_flit(session_restart),
       .out_valid(piece_valid),
       .out_window(piece_window),
+      .out_window_parity(piece_window_parity),
       .out_piece_a(piece_a),
       .out_piece_b(piece_b),
       .out_malformed(piece_malformed),
@@ -166,6 +171,7 @@ module um_msg_unpacker
       .rst_n,
       .in_valid(piece_valid),
       .in_window(piece_window),
+      .in_window_parity(piece_window_parity),
       .in_piece_a(piece_a),
       .in_piece_b(piece_b),
       .in_malformed(piece_malformed),
@@ -203,7 +209,8 @@ module um_msg_unpacker
       .out_valid,
       .out_ready,
       .out_row,
-      .uncorrectable(buffer_uncorrectable)
+      .uncorrectable(buffer_uncorrectable),
+      .parity_fault (buffer_parity_fault)
   );
 
   always_comb begin
@@ -229,12 +236,13 @@ module um_msg_unpacker
   );
 
   // Fatal errors
-  // A row that the receive buffer cannot correct, or a flit that fails the release check, has
-  // lost data after the flit was acknowledged, so both are reported as a receive state fault.
+  // A row that the receive buffer cannot correct, data that fails its parity, or a flit that
+  // fails the release check has lost data after the flit was acknowledged, so each is reported
+  // as a receive state fault.
   always_comb begin
     new_error = router_error;
     new_error.credit_overflow = credit_overflow;
-    new_error.receive_state = buffer_uncorrectable || verdict_fail;
+    new_error.receive_state = buffer_uncorrectable || buffer_parity_fault || verdict_fail;
   end
 
   // Receive-side causes only

@@ -7,6 +7,9 @@
 // fetches up to two committed rows per cycle and files them two cycles later, decoded, into a
 // four-row FIFO per class. A row with an uncorrectable group is poisoned there, never offered,
 // and reported as uncorrectable for as long as it sits at the head.
+// The data carries parity from the unpacker's input to the RAM write, where a word that fails
+// it is not written and no later commit is taken. Parity is generated again after the decode
+// and checked on every FIFO row in front of the output, and a poisoned row has it inverted.
 module um_rx_message_buffer
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -32,7 +35,8 @@ module um_rx_message_buffer
     output logic        [   NUM_CLASSES-1:0]                        out_valid,
     input  logic        [   NUM_CLASSES-1:0]                        out_ready,
     output egress_row_t [   NUM_CLASSES-1:0]                        out_row,
-    output logic                                                    uncorrectable
+    output logic                                                    uncorrectable,
+    output logic                                                    parity_fault
 );
 
   localparam int unsigned QUEUE_DEPTH = 3;
@@ -57,6 +61,10 @@ module um_rx_message_buffer
   logic        [    META_SLICE_WIDTH-1:0]                         meta_write_data;
   logic        [    META_SLICE_WIDTH-1:0]                         meta_write_mask;
   logic        [       ROWS_PER_WORD-1:0][SECDED_CHECK_WIDTH-1:0] meta_write_check;
+  logic                                                           write_fault;
+  logic                                                           write_fault_seen;
+  logic                                                           write_good;
+  logic                                                           commit_write;
 
   logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
   logic        [      FLIT_TAG_WIDTH-1:0]                         write_flits_ahead;
@@ -67,30 +75,41 @@ module um_rx_message_buffer
     logic [ROW_POINTER_WIDTH-1:0] pointer;
   } pending_t;
 
-  pending_t  [                 NUM_CLASSES-1:0]                        pending;
-  pending_t  [                 NUM_CLASSES-1:0]                        pending_next;
-  logic      [                 NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer_next;
+  pending_t [                 NUM_CLASSES-1:0]                        pending;
+  pending_t [                 NUM_CLASSES-1:0]                        pending_next;
+  logic     [                 NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer_next;
 
   // Read request
-  logic      [                 NUM_CLASSES-1:0]                        request;
-  logic      [                 NUM_CLASSES-1:0]                        two_rows;
-  logic      [                 NUM_CLASSES-1:0]                        grant;
-  logic      [                 CLASS_WIDTH-1:0]                        grant_class;
-  logic      [                 CLASS_WIDTH-1:0]                        last_grant;
-  logic                                                                read_enable;
-  logic      [        BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
-  logic      [                  WORD_WIDTH-1:0]                        read_data;
+  logic     [                 NUM_CLASSES-1:0]                        request;
+  logic     [                 NUM_CLASSES-1:0]                        two_rows;
+  logic     [                 NUM_CLASSES-1:0]                        grant;
+  logic     [                 CLASS_WIDTH-1:0]                        grant_class;
+  logic     [                 CLASS_WIDTH-1:0]                        last_grant;
+  logic                                                               read_enable;
+  logic     [        BUFFER_ADDRESS_WIDTH-1:0]                        read_address;
+  logic     [                  WORD_WIDTH-1:0]                        read_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // A corrected group is used as it is, and the spare bits of the metadata slice stay unused
-  logic      [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_corrected;
-  logic      [            META_SLICE_WIDTH-1:0]                        meta_read_data;
-  logic      [               ROWS_PER_WORD-1:0]                        meta_single;
+  logic     [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_corrected;
+  logic     [            META_SLICE_WIDTH-1:0]                        meta_read_data;
+  logic     [               ROWS_PER_WORD-1:0]                        meta_single;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_uncorrectable;
-  logic      [               ROWS_PER_WORD-1:0][SECDED_DATA_WIDTH-1:0] meta_decoded;
-  logic      [               ROWS_PER_WORD-1:0]                        meta_double;
-  row_meta_t [               ROWS_PER_WORD-1:0]                        meta_stage;
-  logic      [               ROWS_PER_WORD-1:0]                        meta_bad_stage;
+  logic     [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_uncorrectable;
+  logic     [               ROWS_PER_WORD-1:0][SECDED_DATA_WIDTH-1:0] meta_decoded;
+  logic     [               ROWS_PER_WORD-1:0]                        meta_double;
+  logic     [               ROWS_PER_WORD-1:0]                        decoded_poison;
+
+  // Read stage, after the decode
+  typedef struct packed {
+    row_meta_t                   meta;
+    logic                        meta_parity;
+    logic [ROW_WIDTH-1:0]        data;
+    logic [ROW_PARITY_WIDTH-1:0] data_parity;
+  } stage_row_t;
+
+  stage_row_t [ROWS_PER_WORD-1:0] stage_next;
+  stage_row_t [ROWS_PER_WORD-1:0] stage;
+  logic       [ROWS_PER_WORD-1:0] stage_poison;
 
   // Read in flight
   typedef struct packed {
@@ -123,6 +142,7 @@ module um_rx_message_buffer
   logic            [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
   logic            [  NUM_CLASSES-1:0][                   1:0] egress_push;
   logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
+  logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] slot_fault;
   logic            [  NUM_CLASSES-1:0]                         head_poisoned;
 
   um_unpack_fifo #(
@@ -146,6 +166,25 @@ module um_rx_message_buffer
 
   // Row data
   // A row is four whole groups, so the per-row mask never splits a group.
+  // Write check
+  // A word whose data or fields fail their parity may have a wrong address, mask, end or commit,
+  // so it is not written and its commit is dropped. Every later commit is dropped as well until
+  // the session restarts, because the message that lost the word may end in a later write. The
+  // restart then takes each class back to its committed end.
+  assign write_fault = write_valid && word_write_fault(write_head);
+  assign write_good = write_valid && !write_fault;
+  assign commit_write = write_good && write_head.commit && !write_fault_seen;
+
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_write_fault (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (!session_restart && (write_fault_seen || write_fault)),
+      .q   (write_fault_seen)
+  );
+
   assign write_address = {write_head.msg_class, write_head.word};
   assign write_data = write_head.data;
   assign write_mask = {{ROW_WIDTH{write_head.mask[1]}}, {ROW_WIDTH{write_head.mask[0]}}};
@@ -153,10 +192,10 @@ module um_rx_message_buffer
   um_ram_2p_ecc #(
       .WORDS(BUFFER_WORDS),
       .WIDTH(WORD_WIDTH),
-      .READ_STAGE(1)
+      .READ_STAGE(0)
   ) u_ram (
       .clk,
-      .write_enable(write_valid),
+      .write_enable(write_good),
       .write_address,
       .write_data,
       .write_mask,
@@ -195,7 +234,7 @@ module um_rx_message_buffer
       .WIDTH(META_SLICE_WIDTH)
   ) u_meta_ram (
       .clk,
-      .write_enable(write_valid),
+      .write_enable(write_good),
       .write_address,
       .write_data(meta_write_data),
       .write_mask(meta_write_mask),
@@ -214,17 +253,36 @@ module um_rx_message_buffer
     );
   end
 
-  // Metadata stage
-  // It matches the data wrapper's read stage and, like it, loads in every cycle without a
-  // reset. A correction into one of the bits taken as zero can only come from several upsets,
-  // so it counts as uncorrectable.
-  always_ff @(posedge clk) begin
+  // Read stage
+  // Parity is taken from the decoded data before the stage, so no flop after the decode goes
+  // unchecked. The stage loads in every cycle without a reset, because the RAM's read data
+  // holds between reads. A correction into one of the metadata bits taken as zero can only come
+  // from several upsets, so it counts as uncorrectable.
+  always_comb begin
     for (int half = 0; half < ROWS_PER_WORD; half++) begin
-      meta_stage[half] <= meta_decoded[half][META_BITS-1:0];
-      meta_bad_stage[half] <= meta_double[half] ||
-          |meta_decoded[half][SECDED_DATA_WIDTH-1:META_BITS];
+      stage_next[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
+      stage_next[half].data_parity = row_parity(read_data[half*ROW_WIDTH+:ROW_WIDTH]);
+      stage_next[half].meta = meta_decoded[half][META_BITS-1:0];
+      stage_next[half].meta_parity = ^meta_decoded[half][META_BITS-1:0];
+      decoded_poison[half] = |read_uncorrectable[half*GROUPS_PER_ROW+:GROUPS_PER_ROW] ||
+          meta_double[half] || |meta_decoded[half][SECDED_DATA_WIDTH-1:META_BITS];
     end
   end
+
+  always_ff @(posedge clk) begin
+    stage <= stage_next;
+  end
+
+  // The poison flags are voted, so that one upset can neither pass a bad row nor stop a good one
+  um_vote_reg #(
+      .WIDTH(ROWS_PER_WORD)
+  ) u_stage_poison (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (decoded_poison),
+      .q   (stage_poison)
+  );
 
   // Commits
   // Committed rows become readable once their last word is written and its flit has passed the
@@ -245,7 +303,7 @@ module um_rx_message_buffer
         pending_next[c] = '0;
       end
 
-      if (write_valid && write_head.commit && write_head.msg_class == CLASS_WIDTH'(c)) begin
+      if (commit_write && write_head.msg_class == CLASS_WIDTH'(c)) begin
         if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
           committed_end_next[c] = write_head.commit_pointer;
         end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
@@ -388,15 +446,16 @@ module um_rx_message_buffer
 
   // Landed rows
   // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
-  // pushed since reset. Each slot then takes its data from one half of the RAM word only.
+  // pushed since reset. Each slot then takes its data from one half of the RAM word only. A
+  // poisoned row gets every parity bit inverted, so one more upset cannot make it pass.
   always_comb begin
     for (int half = 0; half < ROWS_PER_WORD; half++) begin
-      landed_rows[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
-      landed_rows[half].meta = meta_stage[half];
-      landed_rows[half].poison = |read_uncorrectable[half*GROUPS_PER_ROW+:GROUPS_PER_ROW] ||
-          meta_bad_stage[half];
+      landed_rows[half].data = stage[half].data;
+      landed_rows[half].meta = stage[half].meta;
+      landed_rows[half].data_parity = stage[half].data_parity ^ {ROW_PARITY_WIDTH{stage_poison[half]}};
+      landed_rows[half].meta_parity = stage[half].meta_parity ^ stage_poison[half];
       landing_taken[half] = landing.valid && (landing.two || landing.slot[0] == 1'(half));
-      landing_poison[half] = landing_taken[half] && landed_rows[half].poison;
+      landing_poison[half] = landing_taken[half] && stage_poison[half];
     end
   end
 
@@ -450,16 +509,22 @@ module um_rx_message_buffer
   end
 
   // Outputs
-  // A poisoned row is never offered, so it holds its class's output, and the rows of its
-  // message that follow it, until rst_n.
+  // Every slot is checked on its own and the head's result is picked, which keeps the parity
+  // trees off the head pointer's path to the port. A row that fails, poisoned or upset, is never
+  // offered, so it holds its class's output, and the rows of its message that follow it, until
+  // rst_n. An upset of the row at the head withdraws tvalid before the handshake.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
+        slot_fault[c][slot] = egress_row_fault(egress_store[c][slot]);
+      end
       out_row[c] = egress_store[c][egress_head[c]];
-      head_poisoned[c] = egress_count[c] != '0 && out_row[c].poison;
-      out_valid[c] = egress_count[c] != '0 && !out_row[c].poison;
+      head_poisoned[c] = egress_count[c] != '0 && slot_fault[c][egress_head[c]];
+      out_valid[c] = egress_count[c] != '0 && !slot_fault[c][egress_head[c]];
     end
   end
 
-  assign uncorrectable = |landing_poison || |head_poisoned;
+  assign uncorrectable = |landing_poison;
+  assign parity_fault  = write_fault || |head_poisoned;
 
 endmodule

@@ -3,39 +3,46 @@
 // (flit dwords 8b-2 to 8b+5, so two bytes come from the previous beat). Following the flit's
 // plan, we cut each window into at most two pieces per cycle, each a run of one segment's
 // dwords, and stay on the window for another cycle when it holds more boundaries, or when two
-// consecutive segments belong to the same class.
+// consecutive segments belong to the same class. Each 16-bit group gets its parity as the beat
+// is taken, and the parity moves with its group through the FIFO and the window.
 module um_segment_walker
   import um_pkg::*;
   import um_unpack_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // Beats from the release port
-    input  logic                            beat_push,
-    input  logic       [    BEAT_WIDTH-1:0] beat_data,
-    output logic       [               2:0] beat_count,
+    input  logic                               beat_push,
+    input  logic       [       BEAT_WIDTH-1:0] beat_data,
+    output logic       [                  2:0] beat_count,
     // Plan of the flit at the head
-    input  flit_plan_t                      plan,
-    input  logic                            plan_valid,
-    output logic                            plan_pop,
-    input  logic                            stopped,
-    input  logic                            drop_flit,
+    input  flit_plan_t                         plan,
+    input  logic                               plan_valid,
+    output logic                               plan_pop,
+    input  logic                               stopped,
+    input  logic                               drop_flit,
     // Pieces to the router
-    output logic                            out_valid,
-    output logic       [    BEAT_WIDTH-1:0] out_window,
-    output piece_t                          out_piece_a,
-    output piece_t                          out_piece_b,
-    output logic                            out_malformed,
-    output logic                            out_no_message,
-    output logic       [FLIT_TAG_WIDTH-1:0] out_flit_tag,
-    input  logic                            accept_all,
-    input  logic                            accept_a_only,
-    output logic                            drained
+    output logic                               out_valid,
+    output logic       [       BEAT_WIDTH-1:0] out_window,
+    output logic       [BEAT_PARITY_WIDTH-1:0] out_window_parity,
+    output piece_t                             out_piece_a,
+    output piece_t                             out_piece_b,
+    output logic                               out_malformed,
+    output logic                               out_no_message,
+    output logic       [   FLIT_TAG_WIDTH-1:0] out_flit_tag,
+    input  logic                               accept_all,
+    input  logic                               accept_a_only,
+    output logic                               drained
 );
 
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
   localparam int unsigned POSITION_WIDTH = WINDOW_POSITION_WIDTH;
-  localparam int unsigned CARRY_BITS = 16;
+  localparam int unsigned CARRY_BITS = PARITY_GROUP_WIDTH;
+
+  typedef struct packed {
+    logic [BEAT_PARITY_WIDTH-1:0] parity;
+    logic [BEAT_WIDTH-1:0]        data;
+  } checked_beat_t;
 
   typedef struct packed {
     logic [FLIT_TAG_WIDTH-1:0]      flit_tag;
@@ -64,55 +71,70 @@ module um_segment_walker
     logic no_message;
   } output_t;
 
-  walk_t                              walk;
-  walk_t                              walk_next;
-  output_t                            output_q;
-  output_t                            output_next;
-  logic     [         BEAT_WIDTH-1:0] beat_head;
-  logic                               last_beat;
-  logic                               beat_valid;
-  logic                               beat_pop;
+  walk_t                                   walk;
+  walk_t                                   walk_next;
+  output_t                                 output_q;
+  output_t                                 output_next;
+  checked_beat_t                           beat_in;
+  checked_beat_t                           beat_fifo_head;
+  logic          [         BEAT_WIDTH-1:0] beat_head;
+  logic          [  BEAT_PARITY_WIDTH-1:0] beat_head_parity;
+  logic                                    last_beat;
+  logic                                    beat_valid;
+  logic                                    beat_pop;
 
-  logic     [   BEAT_INDEX_WIDTH-1:0] beat_index;
-  logic     [SEGMENT_INDEX_WIDTH-1:0] segment_index;
-  logic     [     POSITION_WIDTH-1:0] position;
-  logic     [         CARRY_BITS-1:0] carried_bytes;
-  logic                               flit_started;
-  logic                               flit_discard;
+  logic          [   BEAT_INDEX_WIDTH-1:0] beat_index;
+  logic          [SEGMENT_INDEX_WIDTH-1:0] segment_index;
+  logic          [     POSITION_WIDTH-1:0] position;
+  logic          [         CARRY_BITS-1:0] carried_bytes;
+  logic                                    carried_parity;
+  logic                                    flit_started;
+  logic                                    flit_discard;
 
-  logic                               out_ready;
-  logic                               go;
-  logic                               discard_now;
-  logic                               report_error;
-  segment_t                           segment_a;
-  segment_t                           segment_b;
-  logic     [     POSITION_WIDTH-1:0] window_end;
-  logic                               closes_a;
-  logic                               closes_b;
-  logic                               room_for_b;
-  logic                               take_b;
-  logic     [     POSITION_WIDTH-1:0] end_a;
-  logic     [     POSITION_WIDTH-1:0] end_b;
-  logic                               window_done;
-  logic                               flit_done;
-  logic     [     POSITION_WIDTH-1:0] next_position;
-  piece_t                             piece_a;
-  piece_t                             piece_b;
-  logic                               load_output;
+  logic                                    out_ready;
+  logic                                    go;
+  logic                                    discard_now;
+  logic                                    report_error;
+  segment_t                                segment_a;
+  segment_t                                segment_b;
+  logic          [     POSITION_WIDTH-1:0] window_end;
+  logic                                    closes_a;
+  logic                                    closes_b;
+  logic                                    room_for_b;
+  logic                                    take_b;
+  logic          [     POSITION_WIDTH-1:0] end_a;
+  logic          [     POSITION_WIDTH-1:0] end_b;
+  logic                                    window_done;
+  logic                                    flit_done;
+  logic          [     POSITION_WIDTH-1:0] next_position;
+  piece_t                                  piece_a;
+  piece_t                                  piece_b;
+  logic                                    load_output;
+
+  // Parity where the release check sees the same bytes
+  always_comb begin
+    beat_in.data = beat_data;
+    for (int group = 0; group < BEAT_PARITY_WIDTH; group++) begin
+      beat_in.parity[group] = ^beat_data[group*PARITY_GROUP_WIDTH+:PARITY_GROUP_WIDTH];
+    end
+  end
 
   um_unpack_fifo #(
-      .WIDTH(BEAT_WIDTH),
+      .WIDTH($bits(checked_beat_t)),
       .DEPTH(BEAT_FIFO_DEPTH)
   ) u_beat_fifo (
       .clk,
       .rst_n,
       .push_valid({1'b0, beat_push}),
-      .push_data({beat_data, beat_data}),
+      .push_data({beat_in, beat_in}),
       .pop(beat_pop),
-      .head(beat_head),
+      .head(beat_fifo_head),
       .not_empty(beat_valid),
       .count(beat_count)
   );
+
+  assign beat_head = beat_fifo_head.data;
+  assign beat_head_parity = beat_fifo_head.parity;
 
   assign out_ready = !out_valid || accept_all;
   assign go = beat_valid && plan_valid && out_ready;
@@ -226,9 +248,16 @@ module um_segment_walker
   assign flit_started  = walk.flit_started;
   assign flit_discard  = walk.flit_discard;
 
+  // Carried bytes
+  // Window dword 0 of a flit's first beat holds them, and a row can take that dword past its
+  // message's end. They are reset, so the parity of that unused dword holds after reset too.
   always_ff @(posedge clk) begin
-    if (beat_pop) begin
-      carried_bytes <= beat_head[BEAT_WIDTH-1-:CARRY_BITS];
+    if (!rst_n) begin
+      carried_bytes  <= '0;
+      carried_parity <= 1'b0;
+    end else if (beat_pop) begin
+      carried_bytes  <= beat_head[BEAT_WIDTH-1-:CARRY_BITS];
+      carried_parity <= beat_head_parity[BEAT_PARITY_WIDTH-1];
     end
   end
 
@@ -271,6 +300,7 @@ module um_segment_walker
   always_ff @(posedge clk) begin
     if (load_output) begin
       out_window <= {beat_head[BEAT_WIDTH-CARRY_BITS-1:0], carried_bytes};
+      out_window_parity <= {beat_head_parity[BEAT_PARITY_WIDTH-2:0], carried_parity};
     end
   end
 

@@ -21,6 +21,9 @@ package um_unpack_pkg;
   localparam int unsigned WINDOW_OFFSET = 2;
   // Released flits counted modulo 4, so a word can be matched with its flit's verdict
   localparam int unsigned FLIT_TAG_WIDTH = 2;
+  // Data parity, one even-parity bit per 16-bit group as on the transmit side
+  localparam int unsigned DWORD_PARITY_WIDTH = 32 / PARITY_GROUP_WIDTH;
+  localparam int unsigned ROW_PARITY_WIDTH = ROW_WIDTH / PARITY_GROUP_WIDTH;
 
   // How a segment, or the piece of it in one window, is closed
   typedef enum logic [1:0] {
@@ -61,21 +64,64 @@ package um_unpack_pkg;
 
   // One masked word write of the receive message buffer
   typedef struct packed {
-    logic [CLASS_WIDTH-1:0]                  msg_class;
-    logic [CLASS_WORD_WIDTH-1:0]             word;
-    logic [ROWS_PER_WORD-1:0]                mask;
-    row_meta_t [ROWS_PER_WORD-1:0]           meta;
-    logic                                    commit;
-    logic [ROW_POINTER_WIDTH-1:0]            commit_pointer;
-    logic [FLIT_TAG_WIDTH-1:0]               flit_tag;
-    logic [ROWS_PER_WORD-1:0][ROW_WIDTH-1:0] data;
+    logic [CLASS_WIDTH-1:0]                         msg_class;
+    logic [CLASS_WORD_WIDTH-1:0]                    word;
+    logic [ROWS_PER_WORD-1:0]                       mask;
+    row_meta_t [ROWS_PER_WORD-1:0]                  meta;
+    logic                                           commit;
+    logic [ROW_POINTER_WIDTH-1:0]                   commit_pointer;
+    logic [FLIT_TAG_WIDTH-1:0]                      flit_tag;
+    logic [ROWS_PER_WORD-1:0][ROW_WIDTH-1:0]        data;
+    // Parity of the data groups and one bit over every field above data
+    logic [ROWS_PER_WORD-1:0][ROW_PARITY_WIDTH-1:0] data_parity;
+    logic                                           field_parity;
   } word_write_t;
 
-  // One row on its way to an output
+  // One row on its way to an output. A poisoned row has every parity bit inverted.
   typedef struct packed {
-    logic                 poison;
-    row_meta_t            meta;
-    logic [ROW_WIDTH-1:0] data;
+    row_meta_t                   meta;
+    logic [ROW_WIDTH-1:0]        data;
+    logic                        meta_parity;
+    logic [ROW_PARITY_WIDTH-1:0] data_parity;
   } egress_row_t;
+
+  function automatic logic [ROW_PARITY_WIDTH-1:0] row_parity(logic [ROW_WIDTH-1:0] data);
+    logic [ROW_PARITY_WIDTH-1:0] parity;
+    for (int group = 0; group < ROW_PARITY_WIDTH; group++) begin
+      parity[group] = ^data[group*PARITY_GROUP_WIDTH+:PARITY_GROUP_WIDTH];
+    end
+    return parity;
+  endfunction
+
+  // A word write with its field parity set
+  function automatic word_write_t sealed(word_write_t entry);
+    word_write_t result;
+    result = entry;
+    result.field_parity = ^{
+      entry.msg_class,
+      entry.word,
+      entry.mask,
+      entry.meta,
+      entry.commit,
+      entry.commit_pointer,
+      entry.flit_tag
+    };
+    return result;
+  endfunction
+
+  // Rows of a write whose data or fields fail their parity. A row left out of the mask is not
+  // written and may carry staging never filled since reset, so only masked rows count.
+  function automatic logic word_write_fault(word_write_t entry);
+    logic fault;
+    fault = sealed(entry).field_parity != entry.field_parity;
+    for (int half = 0; half < ROWS_PER_WORD; half++) begin
+      fault |= entry.mask[half] && row_parity(entry.data[half]) != entry.data_parity[half];
+    end
+    return fault;
+  endfunction
+
+  function automatic logic egress_row_fault(egress_row_t row);
+    return row_parity(row.data) != row.data_parity || ^row.meta != row.meta_parity;
+  endfunction
 
 endpackage

@@ -4,37 +4,40 @@
 // word goes to the write queue when its upper row is full or when a message ends in it, with a
 // mask for the rows that are new. Length and credit are checked per piece, and an aborted
 // message, or every open message after a fatal error, rolls its class back to the message's
-// first row, so its rows are simply reused.
+// first row, so its rows are simply reused. Every dword carries the parity of its two 16-bit
+// groups through the rotation and the staging rows, and each word write gets a parity bit over
+// its other fields.
 module um_unpack_router
   import um_pkg::*;
   import um_unpack_pkg::*;
 (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
     // Pieces from the walker
-    input  logic                                                     in_valid,
-    input  logic         [    BEAT_WIDTH-1:0]                        in_window,
-    input  piece_t                                                   in_piece_a,
-    input  piece_t                                                   in_piece_b,
-    input  logic                                                     in_malformed,
-    input  logic                                                     in_no_message,
-    input  logic         [FLIT_TAG_WIDTH-1:0]                        in_flit_tag,
-    output logic                                                     accept_all,
-    output logic                                                     accept_a_only,
+    input  logic                                                        in_valid,
+    input  logic         [       BEAT_WIDTH-1:0]                        in_window,
+    input  logic         [BEAT_PARITY_WIDTH-1:0]                        in_window_parity,
+    input  piece_t                                                      in_piece_a,
+    input  piece_t                                                      in_piece_b,
+    input  logic                                                        in_malformed,
+    input  logic                                                        in_no_message,
+    input  logic         [   FLIT_TAG_WIDTH-1:0]                        in_flit_tag,
+    output logic                                                        accept_all,
+    output logic                                                        accept_a_only,
     // Control
-    input  logic                                                     stopped,
-    input  logic                                                     drop_open,
+    input  logic                                                        stopped,
+    input  logic                                                        drop_open,
     // Rows past the verified commits are given back at a session restart
-    input  logic                                                     session_restart,
-    input  logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
-    input  logic         [   NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
-    output logic         [   NUM_CLASSES-1:0]                        row_open,
-    output logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
-    output fatal_cause_t                                             error,
+    input  logic                                                        session_restart,
+    input  logic         [      NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
+    input  logic         [      NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
+    output logic         [      NUM_CLASSES-1:0]                        row_open,
+    output logic         [      NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
+    output fatal_cause_t                                                error,
     // Word writes
-    input  logic                                                     queue_has_room,
-    output logic         [               1:0]                        push_valid,
-    output word_write_t  [               1:0]                        push_entry
+    input  logic                                                        queue_has_room,
+    output logic         [                  1:0]                        push_valid,
+    output word_write_t  [                  1:0]                        push_entry
 );
 
   localparam int unsigned LENGTH_WIDTH = MESSAGE_LENGTH_WIDTH;
@@ -42,7 +45,12 @@ module um_unpack_router
   localparam logic [1:0] LOWER_ROW = 2'b01;
   localparam logic [1:0] UPPER_ROW = 2'b10;
 
-  typedef logic [ROW_DWORDS-1:0][31:0] row_t;
+  typedef struct packed {
+    logic [DWORD_PARITY_WIDTH-1:0] parity;
+    logic [31:0]                   bits;
+  } dword_t;
+
+  typedef dword_t [ROW_DWORDS-1:0] row_t;
 
   typedef struct packed {
     logic                         open;
@@ -109,6 +117,8 @@ module um_unpack_router
   logic         [NUM_CLASSES-1:0]                      class_spills;
   logic         [NUM_CLASSES-1:0]                      takes_a;
   logic         [NUM_CLASSES-1:0]                      takes_b;
+  row_t         [            1:0]                      word_a;
+  row_t         [            1:0]                      word_b;
   word_write_t                                         first_a;
   word_write_t                                         second_a;
   word_write_t                                         first_b;
@@ -230,6 +240,27 @@ module um_unpack_router
     return result;
   endfunction
 
+  // Data and parity of a word, split for the write queue
+  function automatic logic [1:0][ROW_WIDTH-1:0] data_of(row_t [1:0] rows);
+    logic [1:0][ROW_WIDTH-1:0] data;
+    for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+        data[half][slot*32+:32] = rows[half][slot].bits;
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic logic [1:0][ROW_PARITY_WIDTH-1:0] parity_of(row_t [1:0] rows);
+    logic [1:0][ROW_PARITY_WIDTH-1:0] parity;
+    for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+        parity[half][slot*DWORD_PARITY_WIDTH+:DWORD_PARITY_WIDTH] = rows[half][slot].parity;
+      end
+    end
+    return parity;
+  endfunction
+
   function automatic length_t message_length(logic [ROW_POINTER_WIDTH-1:0] row,
                                              logic [ROW_POINTER_WIDTH-1:0] start_row,
                                              logic [SLOT_WIDTH-1:0] fill);
@@ -254,7 +285,12 @@ module um_unpack_router
     return dirty;
   endfunction
 
-  assign window = in_window;
+  always_comb begin
+    for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+      window[slot].bits   = in_window[slot*32+:32];
+      window[slot].parity = in_window_parity[slot*DWORD_PARITY_WIDTH+:DWORD_PARITY_WIDTH];
+    end
+  end
   assign state_a = state[in_piece_a.msg_class];
   assign state_b = state[in_piece_b.msg_class];
   assign effect_a = evaluate(
@@ -405,7 +441,7 @@ module um_unpack_router
     end
   end
 
-  // Word writes, in piece order
+  // Word writes, in piece order. Each gets its field parity as it is pushed.
   always_comb begin
     first_a.msg_class = in_piece_a.msg_class;
     first_a.word = state_a.row[ROW_POINTER_WIDTH-2:1];
@@ -414,8 +450,10 @@ module um_unpack_router
     first_a.commit = effect_a.first_commit;
     first_a.commit_pointer = effect_a.commit_pointer;
     first_a.flit_tag = in_flit_tag;
-    first_a.data =
-        first_word(staging[in_piece_a.msg_class], rotated_a, state_a.row[0], state_a.fill);
+    word_a = first_word(staging[in_piece_a.msg_class], rotated_a, state_a.row[0], state_a.fill);
+    first_a.data = data_of(word_a);
+    first_a.data_parity = parity_of(word_a);
+    first_a.field_parity = 1'b0;
 
     first_b.msg_class = in_piece_b.msg_class;
     first_b.word = state_b.row[ROW_POINTER_WIDTH-2:1];
@@ -424,8 +462,10 @@ module um_unpack_router
     first_b.commit = effect_b.first_commit;
     first_b.commit_pointer = effect_b.commit_pointer;
     first_b.flit_tag = in_flit_tag;
-    first_b.data =
-        first_word(staging[in_piece_b.msg_class], rotated_b, state_b.row[0], state_b.fill);
+    word_b = first_word(staging[in_piece_b.msg_class], rotated_b, state_b.row[0], state_b.fill);
+    first_b.data = data_of(word_b);
+    first_b.data_parity = parity_of(word_b);
+    first_b.field_parity = 1'b0;
 
     // A second write holds only the last row, the lower row of the next word
     second_a = first_a;
@@ -435,7 +475,8 @@ module um_unpack_router
     second_a.meta[0].last = 1'b1;
     second_a.meta[0].dwords = effect_a.last_dwords;
     second_a.commit = effect_a.second_commit;
-    second_a.data = {rotated_a, rotated_a};
+    second_a.data = data_of({rotated_a, rotated_a});
+    second_a.data_parity = parity_of({rotated_a, rotated_a});
 
     second_b = first_b;
     second_b.word = first_b.word + CLASS_WORD_WIDTH'(1);
@@ -444,7 +485,8 @@ module um_unpack_router
     second_b.meta[0].last = 1'b1;
     second_b.meta[0].dwords = effect_b.last_dwords;
     second_b.commit = effect_b.second_commit;
-    second_b.data = {rotated_b, rotated_b};
+    second_b.data = data_of({rotated_b, rotated_b});
+    second_b.data_parity = parity_of({rotated_b, rotated_b});
   end
 
   assign push_first_a  = apply_a && effect_a.push_first;
@@ -455,11 +497,11 @@ module um_unpack_router
   always_comb begin
     push_valid[0] = push_first_a || push_first_b;
     push_valid[1] = push_first_a ? (push_second_a || push_first_b) : push_second_b;
-    push_entry[0] = push_first_a ? first_a : first_b;
+    push_entry[0] = push_first_a ? sealed(first_a) : sealed(first_b);
     if (push_first_a) begin
-      push_entry[1] = push_second_a ? second_a : first_b;
+      push_entry[1] = push_second_a ? sealed(second_a) : sealed(first_b);
     end else begin
-      push_entry[1] = second_b;
+      push_entry[1] = sealed(second_b);
     end
   end
 

@@ -1,0 +1,314 @@
+"""Single upsets of the unpacker's data and the fields that travel with it, under traffic."""
+
+import fcntl
+
+import cocotb
+import pytest
+
+import unpacker_model as um
+from cocotb_run import build_root, run
+from test_credit_upset import SEED, SETTLE_CYCLES, UPSET_CYCLE, copy_handle
+from test_unpacker import RTL, WATCHDOG_US, Bench, sizes_for
+
+WAIT_CYCLES = 400
+FATAL_WAIT = 200
+AFTER_FATAL_CYCLES = 1500
+
+# Widths of the packed fields, from um_unpack_pkg
+DWORD_BITS = 32
+DWORD_PARITY_BITS = 2
+ROW_DWORDS = 8
+ROW_BITS = 256
+ROW_PARITY_BITS = 16
+META_BITS = 4
+BEAT_BITS = 256
+CLASS_BITS = 2
+FIFO_DEPTH = 4
+
+# dword_t: parity above 32 data bits
+CHECKED_DWORD_BITS = DWORD_BITS + DWORD_PARITY_BITS
+
+# word_write_t from the last field up
+WRITE_FIELD_PARITY = 0
+WRITE_DATA_PARITY = WRITE_FIELD_PARITY + 1
+WRITE_DATA = WRITE_DATA_PARITY + 2 * ROW_PARITY_BITS
+WRITE_FLIT_TAG = WRITE_DATA + 2 * ROW_BITS
+WRITE_COMMIT_POINTER = WRITE_FLIT_TAG + 2
+WRITE_COMMIT = WRITE_COMMIT_POINTER + 8
+WRITE_META = WRITE_COMMIT + 1
+WRITE_MASK = WRITE_META + 2 * META_BITS
+WRITE_WORD = WRITE_MASK + 2
+WRITE_CLASS = WRITE_WORD + 6
+WRITE_BITS = WRITE_CLASS + CLASS_BITS
+
+# stage_row_t and egress_row_t, from the last field up
+STAGE_DATA_PARITY = 0
+STAGE_DATA = ROW_PARITY_BITS
+STAGE_META_PARITY = STAGE_DATA + ROW_BITS
+STAGE_META = STAGE_META_PARITY + 1
+EGRESS_DATA_PARITY = 0
+EGRESS_META_PARITY = ROW_PARITY_BITS
+EGRESS_DATA = EGRESS_META_PARITY + 1
+EGRESS_META = EGRESS_DATA + ROW_BITS
+ROW_ENTRY_BITS = EGRESS_META + META_BITS
+
+SLOW_CLASS = 2
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def toggle(handle, bit):
+    handle.value = int(handle.value) ^ (1 << bit)
+
+
+class ParityBench(Bench):
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed, pause_chance=0.08, switch_chance=0.15)
+        self.unpacker = dut.u_unpacker
+
+    def check_prefixes(self):
+        """Every message and partial message delivered so far is a prefix of the model's."""
+        for msg_class in range(um.CLASSES):
+            received = self.received[msg_class]
+            expected = self.decoder.delivered[msg_class]
+            assert received == expected[: len(received)], f"class {msg_class} stream differs"
+            partial = self.partial[msg_class]
+            if partial:
+                assert len(expected) > len(received), f"class {msg_class} extra message"
+                following = expected[len(received)]
+                assert partial == following[: len(partial)], f"class {msg_class} partial differs"
+
+
+# Where each flip lands. Each returns False when the cycle does not suit it yet.
+
+
+def flip_beat_fifo(bench, kind):
+    """Head beat of the FIFO, window dword 7 (flit dword 8b + 5), while beats 1 to 6 are walked."""
+    walker = bench.unpacker.u_walker
+    if int(walker.beat_valid.value) == 0 or not 1 <= int(walker.beat_index.value) <= 6:
+        return False
+    entry = walker.u_beat_fifo.storage[int(walker.u_beat_fifo.read_index.value)]
+    group = 14
+    bit = group * 16 + 5 if kind == "data" else BEAT_BITS + group
+    toggle(entry, bit)
+    return True
+
+
+def waiting_piece(walker):
+    """First slot of a valid piece in the walker's output register."""
+    if int(walker.out_valid.value) == 0:
+        return None
+    for name in ("out_piece_a", "out_piece_b"):
+        # piece_t: valid, class, first slot, length, close
+        piece = int(getattr(walker, name).value)
+        if (piece >> 11) & 1:
+            return field(piece, 6, 3)
+    return None
+
+
+def flip_window(bench, kind):
+    walker = bench.unpacker.u_walker
+    slot = waiting_piece(walker)
+    if slot is None:
+        return False
+    if kind == "data":
+        toggle(walker.out_window, slot * DWORD_BITS + 9)
+    else:
+        toggle(walker.out_window_parity, slot * DWORD_PARITY_BITS)
+    return True
+
+
+def flip_staging(bench, kind):
+    """Slot 0 of the current row of an open message that has written a dword into it."""
+    router = bench.unpacker.u_router
+    # position_t per class: open, start row, row, fill (1 + 8 + 8 + 3 bits)
+    for msg_class in range(um.CLASSES):
+        position = int(copy_handle(bench.dut, "u_router.g_position[{c}].u_position", msg_class, 0).value)
+        fill = field(position, 0, 3)
+        row = field(position, 3, 8)
+        is_open = field(position, 19, 1)
+        if not is_open or fill == 0:
+            continue
+        half = row & 1
+        base = ((msg_class * 2 + half) * ROW_DWORDS + 0) * CHECKED_DWORD_BITS
+        bit = base + 3 if kind == "data" else base + DWORD_BITS
+        toggle(router.staging, bit)
+        return True
+    return False
+
+
+def flip_write_queue(bench, kind):
+    buffer = bench.unpacker.u_buffer
+    if int(buffer.write_valid.value) == 0:
+        return False
+    entry = buffer.u_write_queue.storage[int(buffer.u_write_queue.read_index.value)]
+    value = int(entry.value)
+    mask = field(value, WRITE_MASK, 2)
+    half = 1 if mask == 2 else 0
+    bit = {
+        "data": WRITE_DATA + half * ROW_BITS + 77,
+        "data_parity": WRITE_DATA_PARITY + half * ROW_PARITY_BITS + 4,
+        "word": WRITE_WORD,
+        "commit_pointer": WRITE_COMMIT_POINTER + 1,
+        "field_parity": WRITE_FIELD_PARITY,
+    }[kind]
+    toggle(entry, bit)
+    return True
+
+
+def landing_half(buffer):
+    # fetch_t: valid, class, two, slot
+    landing = int(buffer.landing.value)
+    if not (landing >> 5) & 1:
+        return None
+    two = (landing >> 2) & 1
+    slot = field(landing, 0, 2)
+    return 0 if two else slot & 1
+
+
+def flip_read_stage(bench, kind):
+    buffer = bench.unpacker.u_buffer
+    half = landing_half(buffer)
+    if half is None:
+        return False
+    if kind == "poison_copy":
+        toggle(buffer.u_stage_poison.copy1_q, half)
+        return True
+    base = half * ROW_ENTRY_BITS
+    bit = base + {
+        "data": STAGE_DATA + 200,
+        "meta": STAGE_META + 3,
+        "data_parity": STAGE_DATA_PARITY + 7,
+        "meta_parity": STAGE_META_PARITY,
+    }[kind]
+    toggle(buffer.stage, bit)
+    return True
+
+
+def flip_output_row(bench, kind):
+    """Head row of the slow class while it is offered and held."""
+    buffer = bench.unpacker.u_buffer
+    msg_class = SLOW_CLASS
+    if (int(bench.dut.m_tvalid.value) >> msg_class) & 1 == 0:
+        return False
+    # egress_pointer_t per class: head (2 bits), count (3 bits)
+    head = field(int(copy_handle(bench.dut, "u_buffer.g_egress[{c}].u_egress", msg_class, 0).value), 3, 2)
+    base = (msg_class * FIFO_DEPTH + head) * ROW_ENTRY_BITS
+    bit = base + {
+        "data": EGRESS_DATA + 130,
+        "meta": EGRESS_META + 1,
+        "data_parity": EGRESS_DATA_PARITY + 12,
+        "meta_parity": EGRESS_META_PARITY,
+    }[kind]
+    bench.stall_until[msg_class] = bench.cycle + 4
+    toggle(buffer.egress_store, bit)
+    return True
+
+
+# Stage, kind, flip, whether the flip is of a parity bit (a false stop) and whether it stops
+CASES = {
+    "beat_fifo_data": (flip_beat_fifo, "data", True),
+    "beat_fifo_parity": (flip_beat_fifo, "parity", True),
+    "window_data": (flip_window, "data", True),
+    "window_parity": (flip_window, "parity", True),
+    "staging_data": (flip_staging, "data", True),
+    "staging_parity": (flip_staging, "parity", True),
+    "write_queue_data": (flip_write_queue, "data", True),
+    "write_queue_word": (flip_write_queue, "word", True),
+    "write_queue_commit_pointer": (flip_write_queue, "commit_pointer", True),
+    "write_queue_data_parity": (flip_write_queue, "data_parity", True),
+    "write_queue_field_parity": (flip_write_queue, "field_parity", True),
+    "read_stage_data": (flip_read_stage, "data", True),
+    "read_stage_meta": (flip_read_stage, "meta", True),
+    "read_stage_data_parity": (flip_read_stage, "data_parity", True),
+    "read_stage_meta_parity": (flip_read_stage, "meta_parity", True),
+    "read_stage_poison_copy": (flip_read_stage, "poison_copy", False),
+    "output_row_data": (flip_output_row, "data", True),
+    "output_row_meta": (flip_output_row, "meta", True),
+    "output_row_data_parity": (flip_output_row, "data_parity", True),
+    "output_row_meta_parity": (flip_output_row, "meta_parity", True),
+}
+
+
+async def parity_case(dut, name):
+    """Random traffic on all classes, one bit flipped in mid-traffic.
+
+    A flipped data, field or parity bit must stop the unpacker with RECEIVE_STATE alone, and
+    every beat delivered before and after must match the model's stream. A flipped copy of a
+    voted poison flag must change nothing.
+    """
+    flip_at, kind, stops = CASES[name]
+    bench = ParityBench(dut, SEED + 31)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 40))
+    bench.valid_chance = 0.9
+    bench.ready_chance = [0.9, 0.6, 0.5, 1.0]
+    await bench.run(UPSET_CYCLE)
+    assert bench.fatal == 0, "fault before the upset"
+    assert any(bench.received), "no traffic before the upset"
+    flipped = False
+    for _ in range(WAIT_CYCLES):
+        flipped = flip_at(bench, kind)
+        if flipped:
+            break
+        await bench.step()
+    assert flipped, f"no cycle for the flip within {WAIT_CYCLES} cycles"
+
+    if not stops:
+        await bench.drain(40000)
+        await bench.run(SETTLE_CYCLES)
+        bench.check_streams()
+        assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+        return
+
+    reached = await bench.run(FATAL_WAIT, until=lambda: bench.fatal != 0)
+    assert reached, "no fatal error after the flip"
+    assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
+    bench.decoder.block_cause(um.RECEIVE_STATE)
+    bench.ready_chance = [1.0] * um.CLASSES
+    bench.stall_until = [0] * um.CLASSES
+    await bench.run(AFTER_FATAL_CYCLES)
+    bench.check_prefixes()
+    assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
+
+
+def make_test(name):
+    async def parity_test(dut):
+        await parity_case(dut, name)
+
+    parity_test.__name__ = f"parity_{name}"
+    parity_test.__qualname__ = parity_test.__name__
+    parity_test.__doc__ = parity_case.__doc__
+    return cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")(parity_test)
+
+
+for _name in CASES:
+    globals()[f"parity_{_name}"] = make_test(_name)
+
+# Same build as the other upset tests, without the bound checker, whose stable-offer assertion
+# a withdrawn tvalid would fail
+SOURCES = ["dv/tests/unit/unpacker/um_msg_unpacker_tb.sv"]
+TESTCASES = [f"parity_{name}" for name in CASES]
+
+
+@pytest.mark.parametrize("testcase", TESTCASES)
+def test_data_parity(testcase):
+    lock_path = build_root() / "unpacker_upset.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        run(
+            name="unpacker_upset",
+            toplevel="um_msg_unpacker_tb",
+            rtl=RTL,
+            sources=SOURCES,
+            testcase=testcase,
+            build_args=["-Wno-fatal"],
+        )
+
+
+if __name__ == "__main__":
+    pytest.main([__file__])
