@@ -21,8 +21,9 @@ CRC, row 53 by the sequencer's mode test run with other seeds, row 54 by the kno
 receive-side registers that still had one copy, row 55 by the known issues of data after the
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
-copies of the link commands, and rows 59 and 60 by the top-level cases of transmit-side fatal
-causes. They are kept here in the same form. A row whose test is listed as
+copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
+causes, and row 61 by the known issue of the unpacker's data after its release check. They are
+kept here in the same form. A row whose test is listed as
 a known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -642,6 +643,24 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 61
+     - One bit of a released flit's data flips after the release check has passed it, in the
+       unpacker's beat FIFO, window, staging rows, write queue, read stage or output FIFO, or
+       one bit of a word write's class, address, mask, row metadata, commit pointer or flit
+       number flips in the write queue. The wrong dword, end or row is delivered at a message
+       port, or a word is written over another class's committed rows, with no fatal cause
+       (``class 0: message 20 differs`` in ``test_data_parity`` on a copy without the checks).
+     - high
+     - Even parity per 16-bit group from the walker's input to the RAM write, and one parity
+       bit over each word write's fields. A failing write is not written, it and every later
+       commit are dropped until the session restarts, and ``RECEIVE_STATE`` is raised. Parity
+       is formed again after the RAM's decode, the poison flags are voted and folded into it,
+       and every output FIFO row is checked before its class offers it (:doc:`specification`,
+       Unpacker data parity).
+     - ``test_data_parity`` (20 cases: one data, field or metadata bit and one parity bit in
+       each stage, and one copy of a poison flag). The 7 write-side cases fail on a copy
+       whose write check is removed, and the 8 read-side cases on one whose output check is
+       removed
 
 Independent message-port clocks
 -------------------------------

@@ -115,6 +115,17 @@ that holds it never shows ``TLAST``, although its earlier beats may already have
 output stays stopped until ``rst_n``. The other outputs go on as after any receive-side fatal
 error.
 
+The unpacker's data carries parity from its input to the output (:doc:`specification`,
+Unpacker data parity). A word that fails it on the way into the receive buffer sets
+``FATAL_CAUSE.RECEIVE_STATE``, and no message whose last word is written after it is presented
+in that session. A row that fails it in the output FIFO is handled like an uncorrectable row
+above. It is never presented, its output stays stopped until ``rst_n``, and ``RECEIVE_STATE``
+is set again after every restart. If the row fails while it is already presented, ``tvalid``
+falls before the beat is taken, in the same cycle in which the flipped bit shows on
+``tdata``, ``tkeep`` or ``tlast``. This breaks the rule above that ``tvalid`` stays high until
+the beat is taken, and it happens only after an upset in the unpacker's flops, never in normal
+operation.
+
 PHY
 ~~~
 

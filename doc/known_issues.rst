@@ -24,7 +24,8 @@ hold buffer RAM (row 49), it keeps delivering acknowledged flits after the trans
 leave (row 55). The transmit data in front of the CRC carries parity (row 52), the packer's
 framing state and the sequencer's taken report are voted, with parity on the flit buffer's plan
 (row 57), and so are the sequencer's copies of the mode and width (row 58). A broken transmit
-window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
+window no longer inflates ``RETRY_DISCARDED`` (row 60). The unpacker's data and the fields of
+its word writes carry parity from the release check to the ports (row 61). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -32,13 +33,30 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
 
    * - Item
      - Reason
-   * - The unpacker's data flops after its release check are not protected: the beat FIFO and
-       walker window, the router's staging rows, the write queue data, the read stage after the
-       receive message buffer RAM's decode, and the output FIFO rows and their poison bits. An
-       upset there can reach a message port. A flipped poison bit stops its class with a false
-       ``RECEIVE_STATE`` until ``rst_n``.
-     - The release check ends where the flit is split into messages, and the CRC no longer fits
-       after that. Parity per row has not been designed.
+   * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
+       the beat FIFO, window, staging rows, write queue, read stage or output FIFO, or two in
+       the fields of one word write, reach a message port unseen.
+     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 589 (Yosys
+       count, see :doc:`specification`, Unpacker data parity).
+   * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
+       raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
+       committed in that session are lost without a count, as after a failed release check. In
+       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
+       ``RECEIVE_STATE`` returns after every restart. ``test_data_parity`` shows the stop for a
+       parity bit in each stage.
+     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an output
+       FIFO row has the same cost, because part of its message may already have been taken.
+   * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
+       of a head row that lands in the last few nanoseconds before the clock edge in which the
+       beat is taken can show on ``tdata`` before ``tvalid`` falls (about 2.4 ns of the 12.5 ns
+       period by the estimate in the specification), and the sink then takes a wrong beat.
+     - By reading the RTL, not tested, since the simulation flips bits between edges. A
+       registered check would leave a whole cycle open instead. The window applies only to the
+       head row in the cycle it is taken.
+   * - A row that fails its parity while it is offered withdraws ``m_axisN_tvalid`` before the
+       handshake, which AXI4-Stream forbids.
+     - Fault-only behaviour, stated in :doc:`interface` (Message outputs). Holding the offer would
+       deliver the wrong beat.
    * - The release check does not see a flit filed under a wrong number. An upset of the
        sequence number in the FEC decoder's result header or on the hold buffer's write side
        stores a good flit in the wrong slot, and its bytes still pass the check.
@@ -91,9 +109,10 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        again is soon rewritten.
    * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data
        about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
-       The hold buffer, the retry buffer and the receive message buffer read through the
-       wrappers with ``READ_STAGE = 1``, and the receive message buffer decodes its metadata
-       slice before a register of its own. No unit with a wrapper has been laid out, and the
+       The hold buffer and the retry buffer read through the wrappers with ``READ_STAGE = 1``.
+       The receive message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the
+       parity of the decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata
+       slice in front of it, which has not been synthesized. No unit with a wrapper has been laid out, and the
        hold and retry buffer dies were widened for the ninth macro (2000 x 1400 um and
        2200 x 1500 um) without a layout.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
@@ -136,21 +155,15 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - The counters themselves are held in vote registers, but the received link control is
        carried in the receive checker's registers, which have one copy. The transmit side was
        not examined for the same fault.
-   * - In the unpacker, the fields that travel with the data have one copy: the captured and
-       classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
-       kinds and data end) and the write queue entries (class, word address, row mask, row
-       metadata, commit pointer and flit number). An upset of a plan entry cuts that flit's
-       segments in the wrong places or files one under another class, so its messages can be
-       corrupted or a false fatal error raised. An upset of a queue entry writes a word to the
-       wrong place or moves a message end. One of its commit pointer moves the class's committed
-       end, so rows that were never written are delivered and the read pointer can pass the
-       received rows, which leaves that class's rows and credit wrong until ``rst_n``. A flipped
-       flit number makes its message readable before its flit has passed, which matters only if
-       that flit also fails its check, or holds the message back until a later commit of its
-       class.
-     - These fields are stored with the data they describe (about 820 bits in all) and have no
-       check bits, like the data stages of the first row. The effects were read from the RTL,
-       and no test injects them.
+   * - In the unpacker, the fields that travel with the data in the parser have one copy: the
+       captured and classified directory and the plan FIFO entries (segment ends, classes,
+       closing kinds and data end). An upset of a plan entry cuts that flit's segments in the
+       wrong places or files one under another class, so its messages can be corrupted or a
+       false fatal error raised. The write queue entries (class, word address, row mask, row
+       metadata, commit, commit pointer and flit number) now carry a parity bit that the write
+       checks (:doc:`design_review`, row 61).
+     - The parser's fields are stored with the data they describe and have no check bits. The
+       effects were read from the RTL, and no test injects them.
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits
@@ -369,7 +382,9 @@ Figures and physical design
        the sequencer's output buffer (2,088 bits) and the retry buffer's read ring and write
        buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read stage) are
        the other arrays over 1,000 bits not named in the plan (``make synth``, flop arrays). The
-       retry buffer's register for a last word waiting for its CRC adds 512 bits.
+       retry buffer's register for a last word waiting for its CRC adds 512 bits. The unpacker's
+       data parity grows its four arrays by 256, 128, 99 and 64 bits (counted with Yosys, not
+       ``make synth``).
      - Each needs a change of timing and its proofs or tests, which did not fit in this version.
        The beat FIFO cannot simply be made shorter. With 3 or 2 entries the unpacker's throughput
        test takes 0.889 or 0.800 beats per cycle (178 or 320 release stalls at every message

@@ -803,6 +803,7 @@ fourth escalation without a flit freed              fatal
 transmit window ``N - A`` above 64                  fatal, also counted once as a protocol error
 parity error on a packer beat at the CRC input      fatal, the flit and its retry slot get a wrong CRC
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
+unpacker data or word write fails its parity        fatal, see `Unpacker data parity`_
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
 released flit fails the release check               fatal, nothing of the flit or later flits delivered
 block error                                         counted per lane, adds to the degrade count
@@ -824,8 +825,9 @@ record, ``MALFORMED`` for every other decoding error, the two credit causes abov
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
 rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64 or a packer beat fails its parity check at
 the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive message buffer
-reads a row that it cannot correct, a beat is lost in the hold buffer RAM or a released flit
-fails the release check (`Single upsets`_). Like the other causes, the last two are
+reads a row that it cannot correct, a beat is lost in the hold buffer RAM, a released flit
+fails the release check (`Single upsets`_) or the unpacker's data fails its parity (`Unpacker
+data parity`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
 disabled. The unpacker still stops on the receive-side ones until the next session end. Software
 restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
@@ -845,8 +847,9 @@ Cause                            Why the unpacker stops
                                  cannot hold them
 ``CREDIT_OVERFLOW``              the credit counters disagree with the far end's, so further rows
                                  may overrun the buffer
-``RECEIVE_STATE``                the receive state, the hold buffer, a released flit or a buffer
-                                 row is corrupt, so later beats may be missing, repeated or wrong
+``RECEIVE_STATE``                the receive state, the hold buffer, a released flit, a buffer row
+                                 or the unpacker's data is corrupt, so later beats may be missing,
+                                 repeated or wrong
 ===============================  =================================================================
 
 ``TRANSMIT_STATE`` and ``REPLAY_STUCK`` concern only the transmitter (its window, its retry
@@ -1224,12 +1227,11 @@ and one in the ready cycle would hold the transfer and decode it a second time.
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops
 the release or the class. The flops that carry a flit from the receiver's CRC check to the
-unpacker are covered by a second CRC check at the unpacker's input (see `Release check`_). The
-unpacker's own flops after that check keep no check bits, so an upset there can still reach a
-message port. This includes its beat FIFO and walker window, the decoded directory in the parser
-and its plan FIFO, the router's staging rows, the write queue, whose entries carry each word's
-class, address, row mask, commit pointer and flit tag along with its data, and the rows in its
-output FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a
+unpacker are covered by a second CRC check at the unpacker's input (see `Release check`_). After
+that check the unpacker's data and the fields of its word writes carry parity up to the RAM, and
+the rows carry it again from the decode to the ports (see `Unpacker data parity`_). The decoded
+directory in the parser and its plan FIFO keep no check bits, so an upset there can still reach
+a message port. These cases, and the control registers whose upset still needs ``rst_n`` or a
 restart, are listed in the known issues.
 
 Check bits in the RAMs
@@ -1320,7 +1322,8 @@ described below. The failing cases that led to them are rows E1 to E3 of :doc:`d
      - 1
      - all ones, every write is a whole 512-bit word of two beats
    * - receive message buffer
-     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 1``, with the metadata slice kept apart
+     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 0`` with a stage of its own after the
+       decode, and the metadata slice kept apart
      - 16 + 1 two-port
      - 2
      - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field
@@ -1435,10 +1438,11 @@ Retry buffer
    is never acknowledged, and the fourth escalation raises ``REPLAY_STUCK``.
 
 Receive message buffer
-   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``. The unpacker passed its last
-   global route with only +0.005 ns of slack, so we keep the decode off the path into the output
-   FIFOs and give the read pipeline a cycle instead. A read now lands in the output FIFO two
-   cycles after its grant. Both steps of a read in flight are voted, and the room check of the
+   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 0``, and the buffer keeps its own
+   register after the decode, which holds the decoded rows with their parity (see `Unpacker
+   data parity`_). The unpacker passed its last global route with only +0.005 ns of slack, so we
+   keep the decode off the path into the output FIFOs and give the read pipeline a cycle
+   instead. A read lands in the output FIFO two cycles after its grant. Both steps of a read in flight are voted, and the room check of the
    read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged. The
    unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
    size.
@@ -1450,12 +1454,12 @@ Receive message buffer
    metadata instead gets its own 8 check bits from the same encoder with the other 60 data bits
    taken as zero (a shortened code). Row 0 keeps its metadata in bits 0 to 3 of the 32-bit slice
    and its check bits in bits 4 to 11, and row 1 uses bits 12 to 23. The metadata is decoded
-   after the slice's macro and registered beside the data wrapper's stage. A syndrome that
+   after the slice's macro and registered in the same stage as the data. A syndrome that
    points at one of the 60 zero bits cannot come from a single upset, so it also poisons the
    row. A corrected single error is used without any report.
 
-   A poisoned row is written into its output FIFO with a poison bit and is never offered, so
-   the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the cycle
+   A poisoned row is written into its output FIFO with every parity bit inverted and is never
+   offered, so the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the cycle
    after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
    for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the same
    message that already left cannot be recalled, and the message never shows its last beat. A
@@ -1507,7 +1511,8 @@ The check covers the FEC decoder's flit buffer, corrections and result registers
 checker's beat stream, the hold buffer's RAM, read stage, output queue and slot sideband, and
 the release port. It does not cover:
 
-* the unpacker's own flops after the check (see above),
+* the unpacker's flops after the check, which carry parity instead (see `Unpacker data
+  parity`_), except the parser's decoded directory and plan FIFO,
 * the FEC bytes 250 to 255, which the unpacker does not use,
 * the ``first`` and ``last`` marks of the release port (the parser captures the directory at
   ``first``, and the walker counts beats itself),
@@ -1515,13 +1520,78 @@ the release port. It does not cover:
 
 The beat count, stage flags, judged number and failed flag of the check and the waiting
 commits sit in vote registers. The CRC stages and the kept CRC field and directory are single
-flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
-number in the write queue makes its message readable before its flit has passed, or holds it
-back until a later commit of its class.
+flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. The flit number of
+a word write is covered by the write's field parity.
 
 Every commit waits for its flit's verdict, so a message is readable at the earliest in the
 third cycle after its flit's beat 7 is taken, rather than as soon as its last word is written.
 The throughput does not change, because the release port is never stalled for the check.
+
+Unpacker data parity
+~~~~~~~~~~~~~~~~~~~~
+
+The release check ends where the flit is split into messages, so from there on the unpacker's
+data carries parity. The walker takes an even-parity bit of every 16-bit group of a beat as it
+takes the beat from the release port, in the same cycle as the release check, so the parity
+belongs to bytes that the check sees. We use 16-bit groups as on the transmit side because the
+walker's window starts two bytes into the beat (flit dword ``d`` at window position ``d + 2``).
+Every window dword is then two whole groups, and the bits move with their groups through the
+beat FIFO, the bytes carried to the next window, the window, the rotation onto a row and the
+staging rows without being formed again. A row has 16 parity bits.
+
+Each word write also carries one parity bit over the fields that travel with its data: class,
+word address, row mask, the metadata of both rows, commit flag, commit pointer and flit number.
+The router forms it from its voted state and the walker's voted output before the write queue.
+
+The receive message buffer checks both on the write queue's head, in front of the encoders of
+the RAM wrappers. Only the rows in the mask are checked, because a row left out is not written
+and may hold staging that was never filled since reset. The carried bytes are reset for the same
+reason, since a row can take window dword 0 of a flit's first beat past its message's end. A
+word that fails is not written and its commit is dropped. Every later commit is dropped as well
+until the session restarts, because the message that lost the word can end in a later write and
+the flipped bit may be the class itself. ``RECEIVE_STATE`` is raised and the unpacker stops as
+on every receive-side cause. Messages committed before the fault are still delivered, and the
+restart takes every class back to its committed end (see `Release check`_), so the session goes
+on as after a failed release check. For example, with one bit of a staged dword of class 1
+flipped, the check fails when that row is written as part of its word, and neither that message
+nor any other whose last word is written after it is offered.
+
+On the read side the parity is formed again from the decoded data and metadata, before the
+buffer's read stage, so no flop after the decode goes without it. Each row's uncorrectable
+flag is kept beside the stage in a vote register. A row that lands poisoned gets all 17 of its
+parity bits (16 for the data and one for the metadata) inverted in the output FIFO, so it fails
+the check like a row with an upset, and one more upset still leaves 16 bits failing. Every FIFO
+slot is checked on its own in every cycle and the head's result is selected, which keeps the
+parity trees off the head pointer's path to the port. A class offers its head row only when the
+row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long as it is there and
+holds its class until ``rst_n``, as a poisoned row does (see `Check bits in the three
+buffers`_). If a row fails while it is offered and the sink holds ``tready`` low, ``tvalid``
+falls before the handshake (:doc:`interface`, Message outputs).
+
+=======================================  =========================================  ================
+Flops                                    Parity                                     Checked
+=======================================  =========================================  ================
+beat FIFO, carried bytes, walker window  one bit per 16-bit group                   at the RAM write
+router staging rows                      two bits per dword                         at the RAM write
+write queue                              data groups, one bit over the fields       at the RAM write
+read stage after the decode              data groups and metadata, poison voted     at the port
+output FIFO rows                         data groups and metadata, poison inverted  at the port
+=======================================  =========================================  ================
+
+An upset of a parity bit cannot be told from one of its data, so it stops the unpacker as well
+(a false stop). On the write side that loses the messages not yet committed, and in the output
+FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
+
+The change adds 589 flops to the unpacker, counted with Yosys after ``proc`` and
+``memory_map`` (beat FIFO 64, carried bytes 1, window 16, staging 128, write queue 99, the
+fault flag's vote 3, read stage 22 net of the wrapper's stage and the metadata stage, output
+FIFOs 256 net of the 16 poison bits). The logic has not been synthesized. By the estimate of
+`Check bits in the RAMs`_, the four XOR levels after the decode add about 1.4 ns to the path
+from the data macro into the stage, which the last synthesis timed at +4.203 ns without wire
+delay. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (a 17-input XOR of
+five levels, a compare of two levels, the 4:1 select by the voted head and the port gate),
+within the 7.5 ns that the 5.0 ns output delay leaves. The write check of about five levels
+after the queue head gates the RAM's write enable and the commit.
 
 Latencies
 ---------

@@ -45,6 +45,8 @@ module um_msg_unpacker_checker
     input logic         [     NUM_CLASSES-1:0][                  1:0] egress_push,
     input logic         [     NUM_CLASSES-1:0]                        head_poisoned,
     input logic                                                       uncorrectable,
+    input logic                                                       parity_fault,
+    input logic                                                       write_fault,
     // Router
     input logic                                                       apply_a,
     input logic                                                       apply_b,
@@ -111,6 +113,11 @@ module um_msg_unpacker_checker
   // An uncorrectable row raises RECEIVE_STATE
   assert property (@(posedge clk) disable iff (!checking)
       uncorrectable && !session_end |=> fatal.receive_state);
+
+  // Data parity: every word write passes it without an upset, and a failure raises RECEIVE_STATE
+  assert property (@(posedge clk) disable iff (!checking) !write_fault);
+  assert property (@(posedge clk) disable iff (!checking)
+      parity_fault && !session_end |=> fatal.receive_state);
 
   // Receive-side causes stop decoding
   assert property (@(posedge clk) disable iff (!checking)
@@ -257,6 +264,8 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .egress_push(u_buffer.egress_push),
     .head_poisoned(u_buffer.head_poisoned),
     .uncorrectable(u_buffer.uncorrectable),
+    .parity_fault(u_buffer.parity_fault),
+    .write_fault(u_buffer.write_fault),
     .apply_a(u_router.apply_a),
     .apply_b(u_router.apply_b),
     .class_a(u_router.in_piece_a.msg_class),

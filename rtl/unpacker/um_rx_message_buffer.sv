@@ -164,8 +164,6 @@ module um_rx_message_buffer
   assign queue_has_room = queue_count < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH);
   assign writes_drained = queue_count == '0;
 
-  // Row data
-  // A row is four whole groups, so the per-row mask never splits a group.
   // Write check
   // A word whose data or fields fail their parity may have a wrong address, mask, end or commit,
   // so it is not written and its commit is dropped. Every later commit is dropped as well until
@@ -185,6 +183,8 @@ module um_rx_message_buffer
       .q   (write_fault_seen)
   );
 
+  // Row data
+  // A row is four whole groups, so the per-row mask never splits a group.
   assign write_address = {write_head.msg_class, write_head.word};
   assign write_data = write_head.data;
   assign write_mask = {{ROW_WIDTH{write_head.mask[1]}}, {ROW_WIDTH{write_head.mask[0]}}};
@@ -452,7 +452,8 @@ module um_rx_message_buffer
     for (int half = 0; half < ROWS_PER_WORD; half++) begin
       landed_rows[half].data = stage[half].data;
       landed_rows[half].meta = stage[half].meta;
-      landed_rows[half].data_parity = stage[half].data_parity ^ {ROW_PARITY_WIDTH{stage_poison[half]}};
+      landed_rows[half].data_parity =
+          stage[half].data_parity ^ {ROW_PARITY_WIDTH{stage_poison[half]}};
       landed_rows[half].meta_parity = stage[half].meta_parity ^ stage_poison[half];
       landing_taken[half] = landing.valid && (landing.two || landing.slot[0] == 1'(half));
       landing_poison[half] = landing_taken[half] && stage_poison[half];

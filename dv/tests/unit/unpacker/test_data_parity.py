@@ -8,6 +8,7 @@ import pytest
 import unpacker_model as um
 from cocotb_run import build_root, run
 from test_credit_upset import SEED, SETTLE_CYCLES, UPSET_CYCLE, copy_handle
+from test_ram_upset import RamBench, start_traffic, upset_bits
 from test_unpacker import RTL, WATCHDOG_US, Bench, sizes_for
 
 WAIT_CYCLES = 400
@@ -275,6 +276,47 @@ async def parity_case(dut, name):
     assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def parity_poisoned_row_upset(dut):
+    """A poisoned row with one of its parity bits flipped back in the output FIFO.
+
+    Two bits flipped in one group of a committed row of the slow class poison it. Once it sits
+    at the head of the class's FIFO, one of its inverted parity bits is flipped back. The row
+    must still not be offered, and the class must deliver exactly the rows before it.
+    """
+    bench = RamBench(dut, SEED + 12)
+    await bench.start()
+    start_traffic(bench)
+    await bench.run(UPSET_CYCLE)
+    waiting = None
+    for _ in range(FATAL_WAIT):
+        await bench.step()
+        waiting = bench.waiting_row(SLOW_CLASS, 2)
+        if waiting is not None:
+            break
+    assert waiting is not None, "no committed row waiting in the slow class"
+    assert bench.fatal == 0, "fault before the upset"
+    address, half, number = waiting
+    slot = (bench.pointer("read_pointer", SLOW_CLASS) + 2) % FIFO_DEPTH
+    array, bits = upset_bits("data", half, 1, [9, 50])
+    bench.flip(array, address, bits)
+
+    buffer = dut.u_unpacker.u_buffer
+    reached = await bench.run(FATAL_WAIT, until=lambda: (int(buffer.head_poisoned.value) >> SLOW_CLASS) & 1)
+    assert reached, "the poisoned row never reached the head"
+    assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
+    toggle(buffer.egress_store, (SLOW_CLASS * FIFO_DEPTH + slot) * ROW_ENTRY_BITS + EGRESS_DATA_PARITY + 3)
+
+    bench.ready_chance = [1.0] * um.CLASSES
+    await bench.run(AFTER_FATAL_CYCLES)
+    assert bench.rows_taken[SLOW_CLASS] == number, (bench.rows_taken[SLOW_CLASS], number)
+    assert (int(dut.m_tvalid.value) >> SLOW_CLASS) & 1 == 0, "the poisoned row is offered"
+    assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
+    for msg_class in range(um.CLASSES):
+        received = bench.received[msg_class]
+        assert received == bench.decoder.delivered[msg_class][: len(received)], msg_class
+
+
 def make_test(name):
     async def parity_test(dut):
         await parity_case(dut, name)
@@ -291,7 +333,7 @@ for _name in CASES:
 # Same build as the other upset tests, without the bound checker, whose stable-offer assertion
 # a withdrawn tvalid would fail
 SOURCES = ["dv/tests/unit/unpacker/um_msg_unpacker_tb.sv"]
-TESTCASES = [f"parity_{name}" for name in CASES]
+TESTCASES = [f"parity_{name}" for name in CASES] + ["parity_poisoned_row_upset"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)
