@@ -657,10 +657,12 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        is formed again after the RAM's decode, the poison flags are voted and folded into it,
        and every output FIFO row is checked before its class offers it (:doc:`specification`,
        Unpacker data parity).
-     - ``test_data_parity`` (20 cases: one data, field or metadata bit and one parity bit in
-       each stage, and one copy of a poison flag). The 7 write-side cases fail on a copy
-       whose write check is removed, and the 8 read-side cases on one whose output check is
-       removed
+     - ``test_data_parity`` (21 cases: one data, field or metadata bit and one parity bit in
+       each stage, one copy of a poison flag, and a poisoned row with one parity bit flipped
+       back). The 11 write-side cases fail on a copy whose write check is removed, and the 9
+       read-side cases that expect a stop fail on one whose output check is removed. There,
+       every data, metadata and word address flip and the poisoned row deliver a wrong beat,
+       and the commit pointer and parity flips end without a fatal cause
 
 Independent message-port clocks
 -------------------------------

@@ -48,8 +48,9 @@ its word writes carry parity from the release check to the ports (row 61). These
        FIFO row has the same cost, because part of its message may already have been taken.
    * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
        of a head row that lands in the last few nanoseconds before the clock edge in which the
-       beat is taken can show on ``tdata`` before ``tvalid`` falls (about 2.4 ns of the 12.5 ns
-       period by the estimate in the specification), and the sink then takes a wrong beat.
+       beat is taken can show on ``tdata`` before ``tvalid`` falls, and the sink then takes a wrong
+       beat. By the Liberty estimate of the specification, the parity tree and compare make the
+       ``tvalid`` path about 2.4 ns longer than the ``tdata`` path.
      - By reading the RTL, not tested, since the simulation flips bits between edges. A
        registered check would leave a whole cycle open instead. The window applies only to the
        head row in the cycle it is taken.
@@ -107,14 +108,14 @@ its word writes carry parity from the release check to the ports (row 61). These
      - Scrubbing would take a write on the RAM port after each corrected read, which has not
        been designed. The buffers rewrite every slot as their rings wrap, so a word that is read
        again is soon rewritten.
-   * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data
-       about 9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner).
-       The hold buffer and the retry buffer read through the wrappers with ``READ_STAGE = 1``.
-       The receive message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the
-       parity of the decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata
-       slice in front of it, which has not been synthesized. No unit with a wrapper has been laid out, and the
-       hold and retry buffer dies were widened for the ninth macro (2000 x 1400 um and
-       2200 x 1500 um) without a layout.
+   * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data about
+       9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner). The hold
+       buffer and the retry buffer read through the wrappers with ``READ_STAGE = 1``. The receive
+       message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the parity of the
+       decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata slice in front of
+       it, which has not been synthesized. No unit with a wrapper has been laid out, and the hold
+       and retry buffer dies were widened for the ninth macro (2000 x 1400 um and 2200 x 1500 um)
+       without a layout.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
        All three wrappers were in the latest synthesis run with 37 macros, where the paths
        from the macros' outputs through the decode end at +4.120 ns (hold buffer), +4.203 ns

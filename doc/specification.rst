@@ -1438,13 +1438,13 @@ Retry buffer
    is never acknowledged, and the fourth escalation raises ``REPLAY_STUCK``.
 
 Receive message buffer
-   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 0``, and the buffer keeps its own
-   register after the decode, which holds the decoded rows with their parity (see `Unpacker
-   data parity`_). The unpacker passed its last global route with only +0.005 ns of slack, so we
-   keep the decode off the path into the output FIFOs and give the read pipeline a cycle
-   instead. A read lands in the output FIFO two cycles after its grant. Both steps of a read in flight are voted, and the room check of the
-   read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged. The
-   unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
+   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 0``, and the buffer keeps its own register
+   after the decode, which holds the decoded rows with their parity (see `Unpacker data parity`_).
+   The unpacker passed its last global route with only +0.005 ns of slack, so we keep the decode off
+   the path into the output FIFOs and give the read pipeline a cycle instead. A read lands in the
+   output FIFO two cycles after its grant. Both steps of a read in flight are voted, and the room
+   check of the read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged.
+   The unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
    size.
 
    The flags are taken per row, four groups each, because a single-row read returns a word
@@ -1459,14 +1459,14 @@ Receive message buffer
    row. A corrected single error is used without any report.
 
    A poisoned row is written into its output FIFO with every parity bit inverted and is never
-   offered, so the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the cycle
-   after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
-   for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the same
-   message that already left cannot be recalled, and the message never shows its last beat. A
-   restart does not release the row, because the port has no way to end the partial message,
-   and rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again
-   after every restart, the link fails again, and only ``rst_n`` clears the FIFO. The other
-   classes deliver their committed messages as after any fatal error.
+   offered, so the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the
+   cycle after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
+   for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the
+   same message that already left cannot be recalled, and the message never shows its last beat. A
+   restart does not release the row, because the port has no way to end the partial message, and
+   rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again after
+   every restart, the link fails again, and only ``rst_n`` clears the FIFO. The other classes
+   deliver their committed messages as after any fatal error.
 
 Release check
 ~~~~~~~~~~~~~
