@@ -1123,7 +1123,8 @@ corrupt a delivered message, drop messages without a fatal cause, or pair every 
 the wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the
 write queue and the four output FIFOs, the parser's stage flags and the class left open, the
 walker's beat, segment and position counters and its output register, the read in flight from
-the receive buffer, and the unpacker's pending session end, stop flag and fatal causes. Of its
+the receive buffer with the poison flags of its read stage, the flag that drops commits after a
+write fails its parity, and the unpacker's pending session end, stop flag and fatal causes. Of its
 control registers only the read arbiter's last grant keeps one copy, since an upset there just
 changes which class is read next.
 
@@ -1531,9 +1532,9 @@ Unpacker data parity
 ~~~~~~~~~~~~~~~~~~~~
 
 The release check ends where the flit is split into messages, so from there on the unpacker's
-data carries parity. The walker takes an even-parity bit of every 16-bit group of a beat as it
-takes the beat from the release port, in the same cycle as the release check, so the parity
-belongs to bytes that the check sees. We use 16-bit groups as on the transmit side because the
+data carries parity. The walker forms an even-parity bit for every 16-bit group of a beat as
+the beat leaves the release port, in the cycle in which the release check takes it, so the
+parity belongs to bytes that the check sees. We use 16-bit groups as on the transmit side because the
 walker's window starts two bytes into the beat (flit dword ``d`` at window position ``d + 2``).
 Every window dword is then two whole groups, and the bits move with their groups through the
 beat FIFO, the bytes carried to the next window, the window, the rotation onto a row and the
@@ -1582,16 +1583,17 @@ An upset of a parity bit cannot be told from one of its data, so it stops the un
 (a false stop). On the write side that loses the messages not yet committed, and in the output
 FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
 
-The change adds 589 flops to the unpacker, counted with Yosys after ``proc`` and
+The parity adds 589 flops to the unpacker, counted with Yosys after ``proc`` and
 ``memory_map`` (beat FIFO 64, carried bytes 1, window 16, staging 128, write queue 99, the
 fault flag's vote 3, read stage 22 net of the wrapper's stage and the metadata stage, output
 FIFOs 256 net of the 16 poison bits). The logic has not been synthesized. By the estimate of
 `Check bits in the RAMs`_, the four XOR levels after the decode add about 1.4 ns to the path
 from the data macro into the stage, which the last synthesis timed at +4.203 ns without wire
-delay. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (a 17-input XOR of
-five levels, a compare of two levels, the 4:1 select by the voted head and the port gate),
-within the 7.5 ns that the 5.0 ns output delay leaves. The write check of about five levels
-after the queue head gates the RAM's write enable and the commit.
+delay. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2
+over each group and its parity bit, two levels of OR over the 17 results, the 4:1 select by the
+voted head and the port gate), within the 7.5 ns that the 5.0 ns output delay leaves. The write
+check has the same trees over the 33 parity bits of the queue head and gates the RAM's write
+enable and the commit.
 
 Latencies
 ---------

@@ -249,8 +249,8 @@ module um_segment_walker
   assign flit_discard  = walk.flit_discard;
 
   // Carried bytes
-  // Window dword 0 of a flit's first beat holds them, and a row can take that dword past its
-  // message's end. They are reset, so the parity of that unused dword holds after reset too.
+  // They fill half of window dword 0, which a row can take past its message's end. We reset
+  // them so that this dword's parity holds in the first window after reset too.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       carried_bytes  <= '0;

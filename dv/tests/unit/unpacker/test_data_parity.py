@@ -126,7 +126,8 @@ def flip_staging(bench, kind):
     router = bench.unpacker.u_router
     # position_t per class: open, start row, row, fill (1 + 8 + 8 + 3 bits)
     for msg_class in range(um.CLASSES):
-        position = int(copy_handle(bench.dut, "u_router.g_position[{c}].u_position", msg_class, 0).value)
+        handle = copy_handle(bench.dut, "u_router.g_position[{c}].u_position", msg_class, 0)
+        position = int(handle.value)
         fill = field(position, 0, 3)
         row = field(position, 3, 8)
         is_open = field(position, 19, 1)
@@ -145,6 +146,7 @@ def flip_write_queue(bench, kind):
     if int(buffer.write_valid.value) == 0:
         return False
     entry = buffer.u_write_queue.storage[int(buffer.u_write_queue.read_index.value)]
+    assert len(entry.value) == WRITE_BITS, "word_write_t layout changed"
     value = int(entry.value)
     mask = field(value, WRITE_MASK, 2)
     half = 1 if mask == 2 else 0
@@ -184,6 +186,7 @@ def flip_read_stage(bench, kind):
         "data_parity": STAGE_DATA_PARITY + 7,
         "meta_parity": STAGE_META_PARITY,
     }[kind]
+    assert len(buffer.stage.value) == 2 * ROW_ENTRY_BITS, "stage_row_t layout changed"
     toggle(buffer.stage, bit)
     return True
 
@@ -195,7 +198,8 @@ def flip_output_row(bench, kind):
     if (int(bench.dut.m_tvalid.value) >> msg_class) & 1 == 0:
         return False
     # egress_pointer_t per class: head (2 bits), count (3 bits)
-    head = field(int(copy_handle(bench.dut, "u_buffer.g_egress[{c}].u_egress", msg_class, 0).value), 3, 2)
+    pointer = copy_handle(bench.dut, "u_buffer.g_egress[{c}].u_egress", msg_class, 0)
+    head = field(int(pointer.value), 3, 2)
     base = (msg_class * FIFO_DEPTH + head) * ROW_ENTRY_BITS
     bit = base + {
         "data": EGRESS_DATA + 130,
@@ -208,7 +212,7 @@ def flip_output_row(bench, kind):
     return True
 
 
-# Stage, kind, flip, whether the flip is of a parity bit (a false stop) and whether it stops
+# Where to flip, which bit, and whether the unpacker must stop
 CASES = {
     "beat_fifo_data": (flip_beat_fifo, "data", True),
     "beat_fifo_parity": (flip_beat_fifo, "parity", True),
@@ -302,10 +306,13 @@ async def parity_poisoned_row_upset(dut):
     bench.flip(array, address, bits)
 
     buffer = dut.u_unpacker.u_buffer
-    reached = await bench.run(FATAL_WAIT, until=lambda: (int(buffer.head_poisoned.value) >> SLOW_CLASS) & 1)
+    reached = await bench.run(
+        FATAL_WAIT, until=lambda: (int(buffer.head_poisoned.value) >> SLOW_CLASS) & 1
+    )
     assert reached, "the poisoned row never reached the head"
     assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
-    toggle(buffer.egress_store, (SLOW_CLASS * FIFO_DEPTH + slot) * ROW_ENTRY_BITS + EGRESS_DATA_PARITY + 3)
+    row_base = (SLOW_CLASS * FIFO_DEPTH + slot) * ROW_ENTRY_BITS
+    toggle(buffer.egress_store, row_base + EGRESS_DATA_PARITY + 3)
 
     bench.ready_chance = [1.0] * um.CLASSES
     await bench.run(AFTER_FATAL_CYCLES)
