@@ -22,7 +22,7 @@ receive-side registers that still had one copy, row 55 by the known issues of da
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
 copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
-causes, rows 62 and 63 by the known issues of the unpacker's input, row 64 by the known
+causes, rows 61 to 63 by the known issues of the unpacker's data and input, row 64 by the known
 issue of acknowledged flits lost after a release check failure, and row 67 by the known issue of
 the link control after the receiver's CRC check. They are kept here in the same form. A row
 whose test is listed as a known issue in :doc:`known_issues` is not yet shown to hold on the
@@ -645,6 +645,26 @@ design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 61
+     - One bit of a released flit's data flips after the release check has passed it, in the
+       unpacker's beat FIFO, window, staging rows, write queue, read stage or output FIFO, or
+       one bit of a word write's class, address, mask, row metadata, commit pointer or flit
+       number flips in the write queue. The wrong dword, end or row is delivered at a message
+       port, or a word is written over another class's committed rows, with no fatal cause
+       (``class 0: message 20 differs`` in ``test_data_parity`` on a copy without the checks).
+     - high
+     - Even parity per 16-bit group from the walker's input to the RAM write, and one parity
+       bit over each word write's fields. A failing write is not written, it and every later
+       commit are dropped until the session restarts, and ``RECEIVE_STATE`` is raised. Parity
+       is formed again after the RAM's decode, the poison flags are voted and folded into it,
+       and every output FIFO row is checked before its class offers it (:doc:`specification`,
+       Unpacker data parity).
+     - ``test_data_parity`` (21 cases: one data, field or metadata bit and one parity bit in
+       each stage, one copy of a poison flag, and a poisoned row with one parity bit flipped
+       back). The 11 write-side cases fail on a copy whose write check is removed, and the 9
+       read-side cases that expect a stop fail on one whose output check is removed. There,
+       every data, metadata and word address flip and the poisoned row deliver a wrong beat,
+       and the commit pointer and parity flips end without a fatal cause
    * - 62
      - The number in the FEC decoder's result header flips from 40 to 41 (bit 0) on a good
        flit. The hold buffer files it in slot 41, releases it after flit 40's replay as the
