@@ -775,7 +775,8 @@ and any partial message (draining its source to ``TLAST``), drops the partial me
 unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero. The
 unpacker first decodes the beats it has already taken. A flit whose release stopped before its
 last beat (see `Single upsets`_) is dropped there, with the messages open in it, so the new
-session starts on a flit boundary. The side's blocks show no session from that cycle on.
+session starts on a flit boundary, and it counts in ``RECEIVE_DISCARDED`` (`Flits lost to a
+receive-side stop`_). The side's blocks show no session from that cycle on.
 Complete messages already in the receive buffer are still delivered. A session that has been confirmed stays confirmed across a retrain, so the
 ports keep accepting messages while the link retrains.
 
@@ -803,8 +804,10 @@ fourth escalation without a flit freed              fatal
 transmit window ``N - A`` above 64                  fatal, also counted once as a protocol error
 parity error on a packer beat at the CRC input      fatal, the flit and its retry slot get a wrong CRC
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
+unpacker data or word write fails its parity        fatal, see `Unpacker data parity`_
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
-released flit fails the release check               fatal, nothing of the flit or later flits delivered
+released flit fails the release check               fatal, nothing of the flit or later flits delivered, counted
+parser directory or plan fails its parity           fatal, nothing of the flit or later flits delivered, counted
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -824,8 +827,9 @@ record, ``MALFORMED`` for every other decoding error, the two credit causes abov
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
 rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64 or a packer beat fails its parity check at
 the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive message buffer
-reads a row that it cannot correct, a beat is lost in the hold buffer RAM or a released flit
-fails the release check (`Single upsets`_). Like the other causes, the last two are
+reads a row that it cannot correct, a beat is lost in the hold buffer RAM, a released flit
+fails the release check, a parser directory or plan fails its parity (`Single upsets`_) or the
+unpacker's data fails its parity (`Unpacker data parity`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
 disabled. The unpacker still stops on the receive-side ones until the next session end. Software
 restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
@@ -845,8 +849,9 @@ Cause                            Why the unpacker stops
                                  cannot hold them
 ``CREDIT_OVERFLOW``              the credit counters disagree with the far end's, so further rows
                                  may overrun the buffer
-``RECEIVE_STATE``                the receive state, the hold buffer, a released flit or a buffer
-                                 row is corrupt, so later beats may be missing, repeated or wrong
+``RECEIVE_STATE``                the receive state, the hold buffer, a released flit, a buffer row
+                                 or the unpacker's data is corrupt, so later beats may be missing,
+                                 repeated or wrong
 ===============================  =================================================================
 
 ``TRANSMIT_STATE`` and ``REPLAY_STUCK`` concern only the transmitter (its window, its retry
@@ -864,6 +869,52 @@ unacknowledged as well. The far end counts those flits in ``RETRY_DISCARDED``. E
 therefore delivered exactly once or is in a flit that a session end counts. A flit that the
 receiver accepted but whose ACK never reached the far end is delivered and also counted, so the
 count can exceed the loss.
+
+Flits lost to a receive-side stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a receive-side cause the unpacker drops what it takes until the session end. Those flits
+were accepted by the receiver and may already be acknowledged, so the far end does not count
+them in ``RETRY_DISCARDED``. The receiver counts them itself in ``RECEIVE_DISCARDED``.
+
+The unpacker keeps the number of payload flits whose beat 0 it has taken from the release port
+and whose release check has not passed yet. While decoding runs, that is at most two flits, the
+one being judged and the next one, whose first beats can be taken in the two cycles before the
+verdict. In the first cycle in which the unpacker is stopped, the number is added to
+``RECEIVE_DISCARDED`` and set to zero, and while the unpacker stays stopped it remains zero,
+every verdict is ignored, and each flit adds one in the cycle its beat 0 is taken. A session
+restart without a stop adds the number as well, which can then only be a flit whose release
+stopped before its last beat. The register follows one cycle late, like every counter.
+
+A released flit therefore counts once, exactly when one of these holds:
+
+* it fails the release check,
+* its beat 0 was taken before the stop and it had not passed when the unpacker stopped, also
+  when it passes later and the messages that ended in its beats decoded before the stop are
+  delivered,
+* its beat 0 is taken while the unpacker is stopped, up to the session restart,
+* its release stopped before its last beat, with or without a stop.
+
+A flit that passed the release check before the first stopped cycle does not count, and neither
+does a flit that never left the hold buffer. Messages are not counted. A message open at the stop
+is lost with the flit that would have ended it, which counts if it was released. The
+transmit-side causes do not stop the unpacker, so they count nothing. Messages of passed flits
+that wait behind a row the receive buffer cannot correct are not counted either, because that
+class is held until ``rst_n``, which clears the counter. The count keeps one copy,
+like the register counters, and an upset of it changes only the statistic.
+
+For example, flits 40 to 44 are released back to back, and flit 41 fails the check. Its beat 7 is
+taken in cycle 100, the verdict fails in cycle 102 and the unpacker is stopped from cycle 103.
+Flit 42's beat 0 was taken in cycle 101, so cycle 103 adds 2 (flits 41 and 42), and flits 43 and
+44 add one each when their beats 0 are taken in cycles 109 and 117. ``RECEIVE_DISCARDED`` grows
+by 4, and every message that ended in flit 40 or earlier is delivered. When a beat of flit 5 is
+lost in the hold buffer RAM after its beats 0 to 2 have left, flit 5 counts one at the stop, and
+the flits held behind it are dropped in the hold buffer without a count.
+
+For the release check the rule is exact, because the walker has decoded every beat of a passed
+flit before the next verdict. For the other receive-side causes a flit that passed just before
+the stop can still have beats waiting in the walker (up to four beats and a window), whose
+messages are then dropped without a count (see :doc:`known_issues`).
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~
@@ -995,8 +1046,8 @@ The small receive-side registers that cannot be rebuilt from the data, and whose
 corrupt a flit or stop the link, are voted. Each is kept in three copies (``um_vote_reg``), the
 output is the majority of the copies, and every copy is loaded in every cycle with the new value
 or with the vote. One upset in a copy therefore never shows at the output and is gone a cycle
-later. Only flags, counts, pointers and sequence numbers are voted, never data, directories or
-slot arrays. The vote adds an AND-OR of two levels after each of these flops.
+later. Only flags, counts, pointers, sequence numbers and the received link control are voted,
+never data, directories or slot arrays. The vote adds an AND-OR of two levels after each of these flops.
 
 .. list-table::
    :header-rows: 1
@@ -1021,6 +1072,15 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        sent, and a flipped history sends an ACK in place of a queued NAK. A flipped stream flag
        takes or writes the beats of one flit as another's, and a flipped stream number files
        them in another slot.
+   * - Receive checker, received link control
+     - the result flags in V0 (valid, judge, link up), the flit type and the four link-control
+       bytes in V0, and the link control with its valid bit that goes to the replay controller
+       and the credit manager (``u_v0_flags``, ``u_v0_control``, ``u_received_lc``)
+     - These hold the link control after the CRC check, so a flipped bit is acted on as if the
+       far end had sent it. An ACK number moved up, or a NAK read as an ACK, frees flits that
+       the far end never received. A dropped NAK waits for a timer. A flipped credit counter
+       grants rows that were never freed or raises a false ``CREDIT_OVERFLOW``. A flipped type
+       or V0 flag drops the flit's verdict and link control, or judges the last flit again.
    * - Hold buffer
      - output queue count and pointers, the release state (active, stored whole, beat), the
        write state (active, beat count, number), the two flags of a RAM read in flight, the
@@ -1032,12 +1092,29 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        the wrong flit after a lost beat. A flipped lost-beat flag stops the release or lets it
        go on after a lost beat.
 
+The received link control is voted in both stages rather than checked with parity. Dropping a
+report on a parity error would be made good by the next flit only for the cumulative fields (the
+ACK number and the credit counters). A selective or go-back NAK is an event, and it shares the
+report's valid bit with the credits at the replay controller and the credit manager, so a
+dropped credit field would drop the NAK of the same flit as well. The votes keep the receive
+checker's latency, and the report still comes two cycles after the decoder's result. The
+flit's sequence number and record count in V0 keep one copy, like the other fields that
+file a flit (:doc:`known_issues`).
+
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
 The hold buffer's slot sideband (record count and directory per slot) is data and has one copy.
 The sequencer's flop of the taken report is voted too, because a flip in the cycle of a report
 would drop one queued NAK or pending go-back NAK, or let one be sent twice. Its copies of the mode
 and width are voted as described above.
+
+The link control that this side sends is voted up to the lanes. The choice offered by the
+receive checker, the ``E`` it is computed from and the grant counters of the credit manager are
+vote registers, and the sequencer places them into beat 0 in the cycle the lanes take it, with
+no flop of its own between. The CRC contribution of those bits is computed in the same
+cycle and kept in one flop until beat 7 leaves. An upset of that flop fails the flit's CRC at the
+far end, so it costs a replay of a payload flit or the link control of an idle flit, never a
+wrong value under a good CRC.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires
@@ -1046,6 +1123,13 @@ cycle of a retrain or session end and while a retrain's drop is pending. It requ
 when its number is held. The slot being written is left out. A failure is the fatal error
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
+
+``E`` itself is voted (``u_expected``), because the ACK offered to the sequencer is ``E - 1``.
+With one copy, the check would see a flipped ``E`` in the cycle of the upset, but the choice
+register would already take the ACK of the flipped ``E - 1``, and a flit leaving before the link
+fails would carry it. For example, with ``E = 5`` and bit 4 flipped, the ACK of 20 would tell
+the far end to free 16 flits that were never received. The check still covers ``H``, the held
+numbers, the hold buffer's side and upsets of two copies of ``E``.
 
 The credit counts cannot be rebuilt, because credits travel as steps of cumulative counters.
 Every register that takes part in them is therefore held in three copies with a majority vote,
@@ -1120,7 +1204,8 @@ corrupt a delivered message, drop messages without a fatal cause, or pair every 
 the wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the
 write queue and the four output FIFOs, the parser's stage flags and the class left open, the
 walker's beat, segment and position counters and its output register, the read in flight from
-the receive buffer, and the unpacker's pending session end, stop flag and fatal causes. Of its
+the receive buffer with the poison flags of its read stage, the flag that drops commits after a
+write fails its parity, and the unpacker's pending session end, stop flag and fatal causes. Of its
 control registers only the read arbiter's last grant keeps one copy, since an upset there just
 changes which class is read next.
 
@@ -1129,7 +1214,7 @@ row, so its length in dwords is 8 times the rows between its first row and the c
 the fill position (first row 10, row 12 and fill 3 give 19 dwords). The dirty-row marks, which
 say which rows of the current word must still be written, follow from the same voted fields. The
 walker also finds the last beat of a payload flit by counting to 8 rather than by a mark kept
-with each beat.
+with each beat, and the parser takes each directory at beat 0 of the release check's own count.
 
 The link manager keeps its state, the allowed and frozen lane masks, the chosen lane sets, the
 session, confirmation and restart flags and the degrade marks (with the lanes waiting to be
@@ -1224,12 +1309,10 @@ and one in the ready cycle would hold the transfer and decode it a second time.
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops
 the release or the class. The flops that carry a flit from the receiver's CRC check to the
-unpacker are covered by a second CRC check at the unpacker's input (see `Release check`_). The
-unpacker's own flops after that check keep no check bits, so an upset there can still reach a
-message port. This includes its beat FIFO and walker window, the decoded directory in the parser
-and its plan FIFO, the router's staging rows, the write queue, whose entries carry each word's
-class, address, row mask, commit pointer and flit tag along with its data, and the rows in its
-output FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a
+unpacker are covered by a second CRC check at the unpacker's input, and the parser's directory
+and plans carry parity (see `Release check`_). After that check the unpacker's data and the
+fields of its word writes carry parity up to the RAM, and the rows carry it again from the
+decode to the ports (see `Unpacker data parity`_). These cases, and the control registers whose upset still needs ``rst_n`` or a
 restart, are listed in the known issues.
 
 Check bits in the RAMs
@@ -1320,7 +1403,8 @@ described below. The failing cases that led to them are rows E1 to E3 of :doc:`d
      - 1
      - all ones, every write is a whole 512-bit word of two beats
    * - receive message buffer
-     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 1``, with the metadata slice kept apart
+     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 0`` with a stage of its own after the
+       decode, and the metadata slice kept apart
      - 16 + 1 two-port
      - 2
      - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field
@@ -1435,12 +1519,13 @@ Retry buffer
    is never acknowledged, and the fourth escalation raises ``REPLAY_STUCK``.
 
 Receive message buffer
-   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``. The unpacker passed its last
-   global route with only +0.005 ns of slack, so we keep the decode off the path into the output
-   FIFOs and give the read pipeline a cycle instead. A read now lands in the output FIFO two
-   cycles after its grant. Both steps of a read in flight are voted, and the room check of the
-   read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged. The
-   unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
+   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 0``, and the buffer keeps its own register
+   after the decode, which holds the decoded rows with their parity (see `Unpacker data parity`_).
+   The unpacker passed its last global route with only +0.005 ns of slack, so we keep the decode off
+   the path into the output FIFOs and give the read pipeline a cycle instead. A read lands in the
+   output FIFO two cycles after its grant. Both steps of a read in flight are voted, and the room
+   check of the read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged.
+   The unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
    size.
 
    The flags are taken per row, four groups each, because a single-row read returns a word
@@ -1450,19 +1535,19 @@ Receive message buffer
    metadata instead gets its own 8 check bits from the same encoder with the other 60 data bits
    taken as zero (a shortened code). Row 0 keeps its metadata in bits 0 to 3 of the 32-bit slice
    and its check bits in bits 4 to 11, and row 1 uses bits 12 to 23. The metadata is decoded
-   after the slice's macro and registered beside the data wrapper's stage. A syndrome that
+   after the slice's macro and registered in the same stage as the data. A syndrome that
    points at one of the 60 zero bits cannot come from a single upset, so it also poisons the
    row. A corrected single error is used without any report.
 
-   A poisoned row is written into its output FIFO with a poison bit and is never offered, so
-   the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the cycle
-   after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
-   for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the same
-   message that already left cannot be recalled, and the message never shows its last beat. A
-   restart does not release the row, because the port has no way to end the partial message,
-   and rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again
-   after every restart, the link fails again, and only ``rst_n`` clears the FIFO. The other
-   classes deliver their committed messages as after any fatal error.
+   A poisoned row is written into its output FIFO with every parity bit inverted and is never
+   offered, so the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the
+   cycle after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
+   for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the
+   same message that already left cannot be recalled, and the message never shows its last beat. A
+   restart does not release the row, because the port has no way to end the partial message, and
+   rows of the next session would be appended to it. So ``RECEIVE_STATE`` is raised again after
+   every restart, the link fails again, and only ``rst_n`` clears the FIFO. The other classes
+   deliver their committed messages as after any fatal error.
 
 Release check
 ~~~~~~~~~~~~~
@@ -1479,7 +1564,52 @@ The record count and directory that come with beat 0 are what the parser decodes
 checked against the bytes they were taken from. The record count must equal bits 15:12 of the
 header in beat 0, and the 15 directory entries must equal bytes 241 down to 227 in beat 7. All
 15 entries are compared whatever the count, because the FEC decoder passes those bytes on as
-they are. A flit passes when the CRC and both sideband fields agree.
+they are.
+
+The header must also carry the payload type and the number that the check expects. The hold
+buffer releases payload flits only, each once and in sequence order, from 0 at the start of
+every session. Replays do not change that order, and a retrain keeps the flits that were
+released or are contiguous behind them and drops only held flits that were never released. The
+check therefore counts the flits it takes, modulo 1,024, from 0 after ``rst_n`` and after every
+session restart of the unpacker, and beat 0 must carry that count as its number. The hold buffer
+restarts its own count at the session end, before the unpacker restarts, and it releases nothing
+in between because it is empty then and the link must train again. A good flit that was filed in
+the wrong slot of the hold buffer, for example after an upset of the number in the FEC decoder's
+result header or on the hold buffer's write side, carries its true number and fails here.
+
+The ``first`` and ``last`` marks are checked against the same beat count: ``first`` must come
+with beat 0 and ``last`` with beat 7, and a missing or extra mark fails the flit. Neither mark is
+used for decoding. The parser takes the directory at beat 0 of the check's count and the walker
+counts beats itself, so a wrong mark cannot add or lose a plan. A flit passes when the CRC, the
+record count, the directory, the header and the marks all agree.
+
+The parser's own copies are protected by parity from where they are computed to where they are
+used:
+
+==================================  ===================================================  ==========
+Stage                               Parity groups                                        Checked
+==================================  ===================================================  ==========
+captured count and directory        one per record, one over the count, formed from      stage 1
+                                    the release port's sideband as it is captured
+classified directory                one per record (position flag, ordinal, code, class  stage 2
+                                    and closing kind) and one over the flit fields
+                                    (malformed, start and its class, data end, pad,
+                                    closed tail), formed from stage 1's results
+plan FIFO entry                     one per segment (discard, closing kind, class, last  FIFO head,
+                                    position) and one over malformed, no message and     every cycle
+                                    data end
+==================================  ===================================================  ==========
+
+A stage that fails its check inverts the last parity bit of the plan it builds, so every failure
+shows at the FIFO head. A plan that fails there is not offered to the walker. The parser reports
+it at once, which raises ``RECEIVE_STATE``, stops the unpacker and fails the release check from
+the next cycle. Once the unpacker has stopped the plan is offered again, and the walker discards
+every beat and uses the plan only to find the flit's last beat. A plan reaches the head only
+after the walker has finished the flit before it, so that flit's verdict comes at the latest in
+the plan's first cycle at the head and is not affected. The flit's own beat 7 is taken at least
+three cycles later, so its verdict fails. An upset of a
+plan in the middle of its walk, after the flit has passed, only stops the walk, because the
+pieces cut before it were cut with the good plan.
 
 Messages leave the unpacker only through committed rows, so we hold back the commits. The walker
 numbers the flits modulo 4 and every word write carries its flit's number. The row data is
@@ -1504,24 +1634,89 @@ the hold buffer's output queue, the verdict in cycle 102 would fail, ``FATAL_CAU
 ``RECEIVE_STATE``, and the class 2 message would never be offered.
 
 The check covers the FEC decoder's flit buffer, corrections and result registers, the receive
-checker's beat stream, the hold buffer's RAM, read stage, output queue and slot sideband, and
-the release port. It does not cover:
+checker's beat stream, the hold buffer's RAM, read stage, output queue, slot sideband and slot
+choice, and the release port. It does not cover:
 
-* the unpacker's own flops after the check (see above),
-* the FEC bytes 250 to 255, which the unpacker does not use,
-* the ``first`` and ``last`` marks of the release port (the parser captures the directory at
-  ``first``, and the walker counts beats itself),
-* a flit filed under a wrong number in the hold buffer, whose bytes are still consistent.
+* the unpacker's flops after the check, which carry parity instead (see `Unpacker data
+  parity`_ and the parser's parity below),
+* the FEC bytes 250 to 255, which the unpacker does not use.
 
-The beat count, stage flags, judged number and failed flag of the check and the waiting
-commits sit in vote registers. The CRC stages and the kept CRC field and directory are single
-flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
-number in the write queue makes its message readable before its flit has passed, or holds it
-back until a later commit of its class.
+The beat count, flit count, stage flags, judged number and failed flag of the check and the
+waiting commits sit in vote registers. The CRC stages, the kept CRC field and directory, the
+header and mark flags and the parser's parity bits and stage flag are single flops, and an upset
+there fails a good flit with a false ``RECEIVE_STATE``. The flit number of a word write is
+covered by the write's field parity.
 
 Every commit waits for its flit's verdict, so a message is readable at the earliest in the
 third cycle after its flit's beat 7 is taken, rather than as soon as its last word is written.
 The throughput does not change, because the release port is never stalled for the check.
+
+Unpacker data parity
+~~~~~~~~~~~~~~~~~~~~
+
+The release check ends where the flit is split into messages, so from there on the unpacker's
+data carries parity. The walker forms an even-parity bit for every 16-bit group of a beat as
+the beat leaves the release port, in the cycle in which the release check takes it, so the
+parity belongs to bytes that the check sees. We use 16-bit groups as on the transmit side because the
+walker's window starts two bytes into the beat (flit dword ``d`` at window position ``d + 2``).
+Every window dword is then two whole groups, and the bits move with their groups through the
+beat FIFO, the bytes carried to the next window, the window, the rotation onto a row and the
+staging rows without being formed again. A row has 16 parity bits.
+
+Each word write also carries one parity bit over the fields that travel with its data: class,
+word address, row mask, the metadata of both rows, commit flag, commit pointer and flit number.
+The router forms it from its voted state and the walker's voted output before the write queue.
+
+The receive message buffer checks both on the write queue's head, in front of the encoders of
+the RAM wrappers. Only the rows in the mask are checked, because a row left out is not written
+and may hold staging that was never filled since reset. The carried bytes are reset for the same
+reason, since a row can take window dword 0 of a flit's first beat past its message's end. A
+word that fails is not written and its commit is dropped. Every later commit is dropped as well
+until the session restarts, because the message that lost the word can end in a later write and
+the flipped bit may be the class itself. ``RECEIVE_STATE`` is raised and the unpacker stops as
+on every receive-side cause. Messages committed before the fault are still delivered, and the
+restart takes every class back to its committed end (see `Release check`_), so the session goes
+on as after a failed release check. For example, with one bit of a staged dword of class 1
+flipped, the check fails when that row is written as part of its word, and neither that message
+nor any other whose last word is written after it is offered.
+
+On the read side the parity is formed again from the decoded data and metadata, before the
+buffer's read stage, so no flop after the decode goes without it. Each row's uncorrectable
+flag is kept beside the stage in a vote register. A row that lands poisoned gets all 17 of its
+parity bits (16 for the data and one for the metadata) inverted in the output FIFO, so it fails
+the check like a row with an upset, and one more upset still leaves 16 bits failing. Every FIFO
+slot is checked on its own in every cycle and the head's result is selected, which keeps the
+parity trees off the head pointer's path to the port. A class offers its head row only when the
+row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long as it is there and
+holds its class until ``rst_n``, as a poisoned row does (see `Check bits in the three
+buffers`_). If a row fails while it is offered and the sink holds ``tready`` low, ``tvalid``
+falls before the handshake (:doc:`interface`, Message outputs).
+
+=======================================  =========================================  ================
+Flops                                    Parity                                     Checked
+=======================================  =========================================  ================
+beat FIFO, carried bytes, walker window  one bit per 16-bit group                   at the RAM write
+router staging rows                      two bits per dword                         at the RAM write
+write queue                              data groups, one bit over the fields       at the RAM write
+read stage after the decode              data groups and metadata, poison voted     at the port
+output FIFO rows                         data groups and metadata, poison inverted  at the port
+=======================================  =========================================  ================
+
+An upset of a parity bit cannot be told from one of its data, so it stops the unpacker as well
+(a false stop). On the write side that loses the messages not yet committed, and in the output
+FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
+
+The parity adds 589 flops to the unpacker, counted with Yosys after ``proc`` and
+``memory_map`` (beat FIFO 64, carried bytes 1, window 16, staging 128, write queue 99, the
+fault flag's vote 3, read stage 22 net of the wrapper's stage and the metadata stage, output
+FIFOs 256 net of the 16 poison bits). The logic has not been synthesized. By the estimate of
+`Check bits in the RAMs`_, the four XOR levels after the decode add about 1.4 ns to the path
+from the data macro into the stage, which the last synthesis timed at +4.203 ns without wire
+delay. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2
+over each group and its parity bit, two levels of OR over the 17 results, the 4:1 select by the
+voted head and the port gate), within the 7.5 ns that the 5.0 ns output delay leaves. The write
+check has the same trees over the 33 parity bits of the queue head and gates the RAM's write
+enable and the commit.
 
 Latencies
 ---------

@@ -174,7 +174,8 @@ hold          test_hold_buffer.py           in-order release against random arri
 unpacker      test_unpacker.py              the framing model: random traffic with pauses, aborts
                                             and pads, full directory, long stalls, credit grants,
                                             every fatal cause, session end, a flit cut short
-                                            with and without another unit's fatal cause, the
+                                            with and without another unit's fatal cause (counted
+                                            once in ``receive_discarded``), the
                                             transmit-side causes with flits waiting and then a
                                             receive-side one, reset, throughput
 link_manager  test_link_manager.py          a far end written from the specification: bring-up,
@@ -191,7 +192,8 @@ registers     test_registers.py             the register model through ``cocotbe
                                             the wait state of every access, back-to-back
                                             transfers, a write in the first cycle after reset,
                                             accesses while the ports are closed, random traffic,
-                                            ``LANE_UNCORRECTABLE0-3``, one copy of each voted
+                                            ``LANE_UNCORRECTABLE0-3``, ``RECEIVE_DISCARDED``,
+                                            one copy of each voted
                                             register and of the response flipped during a read
                                             or write
 ============  ============================  ==========================================================
@@ -256,7 +258,11 @@ different widths with signal detect dropped on idle lanes, a restart with an acc
 first cycle after it, a reset of A under traffic with a message on every class and an APB write
 offered in the first cycle after it, APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
 completes before the reset, one held from the next cycle completes once after it), a beat lost
-in the hold buffer RAM, and a bit flipped in a retry slot before the replay of its lost flit.
+in the hold buffer RAM, a bit flipped in a retry slot before the replay of its lost flit, and a
+bit flipped in the hold buffer's output queue. The two hold buffer cases compare
+``RECEIVE_DISCARDED`` with the flits lost by the receiver model and the scoreboard (1 for the
+cut flit in the first, the flits from the flipped one to the receiver model's ``E`` in the
+second).
 ``dv/tests/top/test_events.py`` drives the events that the
 other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
@@ -443,6 +449,13 @@ test_rx_control_upset.py      one copy of the offered ACK number or kind flipped
                               (ACK and NAK), of the NAK history before a queued NAK, and of a
                               stream flag or number in mid-flit or while idle: the offers, NAK
                               events and hold writes match the model
+test_rx_lc_upset.py           one copy of the received link control flipped in mid-traffic, in
+                              V0 (kind, number, each credit counter, flit type, the valid,
+                              judge and link-up flags) and in the report (kind, number, each
+                              credit counter, valid dropped and raised): every link control,
+                              offer and hold write matches the model. One copy of ``E`` moved
+                              16 on while a flit is judged and between flits: the same. All 15
+                              cases fail on a copy without the vote
 test_lane_lock_upset.py       a lane lock forced to its spare state relocks and the link runs at
                               x4 again
 test_mode_upset.py            every bit of the lanes' registered mode and lane set inverted for
@@ -493,12 +506,33 @@ test_ram_upset.py             one bit flipped in each of 20 committed rows of th
                               the rows before the flipped one, and a session end does not release
                               it. On a copy without the correction the first case fails, and on
                               one that offers poisoned rows the other two fail
+test_data_parity.py           one data, field or metadata bit and one parity bit flipped under
+                              traffic in each of the unpacker's beat FIFO, window, staging rows,
+                              write queue, read stage and output FIFO: ``RECEIVE_STATE`` alone
+                              rises and every beat delivered before and after matches the
+                              model's stream. One copy of a voted poison flag flipped: streams
+                              whole, no fatal error. The write-side cases fail on a copy without
+                              the write check, and the read-side ones on a copy without the
+                              output check
 test_release_check.py         one bit flipped at the unpacker's input in each beat, the header,
                               link control, CRC field, record count or directory of a flit that
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a
                               later one leaves, and after a session end every class is granted
-                              16 units and delivers whole messages. A clean random run passes
-                              every flit, and a flipped FEC byte passes unchecked
+                              16 units and delivers whole messages. The flipped flit and the four
+                              behind it count once each in ``receive_discarded``, from the first
+                              stopped cycle on. The same for good flits
+                              released one, minus one or four numbers away from their header's,
+                              with an idle header, or with ``first`` or ``last`` missing or
+                              extra. A clean random run passes every flit, a run of over 1,024
+                              flits passes across the number wrap, and a flipped FEC byte passes
+                              unchecked. On copies without the number, type or mark check the
+                              matching cases fail
+test_plan_upset.py            one bit of the parser's captured code or count, classified code or
+                              start class, or plan FIFO head flipped before it is used, or in
+                              the middle of the flit's walk: only ``RECEIVE_STATE`` rises,
+                              nothing of that flit or a later one leaves, and the next session
+                              delivers whole messages. On copies without the check of a stage
+                              its cases fail
 ============================  ===================================================================
 
 Long measurement

@@ -20,6 +20,8 @@ WATCHDOG_US = 2000
 GRANT_DELAY = 136
 ROWS_PER_UNIT = 8
 FULL_KEEP = (1 << 32) - 1
+# receive_discarded is the top field of um_events_t
+DISCARDED_BITS = 3
 
 
 class Bench:
@@ -48,6 +50,8 @@ class Bench:
         self.credit_feedback = check_credit
         self.auto_refill = True
         self.max_fatal_seen = 0
+        # The hold buffer releases payload flits in order, numbered from 0 in each session
+        self.release_seq = 0
 
     async def start(self, clock=True):
         dut = self.dut
@@ -74,11 +78,19 @@ class Bench:
         await Timer(1, unit="ns")
 
     # Traffic
+    def number(self, flit):
+        """The flit under the next number that the hold buffer would release."""
+        numbered = um.renumber(flit, self.release_seq)
+        self.release_seq = (self.release_seq + 1) % um.SEQ_MODULO
+        return numbered
+
     def queue_flit(self, flit):
+        flit = self.number(flit)
         self.decoder.decode(flit)
         beats, count, directory = um.flit_beats(flit)
         for index, beat in enumerate(beats):
-            self.beats.append((beat, index == 0, index == um.BEATS - 1, count, directory))
+            sideband = (count, directory) if index == 0 else (0, 0)
+            self.beats.append((beat, index == 0, index == um.BEATS - 1) + sideband)
 
     def refill(self):
         while len(self.beats) < 2 * um.BEATS:
@@ -135,8 +147,9 @@ class Bench:
             dut.release_data.value = beat
             dut.release_first.value = int(first)
             dut.release_last.value = int(last)
-            dut.release_record_count.value = count if first else 0
-            dut.release_directory.value = directory if first else 0
+            # The sideband goes with beat 0, whatever its mark says
+            dut.release_record_count.value = count
+            dut.release_directory.value = directory
             if ready:
                 self.current = None
                 self.beats_taken += 1
@@ -230,6 +243,8 @@ class Bench:
 
     async def session_end(self):
         """End the session at both ends: the far transmitter restarts with no credit."""
+        assert not self.beats and self.current is None, "flits left across the session end"
+        self.release_seq = 0
         self.dut.session_end.value = 1
         await self.step()
         self.dut.session_end.value = 0
@@ -251,6 +266,37 @@ class Bench:
     def grant_counters(self):
         value = int(self.dut.grant_counter.value)
         return [(value >> (5 * c)) & 31 for c in range(um.CLASSES)]
+
+
+class DiscardWatch:
+    """Every cycle in which the unpacker counts discarded flits, as (cycle, amount, stopped). It
+    samples once the cycle's inputs are driven, which is what the registers take at the next
+    rising edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.counted = []
+        self.first_stopped = None
+        cocotb.start_soon(self.watch())
+
+    async def watch(self):
+        unpacker = self.dut.u_unpacker
+        cycle = 0
+        while True:
+            await FallingEdge(self.dut.clk)
+            await Timer(1, unit="ns")
+            cycle += 1
+            events = unpacker.events.value
+            amount = events.to_unsigned() >> (len(events) - DISCARDED_BITS)
+            stopped = int(unpacker.stopped.value)
+            if stopped and self.first_stopped is None:
+                self.first_stopped = cycle
+            if amount:
+                self.counted.append((cycle, amount, stopped))
+
+    @property
+    def total(self):
+        return sum(amount for _, amount, _ in self.counted)
 
 
 def sizes_for(rng, count, low=2, high=128):
@@ -590,6 +636,7 @@ async def reset_under_traffic(dut):
         # Fresh transmitter, decoder and scoreboard for the new session
         bench.beats.clear()
         bench.current = None
+        bench.release_seq = 0
         bench.transmitter = um.Transmitter(random.Random(SEED + round_number), 0.05, 0.1)
         bench.decoder = um.Decoder()
         bench.received = [[] for _ in range(um.CLASSES)]
@@ -620,6 +667,8 @@ async def run_lost_tail(dut, seed, other_fatal):
     follows, and nothing from it may be taken as the rest of the old flit."""
     bench = Bench(dut, seed, pause_chance=0.05, switch_chance=0.1)
     await bench.start()
+    watch = DiscardWatch(dut)
+    discarded = watch.counted
     rng = bench.rng
     for msg_class in range(um.CLASSES):
         bench.queue_messages(msg_class, sizes_for(rng, 12))
@@ -635,7 +684,7 @@ async def run_lost_tail(dut, seed, other_fatal):
     cut_class = idle_classes[0]
     open_before = [m is not None for m in bench.decoder.open]
     records = [um.record(cut_class, um.START), um.record(cut_class, 5), um.record(cut_class, 50)]
-    flit = um.build_flit(records, um.random_message(rng, 58))
+    flit = bench.number(um.build_flit(records, um.random_message(rng, 58)))
     delivered_before = [len(d) for d in bench.decoder.delivered]
     beats, count, directory = um.flit_beats(flit)
     kept = 4
@@ -645,6 +694,7 @@ async def run_lost_tail(dut, seed, other_fatal):
     await bench.run(40, until=lambda: not bench.beats and bench.current is None)
     await bench.run(30)
     assert len(bench.decoder.delivered[cut_class]) == delivered_before[cut_class]
+    assert not discarded, f"flits counted before the cut flit was dropped: {discarded}"
 
     if other_fatal:
         dut.other_fatal.value = um.RECEIVE_STATE
@@ -673,6 +723,10 @@ async def run_lost_tail(dut, seed, other_fatal):
     assert sum(open_before) > 0
     new_messages = [len(bench.received[c]) - delivered_old[c] for c in range(um.CLASSES)]
     assert min(new_messages) >= 8, new_messages
+
+    # The cut flit counts once, at the stop or else at the session restart
+    dut._log.info("discarded flits counted (cycle, amount, stopped): %s", discarded)
+    assert [(amount, stopped) for _, amount, stopped in discarded] == [(1, int(other_fatal))], discarded
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
