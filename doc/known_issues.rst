@@ -322,7 +322,7 @@ Figures and physical design
        rows are all in the loop. Traffic on all four classes is not affected.
    * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
        and a go-back, and the flits behind it miss the release target of 160 cycles (one round
-       trip plus three flit times). ``make perf`` on this version measured 3 and 7 go-backs
+       trip plus three flit times). ``make perf`` on commit 760ee71 measured 3 and 7 go-backs
        against 299 and 304 selective replays by direction, and 3 of 296 and 9 of 298 released
        flits above 160 cycles, the largest at 427 and 410 cycles.
      - The hold buffer covers 256 cycles at full x4 load. A re-NAK would have to leave within
@@ -339,7 +339,7 @@ Figures and physical design
      - The short window of ``make test`` gives about 55 replays, so three go-backs fall below
        the target. A sweep outside CI ran the bit error rate, burst, degrade, retrain and far-end
        reset cases on seeds 1001 to 1011, and this was its only failure. ``make perf``, run on
-       this version, measured 99.0% and 97.7% by direction.
+       commit 760ee71, measured 99.0% and 97.7% by direction.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
        the flit buffer's read half and beat into its read multiplexer and correction compare, the
@@ -466,7 +466,7 @@ Checks
        from the specification and the lanes only. Each go-back that an ACK overtakes can add a
        hold-buffer overflow and a second go-back, which lowers the selective share at a bit error
        rate of 1e-4.
-   * - In the ``make perf`` run on this version the lane monitor counted 304 selective replays
+   * - In the ``make perf`` run on commit 760ee71 the lane monitor counted 304 selective replays
        B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
        ``REPLAYS_SELECTIVE`` reads 296. A->B the monitor and A's counter agree (299). A replay
        that no NAK asked for is neither selective by the specification's rules nor counted by
