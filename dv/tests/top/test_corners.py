@@ -577,6 +577,99 @@ async def corners_lost_nak(dut):
     env.check()
 
 
+class AckLoser:
+    """Makes B->A idle and payload flits that carry an ACK fail their CRC, the first `limit` of them
+    once armed, or every one while armed."""
+
+    def __init__(self, limit=None):
+        self.limit = limit
+        self.armed = False
+        self.hits = []
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if not self.armed or parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        if self.limit is not None and len(self.hits) >= self.limit:
+            return
+        if parsed.link_control.kind == KIND_ACK:
+            fail_crc(monitor, info)
+            self.hits.append((parsed.link_control.seq, monitor.cycle))
+
+
+def replay_counts(monitor):
+    counts = monitor.counts
+    return counts["selective_replays"], counts["goback_replays"], counts["replayed"]
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_lost_ack(dut):
+    """B->A flits carrying ACKs fail their CRC while only A sends. First four in a row: the next good ACK
+    frees A's flits and nothing is replayed. Then every one for 3,000 cycles: A frees nothing, its replay
+    timer sends go-backs from the oldest unacknowledged flit, B drops each replayed flit as a duplicate,
+    and no message is lost or repeated."""
+    env = await start_pair(dut, seed=SEED + 21, max_cycles=60_000)
+    before = (await env.a.counters(), await env.b.counters())
+    replays_before = replay_counts(env.mon_ab)
+
+    # phase 1: four ACKs lost in a row
+    first = AckLoser(limit=4)
+    env.mon_ba.policies.append(first)
+    await env.traffic(env.a, 6, sizes=(64, 512))
+    # arm once an ACK has freed flits, so that the lost ones carry numbers that would free more
+    start = env.mon_ab.acked_early
+    await wait_for(env, lambda: env.mon_ab.acked_early != start, 5_000, "an ACK that frees A->B flits")
+    first.armed = True
+    await wait_for(env, lambda: len(first.hits) == 4, 5_000, "four ACKs lost")
+    await env.drain(limit=20_000)
+    middle = (await env.a.counters(), await env.b.counters())
+    replays_middle = replay_counts(env.mon_ab)
+    dut._log.info(f"phase 1: lost ACKs {first.hits}")
+    if replays_middle != replays_before:
+        env.fail(f"A->B replays (selective, go-back, flits) went from {replays_before} to {replays_middle}")
+    for name in ("REPLAYS_SELECTIVE", "REPLAYS_GOBACK", "REPLAY_TIMEOUTS"):
+        if middle[0][name] != before[0][name]:
+            env.fail(f"A's {name} moved from {before[0][name]} to {middle[0][name]} for four lost ACKs")
+    crc_errors = middle[0]["CRC_ERRORS"] - before[0]["CRC_ERRORS"]
+    if crc_errors != len(first.hits):
+        env.fail(f"A counts {crc_errors} CRC errors for {len(first.hits)} lost ACKs")
+
+    # phase 2: every ACK lost for 3,000 cycles
+    second = AckLoser()
+    env.mon_ba.policies.append(second)
+    second.armed = True
+    await env.traffic(env.a, 20, sizes=(256, 512))
+    await env.cycles(3000)
+    second.armed = False
+    await env.drain(limit=30_000)
+    after = (await env.a.counters(), await env.b.counters())
+    selective, gobacks, replayed = (now - then for now, then in zip(replay_counts(env.mon_ab), replays_middle))
+    timeouts = after[0]["REPLAY_TIMEOUTS"] - middle[0]["REPLAY_TIMEOUTS"]
+    duplicates = after[1]["DUPLICATES"] - middle[1]["DUPLICATES"]
+    dut._log.info(
+        f"phase 2: {len(second.hits)} lost ACKs, A->B go-backs {gobacks} ({replayed} flits), selective {selective}, "
+        f"A REPLAY_TIMEOUTS {timeouts}, B DUPLICATES {duplicates}, "
+        f"max outstanding {env.mon_ab.counts['max_outstanding']}"
+    )
+    if not second.hits:
+        env.fail("phase 2 lost no ACK")
+    if selective:
+        env.fail(f"{selective} selective replays A->B, though B never sent a NAK")
+    if not timeouts or gobacks != timeouts:
+        env.fail(f"A counts {timeouts} replay time-outs, and the lanes show {gobacks} go-back replays")
+    if duplicates != replayed:
+        env.fail(f"B counts {duplicates} duplicates for {replayed} replayed flits it had already received")
+    crc_errors = after[0]["CRC_ERRORS"] - middle[0]["CRC_ERRORS"]
+    if crc_errors != len(second.hits):
+        env.fail(f"A counts {crc_errors} CRC errors for {len(second.hits)} lost ACKs")
+    for side, start, end in zip((env.a, env.b), before, after):
+        for name in ("ESCALATIONS", "RETRAINS", "SESSION_ENDS"):
+            if end[name] != start[name]:
+                env.fail(f"{side.name} counts {end[name] - start[name]} {name} for lost ACKs")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # Protocol model counterexamples
 
 
@@ -1037,6 +1130,105 @@ async def corners_idle_lanes_lose_detect(dut):
     await env.traffic(env.a, 4)
     await env.traffic(env.b, 4)
     await env.drain(limit=15_000)
+    dut._log.info(env.summary())
+    env.check()
+
+
+async def watch_class_message(env, side, msg_class, message, limit=40_000):
+    """Watch a message offered on `msg_class` in the first cycle after reset until its handshake."""
+    dut = env.dut
+    stream = side.sources[msg_class].bus
+    for cycle in range(limit):
+        await ReadOnly()
+        ready = int(stream.tready.value)
+        if cycle < RESET_DELAY and ready:
+            env.fail(f"s_axis{msg_class}_tready high in cycle {cycle} after reset, before the block left reset")
+        if ready and int(stream.tvalid.value):
+            side.sent[msg_class].append(message)
+            return cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+    env.fail(f"class {msg_class} message offered in the first cycle after reset not taken in {limit} cycles")
+    return None
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_first_cycle_every_port(dut):
+    """A is reset for eight cycles while B keeps sending. In the first cycle after A's rst_n rises a
+    one-beat message is offered on every class and an APB write of TRAIN_TIMEOUT begins. Every port
+    stays closed for two cycles, the write then completes once and keeps its value, no output of A
+    offers data before the block leaves reset, and each message is taken once and delivered once."""
+    env = await start_pair(dut, seed=SEED + 22, max_cycles=60_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    side = env.a
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 16)
+    for source in side.sources:
+        await source.wait()
+    messages = [env.message(env.rng, 32) for _ in range(4)]
+    if all(source.idle() for source in env.b.sources):
+        env.fail("B's sources are idle at A's reset, so the reset is not under traffic")
+
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    await env.cycles(8)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+
+    # every input offered in the first cycle after reset
+    watchers = []
+    for msg_class, message in enumerate(messages):
+        stream = side.sources[msg_class].bus
+        stream.tdata.value = int.from_bytes(message, "little")
+        stream.tkeep.value = (1 << len(message)) - 1
+        stream.tlast.value = 1
+        stream.tvalid.value = 1
+        side.queued[msg_class] += 1
+        watchers.append(cocotb.start_soon(watch_class_message(env, side, msg_class, message)))
+    apb = side.apb.bus
+    apb.psel.value = 1
+    apb.penable.value = 0
+    apb.pwrite.value = 1
+    apb.paddr.value = REG_TRAIN_TIMEOUT
+    apb.pwdata.value = TRAIN_TIMEOUT_CHANGED
+    apb.pstrb.value = 0xF
+
+    written_at = None
+    for cycle in range(RESET_DELAY + 4):
+        await ReadOnly()
+        if cycle < RESET_DELAY:
+            offered = [index for index in range(4) if int(getattr(dut, f"a_m_axis{index}_tvalid").value)]
+            if offered:
+                env.fail(f"m_axis{offered} of A valid in cycle {cycle} after reset")
+        if cycle > 0 and int(apb.pready.value):
+            written_at = cycle
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if written_at is not None:
+            break
+        apb.penable.value = 1
+    apb.psel.value = 0
+    apb.penable.value = 0
+    apb.pwrite.value = 0
+    dut._log.info(f"write offered in the first cycle after reset done in cycle {written_at}")
+    if written_at is None or written_at < RESET_DELAY:
+        env.fail(f"APB write offered in the first cycle after reset completed in cycle {written_at}")
+    timeout = await side.read(REG_TRAIN_TIMEOUT)
+    if timeout != TRAIN_TIMEOUT_CHANGED:
+        env.fail(f"TRAIN_TIMEOUT reads {timeout:#x} after the write, expected {TRAIN_TIMEOUT_CHANGED:#x}")
+
+    taken = [await watcher for watcher in watchers]
+    dut._log.info(f"messages offered in the first cycle after reset taken in cycles {taken}")
+    await env.wait_up_both(limit=35_000)
+    await env.traffic(env.a, 2)
+    await env.traffic(env.b, 2)
+    await env.drain(limit=30_000)
+    for msg_class, message in enumerate(messages):
+        copies = env.b.delivered[msg_class].count(message)
+        if copies != 1:
+            env.fail(f"class {msg_class} message offered in the first cycle after reset delivered {copies} times")
     dut._log.info(env.summary())
     env.check()
 
@@ -1521,6 +1713,7 @@ CORNER_TESTS = [
     "corners_noise_lane_degrade",
     "corners_error_after_first_up",
     "corners_lost_nak",
+    "corners_lost_ack",
     "corners_cex1_out_of_window_nak",
     "corners_cex2_stale_check_block",
     "corners_cex3_stale_payload_after_reset",
@@ -1531,6 +1724,7 @@ CORNER_TESTS = [
     "corners_far_reset_x2",
     "corners_idle_lanes_lose_detect",
     "corners_restart_first_cycle",
+    "corners_first_cycle_every_port",
     "corners_apb_write_at_reset",
     "corners_hold_ram_loss_restart",
     "corners_retry_ram_upset",
