@@ -19,7 +19,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang --no-implicit-memories -D UM_FORMAL -F hold.f --top um_hold_buffer_formal -G DATA_MASK=256'h8000000000000000000000000000000000000000000000000000000000000001
+prove: read_slang --no-implicit-memories -D UM_FORMAL -F hold.f --top um_hold_buffer_formal -G DATA_MASK=256'h8000000000000000000000000000000000000000000000000000000000000001 -G COUNT_MASK=4'h9 -G DIRECTORY_MASK=120'h800000000000000000000000000001
 cover: read_slang --no-implicit-memories -D UM_FORMAL -F hold.f --top um_hold_buffer_formal -G DATA_MASK=256'h1 -G COUNT_MASK=4'h1 -G DIRECTORY_MASK=120'h1
 bmc: read_slang --no-implicit-memories -D UM_FORMAL -F hold.f --top um_hold_buffer_formal -G DATA_MASK=256'h1 -G COUNT_MASK=4'h1 -G DIRECTORY_MASK=120'h1
 prep -top um_hold_buffer_formal

@@ -121,6 +121,23 @@ module um_hold_buffer_formal
       !rst_n || !u_dut.read_landing
       || (u_dut.u_store.read_corrected == '0 && u_dut.u_store.read_uncorrectable == '0));
 
+  // Bits the lemmas follow: the checked data bits, and the header and directory bits that a
+  // release from the store takes its sideband from
+  localparam int unsigned RECORD_COUNT_LOW = 12;
+  localparam int unsigned DIRECTORY_TOP_OFFSET = DIRECTORY_TOP_BYTE % BEAT_BYTES;
+
+  function automatic logic [BEAT_WIDTH-1:0] followed_bits();
+    logic [BEAT_WIDTH-1:0] mask;
+    mask = DATA_MASK;
+    mask[RECORD_COUNT_LOW+:RECORD_COUNT_WIDTH] |= COUNT_MASK;
+    for (int record = 0; record < MAX_RECORDS; record++) begin
+      mask[8*(DIRECTORY_TOP_OFFSET-record)+:8] |= DIRECTORY_MASK[record];
+    end
+    return mask;
+  endfunction
+
+  localparam logic [BEAT_WIDTH-1:0] FOLLOWED = followed_bits();
+
   // Helper invariants for the k-induction proof of the released contents. They tie the
   // unit's release path, output queue and store to the ghost in the property module.
   if (CHECK_DATA) begin : g_lemmas
@@ -130,6 +147,7 @@ module um_hold_buffer_formal
     localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(HOLD_FLITS);
 
     typedef logic [$clog2(HOLD_FLITS)-1:0] slot_t;
+
 
     logic [ SEQ_BITS-1:0] track_seq;
     logic                 track_held;
@@ -172,7 +190,7 @@ module um_hold_buffer_formal
       end
       landing_seq  = seq;
       landing_beat = beat;
-      if (u_dut.read_landing) begin
+      if (u_dut.read_landing && u_dut.read_tag.push) begin
         if (beat == LAST_BEAT) begin
           seq  = seq + 1'b1;
           beat = '0;
@@ -182,7 +200,7 @@ module um_hold_buffer_formal
       end
       flight_seq  = seq;
       flight_beat = beat;
-      if (u_dut.read_flight) begin
+      if (u_dut.read_flight && u_dut.read_issued.push) begin
         if (beat == LAST_BEAT) begin
           seq  = seq + 1'b1;
           beat = '0;
@@ -283,16 +301,29 @@ module um_hold_buffer_formal
       assert property (@(posedge clk)
           !rst_n || !track_held || 32'(u_props.track_beats) <= beat
           || ((u_dut.u_store.u_data.memory[32'(slot_t'(track_seq)) * FLIT_BEATS + beat]
-          ^ u_props.track_data[beat]) & DATA_MASK) == '0);
+          ^ u_props.track_data[beat]) & FOLLOWED) == '0);
     end
 
-    lemma_sideband_holds_track :
+    // The written bytes carry the sideband
+    lemma_count_in_track :
     assert property (@(posedge clk)
-        !rst_n || !track_held || u_props.track_beats == '0
-        || (((u_dut.slot_record_count[slot_t'(track_seq)] ^ u_props.track_record_count)
-        & COUNT_MASK) == '0
-        && ((u_dut.slot_directory[slot_t'(track_seq)] ^ u_props.track_directory)
-        & DIRECTORY_MASK) == '0));
+        !rst_n || !u_props.track_live || u_props.track_beats == '0
+        || ((u_props.track_data[0][RECORD_COUNT_LOW+:RECORD_COUNT_WIDTH]
+        ^ u_props.track_record_count) & COUNT_MASK) == '0);
+
+    directory_t track_tail_directory;
+
+    always_comb begin
+      for (int record = 0; record < MAX_RECORDS; record++) begin
+        track_tail_directory[record] =
+            u_props.track_data[LAST_BEAT][8*(DIRECTORY_TOP_OFFSET-record)+:8];
+      end
+    end
+
+    lemma_directory_in_track :
+    assert property (@(posedge clk)
+        !rst_n || !u_props.track_live || !u_props.track_complete
+        || ((track_tail_directory ^ u_props.track_directory) & DIRECTORY_MASK) == '0);
 
     // Queued and landing beats of the tracked flit
     for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_queue
@@ -307,7 +338,7 @@ module um_hold_buffer_formal
           !rst_n || k >= 32'(u_dut.out_count) || entry_seq[k] != track_seq
           || (u_props.track_live && 32'(entry_beat[k]) < 32'(u_props.track_beats)
           && ((u_dut.out_entry[entry_index[k]].data ^ u_props.track_data[entry_beat[k]])
-          & DATA_MASK) == '0
+          & FOLLOWED) == '0
           && (entry_beat[k] != '0
           || (((u_dut.out_entry[entry_index[k]].record_count ^ u_props.track_record_count)
           & COUNT_MASK) == '0
@@ -315,21 +346,48 @@ module um_hold_buffer_formal
           & DIRECTORY_MASK) == '0))));
     end
 
+    // A slot that sends a beat carries its position. A head read sends none and loads the
+    // last beat of the flit at the stream position into the tail.
     lemma_landing_framing :
     assert property (@(posedge clk)
         !rst_n || !u_dut.read_landing
-        || (u_dut.read_tag.first == (landing_beat == '0)
+        || (u_dut.read_tag.seq == landing_seq
+        && (u_dut.read_tag.push ? (u_dut.read_tag.first == (landing_beat == '0)
         && u_dut.read_tag.last == (landing_beat == LAST_BEAT)
-        && u_dut.read_tag.seq == landing_seq
-        && u_dut.read_tag.select == HOLD_FLITS'(1) << slot_t'(landing_seq)));
+        && (!u_dut.read_tag.from_tail || u_dut.read_tag.last)
+        && (!u_dut.read_tag.load_tail || u_dut.read_tag.from_tail)
+        && u_dut.read_tag.ram == (!u_dut.read_tag.from_tail || u_dut.read_tag.load_tail))
+        : (landing_beat == '0 && !u_dut.read_tag.first && !u_dut.read_tag.last
+        && !u_dut.read_tag.from_tail && u_dut.read_tag.load_tail && u_dut.read_tag.ram))));
 
     lemma_flight_framing :
     assert property (@(posedge clk)
         !rst_n || !u_dut.read_flight
-        || (u_dut.read_issued.first == (flight_beat == '0)
+        || (u_dut.read_issued.seq == flight_seq
+        && (u_dut.read_issued.push ? (u_dut.read_issued.first == (flight_beat == '0)
         && u_dut.read_issued.last == (flight_beat == LAST_BEAT)
-        && u_dut.read_issued.seq == flight_seq
-        && u_dut.read_issued.select == HOLD_FLITS'(1) << slot_t'(flight_seq)));
+        && (!u_dut.read_issued.from_tail || u_dut.read_issued.last)
+        && (!u_dut.read_issued.load_tail || u_dut.read_issued.from_tail)
+        && u_dut.read_issued.ram == (!u_dut.read_issued.from_tail
+        || u_dut.read_issued.load_tail))
+        : (flight_beat == '0 && !u_dut.read_issued.first && !u_dut.read_issued.last
+        && !u_dut.read_issued.from_tail && u_dut.read_issued.load_tail
+        && u_dut.read_issued.ram))));
+
+    // A beat 0 read from the store belongs to a tailed release, so the tail holds its last
+    // beat when it lands
+    lemma_flight_first_tailed :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.first)
+        || (u_dut.release_tailed && u_dut.release_seq == u_dut.read_issued.seq));
+
+    lemma_landing_first_tailed :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.first)
+        || (u_dut.release_tailed && u_dut.release_seq == u_dut.read_tag.seq
+        && !(u_dut.read_flight && u_dut.read_issued.load_tail))
+        || (u_dut.read_flight && u_dut.read_issued.from_tail
+        && u_dut.read_issued.seq == u_dut.read_tag.seq));
 
     // The proof has no upsets, so the copies of the read tags agree. Without this lemma the
     // induction also searches states with copies apart, and it ran past the time limit.
@@ -343,21 +401,86 @@ module um_hold_buffer_formal
     lemma_not_lost :
     assert property (@(posedge clk) !rst_n || !u_dut.lost);
 
+    // Beats read from the store, and beats sent from the tail
     lemma_flight_holds_track :
     assert property (@(posedge clk)
-        !rst_n || !u_dut.read_flight || flight_seq != track_seq
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.push) || flight_seq != track_seq
         || (u_props.track_live && 32'(flight_beat) < 32'(u_props.track_beats)
-        && ((u_dut.u_store.u_data.read_data ^ u_props.track_data[flight_beat]) & DATA_MASK)
-        == '0));
+        && (u_dut.read_issued.from_tail
+        || ((u_dut.u_store.u_data.read_data ^ u_props.track_data[flight_beat]) & FOLLOWED)
+        == '0)));
 
     lemma_landing_holds_track :
     assert property (@(posedge clk)
-        !rst_n || !u_dut.read_landing || landing_seq != track_seq
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.push) || landing_seq != track_seq
         || (u_props.track_live && 32'(landing_beat) < 32'(u_props.track_beats)
-        && ((u_dut.read_data ^ u_props.track_data[landing_beat]) & DATA_MASK) == '0
+        && (((u_dut.read_tag.from_tail ? u_dut.tail : u_dut.read_data)
+        ^ u_props.track_data[landing_beat]) & FOLLOWED) == '0
         && (landing_beat != '0
         || (((u_dut.read_record_count ^ u_props.track_record_count) & COUNT_MASK) == '0
         && ((u_dut.read_directory ^ u_props.track_directory) & DIRECTORY_MASK) == '0))));
+
+    // Tail loads. A load belongs to the flit at R, which is marked as tailed, and it reads that
+    // flit's last beat.
+    logic [SEQ_BITS-1:0] flight_load_seq;
+    logic [SEQ_BITS-1:0] landing_load_seq;
+
+    assign flight_load_seq  = u_dut.read_issued.seq + SEQ_BITS'(u_dut.read_issued.push);
+    assign landing_load_seq = u_dut.read_tag.seq + SEQ_BITS'(u_dut.read_tag.push);
+
+    lemma_flight_load_release :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.load_tail)
+        || (u_dut.release_tailed && flight_load_seq == u_dut.release_seq
+        && !(u_dut.release_active && u_dut.release_beat == LAST_BEAT)));
+
+    lemma_landing_load_release :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.load_tail)
+        || (u_dut.release_tailed && landing_load_seq == u_dut.release_seq));
+
+    lemma_load_order :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.load_tail
+        && u_dut.read_flight && u_dut.read_issued.load_tail));
+
+    lemma_flight_load_holds_track :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.load_tail)
+        || flight_load_seq != track_seq
+        || (u_props.track_live && u_props.track_complete
+        && ((u_dut.u_store.u_data.read_data ^ u_props.track_data[LAST_BEAT]) & FOLLOWED)
+        == '0));
+
+    lemma_landing_load_holds_track :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.load_tail)
+        || landing_load_seq != track_seq
+        || (u_props.track_live && u_props.track_complete
+        && ((u_dut.read_data ^ u_props.track_data[LAST_BEAT]) & FOLLOWED) == '0));
+
+    // A tailed release is stored whole, and once its load has landed the tail holds its last
+    // beat until that beat has been sent
+    lemma_tailed_stored :
+    assert property (@(posedge clk)
+        !rst_n || !u_dut.release_tailed
+        || (u_dut.release_active ? u_dut.release_stored
+                                 : u_dut.slot_valid[slot_t'(u_dut.release_seq)]));
+
+    lemma_tail_holds_track :
+    assert property (@(posedge clk)
+        !rst_n || !u_dut.release_tailed || u_dut.release_seq != track_seq
+        || (u_dut.read_flight && u_dut.read_issued.load_tail)
+        || (u_dut.read_landing && u_dut.read_tag.load_tail)
+        || (u_props.track_live && u_props.track_complete
+        && ((u_dut.tail ^ u_props.track_data[LAST_BEAT]) & FOLLOWED) == '0));
+
+    lemma_tail_sent_holds_track :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.from_tail)
+        || u_dut.read_issued.seq != track_seq
+        || (u_props.track_live && u_props.track_complete
+        && ((u_dut.tail ^ u_props.track_data[LAST_BEAT]) & FOLLOWED) == '0));
 
     lemma_release_tracked_live :
     assert property (@(posedge clk)

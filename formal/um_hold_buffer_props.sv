@@ -60,6 +60,8 @@ module um_hold_buffer_props
 
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
   localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(HOLD_FLITS);
+  localparam int unsigned RECORD_COUNT_LOW = 12;
+  localparam int unsigned DIRECTORY_TOP_OFFSET = DIRECTORY_TOP_BYTE % BEAT_BYTES;
 
   typedef logic [SLOT_BITS-1:0] slot_t;
 
@@ -243,6 +245,24 @@ module um_hold_buffer_props
       && ((out_directory ^ track_directory) & DIRECTORY_MASK) == '0);
   assign release_step_allowed = prior_restart ? release_seq == '0
       : (release_seq == prior_release || release_seq == prior_release + 1'b1);
+
+  // The receive checker's sideband is the flit's own bytes: the count in header bits 15:12 and
+  // the directory in the last beat
+  directory_t written_directory;
+  logic       count_in_header;
+  logic       directory_in_last_beat;
+
+  always_comb begin
+    for (int record = 0; record < MAX_RECORDS; record++) begin
+      written_directory[record] = write_data[8*(DIRECTORY_TOP_OFFSET-record)+:8];
+    end
+  end
+
+  assign count_in_header = !(write_valid && write_first)
+      || write_record_count == write_data[RECORD_COUNT_LOW+:RECORD_COUNT_WIDTH];
+  assign directory_in_last_beat = !(track_writing && write_last)
+      || written_directory == (write_first ? write_directory : track_directory);
+
   assign output_stable = out_valid && (out_data & DATA_MASK) == prior_data
       && out_first == prior_first && out_last == prior_last
       && (!out_first || ((out_record_count & COUNT_MASK) == prior_record_count
@@ -290,6 +310,12 @@ module um_hold_buffer_props
 
   env_restart_when_empty :
   assume property (@(posedge clk) !rst_n || !session_restart || (empty && !write_valid));
+
+  env_count_in_header :
+  assume property (@(posedge clk) !rst_n || count_in_header);
+
+  env_directory_in_last_beat :
+  assume property (@(posedge clk) !rst_n || directory_in_last_beat);
 
   if (CHECK_CONTROL) begin : g_control
     // Order, loss and duplication
@@ -419,6 +445,12 @@ module um_hold_buffer_props
 
   env_restart_when_empty :
   assert property (@(posedge clk) disable iff (!checking) session_restart |-> empty && !write_valid);
+
+  env_count_in_header :
+  assert property (@(posedge clk) disable iff (!checking) count_in_header);
+
+  env_directory_in_last_beat :
+  assert property (@(posedge clk) disable iff (!checking) directory_in_last_beat);
 
   if (CHECK_CONTROL) begin : g_control
     release_steps_by_one :

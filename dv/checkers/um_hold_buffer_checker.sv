@@ -174,7 +174,7 @@ bind um_hold_buffer um_hold_buffer_checker #(
     .write_active,
     .write_active_seq,
     .write_address(u_store.write_address),
-    .read_enable(fetch_ram),
+    .read_enable(u_store.read_enable),
     .read_address(u_store.read_address),
     .slot_valid,
     .release_active,

@@ -1,7 +1,9 @@
 // Hold buffer: good payload flits wait in the slot of their sequence number until every
 // earlier one has arrived, and leave in order from R one beat per cycle. A flit that
 // arrives as the next in order while the release path is idle passes its beats straight to
-// the output as they are written. R advances only when the last beat of a release has been
+// the output as they are written. A flit released from the store has its last beat read
+// first into the tail register, which gives the directory for beat 0 and is sent after beat 6,
+// so no sideband is kept per slot. R advances only when the last beat of a release has been
 // read, so a slot is never written while it is still being read. A beat read back from the
 // store with an uncorrectable group stops the release until the session restarts, with R back
 // at its flit and no slot held, which the receive checker reports as RECEIVE_STATE.
@@ -30,6 +32,8 @@ module um_hold_buffer
   localparam int unsigned READ_STAGE = 1;
   localparam int unsigned GROUPS = BEAT_WIDTH / um_secded_pkg::SECDED_DATA_WIDTH;
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
+  localparam int unsigned RECORD_COUNT_LOW = 12;
+  localparam int unsigned DIRECTORY_TOP_OFFSET = DIRECTORY_TOP_BYTE % BEAT_BYTES;
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [BEAT_BITS-1:0] beat_t;
@@ -51,6 +55,7 @@ module um_hold_buffer
   typedef struct packed {
     logic  active;
     logic  stored;
+    logic  tailed;
     beat_t beat;
   } release_state_t;
 
@@ -61,16 +66,17 @@ module um_hold_buffer
   } out_queue_t;
 
   typedef struct packed {
-    logic                  first;
-    logic                  last;
-    logic [SEQ_BITS-1:0]   seq;
-    logic [HOLD_FLITS-1:0] select;
+    logic                first;
+    logic                last;
+    logic                push;
+    logic                from_tail;
+    logic                load_tail;
+    logic                ram;
+    logic [SEQ_BITS-1:0] seq;
   } read_tag_t;
 
   // Slots
   logic           [        HOLD_FLITS-1:0] slot_valid;
-  logic           [RECORD_COUNT_WIDTH-1:0] slot_record_count    [  HOLD_FLITS];
-  directory_t                              slot_directory       [  HOLD_FLITS];
 
   // Write side
   logic           [          SEQ_BITS-1:0] write_seq;
@@ -91,15 +97,23 @@ module um_hold_buffer
   release_state_t                          release_state;
   release_state_t                          release_next;
   logic                                    release_stored;
+  logic                                    release_tailed;
   logic                                    release_start;
   logic                                    release_busy;
   beat_t                                   fetch_beat;
   logic                                    fetch_stored;
+  logic                                    fetch_tailed;
   logic                                    fetch_in_ram;
+  logic                                    fetch_room;
+  logic                                    fetch_head;
+  logic                                    fetch_tail;
+  logic                                    fetch_next_head;
   logic                                    fetch_ram;
   logic                                    fetch_bypass;
-  logic                                    fetch;
+  logic                                    fetch_step;
   logic                                    fetch_last;
+  row_t                                    fetch_row;
+  slot_t                                   next_slot;
   logic                                    read_flight;
   logic                                    read_landing;
   read_tag_t                               issued_next;
@@ -109,6 +123,8 @@ module um_hold_buffer
   directory_t                              read_directory;
   logic           [        BEAT_WIDTH-1:0] read_data;
   logic           [            GROUPS-1:0] read_uncorrectable;
+  logic           [        BEAT_WIDTH-1:0] tail;
+  directory_t                              tail_directory;
 
   // Lost beat
   logic                                    lose;
@@ -180,13 +196,6 @@ module um_hold_buffer
       .q   (write_active_seq)
   );
 
-  always_ff @(posedge clk) begin
-    if (hold.write_valid && hold.write_first) begin
-      slot_record_count[write_slot] <= hold.write_record_count;
-      slot_directory[write_slot] <= hold.write_directory;
-    end
-  end
-
   // Release start: a stored flit, or the next in order while it is being written
   assign release_slot = slot_t'(release_seq);
   assign release_start = !lost && !release_active && (slot_valid[release_slot] ||
@@ -201,14 +210,37 @@ module um_hold_buffer
   // so that the beats keep their order, and the queue keeps room for every read in flight.
   assign fetch_beat = release_active ? release_beat : '0;
   assign fetch_stored = release_active ? release_stored : slot_valid[release_slot];
-  assign fetch_in_ram = fetch_stored ||
-      (write_active && write_active_seq == release_seq && fetch_beat < write_count);
-  assign fetch_ram = release_busy && fetch_in_ram &&
-      (32'(out_count) + 32'(read_flight) + 32'(read_landing) < OUTPUT_DEPTH);
+  assign fetch_tailed = release_tailed;
+  assign fetch_in_ram = fetch_stored || (fetch_beat != '0 && write_active &&
+      write_active_seq == release_seq && fetch_beat < write_count);
+  assign fetch_room = 32'(out_count) + 32'(read_flight) + 32'(read_landing) < OUTPUT_DEPTH;
+
+  // Beat 0 of a flit that did not leave by the bypass needs the directory of its last beat, so
+  // that beat is read first (the head read) and waits in the tail register. Such a flit is
+  // read only once it is stored whole. The tail is sent in a fetch slot of its own, and when the
+  // next slot is stored the same slot reads that flit's last beat, so a run of stored flits
+  // still leaves at one beat per cycle.
+  assign fetch_head = release_busy && fetch_stored && !fetch_tailed && fetch_beat == '0 &&
+      fetch_room;
+  assign fetch_tail = release_busy && fetch_tailed && fetch_beat == LAST_BEAT && fetch_room;
+  assign next_slot = release_slot + 1'b1;
+  assign fetch_next_head = fetch_tail && slot_valid[next_slot];
+  assign fetch_ram = release_busy && fetch_in_ram && fetch_room && !fetch_head && !fetch_tail &&
+      (fetch_beat != '0 || fetch_tailed);
   assign fetch_bypass = writing_release && !fetch_in_ram && write_beat == fetch_beat &&
       !read_flight && !read_landing && (32'(out_count) < OUTPUT_DEPTH);
-  assign fetch = fetch_ram || fetch_bypass;
+  assign fetch_step = fetch_ram || fetch_tail || fetch_bypass;
   assign fetch_last = fetch_beat == LAST_BEAT;
+
+  always_comb begin
+    if (fetch_next_head) begin
+      fetch_row = row_of(next_slot, LAST_BEAT);
+    end else if (fetch_head) begin
+      fetch_row = row_of(release_slot, LAST_BEAT);
+    end else begin
+      fetch_row = row_of(release_slot, fetch_beat);
+    end
+  end
 
   // R is left out of the vote, because the receive checker compares it with E every cycle. A
   // lost beat puts R back to its own flit, which may already have moved R on.
@@ -218,7 +250,7 @@ module um_hold_buffer
     end else begin
       if (lose) begin
         release_seq <= read_tag.seq;
-      end else if (release_busy && fetch && fetch_last) begin
+      end else if (fetch_step && fetch_last) begin
         release_seq <= release_seq + 1'b1;
       end
       if (hold.session_restart) begin
@@ -231,14 +263,16 @@ module um_hold_buffer
   // misframed or from rows not yet written
   always_comb begin
     release_next.stored = fetch_stored || (writing_release && hold.write_last);
+    release_next.tailed = fetch_tailed || fetch_head;
     if (lose) begin
       release_next = '0;
-    end else if (fetch && fetch_last) begin
+    end else if (fetch_step && fetch_last) begin
       release_next.active = 1'b0;
+      release_next.tailed = fetch_next_head;
       release_next.beat   = '0;
     end else begin
       release_next.active = 1'b1;
-      release_next.beat   = fetch ? next_beat(fetch_beat) : fetch_beat;
+      release_next.beat   = fetch_step ? next_beat(fetch_beat) : fetch_beat;
     end
   end
 
@@ -254,6 +288,7 @@ module um_hold_buffer
 
   assign release_active = release_state.active;
   assign release_stored = release_state.stored;
+  assign release_tailed = release_state.tailed;
   assign release_beat   = release_state.beat;
 
   // Slot valid bits
@@ -289,8 +324,8 @@ module um_hold_buffer
       .write_address (row_of(write_slot, write_beat)),
       .write_data    (hold.write_data),
       .write_mask    ('1),
-      .read_enable   (fetch_ram),
-      .read_address  (row_of(release_slot, fetch_beat)),
+      .read_enable   (fetch_ram || fetch_head || fetch_next_head),
+      .read_address  (fetch_row),
       .read_data,
       /* verilator lint_off PINCONNECTEMPTY */
       .read_corrected(),
@@ -303,7 +338,7 @@ module um_hold_buffer
       .clk,
       .rst_n,
       .load(1'b1),
-      .d   (fetch_ram),
+      .d   (fetch_ram || fetch_head || fetch_tail),
       .q   (read_flight)
   );
 
@@ -318,11 +353,13 @@ module um_hold_buffer
   // The tags are voted as well. A flipped mark would misframe a release, and a flipped number
   // would send R to the wrong flit after a lost beat.
   always_comb begin
-    issued_next.first = fetch_beat == '0;
-    issued_next.last = fetch_last;
+    issued_next.first = fetch_beat == '0 && !fetch_head;
+    issued_next.last = fetch_last && !fetch_head;
+    issued_next.push = !fetch_head;
+    issued_next.from_tail = fetch_tail;
+    issued_next.load_tail = fetch_head || fetch_next_head;
+    issued_next.ram = fetch_ram || fetch_head || fetch_next_head;
     issued_next.seq = release_seq;
-    issued_next.select = '0;
-    issued_next.select[release_slot] = 1'b1;
   end
 
   um_vote_reg #(
@@ -330,7 +367,7 @@ module um_hold_buffer
   ) u_read_issued (
       .clk,
       .rst_n,
-      .load(fetch_ram),
+      .load(fetch_ram || fetch_head || fetch_tail),
       .d   (issued_next),
       .q   (read_issued)
   );
@@ -348,7 +385,7 @@ module um_hold_buffer
   // Lost beat
   // The flags are OR'd over the beat, because every row is written whole. Only a landing
   // read's flags count, since rows never written hold random check bits.
-  assign lose = read_landing && !lost && (|read_uncorrectable);
+  assign lose = read_landing && read_tag.ram && !lost && (|read_uncorrectable);
 
   um_vote_reg u_lost (
       .clk,
@@ -358,25 +395,31 @@ module um_hold_buffer
       .q   (lost)
   );
 
-  // We look the sideband up as the beat lands rather than copying it at the read. The slot
-  // cannot be rewritten in between, because any other flit for it lies a whole buffer ahead of
-  // R, outside the receive checker's window. The one-hot select keeps the lookup an AND-OR.
-  always_comb begin
-    read_record_count = '0;
-    read_directory = '0;
-    for (int unsigned slot = 0; slot < HOLD_FLITS; slot++) begin
-      if (read_tag.select[slot]) begin
-        read_record_count = read_record_count | slot_record_count[slot];
-        read_directory = read_directory | slot_directory[slot];
-      end
+  // Tail register
+  // The tail is loaded by a landing head read and sent by the fetch slot that follows beat 6.
+  // The next head read may land in that same slot, which sends the old tail as it loads.
+  always_ff @(posedge clk) begin
+    if (read_landing && read_tag.load_tail) begin
+      tail <= read_data;
     end
   end
+
+  // A beat 0 read from the store takes its sideband from the flit's own bytes, the record count
+  // from the header and the directory from the tail
+  always_comb begin
+    for (int record = 0; record < MAX_RECORDS; record++) begin
+      tail_directory[record] = tail[8*(DIRECTORY_TOP_OFFSET-record)+:8];
+    end
+  end
+
+  assign read_record_count = read_data[RECORD_COUNT_LOW+:RECORD_COUNT_WIDTH];
+  assign read_directory = tail_directory;
 
   // Output queue
   always_comb begin
     if (read_landing) begin
       out_incoming = '{
-          data: read_data,
+          data: read_tag.from_tail ? tail : read_data,
           first: read_tag.first,
           last: read_tag.last,
           record_count: read_record_count,
@@ -393,7 +436,7 @@ module um_hold_buffer
     end
   end
 
-  assign out_push = (read_landing && !lost && !lose) || fetch_bypass;
+  assign out_push = (read_landing && read_tag.push && !lost && !lose) || fetch_bypass;
   assign out_pop  = release_out.valid && release_out.ready;
 
   // The count and pointers are voted, because after a flipped bit every later release would

@@ -12,6 +12,9 @@ from cocotb_run import run
 SEED = 8808
 WATCHDOG_MS = 40
 BEAT_BITS = 256
+RECORD_COUNT_LOW = 12
+DIRECTORY_TOP_OFFSET = 17
+MAX_RECORDS = 15
 
 
 def config():
@@ -28,7 +31,15 @@ class Flit:
         self.seq = seq
         self.beats = [rng.getrandbits(BEAT_BITS) for _ in range(beats)]
         self.records = rng.randrange(16)
-        self.directory = rng.getrandbits(120)
+        self.directory = rng.getrandbits(8 * MAX_RECORDS)
+        # The sideband is the flit's own bytes, as the receive checker sends it: the count in
+        # header bits 15:12 and record r in byte 17 - r of the last beat
+        self.beats[0] &= ~(0xF << RECORD_COUNT_LOW)
+        self.beats[0] |= self.records << RECORD_COUNT_LOW
+        for record in range(MAX_RECORDS):
+            shift = 8 * (DIRECTORY_TOP_OFFSET - record)
+            self.beats[-1] &= ~(0xFF << shift)
+            self.beats[-1] |= ((self.directory >> (8 * record)) & 0xFF) << shift
 
 
 class Bench:
@@ -55,6 +66,7 @@ class Bench:
         self.released = []
         self.dut_release = 0
         self.first_out_cycle = {}
+        self.taken_cycles = []
         self.write_cycle = {}
         self.max_occupancy = 0
 
@@ -170,6 +182,7 @@ class Bench:
                 assert int(dut.release_record_count.value) == flit.records
                 assert int(dut.release_directory.value) == flit.directory
             if self.ready:
+                self.taken_cycles.append(c)
                 self.out_beat += 1
                 if self.out_beat == self.flit_beats:
                     self.out_beat = 0
@@ -234,6 +247,23 @@ async def bypass_timing(dut):
         assert bench.first_out_cycle[seq] == bench.write_cycle[seq] + 1, seq
     assert bench.released == [0, 1, 2, 3]
     assert bench.empty
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def stored_run_rate(dut):
+    """Flits held behind a gap leave at one beat per cycle once the gap closes."""
+    bench = await started(dut, SEED + 8)
+    count = min(bench.hold_flits - 1, 6)
+    bench.queue = list(range(1, count + 1))
+    await bench.run(count * bench.flit_beats + 10)
+    assert not bench.released and len(bench.flits) == count
+    bench.queue = [0]
+    await bench.drain()
+    assert bench.released == list(range(count + 1))
+    start = bench.first_out_cycle[1]
+    beats = count * bench.flit_beats
+    run = [cycle for cycle in bench.taken_cycles if cycle >= start]
+    assert run == list(range(start, start + beats)), "a stored flit left with a bubble"
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")

@@ -78,8 +78,12 @@ async def single_bits_corrected(dut):
     assert bench.empty
 
 
-async def lost_beat(dut, beat, group):
-    """Two bits of one group flipped in a beat of flit 1, which waits behind flit 0."""
+async def lost_beat(dut, beat, group, stop_at):
+    """Two bits of one group flipped in a beat of flit 1, which waits behind flit 0.
+
+    Flit 1 leaves up to the beat before stop_at. Its last beat is read ahead of beat 0, so a
+    loss there stops it before its first beat.
+    """
     bench = await held_behind_stall(dut, SEED + beat)
     base = group * GROUP_BITS
     mask = (1 << (base + 2)) | (1 << (base + 61))
@@ -89,8 +93,8 @@ async def lost_beat(dut, beat, group):
 
     # Flit 0 whole, flit 1 up to the lost beat and nothing after it
     assert bench.released == [0]
-    assert bench.next_out == 1 and bench.out_beat == beat, (
-        f"flit {bench.next_out} stopped at beat {bench.out_beat}, expected 1 at {beat}"
+    assert bench.next_out == 1 and bench.out_beat == stop_at, (
+        f"flit {bench.next_out} stopped at beat {bench.out_beat}, expected 1 at {stop_at}"
     )
     assert not int(dut.release_valid.value)
 
@@ -118,19 +122,19 @@ async def lost_beat(dut, beat, group):
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def double_first_beat(dut):
     """Two bits of group 0 in beat 0, so the release stops before flit 1 starts."""
-    await lost_beat(dut, 0, 0)
+    await lost_beat(dut, 0, 0, stop_at=0)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def double_middle_beat(dut):
     """Two bits of group 2 in beat 3."""
-    await lost_beat(dut, 3, 2)
+    await lost_beat(dut, 3, 2, stop_at=3)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def double_last_beat(dut):
-    """Two bits of group 3 in beat 7, read after R has already moved on to flit 2."""
-    await lost_beat(dut, 7, 3)
+    """Two bits of group 3 in beat 7, read first, so flit 1 stops before its beat 0."""
+    await lost_beat(dut, 7, 3, stop_at=0)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")

@@ -22,14 +22,18 @@ OUT_WRITE_SHIFT = 0
 OUT_READ_SHIFT = 2
 OUT_COUNT_SHIFT = 4
 RELEASE_BEAT_SHIFT = 0
-RELEASE_STORED_SHIFT = 3
-RELEASE_ACTIVE_SHIFT = 4
+RELEASE_TAILED_SHIFT = 3
+RELEASE_STORED_SHIFT = 4
+RELEASE_ACTIVE_SHIFT = 5
 WRITE_COUNT_SHIFT = 0
 WRITE_ACTIVE_SHIFT = 3
 SEQ_BITS = 10
-TAG_SELECT_SHIFT = 0
-TAG_SEQ_SHIFT = HOLD_SLOTS
-TAG_LAST_SHIFT = TAG_SEQ_SHIFT + SEQ_BITS
+TAG_SEQ_SHIFT = 0
+TAG_RAM_SHIFT = TAG_SEQ_SHIFT + SEQ_BITS
+TAG_LOAD_TAIL_SHIFT = TAG_RAM_SHIFT + 1
+TAG_FROM_TAIL_SHIFT = TAG_LOAD_TAIL_SHIFT + 1
+TAG_PUSH_SHIFT = TAG_FROM_TAIL_SHIFT + 1
+TAG_LAST_SHIFT = TAG_PUSH_SHIFT + 1
 TAG_FIRST_SHIFT = TAG_LAST_SHIFT + 1
 
 
@@ -87,14 +91,12 @@ def landing_first(dut):
     return int(dut.u_dut.read_landing.value) and tag(dut, "read_tag", TAG_FIRST_SHIFT)
 
 
-def other_slot(register):
-    """Select bit of the slot after the read's own, so the lookup would OR in its sideband."""
+def issued_head(dut):
+    return int(dut.u_dut.read_flight.value) and tag(dut, "read_issued", TAG_LOAD_TAIL_SHIFT)
 
-    def mask(dut):
-        slot = (tag_seq(dut, register) + 1) % HOLD_SLOTS
-        return 1 << (TAG_SELECT_SHIFT + slot)
 
-    return mask
+def landing_from_tail(dut):
+    return int(dut.u_dut.read_landing.value) and tag(dut, "read_tag", TAG_FROM_TAIL_SHIFT)
 
 
 # register, bit mask, copy, and when the flip is made
@@ -110,9 +112,9 @@ UPSETS = {
     "read_landing": ("u_read_landing", 1, 2, out_queue_busy),
     "write_active_seq": ("u_write_active_seq", seq_to_release, 0, seq_one_bit_from_release),
     "read_issued_first": ("u_read_issued", 1 << TAG_FIRST_SHIFT, 0, issued_mid_flit),
-    "read_issued_select": ("u_read_issued", other_slot("read_issued"), 1, issued_first),
+    "read_issued_load_tail": ("u_read_issued", 1 << TAG_LOAD_TAIL_SHIFT, 1, issued_head),
     "read_tag_last": ("u_read_tag", 1 << TAG_LAST_SHIFT, 2, landing_mid_flit),
-    "read_tag_select": ("u_read_tag", other_slot("read_tag"), 0, landing_first),
+    "read_tag_from_tail": ("u_read_tag", 1 << TAG_FROM_TAIL_SHIFT, 0, landing_from_tail),
 }
 
 
@@ -227,10 +229,9 @@ async def read_issued_first_copy(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
-async def read_issued_select_copy(dut):
-    """One copy of a beat 0 read's slot select gains the next slot while the read is in
-    flight."""
-    await upset_run(dut, "read_issued_select")
+async def read_issued_load_tail_copy(dut):
+    """One copy of a head read's tail load mark drops while the read is in flight."""
+    await upset_run(dut, "read_issued_load_tail")
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -240,9 +241,9 @@ async def read_tag_last_copy(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
-async def read_tag_select_copy(dut):
-    """One copy of a landing beat 0's slot select gains the next slot."""
-    await upset_run(dut, "read_tag_select")
+async def read_tag_from_tail_copy(dut):
+    """One copy of the mark that a landing slot sends the tail drops."""
+    await upset_run(dut, "read_tag_from_tail")
 
 
 LOST_BEAT = 0
@@ -323,9 +324,9 @@ async def read_tag_seq_copy(dut):
         "read_landing_copy",
         "write_active_seq_copy",
         "read_issued_first_copy",
-        "read_issued_select_copy",
+        "read_issued_load_tail_copy",
         "read_tag_last_copy",
-        "read_tag_select_copy",
+        "read_tag_from_tail_copy",
         "read_issued_seq_copy",
         "read_tag_seq_copy",
     ],
