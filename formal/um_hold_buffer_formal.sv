@@ -340,10 +340,10 @@ module um_hold_buffer_formal
           && ((u_dut.out_entry[entry_index[k]].data ^ u_props.track_data[entry_beat[k]])
           & FOLLOWED) == '0
           && (entry_beat[k] != '0
-          || (((u_dut.out_entry[entry_index[k]].record_count ^ u_props.track_record_count)
-          & COUNT_MASK) == '0
-          && ((u_dut.out_entry[entry_index[k]].directory ^ u_props.track_directory)
-          & DIRECTORY_MASK) == '0))));
+          || (((u_dut.out_sideband[32'(entry_index[k])/FLIT_BEATS].record_count
+          ^ u_props.track_record_count) & COUNT_MASK) == '0
+          && ((u_dut.out_sideband[32'(entry_index[k])/FLIT_BEATS].directory
+          ^ u_props.track_directory) & DIRECTORY_MASK) == '0))));
     end
 
     // A slot that sends a beat carries its position. A head read sends none and loads the

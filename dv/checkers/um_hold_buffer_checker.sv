@@ -26,6 +26,12 @@ module um_hold_buffer_checker
     input logic                                lose,
     input logic                                lost,
     input logic                                out_push,
+    input logic                                push_first,
+    input logic       [                   1:0] queue_read,
+    input logic       [                   1:0] queue_write,
+    input logic       [                   2:0] queue_count,
+    input logic       [                   3:0] queue_first,
+    input logic       [                   7:0] queue_sideband,
     input logic                                empty,
     input logic       [                   5:0] occupancy,
     input logic                                out_valid,
@@ -125,6 +131,26 @@ module um_hold_buffer_checker
   assert property (@(posedge clk) disable iff (!checking)
       lose && !session_restart |=> slot_valid == '0 && !release_active);
 
+  // A first beat never takes the sideband register of a first beat still queued. The head
+  // leaving in the same cycle is read before the write.
+  function automatic logic sideband_taken();
+    logic taken;
+    taken = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      logic [1:0] index;
+      index = queue_read + 2'(k);
+      if (k < 32'(queue_count) && queue_first[index] && !(k == 0 && out_valid && out_ready) &&
+          queue_sideband[2*index+:2] == queue_sideband[2*queue_write+:2]) begin
+        taken = 1'b1;
+      end
+    end
+    return taken;
+  endfunction
+
+  a_sideband_free :
+  assert property (@(posedge clk) disable iff (!checking)
+      out_push && push_first |-> !sideband_taken());
+
   // Output beats come in whole flits
   a_out_framing :
   assert property (@(posedge clk) disable iff (!checking)
@@ -185,6 +211,14 @@ bind um_hold_buffer um_hold_buffer_checker #(
     .lose,
     .lost,
     .out_push,
+    .push_first(out_incoming.first),
+    .queue_read(out_read),
+    .queue_write(out_write),
+    .queue_count(out_count),
+    .queue_first({out_entry[3].first, out_entry[2].first, out_entry[1].first, out_entry[0].first}),
+    .queue_sideband({
+      2'(sideband_of(2'd3)), 2'(sideband_of(2'd2)), 2'(sideband_of(2'd1)), 2'(sideband_of(2'd0))
+    }),
     .empty(hold.empty),
     .occupancy,
     .out_valid(release_out.valid),

@@ -27,6 +27,8 @@ module um_hold_buffer
   localparam int unsigned ROWS = HOLD_FLITS * FLIT_BEATS;
   localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned OUTPUT_DEPTH = 4;
+  localparam int unsigned SIDEBANDS = (OUTPUT_DEPTH + FLIT_BEATS - 1) / FLIT_BEATS;
+  localparam int unsigned SIDEBAND_SHIFT = $clog2(FLIT_BEATS);
   localparam int unsigned INDEX_BITS = 2;
   localparam int unsigned COUNT_BITS = 3;
   localparam int unsigned READ_STAGE = 1;
@@ -40,12 +42,15 @@ module um_hold_buffer
   typedef logic [ROW_BITS-1:0] row_t;
 
   typedef struct packed {
-    logic [BEAT_WIDTH-1:0]         data;
-    logic                          first;
-    logic                          last;
+    logic [BEAT_WIDTH-1:0] data;
+    logic                  first;
+    logic                  last;
+  } out_beat_t;
+
+  typedef struct packed {
     logic [RECORD_COUNT_WIDTH-1:0] record_count;
     directory_t                    directory;
-  } out_beat_t;
+  } sideband_t;
 
   typedef struct packed {
     logic  active;
@@ -132,6 +137,7 @@ module um_hold_buffer
 
   // Output queue
   out_beat_t                               out_entry            [OUTPUT_DEPTH];
+  sideband_t                               out_sideband         [   SIDEBANDS];
   logic           [        COUNT_BITS-1:0] out_count;
   logic           [        INDEX_BITS-1:0] out_read;
   logic           [        INDEX_BITS-1:0] out_write;
@@ -140,6 +146,7 @@ module um_hold_buffer
   logic                                    out_push;
   logic                                    out_pop;
   out_beat_t                               out_incoming;
+  sideband_t                               sideband_incoming;
 
   // Gap search
   logic           [        HOLD_FLITS-1:0] present;
@@ -159,6 +166,12 @@ module um_hold_buffer
 
   function automatic logic [INDEX_BITS-1:0] next_index(input logic [INDEX_BITS-1:0] index);
     return (index == INDEX_BITS'(OUTPUT_DEPTH - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // Two first beats in the queue are a whole flit apart, so at 8 beats per flit one sideband
+  // register serves all four entries
+  function automatic int unsigned sideband_of(input logic [INDEX_BITS-1:0] index);
+    return 32'(index) >> SIDEBAND_SHIFT;
   endfunction
 
   // Write side
@@ -421,15 +434,12 @@ module um_hold_buffer
       out_incoming = '{
           data: read_tag.from_tail ? tail : read_data,
           first: read_tag.first,
-          last: read_tag.last,
-          record_count: read_record_count,
-          directory: read_directory
+          last: read_tag.last
       };
+      sideband_incoming = '{record_count: read_record_count, directory: read_directory};
     end else begin
-      out_incoming = '{
-          data: hold.write_data,
-          first: fetch_beat == '0,
-          last: fetch_last,
+      out_incoming = '{data: hold.write_data, first: fetch_beat == '0, last: fetch_last};
+      sideband_incoming = '{
           record_count: hold.write_record_count,
           directory: hold.write_directory
       };
@@ -467,14 +477,17 @@ module um_hold_buffer
     if (out_push) begin
       out_entry[out_write] <= out_incoming;
     end
+    if (out_push && out_incoming.first) begin
+      out_sideband[sideband_of(out_write)] <= sideband_incoming;
+    end
   end
 
   assign release_out.valid = out_count != '0;
   assign release_out.data = out_entry[out_read].data;
   assign release_out.first = out_entry[out_read].first;
   assign release_out.last = out_entry[out_read].last;
-  assign release_out.record_count = out_entry[out_read].record_count;
-  assign release_out.directory = out_entry[out_read].directory;
+  assign release_out.record_count = out_sideband[sideband_of(out_read)].record_count;
+  assign release_out.directory = out_sideband[sideband_of(out_read)].directory;
 
   // Slots contiguous from R survive a drop
   always_comb begin
