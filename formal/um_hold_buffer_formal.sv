@@ -121,6 +121,25 @@ module um_hold_buffer_formal
       !rst_n || !u_dut.read_landing
       || (u_dut.u_store.read_corrected == '0 && u_dut.u_store.read_uncorrectable == '0));
 
+  // Reachability of the three sources of a released beat 0's directory and of a tail slot that
+  // reads the next flit's last beat
+  cover_first_from_write :
+  cover property (@(posedge clk)
+      rst_n && u_dut.read_landing && u_dut.read_tag.from_write && u_dut.out_push);
+
+  cover_first_from_tail :
+  cover property (@(posedge clk)
+      rst_n && u_dut.read_landing && u_dut.read_tag.first && !u_dut.read_tag.from_write
+      && u_dut.out_push);
+
+  cover_first_bypass :
+  cover property (@(posedge clk) rst_n && u_dut.fetch_bypass && u_dut.fetch_beat == '0);
+
+  cover_tail_and_next_head :
+  cover property (@(posedge clk)
+      rst_n && u_dut.read_landing && u_dut.read_tag.from_tail && u_dut.read_tag.load_tail
+      && u_dut.out_push);
+
   // Bits the lemmas follow: the checked data bits, and the header and directory bits that a
   // release from the store takes its sideband from
   localparam int unsigned RECORD_COUNT_LOW = 12;
@@ -356,9 +375,11 @@ module um_hold_buffer_formal
         && u_dut.read_tag.last == (landing_beat == LAST_BEAT)
         && (!u_dut.read_tag.from_tail || u_dut.read_tag.last)
         && (!u_dut.read_tag.load_tail || u_dut.read_tag.from_tail)
+        && (!u_dut.read_tag.from_write || (u_dut.read_tag.first && u_dut.read_tag.ram))
         && u_dut.read_tag.ram == (!u_dut.read_tag.from_tail || u_dut.read_tag.load_tail))
         : (landing_beat == '0 && !u_dut.read_tag.first && !u_dut.read_tag.last
-        && !u_dut.read_tag.from_tail && u_dut.read_tag.load_tail && u_dut.read_tag.ram))));
+        && !u_dut.read_tag.from_tail && !u_dut.read_tag.from_write && u_dut.read_tag.load_tail
+        && u_dut.read_tag.ram))));
 
     lemma_flight_framing :
     assert property (@(posedge clk)
@@ -368,22 +389,41 @@ module um_hold_buffer_formal
         && u_dut.read_issued.last == (flight_beat == LAST_BEAT)
         && (!u_dut.read_issued.from_tail || u_dut.read_issued.last)
         && (!u_dut.read_issued.load_tail || u_dut.read_issued.from_tail)
+        && (!u_dut.read_issued.from_write || (u_dut.read_issued.first && u_dut.read_issued.ram))
         && u_dut.read_issued.ram == (!u_dut.read_issued.from_tail
         || u_dut.read_issued.load_tail))
         : (flight_beat == '0 && !u_dut.read_issued.first && !u_dut.read_issued.last
-        && !u_dut.read_issued.from_tail && u_dut.read_issued.load_tail
-        && u_dut.read_issued.ram))));
+        && !u_dut.read_issued.from_tail && !u_dut.read_issued.from_write
+        && u_dut.read_issued.load_tail && u_dut.read_issued.ram))));
 
     // A beat 0 read from the store belongs to a tailed release, so the tail holds its last
-    // beat when it lands
+    // beat when it lands, or to the flit being written, whose directory is kept until then
     lemma_flight_first_tailed :
     assert property (@(posedge clk)
-        !rst_n || !(u_dut.read_flight && u_dut.read_issued.first)
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.first && !u_dut.read_issued.from_write)
         || (u_dut.release_tailed && u_dut.release_seq == u_dut.read_issued.seq));
+
+    lemma_flight_first_writing :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_flight && u_dut.read_issued.from_write)
+        || (u_props.write_open && u_props.write_open_seq == u_dut.read_issued.seq));
+
+    lemma_write_directory_holds_track :
+    assert property (@(posedge clk)
+        !rst_n || !(u_props.write_open && u_props.write_open_seq == track_seq)
+        || (u_props.track_live
+        && ((u_dut.write_directory ^ u_props.track_directory) & DIRECTORY_MASK) == '0));
+
+    lemma_landing_first_writing :
+    assert property (@(posedge clk)
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.from_write)
+        || u_dut.read_tag.seq != track_seq
+        || (u_props.track_live
+        && ((u_dut.write_directory ^ u_props.track_directory) & DIRECTORY_MASK) == '0));
 
     lemma_landing_first_tailed :
     assert property (@(posedge clk)
-        !rst_n || !(u_dut.read_landing && u_dut.read_tag.first)
+        !rst_n || !(u_dut.read_landing && u_dut.read_tag.first && !u_dut.read_tag.from_write)
         || (u_dut.release_tailed && u_dut.release_seq == u_dut.read_tag.seq
         && !(u_dut.read_flight && u_dut.read_issued.load_tail))
         || (u_dut.read_flight && u_dut.read_issued.from_tail

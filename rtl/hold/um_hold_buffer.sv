@@ -76,6 +76,7 @@ module um_hold_buffer
     logic                push;
     logic                from_tail;
     logic                load_tail;
+    logic                from_write;
     logic                ram;
     logic [SEQ_BITS-1:0] seq;
   } read_tag_t;
@@ -88,6 +89,7 @@ module um_hold_buffer
   slot_t                                   write_slot;
   beat_t                                   write_beat;
   logic                                    write_active;
+  directory_t                              write_directory;
   logic           [          SEQ_BITS-1:0] write_active_seq;
   beat_t                                   write_count;
   write_state_t                            write_state;
@@ -108,6 +110,7 @@ module um_hold_buffer
   beat_t                                   fetch_beat;
   logic                                    fetch_stored;
   logic                                    fetch_tailed;
+  logic                                    fetch_partial;
   logic                                    fetch_in_ram;
   logic                                    fetch_room;
   logic                                    fetch_head;
@@ -209,6 +212,13 @@ module um_hold_buffer
       .q   (write_active_seq)
   );
 
+  // Directory of the flit being written
+  always_ff @(posedge clk) begin
+    if (hold.write_valid && hold.write_first) begin
+      write_directory <= hold.write_directory;
+    end
+  end
+
   // Release start: a stored flit, or the next in order while it is being written
   assign release_slot = slot_t'(release_seq);
   assign release_start = !lost && !release_active && (slot_valid[release_slot] ||
@@ -224,22 +234,25 @@ module um_hold_buffer
   assign fetch_beat = release_active ? release_beat : '0;
   assign fetch_stored = release_active ? release_stored : slot_valid[release_slot];
   assign fetch_tailed = release_tailed;
-  assign fetch_in_ram = fetch_stored || (fetch_beat != '0 && write_active &&
-      write_active_seq == release_seq && fetch_beat < write_count);
+  assign fetch_partial = write_active && write_active_seq == release_seq &&
+      fetch_beat < write_count;
+  assign fetch_in_ram = fetch_stored ||
+      (fetch_partial && (fetch_beat != '0 || !(hold.write_valid && hold.write_last)));
   assign fetch_room = 32'(out_count) + 32'(read_flight) + 32'(read_landing) < OUTPUT_DEPTH;
 
-  // Beat 0 of a flit that did not leave by the bypass needs the directory of its last beat, so
-  // that beat is read first (the head read) and waits in the tail register. Such a flit is
-  // read only once it is stored whole. The tail is sent in a fetch slot of its own, and when the
-  // next slot is stored the same slot reads that flit's last beat, so a run of stored flits
-  // still leaves at one beat per cycle.
+  // Beat 0 of a stored flit needs the directory of its last beat, so that beat is read first
+  // (the head read) and waits in the tail register. The tail is sent in a fetch slot of its
+  // own, and when the next slot is stored the same slot reads that flit's last beat, so a run
+  // of stored flits still leaves at one beat per cycle. Beat 0 of the flit being written takes
+  // the directory kept from its write port instead, unless its last beat is written in that
+  // cycle, since the next flit could then replace the kept directory before the read lands.
   assign fetch_head = release_busy && fetch_stored && !fetch_tailed && fetch_beat == '0 &&
       fetch_room;
   assign fetch_tail = release_busy && fetch_tailed && fetch_beat == LAST_BEAT && fetch_room;
   assign next_slot = release_slot + 1'b1;
   assign fetch_next_head = fetch_tail && slot_valid[next_slot];
   assign fetch_ram = release_busy && fetch_in_ram && fetch_room && !fetch_head && !fetch_tail &&
-      (fetch_beat != '0 || fetch_tailed);
+      (fetch_beat != '0 || fetch_tailed || !fetch_stored);
   assign fetch_bypass = writing_release && !fetch_in_ram && write_beat == fetch_beat &&
       !read_flight && !read_landing && (32'(out_count) < OUTPUT_DEPTH);
   assign fetch_step = fetch_ram || fetch_tail || fetch_bypass;
@@ -371,6 +384,7 @@ module um_hold_buffer
     issued_next.push = !fetch_head;
     issued_next.from_tail = fetch_tail;
     issued_next.load_tail = fetch_head || fetch_next_head;
+    issued_next.from_write = fetch_ram && fetch_beat == '0 && !fetch_stored;
     issued_next.ram = fetch_ram || fetch_head || fetch_next_head;
     issued_next.seq = release_seq;
   end
@@ -417,8 +431,8 @@ module um_hold_buffer
     end
   end
 
-  // A beat 0 read from the store takes its sideband from the flit's own bytes, the record count
-  // from the header and the directory from the tail
+  // A beat 0 read from the store takes its record count from its own header and its directory
+  // from the tail or, for the flit being written, from the write port
   always_comb begin
     for (int record = 0; record < MAX_RECORDS; record++) begin
       tail_directory[record] = tail[8*(DIRECTORY_TOP_OFFSET-record)+:8];
@@ -426,7 +440,7 @@ module um_hold_buffer
   end
 
   assign read_record_count = read_data[RECORD_COUNT_LOW+:RECORD_COUNT_WIDTH];
-  assign read_directory = tail_directory;
+  assign read_directory = read_tag.from_write ? write_directory : tail_directory;
 
   // Output queue
   always_comb begin
