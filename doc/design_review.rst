@@ -22,7 +22,7 @@ receive-side registers that still had one copy, row 55 by the known issues of da
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
 copies of the link commands, and rows 59 and 60 by the top-level cases of transmit-side fatal
-causes. They are kept here in the same form. A row whose test is listed as
+causes, and rows 65 and 66 by the known issue of the block's size. They are kept here in the same form. A row whose test is listed as
 a known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
@@ -642,6 +642,41 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 65
+     - The hold buffer keeps the record count and directory of every slot in flops beside its
+       store, 32 slots of 124 bits (3,968 bits, two thirds of the unit's 5,922 flops). The plan
+       names no such array, and the store already holds the same bytes, the count in beat 0
+       and the directory in beat 7.
+     - low
+     - A stored flit whose beat 0 is read from the store has its beat 7 read first into a
+       256-bit tail register. Beat 0 takes its count from its own header and its directory from
+       the tail, and beat 7 is sent from the tail. The tail's fetch slot also reads beat 7 of
+       the next stored flit, so held flits still leave at one beat per cycle. The bypass takes
+       the sideband from the write port as before, so the release latency after an
+       uncorrectable flit is unchanged, and a flit still being written takes its directory from
+       a 120-bit copy of the write port's. A first version without that copy made such a flit
+       wait for its whole write and lowered the one-class figure of ``pair_throughput`` from
+       67.8% to 64.3%, and with it the figure is 67.4% (:doc:`specification`, Check bits in the
+       three buffers).
+     - ``test_hold_buffer`` (``stored_run_rate``, which fails on a copy whose tail slot reads
+       no next flit, and every case with the sideband written as the flit's own bytes),
+       ``test_hold_ecc``, ``test_hold_upset``, the hold proofs (prove, bmc, and cover with
+       ``cover_first_from_write``, ``cover_first_from_tail`` and ``cover_tail_and_next_head``)
+       and their twins, top ``pair_uncorrectable_flit`` (145 cycles, as before) and
+       ``pair_throughput`` (all classes unchanged, 90.3% to 91.5%). A Yosys run of the unit
+       alone, with row 66, went from 19,516 to 7,367 cells and from 5,922 to 1,905 flops
+       (:doc:`known_issues`)
+   * - 66
+     - Each of the hold buffer's four output queue entries carries a record count and
+       directory (4 x 124 bits), although only a first beat uses them and at 8 beats per flit
+       the four entries never hold two first beats.
+     - low
+     - One 124-bit register, written with each first beat and read with the first beat at the
+       head. The entry number divided by the flit length picks it, so the proofs' 2-beat flits
+       get two (:doc:`specification`, Check bits in the three buffers).
+     - The hold buffer checker's ``a_sideband_free`` in the unit tests that bind it (it fails
+       ``test_hold_buffer`` at the small size on a copy with one register), the hold proofs
+       with ``lemma_queue_holds_track`` on the shared register, and the runs of row 65
 
 Independent message-port clocks
 -------------------------------

@@ -109,11 +109,12 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` shows.
-   * - The hold buffer's slot sideband (record count and directory per slot) has one copy. An
-       upset there fails the release check of that flit, so the link fails with
+   * - The hold buffer's tail register, which holds beat 7 of a flit read from the store and
+       gives its directory, and its copy of the directory of the flit being written have one
+       copy each. An upset there fails the release check of that flit, so the link fails with
        ``RECEIVE_STATE`` and loses acknowledged messages as in the release check rows above.
-     - The sideband is data stored beside the flit, and the release check compares it with the
-       flit's own bytes. No test flips it in the hold buffer itself.
+     - Both are data. The release check compares the directory with beat 7, and its CRC covers
+       the tail's directory bytes and CRC field. No test flips them in the hold buffer itself.
    * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
        replaced by a plain register, so it shows no harm from that upset either way. The other
        20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
@@ -244,7 +245,7 @@ let the flit be replayed instead, but it changes the protocol and its model and 
 designed. The unit tests flip one bit of a released flit at the unpacker's input
 (``test_release_check``), and one top-level test flips a bit in the hold buffer's output queue
 (``corners_hold_output_upset_restart``). No test flips the FEC decoder's flit buffer or result
-registers, the receive checker's beat stream or the hold buffer's slot sideband directly, and
+registers, the receive checker's beat stream or the hold buffer's tail register directly, and
 the latest ``make synth`` had the check (the unpacker has 11,979 flops and 3.65 mm2 with its
 19 macros there), and no layout has been made with it.
 
@@ -286,7 +287,7 @@ Figures and physical design
        the flit buffer's read half and beat into its read multiplexer and correction compare, the
        FEC decoder's write count into the syndrome weights and the flit buffer's write address,
        the hold buffer's release beat and write count into the RAM addresses, and its landing
-       read's slot select into the sideband lookup and the output queue. The hold buffer
+       read's tail marks into the output queue. The hold buffer
        reached detailed routing at -0.020 ns on an earlier netlist. The link manager's mode,
        commands and input copies and the registers unit's events now pass the same vote on their
        way into the lane units, the sequencer, the state logic and the counters' adders.
@@ -363,14 +364,26 @@ Figures and physical design
      - The throughput tests pass with the same cycle timing. The synthesis run above had these
        votes and no failing endpoint without wire delay, but the release check, the waiting
        commits and the stop on receive-side causes came after it.
-   * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
-       beat 7 first would remove, and a 1,528-bit output queue. The unpacker's egress store
-       (4,176 bits), staging (1,920 bits), write queue (1,623 bits) and beat FIFO (1,024 bits),
-       the sequencer's output buffer (2,088 bits) and the retry buffer's read ring and write
-       buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read stage) are
-       the other arrays over 1,000 bits not named in the plan (``make synth``, flop arrays). The
-       retry buffer's register for a last word waiting for its CRC adds 512 bits.
-     - Each needs a change of timing and its proofs or tests, which did not fit in this version.
+   * - The block is still large. The hold buffer's 1,156-bit output queue, the unpacker's
+       egress store (4,176 bits), staging (1,920 bits), write queue (1,623 bits) and beat FIFO
+       (1,024 bits), the sequencer's output buffer (2,088 bits) and the retry buffer's read ring
+       and write buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read
+       stage) are the arrays over 1,000 bits not named in the plan (``make synth``, flop
+       arrays). The retry buffer's register for a last word waiting for its CRC adds 512 bits.
+       The hold buffer's slot directory and record counts (3,968 bits) are gone, because a flit
+       read from the store now has its beat 7 read first into a 256-bit tail register, a flit
+       still being written takes its directory from a 120-bit copy of the write port's, and the
+       output queue keeps one sideband of 124 bits instead of four (:doc:`specification`, Check
+       bits in the three buffers). A Yosys run of the hold buffer alone went from 19,516 to
+       7,367 cells and from 5,922 to 1,905 flops, with its 9 macros
+       (in ``rtl/``: ``yosys -p "read_verilog -lib -DFUNCTIONAL
+       $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_2P_256x32_c2_bm_bist.v;
+       read_slang -D UM_SRAM_MACROS --ignore-assertions --allow-toplevel-iface-ports um_pkg.sv
+       lib/um_secded_pkg.sv if/um_hold_if.sv if/um_release_if.sv if/um_link_status_if.sv
+       lib/um_ram_2p.sv -F hold/um_hold_buffer.f --top um_hold_buffer; synth -top
+       um_hold_buffer -flatten; stat"``). No ``make synth`` has been run on this change.
+     - Each of the others needs a change of timing and its proofs or tests, which did not fit
+       in this version.
        The beat FIFO cannot simply be made shorter. With 3 or 2 entries the unpacker's throughput
        test takes 0.889 or 0.800 beats per cycle (178 or 320 release stalls at every message
        size) against the 0.99 it requires.
@@ -452,9 +465,14 @@ Checks
      - They are covered by ``test_replay_stuck`` and ``test_window_upset``. The replay control
        proof runs on the voted registers.
    * - The formal proofs compare data on a few bits only (bit 0 of each beat and the stored
-       CRC's bit 144 in the retry buffer, bits 0 and 255 and the sideband in the hold buffer).
+       CRC's bit 144 in the retry buffer, and in the hold buffer bits 0 and 255 of each beat,
+       bits 0 and 3 of the record count, and bit 0 of directory record 0 and bit 7 of record
+       14).
        Full-width data is checked by the simulation twins.
-     - Full-width solver runs stalled near depth 9.
+     - Full-width solver runs stalled near depth 9. The hold buffer's sideband now comes from
+       the stored bytes, and its prove task following all 124 sideband bits through the store
+       was still undecided after 15 minutes, where the same task on the 4 bits above takes
+       under a minute.
    * - The hold buffer proofs assume that every RAM read lands with a zero syndrome, as it does
        from a store without upsets. The lost-beat path is not proved.
      - It is run in simulation by ``test_hold_ecc``, and its checker assertions

@@ -1022,19 +1022,21 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        takes or writes the beats of one flit as another's, and a flipped stream number files
        them in another slot.
    * - Hold buffer
-     - output queue count and pointers, the release state (active, stored whole, beat), the
-       write state (active, beat count, number), the two flags of a RAM read in flight, the
-       tags of those reads (first and last marks, number and one-hot slot select, both when
-       issued and when landing) and the lost-beat flag
+     - output queue count and pointers, the release state (active, stored whole, tail loaded,
+       beat), the write state (active, beat count, number), the two flags of a fetch in
+       flight, the tags of those fetches (first and last marks, the marks for a beat sent, sent
+       from the tail, loaded into the tail, given the write port's directory and read from the
+       RAM, and the number, both when issued and when landing) and the lost-beat flag
      - The output queue misframes every later release until ``rst_n``. The others misframe one
-       release or release rows never written. A flipped slot select merges another slot's
-       record count and directory into a flit's first beat, and a flipped number sends ``R`` to
-       the wrong flit after a lost beat. A flipped lost-beat flag stops the release or lets it
-       go on after a lost beat.
+       release or release rows never written. A flipped tail mark sends a stale tail or a RAM
+       beat in place of beat 7, or leaves the tail of a flit unloaded, and a flipped number
+       sends ``R`` to the wrong flit after a lost beat. A flipped lost-beat flag stops the
+       release or lets it go on after a lost beat.
 
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
-The hold buffer's slot sideband (record count and directory per slot) is data and has one copy.
+The hold buffer's tail register and its copy of the directory of the flit being written are
+data and have one copy.
 The sequencer's flop of the taken report is voted too, because a flip in the cycle of a report
 would drop one queued NAK or pending go-back NAK, or let one be sent twice. Its copies of the mode
 and width are voted as described above.
@@ -1358,8 +1360,40 @@ Hold buffer
    The output queue has four entries instead of three, so that a steady release of one beat
    per cycle keeps going with two reads in flight. A RAM read is issued only while the queue
    has room for it and for every read already in flight. A bypass waits until no read is in
-   flight, which keeps the beats in order. The number, beat position and slot of each read
-   travel with it to the landing cycle.
+   flight, which keeps the beats in order. The number and beat position of each read travel
+   with it to the landing cycle. The queue keeps the record count and directory once, in a
+   124-bit register beside its four entries of 258 bits. A first beat writes it and the first
+   beat at the head reads it. Two first beats in the queue are a whole flit apart, so at 8 beats
+   per flit the queue never holds two of them (the proofs' 2-beat flits use two registers,
+   picked by the entry number divided by the flit length).
+
+   The hold buffer keeps no sideband per slot. A flit whose beat 0 leaves by the bypass takes
+   its record count and directory from the write port, as the receive checker sends them with
+   that beat. A flit whose beat 0 is read from the RAM takes them from its own bytes, the count
+   from header bits 15:12 of beat 0 as it lands and the directory from bytes 241 down to 227,
+   which lie in beat 7. Beat 7 is therefore read first (the head read) into a 256-bit tail
+   register, then beats 0 to 6 are read, and beat 7 is sent from the tail in a fetch slot of
+   its own that reads no RAM. When the next slot is already stored, that same slot reads the
+   next flit's beat 7, and the tail sends the old beat and loads the new one in the landing
+   cycle. A run of stored flits therefore still leaves at one beat per cycle, and only the
+   first flit of a run costs one cycle for its head read.
+
+   A flit still being written has no beat 7 in the RAM yet. When its beat 0 could not take the
+   bypass, beat 0 is read from the RAM as soon as it is written, as before, and takes its
+   directory from a 120-bit register that the write port's first beat loads. In the one cycle
+   where the flit's last beat is being written the read waits, and the flit then takes the head
+   read, because the next flit's first beat could load that register before the read lands.
+   Without the register such a flit waited for its whole write, and the one-class figure of
+   ``pair_throughput`` fell from 67.8% to 64.3%, which we take to be the longer credit loop.
+   With it the figure is 67.4%, and the figures on all four classes are unchanged.
+
+   For example, with flits 5 and 6 held behind a gap at 4, the replayed flit 4
+   leaves by the bypass, then the reads are 5/7, 5/0 to 5/6, the tail slot of flit 5 together
+   with 6/7, then 6/0 to 6/6 and the tail slot of flit 6. The record count and directory sent
+   with a flit's first beat still equal the bytes that the release check compares them with,
+   so the check covers the tail register as it covered the slot sideband (see `Release check`_).
+   An upset in the tail before beat 0 leaves changes the directory and beat 7 alike, and the
+   CRC of the release check then fails, because bytes 227 to 241 are covered by it.
 
    A corrected beat is used as it is and is not counted, because the hold buffer has no
    counter input to the registers. The flags are OR'd over the four groups, because every row
@@ -1390,7 +1424,9 @@ Hold buffer
    beat 0 flipped, the replayed flit 3 leaves by the bypass, the read of flit 4's beat 0
    lands uncorrectable, ``R`` stays at 4 and the slots are dropped. ``E`` is 5, so slot 4 is
    accepted but not held, and ``RECEIVE_STATE`` is raised. If the two bits were in beat 7
-   instead, ``R`` would already read 5 when the beat lands and is set back to 4.
+   instead, the head read of beat 7 would lose the beat before any beat of flit 4 leaves, with
+   the same result. When a head read of the next flit shares the tail slot of a flit and loses
+   its beat, the tail of that flit is not sent either and ``R`` is set back to it.
 
 Retry buffer
    The store is ``um_ram_1p_ecc`` with ``READ_STAGE = 1``, so a read lands two cycles after it
@@ -1504,7 +1540,7 @@ the hold buffer's output queue, the verdict in cycle 102 would fail, ``FATAL_CAU
 ``RECEIVE_STATE``, and the class 2 message would never be offered.
 
 The check covers the FEC decoder's flit buffer, corrections and result registers, the receive
-checker's beat stream, the hold buffer's RAM, read stage, output queue and slot sideband, and
+checker's beat stream, the hold buffer's RAM, read stage, output queue and tail register, and
 the release port. It does not cover:
 
 * the unpacker's own flops after the check (see above),

@@ -169,8 +169,10 @@ replay        test_replay.py                transmitter model at full size and a
                                             reference model's CRC-64, every replay's bytes against
                                             its first transmission
 hold          test_hold_buffer.py           in-order release against random arrival orders, bypass
-                                            timing, full buffer, drop beyond a gap, session restart,
-                                            wraps, reset under traffic, at full and small sizes
+                                            timing, held flits leaving at one beat per cycle, full
+                                            buffer, drop beyond a gap, session restart, wraps, reset
+                                            under traffic, at full and small sizes. The record count
+                                            and directory are written as the flit's own bytes
 unpacker      test_unpacker.py              the framing model: random traffic with pauses, aborts
                                             and pads, full directory, long stalls, credit grants,
                                             every fatal cause, session end, a flit cut short
@@ -373,14 +375,15 @@ test_fec_decoder_upset.py     the write count moved in all three copies inside a
                               is delivered as the reference decodes it
 test_hold_upset.py            one copy of the output queue count or a pointer, the release
                               state, the write state, the number being written, the read
-                              landing flag, or a read tag's first or last mark or slot select
+                              landing flag, or a read tag's first or last mark or tail mark
                               flipped under random order and backpressure: every flit leaves
                               whole and in order. One copy of a read tag's number flipped for a
                               beat lost in the RAM: ``R`` returns to that flit
 test_hold_ecc.py              one bit flipped in each data group and in two check bytes of
                               held flits: every flit leaves with the data written. Two bits of
                               one group in beat 0, 3 or 7 of a held flit: the release stops
-                              before that beat, ``R`` returns to the flit and no slot is held,
+                              before that beat (before beat 0 for beat 7, which is read first),
+                              ``R`` returns to the flit and no slot is held,
                               and a session restart releases new flits. Beat 0 again with the
                               checkers bound, and with the receive checker, where
                               ``RECEIVE_STATE`` rises. Fails on copies without the correction
@@ -596,7 +599,10 @@ inside the window) are proved unbounded with ``abc pdr``, and the hold-buffer pr
 in strict order, nothing released twice or lost, never more than the depth held, no write to a
 busy slot, the bypass only for ``R``) by k-induction. The go-back start bound is proved to depth
 20. It says that a go-back whose next flit is neither started nor freed by an ACK starts within
-3 cycles while the sequencer takes every offer at a flit boundary. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
+3 cycles while the sequencer takes every offer at a flit boundary. The hold data proof follows
+bits 0 and 255 of each beat and two bits each of the record count and directory. A release from
+the store takes those from the stored header and beat 7, so the proof follows them through the
+store, the tail register and the output queue. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
 of the stored CRC, so it also shows that each flit's CRC lands in its own slot. The retry data
 proofs take the RAM as free of upsets. The proof of the retry buffer alone cuts the decode out of
 ``um_ram_1p_ecc`` and takes its output as the stored word, and the bounded runs of the whole unit
