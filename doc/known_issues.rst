@@ -383,7 +383,16 @@ Figures and physical design
        lib/um_ram_2p.sv -F hold/um_hold_buffer.f --top um_hold_buffer; synth -top
        um_hold_buffer -flatten; stat"``). No ``make synth`` has been run on this change.
      - Each of the others needs a change of timing and its proofs or tests, which did not fit
-       in this version.
+       in this version. We read the retry buffer and the sequencer for this and changed
+       neither. The sequencer fetches a flit at one beat per cycle through its CRC pipeline at
+       every width, so at x2 and x1 its output buffer holds up to a whole flit, and a smaller
+       one needs a fetch paced to the lanes with a stall through the CRC pipeline and the replay
+       stream. The retry buffer's ring gives a forced write three cycles of the single port
+       before the replay stream would run dry with two reads in flight, so a shorter ring needs
+       another port schedule. Its last-word register could keep only the non-CRC bits of
+       groups 6 and 7 if those groups were written a second time with the macro's bit mask once
+       the CRC is in, which costs one more port cycle per flit and a change to the retry
+       proofs. None of these was tried.
        The beat FIFO cannot simply be made shorter. With 3 or 2 entries the unpacker's throughput
        test takes 0.889 or 0.800 beats per cycle (178 or 320 release stalls at every message
        size) against the 0.99 it requires.
@@ -471,7 +480,7 @@ Checks
        Full-width data is checked by the simulation twins.
      - Full-width solver runs stalled near depth 9. The hold buffer's sideband now comes from
        the stored bytes, and its prove task following all 124 sideband bits through the store
-       was still undecided after 15 minutes, where the same task on the 4 bits above takes
+       reached a 30-minute limit undecided, where the same task on the 4 bits above takes
        under a minute.
    * - The hold buffer proofs assume that every RAM read lands with a zero syndrome, as it does
        from a store without upsets. The lost-beat path is not proved.
