@@ -21,9 +21,12 @@ CRC, row 53 by the sequencer's mode test run with other seeds, row 54 by the kno
 receive-side registers that still had one copy, row 55 by the known issues of data after the
 receiver's CRC check, row 56 by the reading of the APB response, row 57 by a reading of the
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
-copies of the link commands, and rows 59 and 60 by the top-level cases of transmit-side fatal
-causes, and rows 65 and 66 by the known issue of the block's size. They are kept here in the same form. A row whose test is listed as
-a known issue in :doc:`known_issues` is not yet shown to hold on the design.
+copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
+causes, rows 62 and 63 by the known issues of the unpacker's input, row 64 by the known
+issue of acknowledged flits lost after a release check failure, rows 65 and 66 by the known
+issue of the block's size, and row 67 by the known issue of the link control after the
+receiver's CRC check. They are kept here in the same form. A row whose test is listed as a
+known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -642,6 +645,60 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
        controller, ``discard_after_next_upset_acked``, ``discard_after_oldest_upset``,
        ``discard_after_oldest_upset_acked``), the replay checker's ``stored_follows_window``
        and ``discarded_bounded`` in every run with the checker bound
+   * - 62
+     - The number in the FEC decoder's result header flips from 40 to 41 (bit 0) on a good
+       flit. The hold buffer files it in slot 41, releases it after flit 40's replay as the
+       41st, and its bytes pass the release check, so its messages are delivered twice and out
+       of order. In another case a spurious ``first`` on beat 3 in the hold buffer's output
+       queue makes the parser capture a second plan, and every later flit is walked with the
+       plan of the flit before it. A missing ``first`` leaves a flit without a plan, and the
+       walker waits for it with the release port stalled.
+     - high
+     - The release check counts released flits from 0 at every session restart and requires
+       beat 0 to carry that number and the payload type, and it requires ``first`` and
+       ``last`` exactly on beats 0 and 7 of its own beat count. A flit that fails either is
+       failed like a CRC mismatch. The parser now captures at beat 0 of that count, so a
+       mark is only checked and never used (:doc:`specification`, Release check).
+     - ``test_release_check`` (``release_number_ahead``, ``release_number_behind``,
+       ``release_number_slot_bit2``, ``release_idle_type``, ``release_first_missing``,
+       ``release_first_spurious``, ``release_last_missing``, ``release_last_spurious``, and
+       ``release_number_wrap`` for a clean run past 1,023), the unpacker checker's
+       assertion that such a flit fails its verdict. On copies without the number, type or
+       mark check their cases fail, also with that assertion removed, and on a copy that
+       captures at ``first`` the missing mark stalls the release port with no fatal cause
+   * - 63
+     - A bit of the parser's captured directory, classified directory or a plan FIFO entry
+       flips, for example the last position of segment 1 while the walker is on beat 3. The
+       walker cuts the rest of the flit with it, a message ends 4 dwords early, and the flit
+       passes the release check because its bytes are good.
+     - high
+     - Parity per record or segment and over the flit fields on each of the three stages,
+       formed where the value is computed and checked in the cycle it is used. A stage that
+       fails poisons its plan, and a plan that fails at the FIFO head is not offered to the
+       walker until the unpacker has stopped. The parser's error raises ``RECEIVE_STATE`` and
+       fails the release check from the next cycle (:doc:`specification`, Release check).
+     - ``test_plan_upset`` (``plan_captured_code``, ``plan_captured_count``,
+       ``plan_classified_code``, ``plan_classified_start_class``, ``plan_head_segment0``,
+       ``plan_walked_segment1``), the unpacker checker's assertions that a failing plan raises
+       ``RECEIVE_STATE`` and is never popped. On copies without the stage 1, stage 2 or head
+       check their cases deliver a wrong message or end in another fatal cause
+   * - 64
+     - A->B flit S is lost and S + 1 to S + 3 wait in B's hold buffer. After the replay of S,
+       B's ACK covers S + 3, and one bit of S + 1 flips in the hold buffer's output queue. The
+       release check fails S + 1, the unpacker stops, and the messages of S + 1 to S + 3 are
+       lost. A does not count them, because they were acknowledged, and B counts nothing either,
+       so software sees ``RECEIVE_STATE`` but cannot tell how much was lost.
+     - medium
+     - The unpacker counts the released flits that had not passed the release check when it
+       stopped, and every flit released while stopped, in the new counter
+       ``RECEIVE_DISCARDED`` at 0x0C0 (:doc:`specification`, Flits lost to a receive-side stop).
+       Flits dropped in the hold buffer without being released are still not counted
+       (:doc:`known_issues`).
+     - ``test_registers`` (``receive_discarded_counts``), ``test_release_check`` (every upset
+       case counts the flipped flit and the four behind it, ``release_clean_random`` counts
+       none), ``test_unpacker`` (``lost_tail_fatal_restart`` and ``lost_tail_session_end``
+       count the cut flit once), top ``corners_hold_output_upset_restart`` against the receiver
+       model and ``corners_hold_ram_loss_restart``
    * - 65
      - The hold buffer keeps the record count and directory of every slot in flops beside its
        store, 32 slots of 124 bits (3,968 bits, two thirds of the unit's 5,922 flops). The plan
@@ -677,6 +734,22 @@ a known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - The hold buffer checker's ``a_sideband_free`` in the unit tests that bind it (it fails
        ``test_hold_buffer`` at the small size on a copy with one register), the hold proofs
        with ``lemma_queue_holds_track`` on the shared register, and the runs of row 65
+   * - 67
+     - One bit of the received link control flips after the CRC check has passed, in the
+       receive checker's V0 registers or in its report to the replay controller and credit
+       manager. An ACK number read 512 away, or a NAK read as an ACK, frees flits that the far
+       end never received. A flipped credit counter grants rows that were never freed or raises
+       a false ``CREDIT_OVERFLOW``. A flipped V0 flag or flit type drops the flit's verdict and
+       link control, or judges the last flit again. On the way out, a flipped ``E`` is offered as
+       an ACK in the next cycle, before ``RECEIVE_STATE`` fails the link.
+     - high
+     - The V0 flags, V0's flit type and link control, the reported link control with its valid,
+       and ``E`` are vote registers. Parity with a dropped report was not used, because a NAK is
+       an event and shares the report's valid with the credits. The latency and cycle timing of
+       every stage are unchanged. The rest of the transmit path was already voted
+       (:doc:`specification`, Single upsets).
+     - ``test_rx_lc_upset`` (15 cases with one copy flipped in mid-traffic, each failing on a
+       copy whose vote is the exclusive OR of the copies)
 
 Independent message-port clocks
 -------------------------------

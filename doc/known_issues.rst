@@ -21,10 +21,14 @@ registers unit's state, events, causes, pulses (row 51) and APB response (row 56
 unpacker now stops on every receive-side fatal cause and drops a flit that lost its tail in the
 hold buffer RAM (row 49), it keeps delivering acknowledged flits after the transmit-side causes
 (row 59), and it checks the CRC of every released flit again before any of its messages can
-leave (row 55). The transmit data in front of the CRC carries parity (row 52), the packer's
+leave (row 55), with its number, type and marks (row 62), while the parser's directory and plans
+carry parity (row 63). The transmit data in front of the CRC carries parity (row 52), the packer's
 framing state and the sequencer's taken report are voted, with parity on the flit buffer's plan
 (row 57), and so are the sequencer's copies of the mode and width (row 58). A broken transmit
-window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
+window no longer inflates ``RETRY_DISCARDED`` (row 60), and the receiver counts the released flits
+that a receive-side stop cuts off in ``RECEIVE_DISCARDED`` (row 64). The received link control
+after the CRC check is voted, and so is ``E``, which the offered ACK is computed from (row 67).
+These remain.
 
 .. list-table::
    :header-rows: 1
@@ -39,29 +43,56 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        ``RECEIVE_STATE`` until ``rst_n``.
      - The release check ends where the flit is split into messages, and the CRC no longer fits
        after that. Parity per row has not been designed.
-   * - The release check does not see a flit filed under a wrong number. An upset of the
-       sequence number in the FEC decoder's result header or on the hold buffer's write side
-       stores a good flit in the wrong slot, and its bytes still pass the check.
-     - The released bytes carry the true number in the header, so the unpacker could compare it
-       with a count of its own, but that count would have to follow retrains and session ends.
-       Not built.
-   * - The ``first`` and ``last`` marks of the release port are not checked. The parser captures
-       the directory at ``first``, so a spurious mark in the hold buffer's output queue adds a
-       plan and every later flit is walked with the wrong one.
-     - The release check counts beats itself, so it does not catch this. The unit's checker
-       asserts the framing, so a test that flips a mark fails on the assertion.
+   * - The release check's count of released flits relies on the hold buffer releasing nothing
+       between its own restart at the session end and the unpacker's restart a few cycles
+       later. The hold buffer is empty then and the link must train again, so nothing can come,
+       but no assertion checks it. Were it broken, every later flit of that session would fail
+       with ``RECEIVE_STATE``.
+     - Argued from the session rules. The unit tests release good flits out of place, with an
+       idle header and with wrong marks (``test_release_check``), but no test flips the number
+       in the FEC decoder's result header, the hold buffer's slot choice or a mark in its output
+       queue itself. The three cases of ``test_failures``, with session restarts and ``rst_n``,
+       pass with the check built, so the count followed the hold buffer there.
+   * - A flipped ``first`` or ``last`` mark in the hold buffer's output queue fails a good flit.
+       The link then fails with ``RECEIVE_STATE`` and the acknowledged messages of that flit and
+       those behind it are lost without a count.
+     - The marks carry no data, but a wrong mark means that the hold buffer's framing can no
+       longer be trusted, so the flit is failed rather than decoded.
    * - A flit that fails the release check fails the link with ``RECEIVE_STATE``. Its messages,
-       and those of the flits released behind it, were acknowledged and are lost without a count
-       when software restarts the session.
+       and those of the flits released behind it, were acknowledged and are lost when software
+       restarts the session. ``RECEIVE_DISCARDED`` counts those flits, but not their messages.
      - The flit cannot be NAKed once acknowledged (see the note below the table). No corrupted
        message is delivered, which ``test_release_check`` and
-       ``corners_hold_output_upset_restart`` show.
+       ``corners_hold_output_upset_restart`` show, and the count matches the receiver model in
+       the latter.
+   * - Acknowledged flits that never leave the hold buffer are lost without a count. After a
+       beat is lost in the hold buffer RAM, the flits held behind the cut flit are dropped with
+       every slot, and a flit whose beat 0 was the lost one is not released at all.
+     - ``RECEIVE_DISCARDED`` is counted where flits are released. The hold buffer would need a
+       count of the slots it drops below ``E``, which has not been designed.
+       ``corners_hold_ram_loss_restart`` reads 1, the cut flit only.
+   * - After a receive-side cause other than the release check, a flit that passed its release
+       check just before the stop can still have up to four beats and a window waiting in the
+       walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
+     - By reading the RTL, not tested. The count follows the release check's verdicts, and an
+       exact count would also have to follow the walker's end of each flit. For a release check
+       failure the count is exact, because the walker has finished every passed flit before the
+       next verdict.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
-       kept directory) fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
+       kept directory, the header and mark flags) or in the parser's parity bits and stage flag
+       fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
        ``CTRL.RESTART``, and the messages of that flit and the flits already released behind it
-       are lost without a count.
+       are lost. The flits are counted in ``RECEIVE_DISCARDED``.
      - A false failure loses data but never delivers bad data. These flops are not voted. No
-       test flips them.
+       test flips them. By reading the RTL, a plan upset at the FIFO head in the very cycle of a
+       session restart, with the plan of a flit that lost its tail still there, is reported
+       after the restart and fails the new session in the same way.
+   * - The parity trees of the parser, the hold-back of a failing plan and the release check's
+       number compare have not been through ``make synth``. By logic depth they add about five
+       XOR levels after the plan is built and about eight between the plan FIFO head and the
+       walker's ``plan_valid``, which runs beside the longer segment compares of the walker.
+     - ``make lint`` and ``make elab`` pass with them. The full synthesis takes about 50 minutes
+       on the shared machine and was not run for this change.
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -131,27 +162,43 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        same way (18 flops with it and 6 without). The synthesis run with 36 macros kept 47,517
        flops, against 44,345 before the vote registers, the stored CRC and the check bits, but
        its netlist was not checked vote by vote.
-   * - An upset of a received credit counter after the CRC check (in the receive checker's
-       verdict report) is taken as a step. A value flipped low is made good by the next flit,
-       and one flipped high gives extra rows for a while or ends in ``CREDIT_OVERFLOW``.
-     - The counters themselves are held in vote registers, but the received link control is
-       carried in the receive checker's registers, which have one copy. The transmit side was
-       not examined for the same fault.
-   * - In the unpacker, the fields that travel with the data have one copy: the captured and
-       classified directory in the parser, the plan FIFO entries (segment ends, classes, closing
-       kinds and data end) and the write queue entries (class, word address, row mask, row
-       metadata, commit pointer and flit number). An upset of a plan entry cuts that flit's
-       segments in the wrong places or files one under another class, so its messages can be
-       corrupted or a false fatal error raised. An upset of a queue entry writes a word to the
-       wrong place or moves a message end. One of its commit pointer moves the class's committed
+   * - The received link control is voted from V0 to the replay controller and the credit
+       manager (row 67 of :doc:`design_review`), but upsets of two copies of one of those
+       registers in one cycle are still acted on. The CRC fix-up's two 64-bit registers have one
+       copy. An upset there fails a good flit, which costs a replay and drops the flit's link
+       control like any bad flit, and passes a bad one only if it matches the CRC difference
+       exactly.
+     - The fix-up registers were read, not tested. ``make synth`` has not been run with the 160
+       flops that the votes add. The votes of ``E`` and of V0's valid flag drive wide nets (``E``
+       feeds the V1 arithmetic, the state check and the offered choice, and the valid flag loads
+       the disposition), so each adds a gate in front of a buffer tree on V1's paths.
+   * - On the transmit side, the NAK queue, the NAK marks and the pending go-back flag that the
+       offered link control is chosen from have one copy. An upset can send a NAK that was not
+       needed (one replay, or a NAK that the far end ignores and counts) or drop a queued one,
+       which then waits for the NAK retry timer or the far end's replay timer.
+     - Found by reading the path from the receiver rules to the sequencer's link-control bytes.
+       No flit is acknowledged that was not received, and nothing is lost, so these were left
+       single. ``E``, from which the ACK is computed, is voted.
+   * - ``H`` and the held marks have one copy and rely on the receive state check. A held mark
+       set by an upset just above ``E``, in the cycle in which the flit at ``E`` is judged, lets
+       ``E`` move over the missing flit at once. ``RECEIVE_STATE`` is raised a cycle later, and
+       the ACK of the moved ``E`` is offered a cycle after that.
+     - By reading the RTL, not tested. Whether a flit can leave with that ACK before the link
+       enters the failed state was not traced through the link manager and sequencer. Voting
+       the 32 held marks would put a vote in front of the search that moves ``E``, and its
+       timing would need a synthesis run.
+   * - In the unpacker, the write queue entries (class, word address, row mask, row metadata,
+       commit pointer and flit number) have one copy. An upset of a queue entry writes a word to
+       the wrong place or moves a message end. One of its commit pointer moves the class's committed
        end, so rows that were never written are delivered and the read pointer can pass the
        received rows, which leaves that class's rows and credit wrong until ``rst_n``. A flipped
        flit number makes its message readable before its flit has passed, which matters only if
        that flit also fails its check, or holds the message back until a later commit of its
        class.
-     - These fields are stored with the data they describe (about 820 bits in all) and have no
-       check bits, like the data stages of the first row. The effects were read from the RTL,
-       and no test injects them.
+     - These fields are stored with the data they describe and have no check bits, like the
+       data stages of the first row. The effects were read from the RTL, and no test injects
+       them. The parser's captured and classified directory and its plan FIFO entries, which
+       had one copy as well, now carry parity (:doc:`design_review`, row 63).
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits

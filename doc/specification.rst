@@ -775,7 +775,8 @@ and any partial message (draining its source to ``TLAST``), drops the partial me
 unpacker, and restarts ``A``, ``N``, ``E``, ``H``, ``R`` and the credit counters at zero. The
 unpacker first decodes the beats it has already taken. A flit whose release stopped before its
 last beat (see `Single upsets`_) is dropped there, with the messages open in it, so the new
-session starts on a flit boundary. The side's blocks show no session from that cycle on.
+session starts on a flit boundary, and it counts in ``RECEIVE_DISCARDED`` (`Flits lost to a
+receive-side stop`_). The side's blocks show no session from that cycle on.
 Complete messages already in the receive buffer are still delivered. A session that has been confirmed stays confirmed across a retrain, so the
 ports keep accepting messages while the link retrains.
 
@@ -804,7 +805,8 @@ transmit window ``N - A`` above 64                  fatal, also counted once as 
 parity error on a packer beat at the CRC input      fatal, the flit and its retry slot get a wrong CRC
 uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
-released flit fails the release check               fatal, nothing of the flit or later flits delivered
+released flit fails the release check               fatal, nothing of the flit or later flits delivered, counted
+parser directory or plan fails its parity           fatal, nothing of the flit or later flits delivered, counted
 block error                                         counted per lane, adds to the degrade count
 far-end reset                                       session ended, retry buffer counted, interrupt cause
 ==================================================  ========================================================
@@ -824,8 +826,8 @@ record, ``MALFORMED`` for every other decoding error, the two credit causes abov
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
 rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64 or a packer beat fails its parity check at
 the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive message buffer
-reads a row that it cannot correct, a beat is lost in the hold buffer RAM or a released flit
-fails the release check (`Single upsets`_). Like the other causes, the last two are
+reads a row that it cannot correct, a beat is lost in the hold buffer RAM, a released flit
+fails the release check or a parser directory or plan fails its parity (`Single upsets`_). Like the other causes, the last two are
 kept until the session ends. Fatal errors are ignored while a restart is pending and while
 disabled. The unpacker still stops on the receive-side ones until the next session end. Software
 restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
@@ -864,6 +866,52 @@ unacknowledged as well. The far end counts those flits in ``RETRY_DISCARDED``. E
 therefore delivered exactly once or is in a flit that a session end counts. A flit that the
 receiver accepted but whose ACK never reached the far end is delivered and also counted, so the
 count can exceed the loss.
+
+Flits lost to a receive-side stop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a receive-side cause the unpacker drops what it takes until the session end. Those flits
+were accepted by the receiver and may already be acknowledged, so the far end does not count
+them in ``RETRY_DISCARDED``. The receiver counts them itself in ``RECEIVE_DISCARDED``.
+
+The unpacker keeps the number of payload flits whose beat 0 it has taken from the release port
+and whose release check has not passed yet. While decoding runs, that is at most two flits, the
+one being judged and the next one, whose first beats can be taken in the two cycles before the
+verdict. In the first cycle in which the unpacker is stopped, the number is added to
+``RECEIVE_DISCARDED`` and set to zero, and while the unpacker stays stopped it remains zero,
+every verdict is ignored, and each flit adds one in the cycle its beat 0 is taken. A session
+restart without a stop adds the number as well, which can then only be a flit whose release
+stopped before its last beat. The register follows one cycle late, like every counter.
+
+A released flit therefore counts once, exactly when one of these holds:
+
+* it fails the release check,
+* its beat 0 was taken before the stop and it had not passed when the unpacker stopped, also
+  when it passes later and the messages that ended in its beats decoded before the stop are
+  delivered,
+* its beat 0 is taken while the unpacker is stopped, up to the session restart,
+* its release stopped before its last beat, with or without a stop.
+
+A flit that passed the release check before the first stopped cycle does not count, and neither
+does a flit that never left the hold buffer. Messages are not counted. A message open at the stop
+is lost with the flit that would have ended it, which counts if it was released. The
+transmit-side causes do not stop the unpacker, so they count nothing. Messages of passed flits
+that wait behind a row the receive buffer cannot correct are not counted either, because that
+class is held until ``rst_n``, which clears the counter. The count keeps one copy,
+like the register counters, and an upset of it changes only the statistic.
+
+For example, flits 40 to 44 are released back to back, and flit 41 fails the check. Its beat 7 is
+taken in cycle 100, the verdict fails in cycle 102 and the unpacker is stopped from cycle 103.
+Flit 42's beat 0 was taken in cycle 101, so cycle 103 adds 2 (flits 41 and 42), and flits 43 and
+44 add one each when their beats 0 are taken in cycles 109 and 117. ``RECEIVE_DISCARDED`` grows
+by 4, and every message that ended in flit 40 or earlier is delivered. When a beat of flit 5 is
+lost in the hold buffer RAM after its beats 0 to 2 have left, flit 5 counts one at the stop, and
+the flits held behind it are dropped in the hold buffer without a count.
+
+For the release check the rule is exact, because the walker has decoded every beat of a passed
+flit before the next verdict. For the other receive-side causes a flit that passed just before
+the stop can still have beats waiting in the walker (up to four beats and a window), whose
+messages are then dropped without a count (see :doc:`known_issues`).
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~
@@ -995,8 +1043,8 @@ The small receive-side registers that cannot be rebuilt from the data, and whose
 corrupt a flit or stop the link, are voted. Each is kept in three copies (``um_vote_reg``), the
 output is the majority of the copies, and every copy is loaded in every cycle with the new value
 or with the vote. One upset in a copy therefore never shows at the output and is gone a cycle
-later. Only flags, counts, pointers and sequence numbers are voted, never data, directories or
-slot arrays. The vote adds an AND-OR of two levels after each of these flops.
+later. Only flags, counts, pointers, sequence numbers and the received link control are voted,
+never data, directories or slot arrays. The vote adds an AND-OR of two levels after each of these flops.
 
 .. list-table::
    :header-rows: 1
@@ -1021,6 +1069,15 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        sent, and a flipped history sends an ACK in place of a queued NAK. A flipped stream flag
        takes or writes the beats of one flit as another's, and a flipped stream number files
        them in another slot.
+   * - Receive checker, received link control
+     - the result flags in V0 (valid, judge, link up), the flit type and the four link-control
+       bytes in V0, and the link control with its valid bit that goes to the replay controller
+       and the credit manager (``u_v0_flags``, ``u_v0_control``, ``u_received_lc``)
+     - These hold the link control after the CRC check, so a flipped bit is acted on as if the
+       far end had sent it. An ACK number moved up, or a NAK read as an ACK, frees flits that
+       the far end never received. A dropped NAK waits for a timer. A flipped credit counter
+       grants rows that were never freed or raises a false ``CREDIT_OVERFLOW``. A flipped type
+       or V0 flag drops the flit's verdict and link control, or judges the last flit again.
    * - Hold buffer
      - output queue count and pointers, the release state (active, stored whole, tail loaded,
        beat), the write state (active, beat count, number), the two flags of a fetch in
@@ -1033,6 +1090,15 @@ slot arrays. The vote adds an AND-OR of two levels after each of these flops.
        sends ``R`` to the wrong flit after a lost beat. A flipped lost-beat flag stops the
        release or lets it go on after a lost beat.
 
+The received link control is voted in both stages rather than checked with parity. Dropping a
+report on a parity error would be made good by the next flit only for the cumulative fields (the
+ACK number and the credit counters). A selective or go-back NAK is an event, and it shares the
+report's valid bit with the credits at the replay controller and the credit manager, so a
+dropped credit field would drop the NAK of the same flit as well. The votes keep the receive
+checker's latency, and the report still comes two cycles after the decoder's result. The
+flit's sequence number and record count in V0 keep one copy, like the other fields that
+file a flit (:doc:`known_issues`).
+
 The steering of the decoder's read side stays, so an upset that hits two copies in one cycle is
 still repaired as before. ``R`` is not voted, because the check below compares it with ``E``.
 The hold buffer's tail register and its copy of the directory of the flit being written are
@@ -1041,6 +1107,14 @@ The sequencer's flop of the taken report is voted too, because a flip in the cyc
 would drop one queued NAK or pending go-back NAK, or let one be sent twice. Its copies of the mode
 and width are voted as described above.
 
+The link control that this side sends is voted up to the lanes. The choice offered by the
+receive checker, the ``E`` it is computed from and the grant counters of the credit manager are
+vote registers, and the sequencer places them into beat 0 in the cycle the lanes take it, with
+no flop of its own between. The CRC contribution of those bits is computed in the same
+cycle and kept in one flop until beat 7 leaves. An upset of that flop fails the flit's CRC at the
+far end, so it costs a replay of a payload flit or the link control of an idle flit, never a
+wrong value under a good CRC.
+
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires
 ``E - R <= 32`` and ``H - E <= 32`` (modulo 1,024). Every slot of a number from ``R`` to
@@ -1048,6 +1122,13 @@ cycle of a retrain or session end and while a retrain's drop is pending. It requ
 when its number is held. The slot being written is left out. A failure is the fatal error
 ``RECEIVE_STATE``, because a flit may already be acknowledged that the hold buffer can never
 release, and a retrain would not repair that.
+
+``E`` itself is voted (``u_expected``), because the ACK offered to the sequencer is ``E - 1``.
+With one copy, the check would see a flipped ``E`` in the cycle of the upset, but the choice
+register would already take the ACK of the flipped ``E - 1``, and a flit leaving before the link
+fails would carry it. For example, with ``E = 5`` and bit 4 flipped, the ACK of 20 would tell
+the far end to free 16 flits that were never received. The check still covers ``H``, the held
+numbers, the hold buffer's side and upsets of two copies of ``E``.
 
 The credit counts cannot be rebuilt, because credits travel as steps of cumulative counters.
 Every register that takes part in them is therefore held in three copies with a majority vote,
@@ -1131,7 +1212,7 @@ row, so its length in dwords is 8 times the rows between its first row and the c
 the fill position (first row 10, row 12 and fill 3 give 19 dwords). The dirty-row marks, which
 say which rows of the current word must still be written, follow from the same voted fields. The
 walker also finds the last beat of a payload flit by counting to 8 rather than by a mark kept
-with each beat.
+with each beat, and the parser takes each directory at beat 0 of the release check's own count.
 
 The link manager keeps its state, the allowed and frozen lane masks, the chosen lane sets, the
 session, confirmation and restart flags and the degrade marks (with the lanes waiting to be
@@ -1226,10 +1307,10 @@ and one in the ready cycle would hold the transfer and decode it a second time.
 On the receive side the hold buffer RAM and the receive message buffer RAM keep check bits
 (see `Check bits in the RAMs`_), so a single upset there is corrected and a double one stops
 the release or the class. The flops that carry a flit from the receiver's CRC check to the
-unpacker are covered by a second CRC check at the unpacker's input (see `Release check`_). The
-unpacker's own flops after that check keep no check bits, so an upset there can still reach a
-message port. This includes its beat FIFO and walker window, the decoded directory in the parser
-and its plan FIFO, the router's staging rows, the write queue, whose entries carry each word's
+unpacker are covered by a second CRC check at the unpacker's input, and the parser's directory
+and plans carry parity (see `Release check`_). The unpacker's other flops after that check keep
+no check bits, so an upset there can still reach a message port. This includes its beat FIFO
+and walker window, the router's staging rows, the write queue, whose entries carry each word's
 class, address, row mask, commit pointer and flit tag along with its data, and the rows in its
 output FIFOs. These cases, and the control registers whose upset still needs ``rst_n`` or a
 restart, are listed in the known issues.
@@ -1515,7 +1596,52 @@ The record count and directory that come with beat 0 are what the parser decodes
 checked against the bytes they were taken from. The record count must equal bits 15:12 of the
 header in beat 0, and the 15 directory entries must equal bytes 241 down to 227 in beat 7. All
 15 entries are compared whatever the count, because the FEC decoder passes those bytes on as
-they are. A flit passes when the CRC and both sideband fields agree.
+they are.
+
+The header must also carry the payload type and the number that the check expects. The hold
+buffer releases payload flits only, each once and in sequence order, from 0 at the start of
+every session. Replays do not change that order, and a retrain keeps the flits that were
+released or are contiguous behind them and drops only held flits that were never released. The
+check therefore counts the flits it takes, modulo 1,024, from 0 after ``rst_n`` and after every
+session restart of the unpacker, and beat 0 must carry that count as its number. The hold buffer
+restarts its own count at the session end, before the unpacker restarts, and it releases nothing
+in between because it is empty then and the link must train again. A good flit that was filed in
+the wrong slot of the hold buffer, for example after an upset of the number in the FEC decoder's
+result header or on the hold buffer's write side, carries its true number and fails here.
+
+The ``first`` and ``last`` marks are checked against the same beat count: ``first`` must come
+with beat 0 and ``last`` with beat 7, and a missing or extra mark fails the flit. Neither mark is
+used for decoding. The parser takes the directory at beat 0 of the check's count and the walker
+counts beats itself, so a wrong mark cannot add or lose a plan. A flit passes when the CRC, the
+record count, the directory, the header and the marks all agree.
+
+The parser's own copies are protected by parity from where they are computed to where they are
+used:
+
+==================================  ===================================================  ==========
+Stage                               Parity groups                                        Checked
+==================================  ===================================================  ==========
+captured count and directory        one per record, one over the count, formed from      stage 1
+                                    the release port's sideband as it is captured
+classified directory                one per record (position flag, ordinal, code, class  stage 2
+                                    and closing kind) and one over the flit fields
+                                    (malformed, start and its class, data end, pad,
+                                    closed tail), formed from stage 1's results
+plan FIFO entry                     one per segment (discard, closing kind, class, last  FIFO head,
+                                    position) and one over malformed, no message and     every cycle
+                                    data end
+==================================  ===================================================  ==========
+
+A stage that fails its check inverts the last parity bit of the plan it builds, so every failure
+shows at the FIFO head. A plan that fails there is not offered to the walker. The parser reports
+it at once, which raises ``RECEIVE_STATE``, stops the unpacker and fails the release check from
+the next cycle. Once the unpacker has stopped the plan is offered again, and the walker discards
+every beat and uses the plan only to find the flit's last beat. A plan reaches the head only
+after the walker has finished the flit before it, so that flit's verdict comes at the latest in
+the plan's first cycle at the head and is not affected. The flit's own beat 7 is taken at least
+three cycles later, so its verdict fails. An upset of a
+plan in the middle of its walk, after the flit has passed, only stops the walk, because the
+pieces cut before it were cut with the good plan.
 
 Messages leave the unpacker only through committed rows, so we hold back the commits. The walker
 numbers the flits modulo 4 and every word write carries its flit's number. The row data is
@@ -1540,20 +1666,18 @@ the hold buffer's output queue, the verdict in cycle 102 would fail, ``FATAL_CAU
 ``RECEIVE_STATE``, and the class 2 message would never be offered.
 
 The check covers the FEC decoder's flit buffer, corrections and result registers, the receive
-checker's beat stream, the hold buffer's RAM, read stage, output queue and tail register, and
-the release port. It does not cover:
+checker's beat stream, the hold buffer's RAM, read stage, output queue, tail register and slot
+choice, and the release port. It does not cover:
 
-* the unpacker's own flops after the check (see above),
-* the FEC bytes 250 to 255, which the unpacker does not use,
-* the ``first`` and ``last`` marks of the release port (the parser captures the directory at
-  ``first``, and the walker counts beats itself),
-* a flit filed under a wrong number in the hold buffer, whose bytes are still consistent.
+* the unpacker's flops after the check other than the parser's (see above),
+* the FEC bytes 250 to 255, which the unpacker does not use.
 
-The beat count, stage flags, judged number and failed flag of the check and the waiting
-commits sit in vote registers. The CRC stages and the kept CRC field and directory are single
-flops, and an upset there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit
-number in the write queue makes its message readable before its flit has passed, or holds it
-back until a later commit of its class.
+The beat count, flit count, stage flags, judged number and failed flag of the check and the
+waiting commits sit in vote registers. The CRC stages, the kept CRC field and directory, the
+header and mark flags and the parser's parity bits and stage flag are single flops, and an upset
+there fails a good flit with a false ``RECEIVE_STATE``. A flipped flit number in the write queue
+makes its message readable before its flit has passed, or holds it back until a later commit of
+its class.
 
 Every commit waits for its flit's verdict, so a message is readable at the earliest in the
 third cycle after its flit's beat 7 is taken, rather than as soon as its last word is written.

@@ -8,7 +8,7 @@ import pytest
 
 import unpacker_model as um
 from cocotb_run import build_root, run
-from test_unpacker import RTL, SEED, SOURCES, WATCHDOG_US, Bench, sizes_for
+from test_unpacker import RTL, SEED, SOURCES, WATCHDOG_US, Bench, DiscardWatch, sizes_for
 
 WARMUP_CYCLES = 300
 FLITS_AFTER = 4
@@ -31,6 +31,7 @@ class CheckBench(Bench):
         self.failed = 0
         self.flits_queued = 0
         self.commits_ahead = [0] * 4
+        self.watch = DiscardWatch(dut)
 
     async def step(self):
         self.passed += int(self.check.verdict_pass.value)
@@ -56,17 +57,33 @@ class CheckBench(Bench):
             self.queue_flit(flit)
 
     def queue_upset_flit(self, flit, where, bit):
-        """Queues the flit with one bit flipped in a beat, the record count or the directory."""
+        """Queues the flit with one bit flipped in a beat, the record count or the directory, a
+        first or last mark flipped on beat `bit`, or, with good bytes, released `bit` numbers
+        away from its header's or with an idle header."""
         self.flits_queued += 1
+        if where == "number":
+            flit = um.renumber(flit, self.release_seq + bit)
+            self.release_seq = (self.release_seq + 1) % um.SEQ_MODULO
+        elif where == "type":
+            flit = um.renumber(flit, self.release_seq, um.IDLE_TYPE)
+            self.release_seq = (self.release_seq + 1) % um.SEQ_MODULO
+        else:
+            flit = self.number(flit)
         beats, count, directory = um.flit_beats(flit)
+        marks = [[index == 0, index == um.BEATS - 1] for index in range(um.BEATS)]
         if where == "count":
             count ^= 1 << bit
         elif where == "directory":
             directory ^= 1 << bit
-        else:
+        elif where == "first":
+            marks[bit][0] = not marks[bit][0]
+        elif where == "last":
+            marks[bit][1] = not marks[bit][1]
+        elif isinstance(where, int):
             beats[where] ^= 1 << bit
-        for index, beat in enumerate(beats):
-            self.beats.append((beat, index == 0, index == um.BEATS - 1, count, directory))
+        for index, (beat, (first, last)) in enumerate(zip(beats, marks)):
+            sideband = (count, directory) if index == 0 else (0, 0)
+            self.beats.append((beat, first, last) + sideband)
 
 
 def start_traffic(bench):
@@ -109,6 +126,16 @@ async def upset_case(dut, where, bit, seed):
     bench.check_streams()
     delivered_old = [len(d) for d in bench.decoder.delivered]
 
+    # The flipped flit and the flits behind it are counted once each, and only while stopped
+    dut._log.info("discarded flits counted (cycle, amount, stopped): %s", bench.watch.counted)
+    counted = bench.watch.counted
+    assert counted and counted[0][0] == bench.watch.first_stopped, (
+        f"first discarded count {counted[:1]}, first stopped cycle {bench.watch.first_stopped}"
+    )
+    assert bench.watch.total == 1 + FLITS_AFTER, counted
+    assert all(stopped for _, _, stopped in counted), counted
+    assert all(amount == 1 for _, amount, _ in counted[1:]), counted
+
     # The rows of the flipped flit are given back at the restart
     await bench.session_end()
     await bench.run(5)
@@ -122,6 +149,7 @@ async def upset_case(dut, where, bit, seed):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     new_messages = [len(bench.received[c]) - delivered_old[c] for c in range(um.CLASSES)]
     assert min(new_messages) >= 8, new_messages
+    assert bench.watch.total == 1 + FLITS_AFTER, "clean flits of the new session counted"
 
 
 def beat_bit(beat, seed):
@@ -140,6 +168,15 @@ UPSETS.update(
         "record_count": ("count", 2),
         "directory_record0": ("directory", 5),
         "directory_record14": ("directory", DIRECTORY_BITS - 2),
+        # Good bytes released in the wrong place, as after an upset of the number that files it
+        "number_ahead": ("number", 1),
+        "number_behind": ("number", -1),
+        "number_slot_bit2": ("number", 4),
+        "idle_type": ("type", um.IDLE_TYPE),
+        "first_missing": ("first", 0),
+        "first_spurious": ("first", 3),
+        "last_missing": ("last", um.BEATS - 1),
+        "last_spurious": ("last", 2),
     }
 )
 
@@ -173,8 +210,25 @@ async def release_clean_random(dut):
     assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
     assert bench.failed == 0, f"{bench.failed} false verdicts"
     assert bench.passed == bench.flits_queued, (bench.passed, bench.flits_queued)
+    assert not bench.watch.counted, bench.watch.counted
     dut._log.info("%d flits passed the release check, commits by flits ahead of the judged one %s",
                   bench.passed, bench.commits_ahead)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def release_number_wrap(dut):
+    """More than 1,024 flits in one session: the numbers wrap past 1023 to 0 and every flit
+    passes."""
+    bench = CheckBench(dut, SEED + 122)
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 125, 120, 128))
+    await bench.drain(30000)
+    await bench.run(10)
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    assert bench.failed == 0, f"{bench.failed} false verdicts"
+    assert bench.passed == bench.flits_queued > um.SEQ_MODULO, (bench.passed, bench.flits_queued)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -196,7 +250,11 @@ async def release_fec_bytes_unchecked(dut):
     assert bench.failed == 0
 
 
-CASES = [f"release_{name}" for name in UPSETS] + ["release_clean_random", "release_fec_bytes_unchecked"]
+CASES = [f"release_{name}" for name in UPSETS] + [
+    "release_clean_random",
+    "release_number_wrap",
+    "release_fec_bytes_unchecked",
+]
 
 
 @pytest.mark.parametrize("testcase", CASES)
