@@ -1380,10 +1380,10 @@ async def corners_retry_ram_upset(dut):
 
 # A bit flipped on the hold buffer's way out
 
-# Fields of a hold buffer output queue entry, from the least significant bit: directory (120 bits),
-# record count (4), last, first, beat data (256)
-OUT_ENTRY_FIRST_BIT = 125
-OUT_ENTRY_DATA_LOW = 126
+# Fields of a hold buffer output queue entry, from the least significant bit: last, first, beat
+# data (256)
+OUT_ENTRY_FIRST_BIT = 1
+OUT_ENTRY_DATA_LOW = 2
 FLIPPED_FLIT_BYTE = 12
 
 
