@@ -51,16 +51,21 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   response) is held in three copies with a majority vote that scrubs every cycle. The retry, hold
   and receive message buffer RAMs keep SECDED check bits. On the transmit side every 16-bit group
   carries parity from the packer's ingress to the CRC input, and a replay carries the CRC of the
-  first transmission. On the receive side the unpacker checks the CRC of every released flit again
-  and lets no message of it leave before the check passes. A detected upset that cannot be
-  corrected ends in a fatal cause instead of a delivered error. The upsets that are not yet
-  covered are listed in the known issues.
+  first transmission. On the receive side the unpacker checks the CRC, sequence number and beat
+  marks of every released flit again and lets no message of it leave before the check passes.
+  From there its data carries parity per 16-bit group into the receive message buffer, and again
+  from the buffer's decode to the message ports. The received link control is voted from the CRC
+  check to the replay controller and credit manager. A detected upset that cannot be corrected
+  ends in a fatal cause instead of a delivered error, and the released flits that a receive-side
+  stop drops are counted in `RECEIVE_DISCARDED`. The upsets that are not yet covered are listed
+  in the known issues.
 
-This is version 0.9. Release 1.0 waits for the open items in `doc/known_issues.rst`, above all
-the upsets that can still corrupt data (the unpacker's own flops after its release check) and the
-layouts, none of which has been made on this version's netlist. The later work named for the
-block (x8 width, standby with a retained retry buffer, release before the CRC with poison marking
-and independent message-port clocks) is not built. The plan for the message-port clocks is in
+This is version 0.9. A release must pass `make pnr`, and no unit has been laid out to the end on
+this version's netlist (see Measured results), so release 1.0 is not made. The known issues also
+list the upsets that are still not covered and the test that is kept as an expected failure
+because a go-back skips a flit after an ACK moves it. The later work named for the block (x8
+width, standby with a retained retry buffer, release before the CRC with poison marking and
+independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
 
 The specification is in `doc/specification.rst`, the ports and registers in
