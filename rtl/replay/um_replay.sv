@@ -41,8 +41,10 @@ module um_replay
   logic [   SEQ_BITS-1:0] window_count;
   logic                   replay_pending;
   logic [   SEQ_BITS-1:0] replay_seq;
+  logic                   goback_active;
   logic                   slot_busy;
   logic                   offer_primed;
+  logic                   offer_shown;
   logic [            9:0] round_trip;
   logic                   window_broken;
   logic                   window_broken_q;
@@ -108,6 +110,7 @@ module um_replay
       .next_seq,
       .replay_pending,
       .replay_seq,
+      .goback_active,
       .queue_first_valid,
       .queue_first_seq,
       .lookup_queued,
@@ -202,7 +205,13 @@ module um_replay
   // N - A above the depth needs upsets of two copies of A or N. New flits wait while it lasts,
   // it is counted once as a protocol error, and it is fatal because only a session end repairs it.
   assign window_broken = window_count > SEQ_BITS'(RETRY_FLITS);
-  assign retry.full = (window_count >= SEQ_BITS'(RETRY_FLITS)) | slot_busy;
+
+  // New flits also wait while a go-back runs and its next flit is not shown. After a start, or an
+  // ACK that moves the go-back on, that flit is shown only once its first word is read, and a new
+  // flit taken in the gap would go out ahead of the rest of the go-back. The sequencer sends an
+  // idle flit instead, and a shown replay always goes ahead of a new flit.
+  assign retry.full = (window_count >= SEQ_BITS'(RETRY_FLITS)) | slot_busy
+      | (goback_active & ~offer_shown);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,7 +238,8 @@ module um_replay
   end
 
   // The sequencer sees an offer once the retry buffer has read its first word
-  assign retry.replay_pending = replay_pending & offer_primed;
+  assign offer_shown = replay_pending & offer_primed;
+  assign retry.replay_pending = offer_shown;
   assign outstanding = 7'(window_count);
   assign alarm.escalate = escalate;
 

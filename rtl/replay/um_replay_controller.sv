@@ -40,6 +40,7 @@ module um_replay_controller
     output logic [SEQ_BITS-1:0] next_seq,
     output logic                replay_pending,
     output logic [SEQ_BITS-1:0] replay_seq,
+    output logic                goback_active,
 
     // Selective queue
     input  logic                queue_first_valid,
@@ -81,7 +82,6 @@ module um_replay_controller
   // Window and go-back
   logic [SEQ_BITS-1:0] oldest;
   logic [SEQ_BITS-1:0] next;
-  logic                goback_active;
   logic [SEQ_BITS-1:0] goback_next;
   logic [SEQ_BITS-1:0] goback_from;
   logic [        15:0] timer;

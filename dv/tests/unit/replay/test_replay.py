@@ -72,6 +72,11 @@ class Env:
                       "full_cycles": 0, "busy_full": 0, "gobacks": 0}
         self.freed_ok = 0  # highest A the receiver side has allowed, as a count of flits
         self.starts = []  # (seq, "goback" or "selective") of every replay start
+        # With a pace, the sequencer model decides only at flit boundaries, as the sequencer does:
+        # the shown replay, else a new flit if not full, else an idle flit
+        self.pace = None
+        self.pace_origin = 0
+        self.decisions = []  # (cycle, "replay", "new" or "idle", number, go-back running)
 
     # setup
     async def start(self, reset_cycles=3):
@@ -175,8 +180,13 @@ class Env:
             dut.replay_beat_ready.value = int(self.rng.random() < 0.5)
             assert not beat_valid, "replay beat outside a stream"
 
+        boundary = self.pace is None or (self.cycle - self.pace_origin) % self.pace == 0
+        if self.pace is not None and boundary:
+            assert self.stream is None or stream_ends, f"cycle {self.cycle}: stream runs past a flit boundary"
+            assert self.write_beats is None, f"cycle {self.cycle}: write runs past a flit boundary"
         start = None
-        if pending and (self.stream is None or stream_ends) and self.rng.random() < self.start_rate:
+        if (pending and boundary and (self.stream is None or stream_ends)
+                and self.rng.random() < self.start_rate):
             start = offer
         if stream_ends:
             self.stream = None
@@ -188,7 +198,8 @@ class Env:
 
         # sequencer writes
         write_first = write_last = False
-        if self.write_beats is None and not full and self.rng.random() < self.write_rate:
+        if (self.write_beats is None and not full and boundary and (self.pace is None or start is None)
+                and self.rng.random() < self.write_rate):
             self.write_seq = next_seq
             self.write_beats = [self.rng.getrandbits(256) for _ in range(self.beats)]
             self.write_beats[0] = (self.write_beats[0] & ~0x3FF) | next_seq
@@ -250,6 +261,14 @@ class Env:
         dut.replay_timeout.value = self.timeout
         dut.escalation_limit.value = self.limit
 
+        if self.pace is not None and boundary:
+            if start is not None:
+                decision = ("replay", start)
+            elif write_first:
+                decision = ("new", next_seq)
+            else:
+                decision = ("idle", None)
+            self.decisions.append((self.cycle, *decision, m.gb_active))
         events = m.step(lc=lc, link_up=link_up, retrain=retrain, session_end=session_end,
                         link_is_up=self.link_state == LINK_UP_STATE, start=start,
                         write_first=write_first, write_last=write_last, timeout=self.timeout,
@@ -613,6 +632,83 @@ async def goback_end_meets_last_beat(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def goback_moved_by_ack(dut):
+    # A go-back from A runs with the sequencer model deciding at flit boundaries, and an ACK frees
+    # past the go-back's next number. From there the flits sent must be the new A up to the old
+    # N - 1, in order and with no new flit between them (specification, Transmitter rules). The
+    # retry buffer shows the moved offer only a few cycles after the ACK, so the ACK is swept over
+    # every cycle of a flit time, and the number it frees runs from the go-back's next number up to
+    # the last flit but one and the last.
+    env = make_env(dut, 1717)
+    await env.start()
+    env.lc_rate = 0.0
+    behind = min(10, env.depth - 1)
+    started = 2 if behind > 5 else 1
+    # the ACK frees the next flit, two more, all but the last, or all
+    every = behind - started - 1
+    aheads = sorted({ahead for ahead in (0, 2, every - 1, every) if 0 <= ahead <= every})
+    rounds = 0
+    for offset in range(env.beats):
+        for ahead in aheads:
+            env.pace = None
+            env.start_rate = 0.0
+            env.write_rate = 1.0
+            await wait_until(env, lambda: env.model.outstanding() >= behind, 40 * behind * env.beats,
+                             "flits to go back over")
+            env.write_rate = 0.0
+            await wait_until(env, lambda: env.write_beats is None, 2 * env.beats, "write end")
+            oldest, newest = env.model.A, env.model.N
+            await env.tick(lc=(GOBACK, oldest))
+
+            # one or two go-back flits, then the ACK offset cycles into a flit time
+            env.pace = env.beats
+            env.pace_origin = env.cycle
+            env.start_rate = 1.0
+            env.write_rate = 1.0
+            first = len(env.decisions)
+            await wait_until(env, lambda: [kind for _, kind, *_ in env.decisions[first:]].count("replay") == started,
+                             8 * env.beats, "go-back flits before the ACK")
+            await env.run(offset)
+            assert env.model.gb_active
+            freed = env.mask(env.model.gb_next + ahead)
+            ack_cycle = env.cycle
+            await env.tick(lc=(ACK, freed))
+            assert env.model.A == env.mask(freed + 1)
+            await wait_until(env, lambda: not env.model.gb_active and env.stream is None, 40 * env.beats,
+                             "go-back end")
+            await env.run(2 * env.beats)
+            decisions = env.decisions[first:]
+            env.pace = None
+
+            # no new flit while the go-back runs, and every flit from the new A to the end
+            early = [(cycle, seq) for cycle, kind, seq, running in decisions if kind == "new" and running]
+            assert not early, (f"ACK of {freed} {offset} cycles into a flit time: new flits {early} "
+                               f"sent while the go-back ran")
+            before = [seq for cycle, kind, seq, _ in decisions if kind == "replay" and cycle <= ack_cycle]
+            assert before == [env.mask(oldest + index) for index in range(len(before))], (
+                f"go-back from {oldest} sent {before} before the ACK")
+            after = [seq for cycle, kind, seq, _ in decisions if kind == "replay" and cycle > ack_cycle]
+            expected = [env.mask(freed + 1 + index) for index in range(env.model.dist(newest, freed) - 1)]
+            assert after == expected, (f"ACK of {freed} {offset} cycles into a flit time: go-back sent "
+                                       f"{after} after it, expected {expected}")
+            news = [seq for _, kind, seq, _ in decisions if kind == "new"]
+            assert news and news[0] == newest, f"first new flit {news[:1]}, expected {newest}"
+            rounds += 1
+
+            # clean up for the next round
+            env.write_rate = 0.0
+            env.start_rate = 1.0
+            await wait_until(env, lambda: env.write_beats is None and env.stream is None, 4 * env.beats,
+                             "quiet")
+            await env.ack_all()
+            await env.run(2)
+    dut._log.info(f"{rounds} go-backs moved by an ACK, {env.stats['goback_flits']} go-back flits")
+    assert rounds == env.beats * len(aheads)
+    await env.drain()
+    env.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def repeats_ignored_not_counted(dut):
     env = make_env(dut, 707)
     await env.start()
@@ -918,6 +1014,7 @@ FULL_SIZE_TESTS = [
     "replay_freed_in_same_cycle",
     "goback_overtaken_by_ack",
     "goback_end_meets_last_beat",
+    "goback_moved_by_ack",
     "repeats_ignored_not_counted",
     "escalation_at_limit",
     "replay_timer",
@@ -937,6 +1034,7 @@ SMALL_TESTS = [
     "replay_freed_in_same_cycle",
     "goback_overtaken_by_ack",
     "goback_end_meets_last_beat",
+    "goback_moved_by_ack",
     "replay_timer",
     "link_up_with_wrap",
     "sequence_wrap_during_goback",
