@@ -23,8 +23,9 @@ receiver's CRC check, row 56 by the reading of the APB response, row 57 by a rea
 packer's and sequencer's control flops, row 58 by the known issue of the sequencer's single
 copies of the link commands, rows 59 and 60 by the top-level cases of transmit-side fatal
 causes, rows 61 to 63 by the known issues of the unpacker's data and input, row 64 by the known
-issue of acknowledged flits lost after a release check failure, and row 67 by the known issue of
-the link control after the receiver's CRC check. They are kept here in the same form. A row
+issue of acknowledged flits lost after a release check failure, row 67 by the known issue of
+the link control after the receiver's CRC check, and row 68 by a top-level case of a go-back
+under load. They are kept here in the same form. A row
 whose test is listed as a known issue in :doc:`known_issues` is not yet shown to hold on the
 design.
 
@@ -735,6 +736,24 @@ design.
        (:doc:`specification`, Single upsets).
      - ``test_rx_lc_upset`` (15 cases with one copy flipped in mid-traffic, each failing on a
        copy whose vote is the exclusive OR of the copies)
+   * - 68
+     - A->B flit 500 and its selective replay are lost at x4 with every class busy both ways,
+       so B's hold buffer overflows and A goes back from 500 with 548 next. While A sends 515,
+       B's ACK of 531 moves the go-back to 532. The retry buffer shows 532 only once it has read
+       its first word, and the sequencer takes new flit 548 at the boundary in between. B drops
+       548 as an overflow and sends a second go-back NAK (for 532), which reaches A just before
+       547 would have left, so A goes back from 532 again, and every later ACK that moves this
+       go-back lets one more new flit out. The streams arrive whole. The same gap after every
+       go-back start let a new flit out too.
+     - medium
+     - The retry side reports ``full`` while a go-back runs and its next flit is not shown, so
+       the sequencer sends an idle flit in the gap (:doc:`specification`, Transmitter rules).
+       The go-back's end was never off by one, since 547 was left out only because the second
+       go-back started first. The idle flit announces ``N``, so B NAKs the go-back's flits still
+       on their way, and A ignores those NAKs as covered by the go-back.
+     - ``test_replay`` (``goback_moved_by_ack`` at full and proof size, which fails on the
+       design before the fix), the replay control proof's ``goback_holds_new_flits`` and its
+       twin, top ``pair_goback_order``
 
 Independent message-port clocks
 -------------------------------

@@ -328,9 +328,10 @@ Figures and physical design
      - The hold buffer covers 256 cycles at full x4 load. A re-NAK would have to leave within
        about 120 cycles of the first NAK to bring the replay back in time, but the first replay
        itself takes about 145 cycles, so no NAK retry timer avoids the go-back at this buffer
-       size. The selective share target of 95% is met. Some of these go-backs may also come
-       from the order fault of ``pair_goback_order`` (under Checks), which adds an overflow
-       when an ACK overtakes a go-back.
+       size. The selective share target of 95% is met. That commit still let a new flit out
+       ahead of a go-back that an ACK had moved on (:doc:`design_review`, row 68), which adds an
+       overflow, so some of these go-backs may have come from it. ``make perf`` has not been run
+       since that fix.
    * - ``pair_ber_1e4`` misses the 95% selective share at ``UM_TOP_SEED=1005``. Over both
        directions 51 of 54 replays are selective (94.4%). Two go-backs follow a NAK lost in a bad
        flit and one follows a lost replay, as in the row above. The case is kept in
@@ -453,27 +454,22 @@ Checks
        figures of that run met the targets.
      - Which coverage build needed 18.6 GB was not found. Coverage builds run eight at a time in
        CI, so the largest ones leave little memory to spare on such a machine.
-   * - ``pair_goback_order`` fails and is marked as expected to fail. Flit 500 and its selective
-       replay are lost under load on every class both ways, so B's hold buffer overflows and A
-       replays from 500 with a go-back. After A has replayed 500 to 515, an ACK from B frees up
-       to 531. A then sends new flit 548 (``N`` when the go-back began) and only after it 532 to
-       546, so 547 is left out of the go-back. The specification wants 532 to 547 before any new
-       flit. Flit 548 reaches B more than 32 after ``R`` and is dropped as an overflow, B sends a
-       second go-back NAK
-       (for 532) and selective NAKs for 547 and 548, and the streams still arrive whole. The same
-       order was seen across the wrap in ``pair_seq_wrap_goback``, which does not check it.
-     - The cause in the replay controller has not been looked for, since the test was written
-       from the specification and the lanes only. Each go-back that an ACK overtakes can add a
-       hold-buffer overflow and a second go-back, which lowers the selective share at a bit error
-       rate of 1e-4.
+   * - An idle flit sent while a go-back's next flit is not shown yet announces ``N``, so the far
+       receiver NAKs every flit of the go-back that is still on its way. The transmitter ignores
+       those NAKs as covered by the go-back and counts them in ``IGNORED`` (10 in
+       ``pair_goback_order``), and until ``E`` passes them they hold the far side's ACKs to every
+       third flit.
+     - This follows the receiver rules for an idle flit, and no replay comes of it. An idle flit
+       that announced the go-back's next number instead would need a receiver rule of its own.
    * - In the ``make perf`` run on commit 760ee71 the lane monitor counted 304 selective replays
        B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
        ``REPLAYS_SELECTIVE`` reads 296. A->B the monitor and A's counter agree (299). A replay
        that no NAK asked for is neither selective by the specification's rules nor counted by
        B, so at least four of the monitor's selective replays are something else.
      - Not looked into yet. The monitor takes a replay for selective when it is not part of the
-       go-back it is tracking, so a go-back that leaves the order of the specification, as in
-       ``pair_goback_order``, can be split by it. The share measured by either count is 97.7%.
+       go-back it is tracking, so a go-back that left the order of the specification on that
+       commit (row 68 of :doc:`design_review`) could be split by it. The share measured by either
+       count is 97.7%.
    * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
        runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
        FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no

@@ -500,9 +500,17 @@ These details were settled with the protocol model and the design:
   queued, recently replayed or covered by the go-back in progress, a repeat of the go-back in
   progress (same starting number), and any other ACK or NAK outside the window. An ACK of
   ``A - 1`` is not counted. An ACK at or after ``N`` in the half-range sense is a protocol error.
-* A go-back replays up to the current ``N``, so a flit written after the NAK is included. An ACK
-  that frees past the go-back's next number moves that number to ``A``, and the go-back ends
-  when it reaches ``N``. Queued selective replays of freed flits are dropped.
+* A go-back replays up to the current ``N``, so a flit whose write was under way at the NAK is
+  included. An ACK that frees past the go-back's next number moves that number to ``A``, and the
+  go-back ends when it reaches ``N``. Queued selective replays of freed flits are dropped.
+* No new payload flit starts from the cycle after a go-back starts until it ends. The retry
+  buffer shows a replay to the sequencer only once it has read the flit's first word, a few
+  cycles after a go-back starts or an ACK moves it on, and a flit boundary that falls in that
+  gap gets an idle flit. For example, with 548 next when a go-back from 500 starts, an ACK of
+  531 that arrives while 515 is sent moves the go-back to 532. Then 532 to 547 go out before new
+  flit 548, behind an idle flit if the next boundary comes before 532 is shown. A queued
+  selective replay is sent from the first boundary at which it is shown, so a new flit can still
+  go ahead of it in that gap.
 * The replay count of ``A`` goes up once for every go-back started by a NAK or the timer, and for
   every selective replay of ``A``. The replay that brings the count to the limit is still sent. The go-back at link-up does not count. The count is cleared
   by an ACK that frees flits, a retrain and a session end, and stops at 15. The escalation pulse
@@ -1501,7 +1509,9 @@ Retry buffer
    a waiting last word or the previous stream's reads take the port. A replay that misses a
    flit boundary by that cycle waits for the next one, so at x4 the release latency after an
    uncorrectable flit went from 137 to 145 cycles in ``pair_uncorrectable_flit``, against the
-   limit of 160.
+   limit of 160. While a go-back runs, the unit reports ``full`` to the sequencer in every cycle
+   in which the go-back's next flit is not shown, so the gap never lets a new flit out (see
+   `Transmitter rules`_).
 
    Every word is written whole, with check bits computed over all eight groups. The last word
    of a flit waits in its own register for the CRC (bits 400 to 463 span groups 6 and 7) and is

@@ -153,7 +153,10 @@ replay        test_replay.py                transmitter model at full size and a
                                             repeats, escalation, replay timer, link-up across the
                                             wrap, wrap during a go-back, retrain, session end,
                                             reset, a go-back whose end meets a new flit's last beat
-                                            (the ACK swept from 3 cycles before to 3 after it)
+                                            (the ACK swept from 3 cycles before to 3 after it), a
+                                            go-back moved on by an ACK with a sequencer model that
+                                            decides at flit boundaries (the ACK swept over a flit
+                                            time, no new flit before the go-back's last flit)
               test_retry_slot_busy.py       a slot freed by an ACK or a go-back while its replay is
                                             read, new flits written at once, every replayed beat
                                             checked at full size (fails with ``slot_busy`` tied
@@ -241,8 +244,7 @@ pair_seq_wrap_goback        flit 1020 and its replay are lost under load, so the
                             go-back NAK twice for one ``E``, no retrain
 pair_goback_order           the same at flit 500, where B's ACK frees past the running go-back's
                             next number. Every flit of the go-back must leave before any new
-                            flit, and B must send one go-back NAK. An expected failure
-                            (:doc:`known_issues`)
+                            flit, and B must send one go-back NAK
 ==========================  =====================================================================
 
 ``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the
@@ -678,10 +680,11 @@ Formal proofs
 SymbiYosys at 4-bit sequence numbers, 4-flit buffers and 2 beats per flit. Each property is a
 one-expression clocked assertion for the proof and has a concurrent SVA twin that runs in
 Verilator. The replay properties (a slot freed only by an ACK, a go-back NAK or link-up, never
-more than the depth outstanding, no slot overwritten while valid or read, go-back order, offers
-inside the window) are proved unbounded with ``abc pdr``, and the hold-buffer properties (release
-in strict order, nothing released twice or lost, never more than the depth held, no write to a
-busy slot, the bypass only for ``R``) by k-induction. The go-back start bound is proved to depth
+more than the depth outstanding, no slot overwritten while valid or read, go-back order, no new
+flit while a go-back's next flit is not shown, offers inside the window) are proved unbounded
+with ``abc pdr``, and the hold-buffer properties (release in strict order, nothing released
+twice or lost, never more than the depth held, no write to a busy slot, the bypass only for
+``R``) by k-induction. The go-back start bound is proved to depth
 20. It says that a go-back whose next flit is neither started nor freed by an ACK starts within
 3 cycles while the sequencer takes every offer at a flit boundary. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
 of the stored CRC, so it also shows that each flit's CRC lands in its own slot. The retry data

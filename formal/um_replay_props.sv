@@ -408,6 +408,9 @@ module um_replay_props
 
     goback_next_inside_window :
     assert property (@(posedge clk) !rst_n || !goback_active || (goback_next - oldest) < window);
+
+    goback_holds_new_flits :
+    assert property (@(posedge clk) !rst_n || !goback_active || replay_pending || full);
   end
 
   if (CHECK_DATA) begin : g_data
@@ -513,6 +516,10 @@ module um_replay_props
     goback_next_inside_window :
     assert property (@(posedge clk) disable iff (!checking)
         goback_active |-> (goback_next - oldest) < window);
+
+    goback_holds_new_flits :
+    assert property (@(posedge clk) disable iff (!checking)
+        goback_active |-> replay_pending || full);
   end
 
   if (CHECK_DATA) begin : g_data

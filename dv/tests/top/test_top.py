@@ -955,14 +955,7 @@ PAIR_TESTS = [
     "pair_seq_wrap_replay",
     "pair_seq_wrap_goback",
     "pair_lane_death_mid_goback",
-    pytest.param(
-        "pair_goback_order",
-        marks=pytest.mark.xfail(
-            reason="an ACK that frees past a running go-back's next number lets one new flit out ahead of "
-            "the rest of the go-back, which then stops one flit short, so B overflows again",
-            strict=True,
-        ),
-    ),
+    "pair_goback_order",
 ]
 
 
