@@ -25,9 +25,8 @@ copies of the link commands, rows 59 and 60 by the top-level cases of transmit-s
 causes, rows 61 to 63 by the known issues of the unpacker's data and input, row 64 by the known
 issue of acknowledged flits lost after a release check failure, row 67 by the known issue of
 the link control after the receiver's CRC check, and row 68 by a top-level case of a go-back
-under load. They are kept here in the same form. A row
-whose test is listed as a known issue in :doc:`known_issues` is not yet shown to hold on the
-design.
+under load. They are kept here in the same form. A row whose test is listed as a known issue
+in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
