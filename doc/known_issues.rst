@@ -557,7 +557,8 @@ Checks
        and ``start_inside_window`` still open after frame 30, and passed in 560 seconds (all 40
        properties, ``goback_next_inside_window`` and ``start_inside_window`` last, at frame 39)
        at a load of about 5. The limit is now 3,600
-       seconds.
+       seconds. With ``goback_holds_new_flits`` added (41 properties) it passed in 986 seconds
+       at a load of about 13.
      - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.
