@@ -62,8 +62,7 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
 
 This is version 0.9. A release must pass `make pnr`, and no unit has been laid out to the end on
 this version's netlist (see Measured results), so release 1.0 is not made. The known issues also
-list the upsets that are still not covered and the test that is kept as an expected failure
-because a go-back skips a flit after an ACK moves it. The later work named for the block (x8
+list the upsets that are still not covered. The later work named for the block (x8
 width, standby with a retained retry buffer, release before the CRC with poison marking and
 independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
