@@ -3,9 +3,10 @@ Known issues
 
 Each line below is a missed figure, a check that is weaker than the plan asks, a test that fails
 and is kept as a known issue, a weakness found by probing, or a feature not built yet. Work may
-land with them, but a release has all its features and no known data corruption or hang, so
-release 1.0 is not made and this is version 0.9. The upsets that can corrupt data or stop the
-link (below) are what stand in the way, besides the layouts.
+land with them, but a release passes ``make pnr``, has all its features and has no known data
+corruption or hang, so release 1.0 is not made and this is version 0.9. The layouts (Figures and
+physical design) stand in the way first. Most of the single upsets below now end in a fatal cause
+instead of wrong data, but a few are still not shown to be harmless, as their rows say.
 
 Upsets
 ------
