@@ -191,15 +191,19 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        flit buffer's plan valid bit and send state, 8 for the plan parity and its flag, 2 for
        the taken report), an AND-OR after each voted flop in front of the arbiter's plan logic
        and the flit buffer's beat select, and seven parity trees of at most 19 inputs on the plan.
-     - In the latest ``make synth`` the block's worst path runs from a copy of the arbiter's
-       voted write position into an ingress queue at +3.313 ns without wire delay. No ``make
-       pnr`` has been run since.
+     - In ``make synth`` of commit 835f8a2 the block's worst path runs from a copy of the
+       arbiter's voted write position into an ingress queue at +3.313 ns without wire delay.
+       After placement the packer's worst paths run from the arbiter's ``idle_q`` into the
+       ingress queues instead. They fail by up to -0.355 ns in the whole-instance placement, and
+       the packer's own layout passed global route at +0.004 ns (``make pnr``, known issue
+       below).
    * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
        16-input exclusive OR per group at the ingress, and a check from ``hold_data`` into the
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
-     - The latest ``make synth`` had the parity and no failing endpoint without wire delay. No
-       ``make pnr`` has been run since. The poison adds one exclusive OR level to the
-       accumulator's next value.
+     - ``make synth`` of commit 835f8a2 had the parity and no failing endpoint without wire
+       delay. The packer's layout on that netlist passed global route, and the sequencer has not
+       been laid out since. The poison adds one exclusive OR level to the accumulator's next
+       value.
    * - An upset of the sequencer's slot pace (``slot_shift``) has no test. By reading the RTL it
        mistimes one decision, and an early one overfills the output buffer, which empties itself.
      - The pace is taken again at every first beat. The other framing upsets of the sequencer
@@ -218,7 +222,8 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). These remain.
        replayed flit was not run, at the unit or the top level.
    * - The votes of the sequencer's mode and width copies add 8 flops and an AND-OR of two
        levels in front of the boundary decision and the slot pace.
-     - No ``make synth`` or ``make pnr`` has been run since.
+     - ``make synth`` of commit 835f8a2 has them, with no failing endpoint without wire delay
+       and +7.457 ns on the sequencer's worst path. The sequencer has not been laid out since.
    * - The lane units' registered copy of the mode and lane set and the aligner's copy of its
        previous setup keep one copy. One wrong cycle of the lanes' copy at a slot start sends
        that flit as filler a slot late, or misstripes it so that the far end sees one to four
@@ -245,8 +250,8 @@ designed. The unit tests flip one bit of a released flit at the unpacker's input
 (``test_release_check``), and one top-level test flips a bit in the hold buffer's output queue
 (``corners_hold_output_upset_restart``). No test flips the FEC decoder's flit buffer or result
 registers, the receive checker's beat stream or the hold buffer's slot sideband directly, and
-the latest ``make synth`` had the check (the unpacker has 11,979 flops and 3.65 mm2 with its
-19 macros there), and no layout has been made with it.
+``make synth`` of commit 835f8a2 had the check (the unpacker has 11,979 flops and 3.68 mm2 with
+its 19 macros there), and no layout of the unpacker has been made with it.
 
 Figures and physical design
 ---------------------------
@@ -290,22 +295,25 @@ Figures and physical design
        reached detailed routing at -0.020 ns on an earlier netlist. The link manager's mode,
        commands and input copies and the registers unit's events now pass the same vote on their
        way into the lane units, the sequencer, the state logic and the counters' adders.
-     - The latest synthesis run below had all of these votes except the sequencer's mode and
-       width copies, and no failing endpoint without wire delay. No ``make pnr`` has been run on
-       any of them.
-   * - ``make synth`` ran to its end on this version before its last two merges: 451,027 cells
-       (188,611 of them synthesis buffers), 50,261 flops and 10.19 mm2 with 37 macros, worst
-       setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, reset
-       check passed, in 2,976 seconds beside a CI run. The worst unit-to-unit path runs from the
-       replay controller's voted oldest number through the sequencer into the packer's drop
-       count at +5.427 ns. The area is a miss against the aim of making the block smaller. It
-       grew from 8.84 mm2 (374,770 cells, 44,345 flops, 33 macros) before the upset protection
-       to 9.54 mm2 with the first vote registers and check-bit macros, and to 10.19 mm2 with the
-       retry RAM's check bits, the release check, the transmit parity and the later votes.
-     - The two merges after the run are the votes of the sequencer's mode and width copies
-       (8 flops) and the unpacker's stop on receive-side causes with the replay controller's
-       count of stored flits. They have not been synthesized. The flop arrays over 1,000 bits
-       that the plan does not name are listed below, and none of them was removed.
+     - ``make synth`` of commit 835f8a2 below had all of these votes and no failing endpoint
+       without wire delay. On that netlist the link manager was routed with every check passing,
+       and the hold buffer had +1.677 ns after clock tree synthesis before its global route
+       failed on congestion. The sequencer, the FEC decoder and the registers unit have not been
+       laid out with them.
+   * - ``make synth`` ran to its end on commit 835f8a2, the version of main when the run
+       started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm2
+       with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no
+       failing endpoint, reset check passed, in 68 minutes beside the test builds of other work.
+       The worst unit-to-unit path runs from the replay controller's voted oldest number through
+       the sequencer into the packer's drop count at +5.543 ns. The area is a miss against the
+       aim of making the block smaller. It grew from 8.84 mm2 (374,770 cells, 44,345 flops, 33
+       macros) before the upset protection to 9.54 mm2 with the first vote registers and
+       check-bit macros, to 10.19 mm2 with the retry RAM's check bits, the release check, the
+       transmit parity and the later votes, and to 10.23 mm2 on this commit.
+     - The last two changes before this run were the votes of the sequencer's mode and width
+       copies (8 flops) and the unpacker's stop on receive-side causes with the replay
+       controller's count of stored flits. The flop arrays over 1,000 bits that the plan does
+       not name are listed below, and none of them was removed.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the
@@ -314,36 +322,55 @@ Figures and physical design
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
    * - ``make pnr`` routes two units to the end with every check passing: the link manager on
-       the version before its vote registers and the sequencer on an earlier netlist. No unit
-       has been laid out on this version's netlist. The registers unit failed its first attempt
-       on the APB read path, and its second attempt had 6,533 router violations after the first
-       detailed-routing pass when that session ended. The packer and unpacker passed global route
-       with -0.005 ns (one output bit, ``flit_out.data[112]``) and +0.005 ns. The lane units'
-       second attempt, with pins on all four edges of a 583 um die, had +0.75 ns after global
-       route and 10,445 router violations after the first detailed-routing pass, 6,402 after
-       the second and 6,010 at 90% of the third, where the run was stopped. The aligner's first
-       attempt (28,201 instances, 1191 um die) had +1.51 ns after global route and 27,760 router
-       violations after the first detailed-routing pass. The hold buffer reached detailed
-       routing at -0.020 ns on an earlier netlist, and the retry buffer's global route did not
-       clear its overflow in two attempts. The FEC decoder's first attempt (31,795 instances,
-       1251 um die) had +0.04 ns after clock tree synthesis and the receive checker's (29,749
-       instances, 1096 um die) +0.32 ns after global route, and both were stopped before
-       detailed routing finished.
+       the netlist of commit 835f8a2 (+2.486 ns setup and +0.205 ns hold at the worst corner,
+       no router violation left after 5 detailed-routing passes) and the sequencer on an earlier
+       netlist. The registers unit failed its first attempt on the APB read path, and its second
+       attempt had 6,533 router violations after the first detailed-routing pass when that
+       session ended. The unpacker passed global route with +0.005 ns on an older netlist. The
+       lane units' second attempt, with pins on all four edges of a 583 um die, had +0.75 ns
+       after global route and 10,445 router violations after the first detailed-routing pass,
+       6,402 after the second and 6,010 at 90% of the third, where the run was stopped. The
+       aligner's first attempt (28,201 instances, 1191 um die) had +1.51 ns after global route
+       and 27,760 router violations after the first detailed-routing pass. The retry buffer's
+       global route did not clear its overflow in two attempts. The FEC decoder's first attempt
+       (31,795 instances, 1251 um die) had +0.04 ns after clock tree synthesis and was stopped
+       before detailed routing finished.
+
+       Three more units have now had two attempts without a finished layout. The hold buffer's
+       first attempt reached detailed routing at -0.020 ns after global route on an earlier
+       netlist with 8 macros. Its second, on commit 835f8a2 with 9 macros on the 2000 x 1400 um
+       die, had +1.677 ns setup and +0.200 ns hold after clock tree synthesis, but its global
+       route left 7 overflows and the incremental route after the flow's repair stopped on
+       congestion (GRT-0232). The receive checker's first attempt (1096 um die) had +0.32 ns
+       after global route and was stopped at the start of detailed routing. Its second, on commit
+       835f8a2 (35,256 instances, 1102 um die), had +0.521 ns setup and +0.200 ns hold after
+       global route with no overflow, and was still in its first detailed-routing pass when this
+       was written. The packer's first attempt passed global route with -0.005 ns (one output
+       bit, ``flit_out.data[112]``, 1785 um die). Its second, on commit 835f8a2 (69,056
+       instances, 1882 um die), passed global route with +0.004 ns setup and +0.201 ns hold and
+       no overflow, and was still in detailed routing when this was written.
      - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
        detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
        keep their router violations with pins on all four edges, so the cause is more likely the
        wiring of their 256-bit striping and scrambler logic than the pins. Two attempts are
-       counted for the lane units, the registers and the retry buffer.
-   * - ``make pnr UM_PNR_UNITS=um_link`` placed the whole instance of an earlier version, with
-       the 33 macros it then had, through global placement only (die 4400 x 3800 um, 311,719
-       cells, 50.5% utilization). Its placed timing failed setup at the slow corner by up to
-       -3.598 ns at 1,528 endpoints, 1,496 of them starting at ``rst_n`` and 32 on the APB read
-       path, and failed hold at SRAM inputs
-       (-0.261 ns at 633 endpoints at the fast corner), since the flow repairs hold only after
-       the clock tree.
-     - The reset tree and the APB wait state, which remove both groups of setup paths, came
-       after that run, and it has not been repeated. Clock tree, detailed placement and routing
-       of the whole instance are not run.
+       counted for the lane units, the registers, the retry buffer, the hold buffer, the receive
+       checker and the packer. The hold buffer's overflow sits in the channel under the second
+       macro of its right column. The flow's first global route takes ``GLOBAL_ROUTE_ARGS``
+       with ``-allow_congestion``, but the incremental route after its repair does not, so a
+       few overflows that the detailed router might have cleared stop the run there.
+   * - ``make pnr UM_PNR_UNITS=um_link`` placed the whole instance of commit 835f8a2 with its
+       37 macros through global placement only (die 5200 x 3800 um, 361,486 cells, 48.5%
+       utilization, 76 minutes). Its placed timing fails setup at the slow corner by up to
+       -0.355 ns at 86 endpoints. 79 of them are in the packer, from the arbiter's ``idle_q``
+       into the ingress queues, and 7 in the retry buffer, from a copy of the replay
+       controller's voted next number into the check-bit macro's data inputs. Hold fails at
+       SRAM data inputs in the retry buffer and the unpacker (-0.418 ns at 309 endpoints at the
+       slow corner, -0.135 ns at 251 at the fast corner), since the flow repairs hold only
+       after the clock tree.
+     - The ``rst_n`` and APB read paths that failed the run before the reset tree and the APB
+       wait state no longer fail. The failing setup paths lie inside one unit each, and the worst
+       has 33 cells. Nothing has been changed for them yet. Clock tree, detailed placement and
+       routing of the whole instance are not run.
    * - A unit laid out alone takes its ``rst_n`` as an input with the full port input delay,
        although in the block it comes from a flop of the reset tree.
      - Every unit is laid out with the block's one SDC. The timing of the unit reset nets has not
@@ -351,18 +378,19 @@ Figures and physical design
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.
-     - The gate comes from a flop and costs one gate on each of these input paths. The synthesis
-       run above had the gate and no failing endpoint without wire delay, and no layout has been
-       made since.
+     - The gate comes from a flop and costs one gate on each of these input paths. ``make
+       synth`` of commit 835f8a2 had the gate and no failing endpoint without wire delay, and
+       the whole-instance placement of that netlist has no failing path from these ports.
    * - The unpacker's vote registers (about 200 flops more, while the 40 flops of length and
        dirty marks and the beat FIFO's 4 last marks were removed) have not been through
        ``make pnr``. The unit passed global route with +0.005 ns before any of its registers
        were voted, and each vote adds an AND-OR level after its flops. The write queue count,
        the beat FIFO count and the walker's counters feed the router's stall and the walker's
        step in the same cycle, and the output FIFO heads select ``m_axisN_tdata``.
-     - The throughput tests pass with the same cycle timing. The synthesis run above had these
-       votes and no failing endpoint without wire delay, but the release check, the waiting
-       commits and the stop on receive-side causes came after it.
+     - The throughput tests pass with the same cycle timing. ``make synth`` of commit 835f8a2
+       had these votes, the release check, the waiting commits and the stop on receive-side
+       causes, and no failing endpoint without wire delay (+4.092 ns on the unpacker's worst
+       path, a macro read into the check-bit decode). The unpacker has not been laid out since.
    * - The block is still large. The hold buffer keeps a 3,840-bit slot directory that reading
        beat 7 first would remove, and a 1,528-bit output queue. The unpacker's egress store
        (4,176 bits), staging (1,920 bits), write queue (1,623 bits) and beat FIFO (1,024 bits),

@@ -58,9 +58,9 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
 
 This is version 0.9. Release 1.0 waits for the open items in `doc/known_issues.rst`, above all
 the upsets that can still corrupt data (the unpacker's own flops after its release check) and the
-layouts, none of which has been made on this version's netlist. The later work named for the
-block (x8 width, standby with a retained retry buffer, release before the CRC with poison marking
-and independent message-port clocks) is not built. The plan for the message-port clocks is in
+layouts, of which only the link manager's has been routed to the end on this version's netlist.
+The later work named for the block (x8 width, standby with a retained retry buffer, release
+before the CRC with poison marking and independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
 
 The specification is in `doc/specification.rst`, the ports and registers in
@@ -138,30 +138,32 @@ Other checks, each from its own target:
 | `make mutants` | 30 one-line faults across the units: 28 killed by their tests, 2 waived as equivalent with the reason in the table (186 s) |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
-| `make synth` | on this version before its last two merges (see known issues): 451,027 cells (188,611 of them synthesis buffers), 50,261 flops and 10.19 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.427 ns, gate-level reset check passed, 50 minutes. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
-| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above, flattened by Yosys and simulated in Verilator: 6,851 cycles, 13 minutes (6 to flatten, 7 to build, 23 s to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells. Two units pass every check on earlier netlists and the others are not routed to the end (table below and known issues). No unit has been laid out on this version's netlist |
-| `make pnr UM_PNR_UNITS=um_link` | the whole instance of an earlier version with 33 macros through global placement: die 4400 x 3800 um, 50.5% utilization, placed setup slack -3.598 ns at the slow corner, 1,496 of its 1,528 failing endpoints starting at `rst_n`. That run predates the reset tree, the APB wait state and the registered port gates, which remove those paths, and has not been repeated |
+| `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells. On the netlist of commit 835f8a2 the link manager passes every check, the packer and the receive checker passed global route and were still in detailed routing when this table was written, and the hold buffer failed global route on congestion. The sequencer passes on an earlier netlist and the other units are not routed to the end (table below and known issues) |
+| `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 
 | Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
 |---|---|---|---|---|---|---|
-| `um_link_manager` | 8,090 | 333 x 333 | +1.358 / +2.051 | +0.462 / +0.194 | 0 | routed, checks pass, on the netlist before its vote registers |
+| `um_link_manager` | 10,931 | 387 x 387 | +2.486 / +2.494 | +0.422 / +0.205 | 0 (1,768, 842, 772, 40 and 0 after the five detailed-routing passes) | routed, checks pass, on commit 835f8a2 |
 | `um_sequencer` | 64,987 | 928 x 928 | +0.197 / +1.576 | +0.393 / +0.191 | 0 | routed, checks pass, on the netlist of an earlier version |
 | `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
-| `um_msg_packer` | 95,221 in the netlist | 1785 x 1785 | -0.005 after global route | met after global route | | detailed routing not finished |
+| `um_msg_packer` | 69,056 after global route (106,043 in the netlist) | 1882 x 1882 | +0.004 after global route | +0.201 after global route | | second attempt, on commit 835f8a2: global route passed, detailed routing not finished. The first, on an older netlist (1785 um die), had -0.005 after global route |
 | `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
 | `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass |
 | `um_rx_aligner` | 28,201 | 1191 x 1191 at 40%, 1371 x 1371 at 30% | +1.51 at 40%, +1.549 at 30% after global route | | 27,760 after the first detailed-routing pass at 40%, 6,095 at 30% of the first pass at 30% | second attempt (30% utilization, netlist of an earlier version whose aligner logic is the same as this one's) stopped in its first detailed-routing pass |
-| `um_hold_buffer` | | 1460 x 1720 | -0.020 after global route | | | detailed routing not finished, earlier version (before its ninth macro and the 2000 x 1400 die) |
+| `um_hold_buffer` | 38,429 after clock tree synthesis (32,185 in the netlist) | 2000 x 1400 | +1.677 after clock tree synthesis | +0.200 after clock tree synthesis | | second attempt, on commit 835f8a2 with its ninth macro: global route failed on congestion after the repair that follows it. The first, on an older netlist (1460 x 1720 um), reached detailed routing at -0.020 after global route |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
 | `um_fec_decoder` | 31,795 | 1251 x 1251 | +0.04 after clock tree synthesis, -0.041 after global route | | | second attempt (same settings, netlist before the write count was voted) stopped at the start of detailed routing |
-| `um_rx_checker` | 29,749 | 1096 x 1096 | +0.32 after global route | | | first attempt, stopped at the start of detailed routing |
+| `um_rx_checker` | 35,256 after global route (36,576 in the netlist) | 1102 x 1102 | +0.521 after global route | +0.200 after global route | | second attempt, on commit 835f8a2: in its first detailed-routing pass. The first, on an older netlist (1096 um die), had +0.32 after global route and was stopped at the start of detailed routing |
 
-The lane and receive checker rows and the aligner's first attempt come from the netlist of the
-version with the reset tree, before the vote registers, check bits and registered paths. The
-FEC decoder's and aligner's second attempts come from a later netlist with the first vote
-registers and check-bit macros. The packer, unpacker and hold buffer rows are older still. No
-unit has been routed to the end on this version's netlist, and the aligner, whose logic has
-not changed since its second attempt's netlist, came closest.
+The link manager, packer, hold buffer and receive checker rows come from the netlist of commit
+835f8a2, the version of main when these runs started, and only the link manager has been
+routed to the end on it. The lane rows and the aligner's first attempt come from the netlist of
+the version with the reset tree, before the vote registers, check bits and registered paths.
+The FEC decoder's and aligner's second attempts come from a later netlist with the first vote
+registers and check-bit macros, and the unpacker row is older still. A slack after a flow step
+is the flow's own worst over both corners, and a routed unit's slacks are from the checks of
+`make pnr`.
