@@ -319,7 +319,7 @@ Figures and physical design
 
    * - Item
      - Reason
-   * - One class alone at 64-byte messages delivers 68.2% of the raw x4 bandwidth (``make
+   * - One class alone at 64-byte messages delivers 67.4% of the raw x4 bandwidth (``make
        test``, ``pair_throughput``), against the specification's estimate of about 84%. This is
        not a target.
      - The credit loop is longer than the 136 cycles the estimate assumed. A row's credit leaves

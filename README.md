@@ -115,7 +115,7 @@ that printed it.
 | Figure | Requirement | Measured |
 |---|---|---|
 | Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.5 / 90.4 / 90.4 / 90.6 / 90.3 / 91.5% |
-| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 67.8% (see known issues) |
+| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 67.4% (see known issues) |
 | Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.1% and 98.9% by direction (89.83% of raw against 90.64%, 89.61% against 90.64%) |
 | Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 299 of 302 and 304 of 311 by direction (99.0% and 97.7%), after 226 and 201 uncorrectable flits |
 | Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 16.7 and 16.0, largest 32 flits in both directions |
@@ -136,7 +136,7 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | 369 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
+| `make test` | 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | 99.5% of RTL lines (750 of 754) and 98.1% of branches (960 of 979) after the listed exclusions, all 49 cover points hit. In that run the builds of two unit tests were killed by the machine's out-of-memory killer beside a layout run, so the target failed; run again alone under coverage, both built and passed |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. The replay control proof took 560 s of its 3,600 s limit, and the whole target 632 s. One CI run at a higher load had it reach the old 1,800 s limit undecided (see known issues) |
