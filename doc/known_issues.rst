@@ -412,11 +412,13 @@ Figures and physical design
        congestion (GRT-0232). The receive checker's first attempt (1096 um die) had +0.32 ns
        after global route and was stopped at the start of detailed routing. Its second, on commit
        835f8a2 (35,256 instances, 1102 um die), had +0.521 ns setup and +0.200 ns hold after
-       global route with no overflow, and was still in its first detailed-routing pass when this
-       was written. The packer's first attempt passed global route with -0.005 ns (one output
+       global route with no overflow, and was stopped at 10% of its first detailed-routing pass
+       (0 violations to that point) to free the machine for the final checks. The packer's first attempt passed global route with -0.005 ns (one output
        bit, ``flit_out.data[112]``, 1785 um die). Its second, on commit 835f8a2 (69,056
        instances, 1882 um die), passed global route with +0.004 ns setup and +0.201 ns hold and
-       no overflow, and was still in detailed routing when this was written.
+       no overflow, and was stopped in the detailed router's pin access step, before its first
+       pass, for the same reason. The unpacker has had one attempt only, on an older netlist
+       before its check bits, which passed global route at +0.005 ns.
      - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
        detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
        keep their router violations with pins on all four edges, so the cause is more likely the

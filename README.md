@@ -145,7 +145,7 @@ Other checks, each from its own target:
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells. On the netlist of commit 835f8a2 the link manager passes every check, the packer and the receive checker passed global route and were still in detailed routing when this table was written, and the hold buffer failed global route on congestion. The sequencer passes on an earlier netlist and the other units are not routed to the end (table below and known issues) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells. On the netlist of commit 835f8a2 the link manager passes every check, the packer and the receive checker passed global route and were stopped early in detailed routing, and the hold buffer failed global route on congestion. The sequencer passes on an earlier netlist and the other units are not routed to the end (table below and known issues) |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
@@ -155,14 +155,14 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_link_manager` | 10,931 | 387 x 387 | +2.486 / +2.494 | +0.422 / +0.205 | 0 (1,768, 842, 772, 40 and 0 after the five detailed-routing passes) | routed, checks pass, on commit 835f8a2 |
 | `um_sequencer` | 64,987 | 928 x 928 | +0.197 / +1.576 | +0.393 / +0.191 | 0 | routed, checks pass, on the netlist of an earlier version |
 | `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
-| `um_msg_packer` | 69,056 after global route (106,043 in the netlist) | 1882 x 1882 | +0.004 after global route | +0.201 after global route | | second attempt, on commit 835f8a2: global route passed, detailed routing not finished. The first, on an older netlist (1785 um die), had -0.005 after global route |
+| `um_msg_packer` | 69,056 after global route (106,043 in the netlist) | 1882 x 1882 | +0.004 after global route | +0.201 after global route | | second attempt, on commit 835f8a2: global route passed, stopped in the detailed router's pin access step before its first pass. The first, on an older netlist (1785 um die), had -0.005 after global route |
 | `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
 | `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass |
 | `um_rx_aligner` | 28,201 | 1191 x 1191 at 40%, 1371 x 1371 at 30% | +1.51 at 40%, +1.549 at 30% after global route | | 27,760 after the first detailed-routing pass at 40%, 6,095 at 30% of the first pass at 30% | second attempt (30% utilization, netlist of an earlier version whose aligner logic is the same as this one's) stopped in its first detailed-routing pass |
 | `um_hold_buffer` | 38,429 after clock tree synthesis (32,185 in the netlist) | 2000 x 1400 | +1.677 after clock tree synthesis | +0.200 after clock tree synthesis | | second attempt, on commit 835f8a2 with its ninth macro: global route failed on congestion after the repair that follows it. The first, on an older netlist (1460 x 1720 um), reached detailed routing at -0.020 after global route |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
 | `um_fec_decoder` | 31,795 | 1251 x 1251 | +0.04 after clock tree synthesis, -0.041 after global route | | | second attempt (same settings, netlist before the write count was voted) stopped at the start of detailed routing |
-| `um_rx_checker` | 35,256 after global route (36,576 in the netlist) | 1102 x 1102 | +0.521 after global route | +0.200 after global route | | second attempt, on commit 835f8a2: in its first detailed-routing pass. The first, on an older netlist (1096 um die), had +0.32 after global route and was stopped at the start of detailed routing |
+| `um_rx_checker` | 35,256 after global route (36,576 in the netlist) | 1102 x 1102 | +0.521 after global route | +0.200 after global route | | second attempt, on commit 835f8a2: stopped at 10% of its first detailed-routing pass (0 violations to that point). The first, on an older netlist (1096 um die), had +0.32 after global route and was stopped at the start of detailed routing |
 
 The link manager, packer, hold buffer and receive checker rows come from the netlist of commit
 835f8a2, the version of main when these runs started, and only the link manager has been
