@@ -622,7 +622,7 @@ Checks
        properties, ``goback_next_inside_window`` and ``start_inside_window`` last, at frame 39)
        at a load of about 5. The limit is now 3,600
        seconds. With ``goback_holds_new_flits`` added (41 properties) it passed in 986 seconds
-       at a load of about 13.
+       at a load of about 13, and in 1,116 seconds in the final CI run of this version.
      - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.
