@@ -511,8 +511,12 @@ Checks
        ``test_hold_ecc_receive_state`` failed there, and both built and passed when run again
        alone under coverage (peak 0.3 GB each). Every other test passed, and the coverage
        figures of that run met the targets.
-     - Which coverage build needed 18.6 GB was not found. Coverage builds run eight at a time in
-       CI, so the largest ones leave little memory to spare on such a machine.
+     - The 18.6 GB build was most likely the coverage build of the two-instance testbench, whose
+       largest file compiles alone for over 20 minutes. The top-level testbenches now compile one
+       at a time (a lock in ``dv/tests/top/test_top.py``), which keeps the peak down but makes
+       ``make coverage`` wait for each top-level build in turn. In the final CI run of this
+       version the two-instance coverage build took about 25 minutes with every worker waiting
+       for it.
    * - An idle flit sent while a go-back's next flit is not shown yet announces ``N``, so the far
        receiver NAKs every flit of the go-back that is still on its way. The transmitter ignores
        those NAKs as covered by the go-back and counts them in ``IGNORED`` (10 in
