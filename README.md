@@ -138,7 +138,7 @@ Other checks, each from its own target:
 |---|---|
 | `make test` | 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | on commit 835f8a2, before this version's last changes: 99.5% of RTL lines (750 of 754) and 98.1% of branches (960 of 979) after the listed exclusions, all 49 cover points hit. In that run the builds of two unit tests were killed by the machine's out-of-memory killer beside a layout run, so the target failed; run again alone under coverage, both built and passed |
+| `make coverage` | in the final `.ci/run` of this version: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. In the final `.ci/run` of this version the replay control proof (41 properties) took 1,116 s of its 3,600 s limit, and the whole target 1,179 s. One earlier CI run at a higher load had it reach the old 1,800 s limit undecided (see known issues) |
 | `make mutants` | on commit 835f8a2: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table (186 s) |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
