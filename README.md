@@ -140,7 +140,7 @@ Other checks, each from its own target:
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | in the final `.ci/run` of this version: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. In the final `.ci/run` of this version the replay control proof (41 properties) took 1,116 s of its 3,600 s limit, and the whole target 1,179 s. One earlier CI run at a higher load had it reach the old 1,800 s limit undecided (see known issues) |
-| `make mutants` | on commit 835f8a2: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table (186 s) |
+| `make mutants` | in the final `.ci/run` of this version: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
