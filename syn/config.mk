@@ -27,14 +27,22 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Units keep their hierarchy and everything below a unit is flattened into it.
-# This gives per-unit results and a netlist from which each unit can be laid
-# out alone.
+# In the whole block the units keep their hierarchy and everything below a
+# unit is flattened into it, which gives per-unit results. A unit laid out
+# alone (UM_UNIT) is synthesized from the same sources with itself as the top
+# and is flattened whole.
 UM_UNITS = um_msg_packer um_sequencer um_tx_lanes um_rx_aligner um_fec_decoder \
   um_rx_checker um_replay um_hold_buffer um_msg_unpacker um_link_manager um_registers
+UM_UNIT ?=
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_KEEP_MODULES = $(UM_UNITS)
+ifeq ($(UM_UNIT),)
+  export SYNTH_KEEP_MODULES = $(UM_UNITS)
+else
+  # The flow passes VERILOG_DEFINES to slang as they are, so this is where a
+  # unit's interface ports are let through as the ports of a top module.
+  export VERILOG_DEFINES += --allow-toplevel-iface-ports
+endif
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 
 # The flow counts constant tables as memories. The largest are the receive CRC
@@ -59,10 +67,9 @@ export HOLD_SLACK_MARGIN = 0.2
 
 # Layout
 # The whole design is far past the 40,000 cells that route in a session, so
-# make pnr lays out one unit at a time (UM_UNIT) from the hierarchical netlist
-# of make synth, with this configuration and the same SDC for every unit. The
+# make pnr lays out one unit at a time (UM_UNIT), each synthesized from its
+# own sources, with this configuration and the same SDC for every unit. The
 # whole design (no UM_UNIT) goes through global placement only.
-UM_UNIT ?=
 ifneq ($(UM_UNIT),)
   export DESIGN_NAME = $(UM_UNIT)
   export DESIGN_NICKNAME = $(UM_UNIT)
@@ -110,9 +117,17 @@ else ifeq ($(UM_UNIT),um_hold_buffer)
   # 138 um of logic outside each column and 277 um between them.
   export DIE_AREA = 0 0 2000 1400
   export CORE_AREA = 20 20 1980 1380
+  # The global route on 60 um channels left 7 overflows in the channel under
+  # the second macro of the right column, and the repair after it ended in
+  # GRT-0232, so the channels are widened to 90 um. The columns then end
+  # about 1,140 um up the core.
+  export UM_MACRO_CHANNEL = 90
 else ifeq ($(UM_UNIT),um_msg_unpacker)
   export DIE_AREA = 0 0 2700 2700
   export CORE_AREA = 20 20 2680 2680
+  # The same two-port macros as the hold buffer, ten to a column, with the
+  # wider channels that the hold buffer needed
+  export UM_MACRO_CHANNEL = 80
 else ifeq ($(UM_UNIT),)
   # About 4.8 mm2 of cells once the synthesis buffers are removed (5.1 mm2
   # after placement) and 3.15 mm2 of macros. The cells take about 40% of the
@@ -123,7 +138,7 @@ else ifeq ($(UM_UNIT),)
   # per column.
   export DIE_AREA = 0 0 5200 3800
   export CORE_AREA = 20 20 5180 3780
-  export UM_MACRO_GROUPS = u_replay 80 u_hold_buffer 60 u_msg_unpacker 60
+  export UM_MACRO_GROUPS = u_replay 80 u_hold_buffer 90 u_msg_unpacker 80
   # The floorplan step would otherwise repair setup on the unplaced netlist
   # with wire-load delays. Thousands of endpoints fail there by several ns,
   # and every repair pass retimes about 400,000 cells, which takes hours. We

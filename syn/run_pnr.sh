@@ -87,17 +87,6 @@ if [ "$units" = um_link ]; then
   exit
 fi
 
-# Synthesis is shared with make synth, so an up-to-date netlist is reused
-echo "pnr: synthesis in $syn_build, log $build/synth.log"
-timeout 3000 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  UM_FILELIST="$filelist" WORK_HOME="$syn_build" synth >"$build/synth.log" 2>&1 \
-  || { tail -30 "$build/synth.log" >&2; fail "synthesis failed"; }
-[ -f "$syn_build/results/ihp-sg13g2/um_link/base/1_2_yosys.v" ] || fail "no netlist in $syn_build"
-
-# Every unit starts from this copy, so a new synthesis during the run does not mix versions
-netlist=$build/um_link_netlist.v
-cp -p "$syn_build/results/ihp-sg13g2/um_link/base/1_2_yosys.v" "$netlist"
-
 # One unit from floorplan to final report, then its checks
 lay_out_unit() {
   local unit=$1
@@ -106,9 +95,9 @@ lay_out_unit() {
   mkdir -p "$work"
   rm -f "$work/pnr_report.txt"
   echo "pnr: $unit started, log $work/flow.log"
-  if ! timeout 14400 make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    UM_FILELIST="$filelist" UM_UNIT="$unit" WORK_HOME="$work" SYNTH_NETLIST_FILES="$netlist" \
-    finish >"$work/flow.log" 2>&1; then
+  if ! /usr/bin/time -v -o "$work/time.txt" timeout 28800 make -f "$flow_home/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" UM_FILELIST="$filelist" UM_UNIT="$unit" \
+    WORK_HOME="$work" finish >"$work/flow.log" 2>&1; then
     echo "PNR FAIL $unit: layout flow failed, see $work/flow.log" >"$work/pnr_report.txt"
   elif ! UM_RESULTS=$work/results/$dirs UM_DRC_REPORT=$work/reports/$dirs/5_route_drc.rpt \
     UM_ROUTE_LOG=$work/logs/$dirs/5_2_route.log UM_SDC=$work/results/$dirs/6_final.sdc \
@@ -118,10 +107,12 @@ lay_out_unit() {
     echo "PNR FAIL $unit: checks failed to run, see $work/check.log" >"$work/pnr_report.txt"
   fi
   [ -f "$work/pnr_report.txt" ] || echo "PNR FAIL $unit: no report" >"$work/pnr_report.txt"
+  grep -h -E 'Maximum resident|Elapsed \(wall' "$work/time.txt" 2>/dev/null \
+    | sed 's/^[[:space:]]*/pnr: '"$unit"' /' || true
   tail -1 "$work/pnr_report.txt"
 }
 export -f lay_out_unit
-export build root flow_home filelist netlist slow_libs fast_libs
+export build root flow_home filelist slow_libs fast_libs
 
 echo $units | tr ' ' '\n' | xargs -P "$jobs" -I{} bash -c 'lay_out_unit {}'
 
