@@ -371,3 +371,45 @@ class FramingEncoder:
                 raise _DeadEnd()
             records[closing_record_index] = position(closed_at, following)
             current = following
+
+
+@dataclass
+class FlitSegments:
+    """Segments of one payload flit in order, as (class, first dword, last dword, close) with close
+    "end", "pause", "abort" or "open" (left open into the next payload flit)."""
+
+    start: int | None
+    segments: list
+    pad: bool
+
+
+def flit_segments(records, open_class):
+    """Split a payload flit that the decoding rules accept into its segments. `open_class` is the
+    class of the segment left open by the previous payload flit, or None."""
+    count = len(records)
+    last = last_data_dword(count)
+    index = 0
+    start_class = None
+    current = open_class
+    if count and records[0].code == CODE_START:
+        start_class = current = records[0].msg_class
+        index = 1
+    segments = []
+    first = 0
+    modifier = None
+    pad = False
+    for record in records[index:]:
+        if record.code in (CODE_PAUSE, CODE_ABORT):
+            modifier = record.code
+            continue
+        if record.code == CODE_PAD:
+            pad = True
+            break
+        close = {CODE_PAUSE: "pause", CODE_ABORT: "abort"}.get(modifier, "end")
+        segments.append((current, first, record.code, close))
+        modifier = None
+        first = record.code + 1
+        current = record.msg_class if record.code < last else None
+    if not pad and first <= last:
+        segments.append((current, first, last, "open"))
+    return FlitSegments(start_class, segments, pad)
