@@ -323,6 +323,68 @@ or x2 on lanes 0 and 1 when the relock misses the lock limit). A second case del
 four cycles, comes back at x2 and, after ``CTRL.RETRAIN``, at x4. ``test_bringup.py`` holds one side in lock while the other is
 in exchange and checks that the near side goes from check to up without returning to exchange.
 
+Pause time-out
+~~~~~~~~~~~~~~
+
+``test_pause.py`` checks the packer's pause rule (specification, Transmitter framing rules) on one
+link looped back, at ``LIMITS.PAUSE_TIMEOUT`` 0, 1, 2, 16, 100 and 255. Below, ``T`` is the
+time-out, with 0 taken as 1. The test drives class 0's input itself, so the cycles without a beat
+between two handshakes (the gap) are exact, and a monitor policy splits every new payload flit
+into its segments with ``framing.flit_segments`` from the model. Each value runs three parts:
+
+* Classes 1 to 3 always offer 64-byte messages while class 0 sends two 512-byte messages with gaps
+  of 0, ``T - 1``, ``T``, ``T + 1``, ``T + 2`` and ``T + 64`` cycles before its beats. A pause of
+  class 0 must fall between two beats, after a gap of at least ``T``, and every gap of ``T + 64`` or
+  more must give one.
+* Class 0 alone sends a 64-byte message eight times, once at every phase against the flit slots,
+  and each must end in a flit closed with a pad. It then sends eight 512-byte messages with a gap
+  of ``T - 1`` before the third beat and ``T + 200`` before the fifth, and each must pause with a pad
+  after dword 32 and nowhere else. A flit closed early must reach the lanes more than ``T`` cycles
+  after the last beat before the close. The slot it takes and the slot before it bound the close
+  latency (last beat to the flit's first lane word, less ``T``), and one latency must fit every
+  trial at every value, within 40 cycles.
+* Two 64-byte messages ``T - 1`` cycles apart must share a flit with no pad between them.
+
+Last, the time-out is lowered from 200 to 20 once class 0 alone has been dry for 100 cycles, and
+the flit must reach the lanes within 40 cycles of the write. Raised from 20 to 200 at the start of
+a dry spell, it must close as at a fixed 200.
+
+The specification does not say how long a beat takes from its handshake to the packer's dry
+count, or how deep the packer's input is, so the test allows for it where it must. A gap shorter
+than ``T`` must never give a pause, with no tolerance, because a beat cannot reach the packer
+before its handshake, so the source is dry for at most the gap. A gap of ``T`` itself may or may
+not give one. A pause is required only after ``T + 64``, and the margin covers the packer's wait
+for its class's turn behind three 64-byte segments and for a free half of its flit buffer. The
+close latency only has to be the same at every value. On this version the test (part of
+``make test``) found pauses
+after gaps of ``T + 1`` and more and never after ``T``, and a close latency of ``T`` plus exactly
+11 cycles at every value, for an end and for a pause, with 0 acting as 1.
+
+Output traces
+~~~~~~~~~~~~~
+
+``test_trace.py`` runs one link looped back with uneven traffic on all four classes, source
+pauses and output backpressure. ``PAUSE_TIMEOUT`` is written under traffic (3, 40, 0, 255 and 16)
+and four copies of three payload flits are lost on the channel (flit 60 and its first replay).
+The test checks the scoreboard and that pauses, early closes and selective replays happened.
+With ``UM_TRACE=<file>`` it also writes every cycle's outputs of ``um_link`` to the file, sampled
+before the rising edge: the four lane words, ``phy_tx_idle``, the four ``s_axisN_tready``, each message
+output's ``tdata``, ``tkeep`` and ``tlast`` while its ``tvalid`` is high, ``irq`` and the APB
+response. A change that must leave the ports alone, such as a retimed path, is checked by
+comparing the traces of two builds::
+
+   python3 dv/tests/top/trace_diff.py rtl ../other/rtl
+   python3 dv/tests/top/trace_diff.py rtl --out build/trace_before.txt
+   python3 dv/tests/top/trace_diff.py build/trace_before.txt ../other/rtl
+
+Each argument is an RTL folder or a trace written before. A folder is copied under
+``build/trace`` with the checkers of its own tree (``dv/checkers`` beside it), built and run
+there, so nothing is written into the tree being checked. The script prints the first cycles
+that differ with the fields that differ, and exits with 0 when the traces are the same, 1 when
+they differ and 2 when a run failed. ``--seed`` changes the simulator seed, that is the random
+initial state. On this version the runs at simulator seeds 20261220 and 7 wrote the same trace
+of 12,546 cycles, so the random initial state does not reach the outputs in this run.
+
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
