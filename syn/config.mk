@@ -128,6 +128,12 @@ else ifeq ($(UM_UNIT),um_msg_unpacker)
   # The same two-port macros as the hold buffer, ten to a column, with the
   # wider channels that the hold buffer needed
   export UM_MACRO_CHANNEL = 80
+  # Before placement the wire-load model puts the nets that fan out to all
+  # nineteen macros at -38 ns, and the floorplan's setup repair, which may not
+  # buffer, ran over 900 passes without gain. We only remove the synthesis
+  # buffers there and leave the buffering to placement, as for the whole
+  # instance.
+  export REMOVE_ABC_BUFFERS = 1
 else ifeq ($(UM_UNIT),)
   # About 4.8 mm2 of cells once the synthesis buffers are removed (5.1 mm2
   # after placement) and 3.15 mm2 of macros. The cells take about 40% of the
