@@ -69,6 +69,8 @@ module um_replay_checker
     input logic                       tail_valid,
     input logic                       tail_crc_in,
     input logic                       tail_write,
+    input logic                       tail_first,
+    input logic                       tail_selected,
     input logic                       read_hazard,
     input logic                       read_go,
 
@@ -258,6 +260,10 @@ module um_replay_checker
   last_word_not_lost :
   assert property (@(posedge clk) !checking || !(tail_push && tail_valid && !tail_write));
 
+  // The write data picks the word without this cycle's write beat or read choice
+  write_data_choice :
+  assert property (@(posedge clk) !checking || !ram_write || tail_selected == tail_first);
+
   ram_read_after_queued_write :
   assert property (@(posedge clk) !checking || !read_go || !read_hazard);
 
@@ -395,6 +401,8 @@ bind um_replay um_replay_checker #(
     .tail_valid(u_buffer.tail_valid),
     .tail_crc_in(u_buffer.tail_crc_in),
     .tail_write(u_buffer.tail_write),
+    .tail_first(u_buffer.tail_first),
+    .tail_selected(u_buffer.tail_selected),
     .read_hazard(u_buffer.read_hazard),
     .read_go(u_buffer.read_go),
     .queued(queued),

@@ -56,6 +56,9 @@ module um_retry_buffer
   localparam int unsigned CRC_LOW = BEAT_WIDTH + (CRC_BYTE % BEAT_BYTES) * 8;
   localparam int unsigned AGE_BITS = 3;
 
+  // Flits long enough that a waiting last word has aged into tail_ready by the next last beat
+  localparam bit TAIL_AGED = FLIT_BEATS >= (1 << AGE_BITS);
+
   // Ring of words read ahead of the stream, and words prefetched for an offer
   localparam int unsigned RING_WORDS = 4;
   localparam int unsigned RING_BITS = 2;
@@ -146,6 +149,7 @@ module um_retry_buffer
   logic                       tail_must_go;
   logic                       tail_first;
   logic                       tail_write;
+  logic                       tail_selected;
 
   // Stream
   logic                       stream_active;
@@ -305,6 +309,14 @@ module um_retry_buffer
   assign tail_first = tail_must_go | (tail_ready & (write_count != 2'(WRITE_DEPTH)));
   assign tail_write = write_go & tail_first;
 
+  // Word on the write port. Its value matters only in a writing cycle, so we choose it without
+  // the read choice and this cycle's write beat, which would otherwise reach the check bits of
+  // the macros through the encode. It equals tail_first whenever the port writes, because the
+  // write buffer is never full as a last beat arrives, and with TAIL_AGED a last word that must go
+  // is ready by then.
+  assign tail_selected = (tail_ready & (write_count != 2'(WRITE_DEPTH)))
+      | (tail_must_go & ~TAIL_AGED);
+
   // Stream and prefetch bookkeeping
   assign beat_take = replay_beat_valid & replay_beat_ready;
   assign stream_end = beat_take & (stream_beat == LAST_BEAT);
@@ -370,13 +382,12 @@ module um_retry_buffer
   assign ram_enable = read_go | write_go;
   assign ram_write_enable = write_go;
   always_comb begin
-    if (tail_write) begin
-      ram_address = tail_address;
-      ram_write_data = tail_patched;
+    if (write_go) begin
+      ram_address = tail_first ? tail_address : write_buffer_address[0];
     end else begin
-      ram_address = write_go ? write_buffer_address[0] : read_address;
-      ram_write_data = write_buffer_data[0];
+      ram_address = read_address;
     end
+    ram_write_data = tail_selected ? tail_patched : write_buffer_data[0];
   end
 
   // A word that cannot be corrected is replayed as read. Its stored CRC then fails at the far
