@@ -135,7 +135,6 @@ module um_retry_buffer
   logic [   ADDRESS_BITS-1:0] write_buffer_address [WRITE_DEPTH];
   logic [                1:0] write_count;
   logic                       write_pop;
-  logic                       write_must_go;
 
   // Last word, waiting for its CRC
   logic                       tail_push;
@@ -147,6 +146,7 @@ module um_retry_buffer
   logic [     WORD_WIDTH-1:0] tail_patched;
   logic                       tail_ready;
   logic                       tail_must_go;
+  logic                       tail_ahead;
   logic                       tail_first;
   logic                       tail_write;
   logic                       tail_selected;
@@ -203,6 +203,8 @@ module um_retry_buffer
   logic [   ADDRESS_BITS-1:0] read_address;
   logic                       read_hazard;
   logic                       read_room;
+  logic                       read_wanted;
+  logic                       write_wanted;
   logic                       read_go;
   logic                       stream_read;
   logic                       prefetch_read;
@@ -211,7 +213,7 @@ module um_retry_buffer
   // Write staging
   assign write_index  = write_first ? '0 : write_beat;
   assign write_push   = write_valid & write_index[0] & (write_index != LAST_BEAT);
-  assign tail_push    = write_valid & (write_index == LAST_BEAT);
+  assign tail_push    = write_valid & ~write_first & (write_beat == LAST_BEAT);
   assign push_address = word_address(write_seq, word_of_beat(write_index));
 
   always_ff @(posedge clk) begin
@@ -232,9 +234,7 @@ module um_retry_buffer
     end
   end
 
-  // Write buffer, entry 0 is the oldest. A full buffer, or a waiting last word that the next one
-  // replaces, must be written in this cycle.
-  assign write_must_go = (write_count == 2'(WRITE_DEPTH)) | tail_must_go;
+  // Write buffer, entry 0 is the oldest
   assign write_pop = write_go & ~tail_first;
 
   always_ff @(posedge clk) begin
@@ -306,7 +306,8 @@ module um_retry_buffer
 
   assign tail_ready = tail_valid & (tail_crc_in | write_crc_valid | (tail_age == '1));
   assign tail_must_go = tail_valid & tail_push;
-  assign tail_first = tail_must_go | (tail_ready & (write_count != 2'(WRITE_DEPTH)));
+  assign tail_ahead = tail_ready & (write_count != 2'(WRITE_DEPTH));
+  assign tail_first = tail_must_go | tail_ahead;
   assign tail_write = write_go & tail_first;
 
   // Word on the write port. Its value matters only in a writing cycle, so we choose it without
@@ -314,8 +315,7 @@ module um_retry_buffer
   // the macros through the encode. It equals tail_first whenever the port writes, because the
   // write buffer is never full as a last beat arrives, and with TAIL_AGED a last word that must go
   // is ready by then.
-  assign tail_selected = (tail_ready & (write_count != 2'(WRITE_DEPTH)))
-      | (tail_must_go & ~TAIL_AGED);
+  assign tail_selected = tail_ahead | (tail_must_go & ~TAIL_AGED);
 
   // Stream and prefetch bookkeeping
   assign beat_take = replay_beat_valid & replay_beat_ready;
@@ -372,18 +372,27 @@ module um_retry_buffer
   end
 
   assign read_room = view_reserved < RING_FULL;
-  assign read_go = read_room & ~read_hazard & ((stream_urgent & ~write_must_go)
-      | ((stream_wants | prefetch_wants) & (write_count == '0) & ~tail_ready & ~tail_must_go));
-  assign write_go = ((write_count != '0) | tail_first) & ~read_go;
+
+  // A full write buffer must be written in this cycle, and so must a waiting last word that the
+  // arriving one replaces. The second case carries the sequencer's write strobe, which arrives
+  // late, so it is applied after the rest of the choice and simply forces a write.
+  assign read_wanted = read_room & ~read_hazard
+      & ((stream_urgent & (write_count != 2'(WRITE_DEPTH)))
+      | ((stream_wants | prefetch_wants) & (write_count == '0) & ~tail_ready));
+  assign write_wanted = ((write_count != '0) | tail_ahead) & ~read_wanted;
+  assign read_go = read_wanted & ~tail_must_go;
+  assign write_go = write_wanted | tail_must_go;
   assign stream_read = read_go & stream_wants;
   assign prefetch_read = read_go & ~stream_wants;
 
   // RAM port
-  assign ram_enable = read_go | write_go;
+  assign ram_enable = read_wanted | write_wanted | tail_must_go;
   assign ram_write_enable = write_go;
   always_comb begin
-    if (write_go) begin
-      ram_address = tail_first ? tail_address : write_buffer_address[0];
+    if (tail_must_go) begin
+      ram_address = tail_address;
+    end else if (write_wanted) begin
+      ram_address = tail_ahead ? tail_address : write_buffer_address[0];
     end else begin
       ram_address = read_address;
     end
