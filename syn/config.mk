@@ -99,16 +99,17 @@ endif
 # Units with SRAM macros get a fixed die around their macro columns
 ifeq ($(UM_UNIT),um_replay)
   # The check bits take a ninth macro, so the macros split into two columns
-  # of five and four at a quarter and three quarters of the core width. The
-  # columns end about 1,010 um up the core, which leaves 148 um of logic
-  # outside each column, 296 um between them and about 470 um above.
+  # of five and four at a quarter and three quarters of the core width. That
+  # leaves 148 um of logic outside each column and 296 um between them.
   export DIE_AREA = 0 0 2200 1500
   export CORE_AREA = 20 20 2180 1480
   # The retry buffer macros have 64-bit ports, twice the nets per channel of
   # the others. With 60 um channels and Metal5 as the top routing layer the
   # global router could not clear the overflow over and beside the column,
-  # so this unit gets wider channels and TopMetal1 for signals.
-  export UM_MACRO_CHANNEL = 80
+  # and two attempts at 80 um with TopMetal1 still left overflow after the
+  # extra congestion iterations. The channels are now 120 um, so the columns
+  # end about 1,200 um up the core with about 260 um above them.
+  export UM_MACRO_CHANNEL = 120
   export MAX_ROUTING_LAYER = TopMetal1
 else ifeq ($(UM_UNIT),um_hold_buffer)
   # The check bits take a ninth macro, so the macros split into two columns
@@ -144,7 +145,7 @@ else ifeq ($(UM_UNIT),)
   # per column.
   export DIE_AREA = 0 0 5200 3800
   export CORE_AREA = 20 20 5180 3780
-  export UM_MACRO_GROUPS = u_replay 80 u_hold_buffer 90 u_msg_unpacker 80
+  export UM_MACRO_GROUPS = u_replay 120 u_hold_buffer 90 u_msg_unpacker 80
   # The floorplan step would otherwise repair setup on the unplaced netlist
   # with wire-load delays. Thousands of endpoints fail there by several ns,
   # and every repair pass retimes about 400,000 cells, which takes hours. We
