@@ -682,26 +682,137 @@ Formal proofs
 ``make formal`` proves the replay controller, the retry buffer and the hold buffer with
 SymbiYosys at 4-bit sequence numbers, 4-flit buffers and 2 beats per flit. Each property is a
 one-expression clocked assertion for the proof and has a concurrent SVA twin that runs in
-Verilator. The replay properties (a slot freed only by an ACK, a go-back NAK or link-up, never
-more than the depth outstanding, no slot overwritten while valid or read, go-back order, no new
-flit while a go-back's next flit is not shown, offers inside the window) are proved unbounded
-with ``abc pdr``, and the hold-buffer properties (release in strict order, nothing released
-twice or lost, never more than the depth held, no write to a busy slot, the bypass only for
-``R``) by k-induction. The go-back start bound is proved to depth
-20. It says that a go-back whose next flit is neither started nor freed by an ACK starts within
-3 cycles while the sequencer takes every offer at a flit boundary. The hold data proof follows
-bits 0 and 255 of each beat and two bits each of the record count and directory. A release from
-the store takes those from the stored header and beat 7, so the proof follows them through the
-store, the tail register and the output queue. The retry data proof follows bit 0 of each beat and bit 144 of the last beat, the first bit
-of the stored CRC, so it also shows that each flit's CRC lands in its own slot. The retry data
-proofs take the RAM as free of upsets. The proof of the retry buffer alone cuts the decode out of
-``um_ram_1p_ecc`` and takes its output as the stored word, and the bounded runs of the whole unit
-keep the decode and assume a zero syndrome in the groups they follow. Both cover the read stage
-and the ring but not the correction, which ``test_retry_ecc`` and ``test_ram_ecc`` cover in
-simulation. The proof tops
-deliver the CRC one cycle after the last beat, which at 2 beats per flit is the latest the retry
-buffer accepts, where the sequencer takes three cycles at full size. The limits of the proofs are
-listed in :doc:`known_issues`.
+Verilator, bound into the replay and hold unit tests at the proof sizes (``formal/twins.py``).
+The replay properties (a slot freed only by an ACK, a go-back NAK or link-up, never more than the
+depth outstanding, no slot overwritten while valid or read, go-back order, no new flit while a
+go-back's next flit is not shown, offers inside the window), the go-back start bound and the
+replayed data are proved unbounded by k-induction, and so are the hold-buffer properties (release
+in strict order, nothing released twice or lost, never more than the depth held, no write to a
+busy slot, the bypass only for ``R``). The go-back start bound says that a go-back whose next
+flit is neither started nor freed by an ACK starts within 3 cycles while the sequencer takes
+every offer at a flit boundary. With a bound of 2 a bounded run fails at step 8.
+
+Lemmas
+~~~~~~
+
+The induction step of a k-induction starts from any run of k cycles in which every assertion
+held, whether the unit can reach it or not, so it fails on states that no trace from reset
+reaches. The first such run we met started with 15 flits outstanding in the 4-slot buffer, and
+``goback_next_inside_window`` failed two cycles later. We rule such states out with lemmas, which are invariants that the same run proves as assertions.
+With them the replay control properties are inductive at depth 3, the go-back start bound at
+depth 5 and the replayed data at depth 3, and each depth is the smallest that passes. Before the
+lemmas the control proof ran on ``abc pdr``, which has to find such invariants itself, and its
+run time ranged from 146 s to past its 3,600 s limit with the machine's load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lemmas in
+     - What they hold
+   * - ``um_replay_props``
+     - The window never passes the depth and has room for a flit being written. The ghosts of
+       the writer, the replay stream, the go-back and the offer agree with the controller and
+       the retry buffer, and the controller's count of held flits lags the window by a cycle.
+   * - ``um_replay_lemmas``, bound into ``um_replay``
+     - The bound checker's fill and abandon counts of each slot match the flit being written and
+       the waiting last word, and a started stream never reads.
+   * - ``um_retry_buffer_lemmas``, bound into ``um_retry_buffer``
+     - Each reserved ring entry is filled, landing or issued, a read in flight is the youngest,
+       the write buffer stays empty, and a waiting last word meets its CRC in the next cycle.
+   * - ``um_retry_data_lemmas``
+     - The followed flit's words are unchanged in the beat register, the waiting last word, the
+       RAM, the read stage and the ring, and a started stream keeps its own copy.
+
+The lemmas are written for one RAM word per flit, the proof size, and stop the elaboration at any
+other size. Each one has a twin that runs with the others. The hold buffer's lemmas sit in its
+proof top, ``um_hold_buffer_formal``, and have no twins.
+
+Tasks
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 20 8 8 8
+
+   * - Task
+     - Properties
+     - Engine
+     - Largest time (s)
+     - Limit (s)
+     - Peak memory (MB)
+   * - ``replay.control``
+     - the 9 control properties of ``um_replay_props``, the 32 assertions of the bound replay checker and 27 lemmas
+     - smtbmc yices, k-induction to depth 3
+     - 14
+     - 50
+     - 110
+   * - ``replay.progress``
+     - the go-back start bound and 27 lemmas
+     - smtbmc yices, k-induction to depth 5
+     - 18
+     - 60
+     - 120
+   * - ``replay.data``
+     - replayed data as written, every bit, and 29 lemmas, retry buffer alone
+     - smtbmc bitwuzla, k-induction to depth 3
+     - 82
+     - 250
+     - 255
+   * - ``replay.data_unit``
+     - replayed data as written, every bit, and 44 lemmas, whole unit
+     - smtbmc bitwuzla, k-induction to depth 3
+     - 108
+     - 330
+     - 344
+   * - ``replay.cover``
+     - 5 covers of the checks
+     - smtbmc yices, cover to depth 20
+     - 31
+     - 100
+     - 149
+   * - ``hold.prove``
+     - the 12 hold-buffer properties and 53 lemmas
+     - smtbmc yices, k-induction to depth 3
+     - 31
+     - 100
+     - 129
+   * - ``hold.bmc``
+     - the same 65 assertions on bit 0 of the data and sideband
+     - abc bmc3, bounded to depth 20
+     - 44
+     - 140
+     - 223
+   * - ``hold.cover``
+     - 9 covers of the checks
+     - smtbmc yices, cover to depth 14
+     - 24
+     - 80
+     - 144
+
+Each task ran five times, two tasks at a time in a shuffled order, and twice more inside ``make
+formal``, on the shared 8-core machine beside OpenROAD layouts at a load of 35 to 45, so the times
+are pessimistic. The table gives the largest of the seven times. No engine here takes a seed, so
+the runs differed only in the load and in which tasks ran side by side. Each limit is about three
+times the largest time. Peak memory is that of the task's processes together. ``make formal``
+runs two tasks at a time and then the twins, which took 134 s alone with a peak of 315 MB, and it
+stops at 840 s in all. Two runs of it took 278 s and 234 s. With every task at its limit the
+proofs would take 560 s, which leaves 280 s of the 840 s for the twins. Each solver process had
+less than a core in these runs, so the target should fit 15 minutes on a 2-core machine too, but
+it has not been run on one.
+
+The retry data proofs compare every bit of each beat, the stored CRC included, so they also show
+that each flit's CRC lands in its own slot. Both take the RAM as free of upsets. The proof of the
+retry buffer alone (``data``) cuts the decode out of ``um_ram_1p_ecc``, takes its output as the
+stored word and lets a replay start whenever one is offered. The proof of the whole unit
+(``data_unit``) keeps the decode and assumes a zero syndrome in every group. Both cover the read
+stage and the ring but not the correction, which ``test_retry_ecc`` and ``test_ram_ecc`` cover in
+simulation. The hold data proof follows bits 0 and 255 of each beat and two bits each of the
+record count and directory. A release from the store takes those from the stored header and beat
+7, so the proof follows them through the store, the tail register and the output queue. The
+proof tops deliver the CRC one cycle after the last beat, which at 2 beats per flit is the latest
+the retry buffer accepts, where the sequencer takes three cycles at full size. The limits of the
+proofs are listed in :doc:`known_issues`.
 
 Gate level
 ----------

@@ -11,7 +11,9 @@ bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 14
-timeout 300
+prove: timeout 100
+bmc: timeout 140
+cover: timeout 80
 
 [engines]
 prove: smtbmc yices

@@ -14,4 +14,5 @@ um_replay_queue.sv
 um_replay_controller.sv
 um_replay.sv
 um_replay_props.sv
+um_retry_data_lemmas.sv
 um_replay_formal.sv

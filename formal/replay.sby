@@ -1,46 +1,54 @@
-# Retry buffer and replay controller at 4-bit numbers, 4 slots and 2 beats per flit. The data
-# proofs compare bit 0 of each beat and bit 144, the first bit of the stored CRC. The proof of the
-# buffer alone cuts the RAM's decode out, because with its XOR trees pdr ran past the time limit.
+# Retry buffer and replay controller at 4-bit numbers, 4 slots and 2 beats per flit. Every proof
+# is a k-induction that the lemmas make inductive, at the smallest depth that passes. The data
+# proofs compare every bit of each beat, where yices had not finished after four minutes and
+# bitwuzla takes one or two.
 [tasks]
 control
+progress
 data
 data_unit
-progress
 cover
 
 [options]
 control: mode prove
-control: timeout 3600
+control: depth 3
+control: timeout 50
+progress: mode prove
+progress: depth 5
+progress: timeout 60
 data: mode prove
-data: timeout 900
-data_unit: mode bmc
-data_unit: depth 16
-data_unit: timeout 300
-progress: mode bmc
-progress: depth 20
-progress: timeout 300
+data: depth 3
+data: timeout 250
+data_unit: mode prove
+data_unit: depth 3
+data_unit: timeout 330
 cover: mode cover
 cover: depth 20
-cover: timeout 300
+cover: timeout 100
 
 [engines]
-control: abc --keep-going pdr
-data: abc --keep-going pdr
-data_unit: abc bmc3
-progress: abc bmc3
+control: smtbmc yices
+progress: smtbmc yices
+data: smtbmc bitwuzla
+data_unit: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 control: read_slang -D UM_FORMAL -F replay.f -F checker.f --top um_replay_formal -G CHECK_DATA=0 -G CHECK_PROGRESS=0
 control: prep -top um_replay_formal
-data: read_slang -D UM_FORMAL -F buffer.f --top um_retry_buffer_formal -G DATA_MASK=256'h1000000000000000000000000000000000001
+# The checker's own assertions are proved by the control task
+progress: read_slang -D UM_FORMAL -F replay.f -F checker.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_DATA=0
+progress: prep -top um_replay_formal
+progress: chformal -assert -remove c:u_dut.u_replay_checker.*
+# The buffer alone, with the RAM's decode cut out and its output taken as the stored word
+data: read_slang --no-implicit-memories -D UM_FORMAL -F buffer.f --top um_retry_buffer_formal
 data: cutpoint w:u_dut.u_ram.decoded_data w:u_dut.u_ram.decoded_single w:u_dut.u_ram.decoded_double
 data: prep -top um_retry_buffer_formal
-data_unit: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_PROGRESS=0 -G DATA_MASK=256'h1000000000000000000000000000000000001
+# The whole unit with the decode and a zero syndrome in every group
+data_unit: read_slang --no-implicit-memories -D UM_FORMAL -F replay.f -F checker.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_PROGRESS=0
 data_unit: prep -top um_replay_formal
-progress: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_CONTROL=0 -G CHECK_DATA=0
-progress: prep -top um_replay_formal
-cover: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G DATA_MASK=256'h1
+data_unit: chformal -assert -remove c:u_dut.u_replay_checker.*
+cover: read_slang -D UM_FORMAL -F replay.f --top um_replay_formal -G CHECK_LEMMAS=0 -G DATA_MASK=256'h1
 cover: prep -top um_replay_formal
 
 [files]
@@ -65,5 +73,8 @@ buffer.f
 ../dv/checkers/um_reset_seen.sv
 ../dv/checkers/um_replay_checker.sv
 um_replay_props.sv
+um_replay_lemmas.sv
+um_retry_buffer_lemmas.sv
+um_retry_data_lemmas.sv
 um_replay_formal.sv
 um_retry_buffer_formal.sv

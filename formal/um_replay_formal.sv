@@ -9,6 +9,7 @@ module um_replay_formal
     parameter bit CHECK_CONTROL = 1'b1,
     parameter bit CHECK_DATA = 1'b1,
     parameter bit CHECK_PROGRESS = 1'b1,
+    parameter bit CHECK_LEMMAS = 1'b1,
     parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1,
     // The CRC must come before the next flit's last beat, so within a cycle at 2 beats per flit.
     // The sequencer sends it three cycles after the last beat.
@@ -136,11 +137,13 @@ module um_replay_formal
 
   um_replay_props #(
       .SEQ_BITS(SEQ_BITS),
+      .RETRY_FLITS(RETRY_FLITS),
       .FLIT_BEATS(FLIT_BEATS),
       .PROGRESS_BOUND(PROGRESS_BOUND),
       .CHECK_CONTROL(CHECK_CONTROL),
       .CHECK_DATA(CHECK_DATA),
       .CHECK_PROGRESS(CHECK_PROGRESS),
+      .CHECK_LEMMAS(CHECK_LEMMAS),
       .DATA_MASK(DATA_MASK)
   ) u_props (
       .clk,
@@ -169,8 +172,70 @@ module um_replay_formal
       .retrain,
       .session_end,
       .timer_expired(u_dut.u_controller.timer_expired),
-      .track_choice
+      .track_choice,
+      .controller_goback_active(u_dut.u_controller.goback_active),
+      .controller_goback_next(u_dut.u_controller.goback_next),
+      .controller_goback_from(u_dut.u_controller.goback_from),
+      .controller_write_open(u_dut.u_controller.write_open),
+      .controller_write_abandoned(u_dut.u_controller.write_abandoned),
+      .offer_valid(u_dut.u_controller.offer_valid),
+      .offer_seq(u_dut.u_controller.offer_seq),
+      .offer_goback(u_dut.u_controller.offer_goback),
+      .stored_count(u_dut.u_controller.stored_count),
+      .freed(u_dut.u_controller.freed),
+      .stored_write(u_dut.u_controller.stored_write),
+      .buffer_write_seq(u_dut.u_buffer.write_seq),
+      .buffer_write_beat(u_dut.u_buffer.write_beat),
+      .buffer_stream_active(u_dut.u_buffer.stream_active),
+      .buffer_stream_beat(u_dut.u_buffer.stream_beat)
   );
+
+  // Where the followed flit's words are, for the induction of the replayed data
+  if (CHECK_DATA && CHECK_LEMMAS) begin : g_data_lemmas
+    um_retry_data_lemmas #(
+        .SEQ_BITS(SEQ_BITS),
+        .RETRY_FLITS(RETRY_FLITS),
+        .FLIT_BEATS(FLIT_BEATS),
+        .DATA_MASK(DATA_MASK)
+    ) u_data_lemmas (
+        .clk,
+        .rst_n,
+        .oldest_seq(u_dut.oldest_seq),
+        .next_seq(u_dut.next_seq),
+        .window_count(u_dut.window_count),
+        .write_open(u_props.write_open),
+        .track_seq(u_props.track_seq),
+        .track_writing(u_props.track_writing),
+        .track_complete(u_props.track_complete),
+        .track_crc_due(u_props.track_crc_due),
+        .track_streamed(u_props.track_streamed),
+        .stream_crc_due(u_props.stream_crc_due),
+        .track_data(u_props.track_data),
+        .stream_expect(u_props.stream_expect),
+        .write_seq(u_dut.u_buffer.write_seq),
+        .even_beat(u_dut.u_buffer.even_beat),
+        .tail_push(u_dut.u_buffer.tail_push),
+        .tail_valid(u_dut.u_buffer.tail_valid),
+        .tail_crc_in(u_dut.u_buffer.tail_crc_in),
+        .tail_address(u_dut.u_buffer.tail_address),
+        .tail_data(u_dut.u_buffer.tail_data),
+        .memory(u_dut.u_buffer.u_ram.u_data.memory),
+        .stored_data(u_dut.u_buffer.u_ram.stored_data),
+        .ram_read_data(u_dut.u_buffer.ram_read_data),
+        .ring_data(u_dut.u_buffer.ring_data),
+        .ring_filled(u_dut.u_buffer.ring_filled),
+        .ring_head(u_dut.u_buffer.ring_head),
+        .stream_active(u_dut.u_buffer.stream_active),
+        .stream_seq(u_dut.u_buffer.stream_seq),
+        .stream_issued(u_dut.u_buffer.stream_issued),
+        .prefetch_seq(u_dut.u_buffer.prefetch_seq),
+        .prefetch_issued(u_dut.u_buffer.prefetch_issued),
+        .issued_valid(u_dut.u_buffer.issued_valid),
+        .issued_prefetch(u_dut.u_buffer.issued_prefetch),
+        .arriving_valid(u_dut.u_buffer.arriving_valid),
+        .arriving_prefetch(u_dut.u_buffer.arriving_prefetch)
+    );
+  end
 
 `ifdef UM_FORMAL
   // No RAM upset

@@ -3,6 +3,7 @@ module um_replay_props
   import um_pkg::*;
 #(
     parameter int unsigned SEQ_BITS = 4,
+    parameter int unsigned RETRY_FLITS = 4,
     parameter int unsigned FLIT_BEATS = 2,
     // Cycles a go-back may wait for its next replay start while the sequencer takes every
     // offer at once
@@ -11,6 +12,10 @@ module um_replay_props
     parameter bit CHECK_CONTROL = 1'b1,
     parameter bit CHECK_DATA = 1'b1,
     parameter bit CHECK_PROGRESS = 1'b1,
+    // Helper invariants of the inductions. A proof top that models the window in place of the
+    // controller leaves out the controller's own.
+    parameter bit CHECK_LEMMAS = 1'b1,
+    parameter bit WINDOW_MODEL = 1'b0,
     // Data bits compared by the ghost. Every bit takes the same path through the buffer, so a
     // proof may compare a few bits of each half of the RAM word.
     parameter logic [BEAT_WIDTH-1:0] DATA_MASK = '1,
@@ -50,11 +55,29 @@ module um_replay_props
     input logic timer_expired,
 
     // Sequence number whose flit the data ghost follows, taken while in reset
-    input logic [SEQ_BITS-1:0] track_choice
+    input logic [SEQ_BITS-1:0] track_choice,
+
+    // Controller and buffer state, for the lemmas
+    input logic                 controller_goback_active,
+    input logic [ SEQ_BITS-1:0] controller_goback_next,
+    input logic [ SEQ_BITS-1:0] controller_goback_from,
+    input logic                 controller_write_open,
+    input logic                 controller_write_abandoned,
+    input logic                 offer_valid,
+    input logic [ SEQ_BITS-1:0] offer_seq,
+    input logic                 offer_goback,
+    input logic [          6:0] stored_count,
+    input logic [ SEQ_BITS-1:0] freed,
+    input logic                 stored_write,
+    input logic [ SEQ_BITS-1:0] buffer_write_seq,
+    input logic [BEAT_BITS-1:0] buffer_write_beat,
+    input logic                 buffer_stream_active,
+    input logic [BEAT_BITS-1:0] buffer_stream_beat
 );
 
   localparam logic [BEAT_BITS-1:0] LAST_BEAT = BEAT_BITS'(FLIT_BEATS - 1);
   localparam int unsigned CRC_LOW = (CRC_BYTE % BEAT_BYTES) * 8;
+  localparam logic [SEQ_BITS-1:0] DEPTH = SEQ_BITS'(RETRY_FLITS);
 
   // Window as seen at the ports
   logic [SEQ_BITS-1:0] window;
@@ -341,6 +364,31 @@ module um_replay_props
 
   assign data_matches = ((replay_beat_data ^ stream_expect[stream_beat]) & DATA_MASK) == '0;
 
+  // Helper invariants
+  // The window never passes the depth, and a flit being written fits in it unless a session end
+  // has abandoned it and emptied the window. The writer, the stream, the go-back, the offer and
+  // the lagging count of held flits agree with their ghosts.
+  logic window_settled;
+  logic writer_agrees;
+  logic stream_agrees;
+  logic goback_agrees;
+  logic offer_agrees;
+  logic stored_agrees;
+
+  assign window_settled = window <= DEPTH
+      && (!write_open || write_abandoned || window < DEPTH)
+      && (!write_abandoned || (next_seq == '0 && window == '0));
+  assign writer_agrees = controller_write_open == write_open
+      && controller_write_abandoned == write_abandoned && (write_open || !write_abandoned)
+      && write_open == (write_beat != '0) && buffer_write_beat == write_beat
+      && (!write_open || write_abandoned || buffer_write_seq == next_seq);
+  assign stream_agrees = buffer_stream_active == stream_active && buffer_stream_beat == stream_beat;
+  assign goback_agrees = controller_goback_active == goback_active && (!goback_active
+      || (controller_goback_next == goback_next && controller_goback_from == goback_from));
+  assign offer_agrees = !offer_valid || (offer_goback == goback_active
+      && (offer_seq - oldest) < window && (!offer_goback || offer_seq == goback_next));
+  assign stored_agrees = stored_count == 7'(SEQ_BITS'(window + freed - SEQ_BITS'(stored_write)));
+
 `ifdef UM_FORMAL
 
   // Reset first, then the solver may reset again at any cycle
@@ -417,6 +465,28 @@ module um_replay_props
     replay_data_as_written :
     assert property (@(posedge clk)
         !rst_n || !(replay_beat_valid && track_streamed) || data_matches);
+  end
+
+  if (CHECK_LEMMAS) begin : g_lemmas
+    lemma_window_settled :
+    assert property (@(posedge clk) !rst_n || window_settled);
+
+    lemma_writer_agrees :
+    assert property (@(posedge clk) !rst_n || writer_agrees);
+
+    lemma_stream_agrees :
+    assert property (@(posedge clk) !rst_n || stream_agrees);
+  end
+
+  if (CHECK_LEMMAS && !WINDOW_MODEL) begin : g_controller_lemmas
+    lemma_goback_agrees :
+    assert property (@(posedge clk) !rst_n || goback_agrees);
+
+    lemma_offer_agrees :
+    assert property (@(posedge clk) !rst_n || offer_agrees);
+
+    lemma_stored_agrees :
+    assert property (@(posedge clk) !rst_n || stored_agrees);
   end
 
   // Reachability of the checks, so that the assumptions cannot make them vacuous
@@ -526,6 +596,28 @@ module um_replay_props
     replay_data_as_written :
     assert property (@(posedge clk) disable iff (!checking)
         replay_beat_valid && track_streamed |-> data_matches);
+  end
+
+  if (CHECK_LEMMAS) begin : g_lemmas
+    lemma_window_settled :
+    assert property (@(posedge clk) disable iff (!checking) window_settled);
+
+    lemma_writer_agrees :
+    assert property (@(posedge clk) disable iff (!checking) writer_agrees);
+
+    lemma_stream_agrees :
+    assert property (@(posedge clk) disable iff (!checking) stream_agrees);
+  end
+
+  if (CHECK_LEMMAS && !WINDOW_MODEL) begin : g_controller_lemmas
+    lemma_goback_agrees :
+    assert property (@(posedge clk) disable iff (!checking) goback_agrees);
+
+    lemma_offer_agrees :
+    assert property (@(posedge clk) disable iff (!checking) offer_agrees);
+
+    lemma_stored_agrees :
+    assert property (@(posedge clk) disable iff (!checking) stored_agrees);
   end
 
 `endif

@@ -1,7 +1,9 @@
-// Simulation twins of the replay proofs, bound into the unit for the Verilator check
+// Simulation twins of the replay proofs, bound into the unit for the Verilator check. The lemmas
+// of the buffer and of the checker's bookkeeping bind themselves.
 bind um_replay um_replay_props #(
-    .SEQ_BITS  (SEQ_BITS),
-    .FLIT_BEATS(FLIT_BEATS)
+    .SEQ_BITS   (SEQ_BITS),
+    .RETRY_FLITS(RETRY_FLITS),
+    .FLIT_BEATS (FLIT_BEATS)
 ) u_formal_props (
     .clk,
     .rst_n,
@@ -29,5 +31,63 @@ bind um_replay um_replay_props #(
     .retrain(link.retrain),
     .session_end(link.session_end),
     .timer_expired(u_controller.timer_expired),
-    .track_choice(SEQ_BITS'(5))
+    .track_choice(SEQ_BITS'(5)),
+    .controller_goback_active(u_controller.goback_active),
+    .controller_goback_next(u_controller.goback_next),
+    .controller_goback_from(u_controller.goback_from),
+    .controller_write_open(u_controller.write_open),
+    .controller_write_abandoned(u_controller.write_abandoned),
+    .offer_valid(u_controller.offer_valid),
+    .offer_seq(u_controller.offer_seq),
+    .offer_goback(u_controller.offer_goback),
+    .stored_count(u_controller.stored_count),
+    .freed(u_controller.freed),
+    .stored_write(u_controller.stored_write),
+    .buffer_write_seq(u_buffer.write_seq),
+    .buffer_write_beat(u_buffer.write_beat),
+    .buffer_stream_active(u_buffer.stream_active),
+    .buffer_stream_beat(u_buffer.stream_beat)
+);
+
+bind um_replay um_retry_data_lemmas #(
+    .SEQ_BITS   (SEQ_BITS),
+    .RETRY_FLITS(RETRY_FLITS),
+    .FLIT_BEATS (FLIT_BEATS)
+) u_data_lemmas (
+    .clk,
+    .rst_n,
+    .oldest_seq(oldest_seq),
+    .next_seq(next_seq),
+    .window_count(window_count),
+    .write_open(u_formal_props.write_open),
+    .track_seq(u_formal_props.track_seq),
+    .track_writing(u_formal_props.track_writing),
+    .track_complete(u_formal_props.track_complete),
+    .track_crc_due(u_formal_props.track_crc_due),
+    .track_streamed(u_formal_props.track_streamed),
+    .stream_crc_due(u_formal_props.stream_crc_due),
+    .track_data(u_formal_props.track_data),
+    .stream_expect(u_formal_props.stream_expect),
+    .write_seq(u_buffer.write_seq),
+    .even_beat(u_buffer.even_beat),
+    .tail_push(u_buffer.tail_push),
+    .tail_valid(u_buffer.tail_valid),
+    .tail_crc_in(u_buffer.tail_crc_in),
+    .tail_address(u_buffer.tail_address),
+    .tail_data(u_buffer.tail_data),
+    .memory(u_buffer.u_ram.u_data.memory),
+    .stored_data(u_buffer.u_ram.stored_data),
+    .ram_read_data(u_buffer.ram_read_data),
+    .ring_data(u_buffer.ring_data),
+    .ring_filled(u_buffer.ring_filled),
+    .ring_head(u_buffer.ring_head),
+    .stream_active(u_buffer.stream_active),
+    .stream_seq(u_buffer.stream_seq),
+    .stream_issued(u_buffer.stream_issued),
+    .prefetch_seq(u_buffer.prefetch_seq),
+    .prefetch_issued(u_buffer.prefetch_issued),
+    .issued_valid(u_buffer.issued_valid),
+    .issued_prefetch(u_buffer.issued_prefetch),
+    .arriving_valid(u_buffer.arriving_valid),
+    .arriving_prefetch(u_buffer.arriving_prefetch)
 );

@@ -116,10 +116,13 @@ module um_retry_buffer_formal
 
   um_replay_props #(
       .SEQ_BITS(SEQ_BITS),
+      .RETRY_FLITS(RETRY_FLITS),
       .FLIT_BEATS(FLIT_BEATS),
       .CHECK_CONTROL(1'b0),
       .CHECK_DATA(1'b1),
       .CHECK_PROGRESS(1'b0),
+      .CHECK_LEMMAS(1'b1),
+      .WINDOW_MODEL(1'b1),
       .DATA_MASK(DATA_MASK)
   ) u_props (
       .clk,
@@ -148,7 +151,67 @@ module um_retry_buffer_formal
       .retrain(1'b0),
       .session_end,
       .timer_expired(1'b0),
-      .track_choice
+      .track_choice,
+      .controller_goback_active(1'b0),
+      .controller_goback_next('0),
+      .controller_goback_from('0),
+      .controller_write_open(write_open),
+      .controller_write_abandoned(write_abandoned),
+      .offer_valid(1'b0),
+      .offer_seq('0),
+      .offer_goback(1'b0),
+      .stored_count('0),
+      .freed('0),
+      .stored_write(1'b0),
+      .buffer_write_seq(u_dut.write_seq),
+      .buffer_write_beat(u_dut.write_beat),
+      .buffer_stream_active(u_dut.stream_active),
+      .buffer_stream_beat(u_dut.stream_beat)
+  );
+
+  // Where the followed flit's words are, for the induction of the replayed data
+  um_retry_data_lemmas #(
+      .SEQ_BITS(SEQ_BITS),
+      .RETRY_FLITS(RETRY_FLITS),
+      .FLIT_BEATS(FLIT_BEATS),
+      .DATA_MASK(DATA_MASK)
+  ) u_data_lemmas (
+      .clk,
+      .rst_n,
+      .oldest_seq(oldest),
+      .next_seq(next),
+      .window_count(window),
+      .write_open(u_props.write_open),
+      .track_seq(u_props.track_seq),
+      .track_writing(u_props.track_writing),
+      .track_complete(u_props.track_complete),
+      .track_crc_due(u_props.track_crc_due),
+      .track_streamed(u_props.track_streamed),
+      .stream_crc_due(u_props.stream_crc_due),
+      .track_data(u_props.track_data),
+      .stream_expect(u_props.stream_expect),
+      .write_seq(u_dut.write_seq),
+      .even_beat(u_dut.even_beat),
+      .tail_push(u_dut.tail_push),
+      .tail_valid(u_dut.tail_valid),
+      .tail_crc_in(u_dut.tail_crc_in),
+      .tail_address(u_dut.tail_address),
+      .tail_data(u_dut.tail_data),
+      .memory(u_dut.u_ram.u_data.memory),
+      .stored_data(u_dut.u_ram.stored_data),
+      .ram_read_data(u_dut.ram_read_data),
+      .ring_data(u_dut.ring_data),
+      .ring_filled(u_dut.ring_filled),
+      .ring_head(u_dut.ring_head),
+      .stream_active(u_dut.stream_active),
+      .stream_seq(u_dut.stream_seq),
+      .stream_issued(u_dut.stream_issued),
+      .prefetch_seq(u_dut.prefetch_seq),
+      .prefetch_issued(u_dut.prefetch_issued),
+      .issued_valid(u_dut.issued_valid),
+      .issued_prefetch(u_dut.issued_prefetch),
+      .arriving_valid(u_dut.arriving_valid),
+      .arriving_prefetch(u_dut.arriving_prefetch)
   );
 
 `ifdef UM_FORMAL
