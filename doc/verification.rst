@@ -698,11 +698,12 @@ Lemmas
 The induction step of a k-induction starts from any run of k cycles in which every assertion
 held, whether the unit can reach it or not, so it fails on states that no trace from reset
 reaches. The first such run we met started with 15 flits outstanding in the 4-slot buffer, and
-``goback_next_inside_window`` failed two cycles later. We rule such states out with lemmas, which are invariants that the same run proves as assertions.
-With them the replay control properties are inductive at depth 3, the go-back start bound at
-depth 5 and the replayed data at depth 3, and each depth is the smallest that passes. Before the
-lemmas the control proof ran on ``abc pdr``, which has to find such invariants itself, and its
-run time ranged from 146 s to past its 3,600 s limit with the machine's load.
+``goback_next_inside_window`` failed two cycles later. We rule such states out with lemmas, which
+are invariants that the same run proves as assertions. With them the replay control properties
+are inductive at depth 3, the go-back start bound at depth 5 and the replayed data at depth 3, and
+each depth is the smallest that passes. Before the lemmas the control proof ran on ``abc pdr``,
+which has to find such invariants itself, and its run time ranged from 146 s to past its 3,600 s
+limit with the machine's load.
 
 .. list-table::
    :header-rows: 1
