@@ -122,7 +122,7 @@ coverage:
 	exit $$status
 
 formal:
-	@$(call require_tools,sby yosys yosys-abc yosys-smtbmc yices-smt2 verilator $(PYTHON))
+	@$(call require_tools,sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla verilator $(PYTHON))
 	@$(call require_files,formal/run.py formal/twins.py formal/replay.sby formal/hold.sby)
 	mkdir -p $(BUILD)/formal
 	TMPDIR=/tmp $(PYTHON) formal/run.py --jobs 2 --build $(BUILD)/formal

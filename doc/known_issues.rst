@@ -592,11 +592,10 @@ Checks
        proved formally.
      - They are covered by ``test_replay_stuck`` and ``test_window_upset``. The replay control
        proof runs on the voted registers.
-   * - The formal proofs compare data on a few bits only (bit 0 of each beat and the stored
-       CRC's bit 144 in the retry buffer, and in the hold buffer bits 0 and 255 of each beat,
+   * - The hold buffer proofs compare data on a few bits only (bits 0 and 255 of each beat,
        bits 0 and 3 of the record count, and bit 0 of directory record 0 and bit 7 of record
-       14).
-       Full-width data is checked by the simulation twins.
+       14). Full-width data is checked by the simulation twins. The retry data proofs compare
+       every bit since their lemmas made them inductive at depth 3 (bitwuzla).
      - Full-width solver runs stalled near depth 9. The hold buffer's sideband now comes from
        the stored bytes, and its prove task following all 124 sideband bits through the store
        reached a 30-minute limit undecided, where the same task on the 4 bits above takes
@@ -613,21 +612,13 @@ Checks
      - The replay checker now counts per slot the flits abandoned by a session end, so their late
        words may land (the same run failed in about 10 minutes before). The order of those words
        against the next flit's words is left to the write buffer and the data checks.
-   * - The replay control proof's run time depends on the machine's load. One ``make formal`` run
-       hit the old 420-second limit with ``goback_next_inside_window`` undecided, and the next
-       passed in 146 seconds. With the stored CRC's waiting word the proof passed in 359 seconds
-       on a lightly loaded machine and reached the 900-second limit at a load of about 17 with
-       ``first_beat_after_start``, ``goback_next_inside_window`` and ``start_inside_window``
-       undecided. With the retry RAM's check bits the control proof passed in 837 seconds and
-       the retry data proof in 601 seconds of its 900-second limit, beside other runs on the
-       machine. On the final version the control proof ran out of its 1,800-second limit inside
-       a CI run at a load of about 7, with ``goback_next_inside_window``, ``goback_start_in_order``
-       and ``start_inside_window`` still open after frame 30, and passed in 560 seconds (all 40
-       properties, ``goback_next_inside_window`` and ``start_inside_window`` last, at frame 39)
-       at a load of about 5. The limit is now 3,600
-       seconds. With ``goback_holds_new_flits`` added (41 properties) it passed in 986 seconds
-       at a load of about 13, and in 1,116 seconds in the final CI run of this version.
-     - abc pdr gives up on a property after a wall-clock limit and comes back to it later.
+   * - The replay lemmas are written for one RAM word per flit and stop the elaboration at
+       other sizes.
+     - The write buffer, stream reads and the three-cycle CRC at full size are covered by the
+       full-size simulations. Before the lemmas the control proof ran on abc pdr and took from
+       146 s to past its 3,600 s limit. It now takes under 15 s.
+   * - The hold buffer's lemmas in ``um_hold_buffer_formal`` have no simulation twins.
+     - They are proved with the properties they support, which have twins.
    * - Tying the retry buffer's ``slot_busy`` guard to zero survives the replay proofs, because at
        the proof size (2 beats per flit) a slot fits in the read ring.
      - It is caught in simulation by ``test_retry_slot_busy`` (replayed data) and by
@@ -657,10 +648,10 @@ Checks
      - The retry buffer shows a changed offer only once it has read the new flit's first word,
        which takes a few cycles after the ACK. A freed flit needs no replay, and at the
        top level ACKs come at most once per received flit, so the offer shows between them.
-       With the restart the bound is 3 cycles to depth 20, and a bound of 2 fails.
+       With the restart the bound of 3 cycles is proved unbounded by k-induction, and with a
+       bound of 2 a bounded run fails at step 8.
    * - Not proved formally: the selective replay queue (order and "recently replayed"),
-       escalation counting, the replay timer and hold-buffer progress. The go-back start bound is
-       proved to depth 20 only.
+       escalation counting, the replay timer and hold-buffer progress.
      - These are covered by the unit simulations.
    * - The top-level burst sweep steps 5 bit offsets at x4 in the default short length. Every
        offset at x4, x2 and x1 is covered by the FEC decoder's unit test and the model tests.

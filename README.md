@@ -139,7 +139,7 @@ Other checks, each from its own target:
 | `make test` | 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | in the final `.ci/run` of this version: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties proved unbounded, the go-back start bound to depth 20, each with a simulation twin. In the final `.ci/run` of this version the replay control proof (41 properties) took 1,116 s of its 3,600 s limit, and the whole target 1,179 s. One earlier CI run at a higher load had it reach the old 1,800 s limit undecided (see known issues) |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. Two runs of the target on the shared machine at a load of about 40, with two jobs, took 278 s and 234 s. Its longest task, the whole-unit data proof, took at most 108 s of its 330 s limit |
 | `make mutants` | in the final `.ci/run` of this version: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
