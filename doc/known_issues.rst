@@ -419,6 +419,23 @@ Figures and physical design
        no overflow, and was stopped in the detailed router's pin access step, before its first
        pass, for the same reason. The unpacker has had one attempt only, on an older netlist
        before its check bits, which passed global route at +0.005 ns.
+
+       ``make pnr`` now synthesizes every unit alone from its sources, so a unit's run no longer
+       waits for ``make synth``. On commit 9dba897 the hold buffer, with 90 um macro channels,
+       passed global route with no overflow and +0.12 ns (from the input ``hold.write_seq`` into
+       the check-bit macro), and the sequencer passed it at -0.02 ns on the port-to-port path
+       from ``retry.replay_beat_valid`` to ``retry.write_first``. In the block that path runs
+       from the retry buffer through the sequencer and back, and a unit laid out alone gives it
+       only the 2.5 ns that the two 40% port budgets leave. Both runs were stopped in their first
+       detailed-routing passes, and both units need an RTL change first. The unpacker's
+       floorplan repair ran over 900 passes at -38 ns (wire-load estimate of the nets that fan
+       out to its 19 macros) without gain, so that unit now only removes the synthesis buffers
+       there. Its next run, the receive checker's and the FEC decoder's were stopped in global
+       placement and the retry buffer's (120 um channels) in its floorplan, because none could
+       finish before the session ended. None of these runs is an attempt. Synthesis of a unit
+       alone took from 1 minute (sequencer, hold buffer, link manager) to 32 to 50 minutes
+       (unpacker, FEC decoder, receive checker) on the loaded machine, and no run went past
+       0.72 GB of memory up to the point where it stopped.
      - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
        detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
        keep their router violations with pins on all four edges, so the cause is more likely the
@@ -439,8 +456,12 @@ Figures and physical design
        after the clock tree.
      - The ``rst_n`` and APB read paths that failed the run before the reset tree and the APB
        wait state no longer fail. The failing setup paths lie inside one unit each, and the worst
-       has 33 cells. Nothing has been changed for them yet. Clock tree, detailed placement and
-       routing of the whole instance are not run.
+       has 33 cells. The retry buffer now chooses the word on its RAM write port without the
+       sequencer's write strobe, which takes the voted number's path off the macros' data pins
+       (pre-placement slack into the check-bit macro from +3.89 to +5.86 ns, unit synthesized
+       alone). The packer's pause path is not changed yet, and the whole instance has not been
+       placed again. Clock tree, detailed placement and routing of the whole instance are not
+       run.
    * - A unit laid out alone takes its ``rst_n`` as an input with the full port input delay,
        although in the block it comes from a flop of the reset tree.
      - Every unit is laid out with the block's one SDC. The timing of the unit reset nets has not

@@ -138,14 +138,14 @@ Other checks, each from its own target:
 |---|---|
 | `make test` | 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the final `.ci/run` of this version: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
+| `make coverage` | in the final `.ci/run` of commit 9cec4ed, before the retry buffer's write port change: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. Two runs of the target on the shared machine at a load of about 40, with two jobs, took 278 s and 234 s. Its longest task, the whole-unit data proof, took at most 108 s of its 330 s limit |
-| `make mutants` | in the final `.ci/run` of this version: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table |
+| `make mutants` | in the final `.ci/run` of commit 9cec4ed: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells. On the netlist of commit 835f8a2 the link manager passes every check, the packer and the receive checker passed global route and were stopped early in detailed routing, and the hold buffer failed global route on congestion. The sequencer passes on an earlier netlist and the other units are not routed to the end (table below and known issues) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit now synthesized alone from its sources. Only the link manager has been routed to the end with every check passing on a recent netlist (commit 835f8a2). The runs of this version on commit 9dba897 reached global route with no overflow for the hold buffer (+0.12 ns), the sequencer (-0.02 ns) and the link manager (+2.48 ns), and none had finished when the session ended (table below and known issues) |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
@@ -153,16 +153,26 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
 |---|---|---|---|---|---|---|
 | `um_link_manager` | 10,931 | 387 x 387 | +2.486 / +2.494 | +0.422 / +0.205 | 0 (1,768, 842, 772, 40 and 0 after the five detailed-routing passes) | routed, checks pass, on commit 835f8a2 |
-| `um_sequencer` | 64,987 | 928 x 928 | +0.197 / +1.576 | +0.393 / +0.191 | 0 | routed, checks pass, on the netlist of an earlier version |
+| `um_sequencer` | 17,289 in the floorplan on 9dba897 | 952 x 952 on 9dba897 | -0.02 after global route on 9dba897 (port to port, `retry.replay_beat_valid` to `retry.write_first`). +0.197 / +1.576 routed on an earlier netlist | +0.393 / +0.191 on an earlier netlist | 0 on an earlier netlist | routed and passing on the netlist of an earlier version. On 9dba897 stopped in its first detailed-routing pass, not an attempt |
 | `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
 | `um_msg_packer` | 69,056 after global route (106,043 in the netlist) | 1882 x 1882 | +0.004 after global route | +0.201 after global route | | second attempt, on commit 835f8a2: global route passed, stopped in the detailed router's pin access step before its first pass. The first, on an older netlist (1785 um die), had -0.005 after global route |
 | `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
 | `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass |
 | `um_rx_aligner` | 28,201 | 1191 x 1191 at 40%, 1371 x 1371 at 30% | +1.51 at 40%, +1.549 at 30% after global route | | 27,760 after the first detailed-routing pass at 40%, 6,095 at 30% of the first pass at 30% | second attempt (30% utilization, netlist of an earlier version whose aligner logic is the same as this one's) stopped in its first detailed-routing pass |
-| `um_hold_buffer` | 38,429 after clock tree synthesis (32,185 in the netlist) | 2000 x 1400 | +1.677 after clock tree synthesis | +0.200 after clock tree synthesis | | second attempt, on commit 835f8a2 with its ninth macro: global route failed on congestion after the repair that follows it. The first, on an older netlist (1460 x 1720 um), reached detailed routing at -0.020 after global route |
+| `um_hold_buffer` | 10,871 in the floorplan on 9dba897 (38,429 after clock tree synthesis on 835f8a2) | 2000 x 1400 | +0.12 after global route on 9dba897 (input `hold.write_seq` into the check-bit macro), +1.677 after clock tree synthesis on 835f8a2 | +0.200 after clock tree synthesis on 835f8a2 | 12,201 after the first detailed-routing pass on 9dba897 | on 9dba897 with 90 um channels global route left no overflow, then stopped in the second detailed-routing pass, not an attempt. Second attempt, on 835f8a2 with 60 um channels: global route failed on congestion after the repair that follows it. The first, on an older netlist, reached detailed routing at -0.020 after global route |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
 | `um_fec_decoder` | 31,795 | 1251 x 1251 | +0.04 after clock tree synthesis, -0.041 after global route | | | second attempt (same settings, netlist before the write count was voted) stopped at the start of detailed routing |
 | `um_rx_checker` | 35,256 after global route (36,576 in the netlist) | 1102 x 1102 | +0.521 after global route | +0.200 after global route | | second attempt, on commit 835f8a2: stopped at 10% of its first detailed-routing pass (0 violations to that point). The first, on an older netlist (1096 um die), had +0.32 after global route and was stopped at the start of detailed routing |
+
+The runs on commit 9dba897 synthesized each unit alone, with the hold buffer on 90 um macro
+channels (its global route then left no overflow) and the unpacker without the floorplan's setup
+repair. Their figures are after global route, and no run was finished. The link manager was still
+in detailed routing when the session ended. The hold buffer and sequencer were stopped in their
+first detailed-routing passes (12,201 and 13,390 violations, which later passes normally clear)
+because their slack is under the 0.5 ns that detailed routing needs, so their RTL comes first.
+The unpacker, receive checker and FEC decoder were stopped in global placement and the retry
+buffer, on commit 1b58b11 with 120 um channels, in its floorplan, since none could finish
+before the session ended. None of these stopped runs counts as an attempt.
 
 The link manager, packer, hold buffer and receive checker rows come from the netlist of commit
 835f8a2, the version of main when these runs started, and only the link manager has been
