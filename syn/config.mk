@@ -89,6 +89,22 @@ else
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
+# Pin access in the dense units
+# The first detailed routing pass of these units left thousands of Metal2
+# shorts and spacing violations, in the registers over small many-input cells
+# (nand4, nor4, a22oi, a221oi) and none at the I/O pins, while global routing
+# had filled less than a third of Metal2 and left Metal4 and Metal5 almost
+# empty. A free site beside every cell keeps Metal2 tracks open above the
+# Metal1 pins, and the global router gets half of each layer (the flow's
+# default) instead of the 95% of the platform's fastroute.tcl, so that it
+# moves trunks off Metal2.
+ifneq ($(filter $(UM_UNIT),um_tx_lanes um_rx_aligner um_registers),)
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+  export FASTROUTE_TCL =
+  export ROUTING_LAYER_ADJUSTMENT = 0.5
+endif
+
 # Units with SRAM macros get a fixed die around their macro columns
 ifeq ($(UM_UNIT),um_replay)
   # The check bits take a ninth macro, so the macros split into two columns
