@@ -436,6 +436,16 @@ Figures and physical design
        alone took from 1 minute (sequencer, hold buffer, link manager) to 32 to 50 minutes
        (unpacker, FEC decoder, receive checker) on the loaded machine, and no run went past
        0.72 GB of memory up to the point where it stopped.
+
+       The lane, aligner and register units left thousands of Metal2 shorts and spacing
+       violations after the first detailed-routing pass (registers 6,577, lane units 10,266).
+       In the registers they lie over small cells with many inputs (nor4, a22oi, a221oi, and4,
+       nand4), none within 5 um of a pin and no more near the power grid than elsewhere, while
+       global routing used under a third of Metal2. These units now get one site of cell padding
+       and the flow's routing layer adjustment of 0.5 instead of the platform's 95% of each
+       layer. The registers' first pass went from 6,577 to 4,858 violations with it. Their runs
+       with the change, and any run of the aligner with it, had not finished when the session
+       ended.
      - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
        detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
        keep their router violations with pins on all four edges, so the cause is more likely the
