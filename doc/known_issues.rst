@@ -536,6 +536,13 @@ Checks
 
    * - Item
      - Reason
+   * - ``.ci/run`` has not run to its end on this version. One run on a clean clone with an
+       empty ``HOME`` was started beside the layouts and had finished lint and about half of the
+       test step after 50 minutes, at a load of 22 to 45, when the session ended. Before it ended
+       ``make formal`` passed on this version in 303 s, ``test_pause.py`` and ``test_trace.py``
+       passed, and mutant M028 (whose line moved with the retry buffer change) was killed.
+     - The last complete run is the one on commit 9cec4ed. A ``.ci/run`` on a quiet machine is
+       still needed to measure its steps.
    * - One ``make coverage`` run on the final version failed because the kernel's out-of-memory
        killer stopped C++ compiles of 6.6, 9.7 and 18.6 GB while a whole-instance placement
        (3 GB) ran beside it on the 24 GB machine. The builds of ``test_ram_ecc_macros`` and

@@ -136,7 +136,7 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks |
+| `make test` | on commit 9cec4ed, 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks. On this version the two new top-level tests, `test_pause.py` (the pause time-out rule) and `test_trace.py` (a loopback run whose outputs can be compared between two builds), pass when run alone, and mutant M028 is still killed. The whole suite was not run to its end on this version (known issues) |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | in the final `.ci/run` of commit 9cec4ed, before the retry buffer's write port change: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. Two runs of the target on the shared machine at a load of about 40, with two jobs, took 278 s and 234 s. Its longest task, the whole-unit data proof, took at most 108 s of its 330 s limit |
