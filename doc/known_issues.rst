@@ -540,7 +540,9 @@ Checks
        empty ``HOME`` was started beside the layouts and had finished lint and about half of the
        test step after 50 minutes, at a load of 22 to 45, when the session ended. Before it ended
        ``make formal`` passed on this version in 303 s, ``test_pause.py`` and ``test_trace.py``
-       passed, and mutant M028 (whose line moved with the retry buffer change) was killed.
+       passed, mutant M028 (whose line moved with the retry buffer change) was killed, and
+       ``trace_diff.py`` found the outputs of this version's trace run identical, cycle for
+       cycle over 12,546 cycles, to those of commit 22d0e4c, before the retry buffer change.
      - The last complete run is the one on commit 9cec4ed. A ``.ci/run`` on a quiet machine is
        still needed to measure its steps.
    * - One ``make coverage`` run on the final version failed because the kernel's out-of-memory
