@@ -537,8 +537,9 @@ Checks
    * - Item
      - Reason
    * - ``.ci/run`` has not run to its end on this version. One run on a clean clone with an
-       empty ``HOME`` was started beside the layouts and had finished lint and about half of the
-       test step after 50 minutes, at a load of 22 to 45, when the session ended. Before it ended
+       empty ``HOME`` was started beside the layouts, at a load of 22 to 45. After 65 minutes it
+       had passed lint, and 350 of the test step's 432 items had run: 347 passed and 3 were the
+       listed expected failures. The session ended before the rest. Before it ended
        ``make formal`` passed on this version in 303 s, ``test_pause.py`` and ``test_trace.py``
        passed, mutant M028 (whose line moved with the retry buffer change) was killed, and
        ``trace_diff.py`` found the outputs of this version's trace run identical, cycle for
