@@ -421,7 +421,8 @@ Figures and physical design
        before its check bits, which passed global route at +0.005 ns.
 
        ``make pnr`` now synthesizes every unit alone from its sources, so a unit's run no longer
-       waits for ``make synth``. On commit 9dba897 the hold buffer, with 90 um macro channels,
+       waits for ``make synth``. The link manager passed every check that way on commit 9dba897
+       (+2.486 / +2.494 ns setup, +0.422 / +0.198 ns hold, no router violation). On commit 9dba897 the hold buffer, with 90 um macro channels,
        passed global route with no overflow and +0.12 ns (from the input ``hold.write_seq`` into
        the check-bit macro), and the sequencer passed it at -0.02 ns on the port-to-port path
        from ``retry.replay_beat_valid`` to ``retry.write_first``. In the block that path runs

@@ -145,14 +145,14 @@ Other checks, each from its own target:
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit now synthesized alone from its sources. Only the link manager has been routed to the end with every check passing on a recent netlist (commit 835f8a2). The runs of this version on commit 9dba897 reached global route with no overflow for the hold buffer (+0.12 ns), the sequencer (-0.02 ns) and the link manager (+2.48 ns), and none had finished when the session ended (table below and known issues) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit now synthesized alone from its sources. The link manager passes every check on commit 9dba897, whose link manager files are those of this version. On the same commit the hold buffer (+0.12 ns, no overflow) and the sequencer (-0.02 ns) passed global route and were stopped in detailed routing, and the other units did not finish (table below and known issues) |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 
 | Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
 |---|---|---|---|---|---|---|
-| `um_link_manager` | 10,931 | 387 x 387 | +2.486 / +2.494 | +0.422 / +0.205 | 0 (1,768, 842, 772, 40 and 0 after the five detailed-routing passes) | routed, checks pass, on commit 835f8a2 |
+| `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897 (unit synthesized alone, 3 h 35 min beside other runs, peak 1.26 GB). Also passed on the netlist of 835f8a2 |
 | `um_sequencer` | 17,289 in the floorplan on 9dba897 | 952 x 952 on 9dba897 | -0.02 after global route on 9dba897 (port to port, `retry.replay_beat_valid` to `retry.write_first`). +0.197 / +1.576 routed on an earlier netlist | +0.393 / +0.191 on an earlier netlist | 0 on an earlier netlist | routed and passing on the netlist of an earlier version. On 9dba897 stopped in its first detailed-routing pass, not an attempt |
 | `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
 | `um_msg_packer` | 69,056 after global route (106,043 in the netlist) | 1882 x 1882 | +0.004 after global route | +0.201 after global route | | second attempt, on commit 835f8a2: global route passed, stopped in the detailed router's pin access step before its first pass. The first, on an older netlist (1785 um die), had -0.005 after global route |
@@ -166,17 +166,15 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 
 The runs on commit 9dba897 synthesized each unit alone, with the hold buffer on 90 um macro
 channels (its global route then left no overflow) and the unpacker without the floorplan's setup
-repair. Their figures are after global route, and no run was finished. The link manager was still
-in detailed routing when the session ended. The hold buffer and sequencer were stopped in their
+repair. The link manager passed every check. The hold buffer and sequencer were stopped in their
 first detailed-routing passes (12,201 and 13,390 violations, which later passes normally clear)
 because their slack is under the 0.5 ns that detailed routing needs, so their RTL comes first.
 The unpacker, receive checker and FEC decoder were stopped in global placement and the retry
 buffer, on commit 1b58b11 with 120 um channels, in its floorplan, since none could finish
 before the session ended. None of these stopped runs counts as an attempt.
 
-The link manager, packer, hold buffer and receive checker rows come from the netlist of commit
-835f8a2, the version of main when these runs started, and only the link manager has been
-routed to the end on it. The lane rows and the aligner's first attempt come from the netlist of
+The packer and receive checker rows and the hold buffer's earlier attempts come from the
+netlist of commit 835f8a2, on which the link manager was also routed to the end. The lane rows and the aligner's first attempt come from the netlist of
 the version with the reset tree, before the vote registers, check bits and registered paths.
 The FEC decoder's and aligner's second attempts come from a later netlist with the first vote
 registers and check-bit macros, and the unpacker row is older still. A slack after a flow step
