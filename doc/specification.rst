@@ -1194,9 +1194,10 @@ write position, the record count, the open flag, class and start of the segment,
 each class's head beat, and the forced class with its flag. So are the flit buffer's plan valid
 bit and its send state (the complete flags, the buffer being sent and its beat), since a flipped
 beat or buffer sends good beats in the wrong order or from the wrong flit. The arbiter's last
-class, pause timer and timer limit keep one copy, because an upset there only changes which class
-goes next or when a segment pauses. The same holds for the flit buffer's message-end counts, which
-only feed the count of messages dropped at a session end.
+class, pause timer and time-out flag keep one copy, because an upset there only changes which
+class goes next or when a segment pauses. The flag is loaded from the timer in every cycle, so a
+flipped flag lasts one cycle. The same holds for the flit buffer's message-end counts, which only
+feed the count of messages dropped at a session end.
 
 The plan register of the flit buffer holds each plan for one cycle and is wider (77 bits are
 read), so it carries parity instead of a vote. Seven bits are taken from the arbiter's plan as

@@ -4,6 +4,8 @@
 // fill position, writes the records that the window needs and closes the flit
 // when its data area is full or must end early. The data area shrinks as records
 // are added, so every decision is made with the record count that it leaves.
+// Every class's window is fitted before the class is chosen, with and without a
+// start record, and the choice only selects one of the fits.
 module um_packer_arbiter
   import um_pkg::*;
   import um_packer_pkg::*;
@@ -46,6 +48,39 @@ module um_packer_arbiter
     end
     return result;
   endfunction
+
+  // How a window ends, in the order in which the cases are tried
+  typedef enum logic [3:0] {
+    FIT_STALL,
+    FIT_GOES_ON,
+    FIT_TRIM_TO_ROOM,
+    FIT_TRIM,
+    FIT_LIMIT,
+    FIT_AREA,
+    FIT_RECORDS_FULL,
+    FIT_MERGE,
+    FIT_DEFER,
+    FIT_TRAP_WAIT,
+    FIT_TRAP,
+    FIT_END
+  } fit_case_t;
+
+  // A class's window placed at the fill position, with or without a start record in front.
+  // A trap places the window only if its last dword can be split off, and the pops are given
+  // for both outcomes, indexed by the split.
+  typedef struct packed {
+    fit_case_t  fit_case;
+    logic [7:0] place;
+    logic       place_any;
+    logic       place_past_head;
+    logic       fills;
+    logic       past_start;
+    logic       ends_past_records;
+    logic       split_continued;
+    logic       split_new;
+    logic [1:0] pop_head;
+    logic [1:0] pop_second;
+  } fit_t;
 
   function automatic logic [7:0] area_end8(input logic [RECORD_COUNT_WIDTH+1:0] count);
     return 8'(area_end(count));
@@ -93,30 +128,23 @@ module um_packer_arbiter
   logic                                                         fill_full;
   logic        [                   7:0]                         limit_end;
   logic                                                         can_close;
-  logic                                                         timed_out;
   pick_t                                                        other_pick;
   pick_t                                                        any_pick;
   pick_t                                                        next_pick;
-  logic                                                         next_last;
 
   logic                                                         do_place;
   logic        [       CLASS_WIDTH-1:0]                         chosen_class;
   logic                                                         start_record;
   logic                                                         continues;
-  logic        [                   7:0]                         records_at_start;
   logic        [                   7:0]                         head_dwords;
   logic        [                   7:0]                         window_dwords;
   logic                                                         merge_same;
   logic                                                         ends;
   logic                                                         end_abort;
-  logic        [                   7:0]                         records_at_end;
   logic        [                   7:0]                         area_end_pause;
   logic        [                   7:0]                         area_end_pad;
   logic        [                   7:0]                         window_end;
   logic        [                   7:0]                         room;
-  logic                                                         trap;
-  logic                                                         next_mergeable;
-  logic        [                   7:0]                         next_dwords;
 
   // Per class and per record count, ready before the class is chosen
   logic        [       NUM_CLASSES-1:0][                   7:0] class_head_dwords;
@@ -130,28 +158,47 @@ module um_packer_arbiter
   logic        [                   4:0][                   7:0] area_end_after;
   // Signed distances from the write position, so the window's end is compared without a sum
   logic        [                   4:0][                   7:0] area_gap_after;
+  fit_t        [       NUM_CLASSES-1:0][                   1:0] class_fit;
+  fit_t                                                         fit;
+  logic        [                   7:0]                         fit_window;
+  logic signed [                   7:0]                         fit_span;
+  logic        [                   7:0]                         fit_head;
+  logic        [                   7:0]                         fit_start;
+  logic        [                   7:0]                         fit_gap;
+  logic        [                   7:0]                         fit_limit;
+  logic        [                   7:0]                         fit_records;
+  logic                                                         fit_records_full;
+  logic                                                         fit_trap;
+  logic                                                         fit_mergeable;
+  logic                                                         fit_defer;
+  logic                                                         fit_next_fits;
+  logic                                                         fit_ends_at_area;
+  logic                                                         fit_room_short;
+  logic                                                         fit_whole_checks;
+  logic                                                         fit_next_whole;
+  logic                                                         fit_full_beat;
+  logic                                                         fit_within_limit;
+  logic                                                         fit_window_any;
+  logic                                                         fit_window_past_head;
+  logic                                                         fit_room_any;
+  logic                                                         fit_room_past_head;
   logic signed [                   7:0]                         limit_gap;
   logic signed [                   7:0]                         segment_gap;
-  logic signed [                   7:0]                         start_gap;
-  logic signed [                   7:0]                         window_gap;
-  logic        [                   7:0]                         timeout_limit_q;
+  logic        [                   7:0]                         timeout_limit;
+  logic                                                         timed_out_q;
+  logic                                                         timed_out_d;
 
   logic        [                   7:0]                         place;
-  logic signed [                   7:0]                         window_span;
-  logic                                                         goes_on;
-  logic                                                         ends_past_records;
-  logic                                                         ends_past_limit;
-  logic                                                         ends_at_area;
   logic                                                         split_fits;
-  logic                                                         whole_after_checks;
-  logic                                                         defer_last;
-  logic                                                         room_short;
   logic                                                         pop_head;
   logic                                                         pop_second;
   logic                                                         second_valid;
   logic        [       CLASS_WIDTH-1:0]                         second_class;
-  logic        [                   7:0]                         placed_first;
-  logic        [                   7:0]                         placed_second;
+  logic        [DWORD_OFFSET_WIDTH-1:0]                         placed_first;
+  logic        [DWORD_OFFSET_WIDTH-1:0]                         placed_second;
+  logic        [       CLASS_WIDTH-1:0]                         second_source;
+  logic                                                         place_any;
+  logic                                                         place_past_head;
   logic        [                   2:0]                         record_count;
   record_t     [ RECORDS_PER_CYCLE-1:0]                         records;
   logic                                                         close;
@@ -177,7 +224,6 @@ module um_packer_arbiter
       limit_end = {2'b00, present_beat, 3'b000} - 8'd2;
     end
     can_close  = ~fill_full;
-    timed_out  = idle_q >= timeout_limit_q;
     other_pick = round_robin(head_valid & ~(NUM_CLASSES'(1) << current_q), previous_q);
     any_pick   = round_robin(head_valid, previous_q);
   end
@@ -209,65 +255,194 @@ module um_packer_arbiter
     end
     limit_gap   = limit_end - write_position;
     segment_gap = 8'(segment_start_q) + 8'd2 - write_position;
+    room        = (limit_gap > 0) ? limit_gap : 8'd0;
+  end
+
+  // Fit of every class's window, with and without a start record, ready before the choice
+  always_comb begin
+    class_fit = '0;
+    fit_limit = limit_gap;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        fit_window = class_window_dwords[c];
+        fit_span = class_window_dwords[c];
+        fit_head = class_head_dwords[c];
+        fit_start = area_gap_after[s];
+        fit_gap = area_gap_after[3'(s)+3'd1+3'(class_end_abort[c])];
+        fit_records = records_held + 8'(s) + (class_end_abort[c] ? 8'd2 : 8'd1);
+        fit_records_full = fit_records > 8'(SEGMENT_START_RECORDS);
+        fit_trap = (fit_gap - fit_window == 8'd1) && (2'(fit_records) == 2'd0);
+        fit_mergeable = class_next_pick[c].found && !class_merge[c] && !class_next_last[c]
+            && !fit_records_full;
+        // The last beat of a message waits a cycle so that it can share a window with another
+        // class's head, which covers the dword that its records would leave
+        fit_defer = fit_trap && class_merge[c] && class_next_pick[c].found
+            && class_next_pick[c].class_index != CLASS_WIDTH'(c) && !class_next_last[c]
+            && !fit_records_full;
+        fit_next_fits = limit_gap > fit_span;
+        fit_ends_at_area = fit_window == fit_gap;
+        fit_room_short = room + 8'd1 < fit_window;
+        fit_whole_checks = fit_ends_at_area || fit_records_full || (fit_mergeable && fit_next_fits)
+            || !fit_trap || fit_defer;
+        fit_next_whole = !fit_ends_at_area && !fit_records_full && fit_mergeable && fit_next_fits
+            && $signed(fit_gap) - fit_span >= 8'sd8 && limit_gap - fit_span >= 8'sd8;
+        fit_full_beat = 1'b0;
+        fit_within_limit = 1'b0;
+        class_fit[c][s].past_start = fit_span > $signed(fit_start);
+        class_fit[c][s].ends_past_records = fit_span > $signed(fit_gap);
+        class_fit[c][s].split_continued = segment_gap <= fit_span;
+        class_fit[c][s].split_new = fit_window >= 8'd2;
+
+        // Which skid beats the window empties
+        if (room == 8'd0) begin
+          class_fit[c][s].pop_head   = 2'b00;
+          class_fit[c][s].pop_second = 2'b00;
+        end else if (!class_ends[c] || class_fit[c][s].past_start) begin
+          class_fit[c][s].pop_head = {2{fit_start >= fit_head && room >= fit_head}};
+          class_fit[c][s].pop_second = {
+            2{class_merge[c] && fit_start >= fit_window && room >= fit_window}
+          };
+        end else if (class_fit[c][s].ends_past_records) begin
+          class_fit[c][s].pop_head   = {2{fit_room_short ? room >= fit_head : class_merge[c]}};
+          class_fit[c][s].pop_second = 2'b00;
+        end else if (fit_span > limit_gap) begin
+          class_fit[c][s].pop_head   = {2{room >= fit_head}};
+          class_fit[c][s].pop_second = 2'b00;
+        end else begin
+          class_fit[c][s].pop_head = {fit_whole_checks || !fit_mergeable, fit_whole_checks};
+          if (class_merge[c]) begin
+            class_fit[c][s].pop_second = {
+              fit_ends_at_area || fit_records_full || !fit_trap || !fit_defer,
+              fit_ends_at_area || fit_records_full || !fit_trap
+            };
+          end else begin
+            class_fit[c][s].pop_second = {2{fit_next_whole}};
+          end
+        end
+
+        // Where it ends and how many dwords it places. Whether it places any and whether it
+        // reaches into the second beat are taken from the bound that it stops at, in parallel
+        // with the count, because the pops wait for them.
+        fit_window_any = fit_window != '0;
+        fit_window_past_head = fit_window > fit_head;
+        fit_room_any = room != '0;
+        fit_room_past_head = room > fit_head;
+        if (room == 8'd0) begin
+          class_fit[c][s].fit_case = FIT_STALL;
+        end else if (!class_ends[c] || class_fit[c][s].past_start) begin
+          class_fit[c][s].fit_case = FIT_GOES_ON;
+          if (fit_window < fit_start) begin
+            class_fit[c][s].place = (fit_window < room) ? fit_window : room;
+          end else begin
+            class_fit[c][s].place = (fit_start < room) ? fit_start : room;
+          end
+          class_fit[c][s].place_any = fit_window_any && fit_start != '0 && fit_room_any;
+          class_fit[c][s].place_past_head = fit_window_past_head && fit_start > fit_head
+              && fit_room_past_head;
+          class_fit[c][s].fills = fit_window >= fit_start && room >= fit_start;
+        end else if (class_fit[c][s].ends_past_records) begin
+          if (fit_room_short) begin
+            class_fit[c][s].fit_case = FIT_TRIM_TO_ROOM;
+            class_fit[c][s].place = room;
+            class_fit[c][s].place_any = fit_room_any;
+            class_fit[c][s].place_past_head = fit_room_past_head;
+          end else begin
+            class_fit[c][s].fit_case = FIT_TRIM;
+            class_fit[c][s].place = fit_window - 8'd1;
+            class_fit[c][s].place_any = fit_window != 8'd1;
+            class_fit[c][s].place_past_head = fit_window - 8'd1 > fit_head;
+          end
+        end else if (fit_span > limit_gap) begin
+          class_fit[c][s].fit_case = FIT_LIMIT;
+          class_fit[c][s].place = room;
+          class_fit[c][s].place_any = fit_room_any;
+          class_fit[c][s].place_past_head = fit_room_past_head;
+        end else if (fit_ends_at_area || fit_records_full) begin
+          class_fit[c][s].fit_case = fit_ends_at_area ? FIT_AREA : FIT_RECORDS_FULL;
+          class_fit[c][s].place = fit_window;
+          class_fit[c][s].place_any = fit_window_any;
+          class_fit[c][s].place_past_head = fit_window_past_head;
+        end else if (fit_mergeable && fit_next_fits) begin
+          // The next head fills the window up to a full beat, the area end or the limit
+          fit_full_beat = BEAT_DWORDS_8 < fit_gap - fit_window;
+          fit_within_limit = fit_full_beat ? BEAT_DWORDS_8 < fit_limit - fit_window
+              : fit_gap - fit_window < fit_limit - fit_window;
+          class_fit[c][s].fit_case = FIT_MERGE;
+          if (!fit_within_limit) begin
+            class_fit[c][s].place = fit_limit;
+            class_fit[c][s].place_any = fit_limit != '0;
+            class_fit[c][s].place_past_head = fit_limit > fit_head;
+            class_fit[c][s].fills = fit_limit == fit_gap;
+          end else if (fit_full_beat) begin
+            class_fit[c][s].place = fit_window + BEAT_DWORDS_8;
+            class_fit[c][s].place_any = fit_window + BEAT_DWORDS_8 != '0;
+            class_fit[c][s].place_past_head = fit_window + BEAT_DWORDS_8 > fit_head;
+            class_fit[c][s].fills = fit_window + BEAT_DWORDS_8 == fit_gap;
+          end else begin
+            class_fit[c][s].place = fit_gap;
+            class_fit[c][s].place_any = fit_gap != '0;
+            class_fit[c][s].place_past_head = fit_gap > fit_head;
+            class_fit[c][s].fills = 1'b1;
+          end
+        end else if (fit_defer) begin
+          class_fit[c][s].fit_case = FIT_DEFER;
+          class_fit[c][s].place = fit_head;
+          class_fit[c][s].place_any = fit_head != '0;
+        end else if (fit_trap && fit_mergeable) begin
+          class_fit[c][s].fit_case = FIT_TRAP_WAIT;
+        end else begin
+          class_fit[c][s].fit_case = fit_trap ? FIT_TRAP : FIT_END;
+          class_fit[c][s].place = fit_window;
+          class_fit[c][s].place_any = fit_window_any;
+          class_fit[c][s].place_past_head = fit_window_past_head;
+        end
+      end
+    end
   end
 
   always_comb begin
-    fill_d             = fill_q;
-    write_d            = write_q;
-    records_d          = records_q;
-    open_d             = open_q;
-    current_d          = current_q;
-    segment_start_d    = segment_start_q;
-    offset_d           = offset_q;
-    previous_d         = previous_q;
-    force_d            = force_q;
-    force_class_d      = force_class_q;
-    pop_count          = '0;
+    fill_d          = fill_q;
+    write_d         = write_q;
+    records_d       = records_q;
+    open_d          = open_q;
+    current_d       = current_q;
+    segment_start_d = segment_start_q;
+    offset_d        = offset_q;
+    previous_d      = previous_q;
+    force_d         = force_q;
+    force_class_d   = force_class_q;
+    pop_count       = '0;
 
-    do_place           = 1'b0;
-    chosen_class       = current_q;
-    start_record       = 1'b0;
-    continues          = 1'b0;
-    patch              = 1'b0;
-    place              = '0;
-    second_valid       = 1'b0;
-    second_class       = current_q;
-    record_count       = '0;
-    records            = '0;
-    close              = 1'b0;
-    close_end          = write_q;
-    message_end        = 1'b0;
-    limit_stall        = 1'b0;
-    area_end_pause     = area_end_after[2];
-    area_end_pad       = area_end_after[3];
+    do_place        = 1'b0;
+    chosen_class    = current_q;
+    start_record    = 1'b0;
+    continues       = 1'b0;
+    patch           = 1'b0;
+    place           = '0;
+    place_any       = 1'b0;
+    place_past_head = 1'b0;
+    second_valid    = 1'b0;
+    second_class    = current_q;
+    record_count    = '0;
+    records         = '0;
+    close           = 1'b0;
+    close_end       = write_q;
+    message_end     = 1'b0;
+    limit_stall     = 1'b0;
+    area_end_pause  = area_end_after[2];
+    area_end_pad    = area_end_after[3];
 
-    records_at_start   = '0;
-    head_dwords        = '0;
-    window_dwords      = '0;
-    merge_same         = 1'b0;
-    ends               = 1'b0;
-    end_abort          = 1'b0;
-    records_at_end     = '0;
-    window_end         = '0;
-    start_gap          = '0;
-    window_gap         = '0;
-    window_span        = '0;
-    goes_on            = 1'b0;
-    ends_past_records  = 1'b0;
-    ends_past_limit    = 1'b0;
-    ends_at_area       = 1'b0;
-    split_fits         = 1'b0;
-    whole_after_checks = 1'b0;
-    defer_last         = 1'b0;
-    room_short         = 1'b0;
-    pop_head           = 1'b0;
-    pop_second         = 1'b0;
-    room               = '0;
-    trap               = 1'b0;
-    next_pick          = '0;
-    next_last          = 1'b0;
-    next_mergeable     = 1'b0;
-    next_dwords        = '0;
+    head_dwords     = '0;
+    window_dwords   = '0;
+    merge_same      = 1'b0;
+    ends            = 1'b0;
+    end_abort       = 1'b0;
+    window_end      = '0;
+    split_fits      = 1'b0;
+    pop_head        = 1'b0;
+    pop_second      = 1'b0;
+    next_pick       = '0;
+    fit             = '0;
 
     // What to do this cycle
     if (open_q) begin
@@ -275,14 +450,14 @@ module um_packer_arbiter
         do_place     = 1'b1;
         chosen_class = current_q;
         continues    = 1'b1;
-      end else if (timed_out && fresh) begin
+      end else if (timed_out_q && fresh) begin
         // A start record pauses the open segment without data
         if (other_pick.found) begin
           do_place     = 1'b1;
           chosen_class = other_pick.class_index;
           start_record = 1'b1;
         end
-      end else if (timed_out) begin
+      end else if (timed_out_q) begin
         if (other_pick.found && records_held + 8'd2 <= 8'(SEGMENT_START_RECORDS)
             && ((write_position == area_end_pause) ? can_close : !(area_end_pause - write_position == 8'd1 && 2'(records_held + 8'd2) == 2'd0))) begin
           // Pause and hand the rest of the flit to another class
@@ -336,7 +511,7 @@ module um_packer_arbiter
         do_place     = 1'b1;
         chosen_class = any_pick.class_index;
         patch        = 1'b1;
-      end else if (timed_out && can_close) begin
+      end else if (timed_out_q && can_close) begin
         records[record_count[1:0]] = make_record(current_q, RECORD_PAD);
         record_count = record_count + 3'd1;
         close = 1'b1;
@@ -355,197 +530,153 @@ module um_packer_arbiter
 
     // Window of the chosen class
     if (do_place) begin
-      records_at_start = records_held + 8'(start_record);
-      head_dwords      = class_head_dwords[chosen_class];
-      merge_same       = class_merge[chosen_class];
-      window_dwords    = class_window_dwords[chosen_class];
-      ends             = class_ends[chosen_class];
-      end_abort        = class_end_abort[chosen_class];
-      records_at_end   = records_at_start + (end_abort ? 8'd2 : 8'd1);
-      start_gap        = start_record ? area_gap_after[1] : area_gap_after[0];
-      window_gap       = area_gap_after[3'(start_record)+3'd1+3'(end_abort)];
-      window_end       = write_position + window_dwords;
-      window_span      = window_dwords;
-      room             = (limit_gap > 0) ? limit_gap : 8'd0;
+      fit             = class_fit[chosen_class][start_record];
+      head_dwords     = class_head_dwords[chosen_class];
+      merge_same      = class_merge[chosen_class];
+      window_dwords   = class_window_dwords[chosen_class];
+      ends            = class_ends[chosen_class];
+      end_abort       = class_end_abort[chosen_class];
+      window_end      = write_position + window_dwords;
+      next_pick       = class_next_pick[chosen_class];
+      split_fits      = continues ? fit.split_continued : fit.split_new;
+      pop_head        = fit.pop_head[split_fits];
+      pop_second      = fit.pop_second[split_fits];
+      place           = fit.place;
+      place_any       = fit.place_any;
+      place_past_head = fit.place_past_head;
       if (merge_same) begin
         second_valid = 1'b1;
         second_class = chosen_class;
       end
 
-      // Candidate for the next segment, placed behind a message end
-      next_pick = class_next_pick[chosen_class];
-      next_last = class_next_last[chosen_class];
-      next_mergeable = next_pick.found && !merge_same && !next_last
-          && records_at_end <= 8'(SEGMENT_START_RECORDS);
-      trap = (window_gap - window_dwords == 8'd1) && (2'(records_at_end) == 2'd0);
-      // The last beat of a message waits a cycle so that it can share a window with another
-      // class's head, which covers the dword that its records would leave
-      defer_last = trap && merge_same && next_pick.found && next_pick.class_index != chosen_class
-          && !next_last && records_at_end <= 8'(SEGMENT_START_RECORDS);
-
-      // Which skid beats the window empties, decided beside the placement so that the pops do
-      // not wait for the dword count
-      goes_on = !ends || window_span > start_gap;
-      ends_past_records = window_span > window_gap;
-      ends_past_limit = window_span > limit_gap;
-      ends_at_area = window_span == window_gap;
-      room_short = room + 8'd1 < window_dwords;
-      split_fits = continues ? segment_gap <= window_span : window_dwords >= 8'd2;
-      whole_after_checks = ends_at_area || records_at_end > 8'(SEGMENT_START_RECORDS)
-          || (next_mergeable && limit_gap > window_span) || !trap || defer_last
-          || (!next_mergeable && split_fits);
-      if (room == 8'd0) begin
-        pop_head   = 1'b0;
-        pop_second = 1'b0;
-      end else if (goes_on) begin
-        pop_head   = start_gap >= head_dwords && room >= head_dwords;
-        pop_second = merge_same && start_gap >= window_dwords && room >= window_dwords;
-      end else if (ends_past_records) begin
-        pop_head   = room_short ? room >= head_dwords : merge_same;
-        pop_second = 1'b0;
-      end else if (ends_past_limit) begin
-        pop_head   = room >= head_dwords;
-        pop_second = 1'b0;
-      end else begin
-        pop_head = whole_after_checks;
-        if (merge_same) begin
-          pop_second = ends_at_area || records_at_end > 8'(SEGMENT_START_RECORDS) || !trap
-              || (!defer_last && split_fits);
-        end else begin
-          pop_second = !ends_at_area && records_at_end <= 8'(SEGMENT_START_RECORDS)
-              && next_mergeable && limit_gap > window_span
-              && window_gap - window_span >= 8'sd8 && limit_gap - window_span >= 8'sd8;
+      case (fit.fit_case)
+        FIT_STALL: begin
+          limit_stall = 1'b1;
         end
-      end
-
-      if (room == 8'd0) begin
-        limit_stall = 1'b1;
-      end else if (goes_on) begin
-        // The message goes on past this window or past the flit
-        place = min8(min8(window_dwords, start_gap), room);
-        if (place == start_gap) begin
-          close = 1'b1;
+        FIT_GOES_ON: begin
+          // The message goes on past this window or past the flit
+          close = fit.fills;
         end
-      end else if (ends_past_records) begin
-        // The end fits only without its records: pause a dword early and carry it
-        if (room_short) begin
-          place = room;
-        end else begin
-          place = window_dwords - 8'd1;
+        FIT_TRIM: begin
+          // The end fits only without its records: pause a dword early and carry it
           records[record_count[1:0]] = make_record(chosen_class, RECORD_PAUSE);
           record_count = record_count + 3'd1;
           records[record_count[1:0]] = make_record(chosen_class, 6'(write_position + place - 8'd1));
           record_count = record_count + 3'd1;
           close = 1'b1;
         end
-      end else if (ends_past_limit) begin
-        place = room;
-      end else if (ends_at_area) begin
-        place = window_dwords;
-        if (end_abort) begin
-          records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+        FIT_AREA: begin
+          if (end_abort) begin
+            records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+            record_count = record_count + 3'd1;
+          end
+          records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd1));
           record_count = record_count + 3'd1;
-        end
-        records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd1));
-        record_count = record_count + 3'd1;
-        message_end = ~end_abort;
-        close = 1'b1;
-      end else if (records_at_end > 8'(SEGMENT_START_RECORDS)) begin
-        place = window_dwords;
-        if (end_abort) begin
-          records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
-          record_count = record_count + 3'd1;
-        end
-        records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd1));
-        record_count = record_count + 3'd1;
-        message_end = ~end_abort;
-      end else if (next_mergeable && limit_gap > window_span) begin
-        // Tail of one message and head of the next in one cycle
-        next_dwords =
-            min8(min8(BEAT_DWORDS_8, window_gap - window_dwords), limit_gap - window_dwords);
-        place = window_dwords + next_dwords;
-        second_valid = 1'b1;
-        second_class = next_pick.class_index;
-        if (end_abort) begin
-          records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
-          record_count = record_count + 3'd1;
-        end
-        records[record_count[1:0]] = make_record(next_pick.class_index, 6'(window_end - 8'd1));
-        record_count = record_count + 3'd1;
-        message_end = ~end_abort;
-        if (window_dwords + next_dwords == window_gap) begin
+          message_end = ~end_abort;
           close = 1'b1;
         end
-      end else if (defer_last) begin
-        place = head_dwords;
-      end else if (trap && next_mergeable) begin
-        // The next head can cover the last dword once the old flit moves on
-        limit_stall = 1'b1;
-      end else if (trap && split_fits) begin
-        // One dword would be left that no record can pad: split the last dword off
-        place = window_dwords;
-        records[record_count[1:0]] = make_record(chosen_class, RECORD_PAUSE);
-        record_count = record_count + 3'd1;
-        records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd2));
-        record_count = record_count + 3'd1;
-        if (end_abort) begin
-          records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+        FIT_RECORDS_FULL: begin
+          if (end_abort) begin
+            records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+            record_count = record_count + 3'd1;
+          end
+          records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd1));
           record_count = record_count + 3'd1;
+          message_end = ~end_abort;
         end
-        records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd1));
-        record_count = record_count + 3'd1;
-        message_end = ~end_abort;
-        close = 1'b1;
-      end else if (trap) begin
-        // A one-dword segment cannot end here: pad the flit and send it next time
-        patch = 1'b0;
-        if (can_close) begin
-          records[record_count[1:0]] = make_record(current_q, RECORD_PAD);
+        FIT_MERGE: begin
+          // Tail of one message and head of the next in one cycle
+          second_valid = 1'b1;
+          second_class = next_pick.class_index;
+          if (end_abort) begin
+            records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+            record_count = record_count + 3'd1;
+          end
+          records[record_count[1:0]] = make_record(next_pick.class_index, 6'(window_end - 8'd1));
           record_count = record_count + 3'd1;
-          close = 1'b1;
+          message_end = ~end_abort;
+          close = fit.fills;
         end
-      end else begin
-        place = window_dwords;
-        if (end_abort) begin
-          records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+        FIT_TRAP_WAIT: begin
+          // The next head can cover the last dword once the old flit moves on
+          limit_stall = 1'b1;
+        end
+        FIT_TRAP: begin
+          if (split_fits) begin
+            // One dword would be left that no record can pad: split the last dword off
+            records[record_count[1:0]] = make_record(chosen_class, RECORD_PAUSE);
+            record_count = record_count + 3'd1;
+            records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd2));
+            record_count = record_count + 3'd1;
+            if (end_abort) begin
+              records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+              record_count = record_count + 3'd1;
+            end
+            records[record_count[1:0]] = make_record(chosen_class, 6'(window_end - 8'd1));
+            record_count = record_count + 3'd1;
+            message_end = ~end_abort;
+            close = 1'b1;
+          end else begin
+            // A one-dword segment cannot end here: pad the flit and send it next time
+            place           = '0;
+            place_any       = 1'b0;
+            place_past_head = 1'b0;
+            patch           = 1'b0;
+            if (can_close) begin
+              records[record_count[1:0]] = make_record(current_q, RECORD_PAD);
+              record_count = record_count + 3'd1;
+              close = 1'b1;
+            end
+          end
+        end
+        FIT_END: begin
+          if (end_abort) begin
+            records[record_count[1:0]] = make_record(chosen_class, RECORD_ABORT);
+            record_count = record_count + 3'd1;
+          end
+          records[record_count[1:0]] = make_record(
+              next_pick.found ? next_pick.class_index : chosen_class, 6'(window_end - 8'd1));
           record_count = record_count + 3'd1;
+          message_end = ~end_abort;
         end
-        records[record_count[1:0]] = make_record(
-            next_pick.found ? next_pick.class_index : chosen_class, 6'(window_end - 8'd1));
-        record_count = record_count + 3'd1;
-        message_end = ~end_abort;
-      end
+        default: begin
+          // Placed without records, up to the room under the limit or the head of a last beat
+          // that waits
+        end
+      endcase
     end
 
-    // Pieces taken from the skid buffers
-    placed_first  = min8(place, head_dwords);
-    placed_second = place - placed_first;
-    if (place != '0) begin
+    // Pieces taken from the skid buffers. A second piece comes from the chosen class when its
+    // next beat is merged and from the next candidate otherwise, which is known before the case.
+    placed_first  = DWORD_OFFSET_WIDTH'(place_past_head ? head_dwords : place);
+    placed_second = DWORD_OFFSET_WIDTH'(place - head_dwords);
+    second_source = merge_same ? chosen_class : next_pick.class_index;
+    if (place_any) begin
       if (pop_head) begin
         pop_count[chosen_class] = 2'd1;
         offset_d[chosen_class]  = '0;
       end else begin
-        offset_d[chosen_class] = offset_q[chosen_class] + DWORD_OFFSET_WIDTH'(placed_first);
+        offset_d[chosen_class] = offset_q[chosen_class] + placed_first;
       end
-      if (second_valid && placed_second != '0) begin
+      if (second_valid && place_past_head) begin
         if (pop_second) begin
-          pop_count[second_class] = pop_count[second_class] + 2'd1;
-          offset_d[second_class]  = '0;
+          pop_count[second_source] = pop_count[second_source] + 2'd1;
+          offset_d[second_source]  = '0;
         end else begin
-          offset_d[second_class] = DWORD_OFFSET_WIDTH'(placed_second);
+          offset_d[second_source] = placed_second;
         end
       end
     end
 
     // Segment state
-    if (do_place && (place != '0 || record_count != '0)) begin
+    if (do_place && (place_any || record_count != '0)) begin
       if (!continues) begin
         previous_d = chosen_class;
       end
       if (start_record && force_q) begin
         force_d = 1'b0;
       end
-      if (record_count != '0 && !(ends && window_span > start_gap)) begin
+      if (record_count != '0 && !(ends && fit.past_start)) begin
         if (second_valid && !merge_same) begin
           open_d          = 1'b1;
           current_d       = second_class;
@@ -562,21 +693,21 @@ module um_packer_arbiter
           segment_start_d = 6'(write_position);
         end
       end
-      if (ends && window_span <= start_gap && window_span > window_gap && record_count != '0) begin
+      if (ends && !fit.past_start && fit.ends_past_records && record_count != '0) begin
         force_d       = 1'b1;
         force_class_d = chosen_class;
       end
     end
 
     // Start record goes in front of the records of the window
-    if (start_record && (place != '0 || record_count != '0)) begin
+    if (start_record && (place_any || record_count != '0)) begin
       for (int unsigned r = RECORDS_PER_CYCLE - 1; r >= 1; r--) begin
         records[r] = records[r-1];
       end
       records[0]   = make_record(chosen_class, RECORD_START);
       record_count = record_count + 3'd1;
     end
-    if (!(place != '0 || record_count != '0)) begin
+    if (!(place_any || record_count != '0)) begin
       patch = 1'b0;
     end
 
@@ -597,7 +728,7 @@ module um_packer_arbiter
   // Plan for the flit buffer
   always_comb begin
     plan                = '0;
-    plan.valid          = (place != '0) || (record_count != '0) || close || patch;
+    plan.valid          = place_any || (record_count != '0) || close || patch;
     plan.buffer         = fill_q;
     plan.first_class    = chosen_class;
     plan.first_offset   = offset_q[chosen_class];
@@ -618,13 +749,21 @@ module um_packer_arbiter
     plan.close_data_end = close_end;
   end
 
+  // Pause timer
+  // The time-out is registered from the timer's next value, so its compare stays out of the
+  // plan. Both possible compares are made from idle_q, and the plan only selects one.
+  assign timeout_limit = (pause_timeout == 8'd0) ? 8'd1 : pause_timeout;
+
   always_comb begin
-    if (plan.valid && (place != '0 || close || record_count != '0)) begin
-      idle_d = '0;
+    if (plan.valid && (place_any || close || record_count != '0)) begin
+      idle_d      = '0;
+      timed_out_d = 1'b0;
     end else if (limit_stall || idle_q == '1) begin
-      idle_d = idle_q;
+      idle_d      = idle_q;
+      timed_out_d = idle_q >= timeout_limit;
     end else begin
-      idle_d = idle_q + 1'b1;
+      idle_d      = idle_q + 1'b1;
+      timed_out_d = 9'(idle_q) + 9'd1 >= 9'(timeout_limit);
     end
   end
 
@@ -723,16 +862,16 @@ module um_packer_arbiter
 
   // Order and pacing
   // These only change which class goes next or when a segment pauses, never the bytes of a
-  // flit, so they keep one copy.
+  // flit, so they keep one copy. A flipped time-out is loaded again from the timer a cycle later.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      previous_q      <= CLASS_WIDTH'(NUM_CLASSES - 1);
-      idle_q          <= '0;
-      timeout_limit_q <= 8'd1;
+      previous_q  <= CLASS_WIDTH'(NUM_CLASSES - 1);
+      idle_q      <= '0;
+      timed_out_q <= 1'b0;
     end else begin
-      previous_q      <= previous_d;
-      idle_q          <= idle_d;
-      timeout_limit_q <= (pause_timeout == 8'd0) ? 8'd1 : pause_timeout;
+      previous_q  <= previous_d;
+      idle_q      <= idle_d;
+      timed_out_q <= timed_out_d;
     end
   end
 

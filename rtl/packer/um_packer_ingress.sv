@@ -41,6 +41,13 @@ module um_packer_ingress
   localparam int unsigned SLOT_WIDTH = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
 
+  typedef struct packed {
+    logic [QUEUE_DEPTH-1:0]                 valid;
+    beat_info_t [QUEUE_DEPTH-1:0]           info;
+    logic [QUEUE_DEPTH-1:0][SLOT_WIDTH-1:0] slot;
+    logic [QUEUE_COUNT_WIDTH-1:0]           count;
+  } queue_t;
+
   // Port register
   logic                                                      beat_valid_q;
   logic       [       KEEP_WIDTH-1:0]                        beat_keep_q;
@@ -81,10 +88,8 @@ module um_packer_ingress
   logic                                                      in_message_d;
   logic                                                      draining_d;
   logic       [ BEAT_COUNT_WIDTH-1:0]                        beat_count_d;
-  logic       [QUEUE_COUNT_WIDTH-1:0]                        count_after_pop;
-  logic       [      QUEUE_DEPTH-1:0]                        queue_valid_d;
-  beat_info_t [      QUEUE_DEPTH-1:0]                        queue_info_d;
-  logic       [      QUEUE_DEPTH-1:0][       SLOT_WIDTH-1:0] queue_slot_d;
+  queue_t     [                  3:0]                        popped;
+  queue_t                                                    queue_next;
   logic       [  ROW_COUNT_WIDTH+1:0]                        rows_committed;
   logic                                                      rows_ok;
 
@@ -228,31 +233,39 @@ module um_packer_ingress
   assign push_kept = push & ~ending;
 
   // Skid queue
-  assign count_after_pop = queue_count_q - pop_count;
-
+  // The next queue is built for every pop count, so the arbiter's pop count, which comes late in
+  // the cycle, only selects one of them.
   always_comb begin
-    queue_valid_d = '0;
-    queue_info_d  = queue_info_q;
-    queue_slot_d  = queue_slot_q;
-    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-      for (int unsigned p = 0; p < QUEUE_DEPTH - e; p++) begin
-        if (pop_count == 2'(p)) begin
-          queue_info_d[e] = queue_info_q[e+p];
-          queue_slot_d[e] = queue_slot_q[e+p];
-        end
-      end
-      queue_valid_d[e] = QUEUE_COUNT_WIDTH'(e) < count_after_pop;
+    for (int unsigned p = 0; p < 4; p++) begin
+      popped[p].count = queue_count_q - QUEUE_COUNT_WIDTH'(p);
+      popped[p].valid = '0;
+      popped[p].info  = queue_info_q;
+      popped[p].slot  = queue_slot_q;
     end
-    if (push_kept) begin
-      queue_valid_d[count_after_pop] = 1'b1;
-      queue_info_d[count_after_pop]  = push_info;
-      queue_slot_d[count_after_pop]  = beat_slot_q;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int unsigned s = e; s < QUEUE_DEPTH; s++) begin
+        popped[s-e].info[e] = queue_info_q[s];
+        popped[s-e].slot[e] = queue_slot_q[s];
+      end
+    end
+    for (int unsigned p = 0; p < 4; p++) begin
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        popped[p].valid[e] = QUEUE_COUNT_WIDTH'(e) < popped[p].count;
+      end
+      if (push_kept) begin
+        popped[p].valid[popped[p].count] = 1'b1;
+        popped[p].info[popped[p].count]  = push_info;
+        popped[p].slot[popped[p].count]  = beat_slot_q;
+      end
+      popped[p].count = popped[p].count + QUEUE_COUNT_WIDTH'(push_kept);
     end
   end
 
+  assign queue_next = popped[pop_count];
+
   always_ff @(posedge clk) begin
-    queue_info_q <= queue_info_d;
-    queue_slot_q <= queue_slot_d;
+    queue_info_q <= queue_next.info;
+    queue_slot_q <= queue_next.slot;
   end
 
   always_ff @(posedge clk) begin
@@ -260,8 +273,8 @@ module um_packer_ingress
       queue_valid_q <= '0;
       queue_count_q <= '0;
     end else begin
-      queue_valid_q <= queue_valid_d;
-      queue_count_q <= count_after_pop + QUEUE_COUNT_WIDTH'(push_kept);
+      queue_valid_q <= queue_next.valid;
+      queue_count_q <= queue_next.count;
     end
   end
 
