@@ -11,9 +11,23 @@ FILELIST ?= rtl/um_link.f
 LIB_FILELIST := rtl/um_ram_ecc.f
 LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
 TOP ?= um_link
-JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ "$$n" -lt 2 ] && n=2; echo $$n)
+# pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
+JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
+	  m=$$(awk '/^MemTotal:/ {print int($$2 / 2400000)}' /proc/meminfo 2>/dev/null || echo 2); \
+	  [ "$$m" -lt "$$n" ] && n=$$m; [ "$$n" -lt 2 ] && n=2; echo $$n)
+# Rows of make mutants run side by side, by default as many as cores and memory allow
+MUTANT_JOBS ?=
+# make test UM_COVERAGE=1 runs the suite on the coverage builds and keeps the counts for make
+# coverage. The variable reaches the tests through the environment, as when set there.
+UM_COVERAGE ?= 0
 
 BUILD := build
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_STAMP := $(COVERAGE_DIR)/suite.digest
+# Everything a coverage test run depends on, so its counts are reused only for the same inputs
+SUITE_DIGEST := { find rtl dv Makefile -type f ! -name '*.pyc' -print0 | sort -z | xargs -0 sha256sum; \
+	  verilator --version; env | grep '^UM_' | grep -v '^UM_COVERAGE=' | sort || true; } \
+	  | sha256sum | cut -d' ' -f1
 SYN_REUSE ?= 0
 GATE_NETLIST ?= $(BUILD)/syn/results/ihp-sg13g2/$(TOP)/base/1_2_yosys.v
 GATE_JOBS ?= 3
@@ -40,9 +54,11 @@ require_files = for file in $(1); do \
 
 .PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean
 
+# The suite runs once, on the coverage builds: its verdicts are the test step's, and the
+# coverage step reports the counts it left
 ci:
 	$(MAKE) lint
-	$(MAKE) test
+	$(MAKE) test UM_COVERAGE=1
 	$(MAKE) elab
 	$(MAKE) formal
 	$(MAKE) coverage
@@ -79,7 +95,18 @@ lint:
 
 test:
 	@$(call require_tools,verilator $(PYTHON))
-	$(PYTHON) -m pytest -n $(JOBS) dv/tests
+ifeq ($(UM_COVERAGE),1)
+	@$(call require_tools,verilator_coverage)
+	mkdir -p $(COVERAGE_DIR)
+	rm -f $(COVERAGE_STAMP)
+	find $(COVERAGE_DIR) -maxdepth 1 -name '*.dat' -delete
+	find $(COVERAGE_DIR) -name coverage.dat -delete
+	digest=$$($(SUITE_DIGEST)); \
+	UM_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) --dist worksteal --durations=15 dv/tests; \
+	echo "$$digest" > $(COVERAGE_STAMP)
+else
+	$(PYTHON) -m pytest -n $(JOBS) --dist worksteal --durations=15 dv/tests
+endif
 
 elab:
 	@$(call require_tools,yosys)
@@ -106,20 +133,20 @@ model:
 mutants:
 	@$(call require_tools,verilator $(PYTHON))
 	@$(call require_files,dv/mutants/run.py dv/mutants/mutants.csv)
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.csv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+
+# Reports the counts of the last make test UM_COVERAGE=1 while the digest of its inputs matches,
+# or runs the suite with coverage first. A failing test fails the target after the report.
+COVERAGE_FRESH = $(shell [ -f $(COVERAGE_STAMP) ] && \
+	  [ "$$(cat $(COVERAGE_STAMP))" = "$$($(SUITE_DIGEST))" ] && echo yes)
 
 coverage:
 	@$(call require_tools,verilator verilator_coverage $(PYTHON))
 	@$(call require_files,dv/cover/report.py dv/cover/um_cover_points.sv dv/cover/exclusions.txt)
-	mkdir -p $(BUILD)/coverage
-	find $(BUILD)/coverage -maxdepth 1 -name '*.dat' -delete
-	find $(BUILD)/coverage -name coverage.dat -delete
-	status=0; \
-	$(PYTHON) dv/cover/report.py --baseline & baseline=$$!; \
-	UM_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) dv/tests || status=1; \
-	wait $$baseline || status=1; \
-	$(PYTHON) dv/cover/report.py || status=1; \
-	exit $$status
+	$(if $(COVERAGE_FRESH),@echo "coverage: counts of the last make test UM_COVERAGE=1 on these inputs",-$(MAKE) test UM_COVERAGE=1)
+	rm -f $(COVERAGE_DIR)/baseline.dat
+	$(PYTHON) dv/cover/report.py
+	@[ -f $(COVERAGE_STAMP) ] || { echo "coverage: FAIL, a test failed in the coverage run" >&2; exit 1; }
 
 formal:
 	@$(call require_tools,sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla verilator $(PYTHON))

@@ -3,9 +3,11 @@
 import fcntl
 import inspect
 import os
+import shutil
 import sys
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 REPO_ROOT = Path(__file__).resolve().parent.parent
@@ -28,8 +30,22 @@ COVERAGE = os.environ.get("UM_COVERAGE") == "1"
 COVERAGE_ROOT = REPO_ROOT / "build" / "coverage"
 COVER_POINT_ARGS = ["-v", str(REPO_ROOT / "dv" / "cover" / "um_cover_points.sv")]
 if COVERAGE:
-    # The PDK macro models trip MULTIDRIVEN only in a coverage build, past their file waiver
-    BUILD_ARGS += ["--coverage-line", "--coverage-user", "-Wno-MULTIDRIVEN"] + COVER_POINT_ARGS
+    # The PDK macro models trip MULTIDRIVEN only in a coverage build, past their file waiver.
+    # The two-instance testbench gets one coverage set-up function of 14,000 calls, which took
+    # gcc -O2 16 minutes alone, so functions are split at 1,000 statements.
+    BUILD_ARGS += ["--coverage-line", "--coverage-user", "-Wno-MULTIDRIVEN",
+                   "--output-split-cfuncs", "1000"] + COVER_POINT_ARGS
+
+# Compile jobs of one build. pytest workers and mutant rows build side by side, so their callers
+# set UM_BUILD_JOBS to keep the number of compilers, and the memory, near the core count.
+BUILD_JOBS = os.environ.get("UM_BUILD_JOBS")
+if BUILD_JOBS:
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, int(BUILD_JOBS))
+
+# Every build compiles the same Verilator runtime library, which ccache keeps when installed
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build" / "ccache"))
 
 
 class BuildError(RuntimeError):
