@@ -250,10 +250,11 @@ computed from (row 67). These remain.
        and the flit buffer's beat select, and seven parity trees of at most 19 inputs on the plan.
      - In ``make synth`` of commit 835f8a2 the block's worst path runs from a copy of the
        arbiter's voted write position into an ingress queue at +3.313 ns without wire delay.
-       After placement the packer's worst paths run from the arbiter's ``idle_q`` into the
-       ingress queues instead. They fail by up to -0.355 ns in the whole-instance placement, and
-       the packer's own layout passed global route at +0.004 ns (``make pnr``, known issue
-       below).
+       After placement on that commit the packer's worst paths ran from the arbiter's ``idle_q``
+       into the ingress queues instead. They failed by up to -0.355 ns in the whole-instance
+       placement, and the packer's own layout passed global route at +0.004 ns (``make pnr``,
+       known issue below). The pause path has been changed since, and how that moved the
+       packer's paths is given in the whole-instance row below.
    * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
        16-input exclusive OR per group at the ingress, and a check from ``hold_data`` into the
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
@@ -470,9 +471,22 @@ Figures and physical design
        has 33 cells. The retry buffer now chooses the word on its RAM write port without the
        sequencer's write strobe, which takes the voted number's path off the macros' data pins
        (pre-placement slack into the check-bit macro from +3.89 to +5.86 ns, unit synthesized
-       alone). The packer's pause path is not changed yet, and the whole instance has not been
-       placed again. Clock tree, detailed placement and routing of the whole instance are not
-       run.
+       alone).
+
+       The packer's pause path has been changed on this version. The time-out flag is now
+       registered from the pause timer's next value, so the compare no longer lies between
+       ``idle_q`` and the plan. The ingress queue's next state is built for every pop count,
+       and every class's fit is worked out before the class is chosen. A Yosys equivalence check
+       outside the make targets proved the changed arbiter and ingress equal to the old ones
+       (757 and 1,511 equivalences), and the trace comparison found the outputs unchanged. In
+       the packer's own layout (``make pnr``, packer alone), timed after global placement with
+       no repair, the paths into the ingress queues went from +0.44 ns to +0.93 ns, and the
+       packer's worst path is now +0.311 ns, on the ``flit_out.data`` port path. After the
+       flow's resize step the packer's worst is -0.192 ns (it was -0.381 ns), at the flit
+       buffer's second-beat capture select. The packer's area grew by 7.8%. The packer has not
+       been routed since the change, and the whole instance has not been placed again, so the
+       -0.355 ns and the 79 packer endpoints from ``idle_q`` above are still those of commit
+       835f8a2. Clock tree, detailed placement and routing of the whole instance are not run.
    * - A unit laid out alone takes its ``rst_n`` as an input with the full port input delay,
        although in the block it comes from a flop of the reset tree.
      - Every unit is laid out with the block's one SDC. The timing of the unit reset nets has not
@@ -537,16 +551,24 @@ Checks
 
    * - Item
      - Reason
-   * - ``.ci/run`` has not run to its end on this version. One run on a clean clone with an
-       empty ``HOME`` was started beside the layouts, at a load of 22 to 45. After 65 minutes it
-       had passed lint, and 350 of the test step's 432 items had run: 347 passed and 3 were the
-       listed expected failures. The session ended before the rest. Before it ended
-       ``make formal`` passed on this version in 303 s, ``test_pause.py`` and ``test_trace.py``
+   * - ``.ci/run`` has not run to its end on this version. One run with the design and scripts
+       of commit b8b2b65, before the packer's pause path change and the new CI scripts, was
+       started on a clean clone with an empty ``HOME`` beside the layouts, at a load of 22 to
+       45. After 65 minutes it had passed lint, and 350 of the test step's 432 items had run:
+       347 passed and 3 were the listed expected failures. The session ended before the rest. Before it ended
+       ``make formal`` passed on that commit in 303 s, ``test_pause.py`` and ``test_trace.py``
        passed, mutant M028 (whose line moved with the retry buffer change) was killed, and
-       ``trace_diff.py`` found the outputs of this version's trace run identical, cycle for
+       ``trace_diff.py`` found the outputs of that commit's trace run identical, cycle for
        cycle over 12,546 cycles, to those of commit 22d0e4c, before the retry buffer change.
-     - The last complete run is the one on commit 9cec4ed. A ``.ci/run`` on a quiet machine is
-       still needed to measure its steps.
+       After the pause path change the packer's unit tests, ``loop_bringup_traffic``, lint and
+       elab pass, and the trace run's outputs are again identical to those before it.
+     - The last complete run is the one on commit 9cec4ed. ``make ci`` now runs the suite once,
+       on the coverage builds, and ``make coverage`` reports the counts it left. With these
+       scripts on the design of commit 9cec4ed, beside other jobs, the suite gave the same
+       verdicts (427 passed, 3 expected failures), coverage the same figures, and
+       ``make mutants`` 28 killed and 2 waived in 256 to 370 s with two rows at a time. A
+       complete ``.ci/run`` with these scripts on a quiet machine is still needed to measure its
+       steps.
    * - One ``make coverage`` run on the final version failed because the kernel's out-of-memory
        killer stopped C++ compiles of 6.6, 9.7 and 18.6 GB while a whole-instance placement
        (3 GB) ran beside it on the 24 GB machine. The builds of ``test_ram_ecc_macros`` and
@@ -554,11 +576,13 @@ Checks
        alone under coverage (peak 0.3 GB each). Every other test passed, and the coverage
        figures of that run met the targets.
      - The 18.6 GB build was most likely the coverage build of the two-instance testbench, whose
-       largest file compiles alone for over 20 minutes. The top-level testbenches now compile one
-       at a time (a lock in ``dv/tests/top/test_top.py``), which keeps the peak down but makes
-       ``make coverage`` wait for each top-level build in turn. In the final CI run of this
-       version the two-instance coverage build took about 25 minutes with every worker waiting
-       for it.
+       largest file then took 968 s of CPU to compile. The top-level testbenches
+       now compile one at a time (a lock in ``dv/tests/top/test_top.py``), which keeps the peak
+       down but makes the coverage test run wait for each top-level build in turn. In the final
+       CI run on commit 9cec4ed the two-instance coverage build took about 25 minutes with every
+       worker waiting for it. The coverage builds now split Verilator's generated functions, and
+       the largest file of that build took 98 s of CPU. The wait in a whole run and the peak
+       memory of that compile have not been measured since.
    * - An idle flit sent while a go-back's next flit is not shown yet announces ``N``, so the far
        receiver NAKs every flit of the go-back that is still on its way. The transmitter ignores
        those NAKs as covered by the go-back and counts them in ``IGNORED`` (10 in
@@ -613,8 +637,9 @@ Checks
        retrain flush was added, and its argument still holds on this version, but the proof has
        not been repeated. Both rows are waived in the mutant table, which uses both of the
        waivers allowed.
-     - The miter's run on this version (limit 4 hours) had reached frame 30 of abc pdr after about
-       80 minutes of solving, with no counterexample, when the session ended. An undecided run
+     - The miter's only run (limit 4 hours), on the arbiter before its pause path change, had
+       reached frame 30 of abc pdr after about 80 minutes of solving, with no counterexample,
+       when the session ended. It has not been run on the changed arbiter. An undecided run
        proves nothing, so the waiver rests on the argument in the table.
    * - The miter of ``make equiv`` feeds zero parity to both flit buffers and does not compare
        their parity outputs. It has not been run since the parity was added.

@@ -12,7 +12,7 @@ Every test starts the design from random initial state (``--x-initial unique`` a
 ``+verilator+rand+reset+2``) with assertions on, uses fixed seeds and ends with a check. A cocotb
 time-out ends a hung test as a failure. The checkers of ``dv/checkers`` are bound into their unit in
 the unit tests and in every top-level build, so each unit's assertions also run with two links
-back to back. ``make test`` runs all the tests in parallel with pytest.
+back to back. ``make test`` runs all the tests in parallel with pytest (`Test runs`_).
 
 Verilator can clock the design at 0 ps before the testbench's first write lands, so a checker
 gated by ``rst_n`` alone could judge random state. Each checker therefore instantiates
@@ -355,10 +355,11 @@ than ``T`` must never give a pause, with no tolerance, because a beat cannot rea
 before its handshake, so the source is dry for at most the gap. A gap of ``T`` itself may or may
 not give one. A pause is required only after ``T + 64``, and the margin covers the packer's wait
 for its class's turn behind three 64-byte segments and for a free half of its flit buffer. The
-close latency only has to be the same at every value. On this version the test (part of
-``make test``) found pauses
-after gaps of ``T + 1`` and more and never after ``T``, and a close latency of ``T`` plus exactly
-11 cycles at every value, for an end and for a pause, with 0 acting as 1.
+close latency only has to be the same at every value. Before the packer's pause path change
+the test (part of ``make test``) found pauses after gaps of ``T + 1`` and more and never after
+``T``, and a close latency of ``T`` plus exactly 11 cycles at every value, for an end and for a
+pause, with 0 acting as 1. It has not been run since that change, which left the outputs of the
+trace run below identical.
 
 Output traces
 ~~~~~~~~~~~~~
@@ -382,8 +383,10 @@ Each argument is an RTL folder or a trace written before. A folder is copied und
 there, so nothing is written into the tree being checked. The script prints the first cycles
 that differ with the fields that differ, and exits with 0 when the traces are the same, 1 when
 they differ and 2 when a run failed. ``--seed`` changes the simulator seed, that is the random
-initial state. On this version the runs at simulator seeds 20261220 and 7 wrote the same trace
-of 12,546 cycles, so the random initial state does not reach the outputs in this run.
+initial state. Before the packer's pause path change the runs at simulator seeds 20261220 and 7
+wrote the same trace of 12,546 cycles, so the random initial state does not reach the outputs
+in this run. The packer with its pause path changed wrote a trace identical to the one before,
+over the same 12,546 cycles.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -612,6 +615,33 @@ measures the error-free throughput the same way in the same run and writes
 go-back replays and NAKs, the hold buffer's largest and mean occupancy, and the median, 99th
 percentile and largest release latency per direction. It runs outside CI.
 
+Test runs
+---------
+
+``make test`` runs every test under ``dv/tests`` with pytest-xdist. It starts one worker per
+core, but no more than one per 2.4 GB of memory and never fewer than two (``JOBS``, 8 on the
+8-core, 24 GB machine). Workers steal queued tests from each other (``--dist worksteal``), so a
+long top-level case does not hold back the tests queued behind it, and the run ends with a list
+of the 15 slowest tests.
+
+A testbench that several cases share is built once, under a lock, and built again only when a
+stamp of its sources, their modification times and its options changes. The top-level
+testbenches take several GB each to compile, so they also take turns with each other. A build
+runs up to four compile jobs, cocotb's default, or ``UM_BUILD_JOBS`` when that is set. When
+ccache is installed, ``dv/cocotb_run.py`` hands it to Verilator's makefile (``OBJCACHE``) with
+the cache in ``build/ccache``, so the Verilator runtime files that every build compiles, and
+any object compiled before from the same source and options, come from the cache.
+
+``make test UM_COVERAGE=1`` runs the same suite on the coverage builds (`Coverage`_). It deletes
+the counts of earlier runs first and, once every test has passed, writes a digest of its inputs
+to ``build/coverage/suite.digest``. The digest covers every file under ``rtl/`` and ``dv/``
+except compiled Python, the Makefile, the Verilator version and every ``UM_`` environment
+variable except ``UM_COVERAGE``. A failing test fails the target and leaves no digest.
+``make ci`` runs the suite only this way, once. Its verdicts are the test step's, and its counts
+are the coverage step's. The coverage builds run the same tests with the same assertions. With
+the scripts of this version on the design of commit 9cec4ed they gave the same verdicts as the
+plain builds (427 passed, 3 expected failures).
+
 Cover points
 ------------
 
@@ -659,14 +689,29 @@ credit_receive_wrap                    a received credit counter of any class wr
 Coverage
 --------
 
-``make coverage`` runs every unit and top-level test with ``UM_COVERAGE=1``, which makes
-``dv/cocotb_run.py`` add ``--coverage-line`` and ``--coverage-user`` to each build, build under
-``build/coverage/sim`` and write each run's counts to ``build/coverage/<name>.dat``. The
-top-level builds also take the cover points. At the same time ``dv/cover/report.py --baseline``
-builds ``um_link`` with its cover points alone and runs it for no cycle, which lists every
-coverage point of the shipped design with a count of zero. The report then merges the runs with
-``verilator_coverage``, adds up each point over its instances and tests, and keeps only the
-baseline's points in ``rtl/``. Points of a unit that no test built therefore count as missed.
+``make coverage`` reports the counts that ``make test UM_COVERAGE=1`` left. With
+``UM_COVERAGE=1``, ``dv/cocotb_run.py`` adds ``--coverage-line`` and ``--coverage-user`` to each
+build, builds under ``build/coverage/sim`` and has each run write its counts to
+``build/coverage/<name>.dat``. The top-level builds also take the cover points. Coverage builds
+split Verilator's generated functions at 1,000 statements (``--output-split-cfuncs``), because
+the two-instance testbench otherwise gets one coverage set-up function of about 14,000 calls.
+The file holding it took 968 s of CPU to compile, and with the split the largest file of that
+build took 98 s.
+
+The target first compares the digest of the last coverage test run with its current inputs
+(`Test runs`_). If they match, it uses that run's counts as they are. If not, it runs
+``make test UM_COVERAGE=1`` itself and carries on past a failing test, so that a report is still
+printed. ``dv/cover/report.py`` then builds ``um_link`` with its cover points alone and runs it
+for no cycle, which lists every coverage point of the shipped design with a count of zero. The
+target removes the previous list first, so this baseline is made on every run. The report then
+merges the runs with ``verilator_coverage``, adds up each point over its instances and tests,
+and keeps only the baseline's points in ``rtl/``. Points of a unit that no test built therefore
+count as missed. When the coverage test run had a failing test, the target fails after the
+report.
+
+Note that the digest does not cover the PDK's macro models, the Python packages or the C++
+compiler. After a change to one of those, ``make test UM_COVERAGE=1`` must be run again by hand
+before ``make coverage``, or the target reports the old counts.
 
 Line coverage counts Verilator's line points (each process or function block and each case
 item), and branch coverage its branch points (each arm of an ``if`` and of a ``?:``, including an
@@ -691,8 +736,9 @@ none needed an exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` on this version (298 tests passed in 1,492 s on 8 loaded cores)
-merged 162 unit runs and 70 top-level runs. The row "top" is ``rtl/um_link.sv``.
+The table below is from one run of ``make coverage`` on commit 3c49f1a (298 tests passed in
+1,492 s on 8 loaded cores), which merged 162 unit runs and 70 top-level runs. The row "top" is
+``rtl/um_link.sv``.
 
 ============  ===============  ===============
 Unit          Lines            Branches
@@ -715,7 +761,9 @@ total         721/726 (99.3%)  936/955 (98.0%)
 
 All 49 cover points were hit. Most of the 24 missed points are the packer arbiter's early flit
 close and abort paths and the saturation of timers and counts that no test runs long enough to
-reach.
+reach. The last complete run, in ``.ci/run`` on commit 9cec4ed, reached 779 of 783 lines
+(99.5%) and 971 of 989 branches (98.2%) with all 49 cover points hit, and no table per unit
+was kept from it. The target has not been run on this version.
 
 Mutants
 -------
@@ -731,12 +779,34 @@ reason. A row whose line is gone from the design leaves the table and a new row 
 the same unit, as M033 replaced M014 when the FEC decoder's framing changed and M034 replaced
 M016 when the unpacker's credit counters moved into vote registers.
 
+``dv/mutants/run.py`` runs the rows side by side in a pool. By default the pool holds one row
+per core, but no more than the memory allows at 1 GB a row, counting the smaller of 16 GB and
+two thirds of the machine's memory (8 rows on the 8-core, 24 GB machine). ``MUTANT_JOBS`` sets
+the number instead (``make mutants MUTANT_JOBS=2``). Each row gets its own copy of ``rtl/`` and
+its own builds under ``build/mutants/<id>``, and runs its test with pytest alone, without
+workers, stopping at the first failure, with two compile jobs per build and never on the
+coverage builds. The row's processes run in a session of their own, so a row past its limit of
+900 s of wall time is stopped as a whole and reported as timed out. Rows start longest first,
+by the times of the last run kept in ``build/mutants/times.txt``. Rows without a time start
+after those, waived rows and whole test files first. The report gives each row's verdict, wall
+time and the peak resident memory of its processes, sampled once a second, and ends with the
+total time and the peak of all rows together.
+
+A row counts as killed only when its test fails. A row that survives without a waiver, does not
+build, times out, finds its line gone, builds nothing through ``dv/cocotb_run.py`` or ends any
+other way fails the target, and so does a table with more than two waived rows. With the
+scripts of this version on the design of commit 9cec4ed, 28 rows were killed and 2 waived, as
+in the last ``.ci/run`` there. Runs at two rows at a time took 256 to 370 s beside other jobs,
+and each row peaked at 0.2 to 0.5 GB. The target has not been run on this version, in which
+M001 to M003 follow their lines in the changed packer arbiter.
+
 Two rows are waived as equivalent. M005 was proved equal at the sequencer's ports with eqy,
 before the sequencer's retrain flush was added, and its argument was read again on this version.
 M001 forces the packer arbiter's directory patch, and ``make equiv`` (outside CI) applies it to
 a copy and runs a SymbiYosys miter of the mutated arbiter against the one as built, each with
-its own flit buffer on a shared ingress. Its only run ended undecided at its time limit, so
-M001 rests on the argument in its waiver (:doc:`known_issues`).
+its own flit buffer on a shared ingress. Its only run, on the arbiter before its pause path
+was changed, ended undecided, so M001 rests on the argument in its waiver
+(:doc:`known_issues`).
 
 Formal proofs
 -------------

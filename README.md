@@ -90,20 +90,28 @@ OpenROAD flow with the IHP SG13G2 PDK in `/opt/pdk`. The Python packages are pin
 
 | Command | What it does |
 |---|---|
-| `make test` | unit and top-level tests (cocotb 2.1 on Verilator, assertions on) |
+| `make test` | unit and top-level tests (cocotb 2.1 on Verilator, assertions on), in parallel. With `UM_COVERAGE=1` they run on the coverage builds and leave their counts for `make coverage` |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys reads the whole design and rejects latches, loops, undriven and multiply driven nets |
-| `make mutants` | runs every active row of `dv/mutants/mutants.csv` (deliberate test bugs on a copy of `rtl/`) |
+| `make mutants` | runs every active row of `dv/mutants/mutants.csv` (a one-line fault on a copy of `rtl/` and the test that must catch it), several rows at a time |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | SymbiYosys proofs |
-| `make coverage` | line, branch and cover-point coverage |
+| `make coverage` | line, branch and cover-point report, from the counts of the last `make test UM_COVERAGE=1` while its inputs are unchanged |
 | `make synth`, `make pnr` | synthesis with timing, and layout unit by unit or, with `UM_PNR_UNITS=um_link`, the whole instance to global placement (outside CI) |
 | `make perf` | the long bit error rate measurement, report in `build/perf/report.txt` (outside CI) |
 | `make gate` | the loopback test on the synthesized netlist in Verilator (outside CI) |
 | `make equiv` | the miter of mutant M001 against the packer arbiter (outside CI) |
 
-CI runs `bash .ci/run`, which installs the packages and runs lint, test, elab, formal, coverage
-and mutants.
+CI runs `bash .ci/run`. It installs whichever of make, coreutils, rumur and ccache are missing with
+apt, and the pinned Python packages with pip, and then runs `make ci`. That runs lint, then the
+test suite once on the coverage builds (`make test UM_COVERAGE=1`), then elab and formal, then
+coverage, which reports the counts that the test step left, and last mutants. The suite is
+therefore not run a second time for coverage. Every testbench build goes through ccache when it is
+installed, and the coverage builds split Verilator's generated functions so that no single file
+takes long to compile. `make test` starts one pytest worker per core, but at most one per 2.4 GB of
+memory (`JOBS`), and `make mutants` runs as many rows at a time as the cores and 1 GB per row allow
+(`MUTANT_JOBS`). On the 8-core, 24 GB machine both come to 8. Set `JOBS=2` or `MUTANT_JOBS=2` on a
+machine that is shared.
 
 ## Measured results
 
@@ -136,11 +144,11 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 9cec4ed, 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks. On this version the two new top-level tests, `test_pause.py` (the pause time-out rule) and `test_trace.py` (a loopback run whose outputs can be compared between two builds), pass when run alone, and mutant M028 is still killed. The whole suite was not run to its end on this version (known issues) |
+| `make test` | on commit 9cec4ed, 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks. The suite run once on the coverage builds, as `make ci` now runs it, gave the same verdicts on the design of that commit. On commit b8b2b65 the two new top-level tests, `test_pause.py` (the pause time-out rule) and `test_trace.py` (a loopback run whose outputs can be compared between two builds), passed when run alone, and mutant M028 was still killed. After the packer's pause path change on this version, the packer's unit tests and `loop_bringup_traffic` pass, and the outputs of the `test_trace.py` run are identical to those before the change over its 12,546 cycles. `test_pause.py` has not been run since that change, and the whole suite was not run to its end on this version (known issues) |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the final `.ci/run` of commit 9cec4ed, before the retry buffer's write port change: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. The top-level testbenches now compile one at a time to keep the memory down, so the target waits about 25 minutes for the two-instance coverage build |
+| `make coverage` | in the final `.ci/run` of commit 9cec4ed, before the retry buffer's write port change: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. In `make ci` the coverage step now reports the counts of the test step, and with the scripts of this version on the design of commit 9cec4ed the figures were the same. With Verilator's functions split, the largest file of the two-instance coverage build took 98 s of CPU instead of 968 s. The top-level testbenches still compile one at a time to keep the memory down |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. Two runs of the target on the shared machine at a load of about 40, with two jobs, took 278 s and 234 s. Its longest task, the whole-unit data proof, took at most 108 s of its 330 s limit |
-| `make mutants` | in the final `.ci/run` of commit 9cec4ed: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table |
+| `make mutants` | in the final `.ci/run` of commit 9cec4ed: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table. The row pool of this version gave the same verdicts on that design, and its runs there took 256 to 370 s with `MUTANT_JOBS=2` beside other jobs. The target has not been run on this version, in which M001 to M003 follow their lines in the changed packer arbiter |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
