@@ -36,8 +36,8 @@ if COVERAGE:
     BUILD_ARGS += ["--coverage-line", "--coverage-user", "-Wno-MULTIDRIVEN",
                    "--output-split-cfuncs", "1000"] + COVER_POINT_ARGS
 
-# Compile jobs of one build. pytest workers and mutant rows build side by side, so their callers
-# set UM_BUILD_JOBS to keep the number of compilers, and the memory, near the core count.
+# Compile jobs of one build. Mutant rows build side by side, so run.py sets UM_BUILD_JOBS to keep
+# the number of compilers, and the memory, near the core count. make test leaves cocotb's default.
 BUILD_JOBS = os.environ.get("UM_BUILD_JOBS")
 if BUILD_JOBS:
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, int(BUILD_JOBS))
