@@ -551,9 +551,10 @@ on the design.
        and NAK history, and the FEC decoder's write count are voted. Every unit keeps its cycle
        timing. The slot sideband stays single (see :doc:`known_issues`). The sequencer's flop of
        the taken report was voted later (row 57).
-     - ``test_hold_upset`` (``read_issued_first_copy``, ``read_issued_select_copy``,
-       ``read_issued_seq_copy``, ``read_tag_last_copy``, ``read_tag_select_copy``,
-       ``read_tag_seq_copy``), ``test_rx_control_upset`` (``ack_report_nak_copy``,
+     - ``test_hold_upset`` (``read_issued_first_copy``, ``read_issued_load_tail_copy``,
+       ``read_issued_seq_copy``, ``read_tag_last_copy``, ``read_tag_from_tail_copy``,
+       ``read_tag_seq_copy``, where the two tail mark cases replaced the slot select cases with
+       row 65), ``test_rx_control_upset`` (``ack_report_nak_copy``,
        ``nak_report_slot_copy``, ``nak_history_copy``), ``test_fec_decoder_upset``
        (``write_beat_copy_back_to_back``, ``write_beat_copy_between_flits``). All 11 fail on a
        copy of the design whose vote acts as a plain flop. ``make formal`` passes with the

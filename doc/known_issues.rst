@@ -722,6 +722,25 @@ Checks
        ``test_link_manager_narrow_masks`` build theirs twice.
      - CI time only. ``dv/cocotb_run.py`` can share one build between them (``shared=True``), as
        the sequencer, lane and aligner tests do.
+   * - Row 54 of :doc:`design_review` is covered only partly. Its two slot select cases were
+       replaced with row 65 by ``test_hold_upset[read_issued_load_tail_copy]`` and
+       ``[read_tag_from_tail_copy]``, which flip the tail marks that took the select's place. Both
+       pass on this version, but they have not been run on a copy whose vote acts as a plain
+       flop, so the row's "all 11 fail" and the 11 cases named in the upsets above rest on nine.
+     - The slot select named in the row's failing case left the design with row 65, and no copy
+       with the tail marks unvoted has been made since.
+   * - Row 53 of :doc:`design_review` is covered only partly. ``make test`` runs ``mode_changes``
+       at seed 61, and seeds 66 and 79 in cases of their own, so the row's second fault (seed 63,
+       a flit discarded when FLITS ends keeping its beats in the cycles due) is not run in CI.
+       Seeds 61 to 80 were a sweep by hand with ``SEQUENCER_MODE_SEED``.
+     - Seed 63 passes when run alone on this version. A case of its own, as seed 66 has, would
+       keep it in the suite.
+   * - ``test_param_block[param_two_forged_blocks_lane3_late]`` also passes when the link comes
+       back at x4, so row 19 of :doc:`design_review` (x2 until ``CTRL.RETRAIN``, then x4) is shown
+       only while the late lane misses the lock limit. On this version it came back at x2, and at
+       x4 after the retrain.
+     - The case shares its checks with ``param_two_forged_blocks``, where either width is right.
+       To cover the row it would have to require x2.
 
 Features not built yet
 ----------------------
