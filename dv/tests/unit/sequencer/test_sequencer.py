@@ -517,12 +517,23 @@ async def random_mode_changes(dut, seed):
     env = Env(dut, seed=seed, offer_rate=0.05, ack_rate=0.1)
     env.mode = MODE_OFF
     env.stats["width_grows_in_slot"] = 0
+    env.stats["discard_then_x4_control"] = 0
     schedule = legal_mode_schedule(env.rng, mean_hold=60)
+    flits_end = {"cycle": None, "discards": 0}
 
     def traced(cycle, mode, width):
         new = schedule(cycle, mode, width)
         if new[1] > width and env.distributor.takes:
             env.stats["width_grows_in_slot"] += 1
+
+        # CONTROL at x4 within one x1 flit time of a FLITS end that discarded a flit
+        if mode == MODE_FLITS and new[0] != MODE_FLITS:
+            flits_end.update(cycle=cycle, discards=env.stats["discards"])
+        if new[0] == MODE_CONTROL and mode != MODE_CONTROL and new[1] == WIDTH_X4 \
+                and flits_end["cycle"] is not None and cycle - flits_end["cycle"] < 4 * FLIT_BEATS \
+                and env.stats["discards"] > flits_end["discards"]:
+            env.stats["discard_then_x4_control"] += 1
+
         if MODE_TRACE and new != (mode, width):
             dut._log.info("cycle %d mode %d width %d", cycle, *new)
         return new
@@ -548,6 +559,15 @@ async def mode_changes_width_grows(dut):
     # the lanes, which overflowed the output buffer while decisions were paced by the new width
     env = await random_mode_changes(dut, 66)
     assert env.stats["width_grows_in_slot"] > 0, "the width never grew during a slot"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mode_changes_discard_before_control(dut):
+    # Seed 63 discards a flit when FLITS ends and enters CONTROL at x4 after a short FILLER.
+    # The discarded flit's beats were left in the cycles due, so the first control slot found
+    # no flit.
+    env = await random_mode_changes(dut, 63)
+    assert env.stats["discard_then_x4_control"] > 0, "no x4 CONTROL soon after a discard"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -715,6 +735,7 @@ async def command_copies_flipped(dut):
         "replay_bubble_x4",
         "mode_changes",
         "mode_changes_width_grows",
+        "mode_changes_discard_before_control",
         pytest.param(
             "mode_changes_short_filler",
             marks=pytest.mark.xfail(
