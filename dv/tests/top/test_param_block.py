@@ -19,6 +19,8 @@ from test_top import RESET_OFFSET, SEED  # noqa: E402
 
 # cycles by which lane 3 from A to B lags the other lanes
 LANE3_SKEW = int(os.environ.get("UM_PARAM_SKEW", "0"))
+# width the link must come back at after the forged pair, 0 for either
+RETURN_WIDTH = int(os.environ.get("UM_PARAM_WIDTH", "0"))
 
 STATE_LOCK = 1
 STATE_EXCHANGE = 2
@@ -273,7 +275,8 @@ async def param_two_forged_blocks(dut):
     lanes 0-1 until the next retrain. Either outcome passes, provided that both sides run at the width
     and on the lanes that the two advertised masks give, A's true mask (0xf) is the one B uses, every
     idle and payload flit is sent at that width, and the traffic is delivered exactly once and in
-    order. After an x2 outcome A retrains, and the link must come back at x4."""
+    order. After an x2 outcome A retrains, and the link must come back at x4. A run with lane 3 late
+    names the width it must come back at (UM_PARAM_WIDTH)."""
     env = Env(dut, mode="pair", seed=SEED + 51, skew=((0, 0, 0, LANE3_SKEW), (0, 0, 0, 0)))
     seen = up_flits_by_width(env)
     forger = BlockForger(env.ba, [0, 1, 2, 3], {"lane_good": 0x3}, periods=2)
@@ -310,6 +313,9 @@ async def param_two_forged_blocks(dut):
         env.fail(f"far good A {far['A']:#x} B {far['B']:#x} at x{width}, expected B's to be 0xf and A's to "
                  f"hold lanes 0-1")
     dut._log.info(f"offset {RESET_OFFSET} skew {LANE3_SKEW}: the link came back at x{width}, A reads far good {far['A']:#x}")
+    if RETURN_WIDTH and width != RETURN_WIDTH:
+        env.fail(f"the link came back at x{width} with lane 3 {LANE3_SKEW} cycles late, expected x{RETURN_WIDTH} "
+                 f"until the retrain")
     await traffic_round(env, "after the forged pair")
     other = {name: {w: n for w, n in widths.items() if w != width} for name, widths in seen.items()}
     if any(other.values()):
@@ -341,18 +347,19 @@ async def param_two_forged_blocks(dut):
 
 # pytest entry points
 
-# At the default block phase, lane 3 two cycles late from A to B already makes B's lanes miss the
-# lock limit, so the link comes back at x2 and the retrain path runs too. We give it four.
+# B's lanes 2-3 relock 1 to 2 cycles inside the lock limit when both sides leave reset together,
+# so lane 3 two cycles late from A to B already misses it. We give it four and require x2, which
+# also runs the retrain path.
 PARAM_CASES = [
-    pytest.param("param_single_forged_block", 0, id="param_single_forged_block"),
-    pytest.param("param_two_forged_blocks", 0, id="param_two_forged_blocks"),
-    pytest.param("param_two_forged_blocks", 4, id="param_two_forged_blocks_lane3_late"),
+    pytest.param("param_single_forged_block", 0, 0, id="param_single_forged_block"),
+    pytest.param("param_two_forged_blocks", 0, 0, id="param_two_forged_blocks"),
+    pytest.param("param_two_forged_blocks", 4, 2, id="param_two_forged_blocks_lane3_late"),
 ]
 
 
-@pytest.mark.parametrize("testcase, skew", PARAM_CASES)
-def test_param_block(testcase, skew):
+@pytest.mark.parametrize("testcase, skew, width", PARAM_CASES)
+def test_param_block(testcase, skew, width):
     from test_top import PAIR_SOURCES, run_top
 
-    extra_env = {"UM_PARAM_SKEW": str(skew)} if skew else None
+    extra_env = {"UM_PARAM_SKEW": str(skew), "UM_PARAM_WIDTH": str(width)} if skew else None
     run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, extra_env, test_module="test_param_block")
