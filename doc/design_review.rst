@@ -173,10 +173,10 @@ on the design.
        both sides leave reset together. With lane 3 from A to B two cycles late the relock
        misses the limit and the link comes up at x2 until the next retrain.
      - low
-     - None. The specification describes the recovery (Lane sets that differ), and the test
-       accepts either width on which both sides agree.
-     - top ``param_two_forged_blocks``, ``param_two_forged_blocks_lane3_late`` (x2, then x4
-       after ``CTRL.RETRAIN``)
+     - None. The specification describes the recovery (Lane sets that differ), and
+       ``param_two_forged_blocks`` accepts either width on which both sides agree.
+     - top ``param_two_forged_blocks``, and ``param_two_forged_blocks_lane3_late`` with lane 3
+       four cycles late, which requires x2 until ``CTRL.RETRAIN`` and x4 after it
    * - 20
      - The sequencer's output buffer read pointer is upset by one. Every later slot starts on a
        beat that is not a first beat, and after a retrain the owed count has wrapped, so no
@@ -535,9 +535,10 @@ on the design.
      - The sequencer registers the width as the lanes do and paces each decision by the width
        that the slot on the lanes started with, taken at its first beat. A discard takes the
        flit's beats out of the cycles due.
-     - ``test_sequencer`` (``mode_changes_width_grows``, the seed-66 schedule, and
-       ``mode_changes`` with seeds 61 to 80, of which 63 and 66 failed before the change and 79
-       still fails, see :doc:`known_issues`)
+     - ``test_sequencer`` (``mode_changes_width_grows`` and
+       ``mode_changes_discard_before_control``, the schedules of seeds 66 and 63, which failed
+       before the change, and ``mode_changes`` at seed 61). Seeds 61 to 80 of ``mode_changes``
+       were also run by hand, and 79 still fails (:doc:`known_issues`)
    * - 54
      - A receive-side register with one copy flips. The first or last mark of a hold buffer
        read in flight misframes one release, its slot select merges another slot's record count
@@ -557,7 +558,8 @@ on the design.
        row 65), ``test_rx_control_upset`` (``ack_report_nak_copy``,
        ``nak_report_slot_copy``, ``nak_history_copy``), ``test_fec_decoder_upset``
        (``write_beat_copy_back_to_back``, ``write_beat_copy_between_flits``). All 11 fail on a
-       copy of the design whose vote acts as a plain flop. ``make formal`` passes with the
+       copy of the design whose vote acts as a plain flop, the two tail mark cases with a wrong
+       directory and a wrong beat 7. ``make formal`` passes with the
        voted tags, with a lemma in the hold proof that their copies agree (the hold prove task
        took 104 s of its 300 s limit on a loaded machine, and timed out without the lemma)
    * - 55

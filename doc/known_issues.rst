@@ -167,14 +167,16 @@ computed from (row 67). These remain.
        ``RECEIVE_STATE`` and loses acknowledged messages as in the release check rows above.
      - Both are data. The release check compares the directory with beat 7, and its CRC covers
        the tail's directory bytes and CRC field. No test flips them in the hold buffer itself.
-   * - ``test_hold_upset[write_active_copy]`` also passes on a copy of the design whose vote is
-       replaced by a plain register, so it shows no harm from that upset either way. The other
-       20 single-copy cases in ``test_hold_upset``, ``test_rx_control_upset`` and
-       ``test_fec_decoder_upset`` failed on that copy when they were added, and the 11 cases
-       added for row 54 of :doc:`design_review` fail on it too.
+   * - ``test_hold_upset[write_active_copy]`` and ``[read_landing_copy]`` also pass on a copy of
+       the design whose vote is replaced by a plain register, so they show no harm from their
+       upsets either way. ``read_landing_copy`` failed on that copy when it was added. The other
+       14 cases of ``test_hold_upset`` fail on it on this version, and the single-copy cases of
+       ``test_rx_control_upset`` and ``test_fec_decoder_upset`` failed on it when they were added.
      - By reading the RTL, an upset of ``write_active`` in mid-write only holds back the release
        of that flit until its last beat is written. It is voted with the write count because
-       the two share a load.
+       the two share a load. ``read_landing_copy`` now raises the landing flag while the read
+       tag still holds its reset value, which pushes no beat and loads no tail. No case drops a
+       landing or raises one behind a tag that pushes.
    * - The three copies of every ``um_vote_reg`` survive synthesis only through the reading
        step of ``make synth``, which turns the processes of the vote registers and the reset
        tree into flops and marks those keep. The slang front end drops the ``keep`` attribute
@@ -735,8 +737,8 @@ Checks
        many flits, as the specification states.
    * - Two agreeing forged parameter blocks relock the wider side's extra lanes only 1 to 2
        cycles inside the lock limit, so lane skew of 2 cycles gives x2 until the next retrain.
-     - This follows the specification (Lane sets that differ), and ``test_param_block``
-       accepts either width.
+     - This follows the specification (Lane sets that differ). ``param_two_forged_blocks``
+       accepts either width, and ``param_two_forged_blocks_lane3_late`` requires x2.
    * - The replay model run of ``make model`` takes about 250 seconds of search and fails its
        300-second limit on one core. It fits on two.
      - The model is not cut down, and the protocol model notes say so.
@@ -747,25 +749,6 @@ Checks
        ``test_link_manager_narrow_masks`` build theirs twice.
      - CI time only. ``dv/cocotb_run.py`` can share one build between them (``shared=True``), as
        the sequencer, lane and aligner tests do.
-   * - Row 54 of :doc:`design_review` is covered only partly. Its two slot select cases were
-       replaced with row 65 by ``test_hold_upset[read_issued_load_tail_copy]`` and
-       ``[read_tag_from_tail_copy]``, which flip the tail marks that took the select's place. Both
-       pass on this version, but they have not been run on a copy whose vote acts as a plain
-       flop, so the row's "all 11 fail" and the 11 cases named in the upsets above rest on nine.
-     - The slot select named in the row's failing case left the design with row 65, and no copy
-       with the tail marks unvoted has been made since.
-   * - Row 53 of :doc:`design_review` is covered only partly. ``make test`` runs ``mode_changes``
-       at seed 61, and seeds 66 and 79 in cases of their own, so the row's second fault (seed 63,
-       a flit discarded when FLITS ends keeping its beats in the cycles due) is not run in CI.
-       Seeds 61 to 80 were a sweep by hand with ``SEQUENCER_MODE_SEED``.
-     - Seed 63 passes when run alone on this version. A case of its own, as seed 66 has, would
-       keep it in the suite.
-   * - ``test_param_block[param_two_forged_blocks_lane3_late]`` also passes when the link comes
-       back at x4, so row 19 of :doc:`design_review` (x2 until ``CTRL.RETRAIN``, then x4) is shown
-       only while the late lane misses the lock limit. On this version it came back at x2, and at
-       x4 after the retrain.
-     - The case shares its checks with ``param_two_forged_blocks``, where either width is right.
-       To cover the row it would have to require x2.
 
 Features not built yet
 ----------------------
