@@ -435,8 +435,8 @@ Where an injected fault breaks the handshake rules that the bound checkers asser
 leaves the checkers out. Each test was run against a copy of the design without its fix and
 failed there. For the voted registers that copy replaced the vote with the exclusive OR of the
 three copies, which acts as one plain flop, and every single-copy case but
-``test_hold_upset[write_active_copy]`` and three framing cases of ``test_packer_upset`` (listed
-in :doc:`known_issues`) failed on it. The two write count cases that move all three copies
+``test_hold_upset[write_active_copy]``, ``test_hold_upset[read_landing_copy]`` and three framing
+cases of ``test_packer_upset`` (listed in :doc:`known_issues`) failed on it. The two write count cases that move all three copies
 reach the framing check behind the vote, so they pass on that copy. ``response_upsets`` failed
 at its first case on a copy whose response vote gives copy 0 alone, and so did the mode and
 width cases of ``test_command_upset`` and ``test_sequencer[command_copies_flipped]`` on a copy
