@@ -119,6 +119,11 @@ module um_flit_select
   logic                                 staged_valid;
   flit_type_e                           staged_type;
   logic                                 decide;
+  logic                                 armed;
+  logic                                 armed_on_replay;
+  logic                                 window_open_next;
+  logic                                 fetch_free_next;
+  logic                                 replay_ends_next;
   logic                                 flits_mode;
   logic                                 packer_ready;
   logic                                 pick_replay;
@@ -130,10 +135,12 @@ module um_flit_select
   logic                                 fetch_active;
   source_e                              fetch_source;
   logic         [ BEAT_INDEX_WIDTH-1:0] fetch_count;
+  logic                                 fetch_active_next;
+  source_e                              fetch_source_next;
+  logic         [ BEAT_INDEX_WIDTH-1:0] fetch_count_next;
   flit_type_e                           fetch_type;
   logic                                 fetch_new;
   logic                                 fetch_drop;
-  logic                                 fetch_free;
   logic                                 in_flight;
   logic                                 entry_last;
   logic                                 entry_drop;
@@ -213,10 +220,12 @@ module um_flit_select
     end
   end
 
-  assign fetch_free = ~fetch_active | (entry_valid & entry_last);
-  // No port takes a transfer while in reset, and the first cycle after it is ordinary
-  assign decide = rst_n & ~flush & fetch_free & (owed <= OWED_WIDTH'(OWED_LIMIT))
-      & (due <= DUE_WIDTH'(DECISION_LEAD));
+  // The decision is set up a cycle ahead in two flops, one for a free fetch and one for a
+  // fetch that waits only for the last beat of a replay. The replay valid is applied last,
+  // because it arrives late and would otherwise reach the packer and retry ports through
+  // the whole fetch logic. Every register that a decision loads is reset, so the reset
+  // term is left to the two port strobes below.
+  assign decide = ~flush & (armed | (armed_on_replay & retry.replay_beat_valid));
   assign flits_mode = tx_mode == TX_MODE_FLITS;
   assign packer_ready = flit_in.valid & ~retry.full;
   assign pick_replay = flits_mode & retry.replay_pending;
@@ -238,7 +247,8 @@ module um_flit_select
     end
   end
 
-  assign retry.replay_start = decide & pick_replay;
+  // No port takes a transfer while in reset, and the first cycle after it is ordinary
+  assign retry.replay_start = rst_n & decide & pick_replay;
 
   // Idle and payload flits are only dropped when the mode leaves FLITS, control flits
   // wait in the buffer for the next CONTROL or FLITS slot
@@ -277,14 +287,25 @@ module um_flit_select
     end
   end
 
+  // Loaded in every cycle, because it is read only in the cycle after a take. An enable
+  // would hang every data flop on the packer strobe, which also drives the retry ports.
   always_ff @(posedge clk) begin
-    if (packer_take) begin
-      hold_data   <= packer_beat;
-      hold_parity <= packer_parity;
-    end
+    hold_data   <= packer_beat;
+    hold_parity <= packer_parity;
   end
 
   // Fetch
+  always_comb begin
+    fetch_active_next = fetch_active & ~(entry_valid & entry_last);
+    fetch_source_next = fetch_source;
+    fetch_count_next  = entry_valid ? fetch_count + 1'b1 : fetch_count;
+    if (decide) begin
+      fetch_active_next = 1'b1;
+      fetch_source_next = pick_source;
+      fetch_count_next  = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_active <= 1'b0;
@@ -294,26 +315,20 @@ module um_flit_select
       fetch_new    <= 1'b0;
       fetch_drop   <= 1'b0;
       local_header <= '0;
-    end else if (decide) begin
-      fetch_active <= 1'b1;
-      fetch_source <= pick_source;
-      fetch_count <= '0;
-      fetch_type <= pick_type;
-      fetch_new <= pick_packer;
-      fetch_drop <= 1'b0;
-      local_header <= '{
-          record_count: '0,
-          flit_type: pick_type,
-          seq: (pick_type == FLIT_IDLE) ? retry.next_seq : '0
-      };
     end else begin
-      if (entry_valid) begin
-        fetch_count <= fetch_count + 1'b1;
-        if (entry_last) begin
-          fetch_active <= 1'b0;
-        end
-      end
-      if (discard || flush) begin
+      fetch_active <= fetch_active_next;
+      fetch_source <= fetch_source_next;
+      fetch_count  <= fetch_count_next;
+      if (decide) begin
+        fetch_type <= pick_type;
+        fetch_new <= pick_packer;
+        fetch_drop <= 1'b0;
+        local_header <= '{
+            record_count: '0,
+            flit_type: pick_type,
+            seq: (pick_type == FLIT_IDLE) ? retry.next_seq : '0
+        };
+      end else if (discard || flush) begin
         fetch_drop <= 1'b1;
       end
     end
@@ -349,6 +364,24 @@ module um_flit_select
       if (discard) begin
         due_next = (due_next > discard_cycles) ? due_next - discard_cycles : '0;
       end
+    end
+  end
+
+  // Decision flops, from the next counts and fetch state. A flush clears both counts.
+  assign window_open_next = flush | ((owed_next <= OWED_WIDTH'(OWED_LIMIT))
+      & (due_next <= DUE_WIDTH'(DECISION_LEAD)));
+  assign fetch_free_next = ~fetch_active_next | ((fetch_count_next == LAST_BEAT)
+      & ((fetch_source_next == SOURCE_PACKER) ? packer_take : (fetch_source_next != SOURCE_REPLAY)));
+  assign replay_ends_next = fetch_active_next & (fetch_count_next == LAST_BEAT)
+      & (fetch_source_next == SOURCE_REPLAY);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed           <= 1'b1;
+      armed_on_replay <= 1'b0;
+    end else begin
+      armed           <= window_open_next & fetch_free_next;
+      armed_on_replay <= window_open_next & replay_ends_next;
     end
   end
 
