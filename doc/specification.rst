@@ -1368,8 +1368,9 @@ Port or parameter       Width        Meaning
 ``read_uncorrectable``  WIDTH / 64   per group, the syndrome matched no column. The data is wrong
 ``READ_STAGE``          parameter    0: the decode follows the RAM's read data combinationally, and
                                      data and flags appear one cycle after the read enable, as in
-                                     the plain wrappers. 1: a register follows the decode, and they
-                                     appear two cycles after it
+                                     the plain wrappers. 1: a register follows the decode (one-port
+                                     wrapper) or sits between the RAM and the decode (two-port
+                                     wrapper), and they appear two cycles after it
 ======================  ===========  ================================================================
 
 Read data and flags hold until the next read lands, like the plain wrappers' read data. The
@@ -1476,7 +1477,8 @@ Hold buffer
    directory from a 120-bit register that the write port's first beat loads. In the one cycle
    where the flit's last beat is being written the read waits, and the flit then takes the head
    read, because the next flit's first beat could load that register before the read lands.
-   Without the register such a flit waited for its whole write, and the one-class figure of
+   The macros still see a read of beat 0 in that cycle, which gets no tag and never lands, so
+   that the write port does not reach their read enable. Without the register such a flit waited for its whole write, and the one-class figure of
    ``pair_throughput`` fell from 67.8% to 64.3%, which we take to be the longer credit loop.
    With it the figure is 67.4%, and the figures on all four classes are unchanged.
 

@@ -113,9 +113,11 @@ module um_hold_buffer
   logic                                    fetch_partial;
   logic                                    fetch_in_ram;
   logic                                    fetch_room;
+  logic                                    fetch_open;
   logic                                    fetch_head;
   logic                                    fetch_tail;
   logic                                    fetch_next_head;
+  logic                                    fetch_read;
   logic                                    fetch_ram;
   logic                                    fetch_bypass;
   logic                                    fetch_step;
@@ -229,7 +231,7 @@ module um_hold_buffer
 
   // Each beat of the release comes from the RAM once written, or straight from the write
   // port in the cycle it is written. A read lands two cycles after it is issued, because the
-  // check bits are decoded in a stage of their own. A bypass waits while a read is on its way
+  // store registers the macros' words before the decode. A bypass waits while a read is on its way
   // so that the beats keep their order, and the queue keeps room for every read in flight.
   assign fetch_beat = release_active ? release_beat : '0;
   assign fetch_stored = release_active ? release_stored : slot_valid[release_slot];
@@ -240,19 +242,26 @@ module um_hold_buffer
       (fetch_partial && (fetch_beat != '0 || !(hold.write_valid && hold.write_last)));
   assign fetch_room = 32'(out_count) + 32'(read_flight) + 32'(read_landing) < OUTPUT_DEPTH;
 
+  // The store's reads take fetch_open in place of release_busy. The two agree wherever a read
+  // can be issued (a stored or partly written slot, or a beat past 0), and fetch_open keeps the
+  // write port's number compare off the macros' read address and enable. For the same reason
+  // the read enable does not look at the write port at all, so beat 0 of the flit being written
+  // is also read in the cycle its last beat is written. That read gets no tag and never lands.
+  assign fetch_open = release_active || !lost;
+
   // Beat 0 of a stored flit needs the directory of its last beat, so that beat is read first
   // (the head read) and waits in the tail register. The tail is sent in a fetch slot of its
   // own, and when the next slot is stored the same slot reads that flit's last beat, so a run
   // of stored flits still leaves at one beat per cycle. Beat 0 of the flit being written takes
   // the directory kept from its write port instead, unless its last beat is written in that
   // cycle, since the next flit could then replace the kept directory before the read lands.
-  assign fetch_head = release_busy && fetch_stored && !fetch_tailed && fetch_beat == '0 &&
-      fetch_room;
-  assign fetch_tail = release_busy && fetch_tailed && fetch_beat == LAST_BEAT && fetch_room;
+  assign fetch_head = fetch_open && fetch_stored && !fetch_tailed && fetch_beat == '0 && fetch_room;
+  assign fetch_tail = fetch_open && fetch_tailed && fetch_beat == LAST_BEAT && fetch_room;
   assign next_slot = release_slot + 1'b1;
   assign fetch_next_head = fetch_tail && slot_valid[next_slot];
-  assign fetch_ram = release_busy && fetch_in_ram && fetch_room && !fetch_head && !fetch_tail &&
-      (fetch_beat != '0 || fetch_tailed || !fetch_stored);
+  assign fetch_read = fetch_open && (fetch_stored || fetch_partial) && fetch_room && !fetch_head &&
+      !fetch_tail && (fetch_beat != '0 || fetch_tailed || !fetch_stored);
+  assign fetch_ram = fetch_read && fetch_in_ram;
   assign fetch_bypass = writing_release && !fetch_in_ram && write_beat == fetch_beat &&
       !read_flight && !read_landing && (32'(out_count) < OUTPUT_DEPTH);
   assign fetch_step = fetch_ram || fetch_tail || fetch_bypass;
@@ -337,9 +346,9 @@ module um_hold_buffer
   end
 
   // Flit store
-  // The decode gets a stage of its own, because the store was already short of the period
-  // after global route and the uncorrectable flag gates the output queue. A corrected beat is
-  // used as it is and is not counted.
+  // The store registers the macros' words ahead of the decode, because their read access
+  // takes most of the period at the slow corner. A corrected beat is used as it is and is not
+  // counted.
   um_ram_2p_ecc #(
       .WORDS     (ROWS),
       .WIDTH     (BEAT_WIDTH),
@@ -350,7 +359,7 @@ module um_hold_buffer
       .write_address (row_of(write_slot, write_beat)),
       .write_data    (hold.write_data),
       .write_mask    ('1),
-      .read_enable   (fetch_ram || fetch_head || fetch_next_head),
+      .read_enable   (fetch_read || fetch_head || fetch_next_head),
       .read_address  (fetch_row),
       .read_data,
       /* verilator lint_off PINCONNECTEMPTY */

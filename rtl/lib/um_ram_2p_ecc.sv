@@ -2,7 +2,7 @@
 // Each group of write_data gets eight check bits from um_secded_encode, which are written
 // beside it in a check RAM of their own, so the macro build tiles data and check bits alike
 // (one 256x32 macro holds the check bits of 256 data bits). The read side decodes every group
-// after the RAM's read data, and READ_STAGE = 1 puts a register after the decode.
+// after the RAM's read data, and READ_STAGE = 1 puts a register between the RAM and the decode.
 module um_ram_2p_ecc
   import um_secded_pkg::*;
 #(
@@ -48,9 +48,8 @@ module um_ram_2p_ecc
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CHECK_STORE_WIDTH-1:0] stored_check;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [            WIDTH-1:0] decoded_data;
-  logic [           GROUPS-1:0] decoded_single;
-  logic [           GROUPS-1:0] decoded_double;
+  logic [            WIDTH-1:0] decode_data;
+  logic [       CHECK_BITS-1:0] decode_check;
 
   // Encode
   for (genvar group = 0; group < GROUPS; group++) begin : g_encode
@@ -98,30 +97,29 @@ module um_ram_2p_ecc
       .read_data (stored_check)
   );
 
+  // Read stage
+  // The stage takes the RAM's words ahead of the decode, because the macros' read access
+  // leaves too little of the period at the slow corner for the decode as well. It loads in
+  // every cycle and needs no enable, because the RAM's read data holds between reads.
+  if (READ_STAGE == 1) begin : g_stage
+    always_ff @(posedge clk) begin
+      decode_data  <= stored_data;
+      decode_check <= stored_check[CHECK_BITS-1:0];
+    end
+  end else begin : g_direct
+    assign decode_data  = stored_data;
+    assign decode_check = stored_check[CHECK_BITS-1:0];
+  end
+
   // Decode
   for (genvar group = 0; group < GROUPS; group++) begin : g_decode
     um_secded_decode u_decode (
-        .data(stored_data[group*SECDED_DATA_WIDTH+:SECDED_DATA_WIDTH]),
-        .check(stored_check[group*SECDED_CHECK_WIDTH+:SECDED_CHECK_WIDTH]),
-        .corrected_data(decoded_data[group*SECDED_DATA_WIDTH+:SECDED_DATA_WIDTH]),
-        .single_error(decoded_single[group]),
-        .double_error(decoded_double[group])
+        .data(decode_data[group*SECDED_DATA_WIDTH+:SECDED_DATA_WIDTH]),
+        .check(decode_check[group*SECDED_CHECK_WIDTH+:SECDED_CHECK_WIDTH]),
+        .corrected_data(read_data[group*SECDED_DATA_WIDTH+:SECDED_DATA_WIDTH]),
+        .single_error(read_corrected[group]),
+        .double_error(read_uncorrectable[group])
     );
-  end
-
-  // Output
-  // The stage loads in every cycle and needs no enable, because the RAM's read data holds
-  // between reads.
-  if (READ_STAGE == 1) begin : g_stage
-    always_ff @(posedge clk) begin
-      read_data          <= decoded_data;
-      read_corrected     <= decoded_single;
-      read_uncorrectable <= decoded_double;
-    end
-  end else begin : g_direct
-    assign read_data          = decoded_data;
-    assign read_corrected     = decoded_single;
-    assign read_uncorrectable = decoded_double;
   end
 
 endmodule
