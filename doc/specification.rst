@@ -1456,10 +1456,19 @@ Hold buffer
    has room for it and for every read already in flight. A bypass waits until no read is in
    flight, which keeps the beats in order. The number and beat position of each read travel
    with it to the landing cycle. The queue keeps the record count and directory once, in a
-   124-bit register beside its four entries of 258 bits. A first beat writes it and the first
-   beat at the head reads it. Two first beats in the queue are a whole flit apart, so at 8 beats
-   per flit the queue never holds two of them (the proofs' 2-beat flits use two registers,
-   picked by the entry number divided by the flit length).
+   124-bit register beside its four entries of 258 bits. The first beat at the head reads it.
+   Two first beats in the queue are a whole flit apart, so at 8 beats per flit the queue never
+   holds two of them (the proofs' 2-beat flits use two registers, picked by the entry number
+   divided by the flit length).
+
+   The entry at the write pointer is loaded with the incoming beat in every cycle in which the
+   queue is not full. The sideband register is loaded with the incoming record count and
+   directory in every cycle in which the incoming beat is a first beat and no queued first beat
+   that stays past the cycle holds that register. A push only moves the write pointer and the
+   count. We load them this way because the push depends on the write port's number compare,
+   and that compare would otherwise gate the enables of all 1,032 entry flops. A beat that is
+   not pushed is overwritten by the next load, so the release port's data, marks and sideband
+   may change while its valid is low. The unpacker takes them only with a beat that it accepts.
 
    The hold buffer keeps no sideband per slot. A flit whose beat 0 leaves by the bypass takes
    its record count and directory from the write port, as the receive checker sends them with

@@ -152,6 +152,7 @@ module um_hold_buffer
   logic                                    out_pop;
   out_beat_t                               out_incoming;
   sideband_t                               sideband_incoming;
+  logic           [         SIDEBANDS-1:0] sideband_held;
 
   // Gap search
   logic           [        HOLD_FLITS-1:0] present;
@@ -496,11 +497,26 @@ module um_hold_buffer
   assign out_read  = out_queue.read;
   assign out_write = out_queue.write;
 
+  // The free entry at the write pointer, and a sideband that no queued first beat holds, are
+  // loaded in every cycle whether or not a beat is pushed, and out_push only moves the pointer.
+  // This keeps the write port's number compare off the enables of the wide entries. The data
+  // seen at the release port may then change while valid is low. A head leaving in the cycle
+  // frees its sideband, as it is read before the write.
+  always_comb begin
+    sideband_held = '0;
+    for (int k = 0; k < OUTPUT_DEPTH; k++) begin
+      if (k < 32'(out_count) && !(k == 0 && out_pop) &&
+          out_entry[out_read+INDEX_BITS'(k)].first) begin
+        sideband_held[sideband_of(out_read+INDEX_BITS'(k))] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (out_push) begin
+    if (32'(out_count) < OUTPUT_DEPTH) begin
       out_entry[out_write] <= out_incoming;
     end
-    if (out_push && out_incoming.first) begin
+    if (out_incoming.first && !sideband_held[sideband_of(out_write)]) begin
       out_sideband[sideband_of(out_write)] <= sideband_incoming;
     end
   end
