@@ -1368,8 +1368,9 @@ Port or parameter       Width        Meaning
 ``read_uncorrectable``  WIDTH / 64   per group, the syndrome matched no column. The data is wrong
 ``READ_STAGE``          parameter    0: the decode follows the RAM's read data combinationally, and
                                      data and flags appear one cycle after the read enable, as in
-                                     the plain wrappers. 1: a register follows the decode, and they
-                                     appear two cycles after it
+                                     the plain wrappers. 1: a register follows the decode (one-port
+                                     wrapper) or sits between the RAM and the decode (two-port
+                                     wrapper), and they appear two cycles after it
 ======================  ===========  ================================================================
 
 Read data and flags hold until the next read lands, like the plain wrappers' read data. The
@@ -1455,10 +1456,19 @@ Hold buffer
    has room for it and for every read already in flight. A bypass waits until no read is in
    flight, which keeps the beats in order. The number and beat position of each read travel
    with it to the landing cycle. The queue keeps the record count and directory once, in a
-   124-bit register beside its four entries of 258 bits. A first beat writes it and the first
-   beat at the head reads it. Two first beats in the queue are a whole flit apart, so at 8 beats
-   per flit the queue never holds two of them (the proofs' 2-beat flits use two registers,
-   picked by the entry number divided by the flit length).
+   124-bit register beside its four entries of 258 bits. The first beat at the head reads it.
+   Two first beats in the queue are a whole flit apart, so at 8 beats per flit the queue never
+   holds two of them (the proofs' 2-beat flits use two registers, picked by the entry number
+   divided by the flit length).
+
+   The entry at the write pointer is loaded with the incoming beat in every cycle in which the
+   queue is not full. The sideband register is loaded with the incoming record count and
+   directory in every cycle in which the incoming beat is a first beat and no queued first beat
+   that stays past the cycle holds that register. A push only moves the write pointer and the
+   count. We load them this way because the push depends on the write port's number compare,
+   and that compare would otherwise gate the enables of all 1,032 entry flops. A beat that is
+   not pushed is overwritten by the next load, so the release port's data, marks and sideband
+   may change while its valid is low. The unpacker takes them only with a beat that it accepts.
 
    The hold buffer keeps no sideband per slot. A flit whose beat 0 leaves by the bypass takes
    its record count and directory from the write port, as the receive checker sends them with
@@ -1476,7 +1486,8 @@ Hold buffer
    directory from a 120-bit register that the write port's first beat loads. In the one cycle
    where the flit's last beat is being written the read waits, and the flit then takes the head
    read, because the next flit's first beat could load that register before the read lands.
-   Without the register such a flit waited for its whole write, and the one-class figure of
+   The macros still see a read of beat 0 in that cycle, which gets no tag and never lands, so
+   that the write port does not reach their read enable. Without the register such a flit waited for its whole write, and the one-class figure of
    ``pair_throughput`` fell from 67.8% to 64.3%, which we take to be the longer credit loop.
    With it the figure is 67.4%, and the figures on all four classes are unchanged.
 
