@@ -1189,26 +1189,28 @@ accumulator does. Two flipped bits in one 16-bit group are not seen.
 
 The parity travels with the bytes, so it cannot see a good dword or record that the packer puts in
 the wrong place. The packer's framing registers are therefore protected as well. The arbiter's
-registers that say where the next dword and record go are voted: the buffer being filled, the
-write position, the record count, the open flag, class and start of the segment, the offset into
-each class's head beat, and the forced class with its flag. So are the flit buffer's plan valid
-bit and its send state (the complete flags, the buffer being sent and its beat), since a flipped
-beat or buffer sends good beats in the wrong order or from the wrong flit. The arbiter's last
-class, pause timer and time-out flag keep one copy, because an upset there only changes which
+registers that say where the next dword and record go are voted: the buffer being filled, the write
+position, the record count, the open flag, class and start of the segment, the offset into each
+class's head beat, and the forced class with its flag. So are the flit buffer's plan valid bit and
+its send state (the complete flags, the buffer being sent and its beat), since a flipped beat or
+buffer sends good beats in the wrong order or from the wrong flit. Each quarter of the output beat
+takes the buffer and beat from voted copies of its own, loaded with the send state. The arbiter's
+last class, pause timer and time-out flag keep one copy, because an upset there only changes which
 class goes next or when a segment pauses. The flag is loaded from the timer in every cycle, so a
 flipped flag lasts one cycle. The same holds for the flit buffer's message-end counts, which only
 feed the count of messages dropped at a session end.
 
-The plan register of the flit buffer holds each plan for one cycle and is wider (77 bits are
-read), so it carries parity instead of a vote. Seven bits are taken from the arbiter's plan as
-it is captured: one over the window placement (buffer, offset, dword counts and write start),
-one over the record base, count and patch fields with the message end, one over the close
-fields, and one per record. The flit buffer checks them while it executes the plan. The plan
-has then already moved dwords or records with matching parity, maybe into the buffer being
-sent, so a failing plan sets a flag that flips the parity of group 0 in every beat that the
-flit buffer sends until the session ends. The sequencer then spoils every later packer flit
-and raises ``TRANSMIT_STATE`` as above. An upset of the flag or of a plan parity bit fails the
-link in the same way although the data was good.
+The plan register of the flit buffer holds each plan for one cycle and is wider (77 bits are read),
+so it carries parity instead of a vote. Ten bits are taken from the arbiter's plan as it is
+captured: one over the window placement (buffer, offset, first dword count and write start), one
+over the dword count written, one over the record base with the patch index and class, one over the
+record count with the patch flag and message end, one over the close flag with the data end, one
+over the close record count, and one per record. The flit buffer checks them while it executes the
+plan. The plan has then already moved dwords or records with matching parity, maybe into the buffer
+being sent, so a failing plan sets a flag that flips the parity of group 0 in every beat that the
+flit buffer sends until the session ends. The sequencer then spoils every later packer flit and
+raises ``TRANSMIT_STATE`` as above. An upset of the flag or of a plan parity bit fails the link in
+the same way although the data was good.
 
 The rest of the unpacker's control state is voted in the same way, because an upset there would
 corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with

@@ -71,6 +71,7 @@ module um_packer_arbiter
   typedef struct packed {
     fit_case_t  fit_case;
     logic [7:0] place;
+    logic [7:0] place_end;
     logic       place_any;
     logic       place_past_head;
     logic       fills;
@@ -154,6 +155,7 @@ module um_packer_arbiter
   logic        [       NUM_CLASSES-1:0]                         class_end_abort;
   pick_t       [       NUM_CLASSES-1:0]                         class_next_pick;
   logic        [       NUM_CLASSES-1:0]                         class_next_last;
+  logic        [       NUM_CLASSES-1:0]                         class_second_own;
   logic        [       NUM_CLASSES-1:0][       NUM_CLASSES-1:0] class_next_request;
   logic        [                   4:0][                   7:0] area_end_after;
   // Signed distances from the write position, so the window's end is compared without a sum
@@ -189,6 +191,7 @@ module um_packer_arbiter
   logic                                                         timed_out_d;
 
   logic        [                   7:0]                         place;
+  logic        [                   7:0]                         place_end;
   logic                                                         split_fits;
   logic                                                         pop_head;
   logic                                                         pop_second;
@@ -244,6 +247,7 @@ module um_packer_arbiter
       class_next_pick[c] = round_robin(class_next_request[c], CLASS_WIDTH'(c));
       class_next_last[c] = (class_next_pick[c].class_index == CLASS_WIDTH'(c))
           ? entry_info[c][1].last : entry_info[class_next_pick[c].class_index][0].last;
+      class_second_own[c] = class_merge[c] || class_next_pick[c].class_index == CLASS_WIDTH'(c);
     end
   end
 
@@ -396,6 +400,7 @@ module um_packer_arbiter
           class_fit[c][s].place_any = fit_window_any;
           class_fit[c][s].place_past_head = fit_window_past_head;
         end
+        class_fit[c][s].place_end = write_position + class_fit[c][s].place;
       end
     end
   end
@@ -419,6 +424,7 @@ module um_packer_arbiter
     continues       = 1'b0;
     patch           = 1'b0;
     place           = '0;
+    place_end       = write_position;
     place_any       = 1'b0;
     place_past_head = 1'b0;
     second_valid    = 1'b0;
@@ -542,6 +548,7 @@ module um_packer_arbiter
       pop_head        = fit.pop_head[split_fits];
       pop_second      = fit.pop_second[split_fits];
       place           = fit.place;
+      place_end       = fit.place_end;
       place_any       = fit.place_any;
       place_past_head = fit.place_past_head;
       if (merge_same) begin
@@ -561,7 +568,7 @@ module um_packer_arbiter
           // The end fits only without its records: pause a dword early and carry it
           records[record_count[1:0]] = make_record(chosen_class, RECORD_PAUSE);
           record_count = record_count + 3'd1;
-          records[record_count[1:0]] = make_record(chosen_class, 6'(write_position + place - 8'd1));
+          records[record_count[1:0]] = make_record(chosen_class, 6'(place_end - 8'd1));
           record_count = record_count + 3'd1;
           close = 1'b1;
         end
@@ -619,6 +626,7 @@ module um_packer_arbiter
           end else begin
             // A one-dword segment cannot end here: pad the flit and send it next time
             place           = '0;
+            place_end       = write_position;
             place_any       = 1'b0;
             place_past_head = 1'b0;
             patch           = 1'b0;
@@ -712,7 +720,7 @@ module um_packer_arbiter
     end
 
     if (close) begin
-      close_end = POSITION_WIDTH'(write_position + place);
+      close_end = POSITION_WIDTH'(place_end);
       fill_d    = ~fill_q;
       write_d   = '0;
       records_d = '0;
@@ -720,12 +728,15 @@ module um_packer_arbiter
         segment_start_d = '0;
       end
     end else begin
-      write_d   = 6'(write_position + place);
+      write_d   = 6'(place_end);
       records_d = 4'(records_held + 8'(record_count));
     end
   end
 
   // Plan for the flit buffer
+  // The second piece's source is taken from the chosen class alone, not from the fit, so the
+  // flit buffer's capture select is ready early. A window that ends in its first piece never
+  // reads the beat captured for the second.
   always_comb begin
     plan                = '0;
     plan.valid          = place_any || (record_count != '0) || close || patch;
@@ -733,8 +744,8 @@ module um_packer_arbiter
     plan.first_class    = chosen_class;
     plan.first_offset   = offset_q[chosen_class];
     plan.first_dwords   = DWORD_COUNT_WIDTH'(head_dwords);
-    plan.second_class   = second_class;
-    plan.second_entry   = second_valid && (second_class == chosen_class);
+    plan.second_class   = class_next_pick[chosen_class].class_index;
+    plan.second_entry   = class_second_own[chosen_class];
     plan.write_start    = write_q;
     plan.write_dwords   = WINDOW_COUNT_WIDTH'(place);
     plan.record_base    = records_q;

@@ -42,19 +42,26 @@ module um_packer_flit_buffer
   localparam int unsigned FLIT_GROUPS = FLIT_BYTES * 8 / PARITY_GROUP_WIDTH;
   localparam int unsigned GROUP_BYTES = PARITY_GROUP_WIDTH / 8;
   localparam int unsigned PAYLOAD_GROUP = PAYLOAD_BYTE / GROUP_BYTES;
-  localparam int unsigned PLAN_PARITY_WIDTH = 3 + RECORDS_PER_CYCLE;
+  localparam int unsigned PLAN_PARITY_WIDTH = 6 + RECORDS_PER_CYCLE;
+  localparam int unsigned OUT_SLICES = 4;
+  localparam int unsigned SLICE_BYTES = BEAT_BYTES / OUT_SLICES;
+  localparam int unsigned SLICE_GROUPS = BEAT_PARITY_WIDTH / OUT_SLICES;
 
-  // Parity of the plan fields that the buffer reads, in groups of at most 19 bits. The valid
-  // bit and the selects are left out, as they are not read from plan_q.
+  // Parity of the plan fields that the buffer reads. The valid bit and the selects are left
+  // out, as they are not read from plan_q. The fields that the arbiter settles last (the dword
+  // count, the record count and the close) get groups of their own, so that their parity trees
+  // stay short on the arbiter's longest paths.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PLAN_PARITY_WIDTH-1:0] plan_parity(input plan_t p);
     logic [PLAN_PARITY_WIDTH-1:0] parity;
-    parity[0] = ^{p.buffer, p.first_offset, p.first_dwords, p.write_start, p.write_dwords};
-    parity[1] = ^{p.record_base, p.record_count, p.patch, p.patch_index, p.patch_class,
-                  p.message_end};
-    parity[2] = ^{p.close, p.close_records, p.close_data_end};
+    parity[0] = ^{p.buffer, p.first_offset, p.first_dwords, p.write_start};
+    parity[1] = ^p.write_dwords;
+    parity[2] = ^{p.record_base, p.patch_index, p.patch_class};
+    parity[3] = ^{p.record_count, p.patch, p.message_end};
+    parity[4] = ^{p.close, p.close_data_end};
+    parity[5] = ^p.close_records;
     for (int unsigned i = 0; i < RECORDS_PER_CYCLE; i++) begin
-      parity[3+i] = ^p.records[i];
+      parity[6+i] = ^p.records[i];
     end
     return parity;
   endfunction
@@ -74,6 +81,8 @@ module um_packer_flit_buffer
   logic [BEAT_WIDTH-1:0] second_data_q;
   logic [BEAT_PARITY_WIDTH-1:0] first_parity_q;
   logic [BEAT_PARITY_WIDTH-1:0] second_parity_q;
+  logic [BEAT_WIDTH-1:0] second_source_data;
+  logic [BEAT_PARITY_WIDTH-1:0] second_source_parity;
 
   // Storage
   logic [1:0][PAYLOAD_DWORDS-1:0][DWORD_WIDTH-1:0] data_q;
@@ -93,6 +102,10 @@ module um_packer_flit_buffer
   logic out_buffer_next;
   logic [BEAT_INDEX_WIDTH-1:0] out_beat_q;
   logic [BEAT_INDEX_WIDTH-1:0] out_beat_next;
+  logic out_buffer_d;
+  logic [BEAT_INDEX_WIDTH-1:0] out_beat_d;
+  logic [OUT_SLICES-1:0] slice_buffer;
+  logic [OUT_SLICES-1:0][BEAT_INDEX_WIDTH-1:0] slice_beat;
 
   logic [BEAT_WIDTH-1:0] first_aligned;
   logic [WINDOW_WIDTH-1:0] window;
@@ -104,8 +117,9 @@ module um_packer_flit_buffer
   directory_t directory_next;
   logic [MAX_RECORDS-1:0] record_parity_next;
   logic [RECORD_COUNT_WIDTH-1:0] ends_next;
-  logic [FLIT_BYTES-1:0][7:0] image;
-  logic [FLIT_GROUPS-1:0] image_parity;
+  logic [1:0][FLIT_BYTES-1:0][7:0] image;
+  logic [1:0][FLIT_GROUPS-1:0] image_parity;
+  logic [BEAT_PARITY_WIDTH-1:0] sent_parity;
   logic take;
 
   // Capture
@@ -118,6 +132,14 @@ module um_packer_flit_buffer
       .d   (plan.valid & ~flush),
       .q   (plan_valid)
   );
+
+  // Second piece
+  // Its own class's next beat is selected by the first class, as the first piece is, and
+  // another class's head by the second class.
+  assign second_source_data = plan.second_entry ? entry_data[plan.first_class][1]
+      : entry_data[plan.second_class][0];
+  assign second_source_parity = plan.second_entry ? entry_parity[plan.first_class][1]
+      : entry_parity[plan.second_class][0];
 
   // The fields are read only while plan_valid is set, so they are taken in every cycle and
   // plan.valid does not fan out to them
@@ -142,9 +164,9 @@ module um_packer_flit_buffer
     plan_q.close_records  <= plan.close_records;
     plan_q.close_data_end <= plan.close_data_end;
     first_data_q          <= entry_data[plan.first_class][0];
-    second_data_q         <= entry_data[plan.second_class][plan.second_entry];
+    second_data_q         <= second_source_data;
     first_parity_q        <= entry_parity[plan.first_class][0];
-    second_parity_q       <= entry_parity[plan.second_class][plan.second_entry];
+    second_parity_q       <= second_source_parity;
     plan_parity_q         <= plan_parity(plan);
   end
 
@@ -260,13 +282,16 @@ module um_packer_flit_buffer
       .q   (complete_q)
   );
 
+  assign out_buffer_d = out_buffer_next & ~flush;
+  assign out_beat_d   = flush ? '0 : out_beat_next;
+
   um_vote_reg #(
       .WIDTH(1)
   ) u_out_buffer (
       .clk,
       .rst_n,
       .load(1'b1),
-      .d   (out_buffer_next & ~flush),
+      .d   (out_buffer_d),
       .q   (out_buffer_q)
   );
 
@@ -276,9 +301,34 @@ module um_packer_flit_buffer
       .clk,
       .rst_n,
       .load(1'b1),
-      .d   (flush ? '0 : out_beat_next),
+      .d   (out_beat_d),
       .q   (out_beat_q)
   );
+
+  // Output selects per slice
+  // Every quarter of the beat output takes its buffer and beat from voted copies of its own,
+  // so that no vote drives the whole output mux. They load the same values as the send state.
+  for (genvar s = 0; s < OUT_SLICES; s++) begin : g_slice
+    um_vote_reg #(
+        .WIDTH(1)
+    ) u_buffer (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (out_buffer_d),
+        .q   (slice_buffer[s])
+    );
+
+    um_vote_reg #(
+        .WIDTH(BEAT_INDEX_WIDTH)
+    ) u_beat (
+        .clk,
+        .rst_n,
+        .load(1'b1),
+        .d   (out_beat_d),
+        .q   (slice_beat[s])
+    );
+  end
 
   // Message ends stay single because they only feed the count of messages dropped at a session
   // end, never the flit
@@ -314,41 +364,57 @@ module um_packer_flit_buffer
     end
   end
 
-  // Flit image of the buffer being sent
+  // Flit images of both buffers. Each is built from its own registers only, and the output
+  // selects the beat before the buffer, so the buffer select drives one mux per output bit.
   always_comb begin
-    image    = '0;
-    image[1] = {records_q[out_buffer_q], 4'b0000};
-    for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
-      if (d < data_end_q[out_buffer_q]) begin
-        for (int unsigned k = 0; k < 4; k++) begin
-          image[PAYLOAD_BYTE+4*d+k] = data_q[out_buffer_q][d][8*k+:8];
+    image = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      image[b][1] = {records_q[b], 4'b0000};
+      for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
+        if (d < data_end_q[b]) begin
+          for (int unsigned k = 0; k < 4; k++) begin
+            image[b][PAYLOAD_BYTE+4*d+k] = data_q[b][d][8*k+:8];
+          end
         end
       end
-    end
-    for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
-      image[DIRECTORY_TOP_BYTE-r] = image[DIRECTORY_TOP_BYTE-r] | directory_q[out_buffer_q][r];
-    end
-  end
-
-  assign out_data = image[out_beat_q*BEAT_BYTES+:BEAT_BYTES];
-
-  // Parity of the image. The data end is not in the image, so its parity is taken out of the
-  // header group's bit, and an upset of the data end or the record count shows there.
-  always_comb begin
-    image_parity    = '0;
-    image_parity[0] = layout_parity_q[out_buffer_q] ^ (^data_end_q[out_buffer_q]);
-    for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
-      if (d < data_end_q[out_buffer_q]) begin
-        image_parity[PAYLOAD_GROUP+DWORD_GROUPS*d+:DWORD_GROUPS] = data_parity_q[out_buffer_q][d];
+      for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
+        image[b][DIRECTORY_TOP_BYTE-r] = image[b][DIRECTORY_TOP_BYTE-r] | directory_q[b][r];
       end
     end
-    for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
-      image_parity[(DIRECTORY_TOP_BYTE-r)/GROUP_BYTES] =
-          image_parity[(DIRECTORY_TOP_BYTE-r)/GROUP_BYTES] ^ record_parity_q[out_buffer_q][r];
+  end
+
+  // Parity of the images. The data end is not in the image, so its parity is taken out of the
+  // header group's bit, and an upset of the data end or the record count shows there.
+  always_comb begin
+    image_parity = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      image_parity[b][0] = layout_parity_q[b] ^ (^data_end_q[b]);
+      for (int unsigned d = 0; d < PAYLOAD_DWORDS; d++) begin
+        if (d < data_end_q[b]) begin
+          image_parity[b][PAYLOAD_GROUP+DWORD_GROUPS*d+:DWORD_GROUPS] = data_parity_q[b][d];
+        end
+      end
+      for (int unsigned r = 0; r < MAX_RECORDS; r++) begin
+        image_parity[b][(DIRECTORY_TOP_BYTE-r)/GROUP_BYTES] =
+            image_parity[b][(DIRECTORY_TOP_BYTE-r)/GROUP_BYTES] ^ record_parity_q[b][r];
+      end
     end
   end
 
-  assign out_parity = image_parity[out_beat_q*BEAT_PARITY_WIDTH+:BEAT_PARITY_WIDTH]
-      ^ BEAT_PARITY_WIDTH'(plan_fault_q);
+  for (genvar s = 0; s < OUT_SLICES; s++) begin : g_out
+    logic [1:0][SLICE_BYTES*8-1:0] slice_data;
+    logic [1:0][ SLICE_GROUPS-1:0] slice_parity;
+
+    for (genvar b = 0; b < 2; b++) begin : g_buffer
+      assign slice_data[b] = image[b][slice_beat[s]*BEAT_BYTES+s*SLICE_BYTES+:SLICE_BYTES];
+      assign slice_parity[b] =
+          image_parity[b][slice_beat[s]*BEAT_PARITY_WIDTH+s*SLICE_GROUPS+:SLICE_GROUPS];
+    end
+
+    assign out_data[s*SLICE_BYTES*8+:SLICE_BYTES*8]  = slice_data[slice_buffer[s]];
+    assign sent_parity[s*SLICE_GROUPS+:SLICE_GROUPS] = slice_parity[slice_buffer[s]];
+  end
+
+  assign out_parity = sent_parity ^ BEAT_PARITY_WIDTH'(plan_fault_q);
 
 endmodule

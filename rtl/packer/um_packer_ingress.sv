@@ -90,7 +90,7 @@ module um_packer_ingress
   logic       [ BEAT_COUNT_WIDTH-1:0]                        beat_count_d;
   queue_t     [                  3:0]                        popped;
   queue_t                                                    queue_next;
-  logic       [  ROW_COUNT_WIDTH+1:0]                        rows_committed;
+  logic       [                  2:0]                        rows_enough;
   logic                                                      rows_ok;
 
   // Slots held by the queue and the port register
@@ -285,11 +285,14 @@ module um_packer_ingress
     assign entry_parity[e] = slot_parity_q[queue_slot_q[e]];
   end
 
-  // Rows left once the beats reported in this cycle and held in the port register are counted
-  assign rows_committed = (ROW_COUNT_WIDTH + 2)'(rows_available)
-      - (ROW_COUNT_WIDTH + 2)'(consume_q) - (ROW_COUNT_WIDTH + 2)'(beat_valid_q);
-  assign rows_ok = ~rows_committed[ROW_COUNT_WIDTH+1]
-      && rows_committed >= (ROW_COUNT_WIDTH + 2)'(START_CREDIT_ROWS);
+  // Rows left once the beats reported in this cycle and held in the port register are counted.
+  // The credit input is compared with each threshold that those beats can make, and they only
+  // select the result, so no subtraction sits on the path from the credit input to TREADY.
+  for (genvar k = 0; k < 3; k++) begin : g_rows
+    assign rows_enough[k] = rows_available >= ROW_COUNT_WIDTH'(START_CREDIT_ROWS + k);
+  end
+
+  assign rows_ok = rows_enough[2'(consume_q)+2'(beat_valid_q)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

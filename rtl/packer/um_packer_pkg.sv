@@ -25,7 +25,8 @@ package um_packer_pkg;
   typedef struct packed {
     logic                            valid;
     logic                            buffer;
-    // Window: piece 0 from a skid head at an offset, then piece 1 from offset 0
+    // Window: piece 0 from a skid head at an offset, then piece 1 from offset 0, which is the
+    // first class's entry 1 when second_entry is set and the head of second_class otherwise
     logic [CLASS_WIDTH-1:0]          first_class;
     logic [DWORD_OFFSET_WIDTH-1:0]   first_offset;
     logic [DWORD_COUNT_WIDTH-1:0]    first_dwords;
