@@ -1121,10 +1121,11 @@ and width are voted as described above.
 The link control that this side sends is voted up to the lanes. The choice offered by the
 receive checker, the ``E`` it is computed from and the grant counters of the credit manager are
 vote registers, and the sequencer places them into beat 0 in the cycle the lanes take it, with
-no flop of its own between. The CRC contribution of those bits is computed in the same
-cycle and kept in one flop until beat 7 leaves. An upset of that flop fails the flit's CRC at the
-far end, so it costs a replay of a payload flit or the link control of an idle flit, never a
-wrong value under a good CRC.
+no flop of its own between. The 32 bits that beat 0 carried are kept in one flop, and their
+CRC contribution is computed from it when beat 7 leaves, so the late inputs drive the field
+multiplexer and that flop but none of the CRC rows. An upset of that flop fails the flit's CRC
+at the far end, so it costs a replay of a payload flit or the link control of an idle flit,
+never a wrong value under a good CRC.
 
 The receive checker compares its own state with the hold buffer's in every cycle, except in the
 cycle of a retrain or session end and while a retrain's drop is pending. It requires

@@ -152,6 +152,7 @@ module um_flit_select
   logic                                 packer_active;
   logic         [ BEAT_INDEX_WIDTH-1:0] packer_count;
   logic         [ BEAT_INDEX_WIDTH-1:0] packer_index;
+  logic                                 packer_start;
   logic                                 packer_take;
   logic         [       BEAT_WIDTH-1:0] packer_beat;
   logic         [BEAT_PARITY_WIDTH-1:0] packer_parity;
@@ -254,10 +255,15 @@ module um_flit_select
   // wait in the buffer for the next CONTROL or FLITS slot
   assign discard = staged_valid & (staged_type != FLIT_CONTROL) & ~flits_mode;
 
-  // Packer beats, written to the retry buffer in the cycle they are taken
-  assign flit_in.ready = rst_n & (packer_active | (decide & pick_packer));
-  assign packer_take = flit_in.valid & flit_in.ready;
+  // Packer beats, written to the retry buffer in the cycle they are taken. The strobes
+  // are written out with the packer valid and the reset term in their last gate, because
+  // both arrive late and would otherwise pass through the decision logic.
+  assign packer_start = ~flush & flits_mode & ~retry.replay_pending & ~retry.full
+      & (armed | (armed_on_replay & retry.replay_beat_valid));
   assign packer_index = packer_active ? packer_count : '0;
+
+  assign flit_in.ready = rst_n & (packer_active | (packer_start & flit_in.valid));
+  assign packer_take = rst_n & flit_in.valid & (packer_active | packer_start);
 
   always_comb begin
     packer_beat = clear_framing(flit_in.data, packer_index == '0, packer_index == LAST_BEAT, 1'b0);
@@ -269,9 +275,10 @@ module um_flit_select
   end
 
   assign retry.write_valid = packer_take;
-  assign retry.write_first = packer_take & (packer_index == '0);
-  assign retry.write_last  = packer_take & (packer_index == LAST_BEAT);
-  assign retry.write_data  = packer_beat;
+  assign retry.write_first = rst_n & flit_in.valid
+      & (packer_active ? (packer_count == '0) : packer_start);
+  assign retry.write_last = rst_n & flit_in.valid & packer_active & (packer_count == LAST_BEAT);
+  assign retry.write_data = packer_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

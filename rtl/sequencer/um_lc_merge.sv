@@ -1,10 +1,11 @@
 // Output buffer of the transmit sequencer, with the late link-control merge.
 // Beats wait here with zero link control. The checker's current choice and the grant
 // counters are placed into beat 0 in the cycle the distributor takes it, and their CRC
-// contribution is added to the CRC field when beat 7 leaves. The offer and the head's
-// flags are registered from the buffer's next state, so the handshake to the lanes starts
-// at flops. A retrain flushes the buffer and the flit being fetched once the flit on the
-// lanes is complete, and pointers that claim more beats than the buffer holds empty it.
+// contribution, formed from a copy of the link control that beat 0 carried, is added to
+// the CRC field when beat 7 leaves. The offer and the head's flags are registered from the
+// buffer's next state, so the handshake to the lanes starts at flops. A retrain flushes the
+// buffer and the flit being fetched once the flit on the lanes is complete, and pointers
+// that claim more beats than the buffer holds empty it.
 module um_lc_merge
   import um_pkg::*;
   import um_crc64_table_pkg::*;
@@ -83,7 +84,8 @@ module um_lc_merge
   logic                           flush_now;
   logic                           carries_link_ctrl;
   link_ctrl_t                     link_ctrl;
-  logic       [    CRC_WIDTH-1:0] correction_next;
+  logic                           link_ctrl_slot;
+  link_ctrl_t                     link_ctrl_sent;
   logic       [    CRC_WIDTH-1:0] correction;
   logic                           link_ctrl_taken;
 
@@ -218,11 +220,12 @@ module um_lc_merge
   assign tx_lc.taken = rst_n & link_ctrl_taken;
 
   // Link control, sampled in the cycle beat 0 is taken
-  assign link_ctrl   = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
+  assign link_ctrl = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
+  assign link_ctrl_slot = head_flags.first & carries_link_ctrl;
 
   always_comb begin
     beat_out.data = head_data;
-    if (head_flags.first && carries_link_ctrl) begin
+    if (link_ctrl_slot) begin
       beat_out.data[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] = link_ctrl;
     end
     if (head_flags.last) begin
@@ -253,18 +256,20 @@ module um_lc_merge
     end
   end
 
-  // CRC contribution of the link control, added when beat 7 leaves
-  always_comb begin
-    for (int row = 0; row < CRC_WIDTH; row++) begin
-      correction_next[row] = ^(link_ctrl & CRC_LINK_CTRL_ROWS[row]);
+  // CRC contribution of the link control, added when beat 7 leaves. The link control is
+  // kept as it left on the port and the contribution is formed from the copy, so the late
+  // inputs drive the field mux and the copy but none of the CRC rows.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_ctrl_sent <= '0;
+    end else if (first_taken) begin
+      link_ctrl_sent <= link_ctrl_slot ? beat_out.data[LINK_CTRL_LOW+:LINK_CTRL_WIDTH] : '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      correction <= '0;
-    end else if (first_taken) begin
-      correction <= carries_link_ctrl ? correction_next : '0;
+  always_comb begin
+    for (int row = 0; row < CRC_WIDTH; row++) begin
+      correction[row] = ^(link_ctrl_sent & CRC_LINK_CTRL_ROWS[row]);
     end
   end
 
