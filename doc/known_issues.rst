@@ -142,16 +142,20 @@ computed from (row 67). These remain.
        again is soon rewritten.
    * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data about
        9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner). The hold
-       buffer and the retry buffer read through the wrappers with ``READ_STAGE = 1``. The receive
+       buffer and the retry buffer read through the wrappers with ``READ_STAGE = 1``, where the
+       two-port wrapper of the hold buffer now registers the macros' words ahead of the decode and
+       the one-port wrapper of the retry buffer registers the decoded data. The receive
        message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the parity of the
        decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata slice in front of
-       it, which has not been synthesized. No unit with a wrapper has been laid out, and the hold
-       and retry buffer dies were widened for the ninth macro (2000 x 1400 um and 2200 x 1500 um)
-       without a layout.
+       it, which has not been synthesized. No unit with a wrapper has been routed to the end, and
+       the retry buffer has not been laid out on its 2200 x 1500 um die with the ninth macro.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
        All three wrappers were in the latest synthesis run with 37 macros, where the paths
        from the macros' outputs through the decode end at +4.120 ns (hold buffer), +4.203 ns
-       (receive message buffer) and +4.799 ns (retry buffer) without wire delay.
+       (receive message buffer) and +4.799 ns (retry buffer) without wire delay. That run came
+       before the hold buffer's read stage moved ahead of the decode, after which the hold
+       buffer's placement proxy gives +6.237 ns from a macro's output to its register (Figures
+       and physical design).
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -233,7 +237,7 @@ computed from (row 67). These remain.
        record's bit by the change of its class.
    * - A failing plan parity in the packer's flit buffer spoils every packer flit after it until
        the session ends, not only the flits that the plan touched. An upset of one of the
-       seven plan parity bits or of the sticky flag fails the link with ``TRANSMIT_STATE``
+       ten plan parity bits or of the sticky flag fails the link with ``TRANSMIT_STATE``
        although the data was good. Two flipped bits in one parity group of the plan are not
        seen, and nor are upsets of two copies of one voted packer register in one cycle.
      - The plan may have written into either buffer, so we spoil everything that leaves after
@@ -246,24 +250,27 @@ computed from (row 67). These remain.
        split off, and a flipped force flag either drops the forcing or waits for the forced
        class. A flipped forced class waits for a class that may have stopped sending, which the
        targeted case shows as a stall on that copy.
-   * - The packer's vote registers and plan parity add 94 flops (70 in the arbiter, 14 for the
+   * - The packer's vote registers and plan parity added 94 flops (70 in the arbiter, 14 for the
        flit buffer's plan valid bit and send state, 8 for the plan parity and its flag, 2 for
        the taken report), an AND-OR after each voted flop in front of the arbiter's plan logic
-       and the flit buffer's beat select, and seven parity trees of at most 19 inputs on the plan.
+       and the flit buffer's beat select, and seven parity trees on the plan. The packer's second
+       timing change replaced the seven trees by ten shorter ones and gave each quarter of the
+       output beat voted copies of its own buffer and beat select. The flops have not been
+       counted again since.
      - In ``make synth`` of commit 835f8a2 the block's worst path runs from a copy of the
        arbiter's voted write position into an ingress queue at +3.313 ns without wire delay.
        After placement on that commit the packer's worst paths ran from the arbiter's ``idle_q``
        into the ingress queues instead. They failed by up to -0.355 ns in the whole-instance
        placement, and the packer's own layout passed global route at +0.004 ns (``make pnr``,
-       known issue below). The pause path has been changed since, and how that moved the
-       packer's paths is given in the whole-instance row below.
+       known issue below). The packer has been changed twice since for timing, and how that
+       moved its paths is given in the whole-instance row below.
    * - The parity adds 525 flops (skid slots 192, flit buffer 315, sequencer 18), a
        16-input exclusive OR per group at the ingress, and a check from ``hold_data`` into the
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
      - ``make synth`` of commit 835f8a2 had the parity and no failing endpoint without wire
-       delay. The packer's layout on that netlist passed global route, and the sequencer has not
-       been laid out since. The poison adds one exclusive OR level to the accumulator's next
-       value.
+       delay. The packer's layout on that netlist passed global route, and the sequencer's on
+       commit 9dba897 reached global route with the parity. The poison adds one exclusive OR
+       level to the accumulator's next value.
    * - An upset of the sequencer's slot pace (``slot_shift``) has no test. By reading the RTL it
        mistimes one decision, and an early one overfills the output buffer, which empties itself.
      - The pace is taken again at every first beat. The other framing upsets of the sequencer
@@ -283,7 +290,9 @@ computed from (row 67). These remain.
    * - The votes of the sequencer's mode and width copies add 8 flops and an AND-OR of two
        levels in front of the boundary decision and the slot pace.
      - ``make synth`` of commit 835f8a2 has them, with no failing endpoint without wire delay
-       and +7.457 ns on the sequencer's worst path. The sequencer has not been laid out since.
+       and +7.457 ns on the sequencer's worst path. The sequencer's layout on commit 9dba897
+       had them and reached -0.02 ns after global route on a port-to-port path, which the
+       sequencer's timing changes of this version shorten (Figures and physical design).
    * - The lane units' registered copy of the mode and lane set and the aligner's copy of its
        previous setup keep one copy. One wrong cycle of the lanes' copy at a slot start sends
        that flit as filler a slot late, or misstripes it so that the far end sees one to four
@@ -363,8 +372,8 @@ Figures and physical design
      - ``make synth`` of commit 835f8a2 below had all of these votes and no failing endpoint
        without wire delay. On that netlist the link manager was routed with every check passing,
        and the hold buffer had +1.677 ns after clock tree synthesis before its global route
-       failed on congestion. The sequencer, the FEC decoder and the registers unit have not been
-       laid out with them.
+       failed on congestion. The sequencer reached global route with them on commit 9dba897, and
+       the FEC decoder and the registers unit have not been laid out with them.
    * - ``make synth`` ran to its end on commit 835f8a2, the version of main when the run
        started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm2
        with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no
@@ -431,7 +440,7 @@ Figures and physical design
        from ``retry.replay_beat_valid`` to ``retry.write_first``. In the block that path runs
        from the retry buffer through the sequencer and back, and a unit laid out alone gives it
        only the 2.5 ns that the two 40% port budgets leave. Both runs were stopped in their first
-       detailed-routing passes, and both units need an RTL change first. The unpacker's
+       detailed-routing passes, because both units needed an RTL change first. The unpacker's
        floorplan repair ran over 900 passes at -38 ns (wire-load estimate of the nets that fan
        out to its 19 macros) without gain, so that unit now only removes the synthesis buffers
        there. Its next run, the receive checker's and the FEC decoder's were stopped in global
@@ -440,6 +449,50 @@ Figures and physical design
        alone took from 1 minute (sequencer, hold buffer, link manager) to 32 to 50 minutes
        (unpacker, FEC decoder, receive checker) on the loaded machine, and no run went past
        0.72 GB of memory up to the point where it stopped.
+
+       The sequencer's RTL was changed for that path in two steps on this version. First its
+       boundary decision is set up a cycle ahead in two flops, with the replay valid applied
+       last, its hold register loads in every cycle, and the reset term moved to the port
+       strobes. Then the late link-control inputs were kept off the 64 CRC rows. The link
+       control that beat 0 carried is kept in a 32-bit copy, whose CRC contribution is worked
+       out when beat 7 leaves, and the packer strobes take ``flit_in.valid`` and ``rst_n`` in
+       their last gate. The sequencer's unit tests pass (31, and the one listed expected
+       failure), and so do lint and elab. SymbiYosys miters from reset against the previous
+       modules prove ``um_flit_select`` equal (abc pdr) and ``um_lc_merge`` equal (abc dprove),
+       mutants M004 and M032 are killed, M005 stays waived, and the outputs of the
+       ``test_trace.py`` run are identical over its 12,546 cycles. We timed the unit alone
+       after placement (the flow of ``make pnr`` through placement, OpenSTA at the slow corner
+       with placement parasitics). Its worst port-to-port slack went from -0.06 ns (on the path
+       that had -0.02 ns after global route) to +0.39 ns with the first step and +0.559 ns with
+       the second (``retry.replay_beat_valid`` to ``flit_in.ready``). The worst
+       register-to-register path has +3.96 ns.
+
+       The hold buffer was also changed in two steps. Its store's read port is now formed from
+       registers only. The read side takes ``fetch_open`` in place of ``release_busy``, and the
+       read of beat 0 of a partly written flit is also issued in the cycle in which its last
+       beat is written, where it gets no tag and never lands. The two-port ECC wrapper with
+       ``READ_STAGE = 1`` registers the macros' words ahead of the decode. In the second step the
+       output queue's entries load whenever they are free and the push moves only the pointers,
+       so the release data may change while its valid is low. The hold buffer's unit tests and
+       ``test_ram_ecc`` pass (28), and so do the hold buffer's formal tasks, lint and elab.
+       Mutants M029 and M030 are killed and the trace run is identical. Yosys proved the
+       ``fetch_open`` change equivalent (7,377 equivalences), and a SymbiYosys miter proved the
+       wrapper change by k-induction at ``READ_STAGE`` 0 and 1. The register-only read enable is
+       covered by the tests, the proofs and the trace run only. A bounded miter of the queue
+       loading found no difference in 9 steps and then reached its 20-minute limit, which is
+       not a proof. The unpacker's receive message buffer uses the same wrapper with
+       ``READ_STAGE = 0``, where the miter shows its logic unchanged. Timed after placement (the
+       flow of ``make pnr`` through placement, OpenSTA on the placed database with ideal clocks
+       at the slow corner), the paths into the check-bit macro went from +1.707 to +3.482 ns,
+       those into the data macros from +1.727 to +4.462 ns, and those from a macro's output to
+       a register from +1.819 to +6.237 ns. The unit's worst path went from +0.918 ns to
+       +0.599 ns with the first step and to +1.584 ns with the second (``hold.write_seq`` to
+       ``hold.release_seq``). This measure read +1.71 ns on the path that had +0.12 ns after
+       global route, so it is optimistic for the macro paths.
+
+       Layouts of the sequencer (from commit 4dc2bd1), the hold buffer (from 9a4449f) and the
+       packer (from 6b0820e) on this version are running, and their results are in the README's
+       layout table (Measured results).
 
        The lane, aligner and register units left thousands of Metal2 shorts and spacing
        violations after the first detailed-routing pass (registers 6,577, lane units 10,266).
@@ -485,10 +538,35 @@ Figures and physical design
        no repair, the paths into the ingress queues went from +0.44 ns to +0.93 ns, and the
        packer's worst path is now +0.311 ns, on the ``flit_out.data`` port path. After the
        flow's resize step the packer's worst is -0.192 ns (it was -0.381 ns), at the flit
-       buffer's second-beat capture select. The packer's area grew by 7.8%. The packer has not
-       been routed since the change, and the whole instance has not been placed again, so the
-       -0.355 ns and the 79 packer endpoints from ``idle_q`` above are still those of commit
-       835f8a2. Clock tree, detailed placement and routing of the whole instance are not run.
+       buffer's second-beat capture select. The packer's area grew by 7.8%.
+
+       A second change followed. The flit buffer's second-beat select now comes from the chosen
+       class, the window end is summed per fit, the output beat is built from per-buffer images
+       with voted selects per quarter, the ingress checks credits against fixed thresholds, and
+       the plan parity is formed in 10 shorter groups. The packer's unit tests pass (27), and so
+       do lint and elab, the trace run is identical, M002 and M003 are killed and M001 stays
+       waived. Yosys proved the ingress equivalent (1,646 of 1,646 equivalences). For the
+       arbiter it proved 1,100 and left 6 unproven, the raw ``second_class`` and
+       ``second_entry`` bits, which differ on purpose, and the second-beat source is proven
+       where the flit buffer writes it.
+       The flit buffer's equivalence run did not finish within its memory cap. It had proven
+       3,136 of the 3,142 cells tried, among them all 256 ``out_data`` and 16 ``out_parity``
+       bits, and the capture registers and the two-cycle pass were not checked. ``make equiv``
+       has not been run on the new arbiter. In the packer's placement run (unit alone, the flow
+       of ``make pnr`` through detailed placement) the worst slack after global placement went
+       from +0.311 to +0.258 ns and after detailed placement from -0.192 to +0.317 ns.
+       ``flit_out.data`` went from +0.311 to +1.305 ns, the second-beat capture from -0.192 to
+       +1.374 ns, and the endpoints under +1.0 ns from 163 to 83. The worst path now starts at
+       the arbiter's offset copy (``u_offset.copy0_q``) and runs through the record multiplexer
+       and five XNORs into ``plan_parity_q[8]``, and the paths into the ``plan_q`` records and
+       the ingress queues have +0.671 and +0.706 ns. We aim at +1.0 ns after global route for
+       the packer, and both of its changes were made for that aim, so the packer stays a listed
+       miss until its layout shows otherwise.
+
+       The packer has not been routed since these changes, and the whole instance has not been
+       placed again, so the -0.355 ns and the 79 packer endpoints from ``idle_q`` above are
+       still those of commit 835f8a2. Clock tree, detailed placement and routing of the whole
+       instance are not run.
    * - A unit laid out alone takes its ``rst_n`` as an input with the full port input delay,
        although in the block it comes from a flop of the reset tree.
      - Every unit is laid out with the block's one SDC. The timing of the unit reset nets has not
@@ -553,38 +631,22 @@ Checks
 
    * - Item
      - Reason
-   * - ``.ci/run`` has not run to its end on this version. One run with the design and scripts
-       of commit b8b2b65, before the packer's pause path change and the new CI scripts, was
-       started on a clean clone with an empty ``HOME`` beside the layouts, at a load of 22 to
-       45. After 65 minutes it had passed lint, and 350 of the test step's 432 items had run:
-       347 passed and 3 were the listed expected failures. The session ended before the rest. Before it ended
-       ``make formal`` passed on that commit in 303 s, ``test_pause.py`` and ``test_trace.py``
-       passed, mutant M028 (whose line moved with the retry buffer change) was killed, and
-       ``trace_diff.py`` found the outputs of that commit's trace run identical, cycle for
-       cycle over 12,546 cycles, to those of commit 22d0e4c, before the retry buffer change.
-       After the pause path change the packer's unit tests, ``loop_bringup_traffic``, lint and
-       elab pass, and the trace run's outputs are again identical to those before it.
-     - The last complete run is the one on commit 9cec4ed. ``make ci`` now runs the suite once,
-       on the coverage builds, and ``make coverage`` reports the counts it left. With these
-       scripts on the design of commit 9cec4ed, beside other jobs, the suite gave the same
-       verdicts (427 passed, 3 expected failures), coverage the same figures, and
-       ``make mutants`` 28 killed and 2 waived in 256 to 370 s with two rows at a time. A
-       complete ``.ci/run`` with these scripts on a quiet machine is still needed to measure its
-       steps.
-   * - One ``make coverage`` run on the final version failed because the kernel's out-of-memory
-       killer stopped C++ compiles of 6.6, 9.7 and 18.6 GB while a whole-instance placement
-       (3 GB) ran beside it on the 24 GB machine. The builds of ``test_ram_ecc_macros`` and
-       ``test_hold_ecc_receive_state`` failed there, and both built and passed when run again
-       alone under coverage (peak 0.3 GB each). Every other test passed, and the coverage
-       figures of that run met the targets.
-     - The 18.6 GB build was most likely the coverage build of the two-instance testbench, whose
-       largest file then took 968 s of CPU to compile. The top-level testbenches
-       now compile one at a time (a lock in ``dv/tests/top/test_top.py``), which keeps the peak
-       down but makes the coverage test run wait for each top-level build in turn. In the final
-       CI run on commit 9cec4ed the two-instance coverage build took about 25 minutes with every
-       worker waiting for it. The coverage builds now split Verilator's generated functions, and
-       the largest file of that build took 98 s of CPU. The wait in a whole run and the peak
-       memory of that compile have not been measured since.
+   * - Two thirds of a ``.ci/run`` is the test step, and the step ends in a tail of long
+       top-level tests. Two runs on commit 4dc2bd1, each on a clean clone with an empty ``HOME``
+       and nothing else running on the 8-core machine, took 1,641 s and 1,471 s, of which the
+       test step took 1,090 s and 980 s. In the first, 83% of the 433 items had finished 569 s
+       into the step, and the last 73 items took another 521 s (557 s and 423 s in the second).
+       The longest tests are top-level cases of 220 to 494 s (``test_pause``,
+       ``param_single_forged_block``, ``bringup_late_far_lock``, ``pair_ber_1e4`` and its kept
+       seed 1005), and one case can take very different times in two runs (``test_pause`` took
+       352 s and 494 s).
+     - Both runs are inside the half hour that CI aims at, so no case was shortened. The step
+       cannot end before its longest case, and a top-level case waits for its testbench, which
+       compiles one at a time with the other top-level testbenches to keep the memory down. Both
+       runs passed with 8 test workers and 8 mutant rows at a time. Their peak memory in the test
+       step was not recorded, and ``.ci/run`` has not been run beside a layout since the coverage
+       builds split their functions. Before that split, one coverage run beside a whole-instance
+       placement lost three compiles to the kernel's out-of-memory killer.
    * - An idle flit sent while a go-back's next flit is not shown yet announces ``N``, so the far
        receiver NAKs every flit of the go-back that is still on its way. The transmitter ignores
        those NAKs as covered by the go-back and counts them in ``IGNORED`` (10 in

@@ -736,34 +736,35 @@ none needed an exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The table below is from one run of ``make coverage`` on commit 3c49f1a (298 tests passed in
-1,492 s on 8 loaded cores), which merged 162 unit runs and 70 top-level runs. The row "top" is
-``rtl/um_link.sv``.
+The table below is from the coverage step of a ``.ci/run`` on commit 4dc2bd1, which merged 282
+unit runs and 84 top-level runs of the test step (430 passed and 3 expected failures). The row
+"top" is ``rtl/um_link.sv``.
 
 ============  ===============  ===============
 Unit          Lines            Branches
 ============  ===============  ===============
-fec_decoder   39/39 (100%)     50/50 (100%)
-hold          27/27 (100%)     42/42 (100%)
-lib           13/13 (100%)     16/16 (100%)
-link_manager  78/79 (98.7%)    83/85 (97.6%)
-packer        88/91 (96.7%)    144/150 (96.0%)
-registers     37/37 (100%)     24/24 (100%)
-replay        63/64 (98.4%)    136/140 (97.1%)
+fec_decoder   37/37 (100%)     48/48 (100%)
+hold          35/35 (100%)     44/44 (100%)
+lib           14/14 (100%)     16/16 (100%)
+link_manager  77/78 (98.7%)    71/73 (97.3%)
+packer        115/118 (97.5%)  164/170 (96.5%)
+registers     33/33 (100%)     14/14 (100%)
+replay        74/75 (98.7%)    141/146 (96.6%)
 rx_aligner    80/80 (100%)     71/74 (95.9%)
-rx_checker    70/70 (100%)     94/98 (95.9%)
-sequencer     61/61 (100%)     92/92 (100%)
+rx_checker    66/66 (100%)     91/94 (96.8%)
+sequencer     65/65 (100%)     108/108 (100%)
 top           1/1 (100%)       4/4 (100%)
 tx_lanes      53/53 (100%)     38/38 (100%)
-unpacker      111/111 (100%)   142/142 (100%)
-total         721/726 (99.3%)  936/955 (98.0%)
+unpacker      151/151 (100%)   178/178 (100%)
+total         801/806 (99.4%)  988/1007 (98.1%)
 ============  ===============  ===============
 
-All 49 cover points were hit. Most of the 24 missed points are the packer arbiter's early flit
-close and abort paths and the saturation of timers and counts that no test runs long enough to
-reach. The last complete run, in ``.ci/run`` on commit 9cec4ed, reached 779 of 783 lines
-(99.5%) and 971 of 989 branches (98.2%) with all 49 cover points hit, and no table per unit
-was kept from it. The target has not been run on this version.
+All 49 cover points were hit. Of the 24 missed points, 9 are in the packer arbiter, 6 in the
+replay unit and 3 each in the link manager, the aligner and the receive checker. Most are the
+arbiter's rarer fit cases (a trapped last dword, a pad record that closes the flit), the guards
+that turn a configured zero into one, and the saturation of timers and counts that no test runs
+long enough to reach. A second run on the same commit gave the same figures and missed the same
+points.
 
 Mutants
 -------
@@ -794,11 +795,10 @@ total time and the peak of all rows together.
 
 A row counts as killed only when its test fails. A row that survives without a waiver, does not
 build, times out, finds its line gone, builds nothing through ``dv/cocotb_run.py`` or ends any
-other way fails the target, and so does a table with more than two waived rows. With the
-scripts of this version on the design of commit 9cec4ed, 28 rows were killed and 2 waived, as
-in the last ``.ci/run`` there. Runs at two rows at a time took 256 to 370 s beside other jobs,
-and each row peaked at 0.2 to 0.5 GB. The target has not been run on this version, in which
-M001 to M003 follow their lines in the changed packer arbiter.
+other way fails the target, and so does a table with more than two waived rows. In two
+runs of ``.ci/run`` on commit 4dc2bd1 with nothing else running, 28 rows were killed and 2 waived
+(M001 and M005), 8 rows at a time. The target took 134 s and 131 s, each row 8 to 99 s with a
+peak of 0.2 to 0.7 GB, and all rows together peaked at 3.2 GB and 3.7 GB.
 
 Two rows are waived as equivalent. M005 was proved equal at the sequencer's ports with eqy,
 before the sequencer's retrain flush was added, and its argument was read again on this version.
@@ -929,7 +929,10 @@ are pessimistic. The table gives the largest of the seven times. No engine here 
 the runs differed only in the load and in which tasks ran side by side. Each limit is about three
 times the largest time. Peak memory is that of the task's processes together. ``make formal``
 runs two tasks at a time and then the twins, which took 134 s alone with a peak of 315 MB, and it
-stops at 840 s in all. Two runs of it took 278 s and 234 s. With every task at its limit the
+stops at 840 s in all. Two runs of it took 278 s and 234 s. In two runs of ``.ci/run`` on commit
+4dc2bd1 with nothing else running it took 232 s and 192 s, with ``replay.data`` at 91 s and
+``hold.bmc`` at 52 s and 36 s, so the first run of ``hold.bmc`` and both of ``replay.data`` took
+longer than the table's largest times. With every task at its limit the
 proofs would take 560 s, which leaves 280 s of the 840 s for the twins. Each solver process had
 less than a core in these runs, so the target should fit 15 minutes on a 2-core machine too, but
 it has not been run on one.

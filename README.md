@@ -113,6 +113,23 @@ memory (`JOBS`), and `make mutants` runs as many rows at a time as the cores and
 (`MUTANT_JOBS`). On the 8-core, 24 GB machine both come to 8. Set `JOBS=2` or `MUTANT_JOBS=2` on a
 machine that is shared.
 
+CI is meant to finish within half an hour. We ran `.ci/run` twice on commit 4dc2bd1, one run
+after the other, each on a clean clone with an empty `HOME` and every other job on the machine
+paused. Both passed, in 27 min 21 s and 24 min 31 s, so both were inside the half hour, by 159 s
+and 329 s. The test step takes two thirds of a run and ends in a tail of long top-level tests
+(known issues). Each step's time below runs from its start to the start of the next.
+
+| Step | First run | Second run |
+|---|---|---|
+| apt and pip set-up (nothing to install) | 3 s | 3 s |
+| `make lint` | 33 s | 32 s |
+| `make test UM_COVERAGE=1` | 1,090 s | 980 s |
+| `make elab` | 104 s | 79 s |
+| `make formal` | 232 s | 192 s |
+| `make coverage` | 45 s | 54 s |
+| `make mutants` | 134 s | 131 s |
+| whole `.ci/run` | 1,641 s | 1,471 s |
+
 ## Measured results
 
 The figures of `make test` come from its default short length, at x4 on two instances joined by
@@ -144,16 +161,16 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 9cec4ed, 427 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them) and the reference model checks. The suite run once on the coverage builds, as `make ci` now runs it, gave the same verdicts on the design of that commit. On commit b8b2b65 the two new top-level tests, `test_pause.py` (the pause time-out rule) and `test_trace.py` (a loopback run whose outputs can be compared between two builds), passed when run alone, and mutant M028 was still killed. After the packer's pause path change on this version, the packer's unit tests and `loop_bringup_traffic` pass, and the outputs of the `test_trace.py` run are identical to those before the change over its 12,546 cycles. `test_pause.py` has not been run since that change, and the whole suite was not run to its end on this version (known issues) |
+| `make test` | on commit 4dc2bd1, in both `.ci/run` runs above, 430 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule and the trace run) and the reference model checks. The suite runs once, on the coverage builds, with 8 workers. Its longest tests are top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the final `.ci/run` of commit 9cec4ed, before the retry buffer's write port change: 99.5% of RTL lines (779 of 783) and 98.2% of branches (971 of 989) after the listed exclusions, all 49 cover points hit, 281 unit runs and 82 top-level runs merged. In `make ci` the coverage step now reports the counts of the test step, and with the scripts of this version on the design of commit 9cec4ed the figures were the same. With Verilator's functions split, the largest file of the two-instance coverage build took 98 s of CPU instead of 968 s. The top-level testbenches still compile one at a time to keep the memory down |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. Two runs of the target on the shared machine at a load of about 40, with two jobs, took 278 s and 234 s. Its longest task, the whole-unit data proof, took at most 108 s of its 330 s limit |
-| `make mutants` | in the final `.ci/run` of commit 9cec4ed: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent with the reason in the table. The row pool of this version gave the same verdicts on that design, and its runs there took 256 to 370 s with `MUTANT_JOBS=2` beside other jobs. The target has not been run on this version, in which M001 to M003 follow their lines in the changed packer arbiter |
+| `make coverage` | in both `.ci/run` runs on commit 4dc2bd1: 99.4% of RTL lines (801 of 806) and 98.1% of branches (988 of 1007) after the listed exclusions, all 49 cover points hit, 282 unit runs and 84 top-level runs merged. The step reports the counts of the test step and took 45 s and 54 s. With Verilator's functions split, the largest file of the two-instance coverage build took 98 s of CPU instead of 968 s. The top-level testbenches still compile one at a time to keep the memory down |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the two `.ci/run` runs on commit 4dc2bd1, with two jobs, the target took 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
+| `make mutants` | in both `.ci/run` runs on commit 4dc2bd1: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent (M001 and M005) with the reason in the table. 8 rows ran at a time, and the target took 134 s and 131 s, with peaks of 3.2 GB and 3.7 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit now synthesized alone from its sources. The link manager passes every check on commit 9dba897, whose link manager files are those of this version. On the same commit the hold buffer (+0.12 ns, no overflow) and the sequencer (-0.02 ns) passed global route and were stopped in detailed routing, and the other units did not finish (table below and known issues) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit now synthesized alone from its sources. The link manager passes every check on commit 9dba897, whose link manager files are those of this version. On the same commit the hold buffer (+0.12 ns, no overflow) and the sequencer (-0.02 ns) passed global route and were stopped in detailed routing, and the other units did not finish. Both units have been changed for those paths since, and so has the packer. Timed after placement with the unit alone, the sequencer's worst port-to-port path went from -0.06 ns to +0.559 ns, the hold buffer's worst path from +0.918 ns to +1.584 ns (a measure that read +1.71 ns on the +0.12 ns path, so it is optimistic for macro paths), and the packer's worst after detailed placement from -0.192 ns to +0.317 ns, below the +1.0 ns after global route that we aim at for it (known issues). Layouts of the three units on this version are running, from commits 4dc2bd1 (sequencer), 9a4449f (hold buffer) and 6b0820e (packer), and their results are in the table below |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
