@@ -540,16 +540,16 @@ Figures and physical design
        flow's resize step the packer's worst is -0.192 ns (it was -0.381 ns), at the flit
        buffer's second-beat capture select. The packer's area grew by 7.8%.
 
-       A second change followed. The flit buffer's second-beat select now comes from the chosen
-       class, the window end is summed per fit, the output beat is built from per-buffer images
+       A second change followed. The second-beat select now comes from the chosen class, the
+       window end is summed per fit, the output beat is built from per-buffer images
        with voted selects per quarter, the ingress checks credits against fixed thresholds, and
        the plan parity is formed in 10 shorter groups. The packer's unit tests pass (27), and so
        do lint and elab, the trace run is identical, M002 and M003 are killed and M001 stays
        waived. Yosys proved the ingress equivalent (1,646 of 1,646 equivalences). For the
        arbiter it proved 1,100 and left 6 unproven, the raw ``second_class`` and
        ``second_entry`` bits, which differ on purpose, and the second-beat source is proven
-       where the flit buffer writes it.
-       The flit buffer's equivalence run did not finish within its memory cap. It had proven
+       where the flit buffer writes it. The flit buffer's equivalence run did not finish within
+       its memory cap. It had proven
        3,136 of the 3,142 cells tried, among them all 256 ``out_data`` and 16 ``out_parity``
        bits, and the capture registers and the two-cycle pass were not checked. ``make equiv``
        has not been run on the new arbiter. In the packer's placement run (unit alone, the flow
@@ -560,8 +560,8 @@ Figures and physical design
        the arbiter's offset copy (``u_offset.copy0_q``) and runs through the record multiplexer
        and five XNORs into ``plan_parity_q[8]``, and the paths into the ``plan_q`` records and
        the ingress queues have +0.671 and +0.706 ns. We aim at +1.0 ns after global route for
-       the packer, and both of its changes were made for that aim, so the packer stays a listed
-       miss until its layout shows otherwise.
+       the packer, and both of its changes were made for that aim. The measure above is still
+       below it, and the packer stays a listed miss until its layout shows otherwise.
 
        The packer has not been routed since these changes, and the whole instance has not been
        placed again, so the -0.355 ns and the 79 packer endpoints from ``idle_q`` above are
