@@ -2,8 +2,9 @@
 //
 // Raw beats are written into the half given by the writer while the other half drains. A
 // half becomes readable when its correction (position and value per codeword) is loaded, and
-// the read port applies the correction to each beat on its way out. A half is released beat by
-// beat, so the next flit but one may start writing a half whose last beats are still unread.
+// the read register is loaded with the corrected beat at the next read position. A half is
+// released beat by beat, so the next flit but one may start writing a half whose last beats are
+// still unread.
 module um_fec_flit_buffer
   import um_pkg::*;
 (
@@ -53,7 +54,14 @@ module um_fec_flit_buffer
   logic                                                                   read_half;
   logic        [BEAT_INDEX_WIDTH-1:0]                                     read_beat;
   logic                                                                   read_take;
-  logic        [      BEAT_WIDTH-1:0]                                     read_correction;
+  logic                                                                   next_half;
+  logic        [BEAT_INDEX_WIDTH-1:0]                                     next_beat;
+  logic        [   FEC_CODEWORDS-1:0]                                     next_fixed;
+  logic        [   FEC_CODEWORDS-1:0][               7:0]                 next_position;
+  logic        [   FEC_CODEWORDS-1:0][               7:0]                 next_value;
+  logic        [      BEAT_WIDTH-1:0]                                     next_raw;
+  logic        [      BEAT_WIDTH-1:0]                                     next_correction;
+  logic        [      BEAT_WIDTH-1:0]                                     read_data_q;
   logic        [          HALVES-1:0]                                     ready_set;
   logic        [          HALVES-1:0]                                     ready_clear;
   logic                                                                   read_idle;
@@ -132,21 +140,47 @@ module um_fec_flit_buffer
   assign read_half  = read_state.half;
   assign read_beat  = read_state.beat;
 
-  // Corrected read port
+  // Corrected read register
+  //
+  // The register takes the beat at the next read position, which is the voted state's next
+  // value, so the output ports see a flop instead of the vote and the 16-way beat select. A
+  // write or correction that lands in the same cycle is taken from its inputs, and during reset
+  // the position is the reset state's.
+  assign next_half  = rst_n && read_next.half;
+  assign next_beat  = rst_n ? read_next.beat : '0;
+
   always_comb begin
-    read_correction = '0;
+    next_fixed    = half_fixed[next_half];
+    next_position = half_position[next_half];
+    next_value    = half_value[next_half];
+    if (correction_load && correction_half == next_half) begin
+      next_fixed    = correction_fixed;
+      next_position = correction_position;
+      next_value    = correction_value;
+    end
+
+    next_correction = '0;
     for (int unsigned lane_byte = 0; lane_byte < BEAT_BYTES; lane_byte++) begin
       for (int unsigned codeword = 0; codeword < FEC_CODEWORDS; codeword++) begin
-        if (half_fixed[read_half][codeword] &&
-            half_position[read_half][codeword] == {read_beat, LANE_BYTE_WIDTH'(lane_byte)}) begin
-          read_correction[8*lane_byte+:8] |= half_value[read_half][codeword];
+        if (next_fixed[codeword] &&
+            next_position[codeword] == {next_beat, LANE_BYTE_WIDTH'(lane_byte)}) begin
+          next_correction[8*lane_byte+:8] |= next_value[codeword];
         end
       end
     end
+
+    next_raw = store[next_half][next_beat];
+    if (write_enable && write_half == next_half && write_beat == next_beat) begin
+      next_raw = write_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_data_q <= next_raw ^ next_correction;
   end
 
   assign read_valid = half_ready[read_half];
-  assign read_data  = store[read_half][read_beat] ^ read_correction;
+  assign read_data  = read_data_q;
   assign read_first = read_beat == '0;
   assign read_last  = read_beat == BEAT_INDEX_WIDTH'(LAST_BEAT);
 
