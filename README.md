@@ -179,10 +179,10 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 |---|---|---|---|---|---|---|
 | `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897 (unit synthesized alone, 3 h 35 min beside other runs, peak 1.26 GB). Also passed on the netlist of 835f8a2 |
 | `um_sequencer` | 17,289 in the floorplan on 9dba897 | 952 x 952 on 9dba897 | -0.02 after global route on 9dba897 (port to port, `retry.replay_beat_valid` to `retry.write_first`). +0.197 / +1.576 routed on an earlier netlist | +0.393 / +0.191 on an earlier netlist | 0 on an earlier netlist | routed and passing on the netlist of an earlier version. On 9dba897 stopped in its first detailed-routing pass, not an attempt |
-| `um_registers` | | | no violation after clock tree synthesis | | | second attempt, after the APB wait state: 6,533 router violations after the first detailed-routing pass when that session ended. The first failed global-route repair at -0.33 to -0.56 ns on `apb_prdata` |
+| `um_registers` | 40,890 | 703 x 703 | +0.868 / +1.854 | +0.355 / +0.195 | 0 | routed, checks pass, on commit b8b2b65, whose registers files are those of this version (+0.66 after global route, 4,858 router violations after the first detailed-routing pass, 0 after the fifth; 3 h 11 min wall, of which 59 min paused, peak 1.30 GB). Earlier attempts before the cell padding: the first failed on `apb_prdata`, the second was stopped in detailed routing |
 | `um_msg_packer` | 69,056 after global route (106,043 in the netlist) | 1882 x 1882 | +0.004 after global route | +0.201 after global route | | second attempt, on commit 835f8a2: global route passed, stopped in the detailed router's pin access step before its first pass. The first, on an older netlist (1785 um die), had -0.005 after global route |
 | `um_msg_unpacker` | 100,982 in the netlist | 2700 x 2700 | +0.005 after global route | met after global route | | detailed routing not finished, before the check bits (19 macros now) |
-| `um_tx_lanes` | 8,144 | 583 x 583 | +0.75 after global route | | 10,445 after the first detailed-routing pass, 6,402 after the second, 6,010 at 90% of the third | second attempt, with pins on all four edges, stopped in its third pass |
+| `um_tx_lanes` | 30,198 | 586 x 586 | +0.974 / +1.891 | +0.386 / +0.201 | 0 | routed, checks pass, on commit b8b2b65, whose lane files are those of this version (+0.71 after global route, 4,342 router violations after the first pass, 0 after the fifth; 3 h 10 min wall, of which 59 min paused, peak 1.39 GB). The earlier attempts, without the cell padding, were stopped in detailed routing |
 | `um_rx_aligner` | 28,201 | 1191 x 1191 at 40%, 1371 x 1371 at 30% | +1.51 at 40%, +1.549 at 30% after global route | | 27,760 after the first detailed-routing pass at 40%, 6,095 at 30% of the first pass at 30% | second attempt (30% utilization, netlist of an earlier version whose aligner logic is the same as this one's) stopped in its first detailed-routing pass |
 | `um_hold_buffer` | 10,871 in the floorplan on 9dba897 (38,429 after clock tree synthesis on 835f8a2) | 2000 x 1400 | +0.12 after global route on 9dba897 (input `hold.write_seq` into the check-bit macro), +1.677 after clock tree synthesis on 835f8a2 | +0.200 after clock tree synthesis on 835f8a2 | 12,201 after the first detailed-routing pass on 9dba897 | on 9dba897 with 90 um channels global route left no overflow, then stopped in the second detailed-routing pass, not an attempt. Second attempt, on 835f8a2 with 60 um channels: global route failed on congestion after the repair that follows it. The first, on an older netlist, reached detailed routing at -0.020 after global route |
 | `um_replay` | | 1600 x 1760 | | | | global route overflow not cleared after two attempts |
