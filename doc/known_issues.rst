@@ -362,8 +362,9 @@ Figures and physical design
        commit 760ee71, measured 99.0% and 97.7% by direction.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
-       the flit buffer's read half and beat into its read multiplexer and correction compare, the
-       FEC decoder's write count into the syndrome weights and the flit buffer's write address,
+       the FEC decoder flit buffer's next read half and beat into the multiplexer and correction
+       compare in front of its read register, the FEC decoder's write count into the syndrome
+       weights and the flit buffer's write address,
        the hold buffer's release beat and write count into the RAM addresses, and its landing
        read's tail marks into the output queue. The hold buffer
        reached detailed routing at -0.020 ns on an earlier netlist. The link manager's mode,
@@ -490,9 +491,25 @@ Figures and physical design
        ``hold.release_seq``). This measure read +1.71 ns on the path that had +0.12 ns after
        global route, so it is optimistic for the macro paths.
 
-       Layouts of the sequencer (from commit 4dc2bd1), the hold buffer (from 9a4449f) and the
-       packer (from 6b0820e) on this version are running, and their results are in the README's
-       layout table (Measured results).
+       The layouts that followed show that the placement measure was optimistic by 0.5 to
+       1.7 ns. The sequencer (commit 4dc2bd1) passed global route at only +0.02 ns, on the
+       port-to-port path from ``tx_lc.seq`` through the link-control merge to ``beat_out.data``,
+       which the measure had put at +0.686 ns. A unit laid out alone leaves such a path 2.5 ns,
+       and most of it is wire between the two pins. The hold buffer (commit 9a4449f) failed
+       global route by -0.11 ns, from its read stage (``u_store.decode_data``) through the
+       decode into ``slot_valid``, a path the read stage's move ahead of the decode created. In
+       the same runs from commit b8b2b65 the retry buffer passed global route at +0.01 ns
+       (input ``rx_lc.link_ctrl`` into ``u_controller.stalled_retrains``), with no overflow for
+       the first time, the FEC decoder at +0.04 ns after -0.26 ns at 171 endpoints after clock
+       tree synthesis (from the flit buffer's voted read state to ``fec_out.beat_data``), and the
+       receive checker at +0.44 ns (input ``fec_in.result_position`` into
+       ``u_fixup.computed_fixed``). All five are under the 0.5 ns that detailed routing needs.
+       The FEC decoder's flit buffer now drives ``fec_out.beat_data`` from a register loaded
+       with the next corrected beat (placement measure -0.235 to +0.337 ns with ideal clocks,
+       Yosys equivalence of all 4,689 points, trace run identical), which has not been laid out.
+       The packer's run on commit 6b0820e was still in synthesis when it was stopped, and none
+       of these runs reached its final report, so none is an attempt. Only a global route tells
+       whether a unit has its margin, and the next changes for these paths must be judged there.
 
        The lane, aligner and register units left thousands of Metal2 shorts and spacing
        violations after the first detailed-routing pass (registers 6,577, lane units 10,266).
