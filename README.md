@@ -194,7 +194,8 @@ and the sequencer, hold buffer and packer followed on the commits named after th
 changes. All of them were paused for 59 minutes while `.ci/run` was measured, and the wall times
 above include that pause. The registers and lane units, the first of the dense units with one
 site of cell padding, passed every check, and the link manager passed on commit 9dba897. The
-other runs were still going when the session ended, so none of them counts as an attempt. Their
+other runs were paused again for a last `.ci/run` and ended with the session, so none of them
+counts as an attempt. Their
 slack after global route is the flow's own worst over both corners, and a routed unit's slacks are
 from the checks of `make pnr`. The sequencer, hold buffer, retry buffer, FEC decoder and receive
 checker are all under the 0.5 ns after global route that detailed routing needs (known issues).
