@@ -117,7 +117,7 @@ CI is meant to finish within half an hour. We ran `.ci/run` twice on commit 4dc2
 after the other, each on a clean clone with an empty `HOME` and every other job on the machine
 paused. Both passed, in 27 min 21 s and 24 min 31 s, so both were inside the half hour, by 159 s
 and 329 s. The test step takes two thirds of a run and ends in a tail of long top-level tests
-(known issues). Each step's time below runs from its start to the start of the next.
+(known issues). Each step's time below runs from its start to the start of the next. A third run, on commit 64ddb3a with the FEC decoder's read register, passed in 2,300 s beside layouts for its first 18 minutes (430 passed and the same 3 expected failures, 99.4% of lines (802 of 807) and 98.1% of branches (994 of 1013), all 49 cover points, 28 mutants killed and 2 waived).
 
 | Step | First run | Second run |
 |---|---|---|
