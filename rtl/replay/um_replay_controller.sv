@@ -96,6 +96,7 @@ module um_replay_controller
 
   // Decoded link control
   logic                lc_usable;
+  logic [SEQ_BITS-1:0] oldest_before;
   logic [SEQ_BITS-1:0] distance;
   logic                in_window;
   logic                is_ack;
@@ -137,15 +138,28 @@ module um_replay_controller
   logic [SEQ_BITS-1:0] goback_from_next;
   logic [SEQ_BITS-1:0] goback_advanced;
   logic                selective_of_oldest;
-  logic [         1:0] count_increment;
-  logic [         4:0] count_sum;
+  logic                count_step;
+  logic                count_cleared;
+  logic [         3:0] count_stepped;
   logic [         3:0] count_next;
   logic [         3:0] escalation_threshold;
+  logic                escalation_ready;
   logic                escalation_now;
   logic                offer_d_valid;
   logic [SEQ_BITS-1:0] offer_d_seq;
   logic                offer_d_goback;
   logic                offer_withdraw;
+
+  // Modulo range test, the same as (value - low) < (high - low). The received number is compared
+  // with both ends directly and the wrap is found from registers alone, which keeps the
+  // subtraction off the path from the received link control.
+  function automatic logic in_range(input logic [SEQ_BITS-1:0] low, input logic [SEQ_BITS-1:0] high,
+                                    input logic [SEQ_BITS-1:0] value);
+    if (low > high) begin
+      return (value >= low) || (value < high);
+    end
+    return (value >= low) && (value < high);
+  endfunction
 
   assign oldest_seq = oldest;
   assign next_seq = next;
@@ -157,17 +171,18 @@ module um_replay_controller
   // link control is dropped, which is safe because ACKs are cumulative and the command either
   // clears or restarts the replays.
   assign lc_usable = rx_valid & ~link_up & ~retrain & ~session_end;
+  assign oldest_before = oldest - 1'b1;
   assign distance = rx_seq - oldest;
-  assign in_window = distance < outstanding;
+  assign in_window = in_range(oldest, next, rx_seq);
   assign is_ack = lc_usable & (rx_kind == LC_ACK);
   assign is_nak = lc_usable & (rx_kind == LC_NAK);
   assign is_goback = lc_usable & (rx_kind == LC_GOBACK);
 
   assign ack_frees = is_ack & in_window;
-  assign ack_repeat = is_ack & (rx_seq == oldest - 1'b1);
+  assign ack_repeat = is_ack & (rx_seq == oldest_before);
   assign ack_error = is_ack & ~in_window & ~ack_repeat & ((rx_seq - next) < HALF_RANGE);
 
-  assign nak_covered = goback_active & ((rx_seq - goback_next) < (next - goback_next));
+  assign nak_covered = goback_active & in_range(goback_next, next, rx_seq);
   assign nak_queues = is_nak & in_window & ~lookup_queued & ~lookup_recent & ~nak_covered
       & ~timer_expired;
 
@@ -233,7 +248,7 @@ module um_replay_controller
   // A. The go-back ends when its next number reaches N.
   always_comb begin
     goback_advanced = start_goback ? offer_seq + 1'b1 : goback_next;
-    if (ack_frees && (goback_advanced - oldest) <= distance) begin
+    if (ack_frees && !in_range(oldest, goback_advanced, rx_seq)) begin
       goback_advanced = rx_seq + 1'b1;
     end
     goback_active_next = goback_active;
@@ -253,20 +268,26 @@ module um_replay_controller
   end
 
   // Replay count of flit A
-  assign selective_of_oldest  = start_selective & (offer_seq == oldest) & ~goback_start;
+  // A counted go-back is itself a start, so it never meets a selective replay of A and the count
+  // steps by one at most. The stepped count and its escalation are found from registers, and the
+  // link control only selects them.
+  assign selective_of_oldest = start_selective & (offer_seq == oldest) & ~goback_start;
   assign escalation_threshold = (escalation_limit == '0) ? 4'd1 : escalation_limit;
+  assign count_step = goback_counted | selective_of_oldest;
+  assign count_cleared = ack_frees | retrain | session_end;
+  assign count_stepped = (replay_count == COUNT_MAX) ? COUNT_MAX : replay_count + 1'b1;
+  assign escalation_ready = (replay_count < escalation_threshold)
+      & (count_stepped >= escalation_threshold);
+  assign escalation_now = escalation_ready & count_step & ~count_cleared;
 
   always_comb begin
-    count_increment = 2'(goback_counted) + 2'(selective_of_oldest);
-    count_sum = 5'(replay_count) + 5'(count_increment);
-    if (ack_frees || retrain || session_end) begin
+    if (count_cleared) begin
       count_next = '0;
-    end else if (count_sum > 5'(COUNT_MAX)) begin
-      count_next = COUNT_MAX;
+    end else if (count_step) begin
+      count_next = count_stepped;
     end else begin
-      count_next = count_sum[3:0];
+      count_next = replay_count;
     end
-    escalation_now = (replay_count < escalation_threshold) & (count_next >= escalation_threshold);
   end
 
   // Offer: the go-back first, then the oldest queued selective replay
@@ -281,7 +302,7 @@ module um_replay_controller
       offer_d_goback = 1'b0;
     end
     offer_withdraw = replay_start | goback_start | link_up_usable | retrain | session_end
-        | (ack_frees & ((offer_d_seq - oldest) <= distance));
+        | (ack_frees & ~in_range(oldest, offer_d_seq, rx_seq));
   end
 
   // Flits held in the retry buffer
@@ -301,7 +322,7 @@ module um_replay_controller
     if (link_up_usable) begin
       freed_now = link_up_from - oldest;
     end else if (ack_frees) begin
-      freed_now = distance + 1'b1;
+      freed_now = rx_seq - oldest_before;
     end else if (goback_by_nak) begin
       freed_now = distance;
     end
@@ -334,16 +355,29 @@ module um_replay_controller
   end
 
   // Escalations since A last moved. A session end starts over.
+  // A moves on a link-up to a new number, on any ACK that frees (A + distance + 1 never wraps
+  // back to A), and on a go-back NAK past A. Testing these causes instead of the next A, and
+  // choosing between counts made from registers, keeps the adder and compare off the path.
   logic                  progress;
   logic [STALL_BITS-1:0] stalled_retrains;
+  logic [STALL_BITS-1:0] stalled_raised;
   logic [STALL_BITS-1:0] stalled_next;
+  logic                  stalled_at_limit;
 
-  assign progress = oldest_next != oldest;
+  assign progress = link_up_usable ? (link_up_from != oldest)
+      : (ack_frees | (goback_by_nak & (rx_seq != oldest)));
+  assign stalled_raised = (stalled_retrains == STALL_LIMIT) ? STALL_LIMIT : stalled_retrains + 1'b1;
 
   always_comb begin
-    stalled_next = progress ? '0 : stalled_retrains;
-    if (escalation_now && stalled_next != STALL_LIMIT) begin
-      stalled_next = stalled_next + 1'b1;
+    if (progress) begin
+      stalled_next = escalation_now ? STALL_BITS'(1) : '0;
+      stalled_at_limit = escalation_now & (STALL_LIMIT == STALL_BITS'(1));
+    end else if (escalation_now) begin
+      stalled_next = stalled_raised;
+      stalled_at_limit = stalled_raised == STALL_LIMIT;
+    end else begin
+      stalled_next = stalled_retrains;
+      stalled_at_limit = stalled_retrains == STALL_LIMIT;
     end
   end
 
@@ -353,7 +387,7 @@ module um_replay_controller
       replay_stuck     <= 1'b0;
     end else begin
       stalled_retrains <= stalled_next;
-      if (stalled_next == STALL_LIMIT) begin
+      if (stalled_at_limit) begin
         replay_stuck <= 1'b1;
       end
     end

@@ -56,6 +56,10 @@ module um_replay_queue
   logic [  RETRY_FLITS-1:0] rotated;
   logic [    SLOT_BITS-1:0] first_offset;
   logic                     first_found;
+  logic [   STAMP_BITS-1:0] young_first;
+  logic [   STAMP_BITS-1:0] young_end;
+  logic [   STAMP_BITS-1:0] lookup_stamp;
+  logic                     lookup_young;
 
   // The slot is the low bits of the number
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,12 +89,18 @@ module um_replay_queue
   assign sweep_clear = marked[sweep_slot] & ~young(stamp[sweep_slot], now, round_trip);
 
   // Lookup
+  // A young stamp lies from now - round_trip + 1 to now. Both ends come from the counter and the
+  // configuration, so the received number only selects a stamp for two compares, with no
+  // subtraction behind the selection.
+  assign young_first = now - STAMP_BITS'(round_trip) + 1'b1;
+  assign young_end = now + 1'b1;
   assign lookup_queued = queued[slot_of(lookup_seq)];
-  assign lookup_recent = marked[slot_of(
-      lookup_seq
-  )] & young(
-      stamp[slot_of(lookup_seq)], now, round_trip
-  );
+
+  assign lookup_stamp = stamp[slot_of(lookup_seq)];
+  assign lookup_young = (young_first > young_end)
+      ? (lookup_stamp >= young_first) || (lookup_stamp < young_end)
+      : (lookup_stamp >= young_first) && (lookup_stamp < young_end);
+  assign lookup_recent = marked[slot_of(lookup_seq)] & lookup_young;
 
   // Queue bits
   always_ff @(posedge clk) begin
