@@ -1535,6 +1535,15 @@ Hold buffer
    the same result. When a head read of the next flit shares the tail slot of a flit and loses
    its beat, the tail of that flit is not sent either and ``R`` is set back to it.
 
+   Inside the hold buffer the uncorrectable flag reaches only the stop, the output queue's push
+   and a one-bit register (``dropping``) in the landing cycle. The registers of ``R``, the
+   release and the slots take the lost beat one cycle later. In that cycle ``dropping`` masks
+   the release and the slots as cleared, and the hold port shows ``R`` from a register that
+   keeps the number of every landing read, so the port sees the same cycles as above. We split
+   it this way because the flag comes out of the decode late in the landing cycle, and the
+   slots, ``R`` and the release state were too many endpoints for it to reach before the clock
+   edge (the path into ``slot_valid`` failed setup after global route at the slow corner).
+
 Retry buffer
    The store is ``um_ram_1p_ecc`` with ``READ_STAGE = 1``, so a read lands two cycles after it
    is issued. We chose the stage for timing. The read data feeds the replay stream, which runs

@@ -15,7 +15,7 @@ bind um_hold_buffer um_hold_buffer_props #(
     .write_directory(hold.write_directory),
     .drop_beyond_gap(hold.drop_beyond_gap),
     .session_restart(hold.session_restart),
-    .release_seq(release_seq),
+    .release_seq(visible_release_seq),
     .slot_valid(slot_valid),
     .empty(hold.empty),
     .out_valid(release_out.valid),

@@ -83,6 +83,8 @@ module um_hold_buffer
 
   // Slots
   logic           [        HOLD_FLITS-1:0] slot_valid;
+  logic           [        HOLD_FLITS-1:0] slot_valid_q;
+  logic           [        HOLD_FLITS-1:0] slot_next;
 
   // Write side
   logic           [          SEQ_BITS-1:0] write_seq;
@@ -102,6 +104,7 @@ module um_hold_buffer
   logic                                    release_active;
   beat_t                                   release_beat;
   release_state_t                          release_state;
+  release_state_t                          release_state_q;
   release_state_t                          release_next;
   logic                                    release_stored;
   logic                                    release_tailed;
@@ -139,6 +142,9 @@ module um_hold_buffer
   // Lost beat
   logic                                    lose;
   logic                                    lost;
+  logic                                    dropping;
+  logic           [          SEQ_BITS-1:0] lose_seq;
+  logic           [          SEQ_BITS-1:0] visible_release_seq;
 
   // Output queue
   out_beat_t                               out_entry            [OUTPUT_DEPTH];
@@ -279,13 +285,15 @@ module um_hold_buffer
   end
 
   // R is left out of the vote, because the receive checker compares it with E every cycle. A
-  // lost beat puts R back to its own flit, which may already have moved R on.
+  // lost beat puts R back to its own flit, which may already have moved R on. That happens in
+  // the cycle after the landing, and until then the hold port shows the number kept in
+  // lose_seq. Inside, R is read only by logic that the stop holds idle in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_seq <= '0;
     end else begin
-      if (lose) begin
-        release_seq <= read_tag.seq;
+      if (dropping && lost) begin
+        release_seq <= lose_seq;
       end else if (fetch_step && fetch_last) begin
         release_seq <= release_seq + 1'b1;
       end
@@ -300,7 +308,7 @@ module um_hold_buffer
   always_comb begin
     release_next.stored = fetch_stored || (writing_release && hold.write_last);
     release_next.tailed = fetch_tailed || fetch_head;
-    if (lose) begin
+    if (!release_busy) begin
       release_next = '0;
     end else if (fetch_step && fetch_last) begin
       release_next.active = 1'b0;
@@ -317,10 +325,12 @@ module um_hold_buffer
   ) u_release_state (
       .clk,
       .rst_n,
-      .load(release_busy || lose),
+      .load(release_busy || dropping),
       .d   (release_next),
-      .q   (release_state)
+      .q   (release_state_q)
   );
+
+  assign release_state  = dropping ? '0 : release_state_q;
 
   assign release_active = release_state.active;
   assign release_stored = release_state.stored;
@@ -328,23 +338,33 @@ module um_hold_buffer
   assign release_beat   = release_state.beat;
 
   // Slot valid bits
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid <= '0;
-    end else if (lost || lose) begin
-      slot_valid <= '0;
-    end else begin
-      if (hold.drop_beyond_gap) begin
-        slot_valid <= slot_valid & contiguous;
-      end
-      if (release_start) begin
-        slot_valid[release_slot] <= 1'b0;
-      end
-      if (hold.write_valid && hold.write_last && !writing_release) begin
-        slot_valid[write_slot] <= 1'b1;
-      end
+  // A lost beat drops every slot through dropping, which masks the bits in the cycle after the
+  // landing, so that the uncorrectable flag does not reach the enables of all the slots.
+  always_comb begin
+    slot_next = slot_valid;
+    if (hold.drop_beyond_gap) begin
+      slot_next = slot_next & contiguous;
+    end
+    if (release_start) begin
+      slot_next[release_slot] = 1'b0;
+    end
+    if (hold.write_valid && hold.write_last && !writing_release) begin
+      slot_next[write_slot] = 1'b1;
+    end
+    if (lost) begin
+      slot_next = '0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_next;
+    end
+  end
+
+  assign slot_valid = dropping ? '0 : slot_valid_q;
 
   // Flit store
   // The store registers the macros' words ahead of the decode, because their read access
@@ -431,6 +451,29 @@ module um_hold_buffer
       .d   (!hold.session_restart),
       .q   (lost)
   );
+
+  // The registers of R, the release and the slots take the lost beat one cycle late. In that
+  // cycle dropping masks the release and the slots as cleared, and the number of the landing
+  // read waits in lose_seq.
+  um_vote_reg u_dropping (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (lose),
+      .q   (dropping)
+  );
+
+  um_vote_reg #(
+      .WIDTH(SEQ_BITS)
+  ) u_lose_seq (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (read_tag.seq),
+      .q   (lose_seq)
+  );
+
+  assign visible_release_seq = (dropping && lost) ? lose_seq : release_seq;
 
   // Tail register
   // The tail is loaded by a landing head read and sent by the fetch slot that follows beat 6.
@@ -564,7 +607,7 @@ module um_hold_buffer
 
   always_comb begin
     hold.release_seq = '0;
-    hold.release_seq[SEQ_BITS-1:0] = release_seq;
+    hold.release_seq[SEQ_BITS-1:0] = visible_release_seq;
     hold.slot_valid = '0;
     hold.slot_valid[HOLD_FLITS-1:0] = slot_valid;
     hold.release_active = release_active;

@@ -108,6 +108,7 @@ UPSETS = {
     "release_beat": ("u_release_state", 1 << RELEASE_BEAT_SHIFT, 0, release_mid_flit),
     "release_stored": ("u_release_state", 1 << RELEASE_STORED_SHIFT, 1, release_mid_flit),
     "release_active": ("u_release_state", 1 << RELEASE_ACTIVE_SHIFT, 2, release_mid_flit),
+    "dropping": ("u_dropping", 1, 1, release_mid_flit),
     "write_count": ("u_write_state", 2 << WRITE_COUNT_SHIFT, 0, writing),
     "write_active": ("u_write_state", 1 << WRITE_ACTIVE_SHIFT, 1, writing),
     "read_landing": ("u_read_landing", 1, 2, out_queue_busy),
@@ -197,6 +198,12 @@ async def release_stored_copy(dut):
 async def release_active_copy(dut):
     """One copy of the release's active flag drops in mid-release."""
     await upset_run(dut, "release_active")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def dropping_copy(dut):
+    """One copy of the flag that drops the release and the slots after a lost beat rises."""
+    await upset_run(dut, "dropping")
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -320,6 +327,7 @@ async def read_tag_seq_copy(dut):
         "release_beat_copy",
         "release_stored_copy",
         "release_active_copy",
+        "dropping_copy",
         "write_count_copy",
         "write_active_copy",
         "read_landing_copy",
