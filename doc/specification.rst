@@ -441,12 +441,13 @@ order:
 3. otherwise an ACK of ``E - 1``.
 
 So queued NAKs may take consecutive flits, and an ACK goes out at least every third flit. The
-choice is registered, so a flit sent in the cycle after ``E`` moves may carry the previous ACK,
-which is harmless.
+choice is registered in the receive checker and again in the sequencer, which places into beat 0
+the choice offered in the cycle before. A flit sent in the two cycles after ``E`` moves may
+therefore carry the previous ACK, which is harmless.
 
 The sequencer reports a taken choice from a flop, in the cycle after the beat 0 that carried it.
-The receive checker keeps the choice it offered in each cycle for one more cycle and applies the
-report to that copy. A taken selective NAK leaves the queue, a taken go-back NAK is no longer
+The receive checker keeps a copy of the choice it offered, one cycle behind, which is the choice
+the sequencer holds, and applies the report to that copy as it stood in the cycle the beat left. A taken selective NAK leaves the queue, a taken go-back NAK is no longer
 pending, and the NAK history moves. The result is the same as if the take had been seen in the
 cycle the beat left. A NAK of the same number queued in that cycle stays queued, a go-back NAK
 raised in that cycle stays pending, and a retrain or session end in that cycle leaves the history
@@ -454,9 +455,10 @@ clear. The NAK retry timer, the go-back-sent flag and the marks do not depend on
 two things trail the beat by more than one cycle:
 
 * The ``nak_sent`` and ``goback_sent`` events of a taken NAK come two cycles after its beat 0.
-* The offered choice can repeat the one just taken until two cycles after its beat. For example,
-  a selective NAK of 12 that leaves with beat 0 in cycle 100 is reported in cycle 101, leaves the
-  queue at the end of cycle 101, and cycle 103 is the first that offers the next choice. The next
+* The choice placed by the sequencer can repeat the one just taken until three cycles after its
+  beat. For example, a selective NAK of 12 that leaves with beat 0 in cycle 100 was offered in
+  cycle 99. It is reported in cycle 101 and leaves the queue at the end of cycle 101. Cycle 103 is
+  the first that offers the next choice, and the sequencer places it from cycle 104. The next
   beat 0 leaves in cycle 108 at the earliest, because a flit has eight beats.
 
 Reports must therefore be at least three cycles apart, which the receive checker's bound checker
@@ -1071,9 +1073,10 @@ never data, directories or slot arrays. The vote adds an AND-OR of two levels af
        At x4 both halves are ready about a quarter of the time. A count out of step costs one
        flit and a replay.
    * - Receive checker
-     - kind and sequence number of the link control offered to the sequencer, the copy of the
-       offered choice kept for the sequencer's taken report, the NAK history, and the stream
-       flags and number (``stream_active``, ``stream_write``, ``stream_seq``)
+     - kind and sequence number of the link control offered to the sequencer, their copy one
+       cycle behind and the choice kept from it for the sequencer's taken report, the NAK
+       history, and the stream flags and number (``stream_active``, ``stream_write``,
+       ``stream_seq``)
      - An ACK names flits that never arrived. The far end frees them and ignores later NAKs,
        and the link retrains until software restarts it. A flipped kept choice drops a queued
        NAK or go-back, leaves a sent one queued to go out again, or counts a NAK that was never
@@ -1120,9 +1123,11 @@ and width are voted as described above.
 
 The link control that this side sends is voted up to the lanes. The choice offered by the
 receive checker, the ``E`` it is computed from and the grant counters of the credit manager are
-vote registers, and the sequencer places them into beat 0 in the cycle the lanes take it, with
-no flop of its own between. The 32 bits that beat 0 carried are kept in one flop, and their
-CRC contribution is computed from it when beat 7 leaves, so the late inputs drive the field
+vote registers. The sequencer loads all 32 bits in every cycle into a vote register of its own
+and places that into beat 0 in the cycle the lanes take it. The register is there for timing,
+because the field multiplexer drives the output port and a path from the input ports through it
+left no margin. The 32 bits that beat 0 carried are kept in one flop, and their CRC
+contribution is computed from it when beat 7 leaves, so the link control drives the field
 multiplexer and that flop but none of the CRC rows. An upset of that flop fails the flit's CRC
 at the far end, so it costs a replay of a payload flit or the link control of an idle flit,
 never a wrong value under a good CRC.
@@ -1792,7 +1797,7 @@ Step                                                        Cycles
 ==========================================================  ==========
 flit chosen at the sequencer to beat 0 offered              4
 beat taken by the lane distributor to its first lane word   2
-link control chosen to beat 0 on the lanes                  2
+link control chosen to beat 0 on the lanes                  3
 last lane word to the last beat at the FEC decoder          3 or less
 last beat to the FEC decode result                          3
 decode result to the verdict                                2
@@ -1806,7 +1811,10 @@ table, because a beat written into the buffer is offered in the next cycle as be
 sequencer reacts to a change of mode and to a retrain one cycle after the link manager makes it,
 in the same cycle as the lanes. Its taken report to the receive checker comes from a flop as well,
 one cycle after beat 0 (see `Receiver rules`_), so the lanes' ``ready`` no longer reaches the
-receive checker's state in the cycle it is raised.
+receive checker's state in the cycle it is raised. The sequencer also registers the link control
+one cycle before it places it into beat 0, which adds one cycle to the link-control step and
+takes it to the budget of 3. That figure is counted from the RTL, because no test measures the
+step on its own.
 
 Performance
 -----------

@@ -122,9 +122,10 @@ sequencer     test_sequencer.py             sequence numbers, link-control merge
                                             (``SEQUENCER_MODE_SEED`` picks another schedule) and
                                             the width growing during a slot, control mode, reset
                                             under traffic, one copy of the taken report flipped
-                                            in 12 report cycles and 12 other cycles, and copies
-                                            of the mode and width flipped at slot starts,
-                                            mid-flit and during replays
+                                            in 12 report cycles and 12 other cycles, one copy of
+                                            the link-control register flipped as 24 beats 0
+                                            leave, and copies of the mode and width flipped at
+                                            slot starts, mid-flit and during replays
 tx_lanes      test_tx_lanes.py              FEC parity against ``reedsolo`` and ``galois``, striping
                                             and lane subsets, alignment blocks, scrambler, random
                                             configurations, reset under traffic
@@ -145,8 +146,10 @@ rx_checker    test_rx_checker.py            a cycle model of the receiver rules:
                                             timer, go-back once per E, idle marks, control and
                                             reserved flits, retrain and session end, random closed
                                             loop, reset, the per-lane charge of rejected flits,
-                                            a taken report one cycle after its beat 0 that meets
-                                            a NAK queued again or a retrain in the beat's cycle
+                                            a taken report one cycle after its beat 0, applied
+                                            to the choice of the cycle before that beat, that
+                                            meets a NAK queued again or a retrain in the beat's
+                                            cycle
 replay        test_replay.py                transmitter model at full size and at the formal sizes
                                             (4-bit numbers, 4 slots): full buffer, replay freed in
                                             the same cycle, go-back overtaken by an ACK, ignored
@@ -516,7 +519,8 @@ test_hold_ecc.py              one bit flipped in each data group and in two chec
                               or without the stop
 test_rx_control_upset.py      one copy of the offered ACK number or kind flipped in a cycle the
                               sequencer takes it, of the kept choice in the cycle of a report
-                              (ACK and NAK), of the NAK history before a queued NAK, and of a
+                              (ACK and NAK), of the choice one cycle behind as a NAK's beat 0
+                              leaves, of the NAK history before a queued NAK, and of a
                               stream flag or number in mid-flit or while idle: the offers, NAK
                               events and hold writes match the model
 test_rx_lc_upset.py           one copy of the received link control flipped in mid-traffic, in

@@ -23,7 +23,10 @@ module um_sequencer_checker
     input logic replay_beat_last,
 
     // Link control
-    input logic lc_taken,
+    input logic                             lc_taken,
+    input lc_kind_e                         lc_kind,
+    input logic             [SEQ_WIDTH-1:0] lc_seq,
+    input credit_counters_t                 grant_counter,
 
     // Distributor side
     input logic                      beat_valid,
@@ -58,6 +61,8 @@ module um_sequencer_checker
   logic                                beat_take;
   flit_header_t                        header;
   link_ctrl_t                          link_ctrl;
+  link_ctrl_t                          link_ctrl_inputs;
+  link_ctrl_t                          link_ctrl_before;
   logic         [      BEAT_WIDTH-1:0] data_without_link_ctrl;
   logic         [BEAT_INDEX_WIDTH-1:0] out_index;
   logic         [BEAT_INDEX_WIDTH-1:0] write_index;
@@ -68,6 +73,11 @@ module um_sequencer_checker
   assign beat_take = beat_valid & beat_ready;
   assign header = beat_data[$bits(flit_header_t)-1:0];
   assign link_ctrl = beat_data[LINK_CTRL_LOW+:LINK_CTRL_WIDTH];
+  assign link_ctrl_inputs = '{credit: grant_counter, seq: lc_seq, kind: lc_kind};
+
+  always_ff @(posedge clk) begin
+    link_ctrl_before <= link_ctrl_inputs;
+  end
 
   always_comb begin
     data_without_link_ctrl = beat_data;
@@ -164,6 +174,12 @@ module um_sequencer_checker
   taken_every_flit :
   assert property (@(posedge clk) disable iff (!checking)
       beat_take && beat_first && header.flit_type != FLIT_CONTROL |=> lc_taken);
+
+  // The field holds the choice and grant counters of the cycle before the take
+  link_ctrl_from_previous_cycle :
+  assert property (@(posedge clk) disable iff (!checking)
+      beat_take && beat_first && header.flit_type != FLIT_CONTROL |->
+      link_ctrl == link_ctrl_before);
 
   link_ctrl_kind_legal :
   assert property (@(posedge clk) disable iff (!checking)
@@ -263,6 +279,9 @@ bind um_sequencer um_sequencer_checker u_sequencer_checker (
     .replay_beat_ready(retry.replay_beat_ready),
     .replay_beat_last(retry.replay_beat_last),
     .lc_taken(tx_lc.taken),
+    .lc_kind(tx_lc.kind),
+    .lc_seq(tx_lc.seq),
+    .grant_counter(credit.grant_counter),
     .beat_valid(beat_out.valid),
     .beat_ready(beat_out.ready),
     .beat_first(beat_out.first),

@@ -1,8 +1,8 @@
 // Link control to send next: a pending go-back NAK for E, then the lowest queued selective
 // NAK unless the two flits before both carried a NAK, then the ACK of E - 1. The choice is
-// registered, so it trails the receiver state by one cycle. The sequencer reports a taken choice
-// one cycle after its beat 0 left, so the choice offered in each cycle is kept for one more
-// cycle and the report is applied to that copy.
+// registered, so it trails the receiver state by one cycle. The sequencer registers it again
+// and reports a taken choice one cycle after its beat 0 left, so the report is applied to the
+// choice of two cycles before, judged with the state of the cycle the beat left.
 module um_lc_select
   import um_pkg::*;
   import um_rx_check_pkg::*;
@@ -40,6 +40,9 @@ module um_lc_select
   lc_kind_e                        kind_next;
   logic     [$bits(lc_kind_e)-1:0] kind_vote;
   logic     [       SEQ_WIDTH-1:0] seq_next;
+  logic     [$bits(lc_kind_e)-1:0] sent_kind_vote;
+  lc_kind_e                        sent_kind;
+  logic     [       SEQ_WIDTH-1:0] sent_seq;
   logic                            carries_nak;
   logic     [       SEQ_WIDTH-1:0] offer_distance;
   offered_t                        offered_next;
@@ -87,20 +90,46 @@ module um_lc_select
       .q   (seq)
   );
 
+  // Choice as the sequencer holds it, one cycle behind the offer. Voted like the offer,
+  // because it decides which NAK a report takes out of the queue.
+  um_vote_reg #(
+      .WIDTH($bits(lc_kind_e)),
+      .RESET_VALUE($bits(lc_kind_e)'(LC_ACK))
+  ) u_sent_kind (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (kind),
+      .q   (sent_kind_vote)
+  );
+
+  assign sent_kind = lc_kind_e'(sent_kind_vote);
+
+  um_vote_reg #(
+      .WIDTH(SEQ_WIDTH),
+      .RESET_VALUE({SEQ_WIDTH{1'b1}})
+  ) u_sent_seq (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (seq),
+      .q   (sent_seq)
+  );
+
   // Offered choice, kept for the next cycle's taken report. What the report will change is
   // decided with the state of the cycle the beat left, so a NAK queued again, a go-back raised
   // or a history clear in that cycle still wins over the take, as if it had been reported then.
   // A choice made just before E moved may name a number now behind E, whose slot already
   // stands for a number 32 further on, so the dequeue is limited to the window.
-  assign offer_distance = seq - expected_seq;
+  assign offer_distance = sent_seq - expected_seq;
 
   always_comb begin
-    offered_next.nak = kind == LC_NAK;
-    offered_next.goback = kind == LC_GOBACK;
-    offered_next.unqueue = kind == LC_NAK && offer_distance < SEQ_WIDTH'(WINDOW)
-        && !nak_mask[slot_t'(seq)];
-    offered_next.slot = slot_t'(seq);
-    offered_next.goback_clear = kind == LC_GOBACK && goback_pending;
+    offered_next.nak = sent_kind == LC_NAK;
+    offered_next.goback = sent_kind == LC_GOBACK;
+    offered_next.unqueue = sent_kind == LC_NAK && offer_distance < SEQ_WIDTH'(WINDOW)
+        && !nak_mask[slot_t'(sent_seq)];
+    offered_next.slot = slot_t'(sent_seq);
+    offered_next.goback_clear = sent_kind == LC_GOBACK && goback_pending;
     offered_next.counted = !clear;
   end
 

@@ -1,11 +1,11 @@
 // Output buffer of the transmit sequencer, with the late link-control merge.
-// Beats wait here with zero link control. The checker's current choice and the grant
-// counters are placed into beat 0 in the cycle the distributor takes it, and their CRC
-// contribution, formed from a copy of the link control that beat 0 carried, is added to
-// the CRC field when beat 7 leaves. The offer and the head's flags are registered from the
-// buffer's next state, so the handshake to the lanes starts at flops. A retrain flushes the
-// buffer and the flit being fetched once the flit on the lanes is complete, and pointers
-// that claim more beats than the buffer holds empty it.
+// Beats wait here with zero link control. The checker's choice and the grant counters,
+// registered here one cycle before, are placed into beat 0 in the cycle the distributor
+// takes it, and their CRC contribution, formed from a copy of the link control that beat 0
+// carried, is added to the CRC field when beat 7 leaves. The offer and the head's flags are
+// registered from the buffer's next state, so the handshake to the lanes starts at flops. A
+// retrain flushes the buffer and the flit being fetched once the flit on the lanes is
+// complete, and pointers that claim more beats than the buffer holds empty it.
 module um_lc_merge
   import um_pkg::*;
   import um_crc64_table_pkg::*;
@@ -59,35 +59,37 @@ module um_lc_merge
     flags_t                flags;
   } entry_t;
 
-  entry_t                         entries             [DEPTH];
-  logic       [   BEAT_WIDTH-1:0] head_data;
-  entry_t                         incoming;
-  logic       [POINTER_WIDTH-1:0] write_pointer;
-  logic       [POINTER_WIDTH-1:0] read_pointer;
-  logic       [POINTER_WIDTH-1:0] newest_pointer;
-  logic                           newest_waiting;
-  logic       [POINTER_WIDTH-1:0] write_pointer_next;
-  logic       [POINTER_WIDTH-1:0] read_pointer_next;
-  logic       [POINTER_WIDTH-1:0] newest_pointer_next;
-  logic                           newest_waiting_next;
-  logic                           not_empty;
-  logic       [POINTER_WIDTH-1:0] occupancy;
-  logic                           overfull;
-  logic       [POINTER_WIDTH-1:0] occupancy_next;
-  flags_t                         head_flags;
-  flags_t                         head_flags_next;
-  logic                           offer;
-  logic                           offer_next;
-  logic                           mode_allows_next;
-  logic                           sending;
-  logic                           flush_pending;
-  logic                           flush_now;
-  logic                           carries_link_ctrl;
-  link_ctrl_t                     link_ctrl;
-  logic                           link_ctrl_slot;
-  link_ctrl_t                     link_ctrl_sent;
-  logic       [    CRC_WIDTH-1:0] correction;
-  logic                           link_ctrl_taken;
+  entry_t                           entries             [DEPTH];
+  logic       [     BEAT_WIDTH-1:0] head_data;
+  entry_t                           incoming;
+  logic       [  POINTER_WIDTH-1:0] write_pointer;
+  logic       [  POINTER_WIDTH-1:0] read_pointer;
+  logic       [  POINTER_WIDTH-1:0] newest_pointer;
+  logic                             newest_waiting;
+  logic       [  POINTER_WIDTH-1:0] write_pointer_next;
+  logic       [  POINTER_WIDTH-1:0] read_pointer_next;
+  logic       [  POINTER_WIDTH-1:0] newest_pointer_next;
+  logic                             newest_waiting_next;
+  logic                             not_empty;
+  logic       [  POINTER_WIDTH-1:0] occupancy;
+  logic                             overfull;
+  logic       [  POINTER_WIDTH-1:0] occupancy_next;
+  flags_t                           head_flags;
+  flags_t                           head_flags_next;
+  logic                             offer;
+  logic                             offer_next;
+  logic                             mode_allows_next;
+  logic                             sending;
+  logic                             flush_pending;
+  logic                             flush_now;
+  logic                             carries_link_ctrl;
+  link_ctrl_t                       link_ctrl_now;
+  logic       [LINK_CTRL_WIDTH-1:0] link_ctrl_vote;
+  link_ctrl_t                       link_ctrl;
+  logic                             link_ctrl_slot;
+  link_ctrl_t                       link_ctrl_sent;
+  logic       [      CRC_WIDTH-1:0] correction;
+  logic                             link_ctrl_taken;
 
   // Buffer write, with the CRC placed into beat 7. A replay sends the CRC stored with its
   // first transmission instead, so an upset of the slot fails the CRC at the far end.
@@ -217,10 +219,26 @@ module um_lc_merge
       .q   (link_ctrl_taken)
   );
 
-  assign tx_lc.taken = rst_n & link_ctrl_taken;
+  assign tx_lc.taken   = rst_n & link_ctrl_taken;
 
-  // Link control, sampled in the cycle beat 0 is taken
-  assign link_ctrl = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
+  // Link control, registered in every cycle and placed as it stood in the cycle before
+  // beat 0 is taken. The inputs arrive late and the field mux sits at the output port, so
+  // a direct path had no margin. The receive checker applies the taken report to that same
+  // older choice. The copies are voted, because one flip would acknowledge flits never
+  // received under a good CRC. They are loaded in reset as well, so the vote has no reset.
+  assign link_ctrl_now = '{credit: credit.grant_counter, seq: tx_lc.seq, kind: tx_lc.kind};
+
+  um_vote_reg #(
+      .WIDTH(LINK_CTRL_WIDTH)
+  ) u_link_ctrl (
+      .clk,
+      .rst_n(1'b1),
+      .load (1'b1),
+      .d    (link_ctrl_now),
+      .q    (link_ctrl_vote)
+  );
+
+  assign link_ctrl = link_ctrl_t'(link_ctrl_vote);
   assign link_ctrl_slot = head_flags.first & carries_link_ctrl;
 
   always_comb begin
@@ -257,8 +275,8 @@ module um_lc_merge
   end
 
   // CRC contribution of the link control, added when beat 7 leaves. The link control is
-  // kept as it left on the port and the contribution is formed from the copy, so the late
-  // inputs drive the field mux and the copy but none of the CRC rows.
+  // kept as it left on the port and the contribution is formed from the copy, so the link
+  // control register drives the field mux and the copy but none of the CRC rows.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_ctrl_sent <= '0;

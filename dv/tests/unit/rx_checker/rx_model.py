@@ -152,6 +152,7 @@ class ReceiverModel:
         self.history = [False, False]
         self.offer = (LC_ACK, SEQ_SPACE - 1)
         self.last_offer = self.offer
+        self.sent_offer = self.offer
         self.last_naked = set()
         self.last_goback_raised = False
         self.last_cleared = False
@@ -193,7 +194,8 @@ class ReceiverModel:
     def step(self, now, state_up, taken, flit=None, release=0, retrain=False, session_end=False):
         """One cycle. `flit` is (Received, judged, up_at_result) when V1 holds a flit this cycle.
 
-        `taken` is the sequencer's report, which names the choice offered in the previous cycle.
+        `taken` is the sequencer's report, which names the choice offered two cycles before,
+        because the sequencer registers the choice once more before placing it into beat 0.
         Returns (offer during this cycle, report or None, write flag).
         """
         offer = self.offer
@@ -209,7 +211,7 @@ class ReceiverModel:
         # A take counts as if seen in the cycle its beat left, so what that cycle queued,
         # raised or cleared wins over it
         if taken:
-            kind, seq = self.last_offer
+            kind, seq = self.sent_offer
             if kind == LC_NAK and dist(seq, self.E) < WINDOW and seq not in self.last_naked:
                 self.pending.discard(seq)
             if kind == LC_GOBACK and not self.last_goback_raised:
@@ -247,6 +249,7 @@ class ReceiverModel:
         elif not fire:
             self.timer += 1
         self.offer = next_offer
+        self.sent_offer = self.last_offer
         self.last_offer = offer
         self.last_naked = self._naked
         self.last_goback_raised = self._goback_raised

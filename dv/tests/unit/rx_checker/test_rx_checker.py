@@ -121,6 +121,7 @@ class Bench:
         self.taken = 0
         self.reported = 0
         self.taken_log = []
+        self.sequencer_offer = (LC_ACK, SEQ_SPACE - 1)
         self.drops = []
         self.retrains = []
         self.writes = []
@@ -347,11 +348,14 @@ class Bench:
         )
         offer = (int(dut.tx_lc_kind.value), int(dut.tx_lc_seq.value))
         assert offer == self.model.offer, f"cycle {c}: tx_lc {offer} expected {self.model.offer}"
+        # The sequencer places the choice it registered in the cycle before
+        sent = self.sequencer_offer
+        self.sequencer_offer = offer
         if self.taken:
-            self.taken_log.append((c, offer))
-            self.expected_lc_events[c + 2] = (int(offer[0] == LC_NAK), int(offer[0] == LC_GOBACK))
+            self.taken_log.append((c, sent))
+            self.expected_lc_events[c + 2] = (int(sent[0] == LC_NAK), int(sent[0] == LC_GOBACK))
             if self.far is not None:
-                self.far_inbox.setdefault(c + LOOP_DELAY, []).append(offer)
+                self.far_inbox.setdefault(c + LOOP_DELAY, []).append(sent)
 
         # Drop and restart
         if int(dut.drop_beyond_gap.value):

@@ -188,6 +188,21 @@ async def nak_report_slot_copy(dut):
     )
 
 
+def nak_leaving(bench):
+    return bool(bench.taken) and bench.sequencer_offer[0] == LC_NAK
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def sent_kind_copy(dut):
+    """One copy of the choice kept one cycle behind turns a NAK into an ACK as its beat 0 leaves.
+
+    Without the vote the NAK would stay queued and be sent twice.
+    """
+    await gap_run(
+        dut, SEED + 8, ["u_lc_select", "u_sent_kind"], 0, LC_NAK ^ LC_ACK, nak_leaving
+    )
+
+
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def nak_history_copy(dut):
     """One copy of the NAK history claims two NAKs just before the first queued NAK is chosen.
@@ -241,6 +256,7 @@ async def stream_active_copy(dut):
         "ack_report_nak_copy",
         "nak_report_slot_copy",
         "nak_history_copy",
+        "sent_kind_copy",
     ],
 )
 def test_rx_control_upset(testcase):

@@ -98,6 +98,7 @@ class Env:
         self.out_first_cycle = None
         self.out_entry = None
         self.lc = (1, 0, 0)
+        self.lc_before = self.lc
         self.previous_take = None
         self.lc_report_at = None
         self.crc_due = deque()
@@ -155,7 +156,9 @@ class Env:
         dut.replay_beat_data.value = beat[1] if beat else 0
         dut.replay_beat_last.value = int(beat is not None and beat[0] == FLIT_BEATS - 1)
 
-        # link control and credit counters, changing under the sequencer
+        # link control and credit counters, changing under the sequencer, which places
+        # those of the cycle before
+        self.lc_before = self.lc
         if rng.random() < 0.5:
             self.lc = (rng.randrange(1, 4), rng.randrange(SEQ_SPACE), rng.getrandbits(20))
         dut.lc_kind.value = self.lc[0]
@@ -304,7 +307,7 @@ class Env:
             entry.started = True
             self.out_entry = entry
             self.out_first_cycle = self.cycle
-            self.out_lc = self.lc
+            self.out_lc = self.lc_before
             self.out_mode = self.distributor.slot_mode
             self.out_next_seq = self.replay.next_seq
             carries = entry.kind != "control"
@@ -686,6 +689,33 @@ async def taken_report_copy_flipped(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def link_ctrl_copy_flipped(dut):
+    """One copy of the link-control register flips a random bit in the cycle a beat 0 leaves.
+
+    The vote must keep the link control of every flit exactly as the model expects, over 24
+    flips spread over the three copies."""
+    env = Env(dut, seed=35, ack_rate=0.06, offer_rate=0.05)
+    await env.start()
+    register = dut.u_dut.u_merge.u_link_ctrl
+    flips = {"count": 0}
+
+    def upset():
+        if not (env.distributor.takes and env.distributor.takes[0] == env.cycle
+                and len(env.out_beats) == 0):
+            return
+        if flips["count"] >= 24:
+            return
+        handle = getattr(register, f"copy{flips['count'] % 3}_q")
+        handle.value = int(handle.value) ^ (1 << env.rng.randrange(32))
+        flips["count"] += 1
+
+    for _ in range(6000):
+        await env.tick(upset)
+    env.finish(min_flits=600)
+    assert flips["count"] == 24, flips
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def command_copies_flipped(dut):
     """One copy of the mode or width flips at slot starts, mid-flit and during replays.
 
@@ -747,6 +777,7 @@ async def command_copies_flipped(dut):
         "control_mode_only",
         "reset_under_traffic",
         "taken_report_copy_flipped",
+        "link_ctrl_copy_flipped",
         "command_copies_flipped",
     ],
 )
