@@ -174,7 +174,7 @@ computed from (row 67). These remain.
    * - ``test_hold_upset[write_active_copy]`` and ``[read_landing_copy]`` also pass on a copy of
        the design whose vote is replaced by a plain register, so they show no harm from their
        upsets either way. ``read_landing_copy`` failed on that copy when it was added. The other
-       14 cases of ``test_hold_upset`` fail on it on this version, and the single-copy cases of
+       15 cases of ``test_hold_upset`` fail on it on this version, and the single-copy cases of
        ``test_rx_control_upset`` and ``test_fec_decoder_upset`` failed on it when they were added.
      - By reading the RTL, an upset of ``write_active`` in mid-write only holds back the release
        of that flit until its last beat is written. It is voted with the write count because
@@ -507,6 +507,11 @@ Figures and physical design
        The FEC decoder's flit buffer now drives ``fec_out.beat_data`` from a register loaded
        with the next corrected beat (placement measure -0.235 to +0.337 ns with ideal clocks,
        Yosys equivalence of all 4,689 points, trace run identical), which has not been laid out.
+       The other four paths have been changed since as well, and none of those changes has been
+       laid out. The sequencer registers the link control one cycle before beat 0, the hold
+       buffer takes a lost beat into ``slot_valid``, ``R`` and the release state one cycle after
+       its landing, the replay controller compares the received number with the window ends
+       directly, and the fix-up forms each computed bit as one flat parity.
        The packer's run on commit 6b0820e was still in synthesis when it was stopped, and none
        of these runs reached its final report, so none is an attempt. Only a global route tells
        whether a unit has its margin, and the next changes for these paths must be judged there.

@@ -447,12 +447,13 @@ therefore carry the previous ACK, which is harmless.
 
 The sequencer reports a taken choice from a flop, in the cycle after the beat 0 that carried it.
 The receive checker keeps a copy of the choice it offered, one cycle behind, which is the choice
-the sequencer holds, and applies the report to that copy as it stood in the cycle the beat left. A taken selective NAK leaves the queue, a taken go-back NAK is no longer
-pending, and the NAK history moves. The result is the same as if the take had been seen in the
-cycle the beat left. A NAK of the same number queued in that cycle stays queued, a go-back NAK
-raised in that cycle stays pending, and a retrain or session end in that cycle leaves the history
-clear. The NAK retry timer, the go-back-sent flag and the marks do not depend on the take. Only
-two things trail the beat by more than one cycle:
+the sequencer holds, and applies the report to that copy as it stood in the cycle the beat left.
+A taken selective NAK leaves the queue, a taken go-back NAK is no longer pending, and the NAK
+history moves. The result is the same as if the take had been seen in the cycle the beat left. A
+NAK of the same number queued in that cycle stays queued, a go-back NAK raised in that cycle stays
+pending, and a retrain or session end in that cycle leaves the history clear. The NAK retry
+timer, the go-back-sent flag and the marks do not depend on the take. Only two things trail the
+beat by more than one cycle:
 
 * The ``nak_sent`` and ``goback_sent`` events of a taken NAK come two cycles after its beat 0.
 * The choice placed by the sequencer can repeat the one just taken until three cycles after its
@@ -461,8 +462,7 @@ two things trail the beat by more than one cycle:
   the first that offers the next choice, and the sequencer places it from cycle 104. The next
   beat 0 leaves in cycle 108 at the earliest, because a flit has eight beats.
 
-Reports must therefore be at least three cycles apart, which the receive checker's bound checker
-asserts.
+Reports must therefore be at least four cycles apart, which the eight beats of a flit ensure.
 
 Transmitter rules
 ~~~~~~~~~~~~~~~~~
@@ -1097,12 +1097,17 @@ never data, directories or slot arrays. The vote adds an AND-OR of two levels af
        beat), the write state (active, beat count, number), the two flags of a fetch in
        flight, the tags of those fetches (first and last marks, the marks for a beat sent, sent
        from the tail, loaded into the tail, given the write port's directory and read from the
-       RAM, and the number, both when issued and when landing) and the lost-beat flag
+       RAM, and the number, both when issued and when landing), the lost-beat flag, and the
+       flag and number that carry a lost beat into the next cycle (``dropping``,
+       ``lose_seq``)
      - The output queue misframes every later release until ``rst_n``. The others misframe one
        release or release rows never written. A flipped tail mark sends a stale tail or a RAM
        beat in place of beat 7, or leaves the tail of a flit unloaded, and a flipped number
        sends ``R`` to the wrong flit after a lost beat. A flipped lost-beat flag stops the
-       release or lets it go on after a lost beat.
+       release or lets it go on after a lost beat. A flipped ``dropping`` misframes the release
+       in progress and drops every held slot. By reading the RTL (no test flips it), a flipped
+       ``lose_seq`` sends ``R`` to the wrong flit after a lost beat, as a flipped tag number
+       does.
 
 The received link control is voted in both stages rather than checked with parity. Dropping a
 report on a parity error would be made good by the next flit only for the cumulative fields (the
@@ -1126,7 +1131,8 @@ receive checker, the ``E`` it is computed from and the grant counters of the cre
 vote registers. The sequencer loads all 32 bits in every cycle into a vote register of its own
 and places that into beat 0 in the cycle the lanes take it. The register is there for timing,
 because the field multiplexer drives the output port and a path from the input ports through it
-left no margin. The 32 bits that beat 0 carried are kept in one flop, and their CRC
+left no margin. Like the copies of the mode and width, its copies are loaded in reset as well and
+have no reset value. The 32 bits that beat 0 carried are kept in one flop, and their CRC
 contribution is computed from it when beat 7 leaves, so the link control drives the field
 multiplexer and that flop but none of the CRC rows. An upset of that flop fails the flit's CRC
 at the far end, so it costs a replay of a payload flit or the link control of an idle flit,
@@ -1541,7 +1547,7 @@ Hold buffer
    its beat, the tail of that flit is not sent either and ``R`` is set back to it.
 
    Inside the hold buffer the uncorrectable flag reaches only the stop, the output queue's push
-   and a one-bit register (``dropping``) in the landing cycle. The registers of ``R``, the
+   and a voted one-bit register (``dropping``) in the landing cycle. The registers of ``R``, the
    release and the slots take the lost beat one cycle later. In that cycle ``dropping`` masks
    the release and the slots as cleared, and the hold port shows ``R`` from a register that
    keeps the number of every landing read, so the port sees the same cycles as above. We split

@@ -503,9 +503,10 @@ test_fec_decoder_upset.py     the write count moved in all three copies inside a
                               write count flipped, also while both halves are ready: every flit
                               is delivered as the reference decodes it
 test_hold_upset.py            one copy of the output queue count or a pointer, the release
-                              state, the write state, the number being written, the read
-                              landing flag, or a read tag's first or last mark or tail mark
-                              flipped under random order and backpressure: every flit leaves
+                              state, the flag that drops the slots after a lost beat, the
+                              write state, the number being written, the read landing flag,
+                              or a read tag's first or last mark or tail mark flipped under
+                              random order and backpressure: every flit leaves
                               whole and in order. One copy of a read tag's number flipped for a
                               beat lost in the RAM: ``R`` returns to that flit
 test_hold_ecc.py              one bit flipped in each data group and in two check bytes of

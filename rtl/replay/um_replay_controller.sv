@@ -151,7 +151,7 @@ module um_replay_controller
   logic                offer_withdraw;
 
   // Modulo range test, the same as (value - low) < (high - low). The received number is compared
-  // with both ends directly and the wrap is found from registers alone, which keeps the
+  // with both ends directly and the wrap is found from the two ends alone, which keeps the
   // subtraction off the path from the received link control.
   function automatic logic in_range(input logic [SEQ_BITS-1:0] low, input logic [SEQ_BITS-1:0] high,
                                     input logic [SEQ_BITS-1:0] value);

@@ -116,7 +116,7 @@ module um_lc_select
       .q   (sent_seq)
   );
 
-  // Offered choice, kept for the next cycle's taken report. What the report will change is
+  // Choice in beat 0, kept for the next cycle's taken report. What the report will change is
   // decided with the state of the cycle the beat left, so a NAK queued again, a go-back raised
   // or a history clear in that cycle still wins over the take, as if it had been reported then.
   // A choice made just before E moved may name a number now behind E, whose slot already

@@ -207,7 +207,7 @@ module um_lc_merge
   assign flit_sent = first_taken & head_flags.is_new;
 
   // The taken report goes out one cycle late, to keep the lane units' ready out of the receive
-  // checker's state. The checker applies it to the choice it offered in the cycle before. It is
+  // checker's state. The checker applies it to its copy of the choice that beat 0 carried. It is
   // voted because one flip drops a queued NAK or go-back, or sends one twice.
   um_vote_reg #(
       .WIDTH(1)
