@@ -756,8 +756,9 @@ Checks
    * - The hold buffer proofs assume that every RAM read lands with a zero syndrome, as it does
        from a store without upsets. The lost-beat path is not proved.
      - It is run in simulation by ``test_hold_ecc``, and its checker assertions
-       (``a_lost_stops``, ``a_lose_not_pushed``, ``a_lost_clears_slots``) run only in the case
-       of that test that keeps the checkers bound.
+       (``a_lost_stops``, ``a_lose_not_pushed``, ``a_lost_clears_slots``,
+       ``a_lost_keeps_clear``) run only in the two cases of that test that keep the checkers
+       bound, a loss at beat 0 and at beat 7.
    * - In a copy of the replay control proof at 8 beats per flit, abc pdr ran 37 minutes without
        a counterexample but left five properties undecided: ``ram_write_only_while_filling``,
        ``abandoned_count_bounded``, ``first_beat_after_start``, ``goback_next_inside_window`` and

@@ -462,7 +462,8 @@ beat by more than one cycle:
   the first that offers the next choice, and the sequencer places it from cycle 104. The next
   beat 0 leaves in cycle 108 at the earliest, because a flit has eight beats.
 
-Reports must therefore be at least four cycles apart, which the eight beats of a flit ensure.
+Reports must therefore be at least four cycles apart, which the eight beats of a flit ensure and
+the receive checker's bound checker asserts.
 
 Transmitter rules
 ~~~~~~~~~~~~~~~~~

@@ -514,8 +514,8 @@ test_hold_ecc.py              one bit flipped in each data group and in two chec
                               one group in beat 0, 3 or 7 of a held flit: the release stops
                               before that beat (before beat 0 for beat 7, which is read first),
                               ``R`` returns to the flit and no slot is held,
-                              and a session restart releases new flits. Beat 0 again with the
-                              checkers bound, and with the receive checker, where
+                              and a session restart releases new flits. Beats 0 and 7 again
+                              with the checkers bound, and beat 0 with the receive checker, where
                               ``RECEIVE_STATE`` rises. Fails on copies without the correction
                               or without the stop
 test_rx_control_upset.py      one copy of the offered ACK number or kind flipped in a cycle the
@@ -732,8 +732,9 @@ Exclusions are listed with their reasons in ``dv/cover/exclusions.txt``:
   ``return``, even when it runs. We checked this on a small function whose arms return. Such
   arms (the width decoders in the lane units and ``mask_width`` in the link manager) are
   excluded. They are exercised by the unit tests of every width.
-* The constant functions that build the GF(2^8) log table and the syndrome weight and member
-  tables run only at elaboration, so they have no run-time count.
+* The constant functions that build the GF(2^8) log table, the syndrome weight and member
+  tables and the CRC fix-up's value masks run only at elaboration, so they have no run-time
+  count.
 
 No package function is counted by Verilator at all (its points are inlined into the callers), so
 none needed an exclusion.

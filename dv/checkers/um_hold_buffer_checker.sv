@@ -130,6 +130,8 @@ module um_hold_buffer_checker
   a_lost_clears_slots :
   assert property (@(posedge clk) disable iff (!checking)
       lose && !session_restart |=> slot_valid == '0 && !release_active);
+  a_lost_keeps_clear :
+  assert property (@(posedge clk) disable iff (!checking) lost |-> slot_valid == '0 && !release_active);
 
   // A first beat never takes the sideband register of a first beat still queued. The head
   // leaving in the same cycle is read before the write.
@@ -205,7 +207,7 @@ bind um_hold_buffer um_hold_buffer_checker #(
     .slot_valid,
     .release_active,
     .release_start,
-    .release_seq,
+    .release_seq(visible_release_seq),
     .drop_beyond_gap(hold.drop_beyond_gap),
     .session_restart(hold.session_restart),
     .lose,

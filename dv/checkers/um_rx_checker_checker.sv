@@ -104,12 +104,12 @@ module um_rx_checker_checker
   assert property (@(posedge clk) disable iff (!checking) (pending & ~marked) == '0);
 
   // Link control out is always legal, and taken at most once per flit. The kept copy of the
-  // offered choice is only good for a report that comes at least three cycles after the last.
+  // offered choice is only good for a report that comes at least four cycles after the last.
   a_lc_kind :
   assert property (@(posedge clk) disable iff (!checking) tx_lc_kind != LC_NONE);
   a_taken_once :
   assert property (@(posedge clk) disable iff (!checking)
-      tx_lc_taken |=> !tx_lc_taken ##1 !tx_lc_taken);
+      tx_lc_taken |=> !tx_lc_taken [* 3]);
 
   // A lane is charged only for a rejected flit, and such a flit credits no corrected bytes
   a_lane_charge_rejected :

@@ -198,10 +198,12 @@ def test_hold_ecc(testcase):
     run_hold("hold_ecc", [], testcase)
 
 
-# A loss at beat 0 leaves the output framing whole, so this case keeps the checkers and runs
-# their assertions on the loss and the restart
-def test_hold_ecc_checked():
-    run_hold("hold_ecc_checked", CHECKERS, "double_first_beat")
+# A loss at beat 0, or at beat 7 read ahead of it, leaves the output framing whole, so these
+# cases keep the checkers and run their assertions on the loss and the restart. The beat 7 case
+# moves R back to a flit it had already passed.
+@pytest.mark.parametrize("testcase", ["double_first_beat", "double_last_beat"])
+def test_hold_ecc_checked(testcase):
+    run_hold("hold_ecc_checked", CHECKERS, testcase)
 
 
 def test_hold_ecc_receive_state():
