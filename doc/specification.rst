@@ -1822,8 +1822,11 @@ in the same cycle as the lanes. Its taken report to the receive checker comes fr
 one cycle after beat 0 (see `Receiver rules`_), so the lanes' ``ready`` no longer reaches the
 receive checker's state in the cycle it is raised. The sequencer also registers the link control
 one cycle before it places it into beat 0, which adds one cycle to the link-control step and
-takes it to the budget of 3. That figure is counted from the RTL, because no test measures the
-step on its own.
+takes it to the budget of 3. The step is counted from the cycle at whose end the receiver state
+moves, as in the example under `Receiver rules`_, and it is measured by ``make test`` in two
+parts. The receive checker's unit test (``choice_to_offer``) measures 2 cycles from a taken
+report or a verdict to the changed offer, and the sequencer's (``link_ctrl_to_beat0``) 1 cycle
+from a changed offer to the beat 0 that carries it.
 
 Performance
 -----------

@@ -124,8 +124,10 @@ sequencer     test_sequencer.py             sequence numbers, link-control merge
                                             under traffic, one copy of the taken report flipped
                                             in 12 report cycles and 12 other cycles, one copy of
                                             the link-control register flipped as 24 beats 0
-                                            leave, and copies of the mode and width flipped at
-                                            slot starts, mid-flit and during replays
+                                            leave, copies of the mode and width flipped at slot
+                                            starts, mid-flit and during replays, and the cycles
+                                            from a changed link-control offer to the beat 0
+                                            that carries it (``link_ctrl_to_beat0``)
 tx_lanes      test_tx_lanes.py              FEC parity against ``reedsolo`` and ``galois``, striping
                                             and lane subsets, alignment blocks, scrambler, random
                                             configurations, reset under traffic
@@ -149,7 +151,8 @@ rx_checker    test_rx_checker.py            a cycle model of the receiver rules:
                                             a taken report one cycle after its beat 0, applied
                                             to the choice of the cycle before that beat, that
                                             meets a NAK queued again or a retrain in the beat's
-                                            cycle
+                                            cycle, and the cycles from a taken report or a
+                                            verdict to the changed offer (``choice_to_offer``)
 replay        test_replay.py                transmitter model at full size and at the formal sizes
                                             (4-bit numbers, 4 slots): full buffer, replay freed in
                                             the same cycle, go-back overtaken by an ACK, ignored

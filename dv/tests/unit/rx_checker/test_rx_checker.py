@@ -41,6 +41,9 @@ ROUND_TRIP = {4: 160, 2: 208, 1: 304}
 RESULT_LATENCY = 3
 LOOP_DELAY = 120
 HOLD_SLOTS = 32
+# The receive checker's share of the 3 cycles from link control chosen to beat 0 on the lanes.
+# The sequencer's unit test measures the rest.
+CHOICE_TO_OFFER = 2
 
 # um_events_t, most significant field first
 EVENT_FIELDS = [
@@ -624,6 +627,69 @@ async def taken_report_after_retrain(dut):
         bench.send(flit(bench, TYPE_PAYLOAD, seq))
     await bench.drain()
     assert bench.model.E == 6
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def choice_to_offer(dut):
+    """Cycles from a move of the receiver state to the changed link control offer.
+
+    A taken report moves the state at the end of its own cycle, and a verdict at the end of the
+    cycle before its outputs and the new E are shown. Every change of the offer within five
+    cycles of an event with no other event four cycles either side is measured."""
+    bench = await started(dut, SEED + 34, nak_timeout=4000)
+    trace = []
+
+    async def watch(cycles):
+        for _ in range(cycles):
+            await bench.tick()
+            verdict = int(dut.good_traffic.value) | int(dut.good_control.value) | int(dut.bad_flit.value)
+            trace.append({
+                "cycle": bench.cycle,
+                "offer": (int(dut.tx_lc_kind.value), int(dut.tx_lc_seq.value)),
+                "expected": int(dut.expected_seq.value),
+                "report": bench.reported,
+                "verdict": verdict,
+            })
+
+    # NAKs of 4, 5 and 6 queued behind three bad flits, with 7 to 12 held, then taken one by one
+    for seq in range(4):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    for _ in range(3):
+        bench.send(flit(bench, TYPE_PAYLOAD, 4, "unc"))
+    for seq in range(7, 13):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await watch(max(bench.results) - bench.cycle + 10)
+    assert bench.model.offer == (LC_NAK, 4), bench.model.offer
+    bench.take_rate = 1.0
+    await watch(60)
+    assert not bench.model.pending, bench.model.pending
+
+    # The gap filled, so E moves over the held flits
+    bench.take_rate = 0.0
+    for seq in (4, 5, 6):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    await watch(max(bench.results) - bench.cycle + 10)
+    await bench.drain()
+    assert bench.model.E == 13
+
+    events = {}
+    for before, now in zip(trace, trace[1:]):
+        if now["report"]:
+            events[now["cycle"]] = "report"
+        if now["verdict"] or now["expected"] != before["expected"]:
+            events[now["cycle"] - 1] = "verdict"
+    changes = [now["cycle"] for before, now in zip(trace, trace[1:]) if now["offer"] != before["offer"]]
+    measured = {"report": [], "verdict": []}
+    for cycle, kind in events.items():
+        if any(other != cycle and abs(other - cycle) <= 4 for other in events):
+            continue
+        later = [change for change in changes if cycle < change <= cycle + 5]
+        if later:
+            measured[kind].append(later[0] - cycle)
+    dut._log.info(f"state move to changed offer: {measured}")
+    assert len(measured["report"]) >= 3 and len(measured["verdict"]) >= 4, measured
+    cycles = set(measured["report"]) | set(measured["verdict"])
+    assert len(cycles) == 1 and max(cycles) <= CHOICE_TO_OFFER, measured
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")

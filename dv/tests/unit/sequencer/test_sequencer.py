@@ -48,6 +48,10 @@ MODE_TRACE = bool(os.environ.get("SEQUENCER_MODE_TRACE"))
 CLOCK_STARTED = False
 DECISION_TO_VALID = 4
 LC_BYTES = slice(2, 6)
+# Link control chosen to beat 0 on the lanes. The receive checker's unit test measures its
+# 2 cycles up to the changed offer, and this test the rest.
+LC_STEP_BUDGET = 3
+RECEIVER_LC_CYCLES = 2
 
 
 class Entry:
@@ -83,6 +87,7 @@ class Env:
         self.reset_low = False
         self.schedule = None
         self.distributor = Distributor(self.rng.randrange(BLOCK_PERIOD))
+        self.lc_driven = None
         self.clear()
         self.stats = {"flits": 0, "kinds": {}, "valid_latency": [], "take_latency": [], "holes": 0,
                       "replays": 0, "full_cycles": 0, "discards": 0, "first_cycle_takes": 0,
@@ -159,7 +164,11 @@ class Env:
         # link control and credit counters, changing under the sequencer, which places
         # those of the cycle before
         self.lc_before = self.lc
-        if rng.random() < 0.5:
+        if self.lc_driven is not None:
+            # a new value in every cycle, so the link control of a beat 0 names the cycle that offered it
+            self.lc = (1 + self.cycle % 3, self.cycle % SEQ_SPACE, (self.cycle // SEQ_SPACE) & 0xFFFFF)
+            self.lc_driven[link_ctrl_value(*self.lc)] = self.cycle
+        elif rng.random() < 0.5:
             self.lc = (rng.randrange(1, 4), rng.randrange(SEQ_SPACE), rng.getrandbits(20))
         dut.lc_kind.value = self.lc[0]
         dut.lc_seq.value = self.lc[1]
@@ -313,6 +322,10 @@ class Env:
             carries = entry.kind != "control"
             if carries:
                 self.lc_report_at = self.cycle + 1
+            if carries and self.lc_driven is not None:
+                offered = self.lc_driven.get(data >> (8 * LC_BYTES.start) & 0xFFFFFFFF)
+                assert offered is not None, f"link control of no offer in the beat 0 at cycle {self.cycle}"
+                self.stats["lc_step"].append(self.cycle - offered)
             assert (events >> FLIT_SENT_BIT) & 1 == int(entry.kind == "new"), "flit_sent event"
             if entry.valid_cycle is not None and entry.mode in (MODE_CONTROL, MODE_FLITS):
                 self.stats["valid_latency"].append(entry.valid_cycle - entry.decided)
@@ -716,6 +729,29 @@ async def link_ctrl_copy_flipped(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def link_ctrl_to_beat0(dut):
+    """Cycles from a change of the offered link control to the beat 0 that carries it.
+
+    Together with the receive checker's share this is the link-control step of the latency
+    table, which must stay within its budget."""
+    env = Env(dut, seed=37, ack_rate=0.06, offer_rate=0.03)
+    env.lc_driven = {}
+    env.stats["lc_step"] = []
+    await env.start()
+    await env.run(4000)
+    env.finish(min_flits=400)
+    steps = env.stats["lc_step"]
+    counts = {step: steps.count(step) for step in sorted(set(steps))}
+    figure = RECEIVER_LC_CYCLES + max(steps)
+    dut._log.info(f"offer change to beat 0 taken: {counts} over {len(steps)} flits, link control "
+                  f"chosen to beat 0 on the lanes: {RECEIVER_LC_CYCLES} + {max(steps)} = {figure} "
+                  f"cycles, budget {LC_STEP_BUDGET}")
+    assert len(steps) >= 300, f"only {len(steps)} flits with link control"
+    assert len(counts) == 1, f"offer change to beat 0 varies: {counts}"
+    assert figure <= LC_STEP_BUDGET, f"link control step {figure} cycles, budget {LC_STEP_BUDGET}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def command_copies_flipped(dut):
     """One copy of the mode or width flips at slot starts, mid-flit and during replays.
 
@@ -778,6 +814,7 @@ async def command_copies_flipped(dut):
         "reset_under_traffic",
         "taken_report_copy_flipped",
         "link_ctrl_copy_flipped",
+        "link_ctrl_to_beat0",
         "command_copies_flipped",
     ],
 )
