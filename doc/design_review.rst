@@ -98,7 +98,7 @@ on the design.
      - medium
      - No design change. It cannot overflow the hold buffer. The latency target is measured with
        no other replay outstanding and the loaded latency is reported as a distribution.
-     - top ``pair_ber_1e4`` and ``make perf``, which reports the occupancy (mean 15.8 of 32 flits at 1e-4 both ways) and the latency distribution. The buffer does overflow when a recovery needs a second round trip, see row 18
+     - top ``pair_ber_1e4`` and ``make perf``, which reports the occupancy (mean 17.04 and 16.15 of 32 flits at 1e-4 by direction on commit 7ae2511) and the latency distribution. The buffer does overflow when a recovery needs a second round trip, see row 18
    * - 10
      - A side that was reset relocks, goes up on the far end's next payload flit and so shows a
        session. The far end later retrains, finds sessions on both sides, keeps its old one and
@@ -164,8 +164,8 @@ on the design.
        recently-replayed window outlast the 256 cycles that the hold buffer covers, so the
        buffer overflows and a go-back follows, with a release latency of about 394 cycles.
      - medium
-     - None yet. The share of selective replays stays above the target (``make perf``: 305 of
-       306 and 294 of 298). Listed in :doc:`known_issues`.
+     - None yet. The share of selective replays stays above the target (``make perf`` on commit
+       7ae2511: 299 of 301 and 304 of 311). Listed in :doc:`known_issues`.
      - ``make perf``, top ``pair_ber_1e4``
    * - 19
      - Two agreeing forged parameter blocks make the sides check at different widths. The wider

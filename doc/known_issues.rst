@@ -341,25 +341,25 @@ Figures and physical design
        rows are all in the loop. Traffic on all four classes is not affected.
    * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
        and a go-back, and the flits behind it miss the release target of 160 cycles (one round
-       trip plus three flit times). ``make perf`` on commit 760ee71 measured 3 and 7 go-backs
-       against 299 and 304 selective replays by direction, and 3 of 296 and 9 of 298 released
-       flits above 160 cycles, the largest at 427 and 410 cycles.
+       trip plus three flit times). ``make perf`` on commit 7ae2511 measured 2 and 7 go-backs
+       against 299 and 304 selective replays by direction, and 3 of 297 and 9 of 298 released
+       flits above 160 cycles, the largest at 428 and 410 cycles.
      - The hold buffer covers 256 cycles at full x4 load. A re-NAK would have to leave within
        about 120 cycles of the first NAK to bring the replay back in time, but the first replay
        itself takes about 145 cycles, so no NAK retry timer avoids the go-back at this buffer
-       size. The selective share target of 95% is met. That commit still let a new flit out
-       ahead of a go-back that an ACK had moved on (:doc:`design_review`, row 68), which adds an
-       overflow, so some of these go-backs may have come from it. ``make perf`` has not been run
-       since that fix.
+       size. The selective share target of 95% is met. The run on commit 760ee71, which still
+       let a new flit out ahead of a go-back that an ACK had moved on (:doc:`design_review`, row
+       68), gave the same selective and go-back counts except one more go-back A->B on the lane
+       monitor, so that fault does not explain these go-backs.
    * - ``pair_ber_1e4`` misses the 95% selective share at ``UM_TOP_SEED=1005``. Over both
        directions 51 of 54 replays are selective (94.4%). Two go-backs follow a NAK lost in a bad
        flit and one follows a lost replay, as in the row above. The case is kept in
-       ``test_seeds.py`` and marked as expected to fail. Throughput at that seed is 98.6% and
-       98.3% of the error-free figure by direction.
+       ``test_seeds.py`` and marked as expected to fail. Throughput at that seed is 98.2% and
+       98.3% of the error-free figure by direction (``make test`` on commit 7ae2511).
      - The short window of ``make test`` gives about 55 replays, so three go-backs fall below
        the target. A sweep outside CI ran the bit error rate, burst, degrade, retrain and far-end
        reset cases on seeds 1001 to 1011, and this was its only failure. ``make perf``, run on
-       commit 760ee71, measured 99.0% and 97.7% by direction.
+       commit 7ae2511, measured 99.3% and 97.7% by direction.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
        the FEC decoder flit buffer's next read half and beat into the multiplexer and correction
@@ -671,15 +671,18 @@ Checks
        third flit.
      - This follows the receiver rules for an idle flit, and no replay comes of it. An idle flit
        that announced the go-back's next number instead would need a receiver rule of its own.
-   * - In the ``make perf`` run on commit 760ee71 the lane monitor counted 304 selective replays
+   * - In the ``make perf`` run on commit 7ae2511 the lane monitor counted 304 selective replays
        B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
-       ``REPLAYS_SELECTIVE`` reads 296. A->B the monitor and A's counter agree (299). A replay
-       that no NAK asked for is neither selective by the specification's rules nor counted by
-       B, so at least four of the monitor's selective replays are something else.
-     - Not looked into yet. The monitor takes a replay for selective when it is not part of the
-       go-back it is tracking, so a go-back that left the order of the specification on that
-       commit (row 68 of :doc:`design_review`) could be split by it. The share measured by either
-       count is 97.7%.
+       ``REPLAYS_SELECTIVE`` reads 296. A replay that no NAK asked for is neither selective by
+       the specification's rules nor counted by B, so at least four of the monitor's selective
+       replays are something else. A->B the monitor and A's counter agree on 299 selective
+       replays, but B's flits carried 3 go-back NAKs (B's ``GOBACKS_SENT`` reads 3 as well) and
+       A's ``REPLAYS_GOBACK`` reads 3, while the monitor saw 2 go-back replays.
+     - Not looked into yet. The run on commit 760ee71, before the go-back order fix (row 68 of
+       :doc:`design_review`), gave the same B->A counts and 3 go-backs A->B on both counts, so
+       the fix does not explain the B->A difference. The monitor takes a replay for selective
+       when it is not part of the go-back it is tracking. The B->A share is 97.7% by either
+       count, and the A->B share 99.3% by the monitor and 99.0% by A's counters.
    * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
        runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
        FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no

@@ -142,20 +142,25 @@ that printed it.
 | Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.5 / 90.4 / 90.4 / 90.6 / 90.3 / 91.5% |
 | One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 67.4% (see known issues) |
 | Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.1% and 98.9% by direction (89.83% of raw against 90.64%, 89.61% against 90.64%) |
-| Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 299 of 302 and 304 of 311 by direction (99.0% and 97.7%), after 226 and 201 uncorrectable flits |
-| Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 16.7 and 16.0, largest 32 flits in both directions |
-| Replay release latency at 1e-4 (`make perf`) | reported as a distribution | median 145 and 137, 99th percentile 409 in both directions, largest 427 and 410 cycles. 3 of 296 and 9 of 298 flits above 160 cycles (see known issues) |
+| Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 299 of 301 and 304 of 311 by direction (99.3% and 97.7%), after 226 and 201 uncorrectable flits |
+| Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 17.04 and 16.15, largest 32 flits in both directions |
+| Replay release latency at 1e-4 (`make perf`) | reported as a distribution | median 145 and 137, 99th percentile 409 in both directions, largest 428 and 410 cycles. 3 of 297 and 9 of 298 flits above 160 cycles (see known issues) |
 | Replay release latency, one uncorrectable flit in steady traffic, failed flit's last lane word to the replayed flit's first beat leaving the hold buffer (`pair_uncorrectable_flit`) | 160 cycles | 145 cycles |
 | The same for two flits failed by one burst (`events_boundary_burst`) | 160 cycles | 145 and 145 cycles |
 
-The `make perf` figures come from one run on commit 760ee71 of main, 334,000 cycles at 1e-4 after
-40,000 error-free ones (39 minutes). The share counts replays as the lane monitor sees them. B's
-own counters give 296 selective replays and 7 go-backs for B->A, the same 97.7%, and A's give 299
-and 3. The other figures above are from this version too. The release latency went from 137 to 145
-cycles when the retry RAM took its check bits and their read stage. The short CI version of the bit
-error rate case (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at its
-own seed. Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run is kept
-as an expected failure (see known issues).
+The `make perf` figures come from one run on commit 7ae2511 of main, 334,000 cycles at 1e-4 after
+40,000 error-free ones (41 minutes, 5 of them for the testbench build, beside layouts). The share
+counts replays as the lane monitor sees them. B's own counters give 296 selective replays and 7
+go-backs for B->A, the same 97.7%. A's give 299 and 3 for A->B (99.0%), one go-back more than the
+monitor saw (see known issues). The other figures above were measured on commit 7ae2511 as well,
+twice with identical results. The release latency went from 137 to 145 cycles when the retry RAM
+took its check bits and their read stage. It stayed at 145 when the sequencer began to register the
+link control one cycle before beat 0, and the replayed copy still reaches B's PHY inputs 136
+cycles (17 flit times) after the lost one. The short CI version of the bit error rate case
+(`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at its own seed with 75
+selective replays of 77 over both directions (97.4%), although B->A alone has 34 of 36 (94.4%).
+Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run is kept as an
+expected failure (see known issues).
 
 Other checks, each from its own target:
 
