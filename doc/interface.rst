@@ -91,7 +91,9 @@ Message outputs
 
 Each output presents whole messages, in the order they were sent at the far end, only after the
 whole message has arrived and its length was checked. ``TKEEP`` is all ones on every beat but the
-last, and a run of whole dwords from byte 0 on the last. ``TLAST`` marks the last beat. Once
+last, and a run of whole dwords from byte 0 on the last. The bytes of the last beat whose
+``TKEEP`` bit is low carry whatever the buffer held there, which may be bytes of an earlier flit,
+and must be ignored. ``TLAST`` marks the last beat. Once
 ``tvalid`` is high it stays high with stable data until the beat is taken. Classes are
 independent. A class that is not read holds up only itself once its buffer is full, and its
 credit then stops the far transmitter for that class alone.

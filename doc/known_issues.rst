@@ -653,6 +653,15 @@ Checks
 
    * - Item
      - Reason
+   * - The ``test_trace.py`` run checks the sequencer's link-control register only for the
+       credit counters. Against the trace from before that register, 46 of its 12,546 cycles
+       differ: word 0 and word 7 of 22 flits, each carrying the grant counter of one cycle
+       earlier, and two null bytes (``TKEEP`` low) of an output beat. No ACK or NAK field
+       differs, because in that loopback run ``E`` never moves in the one cycle by which the
+       link control is now older.
+     - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
+       tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
+       report spacing and the two-instance tests, which all pass.
    * - Two thirds of a ``.ci/run`` is the test step, and the step ends in a tail of long
        top-level tests. Two runs on commit 4dc2bd1, each on a clean clone with an empty ``HOME``
        and nothing else running on the 8-core machine, took 1,641 s and 1,471 s, of which the

@@ -48,7 +48,7 @@ async def held_slot_cleared(dut):
     R = 4 for ever. The receive checker must report it as a fatal error.
     """
     bench = await hold_behind_gap(dut)
-    slots = dut.u_hold.slot_valid
+    slots = dut.u_hold.slot_valid_q
     await upset(lambda: setattr(slots, "value", int(slots.value) & ~(1 << HELD_SEQ)))
     bench.send(flit(bench, TYPE_PAYLOAD, GAP_SEQ))
     await bench.run(RESULT_CYCLES)
