@@ -959,6 +959,18 @@ proof tops deliver the CRC one cycle after the last beat, which at 2 beats per f
 the retry buffer accepts, where the sequencer takes three cycles at full size. The limits of the
 proofs are listed in :doc:`known_issues`.
 
+The hold buffer's lost beat reaches its slots, ``R`` and the release state one cycle after the
+landing (specification, Hold buffer). ``python3 formal/hold_miter.py`` (outside ``make formal``
+and CI) proves that change equal at the ports to the version before it. The miter feeds both
+versions the same inputs and the same store read data and flags, so an uncorrectable beat may
+land in any cycle, and compares the 11 output ports and the store's read and write ports in every
+cycle after reset. It passed by k-induction at depth 4 at the proof sizes (4-bit numbers, 4 slots,
+2 beats, 93 s with its covers), by abc pdr at the same sizes (535 s and 546 s), and by
+k-induction at the full sizes (1,022 s and 1,023 s), all beside layouts. Its five covers reach a
+lost beat in the cases that differ inside (after ``R`` moved on, in a session restart, with a
+release starting, with beats queued), and three faults planted in copies of the new version
+each failed it. The vote copies are not modelled, and the store starts with equal contents.
+
 Gate level
 ----------
 
