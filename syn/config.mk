@@ -65,6 +65,17 @@ export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# Setup margin
+# Timing repair stops at zero slack by default, and the units below were left
+# with 0.09 to 0.58 ns after global route (one at -0.002), which detailed
+# routing takes back. Their repair after clock tree synthesis and after global
+# route aims at 0.5 ns instead. The registers, lane and link manager units
+# were routed and checked without it and keep the default.
+ifneq ($(filter $(UM_UNIT),um_msg_packer um_sequencer um_fec_decoder um_rx_checker \
+  um_replay um_hold_buffer um_msg_unpacker),)
+  export SETUP_SLACK_MARGIN = 0.5
+endif
+
 # Layout
 # The whole design is far past the 40,000 cells that route in a session, so
 # make pnr lays out one unit at a time (UM_UNIT), each synthesized from its
@@ -142,9 +153,17 @@ else ifeq ($(UM_UNIT),um_hold_buffer)
 else ifeq ($(UM_UNIT),um_msg_unpacker)
   export DIE_AREA = 0 0 2700 2700
   export CORE_AREA = 20 20 2680 2680
-  # The same two-port macros as the hold buffer, ten to a column, with the
-  # wider channels that the hold buffer needed
-  export UM_MACRO_CHANNEL = 80
+  # The same two-port macros as the hold buffer, ten to a column. With 80 um
+  # channels the global router left 212 overflows over and between the top
+  # macros of the right column, so the channels are 110 um (the widest that
+  # fits ten macros in the core height), Metal5 is no longer the top routing
+  # layer, as in the retry buffer, and no pins sit on the bottom edge under
+  # the two columns (centred at 685 and 2015 um, 703 um wide), whose nets
+  # would otherwise climb through the channels.
+  export UM_MACRO_CHANNEL = 110
+  export MAX_ROUTING_LAYER = TopMetal1
+  export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:330-1040 \
+    -exclude bottom:1660-2370
   # Before placement the wire-load model puts the nets that fan out to all
   # nineteen macros at -38 ns, and the floorplan's setup repair, which may not
   # buffer, ran over 900 passes without gain. We only remove the synthesis
