@@ -175,7 +175,7 @@ Other checks, each from its own target:
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
 | `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. The link manager, registers, lane units, sequencer and hold buffer pass every check (rows below). The sequencer and hold buffer passed on commit cb115bf, the first runs with the 0.5 ns setup margin that the seven units left under it after global route now get. The other units had not reached their end when this was written (rows below) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. The link manager, registers, lane units, sequencer, hold buffer and FEC decoder pass every check (rows below). The last three passed on commit cb115bf, the first runs with the 0.5 ns setup margin that the seven units left under it after global route now get. The other units had not reached their end when this was written (rows below) |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
@@ -185,18 +185,18 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897 (unit synthesized alone, 3 h 35 min beside other runs, peak 1.26 GB). Also passed on the netlist of 835f8a2 |
 | `um_sequencer` | 67,380 | 942 x 942 | +0.700 / +1.774 | +0.409 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 1 h 25 min wall beside seven other layouts and `.ci/run`, peak 1.71 GB). Earlier runs on older versions were stopped before their end |
 | `um_registers` | 40,890 | 703 x 703 | +0.868 / +1.854 | +0.355 / +0.195 | 0 | routed, checks pass, on commit b8b2b65, whose registers files are those of this version (+0.66 after global route, 4,858 router violations after the first detailed-routing pass, 0 after the fifth; 3 h 11 min wall, of which 59 min paused, peak 1.30 GB). Earlier attempts before the cell padding: the first failed on `apb_prdata`, the second was stopped in detailed routing |
-| `um_msg_packer` | 69,056 after global route on 835f8a2 | 1882 x 1882 on 835f8a2 | +0.004 after global route on 835f8a2 | +0.201 after global route on 835f8a2 | | on 6b0820e, after both timing changes, still in synthesis (2 h 20 min of run time on the loaded machine) when the session ended, not an attempt. Second attempt, on 835f8a2: global route passed, stopped before its first detailed-routing pass. The first, on an older netlist, had -0.005 after global route |
-| `um_msg_unpacker` | 84,316 placed on b8b2b65 | 2700 x 2700 | +0.005 after global route on an older netlist | met after global route on an older netlist | | on b8b2b65 in global placement when the session ended, not an attempt. Detailed routing of the older netlist, before the check bits, did not finish |
+| `um_msg_packer` | 69,056 after global route on 835f8a2 | 1882 x 1882 on 835f8a2 | +0.004 after global route on 835f8a2 | +0.201 after global route on 835f8a2 | | on 6b0820e, after both timing changes, still in synthesis (2 h 20 min of run time on the loaded machine) when the session ended, not an attempt. Second attempt, on 835f8a2: global route passed, stopped before its first detailed-routing pass. The first, on an older netlist, had -0.005 after global route. On cb115bf: 103,971 router violations after the first detailed-routing pass and 0 after the fifteenth, still in the flow's last steps when this was written, not an attempt |
+| `um_msg_unpacker` | 84,316 placed on b8b2b65 | 2700 x 2700 | +0.005 after global route on an older netlist | met after global route on an older netlist | | on b8b2b65 in global placement when the session ended, not an attempt. Detailed routing of the older netlist, before the check bits, did not finish. On cb115bf (110 um channels, TopMetal1, no pins under the columns), at low priority: in global route when this was written, not an attempt |
 | `um_tx_lanes` | 30,198 | 586 x 586 | +0.974 / +1.891 | +0.386 / +0.201 | 0 | routed, checks pass, on commit b8b2b65, whose lane files are those of this version (+0.71 after global route, 4,342 router violations after the first pass, 0 after the fifth; 3 h 10 min wall, of which 59 min paused, peak 1.39 GB). The earlier attempts, without the cell padding, were stopped in detailed routing |
-| `um_rx_aligner` | 28,069 placed on b8b2b65 | 1368 x 1368 at 30% | +1.94 after global route on b8b2b65 | | 13,357 after the first detailed-routing pass on b8b2b65, with the cell padding | on b8b2b65, whose aligner files are those of this version, in its second detailed-routing pass when the session ended, not an attempt. Earlier runs without the padding: 27,760 after the first pass at 40%, 6,095 at 30% of the first pass at 30% |
+| `um_rx_aligner` | 28,069 placed on b8b2b65 | 1368 x 1368 at 30% | +1.94 after global route on b8b2b65 | | 13,357 after the first detailed-routing pass on b8b2b65, with the cell padding | on b8b2b65, whose aligner files are those of this version, in its second detailed-routing pass when the session ended, not an attempt. Earlier runs without the padding: 27,760 after the first pass at 40%, 6,095 at 30% of the first pass at 30%. On cb115bf, at low priority: 13,357 violations again after the first pass when this was written, not an attempt |
 | `um_hold_buffer` | 142,760 | 2000 x 1400 | +0.544 / +4.845 | +0.351 / +0.121 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin and 90 um channels, 1 h 22 min wall beside seven other layouts, peak 1.87 GB). Earlier attempts: global route failed on congestion on 835f8a2, -0.020 after global route on an older netlist |
-| `um_replay` | 30,476 placed on b8b2b65 | 2200 x 1500 | +0.01 after global route on b8b2b65 (input `rx_lc.link_ctrl` into `u_controller.stalled_retrains`) | | | on b8b2b65 with 120 um channels, global route left no overflow for the first time, then ran on when the session ended, not an attempt. Two earlier attempts with 60 and 80 um channels did not clear the overflow |
-| `um_fec_decoder` | 35,356 placed on b8b2b65 | 1281 x 1281 | -0.26 after clock tree synthesis (171 endpoints) and +0.04 after global route on b8b2b65 (from the flit buffer's voted read state to `fec_out.beat_data`) | | | on b8b2b65 in detailed routing when the session ended, not an attempt. The read register of df3a641 takes that path off (timed after placement -0.235 to +0.337 with ideal clocks), and has not been laid out |
-| `um_rx_checker` | 30,566 placed on b8b2b65 | 1103 x 1103 | +0.44 after global route on b8b2b65 (input `fec_in.result_position` into `u_fixup.computed_fixed`). +0.521 on 835f8a2 | +0.200 after global route on 835f8a2 | | on b8b2b65, whose receive checker files are those of this version, in detailed routing when the session ended, not an attempt. Second attempt, on 835f8a2, stopped at 10% of its first detailed-routing pass |
+| `um_replay` | 30,476 placed on b8b2b65 | 2200 x 1500 | +0.01 after global route on b8b2b65 (input `rx_lc.link_ctrl` into `u_controller.stalled_retrains`) | | | on b8b2b65 with 120 um channels, global route left no overflow for the first time, then ran on when the session ended, not an attempt. Two earlier attempts with 60 and 80 um channels did not clear the overflow. On cb115bf: 31 router violations left after 42 detailed-routing passes when this was written, not an attempt |
+| `um_fec_decoder` | 134,452 | 1297 x 1297 | +0.615 / +1.728 | +0.461 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 51,723 router violations after the first detailed-routing pass and 0 at the end, 4 h 2 min wall beside seven other layouts and `.ci/run`, peak 2.59 GB) |
+| `um_rx_checker` | 30,566 placed on b8b2b65 | 1103 x 1103 | +0.44 after global route on b8b2b65 (input `fec_in.result_position` into `u_fixup.computed_fixed`). +0.521 on 835f8a2 | +0.200 after global route on 835f8a2 | | on b8b2b65, whose receive checker files are those of this version, in detailed routing when the session ended, not an attempt. Second attempt, on 835f8a2, stopped at 10% of its first detailed-routing pass. On cb115bf: 59,029 router violations after the first detailed-routing pass and 0 after the sixth, still in the flow's last steps when this was written, not an attempt |
 
 The latest runs, on commit cb115bf, synthesized each unit alone. Eight units started at once with
 two or three router threads each, the unpacker and aligner at low priority, beside one `.ci/run`.
-The sequencer and hold buffer reached their final reports and passed. The rows of the units that
+The sequencer, hold buffer and FEC decoder reached their final reports and passed. The rows of the units that
 had not reached their end give the latest figures, and a run that ends with the session is not an
 attempt. Slack after global route is the flow's own worst over both corners, and a routed unit's
 slacks are from the checks of `make pnr`.
