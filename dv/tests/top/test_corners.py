@@ -670,6 +670,107 @@ async def corners_lost_ack(dut):
     env.check()
 
 
+class NakLoser:
+    """Makes the first B->A flit that carries a selective NAK of `seq` fail its CRC."""
+
+    def __init__(self, seq):
+        self.seq = seq
+        self.hits = []
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if self.hits or parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        control = parsed.link_control
+        if control.kind == KIND_NAK and control.seq == self.seq:
+            fail_crc(monitor, info)
+            self.hits.append(monitor.cycle)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def corners_lost_nak_under_load(dut):
+    """A->B flit 500 is lost at x4 with every class busy both ways, and so is the B->A flit that
+    carries its NAK. Nothing NAKs 500 again before the NAK retry timer, so either B's hold buffer
+    overflows first and B sends a go-back NAK for 500, or the timer NAKs 500 again. Either way 500
+    is replayed, no number gets two go-back NAKs, nothing retrains and the streams stay intact. The
+    release latency of 500 and the idle flits sent inside go-backs are reported."""
+    from test_top import Feeder, GobackOrder, log_payloads, pair_up, write_result
+
+    seq = 500
+    env = await pair_up(dut, max_cycles=600_000)
+    _, probe = env.watch_hold()
+    corrupter = FlitCorrupter(seq=seq)
+    order = GobackOrder()
+    loser = NakLoser(seq)
+    env.mon_ab.policies += [corrupter, order]
+    env.mon_ba.policies.append(loser)
+    sent = log_payloads(env.mon_ab)
+    stalled = []
+    env.mon_ab.policies.append(
+        lambda m, info: stalled.append(m.cycle)
+        if info["parsed"].flit_type == TYPE_IDLE and m.goback_next is not None
+        else None
+    )
+    control = []
+    env.mon_ba.policies.append(
+        lambda m, info: control.append((info["parsed"].link_control.kind, info["parsed"].link_control.seq, m.cycle))
+        if info["parsed"].flit_type in (TYPE_IDLE, TYPE_PAYLOAD)
+        and info["parsed"].link_control.kind in (KIND_NAK, KIND_GOBACK)
+        else None
+    )
+    before = (await env.a.counters(), await env.b.counters())
+    feeder = Feeder(env, 256)
+    while env.mon_ab.counts["new_payload"] < seq + 200 and not env.failures and env.cycle < 500_000:
+        await env.cycles(1000)
+    feeder.running = False
+    await env.drain(limit=100_000)
+    after = (await env.a.counters(), await env.b.counters())
+    moved = [{name: end[name] - start[name] for name in end} for start, end in zip(before, after)]
+
+    naks = [(number, cycle) for kind, number, cycle in control if kind == KIND_NAK and number == seq]
+    gobacks = [number for kind, number, _ in control if kind == KIND_GOBACK]
+    latencies = [latency for number, latency in probe.latencies if number == seq]
+    dut._log.info(f"B->A NAKs of {seq} at {naks}, NAK lost at {loser.hits}, go-back NAKs {gobacks}")
+    dut._log.info(
+        f"B HOLD_OVERFLOWS {moved[1]['HOLD_OVERFLOWS']}, GOBACKS_SENT {moved[1]['GOBACKS_SENT']}, "
+        f"NAKS_SENT {moved[1]['NAKS_SENT']}; A REPLAYS_SELECTIVE {moved[0]['REPLAYS_SELECTIVE']}, "
+        f"REPLAYS_GOBACK {moved[0]['REPLAYS_GOBACK']}, IGNORED {moved[0]['IGNORED']}; "
+        f"release latency of {seq}: {latencies} cycles from the lost copy's last word at B; "
+        f"{len(stalled)} idle flits A->B while a go-back had flits left, at {stalled}"
+    )
+    write_result(
+        "lost_nak_under_load",
+        f"release latency of {seq} {latencies}, go-backs {gobacks}, {len(stalled)} idle flits inside go-backs",
+    )
+    if len(corrupter.hits) != 1:
+        env.fail(f"flit {seq} corrupted {len(corrupter.hits)} times, expected once")
+    if not loser.hits:
+        env.fail(f"no B->A flit carried a NAK of {seq}, so none was lost")
+    if sent.count(seq) < 2:
+        env.fail(f"flit {seq} sent {sent.count(seq)} times after its loss, expected a replay")
+    repeated = sorted({number for number in gobacks if gobacks.count(number) > 1})
+    if repeated:
+        env.fail(f"go-back NAKs sent more than once for E = {repeated}")
+    # A later go-back NAK for a new E is allowed: an idle flit sent in a go-back's gap announces N,
+    # and whether N - R > 32 at B then depends on release timing that the specification leaves open
+    if gobacks and gobacks[0] != seq:
+        env.fail(f"go-back NAKs {gobacks}, expected the first for {seq}")
+    if not gobacks and len(naks) < 2:
+        env.fail(f"neither a go-back NAK nor a second NAK of {seq} after the first was lost")
+    if bool(gobacks) != bool(moved[1]["HOLD_OVERFLOWS"]):
+        env.fail(f"B sent go-back NAKs {gobacks} with {moved[1]['HOLD_OVERFLOWS']} hold overflows")
+    if order.violations:
+        env.fail(order.violations[0])
+    if len(latencies) != 1:
+        env.fail(f"the replay of {seq} was seen leaving B's hold buffer {len(latencies)} times, expected once")
+    for side, counts in zip((env.a, env.b), moved):
+        for name in ("RETRAINS", "ESCALATIONS", "SESSION_ENDS", "PROTOCOL_ERRORS"):
+            if counts[name]:
+                env.fail(f"{side.name} counts {counts[name]} {name} for one lost flit and one lost NAK")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # Protocol model counterexamples
 
 
@@ -1714,6 +1815,7 @@ CORNER_TESTS = [
     "corners_error_after_first_up",
     "corners_lost_nak",
     "corners_lost_ack",
+    "corners_lost_nak_under_load",
     "corners_cex1_out_of_window_nak",
     "corners_cex2_stale_check_block",
     "corners_cex3_stale_payload_after_reset",

@@ -1,4 +1,4 @@
-"""Top-level cases at the seeds that failed them, each kept as an expected failure."""
+"""Top-level cases at seeds other than their own, some kept as expected failures."""
 
 import sys
 from pathlib import Path
@@ -20,6 +20,9 @@ SEED_CASES = [
         ),
     ),
     ("failures_transmit_state_waiting_flits", 1001),
+    ("failures_transmit_state_waiting_flits", 1002),
+    ("failures_replay_stuck_waiting_flits", 1001),
+    ("failures_replay_stuck_waiting_flits", 1002),
 ]
 
 

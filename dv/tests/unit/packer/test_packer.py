@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from cocotb_run import REPO_ROOT, build_root, run
-from packer_model import FlitDecoder, Message, group_parity, message_id
+from packer_model import CODE_PAUSE, FlitDecoder, Message, group_parity, message_id
 
 CLASSES = 4
 BEAT_WIDTH = 256
@@ -370,6 +370,32 @@ async def short_messages(dut):
     await traffic(dut, 21, 200, sizes=[8, 12, 16, 20, 24, 28, 32])
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS * 5, timeout_unit="ms")
+async def continuation_of_59_dwords(dut):
+    # One class of 468-byte messages: a flit with a start record carries 58 dwords, which leaves a
+    # continuation of exactly 59 dwords. It cannot end in a flit of its own, so the packer must
+    # pause it at dword 57 (a pause record and position 57) and end it in the next flit.
+    rng = random.Random(57)
+    sources = [Source(0, rng, [Message(0, index, 468, rng) for index in range(12)])]
+    sources += [Source(cls, rng, []) for cls in range(1, CLASSES)]
+    harness = Harness(dut, 57, sources, Credit(rng, 128, (1, 1)))
+    shapes = []
+    decode = harness.decoder.decode
+
+    def watch(flit):
+        count = flit[1] >> 4
+        shapes.append(tuple((flit[241 - record] >> 6, flit[241 - record] & 63) for record in range(count)))
+        return decode(flit)
+
+    harness.decoder.decode = watch
+    await harness.start()
+    await harness.run_until_done(20000)
+    harness.check_streams()
+    forced = sum(1 for shape in shapes if shape == ((0, CODE_PAUSE), (0, 57)))
+    dut._log.info("%d flits, %d paused at dword 57", len(shapes), forced)
+    assert forced, f"no flit paused at dword 57: record shapes {sorted(set(shapes))}"
+
+
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def refill_behind_last_beat(dut):
     # Two whole flits wait at the output. Seven beats of the first are taken and its last
@@ -561,6 +587,7 @@ CASES = [
     "backpressure",
     "short_messages",
     "refill_behind_last_beat",
+    "continuation_of_59_dwords",
     "session_end_under_traffic",
     "reset_under_traffic",
     "first_cycle_after_reset",

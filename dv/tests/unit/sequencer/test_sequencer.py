@@ -678,6 +678,29 @@ TESTBENCH = [
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_at_stored_crc(dut):
+    """Resets whose first cycle is the stored CRC strobe of a flit, or one or two cycles before it.
+    No strobe may show in reset, and the flits after each reset are checked as usual."""
+    env = Env(dut, seed=83, offer_rate=0.05)
+    await env.start()
+    placed = 0
+    for lead in range(CRC_DELAY):
+        for _ in range(3):
+            await env.run(env.rng.randrange(50, 200))
+            for _ in range(2000):
+                if env.crc_due and env.crc_due[0][0] == env.cycle + lead:
+                    break
+                await env.tick()
+            else:
+                raise AssertionError(f"no flit closed in 2,000 cycles (lead {lead})")
+            await env.reset(env.rng.randrange(1, 4))
+            placed += 1
+    await env.run(500)
+    env.finish(min_flits=100)
+    assert placed == 3 * CRC_DELAY
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def taken_report_copy_flipped(dut):
     """One copy of the taken report flips, 12 times in a report cycle and 12 times between.
 
@@ -812,6 +835,7 @@ async def command_copies_flipped(dut):
         "discard_after_decision",
         "control_mode_only",
         "reset_under_traffic",
+        "reset_at_stored_crc",
         "taken_report_copy_flipped",
         "link_ctrl_copy_flipped",
         "link_ctrl_to_beat0",
