@@ -71,7 +71,7 @@ on the design.
      - Each missing number is NAKed once, the k-th bad flit in a row NAKs ``H + k - 1``, NAKs may
        take consecutive flits with an ACK at least every third flit, and a good idle clears the
        marks of numbers never sent.
-     - ``test_rx_checker`` (``gap_naks_and_acks``, ``bad_flit_rule_and_renak``), top ``events_boundary_burst`` (both replays within 160 cycles)
+     - ``test_rx_checker`` (``gap_naks_and_acks``, ``bad_flit_rule_and_renak``, ``idle_marks_and_control``), top ``events_boundary_burst`` (both replays within 160 cycles)
    * - 6
      - A corrupted replay set off a go-back NAK per following flit, each restarting the go-back,
        until the replay count forced a retrain.
@@ -93,6 +93,8 @@ on the design.
      - medium
      - 17 bits at any alignment, 24 bits only byte-aligned.
      - ``test_fec_decoder`` (17 bits at every offset, 18 to 24 bits), ``test_model``, top ``pair_bursts_17``
+       and ``test_bursts`` (17-bit bursts at x2 and x1, unaligned 18 to 24-bit bursts replayed and
+       byte-aligned 24-bit bursts corrected at x4, x2 and x1)
    * - 9
      - After a replay at full load the hold buffer keeps about one round trip of backlog.
      - medium
@@ -113,28 +115,30 @@ on the design.
      - high
      - A start record may appear while a segment is open and pauses its message without data.
        The packer pauses at dword 57 when exactly 59 dwords remain.
-     - ``test_packer[source_pauses]``, ``test_model`` directory round trips, ``test_unpacker[random_traffic]``
+     - ``test_packer`` (``source_pauses``, and ``continuation_of_59_dwords``, where the pause at
+       dword 57 must appear), ``test_model`` directory round trips, ``test_unpacker[random_traffic]``
    * - 12
      - The lane-good mask could change during exchange, so the two sides chose different widths
        and hung in check.
      - high
      - The advertised mask is frozen on entry to exchange, only far-end blocks sent in exchange
        or later are used, and the check time-out returns to lock.
-     - top ``corners_late_lane_lock``, ``test_link_manager`` (``widths_differ``, ``check_timeout``)
+     - top ``corners_late_lane_lock``, ``test_link_manager`` (``check_timeout``),
+       ``test_link_manager_narrow_masks`` (``widths_differ``)
    * - 13
      - With reversed lanes the AND of two masks indexed by local lane can select a dead lane or
        fall to x1 although x2 works both ways.
      - high
      - Masks are indexed by the lane number received in the block, and each direction takes its
        lanes from its own receiver's mask at the narrower of the two widths.
-     - top ``corners_reversed_dead_lane``, ``test_link_manager`` (``reversed_lanes``)
+     - top ``corners_reversed_dead_lane``, ``test_link_manager_narrow_masks`` (``reversed_lanes``)
    * - 14
      - A lane that delivers noise makes the decoder miscorrect bytes on every lane, so the
        healthy lanes cross the degrade threshold too and the link goes down.
      - high
      - Corrections count only in flits that pass the CRC, and block errors add to the lane's
        count.
-     - top ``corners_noise_lane_degrade``, ``test_link_manager`` (``degrade``)
+     - top ``corners_noise_lane_degrade``, ``test_link_manager_narrow_masks`` (``degrade``)
    * - 15
      - An error right after the first link-up sends both sides back to exchange with a session on
        one side only, and that side discards messages it had accepted.
@@ -166,7 +170,8 @@ on the design.
      - medium
      - None yet. The share of selective replays stays above the target (``make perf`` on commit
        7ae2511: 299 of 301 and 304 of 311). Listed in :doc:`known_issues`.
-     - ``make perf``, top ``pair_ber_1e4``
+     - ``make perf``, top ``pair_ber_1e4``, and top ``corners_lost_nak_under_load`` for the lost
+       NAK (the lost replay is ``pair_goback_order``)
    * - 19
      - Two agreeing forged parameter blocks make the sides check at different widths. The wider
        side's extra lanes relock 1 to 2 cycles inside the lock limit of four block periods when
@@ -449,7 +454,8 @@ on the design.
        first cycle of the reset.
      - low
      - The strobe is gated with ``rst_n`` like the other handshakes.
-     - ``test_sequencer`` (``reset_under_traffic``)
+     - ``test_sequencer`` (``reset_under_traffic``, and ``reset_at_stored_crc``, with the first
+       reset cycle on the strobe and one and two cycles before it)
    * - 49
      - Two bits of one group flip in a held flit's beat 3 in the hold buffer RAM (row E1). The
        release stops after beat 2 and ``RECEIVE_STATE`` fails the link, but the unpacker stops
@@ -636,7 +642,8 @@ on the design.
        of flits never accepted are still open (:doc:`specification`, Errors).
      - ``test_unpacker`` (``transmit_cause_waiting_flits``, which fails on the previous
        unpacker), top ``failures_replay_stuck_waiting_flits`` and
-       ``failures_transmit_state_waiting_flits`` at their own seeds and at 1001 and 1002
+       ``failures_transmit_state_waiting_flits`` at their own seeds, and in ``test_seeds`` at 1001
+       and 1002
    * - 60
      - Two copies of ``N`` move 100 on with no flit outstanding. ``TRANSMIT_STATE`` is raised,
        and the session end counts 100 flits in ``RETRY_DISCARDED``, although the retry buffer

@@ -685,6 +685,23 @@ Checks
        third flit.
      - This follows the receiver rules for an idle flit, and no replay comes of it. An idle flit
        that announced the go-back's next number instead would need a receiver rule of its own.
+   * - In ``corners_lost_nak_under_load`` A->B flit 500 and the B->A flit that carries its NAK
+       are lost at x4 with every class busy both ways. B's hold buffer overflows, B sends a
+       go-back NAK for 500, and A goes back from 500 with 548 next. Once B's ACK of 531 has moved
+       the go-back to 532, A sends an idle flit announcing 548 while B is still releasing flit
+       515, so ``548 - R > 32`` and B sends a second go-back NAK, for its new ``E`` of 532. A starts
+       a second go-back from 532. B's ACKs, one a flit as the rest of the first go-back arrives,
+       then move that go-back on at every flit boundary before its next flit is shown, and A
+       sends 16 idle flits in a row before 547. The streams stay intact, nothing retrains, and
+       500 is released 401 cycles after its lost copy.
+     - Both sides follow the receiver and transmitter rules. Whether ``N - R`` exceeds 32 when
+       the idle flit is judged depends on when ``R`` moves during a release, which the
+       specification does not fix, and here it is one flit from the limit. The case costs about
+       17 flit times and a go-back that sends no flit, so A counts two go-backs where the lanes
+       show one. That may be the extra go-back NAK in the ``make perf`` run below. It also shows
+       that a replay can come of the idle flit in the row above, and that ACKs once a flit can
+       keep a go-back's offer from showing (see the go-back start bound under Checks). The test
+       accepts a second go-back NAK for a later ``E``.
    * - In the ``make perf`` run on commit 7ae2511 the lane monitor counted 304 selective replays
        B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
        ``REPLAYS_SELECTIVE`` reads 296. A replay that no NAK asked for is neither selective by

@@ -258,7 +258,10 @@ pair_goback_order           the same at flit 500, where B's ACK frees past the r
 ``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the
 protocol model's counterexamples: a short reset of one side under traffic, a lane that locks
 late, reversed wiring with a dead lane, a lane that delivers noise, an error right after the
-first link-up, a NAK lost in a flit that fails the CRC, ACKs lost the same way (four in a row
+first link-up, a NAK lost in a flit that fails the CRC (also at flit 500 with every class busy
+both ways, where either the hold buffer overflows into a go-back or the NAK retry timer NAKs
+again, with at most one go-back NAK for each ``E`` and the release latency reported), ACKs lost
+the same way (four in a row
 with no replay, then every one for 3,000 cycles, repaired by replay time-outs whose replayed
 flits the far end counts as duplicates), a one-cycle ``rst_n`` pulse under
 traffic (every port closed in the two cycles after the pulse, state back at its reset values, no
@@ -297,15 +300,16 @@ builds without the replay checker, because its ``window_bounded`` assertion is t
 In both, nothing corrupted or repeated may be delivered, every message that ended in a flit the far
 receiver had acknowledged must be delivered, A's ``RETRY_DISCARDED`` must cover the flits
 outstanding on the lanes (and stay at 64 or less when the window was kept), and the link must come
-back after ``CTRL.RESTART``. Both cases were also run outside CI at ``UM_TOP_SEED`` 1001 and 1002,
-and pass there. In the ``TRANSMIT_STATE`` case A counts 0 flits in ``RETRY_DISCARDED`` at all three
+back after ``CTRL.RESTART``. Both cases also run at ``UM_TOP_SEED`` 1001 and 1002 in
+``test_seeds.py``. In the ``TRANSMIT_STATE`` case A counts 0 flits in ``RETRY_DISCARDED`` at all three
 seeds, because no flit was held when the window broke.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below, marked as expected
 to fail, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
 were run at the sweep's first seeds, which passes since the unpacker keeps decoding after the
-transmit-side causes. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
+transmit-side causes, together with the other three runs of the fatal-cause cases at 1001 and
+1002. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
 ``pair_ber_1e4``, ``pair_bursts_17``, ``events_boundary_burst``, ``events_degrade``,
 ``corners_noise_lane_degrade``, ``events_replay_escalation``, ``pair_lane_death_mid_replay``,
 ``pair_far_reset`` and ``corners_far_reset_x2``. Of the 99 runs, 98 passed, and
@@ -318,7 +322,12 @@ the replayed flit's first beat on the hold buffer's release interface inside ``u
 reference, and the test checks the released beat's header and payload bytes against the
 model's copy of the flit it expects, so the design is not trusted to say which flit it is.
 
-Three more files hold directed tests. ``test_lane_errors.py`` places errors on known lanes at x4
+Four more files hold directed tests. ``test_bursts.py`` puts one bit burst on one lane of a
+payload flit: 17-bit bursts 25 bits apart on every active lane at x2 and x1, and at x4, x2 and x1
+24-bit bursts at every bit phase and 18 to 23-bit bursts from the last bit of a byte, which lose
+their flit, and byte-aligned 24-bit bursts, which are corrected. The model must agree with the
+specification on each, every lost flit must be replayed selectively, no corrected one replayed,
+and the receiver's counters must match the model. ``test_lane_errors.py`` places errors on known lanes at x4
 and x2 (bursts that leave one codeword uncorrectable, double errors that are flagged or
 miscorrected, CRC-only failures, clean lanes) and compares ``LANE_UNCORRECTABLE0-3``,
 ``UNCORRECTABLE``, ``CRC_ERRORS`` and ``LANE_CORRECTED0-3`` with the model.
@@ -412,7 +421,7 @@ the tests below.
      - selective replays of 1022, 1023 and 0 after ``N`` has wrapped, a go-back from 1020 that
        runs through the wrap, and bad-flit NAKs past ``N`` across the wrap
    * - An ACK or NAK lost inside a flit that fails the CRC
-     - ``corners_lost_nak``, ``corners_lost_ack``
+     - ``corners_lost_nak``, ``corners_lost_ack``, ``corners_lost_nak_under_load``
      - the link-control byte of the B->A flit is changed and its check symbols recomputed, so
        every codeword is clean and only the CRC fails
    * - A corrupted replayed flit
