@@ -699,9 +699,13 @@ Checks
        specification does not fix, and here it is one flit from the limit. The case costs about
        17 flit times and a go-back that sends no flit, so A counts two go-backs where the lanes
        show one. That may be the extra go-back NAK in the ``make perf`` run below. It also shows
-       that a replay can come of the idle flit in the row above, and that ACKs once a flit can
+       that a go-back can come of an idle flit like the one in the row above, and that ACKs once a flit can
        keep a go-back's offer from showing (see the go-back start bound under Checks). The test
-       accepts a second go-back NAK for a later ``E``.
+       accepts a second go-back NAK for a later ``E``. The same case placed at flits 300 to 303,
+       450, 451, 600 and 601 in a run outside the suite gave the second go-back NAK and 17 idle
+       flits at 300, 450, 451, 600 and 601, and one go-back NAK with no idle flit at 301 to 303.
+       With the replay lost instead of the NAK, as in ``pair_goback_order``, all eight places
+       gave one go-back NAK.
    * - In the ``make perf`` run on commit 7ae2511 the lane monitor counted 304 selective replays
        B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
        ``REPLAYS_SELECTIVE`` reads 296. A replay that no NAK asked for is neither selective by
