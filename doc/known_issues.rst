@@ -108,11 +108,12 @@ computed from (row 67). These remain.
        session restart, with the plan of a flit that lost its tail still there, is reported
        after the restart and fails the new session in the same way.
    * - The parity trees of the parser, the hold-back of a failing plan and the release check's
-       number compare have not been through ``make synth``. By logic depth they add about five
-       XOR levels after the plan is built and about eight between the plan FIFO head and the
-       walker's ``plan_valid``, which runs beside the longer segment compares of the walker.
-     - ``make lint`` and ``make elab`` pass with them. The full synthesis takes about 50 minutes
-       on the shared machine and was not run for this change.
+       number compare have not been laid out. By logic depth they add about five XOR levels
+       after the plan is built and about eight between the plan FIFO head and the walker's
+       ``plan_valid``, which runs beside the longer segment compares of the walker.
+     - ``make synth`` of commit 22553ec had them and no failing endpoint without wire delay, and
+       the unpacker's files have not changed since. The unpacker's layout has not reached its
+       end (Figures and physical design).
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -125,7 +126,7 @@ computed from (row 67). These remain.
        0 and 64 that is not the number discarded.
      - By reading the RTL, not tested. The count follows the window's own moves, which are
        right while one of ``A`` and ``N`` is. The count itself has one copy, but it is used
-       only while the window is broken. ``make synth`` has not been run with it.
+       only while the window is broken. ``make synth`` of commits 835f8a2 and 22553ec had it.
    * - ``UM_TOP_SEED`` set in the calling environment overrides the seed that
        ``test_seeds.py`` keeps for each case, so a run such as ``UM_TOP_SEED=1002 python3 -m
        pytest dv/tests/top/test_seeds.py`` runs every kept case at 1002 and names it by its kept
@@ -147,15 +148,19 @@ computed from (row 67). These remain.
        the one-port wrapper of the retry buffer registers the decoded data. The receive
        message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the parity of the
        decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata slice in front of
-       it, which has not been synthesized. No unit with a wrapper has been routed to the end, and
-       the retry buffer has not been laid out on its 2200 x 1500 um die with the ninth macro.
+       it. Of the three units with a wrapper only the hold buffer has been routed to the end. The
+       layouts of the retry buffer, on its 2200 x 1500 um die with the ninth macro, and of the
+       unpacker have not reached their end.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
-       All three wrappers were in the latest synthesis run with 37 macros, where the paths
-       from the macros' outputs through the decode end at +4.120 ns (hold buffer), +4.203 ns
-       (receive message buffer) and +4.799 ns (retry buffer) without wire delay. That run came
+       All three wrappers were in the synthesis run of 10.19 mm2 that came before commit
+       835f8a2, where the paths from the macros' outputs through the decode end at +4.120 ns
+       (hold buffer), +4.203 ns (receive message buffer) and +4.799 ns (retry buffer) without
+       wire delay. ``make synth`` of commit 22553ec also had the receive message buffer's
+       parity after the decode, with no failing endpoint without wire delay. Both runs came
        before the hold buffer's read stage moved ahead of the decode, after which the hold
-       buffer's placement proxy gives +6.237 ns from a macro's output to its register (Figures
-       and physical design).
+       buffer's placement proxy gave +6.237 ns from a macro's output to its register, and its
+       layout on commit cb115bf passed every check of ``make pnr`` with +0.544 ns of setup
+       slack at the slow corner (Figures and physical design).
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -195,10 +200,12 @@ computed from (row 67). These remain.
        copy. An upset there fails a good flit, which costs a replay and drops the flit's link
        control like any bad flit, and passes a bad one only if it matches the CRC difference
        exactly.
-     - The fix-up registers were read, not tested. ``make synth`` has not been run with the 160
-       flops that the votes add. The votes of ``E`` and of V0's valid flag drive wide nets (``E``
-       feeds the V1 arithmetic, the state check and the offered choice, and the valid flag loads
-       the disposition), so each adds a gate in front of a buffer tree on V1's paths.
+     - The fix-up registers were read, not tested. ``make synth`` of commit 22553ec had the 160
+       flops that the votes add and no failing endpoint without wire delay, and the receive
+       checker's layout has not reached its end. The votes of ``E`` and of V0's valid flag drive
+       wide nets (``E`` feeds the V1 arithmetic, the state check and the offered choice, and the
+       valid flag loads the disposition), so each adds a gate in front of a buffer tree on V1's
+       paths.
    * - On the transmit side, the NAK queue, the NAK marks and the pending go-back flag that the
        offered link control is chosen from have one copy. An upset can send a NAK that was not
        needed (one replay, or a NAK that the far end ignores and counts) or drop a queued one,

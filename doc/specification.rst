@@ -1791,12 +1791,13 @@ FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
 The parity adds 589 flops to the unpacker, counted with Yosys after ``proc`` and
 ``memory_map`` (beat FIFO 64, carried bytes 1, window 16, staging 128, write queue 99, the
 fault flag's vote 3, read stage 22 net of the wrapper's stage and the metadata stage, output
-FIFOs 256 net of the 16 poison bits). The logic has not been synthesized. By the estimate of
-`Check bits in the RAMs`_, the four XOR levels after the decode add about 1.4 ns to the path
-from the data macro into the stage, which the last synthesis timed at +4.203 ns without wire
-delay. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2
-over each group and its parity bit, two levels of OR over the 17 results, the 4:1 select by the
-voted head and the port gate), within the 7.5 ns that the 5.0 ns output delay leaves. The write
+FIFOs 256 net of the 16 poison bits). ``make synth`` of commit 22553ec had the logic and no
+failing endpoint without wire delay. By the estimate of `Check bits in the RAMs`_, the four XOR
+levels after the decode add about 1.4 ns to the path from the data macro into the stage, which
+a synthesis run before the parity timed at +4.203 ns without wire delay. The port path is about
+3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2 over each group and its parity
+bit, two levels of OR over the 17 results, the 4:1 select by the voted head and the port gate),
+within the 7.5 ns that the 5.0 ns output delay leaves. The write
 check has the same trees over the 33 parity bits of the queue head and gates the RAM's write
 enable and the commit.
 
