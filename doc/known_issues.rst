@@ -677,14 +677,16 @@ Checks
        The longest tests are top-level cases of 220 to 494 s (``test_pause``,
        ``param_single_forged_block``, ``bringup_late_far_lock``, ``pair_ber_1e4`` and its kept
        seed 1005), and one case can take very different times in two runs (``test_pause`` took
-       352 s and 494 s).
-     - Both runs are inside the half hour that CI aims at, so no case was shortened. The step
-       cannot end before its longest case, and a top-level case waits for its testbench, which
-       compiles one at a time with the other top-level testbenches to keep the memory down. Both
-       runs passed with 8 test workers and 8 mutant rows at a time. Their peak memory in the test
-       step was not recorded, and ``.ci/run`` has not been run beside a layout since the coverage
-       builds split their functions. Before that split, one coverage run beside a whole-instance
-       placement lost three compiles to the kernel's out-of-memory killer.
+       352 s and 494 s). A third run, on commit 64ddb3a beside layouts for its first 18 minutes,
+       passed in 2,300 s, past the half hour.
+     - The two runs on the quiet machine are inside the half hour that CI aims at, so no case
+       was shortened. The step cannot end before its longest case, and a top-level case waits for
+       its testbench, which compiles one at a time with the other top-level testbenches to keep
+       the memory down. Both runs passed with 8 test workers and 8 mutant rows at a time. Their
+       peak memory in the test step was not recorded. Before the coverage builds split their
+       functions, one coverage run beside a whole-instance placement lost three compiles to the
+       kernel's out-of-memory killer. The run on commit 64ddb3a, after the split and beside
+       layouts, passed with every compile.
    * - An idle flit sent while a go-back's next flit is not shown yet announces ``N``, so the far
        receiver NAKs every flit of the go-back that is still on its way. The transmitter ignores
        those NAKs as covered by the go-back and counts them in ``IGNORED`` (10 in
