@@ -276,8 +276,8 @@ computed from (row 67). These remain.
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
      - ``make synth`` of commit 835f8a2 had the parity and no failing endpoint without wire
        delay. The packer's layout on that netlist passed global route, and the sequencer's on
-       commit 9dba897 reached global route with the parity. The poison adds one exclusive OR
-       level to the accumulator's next value.
+       commit cb115bf passed every check of ``make pnr`` with the parity. The poison adds one
+       exclusive OR level to the accumulator's next value.
    * - An upset of the sequencer's slot pace (``slot_shift``) has no test. By reading the RTL it
        mistimes one decision, and an early one overfills the output buffer, which empties itself.
      - The pace is taken again at every first beat. The other framing upsets of the sequencer
@@ -299,7 +299,8 @@ computed from (row 67). These remain.
      - ``make synth`` of commit 835f8a2 has them, with no failing endpoint without wire delay
        and +7.457 ns on the sequencer's worst path. The sequencer's layout on commit 9dba897
        had them and reached -0.02 ns after global route on a port-to-port path, which the
-       sequencer's timing changes of this version shorten (Figures and physical design).
+       sequencer's timing changes of this version shorten. Its layout on commit cb115bf passed
+       every check of ``make pnr`` with +0.700 ns of setup slack at the slow corner.
    * - The lane units' registered copy of the mode and lane set and the aligner's copy of its
        previous setup keep one copy. One wrong cycle of the lanes' copy at a slot start sends
        that flit as filler a slot late, or misstripes it so that the far end sees one to four
@@ -380,8 +381,9 @@ Figures and physical design
      - ``make synth`` of commit 835f8a2 below had all of these votes and no failing endpoint
        without wire delay. On that netlist the link manager was routed with every check passing,
        and the hold buffer had +1.677 ns after clock tree synthesis before its global route
-       failed on congestion. The sequencer reached global route with them on commit 9dba897, and
-       the FEC decoder and the registers unit have not been laid out with them.
+       failed on congestion. The registers unit on commit b8b2b65 and the sequencer, hold buffer
+       and FEC decoder on commit cb115bf have since been routed with them and pass every check
+       of ``make pnr``.
    * - ``make synth`` ran to its end on commit 835f8a2, the version of main when the run
        started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm2
        with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no
