@@ -46,11 +46,13 @@ computed from (row 67). These remain.
    * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
        committed in that session are lost without a count, as after a failed release check. In
-       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
-       ``RECEIVE_STATE`` returns after every restart. ``test_data_parity`` shows the stop for a
-       parity bit in each stage.
-     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an output
-       FIFO row has the same cost, because part of its message may already have been taken.
+       the read stage after the decode or in an output FIFO row it holds that class until
+       ``rst_n``, like a poisoned row, and ``RECEIVE_STATE`` returns after every restart.
+       ``test_data_parity`` shows the stop for a parity bit in each stage.
+     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in the read
+       stage or an output FIFO row has the same cost, because part of its message may already
+       have been taken. No test restarts the session after such an upset. By reading the RTL, a
+       restart clears neither the output FIFO rows nor their pointers.
    * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
        of a head row that lands in the last few nanoseconds before the clock edge in which the
        beat is taken can show on ``tdata`` before ``tvalid`` falls, and the sink then takes a wrong
@@ -63,6 +65,21 @@ computed from (row 67). These remain.
        handshake, which AXI4-Stream forbids.
      - Fault-only behaviour, stated in :doc:`interface` (Message outputs). Holding the offer would
        deliver the wrong beat.
+   * - The head of the hold buffer's output queue and the head of the unpacker's write queue
+       pass their data from one check to the next within a cycle, as the port check above does.
+       The walker forms the parity of each 16-bit group from the released beat through four XOR
+       levels, in the cycle in which the release check's first CRC stage takes the beat through
+       up to six. The write queue's head drives the RAM's data, address and mask and the commit
+       pointer directly and the check-bit encoders through about five XOR levels, while the
+       write check that gates the write and the commit takes five XOR levels and two OR levels.
+       An upset of one of these flops that lands after the shorter path has settled and before
+       the longer one has passes the old check with the flipped bit already under new parity or
+       check bits, or writes a good word to a wrong address or takes a wrong committed end, and
+       the message port delivers wrong data.
+     - By reading the RTL and by logic depth, not timed and not tested, because the simulation
+       flips bits between edges. Like the port window, it exists only if an upset can land at
+       any time within the cycle. A voted register does not have it, because one copy cannot
+       change the vote's output.
    * - The release check's count of released flits relies on the hold buffer releasing nothing
        between its own restart at the session end and the unpacker's restart a few cycles
        later. The hold buffer is empty then and the link must train again, so nothing can come,
