@@ -46,11 +46,13 @@ computed from (row 67). These remain.
    * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
        committed in that session are lost without a count, as after a failed release check. In
-       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
-       ``RECEIVE_STATE`` returns after every restart. ``test_data_parity`` shows the stop for a
-       parity bit in each stage.
-     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an output
-       FIFO row has the same cost, because part of its message may already have been taken.
+       the read stage after the decode or in an output FIFO row it holds that class until
+       ``rst_n``, like a poisoned row, and ``RECEIVE_STATE`` returns after every restart.
+       ``test_data_parity`` shows the stop for a parity bit in each stage.
+     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in the read
+       stage or an output FIFO row has the same cost, because part of its message may already
+       have been taken. No test restarts the session after such an upset. By reading the RTL, a
+       restart clears neither the output FIFO rows nor their pointers.
    * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
        of a head row that lands in the last few nanoseconds before the clock edge in which the
        beat is taken can show on ``tdata`` before ``tvalid`` falls, and the sink then takes a wrong
@@ -63,6 +65,21 @@ computed from (row 67). These remain.
        handshake, which AXI4-Stream forbids.
      - Fault-only behaviour, stated in :doc:`interface` (Message outputs). Holding the offer would
        deliver the wrong beat.
+   * - The head of the hold buffer's output queue and the head of the unpacker's write queue
+       pass their data from one check to the next within a cycle, as the port check above does.
+       The walker forms the parity of each 16-bit group from the released beat through four XOR
+       levels, in the cycle in which the release check's first CRC stage takes the beat through
+       up to six. The write queue's head drives the RAM's data, address and mask and the commit
+       pointer directly and the check-bit encoders through about five XOR levels, while the
+       write check that gates the write and the commit takes five XOR levels and two OR levels.
+       An upset of one of these flops that lands after the shorter path has settled and before
+       the longer one has passes the old check with the flipped bit already under new parity or
+       check bits, or writes a good word to a wrong address or takes a wrong committed end, and
+       the message port delivers wrong data.
+     - By reading the RTL and by logic depth, not timed and not tested, because the simulation
+       flips bits between edges. Like the port window, it exists only if an upset can land at
+       any time within the cycle. A voted register does not have it, because one copy cannot
+       change the vote's output.
    * - The release check's count of released flits relies on the hold buffer releasing nothing
        between its own restart at the session end and the unpacker's restart a few cycles
        later. The hold buffer is empty then and the link must train again, so nothing can come,
@@ -108,11 +125,12 @@ computed from (row 67). These remain.
        session restart, with the plan of a flit that lost its tail still there, is reported
        after the restart and fails the new session in the same way.
    * - The parity trees of the parser, the hold-back of a failing plan and the release check's
-       number compare have not been through ``make synth``. By logic depth they add about five
-       XOR levels after the plan is built and about eight between the plan FIFO head and the
-       walker's ``plan_valid``, which runs beside the longer segment compares of the walker.
-     - ``make lint`` and ``make elab`` pass with them. The full synthesis takes about 50 minutes
-       on the shared machine and was not run for this change.
+       number compare have not been laid out. By logic depth they add about five XOR levels
+       after the plan is built and about eight between the plan FIFO head and the walker's
+       ``plan_valid``, which runs beside the longer segment compares of the walker.
+     - ``make synth`` of commit 22553ec had them and no failing endpoint without wire delay, and
+       the unpacker's files have not changed since. The unpacker's layout has not reached its
+       end (Figures and physical design).
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -125,7 +143,7 @@ computed from (row 67). These remain.
        0 and 64 that is not the number discarded.
      - By reading the RTL, not tested. The count follows the window's own moves, which are
        right while one of ``A`` and ``N`` is. The count itself has one copy, but it is used
-       only while the window is broken. ``make synth`` has not been run with it.
+       only while the window is broken. ``make synth`` of commits 835f8a2 and 22553ec had it.
    * - ``UM_TOP_SEED`` set in the calling environment overrides the seed that
        ``test_seeds.py`` keeps for each case, so a run such as ``UM_TOP_SEED=1002 python3 -m
        pytest dv/tests/top/test_seeds.py`` runs every kept case at 1002 and names it by its kept
@@ -147,15 +165,19 @@ computed from (row 67). These remain.
        the one-port wrapper of the retry buffer registers the decoded data. The receive
        message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the parity of the
        decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata slice in front of
-       it, which has not been synthesized. No unit with a wrapper has been routed to the end, and
-       the retry buffer has not been laid out on its 2200 x 1500 um die with the ninth macro.
+       it. Of the three units with a wrapper only the hold buffer has been routed to the end. The
+       layouts of the retry buffer, on its 2200 x 1500 um die with the ninth macro, and of the
+       unpacker have not reached their end.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
-       All three wrappers were in the latest synthesis run with 37 macros, where the paths
-       from the macros' outputs through the decode end at +4.120 ns (hold buffer), +4.203 ns
-       (receive message buffer) and +4.799 ns (retry buffer) without wire delay. That run came
+       All three wrappers were in the synthesis run of 10.19 mm2 that came before commit
+       835f8a2, where the paths from the macros' outputs through the decode end at +4.120 ns
+       (hold buffer), +4.203 ns (receive message buffer) and +4.799 ns (retry buffer) without
+       wire delay. ``make synth`` of commit 22553ec also had the receive message buffer's
+       parity after the decode, with no failing endpoint without wire delay. Both runs came
        before the hold buffer's read stage moved ahead of the decode, after which the hold
-       buffer's placement proxy gives +6.237 ns from a macro's output to its register (Figures
-       and physical design).
+       buffer's placement proxy gave +6.237 ns from a macro's output to its register, and its
+       layout on commit cb115bf passed every check of ``make pnr`` with +0.544 ns of setup
+       slack at the slow corner (Figures and physical design).
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
@@ -195,10 +217,12 @@ computed from (row 67). These remain.
        copy. An upset there fails a good flit, which costs a replay and drops the flit's link
        control like any bad flit, and passes a bad one only if it matches the CRC difference
        exactly.
-     - The fix-up registers were read, not tested. ``make synth`` has not been run with the 160
-       flops that the votes add. The votes of ``E`` and of V0's valid flag drive wide nets (``E``
-       feeds the V1 arithmetic, the state check and the offered choice, and the valid flag loads
-       the disposition), so each adds a gate in front of a buffer tree on V1's paths.
+     - The fix-up registers were read, not tested. ``make synth`` of commit 22553ec had the 160
+       flops that the votes add and no failing endpoint without wire delay, and the receive
+       checker's layout has not reached its end. The votes of ``E`` and of V0's valid flag drive
+       wide nets (``E`` feeds the V1 arithmetic, the state check and the offered choice, and the
+       valid flag loads the disposition), so each adds a gate in front of a buffer tree on V1's
+       paths.
    * - On the transmit side, the NAK queue, the NAK marks and the pending go-back flag that the
        offered link control is chosen from have one copy. An upset can send a NAK that was not
        needed (one replay, or a NAK that the far end ignores and counts) or drop a queued one,
@@ -269,8 +293,8 @@ computed from (row 67). These remain.
        CRC pipeline's poison flag (16 parity trees of 16 bits, a compare and a 16-input OR).
      - ``make synth`` of commit 835f8a2 had the parity and no failing endpoint without wire
        delay. The packer's layout on that netlist passed global route, and the sequencer's on
-       commit 9dba897 reached global route with the parity. The poison adds one exclusive OR
-       level to the accumulator's next value.
+       commit cb115bf passed every check of ``make pnr`` with the parity. The poison adds one
+       exclusive OR level to the accumulator's next value.
    * - An upset of the sequencer's slot pace (``slot_shift``) has no test. By reading the RTL it
        mistimes one decision, and an early one overfills the output buffer, which empties itself.
      - The pace is taken again at every first beat. The other framing upsets of the sequencer
@@ -292,7 +316,8 @@ computed from (row 67). These remain.
      - ``make synth`` of commit 835f8a2 has them, with no failing endpoint without wire delay
        and +7.457 ns on the sequencer's worst path. The sequencer's layout on commit 9dba897
        had them and reached -0.02 ns after global route on a port-to-port path, which the
-       sequencer's timing changes of this version shorten (Figures and physical design).
+       sequencer's timing changes of this version shorten. Its layout on commit cb115bf passed
+       every check of ``make pnr`` with +0.700 ns of setup slack at the slow corner.
    * - The lane units' registered copy of the mode and lane set and the aligner's copy of its
        previous setup keep one copy. One wrong cycle of the lanes' copy at a slot start sends
        that flit as filler a slot late, or misstripes it so that the far end sees one to four
@@ -373,8 +398,9 @@ Figures and physical design
      - ``make synth`` of commit 835f8a2 below had all of these votes and no failing endpoint
        without wire delay. On that netlist the link manager was routed with every check passing,
        and the hold buffer had +1.677 ns after clock tree synthesis before its global route
-       failed on congestion. The sequencer reached global route with them on commit 9dba897, and
-       the FEC decoder and the registers unit have not been laid out with them.
+       failed on congestion. The registers unit on commit b8b2b65 and the sequencer, hold buffer
+       and FEC decoder on commit cb115bf have since been routed with them and pass every check
+       of ``make pnr``.
    * - ``make synth`` ran to its end on commit 835f8a2, the version of main when the run
        started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm2
        with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no
@@ -670,14 +696,16 @@ Checks
        The longest tests are top-level cases of 220 to 494 s (``test_pause``,
        ``param_single_forged_block``, ``bringup_late_far_lock``, ``pair_ber_1e4`` and its kept
        seed 1005), and one case can take very different times in two runs (``test_pause`` took
-       352 s and 494 s).
-     - Both runs are inside the half hour that CI aims at, so no case was shortened. The step
-       cannot end before its longest case, and a top-level case waits for its testbench, which
-       compiles one at a time with the other top-level testbenches to keep the memory down. Both
-       runs passed with 8 test workers and 8 mutant rows at a time. Their peak memory in the test
-       step was not recorded, and ``.ci/run`` has not been run beside a layout since the coverage
-       builds split their functions. Before that split, one coverage run beside a whole-instance
-       placement lost three compiles to the kernel's out-of-memory killer.
+       352 s and 494 s). A third run, on commit 64ddb3a beside layouts for its first 18 minutes,
+       passed in 2,300 s, past the half hour.
+     - The two runs on the quiet machine are inside the half hour that CI aims at, so no case
+       was shortened. The step cannot end before its longest case, and a top-level case waits for
+       its testbench, which compiles one at a time with the other top-level testbenches to keep
+       the memory down. Both runs passed with 8 test workers and 8 mutant rows at a time. Their
+       peak memory in the test step was not recorded. Before the coverage builds split their
+       functions, one coverage run beside a whole-instance placement lost three compiles to the
+       kernel's out-of-memory killer. The run on commit 64ddb3a, after the split and beside
+       layouts, passed with every compile.
    * - An idle flit sent while a go-back's next flit is not shown yet announces ``N``, so the far
        receiver NAKs every flit of the go-back that is still on its way. The transmitter ignores
        those NAKs as covered by the go-back and counts them in ``IGNORED`` (10 in
