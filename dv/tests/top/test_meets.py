@@ -617,6 +617,89 @@ async def meets_ctrl_combined(dut):
     dut._log.info(env.summary())
     env.check()
 
+# CTRL.RESTART while the link trains
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def meets_restart_in_lock(dut):
+    """Every block is broken both ways, so both sides stay in lock with no session. CTRL.RESTART on A in
+    lock leaves A in lock, and once the blocks are healed the link comes up and carries traffic.
+    Neither side had a session, so neither counts a session end."""
+    env = Env(dut, mode="pair", seed=SEED + 310)
+    for lane in range(4):
+        env.ab.corrupt_blocks(lane)
+        env.ba.corrupt_blocks(lane)
+    await env.start(max_cycles=80_000)
+    await env.cycles(3000)
+    state = (await env.a.status())["state"]
+    if state != STATE_LOCK:
+        env.fail(f"A in {STATE_NAMES[state]} with no good block, expected lock")
+    await env.a.write(REG_CTRL, CTRL_RESTART)
+    await env.cycles(100)
+    state = (await env.a.status())["state"]
+    if state != STATE_LOCK:
+        env.fail(f"A in {STATE_NAMES[state]} after CTRL.RESTART in lock, expected lock")
+    for lane in range(4):
+        env.ab.heal_blocks(lane)
+        env.ba.heal_blocks(lane)
+    await env.wait_up_both(limit=40_000)
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    ends = [await session_ends(side) for side in (env.a, env.b)]
+    dut._log.info(f"session ends after a restart in lock with no session: A {ends[0]} B {ends[1]}")
+    if ends != [0, 0]:
+        env.fail(f"session ends A {ends[0]} B {ends[1]} after a restart with no session, expected none")
+    env.check()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def meets_restart_in_retrain(dut):
+    """CTRL.RESTART on A in the retrain state that a CTRL.RETRAIN under traffic started, where the
+    confirmed session is kept. The restart ends the session at both sides once, B sets FAR_RESET,
+    every message in a flit that the far end acknowledged is delivered, every loss is counted, and
+    the new session delivers every message once."""
+    env = await start_pair(dut, seed=SEED + 309, max_cycles=80_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    commits_ab = CommitMarks()
+    commits_ba = CommitMarks()
+    env.mon_ab.policies.append(commits_ab)
+    env.mon_ba.policies.append(commits_ba)
+    await env.traffic(env.a, 20)
+    await env.traffic(env.b, 20)
+    await env.cycles(600)
+    await env.a.write(REG_CTRL, CTRL_RETRAIN)
+    await wait_state(env, env.a, (STATE_RETRAIN,), 200, "A in retrain", step=1)
+    floor_ab = commits_ab.acknowledged(env.mon_ab)
+    floor_ba = commits_ba.acknowledged(env.mon_ba)
+    await env.cycles(200)
+    await env.a.write(REG_CTRL, CTRL_RESTART)
+    after_restart = [
+        await marks_after_session_end(env, side, tracker, 0) for side, tracker in zip((env.a, env.b), trackers)
+    ]
+    await env.wait_up_both(limit=40_000)
+    await env.traffic(env.a, 4)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=60_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    dut._log.info(f"A counters {a}")
+    dut._log.info(f"B counters {b}")
+    expect_counter(env, "A", a, "SESSION_ENDS", 1)
+    expect_counter(env, "B", b, "SESSION_ENDS", 1)
+    expect_counter(env, "A", a, "RETRAINS", 1)
+    if "FAR_RESET" not in await env.b.irq_causes():
+        env.fail("B's FAR_RESET cause is not set after A's restart in retrain")
+    env.check_tail_delivered(env.a, after_restart[0], "after the restart")
+    env.check_tail_delivered(env.b, after_restart[1], "after the restart")
+    check_acknowledged_delivered(env, env.a, floor_ab, "before the restart")
+    check_acknowledged_delivered(env, env.b, floor_ba, "before the restart")
+    check_losses_counted(env, env.a, a, "at its restart")
+    check_losses_counted(env, env.b, b, "at its session end")
+    dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
+    env.check()
+
 # pytest entry points
 
 MEET_TESTS = [
@@ -628,6 +711,15 @@ MEET_TESTS = [
     "meets_ingress_every_class",
     "meets_one_cycle_reset_first_cycle",
     "meets_ctrl_combined",
+    pytest.param(
+        "meets_restart_in_lock",
+        marks=pytest.mark.xfail(
+            reason="CTRL.RESTART in lock with no restart pending trips the link manager checker's "
+            "retrain_entry assertion (a retrain pulse without a change of state)",
+            strict=False,
+        ),
+    ),
+    "meets_restart_in_retrain",
 ]
 
 
