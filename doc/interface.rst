@@ -297,8 +297,8 @@ CTRL.RESTART under traffic                                 the session ends as s
                                                            acknowledged by the far end and partial messages
                                                            are discarded and counted. Complete messages
                                                            already received are delivered
-message offered between a CTRL.RESTART write and the       taken, then discarded at the session end and
-session end                                                counted in INGRESS_DROPS
+message offered between CTRL.RESTART and the session end   taken, then discarded at the session end and
+                                                           counted in INGRESS_DROPS
 CTRL.RESTART while a restart is in progress                no further effect
 CTRL.RETRAIN while not up                                  ignored
 CTRL.ENABLE cleared under traffic                          the link is in disabled, with every lane idle,
@@ -307,4 +307,12 @@ CTRL.ENABLE cleared under traffic                          the link is in disabl
 LANES or timer write while the link runs                   LANES at the next lock, the rest at once
 a fatal error in the cycle of CTRL.RESTART                 the restart wins. The error is counted in
                                                            FATAL_CAUSE, which the restart then clears
+CTRL.RESTART and CTRL.RETRAIN in one write                 the restart wins. The link goes to lock without
+                                                           entering retrain, and neither RETRAINS nor the
+                                                           RETRAIN cause records the request
+CTRL.RESTART in a write that leaves CTRL.ENABLE clear      no effect. The link stays disabled, and its
+                                                           session ends once, when ENABLE is set again
+TRAIN_TIMEOUT lowered below the cycles spent in exchange   the side returns to lock at once
+drops or aborts on several classes in one cycle            each message is counted in INGRESS_DROPS or
+                                                           INGRESS_ABORTS
 =========================================================  ===============================================

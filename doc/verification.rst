@@ -207,6 +207,11 @@ registers     test_registers.py             the register model through ``cocotbe
                                             one copy of each voted
                                             register and of the response flipped during a read
                                             or write
+              test_register_meets.py        a read, a write without strobes and a clear in the
+                                            increment cycle of every counter at its largest step,
+                                            also one below all ones and at all ones, a W1C in the
+                                            cycle each of the 11 causes sets, and every
+                                            ``apb_pprot`` value
 ============  ============================  ==========================================================
 
 Top-level tests
@@ -278,6 +283,16 @@ other tests never reach: ingress aborts, a forged flit with a reserved record (f
 restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
 buffer, zero written to every timer and limit, and a burst across a flit boundary with the
 release latency of both replayed flits at the released beat.
+
+``dv/tests/top/test_meets.py`` holds register writes that meet a change of link state and inputs
+that meet on one counter (:doc:`interface`, Requests that meet): a second ``CTRL.RESTART`` while
+the first is pending, messages offered between ``CTRL.RESTART`` and the session end,
+``CTRL.RETRAIN`` in lock, exchange, retrain and disabled, ``CTRL.LANES`` changed while up (x4
+until the next lock, then x2 on lanes 0-1, and zero back to x4), ``TRAIN_TIMEOUT`` lowered below
+the time already spent in exchange, short and ragged messages taken on all four classes in one
+cycle, ``CTRL.RESTART`` in one write with ``CTRL.RETRAIN`` or with ``ENABLE`` clear,
+``CTRL.RESTART`` in lock and in retrain, and every input offered in the first cycle after a
+one-cycle ``rst_n`` pulse. The restart in lock is kept as an expected failure (:doc:`known_issues`).
 
 ``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
 from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit
@@ -427,10 +442,12 @@ the tests below.
      - ``rst_n`` of one side, for 8, 4 and 1 cycles, at x4 and x2
    * - Each reset alone, in mid-traffic, with an access in the first cycle after it
      - ``pair_reset_under_traffic``, ``corners_first_cycle_every_port``,
-       ``corners_restart_first_cycle``, ``corners_apb_write_at_reset``
+       ``corners_restart_first_cycle``, ``corners_apb_write_at_reset``,
+       ``meets_one_cycle_reset_first_cycle``
      - ``rst_n`` is the block's only reset. B is reset with an APB read and a class 0 message in
-       the first cycle after it, and A with a message on every class and an APB write.
-       ``CTRL.RESTART`` is tried with a class 3 message and a read of ``CTRL``
+       the first cycle after it, and A with a message on every class and an APB write, for eight
+       cycles and for one. ``CTRL.RESTART`` is tried with a class 3 message and a read of
+       ``CTRL``
 
 Upset tests
 ~~~~~~~~~~~

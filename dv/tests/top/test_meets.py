@@ -567,7 +567,7 @@ async def state_trace(env, side, cycles):
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def meets_ctrl_combined(dut):
     """CTRL.RESTART with CTRL.RETRAIN in one write while up: the restart wins, A goes to lock without a
-    retrain and counts one session end and no retrain. CTRL.RESTART with ENABLE cleared in one write,
+    retrain, counts one session end and no retrain, and leaves its RETRAIN cause clear. CTRL.RESTART with ENABLE cleared in one write,
     then CTRL.RESTART again while disabled: A stays disabled and ends no session until ENABLE is set
     again, which ends the session once. The link comes back each time and the new sessions deliver
     every message."""
@@ -594,6 +594,8 @@ async def meets_ctrl_combined(dut):
     await env.drain(limit=40_000)
     if await counts("after RESTART and RETRAIN") != (1, 0):
         env.fail("RESTART with RETRAIN: A must count one session end and no retrain")
+    if "RETRAIN" in await env.a.irq_causes():
+        env.fail("RESTART with RETRAIN: A set its RETRAIN cause")
 
     await env.traffic(env.a, 10)
     await env.traffic(env.b, 10)
