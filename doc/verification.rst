@@ -291,8 +291,12 @@ the first is pending, messages offered between ``CTRL.RESTART`` and the session 
 until the next lock, then x2 on lanes 0-1, and zero back to x4), ``TRAIN_TIMEOUT`` lowered below
 the time already spent in exchange, short and ragged messages taken on all four classes in one
 cycle, ``CTRL.RESTART`` in one write with ``CTRL.RETRAIN`` or with ``ENABLE`` clear,
-``CTRL.RESTART`` in lock and in retrain, and every input offered in the first cycle after a
-one-cycle ``rst_n`` pulse. The restart in lock is kept as an expected failure (:doc:`known_issues`).
+``CTRL.RESTART`` in lock and in retrain, a fatal error (a forged reserved record) meeting
+``CTRL.RESTART``, and every input offered in the first cycle after a one-cycle ``rst_n`` pulse.
+The fatal case first measures the cycles from the forged flit to ``irq`` and then places the
+restart write 7, 5 and 3 cycles before that cycle. The restart wins in the first two, and the
+link fails first in the last. The restart in lock is kept as an expected failure
+(:doc:`known_issues`).
 
 ``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
 from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 if str(HERE) not in sys.path:
@@ -37,12 +37,14 @@ from test_events import (  # noqa: E402
     STATE_UP,
     CommitMarks,
     MessageTracker,
+    ReservedRecordForger,
     check_acknowledged_delivered,
     check_losses_counted,
     expect_counter,
     marks_after_session_end,
     session_ends,
     start_pair,
+    wait_for,
     wait_state,
 )
 from test_top import SEED  # noqa: E402
@@ -702,6 +704,127 @@ async def meets_restart_in_retrain(dut):
     dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
     env.check()
 
+# A fatal error near CTRL.RESTART
+
+REG_IRQ_STATUS = 0x014
+REG_IRQ_ENABLE = 0x018
+REG_FATAL_CAUSE = 0x01C
+CAUSE_FATAL = 1 << 4
+FATAL_MALFORMED = 1 << 1
+
+
+async def watch_rises(env, signal, rises):
+    dut = env.dut
+    previous = 0
+    while True:
+        await FallingEdge(dut.clk)
+        await Timer(1, "ps")
+        value = int(signal.value)
+        if value and not previous:
+            rises.append(env.cycle)
+        previous = value
+
+
+async def forge_one(env, first_seq):
+    """Forge the next A->B payload flit from `first_seq` on with a reserved record, and return the
+    cycle in which its last word left A."""
+    forger = ReservedRecordForger(first_seq=first_seq)
+    sent = []
+    env.mon_ab.policies.append(forger)
+    env.mon_ab.policies.append(lambda monitor, info: sent.append(env.cycle) if forger.done is not None and not sent else None)
+    await env.traffic(env.a, 12, sizes=(8, 256))
+    await wait_for(env, lambda: bool(sent), 20_000, "a flit to forge")
+    return sent[0]
+
+
+async def restart_at(env, side, cycle):
+    """CTRL.RESTART on `side` with its first access cycle at `cycle`, driven by hand."""
+    dut = env.dut
+    bus = side.apb.bus
+    while True:
+        await FallingEdge(dut.clk)
+        await Timer(1, "ps")
+        if env.cycle >= cycle - 1:
+            break
+    bus.psel.value = 1
+    bus.penable.value = 0
+    bus.pwrite.value = 1
+    bus.paddr.value = REG_CTRL
+    bus.pwdata.value = CTRL_RESTART
+    bus.pstrb.value = 0xF
+    await FallingEdge(dut.clk)
+    bus.penable.value = 1
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    bus.psel.value = 0
+    bus.penable.value = 0
+    bus.pwrite.value = 0
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def meets_fatal_at_restart(dut):
+    """A forged reserved record fails B with MALFORMED. A first flit alone gives the cycles from the
+    forged flit leaving A to B's irq (FATAL enabled). In later rounds CTRL.RESTART is written to B
+    with its first access cycle 7 or 5 cycles before that irq cycle. By the latencies of the
+    interface (one register stage into the registers unit, a pulse in the ready cycle) and of the
+    specification (the link manager registers its alarms and takes the restart from the registers'
+    flops), 4 cycles before is the restart meeting the fatal error in the link manager's cycle, and
+    more is a fatal error while the restart is pending. The forged flit takes 58 or 59 cycles, so
+    offset 5 lands on 4 or 5. In those rounds the restart wins: B never enters failed, so its
+    FATAL cause stays clear, FATAL_CAUSE shows MALFORMED and then zero, and the link comes back with
+    one session end. Offset 3 comes after the error: B fails first, and the restart already written
+    takes it out of failed."""
+    env = await start_pair(dut, seed=SEED + 311, max_cycles=250_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 10
+    await env.b.write(REG_IRQ_ENABLE, CAUSE_FATAL)
+    rises = []
+    cocotb.start_soon(watch_rises(env, dut.b_irq, rises))
+
+    sent = await forge_one(env, 12)
+    await wait_for(env, lambda: bool(rises), 2_000, "B's irq")
+    latency = rises[-1] - sent
+    cause = await env.b.read(REG_FATAL_CAUSE)
+    dut._log.info(f"calibration: irq {latency} cycles after the forged flit left A, FATAL_CAUSE {cause:#x}")
+    if cause != FATAL_MALFORMED:
+        env.fail(f"calibration: B FATAL_CAUSE {cause:#x}, expected MALFORMED")
+    await env.b.write(REG_CTRL, CTRL_RESTART)
+    await env.wait_up_both(limit=40_000)
+    await env.b.write(REG_IRQ_STATUS, 0x7FF)
+
+    for offset in (-7, -5, -5, -3):
+        ends = await session_ends(env.b)
+        sent = await forge_one(env, 12)
+        rises.clear()
+        await restart_at(env, env.b, sent + latency + offset)
+        causes = [await env.b.read(REG_FATAL_CAUSE) for _ in range(30)]
+        await env.cycles(300)
+        irq_status = await env.b.read(REG_IRQ_STATUS)
+        label = f"restart {-offset} cycles before the irq"
+        dut._log.info(
+            f"{label}: irq at {[r - sent - latency for r in rises]}, FATAL_CAUSE reads {sorted(set(causes))}, "
+            f"IRQ_STATUS {irq_status:#x}"
+        )
+        if FATAL_MALFORMED not in causes:
+            env.fail(f"{label}: FATAL_CAUSE never showed MALFORMED, so the error did not meet the restart")
+        if offset <= -5 and irq_status & CAUSE_FATAL:
+            env.fail(f"{label}: B entered failed, so the fatal error won over the restart")
+        if offset > -4 and not irq_status & CAUSE_FATAL:
+            env.fail(f"{label}: B did not enter failed, so the sweep did not reach past the meeting cycle")
+        await env.wait_up_both(limit=40_000)
+        cause = await env.b.read(REG_FATAL_CAUSE)
+        if cause:
+            env.fail(f"{label}: B FATAL_CAUSE {cause:#x} once up again, expected 0")
+        now = await session_ends(env.b)
+        if now != ends + 1:
+            env.fail(f"{label}: B counted {now - ends} session ends, expected 1")
+        await env.b.write(REG_IRQ_STATUS, 0x7FF)
+
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=40_000)
+    dut._log.info(env.summary())
+    env.check()
+
 # pytest entry points
 
 MEET_TESTS = [
@@ -722,6 +845,7 @@ MEET_TESTS = [
         ),
     ),
     "meets_restart_in_retrain",
+    "meets_fatal_at_restart",
 ]
 
 
