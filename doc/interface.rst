@@ -305,8 +305,10 @@ CTRL.ENABLE cleared under traffic                          the link is in disabl
                                                            within 4 cycles of the write. Setting it again
                                                            is treated as a restart
 LANES or timer write while the link runs                   LANES at the next lock, the rest at once
-a fatal error in the cycle of CTRL.RESTART                 the restart wins. The error is counted in
-                                                           FATAL_CAUSE, which the restart then clears
+fatal error in the cycle of CTRL.RESTART or while pending  the restart wins, and the link does not enter
+                                                           failed, so the FATAL cause stays clear. The
+                                                           error's bit shows in FATAL_CAUSE until the
+                                                           restart clears it
 CTRL.RESTART and CTRL.RETRAIN in one write                 the restart wins. The link goes to lock without
                                                            entering retrain, and neither RETRAINS nor the
                                                            RETRAIN cause records the request
