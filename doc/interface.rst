@@ -314,6 +314,8 @@ CTRL.RESTART and CTRL.RETRAIN in one write                 the restart wins. The
                                                            RETRAIN cause records the request
 CTRL.RESTART in a write that leaves CTRL.ENABLE clear      no effect. The link stays disabled, and its
                                                            session ends once, when ENABLE is set again
+CTRL.LANES written while the side is in lock               the lock in progress keeps its lanes, and the
+                                                           new value takes effect at the following lock
 TRAIN_TIMEOUT lowered below the cycles spent in exchange   the side returns to lock at once
 drops or aborts on several classes in one cycle            each message is counted in INGRESS_DROPS or
                                                            INGRESS_ABORTS

@@ -288,7 +288,8 @@ release latency of both replayed flits at the released beat.
 that meet on one counter (:doc:`interface`, Requests that meet): a second ``CTRL.RESTART`` while
 the first is pending, messages offered between ``CTRL.RESTART`` and the session end,
 ``CTRL.RETRAIN`` in lock, exchange, retrain and disabled, ``CTRL.LANES`` changed while up (x4
-until the next lock, then x2 on lanes 0-1, and zero back to x4), ``TRAIN_TIMEOUT`` lowered below
+until the next lock, then x2 on lanes 0-1, and zero back to x4) and in lock (still x4),
+``TRAIN_TIMEOUT`` lowered below
 the time already spent in exchange, short and ragged messages taken on all four classes in one
 cycle, ``CTRL.RESTART`` in one write with ``CTRL.RETRAIN`` or with ``ENABLE`` clear,
 ``CTRL.RESTART`` in lock and in retrain, a fatal error (a forged reserved record) meeting

@@ -825,6 +825,37 @@ async def meets_fatal_at_restart(dut):
     dut._log.info(env.summary())
     env.check()
 
+# CTRL.LANES written while the side is in lock
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def meets_lanes_in_lock(dut):
+    """Every block from B is broken, so A stays in lock. CTRL.LANES is set to 0x3 on A during that
+    lock, and then the blocks are healed. The lock in progress is not the next lock, so it keeps
+    the lanes it started with and the link comes up at x4."""
+    env = Env(dut, mode="pair", seed=SEED + 312)
+    for lane in range(4):
+        env.ba.corrupt_blocks(lane)
+    await env.start(max_cycles=80_000)
+    await env.cycles(2000)
+    state = (await env.a.status())["state"]
+    if state != STATE_LOCK:
+        env.fail(f"A in {STATE_NAMES[state]} with no good block, expected lock")
+    await env.a.write(REG_CTRL, CTRL_LANES_01)
+    await env.cycles(100)
+    for lane in range(4):
+        env.ba.heal_blocks(lane)
+    await env.wait_up_both(limit=40_000)
+    for side in (env.a, env.b):
+        state, tx_width, rx_width, tx_map, rx_map = await widths_and_maps(side)
+        dut._log.info(f"{side.name} up with LANES 0x3 written in lock: x{tx_width}/x{rx_width}, maps {tx_map} {rx_map}")
+        if (tx_width, rx_width) != (4, 4):
+            env.fail(f"{side.name} at tx x{tx_width} rx x{rx_width} after LANES changed in lock, expected x4")
+    await env.traffic(env.a, 3)
+    await env.traffic(env.b, 3)
+    await env.drain(limit=30_000)
+    env.check()
+
 # pytest entry points
 
 MEET_TESTS = [
@@ -846,6 +877,7 @@ MEET_TESTS = [
     ),
     "meets_restart_in_retrain",
     "meets_fatal_at_restart",
+    "meets_lanes_in_lock",
 ]
 
 
