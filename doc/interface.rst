@@ -109,7 +109,10 @@ unpacker stopped, a cycle or two after the cause, and nothing from later beats. 
 ``REPLAY_STUCK`` or ``TRANSMIT_STATE`` alone, the outputs go on presenting every message that
 ends in a flit the receiver had accepted, up to the session end and after it.
 After the restart, every output starts with a whole message of the new session, also when the
-release of the old session stopped inside a flit.
+release of the old session stopped inside a flit. A reset (``rst_n``) can cut a message at an
+output after some of its beats were taken. That message never shows ``TLAST``, and after the
+reset every output starts with a whole message, so a sink that is not reset with the block must
+drop the beats of a message that is open at the reset.
 
 A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM, or in
 the row's metadata) is never presented. Its output stops in front of that row, so the message

@@ -293,7 +293,8 @@ until the next lock, then x2 on lanes 0-1, and zero back to x4) and in lock (sti
 the time already spent in exchange, short and ragged messages taken on all four classes in one
 cycle, ``CTRL.RESTART`` in one write with ``CTRL.RETRAIN`` or with ``ENABLE`` clear,
 ``CTRL.RESTART`` in lock and in retrain, a fatal error (a forged reserved record) meeting
-``CTRL.RESTART``, and every input offered in the first cycle after a one-cycle ``rst_n`` pulse.
+``CTRL.RESTART``, every input offered in the first cycle after a one-cycle ``rst_n`` pulse, and a
+one-cycle pulse while a message is partly taken at an output.
 The fatal case first measures the cycles from the forged flit to ``irq`` and then places the
 restart write 7, 5 and 3 cycles before that cycle. The restart wins in the first two, and the
 link fails first in the last. The restart in lock is kept as an expected failure

@@ -856,6 +856,86 @@ async def meets_lanes_in_lock(dut):
     await env.drain(limit=30_000)
     env.check()
 
+# rst_n while an output message is partly taken
+
+
+async def raw_beats(env, side, msg_class, beats):
+    """Every handshake on one output of `side`, as (cycle, data, keep, last), across resets."""
+    dut = env.dut
+    bus = side.sinks[msg_class].bus
+    while True:
+        await RisingEdge(dut.clk)
+        if int(bus.tvalid.value) and int(bus.tready.value):
+            beats.append((env.cycle, bus.tdata.value.to_unsigned(), int(bus.tkeep.value), int(bus.tlast.value)))
+
+
+def frames_from(beats):
+    """Messages assembled from raw beats, each with its bytes and the cycle of its first beat."""
+    frames = []
+    data = b""
+    first = None
+    for cycle, word, keep, last in beats:
+        first = cycle if first is None else first
+        raw = word.to_bytes(32, "little")
+        data += bytes(raw[index] for index in range(32) if keep >> index & 1)
+        if last:
+            frames.append((first, data))
+            data = b""
+            first = None
+    return frames, data
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def meets_reset_mid_output(dut):
+    """B's class 0 output is read slowly while A sends 512-byte messages on it. B is reset for one
+    cycle once three beats of a message have been taken. That message never shows TLAST, no beat
+    is taken while B's ports are closed, and after the reset the output starts with a whole message
+    that A sent, and every later message is whole."""
+    env = await start_pair(dut, seed=SEED + 313, max_cycles=80_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    rng = env.rng
+    env.b.sinks[0].set_pause_generator(iter(lambda: 1 if rng.random() < 0.8 else 0, None))
+    beats = []
+    cocotb.start_soon(raw_beats(env, env.b, 0, beats))
+    await env.traffic(env.a, 12, sizes=(512,), classes=(0,))
+
+    def partly_taken():
+        count = 0
+        for _, _, _, last in beats:
+            count = 0 if last else count + 1
+        return count >= 3
+
+    await wait_for(env, partly_taken, 20_000, "three beats of a message at B's class 0 output")
+    reset_cycle = env.cycle
+    before = len(beats)
+    await env.reset(env.b, cycles=1)
+    env.b.sinks[0].clear_pause_generator()
+    env.b.sinks[0].pause = False
+    await env.wait_up_both(limit=40_000)
+    await env.traffic(env.a, 3, sizes=(512,), classes=(0,))
+    await env.drain(limit=40_000)
+
+    cut_frames, cut = frames_from(beats[:before])
+    during = [cycle for cycle, _, _, _ in beats[before:] if cycle <= reset_cycle + 1 + RESET_DELAY]
+    frames, left = frames_from(beats[before:])
+    dut._log.info(
+        f"reset with {len(cut) // 32} beats of a message taken; {len(frames)} whole messages after it, "
+        f"first taken {frames[0][0] - reset_cycle if frames else None} cycles after the reset"
+    )
+    if not cut:
+        env.fail("no message was partly taken when B was reset")
+    if during:
+        env.fail(f"beats taken at B's class 0 output in cycles {during} of the reset")
+    sent = env.a.sent[0]
+    for index, (first, data) in enumerate(frames):
+        if data not in sent:
+            env.fail(f"message {index} after the reset ({len(data)} bytes, from cycle {first}) is not a message A sent")
+            break
+    if left:
+        env.fail(f"{len(left)} bytes after the reset without TLAST")
+    dut._log.info(env.summary())
+    env.check()
+
 # pytest entry points
 
 MEET_TESTS = [
@@ -878,6 +958,7 @@ MEET_TESTS = [
     "meets_restart_in_retrain",
     "meets_fatal_at_restart",
     "meets_lanes_in_lock",
+    "meets_reset_mid_output",
 ]
 
 
