@@ -109,7 +109,10 @@ unpacker stopped, a cycle or two after the cause, and nothing from later beats. 
 ``REPLAY_STUCK`` or ``TRANSMIT_STATE`` alone, the outputs go on presenting every message that
 ends in a flit the receiver had accepted, up to the session end and after it.
 After the restart, every output starts with a whole message of the new session, also when the
-release of the old session stopped inside a flit.
+release of the old session stopped inside a flit. A reset (``rst_n``) can cut a message at an
+output after some of its beats were taken. That message never shows ``TLAST``, and after the
+reset every output starts with a whole message, so a sink that is not reset with the block must
+drop the beats of a message that is open at the reset.
 
 A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM, or in
 the row's metadata) is never presented. Its output stops in front of that row, so the message
@@ -297,14 +300,26 @@ CTRL.RESTART under traffic                                 the session ends as s
                                                            acknowledged by the far end and partial messages
                                                            are discarded and counted. Complete messages
                                                            already received are delivered
-message offered between a CTRL.RESTART write and the       taken, then discarded at the session end and
-session end                                                counted in INGRESS_DROPS
+message offered between CTRL.RESTART and the session end   taken, then discarded at the session end and
+                                                           counted in INGRESS_DROPS
 CTRL.RESTART while a restart is in progress                no further effect
 CTRL.RETRAIN while not up                                  ignored
 CTRL.ENABLE cleared under traffic                          the link is in disabled, with every lane idle,
                                                            within 4 cycles of the write. Setting it again
                                                            is treated as a restart
 LANES or timer write while the link runs                   LANES at the next lock, the rest at once
-a fatal error in the cycle of CTRL.RESTART                 the restart wins. The error is counted in
-                                                           FATAL_CAUSE, which the restart then clears
+fatal error in the cycle of CTRL.RESTART or while pending  the restart wins, and the link does not enter
+                                                           failed, so the FATAL cause stays clear. The
+                                                           error's bit shows in FATAL_CAUSE until the
+                                                           restart clears it
+CTRL.RESTART and CTRL.RETRAIN in one write                 the restart wins. The link goes to lock without
+                                                           entering retrain, and neither RETRAINS nor the
+                                                           RETRAIN cause records the request
+CTRL.RESTART in a write that leaves CTRL.ENABLE clear      no effect. The link stays disabled, and its
+                                                           session ends once, when ENABLE is set again
+CTRL.LANES written while the side is in lock               the lock in progress keeps its lanes, and the
+                                                           new value takes effect at the following lock
+TRAIN_TIMEOUT lowered below the cycles spent in exchange   the side returns to lock at once
+drops or aborts on several classes in one cycle            each message is counted in INGRESS_DROPS or
+                                                           INGRESS_ABORTS
 =========================================================  ===============================================
