@@ -1,0 +1,219 @@
+"""Top-level single upsets in receive-side registers that keep one copy."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+
+HERE = Path(__file__).resolve().parent
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
+
+import modelpath  # noqa: E402,F401
+
+from env import REG_CTRL, REG_RECEIVE_DISCARDED, Env, TestFailure  # noqa: E402
+from model.flit import KIND_ACK  # noqa: E402
+from model.replay import seq_add, seq_diff  # noqa: E402
+from test_events import (  # noqa: E402
+    REG_FATAL_CAUSE,
+    STATE_FAILED,
+    CommitMarks,
+    MessageTracker,
+    marks_after_session_end,
+    session_ends,
+    wait_state,
+)
+from test_top import SEED  # noqa: E402
+
+CTRL_RESTART = 0xF3
+FATAL_RECEIVE_STATE = 1 << 5
+HOLD_SLOTS = 32
+SEQ_MASK = 0x3FF
+LC_KIND_BITS = 2
+# Flits B must have accepted in order before the upset, so the ACKs are steady
+SETTLED_FLITS = 16
+TRACE_CYCLES = 12
+
+
+class SetupError(TestFailure):
+    """The case did not reach the state it was written for."""
+
+
+async def restart_both(env, trackers):
+    """CTRL.RESTART on both sides, and their marks once each session has ended."""
+    before = [await session_ends(side) for side in (env.a, env.b)]
+    await env.a.write(REG_CTRL, CTRL_RESTART)
+    await env.b.write(REG_CTRL, CTRL_RESTART)
+    return [
+        await marks_after_session_end(env, side, tracker, count)
+        for side, tracker, count in zip((env.a, env.b), trackers, before)
+    ]
+
+
+async def new_session_traffic(env, after_restart):
+    took = await env.wait_up_both(limit=40_000)
+    env.dut._log.info(f"up again {took} cycles after the restarts")
+    for side in (env.a, env.b):
+        fatal = await side.read(REG_FATAL_CAUSE)
+        if fatal:
+            env.fail(f"{side.name} FATAL_CAUSE reads {fatal:#x} after CTRL.RESTART, expected 0")
+    await env.traffic(env.a, 6)
+    await env.traffic(env.b, 4)
+    await env.drain(limit=40_000)
+    env.check_tail_delivered(env.a, after_restart[0], "after the restart")
+    env.check_tail_delivered(env.b, after_restart[1], "after the restart")
+
+
+# A held mark set above E by an upset
+
+
+async def held_mark_at_judge(dut, release_b, slot_start):
+    """B accepts A's payload flits in order. In the cycle in which B judges flit E, an upset sets
+    B's held mark of E + 1, which is still on its way, so E moves over it. B must fail with
+    RECEIVE_STATE before a flit leaves with the ACK of E + 1, because A would free that flit and B
+    never stores it. B is released `release_b` cycles after A, which puts B's next slot start
+    `slot_start` cycles after the upset."""
+    env = Env(dut, mode="pair", seed=SEED + 40)
+    await env.start(release_a=0, release_b=release_b, max_cycles=100_000)
+    await env.wait_up_both(limit=30_000)
+    env.a.gaps_allowed = 1
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    marks = CommitMarks()
+    env.mon_ab.policies.append(marks)
+    verdict = dut.u_link_b.u_rx_checker.u_verdict
+    merge = dut.u_link_b.u_sequencer.u_merge
+    hold = dut.u_link_b.u_hold_buffer
+    oldest = dut.u_link_a.u_replay.u_controller.oldest
+    await env.traffic(env.a, 30, sizes=(64, 256))
+    await env.traffic(env.b, 4)
+
+    # Upset between two edges of the judging cycle, once the in-order stream has settled
+    start = verdict.expected_seq.value.to_unsigned()
+    for _ in range(20_000):
+        await FallingEdge(dut.clk)
+        expected = verdict.expected_seq.value.to_unsigned()
+        if verdict.expected_advances.value and seq_diff(expected, start) >= SETTLED_FLITS:
+            break
+    else:
+        raise SetupError("setup: B judged no flit in order")
+    missing = seq_add(expected, 1)
+    held = verdict.held.value.to_unsigned()
+    if held:
+        raise SetupError(f"setup: B holds flits ({held:#x}) although A's flits arrive in order")
+    verdict.held.value = 1 << (missing % HOLD_SLOTS)
+    await ReadOnly()
+    if not verdict.advance.value.to_unsigned() == 2:
+        env.fail("the held mark did not reach the advance of E")
+    dut._log.info(f"B judges flit {expected} in order, held mark of {missing} set by the upset")
+
+    # B's first beats and the link control they carry, cycle by cycle from the upset
+    starts = []
+    for cycle in range(1, TRACE_CYCLES + 1):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if merge.first_taken.value:
+            control = merge.link_ctrl.value.to_unsigned()
+            kind = control & ((1 << LC_KIND_BITS) - 1)
+            number = (control >> LC_KIND_BITS) & SEQ_MASK
+            starts.append((cycle, kind, number))
+    dut._log.info(f"B's first beats after the upset (cycle, link control kind, number): {starts}")
+    if not starts or starts[0][0] != slot_start:
+        raise SetupError(f"setup: B's first slot start after the upset is not {slot_start} cycles later: {starts}")
+
+    took = await wait_state(env, env.b, (STATE_FAILED,), 4_000, "B in the failed state")
+    dut._log.info(f"B failed within {took} cycles")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal != FATAL_RECEIVE_STATE:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x}, expected {FATAL_RECEIVE_STATE:#x} (RECEIVE_STATE)")
+    await env.cycles(500)
+
+    # An ACK promises release, so A frees nothing that B has not released by now
+    released = hold.release_seq.value.to_unsigned()
+    freed = oldest.value.to_unsigned()
+    acked = [(cycle, number) for cycle, kind, number in starts if kind == KIND_ACK and number == missing]
+    dut._log.info(f"B released up to {seq_add(released, -1)}, A's oldest unacknowledged flit is {freed}")
+    if released != missing:
+        env.fail(f"B's hold buffer stopped at {released}, expected at flit {missing}, which B never received")
+    gap = seq_diff(freed, released)
+    if 0 < gap < 512:
+        lost = [after - before for after, before in zip(marks.before.get(freed, []), marks.before.get(released, []))]
+        env.fail(
+            f"A freed flits {released} to {seq_add(freed, -1)}, which B never received, after the ACK of {missing} "
+            f"left B {acked[0][0] if acked else '?'} cycles after the upset; {lost} messages per class end "
+            "in them and no counter counts them"
+        )
+
+    discarded = await env.b.read(REG_RECEIVE_DISCARDED)
+    after_restart = await restart_both(env, trackers)
+    await new_session_traffic(env, after_restart)
+    a = await env.a.counters()
+    dut._log.info(
+        f"A RETRY_DISCARDED {a['RETRY_DISCARDED']}, B RECEIVE_DISCARDED {discarded}; lost A->B "
+        f"{env.a.skipped}; {env.summary()}"
+    )
+    env.check()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_held_mark_slot_after_ack(dut):
+    """B's slot starts three cycles after the upset, the first cycle that offers the ACK of E + 1."""
+    await held_mark_at_judge(dut, release_b=3, slot_start=3)
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_held_mark_slot_before_ack(dut):
+    """B's slot starts one cycle after the upset, with the ACK of E - 1, and no later slot starts."""
+    await held_mark_at_judge(dut, release_b=0, slot_start=1)
+
+
+# pytest entry points
+
+
+def failure_message(testcase):
+    import xml.etree.ElementTree as tree
+
+    sys.path.append(str(HERE.parent.parent))
+    import cocotb_run
+
+    run_dir = cocotb_run.build_root() / "top_pair" / f"run_{testcase}"
+    results = sorted(run_dir.glob("*.result.xml"), key=lambda path: path.stat().st_mtime)
+    if not results:
+        return "no cocotb results"
+    for case in tree.parse(results[-1]).getroot().iter("testcase"):
+        for child in case:
+            if child.tag in ("failure", "error"):
+                return child.get("message") or ""
+    return "no failure in the cocotb results"
+
+
+def run_upset(testcase):
+    from test_top import PAIR_SOURCES, run_top
+
+    try:
+        run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_upsets")
+    except SystemExit:
+        # A case that missed its set-up shows nothing, so it must not count as an expected failure
+        message = failure_message(testcase)
+        if "setup:" in message:
+            raise RuntimeError(message) from None
+        raise AssertionError(message) from None
+
+
+UPSET_TESTS = [
+    pytest.param(
+        "upsets_held_mark_slot_after_ack",
+        marks=pytest.mark.xfail(
+            raises=AssertionError,
+            reason="the ACK of a flit that E moved over by a held-mark upset leaves in the cycle before "
+            "the failed state stops new slots, so the far end frees a flit that was never received (known issues)",
+        ),
+    ),
+    "upsets_held_mark_slot_before_ack",
+]
+
+
+@pytest.mark.parametrize("testcase", UPSET_TESTS)
+def test_upsets(testcase):
+    run_upset(testcase)
