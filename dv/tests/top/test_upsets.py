@@ -19,10 +19,13 @@ from model.replay import seq_add, seq_diff  # noqa: E402
 from test_events import (  # noqa: E402
     REG_FATAL_CAUSE,
     STATE_FAILED,
+    STATE_UP,
     CommitMarks,
     MessageTracker,
     marks_after_session_end,
     session_ends,
+    start_pair,
+    wait_for,
     wait_state,
 )
 from test_top import SEED  # noqa: E402
@@ -168,6 +171,181 @@ async def upsets_held_mark_slot_before_ack(dut):
     await held_mark_at_judge(dut, release_b=0, slot_start=1)
 
 
+# Upsets on the hold buffer's way out
+
+# Fields of an output queue entry from the least significant bit: last, first, beat data
+OUT_ENTRY_LAST_BIT = 0
+OUT_ENTRY_FIRST_BIT = 1
+# Beat 7 (flit bytes 224 to 255) as it waits in the tail register
+TAIL_BASE_BYTE = 224
+DIRECTORY_TOP_BYTE = 241
+CRC_BYTE = 242
+# Read tag of the hold buffer, from the least significant bit: number (10), ram, from_write,
+# load_tail, from_tail, push, last, first
+TAG_FROM_WRITE_BIT = 11
+TAG_FIRST_BIT = 16
+
+
+async def held_flit_upset(dut, seed, upset):
+    """A->B flit S is lost on the channel, so S + 1 and the flits after it wait in B's hold buffer.
+    `upset` flips a register on the way out of the hold buffer while S + 1 is released, after the
+    replay of S. B must fail with RECEIVE_STATE, deliver no message of S + 1 or a later flit and
+    count S + 1 up to the last flit it accepted in RECEIVE_DISCARDED, and after CTRL.RESTART on
+    both sides every message of the new session must arrive intact. A's traffic is short enough
+    that all its flits are on the wire before the replay, so the flits B accepted are the ones the
+    monitor saw."""
+    from test_corners import check_receive_discarded
+    from test_top import FlitCorrupter
+
+    env = await start_pair(dut, seed=seed, max_cycles=100_000)
+    env.a.gaps_allowed = env.b.gaps_allowed = 1
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    marks = CommitMarks()
+    env.mon_ab.policies.append(marks)
+    gap_seq = seq_add(env.mon_ab.next_seq, 2)
+    held_seq = seq_add(gap_seq, 1)
+    gap = FlitCorrupter(seq=gap_seq)
+    env.mon_ab.policies.append(gap)
+    hold = dut.u_link_b.u_hold_buffer
+    slot = held_seq % HOLD_SLOTS
+    await env.traffic(env.a, 5, sizes=(64, 128))
+    await env.traffic(env.b, 4)
+    await wait_for(env, lambda: hold.slot_valid.value.to_unsigned() >> slot & 1, 20_000, f"flit {held_seq} held at B")
+
+    what = await upset(env, hold, held_seq)
+    dut._log.info(f"flit {gap_seq} lost, held flit {held_seq}: {what}")
+    sent_at_flip = env.mon_ab.next_seq
+
+    took = await wait_state(env, env.b, (STATE_FAILED,), 4_000, "B in the failed state")
+    dut._log.info(f"B failed {took} cycles after the upset")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal != FATAL_RECEIVE_STATE:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x}, expected {FATAL_RECEIVE_STATE:#x} (RECEIVE_STATE)")
+    if not gap.hits:
+        env.fail(f"flit {gap_seq} was never corrupted")
+    await env.cycles(500)
+
+    # Every message that ends before the upset flit is delivered and none from it on
+    accepted_end = env.mon_ab.receiver.E
+    if env.mon_ab.next_seq != sent_at_flip or accepted_end != sent_at_flip:
+        env.fail(
+            f"A's flits {sent_at_flip} to {env.mon_ab.next_seq} and the model's E {accepted_end} disagree, "
+            "so the flits B accepted are not known"
+        )
+    if held_seq not in marks.before:
+        env.fail(f"flit {held_seq} was never sent")
+    else:
+        delivered = [len(env.b.delivered[c]) for c in range(4)]
+        if delivered != marks.before[held_seq]:
+            env.fail(f"B delivered {delivered} messages per class, expected the {marks.before[held_seq]} "
+                     f"that end before flit {held_seq}")
+    lost_flits = seq_diff(accepted_end, held_seq)
+    dut._log.info(f"flits {held_seq} to {seq_add(accepted_end, -1)} accepted by B and lost ({lost_flits})")
+
+    after_restart = await restart_both(env, trackers)
+    hold.u_checker.u_reset_seen.seen.value = 1
+    await new_session_traffic(env, after_restart)
+    if (await env.b.status())["state"] != STATE_UP:
+        env.fail("B is not up after the new session's traffic")
+    await check_receive_discarded(env, {env.a: 0, env.b: lost_flits})
+    dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
+    env.check()
+
+
+def queue_mark_flip(beat_mark, flipped_bit):
+    """Flips `flipped_bit` of the output queue's head entry while it holds the beat of the held
+    flit that carries `beat_mark` (first for beat 0, last for beat 7), between two edges."""
+
+    async def upset(env, hold, held_seq):
+        dut = env.dut
+        seen_first = False
+        for _ in range(4_000):
+            await FallingEdge(dut.clk)
+            if not hold.out_count.value.to_unsigned() or hold.release_seq.value.to_unsigned() not in (
+                held_seq,
+                seq_add(held_seq, 1),
+            ):
+                continue
+            entry = hold.out_entry[hold.out_read.value.to_unsigned()]
+            value = entry.value.to_unsigned()
+            # beat 0 of the held flit reaches the head while R still names it
+            if value >> OUT_ENTRY_FIRST_BIT & 1 and hold.release_seq.value.to_unsigned() == held_seq:
+                seen_first = True
+            if not seen_first or not value >> beat_mark & 1:
+                continue
+            value ^= 1 << flipped_bit
+            entry.value = value
+            # The hold buffer's checker asserts the framing that this upset breaks, so all its
+            # checks are held off until the session restart
+            hold.u_checker.u_reset_seen.seen.value = 0
+            await ReadOnly()
+            if entry.value.to_unsigned() != value:
+                env.fail("the flip did not reach the hold buffer's output queue")
+            beat = "beat 0" if beat_mark == OUT_ENTRY_FIRST_BIT else "beat 7"
+            mark = "first" if flipped_bit == OUT_ENTRY_FIRST_BIT else "last"
+            return f"{mark} mark of {beat} flipped to {value >> flipped_bit & 1} at the head of the output queue"
+        raise SetupError(f"setup: the marked beat of flit {held_seq} never reached the head of B's output queue")
+
+    return upset
+
+
+def tail_flip(flit_byte, bit):
+    """Flips one bit of the tail register, which holds beat 7 of the held flit, in the cycle in
+    which beat 0 lands and takes its directory from the tail."""
+
+    async def upset(env, hold, held_seq):
+        dut = env.dut
+        for _ in range(4_000):
+            await FallingEdge(dut.clk)
+            if not hold.read_landing.value:
+                continue
+            tag = hold.read_tag.value.to_unsigned()
+            if tag & 0x3FF != held_seq or not tag >> TAG_FIRST_BIT & 1 or tag >> TAG_FROM_WRITE_BIT & 1:
+                continue
+            position = 8 * (flit_byte - TAIL_BASE_BYTE) + bit
+            value = hold.tail.value.to_unsigned() ^ (1 << position)
+            hold.tail.value = value
+            await ReadOnly()
+            if hold.tail.value.to_unsigned() != value:
+                env.fail("the flip did not reach the tail register")
+            return f"bit {bit} of flit byte {flit_byte} flipped in the tail register as beat 0 lands"
+        raise SetupError(f"setup: beat 0 of flit {held_seq} never landed from the store")
+
+    return upset
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_queue_first_cleared(dut):
+    await held_flit_upset(dut, SEED + 41, queue_mark_flip(OUT_ENTRY_FIRST_BIT, OUT_ENTRY_FIRST_BIT))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_queue_last_on_first_beat(dut):
+    await held_flit_upset(dut, SEED + 42, queue_mark_flip(OUT_ENTRY_FIRST_BIT, OUT_ENTRY_LAST_BIT))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_queue_last_cleared(dut):
+    await held_flit_upset(dut, SEED + 43, queue_mark_flip(OUT_ENTRY_LAST_BIT, OUT_ENTRY_LAST_BIT))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_queue_first_on_last_beat(dut):
+    await held_flit_upset(dut, SEED + 44, queue_mark_flip(OUT_ENTRY_LAST_BIT, OUT_ENTRY_FIRST_BIT))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_tail_directory(dut):
+    """Record 0 flips in the tail as beat 0 takes it, so the directory that beat 0 carries and
+    the bytes of beat 7 agree, and only the release check's CRC can tell."""
+    await held_flit_upset(dut, SEED + 45, tail_flip(DIRECTORY_TOP_BYTE, 3))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_tail_crc_field(dut):
+    await held_flit_upset(dut, SEED + 46, tail_flip(CRC_BYTE + 2, 5))
+
+
 # pytest entry points
 
 
@@ -211,6 +389,12 @@ UPSET_TESTS = [
         ),
     ),
     "upsets_held_mark_slot_before_ack",
+    "upsets_queue_first_cleared",
+    "upsets_queue_last_on_first_beat",
+    "upsets_queue_last_cleared",
+    "upsets_queue_first_on_last_beat",
+    "upsets_tail_directory",
+    "upsets_tail_crc_field",
 ]
 
 
