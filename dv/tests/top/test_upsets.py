@@ -346,6 +346,106 @@ async def upsets_tail_crc_field(dut):
     await held_flit_upset(dut, SEED + 46, tail_flip(CRC_BYTE + 2, 5))
 
 
+# A receive-side stop just after a flit passes its release check
+
+
+class ReleaseLog:
+    """Numbers of the flits that leave one side's hold buffer, in order, from the testbench probe."""
+
+    def __init__(self, env, side):
+        self.seqs = []
+        self.start = getattr(env.dut, f"{side.prefix}release_start")
+        self.beat = getattr(env.dut, f"{side.prefix}release_beat")
+        cocotb.start_soon(self._watch(env))
+
+    async def _watch(self, env):
+        while True:
+            await FallingEdge(env.dut.clk)
+            if self.start.value:
+                self.seqs.append(self.beat.value.to_unsigned() & SEQ_MASK)
+
+
+async def stop_after_pass(dut, delay):
+    """A sends B a steady stream of 8-byte messages, four to a beat. `delay` cycles after B's
+    unpacker takes beat 7 of a flit, an upset sets a held mark of B half a window above E, so the
+    receive state check raises RECEIVE_STATE a cycle later and the unpacker stops in the cycle
+    after that. Every message that ends in a released flit must be delivered or be in a flit that
+    RECEIVE_DISCARDED counts."""
+    env = await start_pair(dut, seed=SEED + 47, max_cycles=100_000)
+    env.a.gaps_allowed = 1
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    marks = CommitMarks()
+    env.mon_ab.policies.append(marks)
+    releases = ReleaseLog(env, env.b)
+    verdict = dut.u_link_b.u_rx_checker.u_verdict
+    unpacker = dut.u_link_b.u_msg_unpacker
+    await env.traffic(env.a, 60, sizes=(8, 8))
+    await wait_for(env, lambda: len(releases.seqs) >= SETTLED_FLITS, 20_000, f"{SETTLED_FLITS} flits released at B")
+
+    for _ in range(2_000):
+        await FallingEdge(dut.clk)
+        if unpacker.u_release_check.last_beat.value:
+            break
+    else:
+        raise SetupError("setup: B's unpacker took no beat 7")
+    passed_at = len(releases.seqs)
+    for _ in range(delay):
+        await FallingEdge(dut.clk)
+    expected = verdict.expected_seq.value.to_unsigned()
+    marked = seq_add(expected, HOLD_SLOTS // 2)
+    verdict.held.value = verdict.held.value.to_unsigned() | 1 << (marked % HOLD_SLOTS)
+    dut._log.info(
+        f"held mark of {marked} set {delay} cycles after beat 7 was taken, with {passed_at} flits released, "
+        f"the last {releases.seqs[-1]}"
+    )
+    for _ in range(2):
+        await FallingEdge(dut.clk)
+    dut._log.info(
+        f"first stopped cycle: stopped {int(unpacker.stopped.value)}, "
+        f"{unpacker.beat_count.value.to_unsigned()} beats waiting for the walker"
+    )
+
+    await wait_state(env, env.b, (STATE_FAILED,), 4_000, "B in the failed state")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal != FATAL_RECEIVE_STATE:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x}, expected {FATAL_RECEIVE_STATE:#x} (RECEIVE_STATE)")
+    await env.cycles(500)
+
+    # The last `discarded` flits released are counted, and every message that ends before them
+    # must be delivered
+    discarded = await env.b.read(REG_RECEIVE_DISCARDED)
+    released = releases.seqs
+    if discarded > len(released):
+        env.fail(f"B RECEIVE_DISCARDED reads {discarded}, but only {len(released)} flits were released")
+    counted_from = released[len(released) - discarded] if discarded else seq_add(released[-1], 1)
+    floor = marks.before.get(counted_from)
+    delivered = [len(env.b.delivered[c]) for c in range(4)]
+    dut._log.info(
+        f"B released flits up to {released[-1]} and counts {discarded} in RECEIVE_DISCARDED (from {counted_from}); "
+        f"messages delivered {delivered}, ending before {counted_from} {floor}"
+    )
+    if floor is None:
+        env.fail(f"flit {counted_from} was never sent")
+    elif any(got < owed for got, owed in zip(delivered, floor)):
+        lost = [max(owed - got, 0) for got, owed in zip(delivered, floor)]
+        env.fail(
+            f"{lost} messages per class end in flits before {counted_from}, which passed B's release check "
+            "before the stop, and were neither delivered nor counted"
+        )
+
+    after_restart = await restart_both(env, trackers)
+    await new_session_traffic(env, after_restart)
+    dut._log.info(f"lost A->B {env.a.skipped}; {env.summary()}")
+    env.check()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_stop_after_pass(dut):
+    """The verdict comes two cycles after beat 7, so the unpacker stops in the cycle after the
+    flit passes, with its last beats as close to the walker as the traffic leaves them."""
+    await stop_after_pass(dut, 1)
+
+
 # pytest entry points
 
 
@@ -395,6 +495,7 @@ UPSET_TESTS = [
     "upsets_queue_first_on_last_beat",
     "upsets_tail_directory",
     "upsets_tail_crc_field",
+    "upsets_stop_after_pass",
 ]
 
 
