@@ -6,7 +6,8 @@ and is kept as a known issue, a weakness found by probing, or a feature not buil
 land with them, but a release passes ``make pnr``, has all its features and has no known data
 corruption or hang, so release 1.0 is not made and this is version 0.9. The layouts (Figures and
 physical design) stand in the way first. Most of the single upsets below now end in a fatal cause
-instead of wrong data, but a few are still not shown to be harmless, as their rows say.
+instead of wrong data, but a few are still not shown to be harmless, as their rows say, and one
+(a held mark set above ``E``) is shown to lose a flit without a count.
 
 Upsets
 ------
@@ -69,15 +70,23 @@ computed from (row 67). These remain.
        but no assertion checks it. Were it broken, every later flit of that session would fail
        with ``RECEIVE_STATE``.
      - Argued from the session rules. The unit tests release good flits out of place, with an
-       idle header and with wrong marks (``test_release_check``), but no test flips the number
-       in the FEC decoder's result header, the hold buffer's slot choice or a mark in its output
-       queue itself. The three cases of ``test_failures``, with session restarts and ``rst_n``,
-       pass with the check built, so the count followed the hold buffer there.
+       idle header and with wrong marks (``test_release_check``), and the ``upsets_queue`` cases
+       of ``test_upsets`` flip the marks in the hold buffer's output queue, but no test flips the
+       number in the FEC decoder's result header or the hold buffer's slot choice. The three
+       cases of ``test_failures`` and the restarts of ``test_upsets``, with session restarts and
+       ``rst_n``, pass with the check built, so the count followed the hold buffer there. No
+       test makes the hold buffer release a flit between the two restarts.
    * - A flipped ``first`` or ``last`` mark in the hold buffer's output queue fails a good flit.
        The link then fails with ``RECEIVE_STATE`` and the acknowledged messages of that flit and
-       those behind it are lost without a count.
+       those behind it are lost. ``RECEIVE_DISCARDED`` counts the flits, not their messages.
      - The marks carry no data, but a wrong mark means that the hold buffer's framing can no
-       longer be trusted, so the flit is failed rather than decoded.
+       longer be trusted, so the flit is failed rather than decoded. The four ``upsets_queue``
+       cases of ``test_upsets`` clear ``first`` on beat 0 and ``last`` on beat 7 and set
+       ``last`` on beat 0 and ``first`` on beat 7 of a held flit at the head of the queue. Each
+       raises ``RECEIVE_STATE`` alone, delivers no message of that flit or a later one, counts
+       the flits from it to the receiver model's ``E`` (5 or 6) and recovers after
+       ``CTRL.RESTART``. The hold buffer's checker is held off from the upset to the restart,
+       because it asserts the framing that the upset breaks.
    * - A flit that fails the release check fails the link with ``RECEIVE_STATE``. Its messages,
        and those of the flits released behind it, were acknowledged and are lost when software
        restarts the session. ``RECEIVE_DISCARDED`` counts those flits, but not their messages.
@@ -94,10 +103,13 @@ computed from (row 67). These remain.
    * - After a receive-side cause other than the release check, a flit that passed its release
        check just before the stop can still have up to four beats and a window waiting in the
        walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
-     - By reading the RTL, not tested. The count follows the release check's verdicts, and an
-       exact count would also have to follow the walker's end of each flit. For a release check
-       failure the count is exact, because the walker has finished every passed flit before the
-       next verdict.
+     - By reading the RTL. The count follows the release check's verdicts, and an exact count
+       would also have to follow the walker's end of each flit. For a release check failure the
+       count is exact, because the walker has finished every passed flit before the next
+       verdict. ``upsets_stop_after_pass`` stops the unpacker in the cycle after a flit passes,
+       with 8-byte messages at the link rate, and every message of that flit was delivered, so
+       the walker had already finished it there. No test reaches a stop with beats of a passed
+       flit still waiting.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
        kept directory, the header and mark flags) or in the parser's parity bits and stage flag
        fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
@@ -170,7 +182,12 @@ computed from (row 67). These remain.
        copy each. An upset there fails the release check of that flit, so the link fails with
        ``RECEIVE_STATE`` and loses acknowledged messages as in the release check rows above.
      - Both are data. The release check compares the directory with beat 7, and its CRC covers
-       the tail's directory bytes and CRC field. No test flips them in the hold buffer itself.
+       the tail's directory bytes and CRC field. ``upsets_tail_directory`` flips record 0 in the
+       tail in the cycle in which beat 0 takes its directory from it, so the directory and beat 7
+       agree and only the CRC differs, and ``upsets_tail_crc_field`` flips a bit of the CRC
+       field. Both raise ``RECEIVE_STATE`` alone, deliver no message of the flit or a later one
+       and count the flits (5 each). No test flips the copy of the directory of the flit being
+       written.
    * - ``test_hold_upset[write_active_copy]`` and ``[read_landing_copy]`` also pass on a copy of
        the design whose vote is replaced by a plain register, so they show no harm from their
        upsets either way. ``read_landing_copy`` failed on that copy when it was added. The other
@@ -208,12 +225,24 @@ computed from (row 67). These remain.
        single. ``E``, from which the ACK is computed, is voted.
    * - ``H`` and the held marks have one copy and rely on the receive state check. A held mark
        set by an upset just above ``E``, in the cycle in which the flit at ``E`` is judged, lets
-       ``E`` move over the missing flit at once. ``RECEIVE_STATE`` is raised a cycle later, and
-       the ACK of the moved ``E`` is offered a cycle after that.
-     - By reading the RTL, not tested. Whether a flit can leave with that ACK before the link
-       enters the failed state was not traced through the link manager and sequencer. Voting
-       the 32 held marks would put a vote in front of the search that moves ``E``, and its
-       timing would need a synthesis run.
+       ``E`` move over a flit that has not arrived. ``RECEIVE_STATE`` is raised in the next
+       cycle and the link is failed two cycles after that. The sequencer holds the ACK of the
+       moved ``E`` from that same cycle, and because its offer and the lanes follow the mode one
+       cycle late, a flit whose beat 0 leaves in that cycle is sent whole with it. The far end
+       then frees a flit that was never received, and its messages are lost without a count.
+       ``upsets_held_mark_slot_after_ack`` shows it at x4 and is kept as an expected failure.
+       With ``E`` at 16, B's next slot starts three cycles after the upset with the ACK of 17,
+       A frees flit 17, and the class 2 and class 3 messages that end in it are neither
+       delivered nor counted.
+     - The fault reaches the link state through the link manager's input vote, and the ACK
+       reaches beat 0 through the offer register and the sequencer's own link-control register,
+       so both take three cycles from the upset, and the last slot start in FLITS mode meets the
+       first ACK of the moved ``E``. That is one slot phase in 8 at x4, and by reading the RTL
+       one in 16 at x2 and 32 at x1. ``upsets_held_mark_slot_before_ack`` puts the slot start
+       one cycle after the upset, where it carries the old ACK, and nothing is lost. Voting the
+       32 held marks would put a vote in front of the search that moves ``E``, and holding a
+       moved ``E`` back from the offer for the cycles the fault takes to stop the link would
+       delay every ACK. Neither has been designed, and either would need a synthesis run.
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits
@@ -316,9 +345,10 @@ after the receiver's CRC check a second time. A flit that fails it cannot be NAK
 has already been acknowledged, so the link fails. Moving the ACK behind the release check would
 let the flit be replayed instead, but it changes the protocol and its model and has not been
 designed. The unit tests flip one bit of a released flit at the unpacker's input
-(``test_release_check``), and one top-level test flips a bit in the hold buffer's output queue
-(``corners_hold_output_upset_restart``). No test flips the FEC decoder's flit buffer or result
-registers, the receive checker's beat stream or the hold buffer's tail register directly, and
+(``test_release_check``), one top-level test flips a bit in the hold buffer's output queue
+(``corners_hold_output_upset_restart``), and ``test_upsets`` flips the queue's marks and the
+tail register. No test flips the FEC decoder's flit buffer or result registers or the receive
+checker's beat stream directly, and
 ``make synth`` of commit 835f8a2 had the check (the unpacker has 11,979 flops and 3.68 mm2 with
 its 19 macros there), and no layout of the unpacker has been made with it.
 

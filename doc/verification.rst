@@ -301,6 +301,26 @@ back after ``CTRL.RESTART``. Both cases were also run outside CI at ``UM_TOP_SEE
 and pass there. In the ``TRANSMIT_STATE`` case A counts 0 flits in ``RETRY_DISCARDED`` at all three
 seeds, because no flit was held when the window broke.
 
+``dv/tests/top/test_upsets.py`` flips single-copy registers of B's receive side at the top
+level and follows the link through ``CTRL.RESTART`` on both sides into a new session whose
+traffic must arrive intact. In the first two cases B accepts A's flits in order, and in the cycle
+in which B judges flit ``E`` the test sets B's held mark of ``E + 1``, which is still on its way.
+B is released from reset three cycles or zero cycles after A, which puts B's next slot start
+three cycles or one cycle after the upset, and the test fails its set-up if it lands elsewhere.
+A must then free no flit that B's hold buffer never released. With the slot three cycles later
+A frees the missing flit, and that case is kept as an expected failure (:doc:`known_issues`).
+Six cases lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after
+the replay, clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the
+output queue, or flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands.
+Each must raise ``RECEIVE_STATE`` alone, deliver every message that ends before ``S + 1`` and
+none after, and count in ``RECEIVE_DISCARDED`` the flits from ``S + 1`` to the receiver model's
+``E``, as ``corners_hold_output_upset_restart`` does for a data bit. The hold buffer's checker
+is held off from a mark upset to the restart through its ``u_reset_seen``, because it asserts
+the framing that the upset breaks. The last case sends 8-byte messages and sets a held mark half
+a window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops in the
+cycle after that flit passes. Every message that ends in a released flit must then be delivered
+or lie in a flit that ``RECEIVE_DISCARDED`` counts.
+
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below, marked as expected
 to fail, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
@@ -448,7 +468,8 @@ at its first case on a copy whose response vote gives copy 0 alone, and so did t
 width cases of ``test_command_upset`` and ``test_sequencer[command_copies_flipped]`` on a copy
 whose vote of those copies gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
 of registers that keep one copy, so it has no such faulty copy. The ``retrain_flipped`` cases of
-``test_command_upset`` do the same for the sequencer's ``retrain`` flop.
+``test_command_upset`` do the same for the sequencer's ``retrain`` flop. The top-level upset cases are in
+``dv/tests/top/test_upsets.py`` (`Top-level tests`_).
 
 ============================  ===================================================================
 Test                          What is checked

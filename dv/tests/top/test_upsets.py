@@ -107,7 +107,7 @@ async def held_mark_at_judge(dut, release_b, slot_start):
         raise SetupError(f"setup: B holds flits ({held:#x}) although A's flits arrive in order")
     verdict.held.value = 1 << (missing % HOLD_SLOTS)
     await ReadOnly()
-    if not verdict.advance.value.to_unsigned() == 2:
+    if verdict.advance.value.to_unsigned() != 2:
         env.fail("the held mark did not reach the advance of E")
     dut._log.info(f"B judges flit {expected} in order, held mark of {missing} set by the upset")
 
@@ -167,7 +167,7 @@ async def upsets_held_mark_slot_after_ack(dut):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def upsets_held_mark_slot_before_ack(dut):
-    """B's slot starts one cycle after the upset, with the ACK of E - 1, and no later slot starts."""
+    """B's slot starts one cycle after the upset, with the ACK of E - 1."""
     await held_mark_at_judge(dut, release_b=0, slot_start=1)
 
 
@@ -484,8 +484,8 @@ UPSET_TESTS = [
         "upsets_held_mark_slot_after_ack",
         marks=pytest.mark.xfail(
             raises=AssertionError,
-            reason="the ACK of a flit that E moved over by a held-mark upset leaves in the cycle before "
-            "the failed state stops new slots, so the far end frees a flit that was never received (known issues)",
+            reason="the ACK of a flit that E moved over by a held-mark upset leaves in the cycle in which "
+            "B fails, so A frees a flit that B never received (known issues)",
         ),
     ),
     "upsets_held_mark_slot_before_ack",
