@@ -73,9 +73,15 @@ computed from (row 67). These remain.
        idle header and with wrong marks (``test_release_check``), and the ``upsets_queue`` cases
        of ``test_upsets`` flip the marks in the hold buffer's output queue, but no test flips the
        number in the FEC decoder's result header or the hold buffer's slot choice. The three
-       cases of ``test_failures`` and the restarts of ``test_upsets``, with session restarts and
-       ``rst_n``, pass with the check built, so the count followed the hold buffer there. No
-       test makes the hold buffer release a flit between the two restarts.
+       cases of ``test_failures``, with session restarts and ``rst_n``, pass with the check
+       built, so the count followed the hold buffer there. In the 16 restarts of
+       ``test_upsets`` the unpacker restarted in the cycle after the session end, so no beat
+       could leave in between, and the test checks that none did.
+       ``upsets_stale_slot_at_restart`` sets the valid bit of slot 0 in the cycle after the
+       session end, when the slot still holds flit 0 of the old session, so the hold buffer
+       releases it as the new session's first flit. Its number and CRC pass the release check,
+       and only the receive state check stops it. B fails with ``RECEIVE_STATE`` before the link
+       comes up, and nothing of the stale flit is delivered.
    * - A flipped ``first`` or ``last`` mark in the hold buffer's output queue fails a good flit.
        The link then fails with ``RECEIVE_STATE`` and the acknowledged messages of that flit and
        those behind it are lost. ``RECEIVE_DISCARDED`` counts the flits, not their messages.

@@ -319,7 +319,13 @@ is held off from a mark upset to the restart through its ``u_reset_seen``, becau
 the framing that the upset breaks. The last case sends 8-byte messages and sets a held mark half
 a window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops in the
 cycle after that flit passes. Every message that ends in a released flit must then be delivered
-or lie in a flit that ``RECEIVE_DISCARDED`` counts.
+or lie in a flit that ``RECEIVE_DISCARDED`` counts. In ``upsets_stale_slot_at_restart`` A has sent
+fewer than 32 flits, both sides restart, and in the cycle after B's session end the valid bit of
+B's slot 0, which still holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver
+nothing of that flit, whose number and CRC the release check accepts, and come up again after
+``CTRL.RESTART`` of B. The checkers of B's receive checker and hold buffer are held off from that
+upset to the restart. Every restart of both sides in this file also checks that no beat leaves a
+hold buffer between its session end and its unpacker's restart.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below, marked as expected

@@ -44,15 +44,54 @@ class SetupError(TestFailure):
     """The case did not reach the state it was written for."""
 
 
+class RestartWindow:
+    """Beats that leave one side's hold buffer after its session end and before its unpacker
+    restarts. The release check counts flits from the unpacker's restart, so it relies on there
+    being none."""
+
+    def __init__(self, env, side):
+        link = getattr(env.dut, f"u_link_{side.name.lower()}")
+        self.session_end = link.u_link_manager.session_end
+        self.unpacker_restart = link.u_msg_unpacker.session_restart
+        self.pop = link.u_hold_buffer.out_pop
+        self.beats = None
+        cocotb.start_soon(self._watch(env))
+
+    async def _watch(self, env):
+        while True:
+            await FallingEdge(env.dut.clk)
+            if self.session_end.value:
+                break
+        self.beats = 0
+        self.cycles = 0
+        while True:
+            await FallingEdge(env.dut.clk)
+            self.cycles += 1
+            if self.unpacker_restart.value:
+                return
+            self.beats += int(self.pop.value)
+
+
 async def restart_both(env, trackers):
-    """CTRL.RESTART on both sides, and their marks once each session has ended."""
+    """CTRL.RESTART on both sides, and their marks once each session has ended. Neither hold
+    buffer may release a beat between its session end and its unpacker's restart."""
+    windows = [RestartWindow(env, side) for side in (env.a, env.b)]
     before = [await session_ends(side) for side in (env.a, env.b)]
     await env.a.write(REG_CTRL, CTRL_RESTART)
     await env.b.write(REG_CTRL, CTRL_RESTART)
-    return [
+    marks = [
         await marks_after_session_end(env, side, tracker, count)
         for side, tracker, count in zip((env.a, env.b), trackers, before)
     ]
+    await env.cycles(64)
+    for side, window in zip((env.a, env.b), windows):
+        if window.beats is None:
+            env.fail(f"{side.name}'s session end was not seen")
+            continue
+        env.dut._log.info(f"{side.name}'s unpacker restarted {window.cycles} cycles after its session end")
+        if window.beats:
+            env.fail(f"{side.name}'s hold buffer released {window.beats} beats between its session end and its unpacker's restart")
+    return marks
 
 
 async def new_session_traffic(env, after_restart):
@@ -446,6 +485,77 @@ async def upsets_stop_after_pass(dut):
     await stop_after_pass(dut, 1)
 
 
+# A stale slot at the session restart
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_stale_slot_at_restart(dut):
+    """A sends B fewer than 32 flits, so slot 0 of B's hold buffer still holds flit 0 when both
+    sides restart. In the cycle after B's session end an upset sets the valid bit of slot 0, and
+    the hold buffer releases that stale flit as the first flit of the new session. Its number
+    matches the release check's new count and its CRC is good, so only the receive state check
+    can stop it. B must fail with RECEIVE_STATE before the link comes up, deliver nothing of the
+    stale flit, and run a clean session after CTRL.RESTART of B."""
+    env = await start_pair(dut, seed=SEED + 48, max_cycles=100_000)
+    trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
+    hold = dut.u_link_b.u_hold_buffer
+    link_manager = dut.u_link_b.u_link_manager
+    unpacker = dut.u_link_b.u_msg_unpacker
+    await env.traffic(env.a, 4, sizes=(64, 256))
+    await env.traffic(env.b, 4)
+    await env.drain(limit=20_000)
+    sent = env.mon_ab.next_seq
+    if not 0 < sent < HOLD_SLOTS:
+        raise SetupError(f"setup: A sent {sent} payload flits, so slot 0 does not hold flit 0")
+
+    before = [await session_ends(side) for side in (env.a, env.b)]
+    await env.a.write(REG_CTRL, CTRL_RESTART)
+    await env.b.write(REG_CTRL, CTRL_RESTART)
+    for _ in range(20_000):
+        await FallingEdge(dut.clk)
+        if link_manager.session_end.value:
+            break
+    else:
+        raise SetupError("setup: B's session did not end")
+    await FallingEdge(dut.clk)
+    unpacker_restart = int(unpacker.session_restart.value)
+    hold.slot_valid_q.value = hold.slot_valid_q.value.to_unsigned() | 1
+    # The checkers of the receive checker and the hold buffer assert the window that the stale
+    # release breaks, so they are held off until the next session restart
+    checkers = (dut.u_link_b.u_rx_checker.u_checker.u_reset_seen.seen, hold.u_checker.u_reset_seen.seen)
+    for seen in checkers:
+        seen.value = 0
+    first_beats = 0
+    for _ in range(64):
+        await FallingEdge(dut.clk)
+        first_beats += int(dut.b_release_start.value)
+    dut._log.info(
+        f"valid bit of slot 0 set in the cycle after B's session end (unpacker restart in that cycle: "
+        f"{unpacker_restart}), {first_beats} flits released in the next 64 cycles"
+    )
+    if first_beats != 1:
+        raise SetupError(f"setup: {first_beats} flits released after the upset, expected the stale one")
+    for side, tracker, count in zip((env.a, env.b), trackers, before):
+        await marks_after_session_end(env, side, tracker, count)
+
+    await wait_state(env, env.b, (STATE_FAILED,), 40_000, "B in the failed state")
+    fatal = await env.b.read(REG_FATAL_CAUSE)
+    if fatal != FATAL_RECEIVE_STATE:
+        env.fail(f"B FATAL_CAUSE reads {fatal:#x}, expected {FATAL_RECEIVE_STATE:#x} (RECEIVE_STATE)")
+    discarded = await env.b.read(REG_RECEIVE_DISCARDED)
+    dut._log.info(f"B RECEIVE_DISCARDED {discarded}")
+
+    # Neither side has had a session since the restart, so B's restart ends none
+    after_restart = [[len(sent) for sent in side.sent] for side in (env.a, env.b)]
+    await env.b.write(REG_CTRL, CTRL_RESTART)
+    await env.cycles(64)
+    for seen in checkers:
+        seen.value = 1
+    await new_session_traffic(env, after_restart)
+    dut._log.info(env.summary())
+    env.check()
+
+
 # pytest entry points
 
 
@@ -496,6 +606,7 @@ UPSET_TESTS = [
     "upsets_tail_directory",
     "upsets_tail_crc_field",
     "upsets_stop_after_pass",
+    "upsets_stale_slot_at_restart",
 ]
 
 
