@@ -245,7 +245,10 @@ computed from (row 67). These remain.
        so both take three cycles from the upset, and the last slot start in FLITS mode meets the
        first ACK of the moved ``E``. That is one slot phase in 8 at x4, and by reading the RTL
        one in 16 at x2 and 32 at x1. ``upsets_held_mark_slot_before_ack`` puts the slot start
-       one cycle after the upset, where it carries the old ACK, and nothing is lost. Voting the
+       one cycle after the upset, where it carries the old ACK, and nothing is lost. Outside CI
+       the case was run with B released 0 to 11 cycles after A. Slot starts one and two cycles
+       after the upset carried the old ACK, one three cycles after carried the ACK of the
+       missing flit (offsets 3 and 11), and no slot started four to eight cycles after. Voting the
        32 held marks would put a vote in front of the search that moves ``E``, and holding a
        moved ``E`` back from the offer for the cycles the fault takes to stop the link would
        delay every ACK. Neither has been designed, and either would need a synthesis run.

@@ -301,28 +301,28 @@ back after ``CTRL.RESTART``. Both cases were also run outside CI at ``UM_TOP_SEE
 and pass there. In the ``TRANSMIT_STATE`` case A counts 0 flits in ``RETRY_DISCARDED`` at all three
 seeds, because no flit was held when the window broke.
 
-``dv/tests/top/test_upsets.py`` flips single-copy registers of B's receive side at the top
-level and follows the link through ``CTRL.RESTART`` on both sides into a new session whose
-traffic must arrive intact. In the first two cases B accepts A's flits in order, and in the cycle
-in which B judges flit ``E`` the test sets B's held mark of ``E + 1``, which is still on its way.
-B is released from reset three cycles or zero cycles after A, which puts B's next slot start
-three cycles or one cycle after the upset, and the test fails its set-up if it lands elsewhere.
-A must then free no flit that B's hold buffer never released. With the slot three cycles later
-A frees the missing flit, and that case is kept as an expected failure (:doc:`known_issues`).
-Six cases lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after
-the replay, clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the
-output queue, or flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands.
-Each must raise ``RECEIVE_STATE`` alone, deliver every message that ends before ``S + 1`` and
-none after, and count in ``RECEIVE_DISCARDED`` the flits from ``S + 1`` to the receiver model's
-``E``, as ``corners_hold_output_upset_restart`` does for a data bit. The hold buffer's checker
-is held off from a mark upset to the restart through its ``u_reset_seen``, because it asserts
-the framing that the upset breaks. The last case sends 8-byte messages and sets a held mark half
-a window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops in the
-cycle after that flit passes. Every message that ends in a released flit must then be delivered
-or lie in a flit that ``RECEIVE_DISCARDED`` counts. In ``upsets_stale_slot_at_restart`` A has sent
-fewer than 32 flits, both sides restart, and in the cycle after B's session end the valid bit of
-B's slot 0, which still holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver
-nothing of that flit, whose number and CRC the release check accepts, and come up again after
+``dv/tests/top/test_upsets.py`` flips single-copy registers of B's receive side at the top level
+and follows the link through ``CTRL.RESTART`` on both sides into a new session whose traffic must
+arrive intact. In the first two cases B accepts A's flits in order, and in the cycle in which B
+judges flit ``E`` the test sets B's held mark of ``E + 1``, which is still on its way. B is
+released from reset three cycles or zero cycles after A, which puts B's next slot start three
+cycles or one cycle after the upset, and the test fails its set-up if it lands elsewhere. A must
+then free no flit that B's hold buffer never released. With the slot three cycles later A frees
+the missing flit, and that case is kept as an expected failure (:doc:`known_issues`). Six cases
+lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after the replay,
+clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the output
+queue, or flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands. Each must
+raise ``RECEIVE_STATE`` alone, deliver every message that ends before ``S + 1`` and none after,
+and count in ``RECEIVE_DISCARDED`` the flits from ``S + 1`` to the receiver model's ``E``, as
+``corners_hold_output_upset_restart`` does for a data bit. The hold buffer's checker is held off
+from a mark upset to the restart through its ``u_reset_seen``, because it asserts the framing that
+the upset breaks. ``upsets_stop_after_pass`` sends 8-byte messages and sets a held mark half a
+window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops in the cycle
+after that flit passes. Every message that ends in a released flit must then be delivered or lie
+in a flit that ``RECEIVE_DISCARDED`` counts. In ``upsets_stale_slot_at_restart`` A has sent fewer
+than 32 flits, both sides restart, and in the cycle after B's session end the valid bit of B's
+slot 0, which still holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing
+of that flit, whose number and CRC the release check accepts, and come up again after
 ``CTRL.RESTART`` of B. The checkers of B's receive checker and hold buffer are held off from that
 upset to the restart. Every restart of both sides in this file also checks that no beat leaves a
 hold buffer between its session end and its unpacker's restart.

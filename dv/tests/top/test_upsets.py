@@ -581,9 +581,9 @@ def run_upset(testcase):
 
     try:
         run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_upsets")
-    except SystemExit:
+    except (SystemExit, AssertionError) as error:
         # A case that missed its set-up shows nothing, so it must not count as an expected failure
-        message = failure_message(testcase)
+        message = str(error) if isinstance(error, AssertionError) else failure_message(testcase)
         if "setup:" in message:
             raise RuntimeError(message) from None
         raise AssertionError(message) from None
