@@ -6,8 +6,9 @@ and is kept as a known issue, a weakness found by probing, or a feature not buil
 land with them, but a release passes ``make pnr``, has all its features and has no known data
 corruption or hang, so release 1.0 is not made and this is version 0.9. The layouts (Figures and
 physical design) stand in the way first. Most of the single upsets below now end in a fatal cause
-instead of wrong data, but a few are still not shown to be harmless, as their rows say, and one
-(a held mark set above ``E``) is shown to lose a flit without a count.
+instead of wrong data, but a few are still not shown to be harmless, as their rows say, and two
+are shown by test to lose messages without a count (a held mark set above ``E`` and a stop just
+after a flit passes its release check).
 
 Upsets
 ------
@@ -109,13 +110,15 @@ computed from (row 67). These remain.
    * - After a receive-side cause other than the release check, a flit that passed its release
        check just before the stop can still have up to four beats and a window waiting in the
        walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
-     - By reading the RTL. The count follows the release check's verdicts, and an exact count
-       would also have to follow the walker's end of each flit. For a release check failure the
-       count is exact, because the walker has finished every passed flit before the next
-       verdict. ``upsets_stop_after_pass`` stops the unpacker in the cycle after a flit passes,
-       with 8-byte messages at the link rate, and every message of that flit was delivered, so
-       the walker had already finished it there. No test reaches a stop with beats of a passed
-       flit still waiting.
+     - ``upsets_stop_after_pass_walker_behind`` shows it and is kept as an expected failure.
+       With 16-byte messages on class 0 alone the walker takes one segment a cycle and runs three
+       beats behind the release port. The unpacker stops in the cycle after flit 15 passes, while
+       the walker is on its beat 5, and the three messages that end in beats 5 to 7 are neither
+       delivered nor counted. With 8-byte messages on all four classes the walker keeps up, and
+       ``upsets_stop_after_pass`` delivers every message of the passed flit. The count follows
+       the release check's verdicts, and an exact count would also have to follow the walker's
+       end of each flit. For a release check failure the count is exact, because the walker has
+       finished every passed flit before the next verdict.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
        kept directory, the header and mark flags) or in the parser's parity bits and stage flag
        fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs

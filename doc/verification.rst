@@ -316,10 +316,12 @@ raise ``RECEIVE_STATE`` alone, deliver every message that ends before ``S + 1`` 
 and count in ``RECEIVE_DISCARDED`` the flits from ``S + 1`` to the receiver model's ``E``, as
 ``corners_hold_output_upset_restart`` does for a data bit. The hold buffer's checker is held off
 from a mark upset to the restart through its ``u_reset_seen``, because it asserts the framing that
-the upset breaks. ``upsets_stop_after_pass`` sends 8-byte messages and sets a held mark half a
-window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops in the cycle
-after that flit passes. Every message that ends in a released flit must then be delivered or lie
-in a flit that ``RECEIVE_DISCARDED`` counts. In ``upsets_stale_slot_at_restart`` A has sent fewer
+the upset breaks. ``upsets_stop_after_pass`` sends 8-byte messages on every class and sets a held
+mark half a window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops
+in the cycle after that flit passes. Every message that ends in a released flit must then be
+delivered or lie in a flit that ``RECEIVE_DISCARDED`` counts. ``upsets_stop_after_pass_walker_behind``
+does the same with 16-byte messages on class 0 alone, which keep the walker three beats behind,
+and is kept as an expected failure (:doc:`known_issues`). In ``upsets_stale_slot_at_restart`` A has sent fewer
 than 32 flits, both sides restart, and in the cycle after B's session end the valid bit of B's
 slot 0, which still holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing
 of that flit, whose number and CRC the release check accepts, and come up again after

@@ -404,12 +404,12 @@ class ReleaseLog:
                 self.seqs.append(self.beat.value.to_unsigned() & SEQ_MASK)
 
 
-async def stop_after_pass(dut, delay):
-    """A sends B a steady stream of 8-byte messages, four to a beat. `delay` cycles after B's
-    unpacker takes beat 7 of a flit, an upset sets a held mark of B half a window above E, so the
-    receive state check raises RECEIVE_STATE a cycle later and the unpacker stops in the cycle
-    after that. Every message that ends in a released flit must be delivered or be in a flit that
-    RECEIVE_DISCARDED counts."""
+async def stop_after_pass(dut, delay, count, size, classes):
+    """A sends B a steady stream of `count` messages of `size` bytes per class. `delay` cycles
+    after B's unpacker takes beat 7 of a flit, an upset sets a held mark of B half a window above
+    E, so the receive state check raises RECEIVE_STATE a cycle later and the unpacker stops in the
+    cycle after that. Every message that ends in a released flit must be delivered or be in a flit
+    that RECEIVE_DISCARDED counts."""
     env = await start_pair(dut, seed=SEED + 47, max_cycles=100_000)
     env.a.gaps_allowed = 1
     trackers = (MessageTracker(env, env.a), MessageTracker(env, env.b))
@@ -418,7 +418,7 @@ async def stop_after_pass(dut, delay):
     releases = ReleaseLog(env, env.b)
     verdict = dut.u_link_b.u_rx_checker.u_verdict
     unpacker = dut.u_link_b.u_msg_unpacker
-    await env.traffic(env.a, 60, sizes=(8, 8))
+    await env.traffic(env.a, count, sizes=(size, size), classes=classes)
     await wait_for(env, lambda: len(releases.seqs) >= SETTLED_FLITS, 20_000, f"{SETTLED_FLITS} flits released at B")
 
     for _ in range(2_000):
@@ -481,8 +481,17 @@ async def stop_after_pass(dut, delay):
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def upsets_stop_after_pass(dut):
     """The verdict comes two cycles after beat 7, so the unpacker stops in the cycle after the
-    flit passes, with its last beats as close to the walker as the traffic leaves them."""
-    await stop_after_pass(dut, 1)
+    flit passes. With 8-byte messages on all four classes the walker keeps up with the release
+    port."""
+    await stop_after_pass(dut, 1, 60, 8, (0, 1, 2, 3))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_stop_after_pass_walker_behind(dut):
+    """The same stop with 16-byte messages on class 0 alone. The walker takes one segment a cycle
+    when two in a row have one class, so it runs three beats behind the release port, and the
+    last beats of the flit that has just passed are still waiting at the stop."""
+    await stop_after_pass(dut, 1, 200, 16, (0,))
 
 
 # A stale slot at the session restart
@@ -606,6 +615,15 @@ UPSET_TESTS = [
     "upsets_tail_directory",
     "upsets_tail_crc_field",
     "upsets_stop_after_pass",
+    pytest.param(
+        "upsets_stop_after_pass_walker_behind",
+        marks=pytest.mark.xfail(
+            raises=AssertionError,
+            reason="a receive-side stop in the cycle after a flit passes its release check drops the "
+            "messages in the beats the walker has not reached, and RECEIVE_DISCARDED does not count the "
+            "flit (known issues)",
+        ),
+    ),
     "upsets_stale_slot_at_restart",
 ]
 
