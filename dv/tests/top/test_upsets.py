@@ -90,7 +90,10 @@ async def restart_both(env, trackers):
             continue
         env.dut._log.info(f"{side.name}'s unpacker restarted {window.cycles} cycles after its session end")
         if window.beats:
-            env.fail(f"{side.name}'s hold buffer released {window.beats} beats between its session end and its unpacker's restart")
+            env.fail(
+                f"{side.name}'s hold buffer released {window.beats} beats between its session end and its "
+                "unpacker's restart"
+            )
     return marks
 
 
