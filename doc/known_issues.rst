@@ -221,10 +221,13 @@ computed from (row 67). These remain.
        copy. An upset there fails a good flit, which costs a replay and drops the flit's link
        control like any bad flit, and passes a bad one only if it matches the CRC difference
        exactly.
-     - The fix-up registers were read, not tested. ``make synth`` has not been run with the 160
-       flops that the votes add. The votes of ``E`` and of V0's valid flag drive wide nets (``E``
-       feeds the V1 arithmetic, the state check and the offered choice, and the valid flag loads
-       the disposition), so each adds a gate in front of a buffer tree on V1's paths.
+     - ``upsets_crc_fixup`` flips a bit of the computed register as a good flit is judged in order.
+       B counts one CRC error, A replays the flit once, and both streams arrive whole. The received
+       register and a bad flit passed by a matching flip were not tested. ``make synth`` has not
+       been run with the 160 flops that the votes add. The votes of ``E`` and of V0's valid flag
+       drive wide nets (``E`` feeds the V1 arithmetic, the state check and the offered choice, and
+       the valid flag loads the disposition), so each adds a gate in front of a buffer tree on V1's
+       paths.
    * - On the transmit side, the NAK queue, the NAK marks and the pending go-back flag that the
        offered link control is chosen from have one copy. An upset can send a NAK that was not
        needed (one replay, or a NAK that the far end ignores and counts) or drop a queued one,

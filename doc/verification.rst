@@ -326,7 +326,9 @@ than 32 flits, both sides restart, and in the cycle after B's session end the va
 slot 0, which still holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing
 of that flit, whose number and CRC the release check accepts, and come up again after
 ``CTRL.RESTART`` of B. The checkers of B's receive checker and hold buffer are held off from that
-upset to the restart. Every restart of both sides in this file also checks that no beat leaves a
+upset to the restart. ``upsets_crc_fixup`` flips a bit of B's CRC fix-up register as a good flit
+is judged in order, and B must count one CRC error, A must replay the flit, and both streams must
+arrive whole without a fatal cause. Every restart of both sides in this file also checks that no beat leaves a
 hold buffer between its session end and its unpacker's restart.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,

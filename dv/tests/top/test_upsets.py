@@ -497,6 +497,54 @@ async def upsets_stop_after_pass_walker_behind(dut):
     await stop_after_pass(dut, 1, 200, 16, (0,))
 
 
+# The CRC fix-up register
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_crc_fixup(dut):
+    """B accepts A's payload flits in order. In the cycle in which B judges one, a bit of the CRC
+    fix-up's computed register flips, so the good flit fails its CRC. B must drop it as a bad flit
+    and NAK it, A must replay it, and both streams must arrive whole with no fatal cause."""
+    env = await start_pair(dut, seed=SEED + 49, max_cycles=100_000)
+    verdict = dut.u_link_b.u_rx_checker.u_verdict
+    fixup = dut.u_link_b.u_rx_checker.u_fixup
+    before_a = await env.a.counters()
+    before_b = await env.b.counters()
+    await env.traffic(env.a, 30, sizes=(64, 256))
+    await env.traffic(env.b, 4)
+    start = verdict.expected_seq.value.to_unsigned()
+    for _ in range(20_000):
+        await FallingEdge(dut.clk)
+        expected = verdict.expected_seq.value.to_unsigned()
+        if verdict.expected_advances.value and seq_diff(expected, start) >= SETTLED_FLITS:
+            break
+    else:
+        raise SetupError("setup: B judged no flit in order")
+    fixup.computed_fixed.value = fixup.computed_fixed.value.to_unsigned() ^ 1 << 37
+    await ReadOnly()
+    if verdict.expected_advances.value:
+        env.fail("the flipped bit did not fail the flit's CRC")
+    dut._log.info(f"bit 37 of the CRC fix-up flipped as B judges flit {expected}")
+
+    await env.drain(limit=40_000)
+    a = await env.a.counters()
+    b = await env.b.counters()
+    for side in (env.a, env.b):
+        fatal = await side.read(REG_FATAL_CAUSE)
+        if fatal:
+            env.fail(f"{side.name} FATAL_CAUSE reads {fatal:#x}, expected 0")
+        if (await side.status())["state"] != STATE_UP:
+            env.fail(f"{side.name} is not up after the replay")
+    crc_errors = b["CRC_ERRORS"] - before_b["CRC_ERRORS"]
+    replays = a["REPLAYS_SELECTIVE"] + a["REPLAYS_GOBACK"] - before_a["REPLAYS_SELECTIVE"] - before_a["REPLAYS_GOBACK"]
+    dut._log.info(f"B counted {crc_errors} CRC errors and A replayed {replays} flits; {env.summary()}")
+    if crc_errors != 1:
+        env.fail(f"B counted {crc_errors} CRC errors, expected 1 for the flit judged with the flipped bit")
+    if not replays:
+        env.fail(f"A did not replay flit {expected}")
+    env.check()
+
+
 # A stale slot at the session restart
 
 
@@ -628,6 +676,7 @@ UPSET_TESTS = [
         ),
     ),
     "upsets_stale_slot_at_restart",
+    "upsets_crc_fixup",
 ]
 
 
