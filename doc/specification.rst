@@ -1152,10 +1152,10 @@ With one copy, the check would see a flipped ``E`` in the cycle of the upset, bu
 register would already take the ACK of the flipped ``E - 1``, and a flit leaving before the link
 fails would carry it. For example, with ``E = 5`` and bit 4 flipped, the ACK of 20 would tell
 the far end to free 16 flits that were never received. The check still covers ``H``, the held
-numbers, the hold buffer's side and upsets of two copies of ``E``. A held mark set in the cycle in which the
-flit at ``E`` is judged is not covered in time. ``E`` then moves over the marked number, and a
-flit whose beat 0 leaves in the cycle in which the link fails carries the ACK of the moved ``E``
-(see :doc:`known_issues`).
+numbers, the hold buffer's side and upsets of two copies of ``E``. A held mark set in the cycle
+in which the flit at ``E`` is judged is not covered in time. ``E`` then moves over the marked
+number, and a flit whose beat 0 leaves in the cycle in which the link fails carries the ACK of
+the moved ``E`` (see :doc:`known_issues`).
 
 The credit counts cannot be rebuilt, because credits travel as steps of cumulative counters.
 Every register that takes part in them is therefore held in three copies with a majority vote,

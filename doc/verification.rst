@@ -319,17 +319,18 @@ from a mark upset to the restart through its ``u_reset_seen``, because it assert
 the upset breaks. ``upsets_stop_after_pass`` sends 8-byte messages on every class and sets a held
 mark half a window above ``E`` one cycle after B's unpacker takes a beat 7, so the unpacker stops
 in the cycle after that flit passes. Every message that ends in a released flit must then be
-delivered or lie in a flit that ``RECEIVE_DISCARDED`` counts. ``upsets_stop_after_pass_walker_behind``
-does the same with 16-byte messages on class 0 alone, which keep the walker three beats behind,
-and is kept as an expected failure (:doc:`known_issues`). In ``upsets_stale_slot_at_restart`` A has sent fewer
-than 32 flits, both sides restart, and in the cycle after B's session end the valid bit of B's
-slot 0, which still holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing
-of that flit, whose number and CRC the release check accepts, and come up again after
-``CTRL.RESTART`` of B. The checkers of B's receive checker and hold buffer are held off from that
-upset to the restart. ``upsets_crc_fixup`` flips a bit of B's CRC fix-up register as a good flit
-is judged in order, and B must count one CRC error, A must replay the flit, and both streams must
-arrive whole without a fatal cause. Every restart of both sides in this file also checks that no beat leaves a
-hold buffer between its session end and its unpacker's restart.
+delivered or lie in a flit that ``RECEIVE_DISCARDED`` counts.
+``upsets_stop_after_pass_walker_behind`` does the same with 16-byte messages on class 0 alone,
+which keep the walker three beats behind, and is kept as an expected failure
+(:doc:`known_issues`). In ``upsets_stale_slot_at_restart`` A has sent fewer than 32 flits, both
+sides restart, and in the cycle after B's session end the valid bit of B's slot 0, which still
+holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing of that flit, whose
+number and CRC the release check accepts, and come up again after ``CTRL.RESTART`` of B. The
+checkers of B's receive checker and hold buffer are held off from that upset to the restart.
+``upsets_crc_fixup`` flips a bit of B's CRC fix-up register as a good flit is judged in order, and
+B must count one CRC error, A must replay the flit, and both streams must arrive whole without a
+fatal cause. Every restart of both sides in this file also checks that no beat leaves a hold
+buffer between its session end and its unpacker's restart.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below, marked as expected
@@ -478,8 +479,8 @@ at its first case on a copy whose response vote gives copy 0 alone, and so did t
 width cases of ``test_command_upset`` and ``test_sequencer[command_copies_flipped]`` on a copy
 whose vote of those copies gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
 of registers that keep one copy, so it has no such faulty copy. The ``retrain_flipped`` cases of
-``test_command_upset`` do the same for the sequencer's ``retrain`` flop. The top-level upset cases are in
-``dv/tests/top/test_upsets.py`` (`Top-level tests`_).
+``test_command_upset`` do the same for the sequencer's ``retrain`` flop. The top-level
+upset cases are in ``dv/tests/top/test_upsets.py`` (`Top-level tests`_).
 
 ============================  ===================================================================
 Test                          What is checked
