@@ -124,10 +124,14 @@ computed from (row 67). These remain.
        fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
        ``CTRL.RESTART``, and the messages of that flit and the flits already released behind it
        are lost. The flits are counted in ``RECEIVE_DISCARDED``.
-     - A false failure loses data but never delivers bad data. These flops are not voted. No
-       test flips them. By reading the RTL, a plan upset at the FIFO head in the very cycle of a
-       session restart, with the plan of a flit that lost its tail still there, is reported
-       after the restart and fails the new session in the same way.
+     - A false failure loses data but never delivers bad data. These flops are not voted.
+       ``upsets_release_check_crc_field`` flips a bit of the kept CRC field of a held flit
+       between its beat 7 and the verdict. B fails with ``RECEIVE_STATE`` alone, delivers no
+       message of that flit or a later one and counts the 6 flits from it to the receiver
+       model's ``E``. No test flips the CRC stages, the kept directory, the header and mark flags
+       or the parser's parity bits. By reading the RTL, a plan upset at the FIFO head in the very
+       cycle of a session restart, with the plan of a flit that lost its tail still there, is
+       reported after the restart and fails the new session in the same way.
    * - The parity trees of the parser, the hold-back of a failing plan and the release check's
        number compare have not been through ``make synth``. By logic depth they add about five
        XOR levels after the plan is built and about eight between the plan FIFO head and the

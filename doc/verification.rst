@@ -308,10 +308,11 @@ judges flit ``E`` the test sets B's held mark of ``E + 1``, which is still on it
 released from reset three cycles or zero cycles after A, which puts B's next slot start three
 cycles or one cycle after the upset, and the test fails its set-up if it lands elsewhere. A must
 then free no flit that B's hold buffer never released. With the slot three cycles later A frees
-the missing flit, and that case is kept as an expected failure (:doc:`known_issues`). Six cases
-lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after the replay,
-clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the output
-queue, or flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands. Each must
+the missing flit, and that case is kept as an expected failure (:doc:`known_issues`). Seven
+cases lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after the
+replay, clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the
+output queue, flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands, or
+flip a bit of the CRC field that B's release check keeps from beat 7 before its verdict. Each must
 raise ``RECEIVE_STATE`` alone, deliver every message that ends before ``S + 1`` and none after,
 and count in ``RECEIVE_DISCARDED`` the flits from ``S + 1`` to the receiver model's ``E``, as
 ``corners_hold_output_upset_restart`` does for a data bit. The hold buffer's checker is held off

@@ -356,6 +356,33 @@ def tail_flip(flit_byte, bit):
     return upset
 
 
+def release_check_flip(bit):
+    """Flips one bit of the CRC field that the unpacker's release check keeps from beat 7 of the
+    held flit, in the cycle between beat 7 and the verdict."""
+
+    async def upset(env, hold, held_seq):
+        dut = env.dut
+        check = dut.u_link_b.u_msg_unpacker.u_release_check
+        started = False
+        for _ in range(4_000):
+            await FallingEdge(dut.clk)
+            if dut.b_release_start.value and dut.b_release_beat.value.to_unsigned() & SEQ_MASK == held_seq:
+                started = True
+                continue
+            if not started or not check.last_beat.value:
+                continue
+            await FallingEdge(dut.clk)
+            value = check.crc_field.value.to_unsigned() ^ (1 << bit)
+            check.crc_field.value = value
+            await ReadOnly()
+            if check.crc_field.value.to_unsigned() != value:
+                env.fail("the flip did not reach the release check's CRC field")
+            return f"bit {bit} of the release check's kept CRC field flipped before the verdict"
+        raise SetupError(f"setup: beat 7 of flit {held_seq} never reached B's release check")
+
+    return upset
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def upsets_queue_first_cleared(dut):
     await held_flit_upset(dut, SEED + 41, queue_mark_flip(OUT_ENTRY_FIRST_BIT, OUT_ENTRY_FIRST_BIT))
@@ -386,6 +413,11 @@ async def upsets_tail_directory(dut):
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def upsets_tail_crc_field(dut):
     await held_flit_upset(dut, SEED + 46, tail_flip(CRC_BYTE + 2, 5))
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def upsets_release_check_crc_field(dut):
+    await held_flit_upset(dut, SEED + 50, release_check_flip(21))
 
 
 # A receive-side stop just after a flit passes its release check
@@ -665,6 +697,7 @@ UPSET_TESTS = [
     "upsets_queue_first_on_last_beat",
     "upsets_tail_directory",
     "upsets_tail_crc_field",
+    "upsets_release_check_crc_field",
     "upsets_stop_after_pass",
     pytest.param(
         "upsets_stop_after_pass_walker_behind",
