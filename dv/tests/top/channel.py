@@ -14,6 +14,13 @@ from model.replay import ReceiverModel, at_or_after, seq_add, seq_diff
 MASK64 = (1 << 64) - 1
 LANE_LATENCY = 40
 MAX_SKEW = 16
+# Link control whose flit's last word reaches the transmitter's PHY inputs in cycle t is taken to
+# be known for every flit whose first lane word leaves from t + REACTION on. At x4 a selective
+# replay leaves 16 or more cycles after its NAK, and a new flit up to 11 cycles after a go-back NAK.
+# We take the late end, because a replay that only link control from t + REACTION_EARLIEST on
+# explains is still accepted.
+REACTION = 16
+REACTION_EARLIEST = 8
 
 STATE_CHECK = 3
 STATE_UP = 4
@@ -171,6 +178,7 @@ class LaneMonitor:
             "selective_replays": 0,
             "goback_replays": 0,
             "goback_flits": 0,
+            "unexplained_replays": 0,
         }
         self.payload_times = []
         self.events = []
@@ -180,6 +188,9 @@ class LaneMonitor:
         self.state = None
         self.receiver = ReceiverModel(auto_release=True)
         self.wire_before = [[] for _ in range(4)]
+        self.trace = None
+        # REPLAY_TIMER.REPLAY in cycles, where a test wants go-backs without a NAK checked against it
+        self.replay_timeout = None
         self.new_session()
 
     # sequence and session tracking
@@ -194,9 +205,16 @@ class LaneMonitor:
         self.acked_early = 0
         self.decoder = framing.FlitDecoder()
         self.wire_messages = [[] for _ in range(4)]
-        self.nak_requests = set()
-        self.goback_starts = set()
+        # our transmitter as the link control delivered to it leaves it: its A, queued selective
+        # replays, go-back in progress and last restart of the replay timer
+        self.inbox = deque()
+        self.tx_acked = 0
+        self.requests = set()
+        self.goback_start = None
         self.goback_next = None
+        self.timer_restart = None
+        self.linked_up = False
+        self.last_selective = None
         # first failed copy of each payload flit not yet released, as the receiver's PHY saw it
         self.failed_at = {}
         self.last_ack = None
@@ -225,6 +243,8 @@ class LaneMonitor:
             self.fail(f"transmit lane {lane} sends lane number {block.lane}")
         previous = self.session
         self.session = block.session
+        if block.state != STATE_UP and self.state == STATE_UP:
+            self._leave_up()
         self.state = block.state
         # a short session can end before any of its blocks shows it, so idle or payload flits since
         # the last session start also count as a session
@@ -248,6 +268,7 @@ class LaneMonitor:
         ):
             self.ack_times.append((cycle + LANE_LATENCY, expected))
             self._early(expected)
+        self.inbox.append((cycle + LANE_LATENCY, "expected", expected))
 
     def _error_pattern(self, active, cycles):
         words_per_flit = 32 // len(active)
@@ -301,8 +322,10 @@ class LaneMonitor:
             # a flit rewritten on the channel delivers its rewritten link control
             received = control if pattern is None else flit.parse_flit(judged.flit).link_control
             self.peer.deliver_link_control(received, arrival)
+        self._take_link_control(cycles[0])
         if kind == TYPE_IDLE:
             counts["idle"] += 1
+            self._trace_flit("idle", parsed, judged.good)
             if parsed.records or any(parsed.payload_dwords):
                 self.fail("idle flit with records or payload")
             if parsed.seq != self.next_seq:
@@ -315,7 +338,8 @@ class LaneMonitor:
         counts["payload"] += 1
         if parsed.seq != self.next_seq or not judged.good:
             self.recent.append((arrival, "replay" if parsed.seq != self.next_seq else "new", parsed.seq, judged.good))
-        self._payload(parsed, clean, arrival, cycles[0] + LANE_LATENCY)
+        what = self._payload(parsed, clean, arrival, cycles[0])
+        self._trace_flit(what, parsed, judged.good)
         if judged.good:
             self.receiver.good_payload(parsed.seq, arrival)
         else:
@@ -330,13 +354,11 @@ class LaneMonitor:
         skew = max(self.channel.skew[lane] for lane in active)
         self.failed_at[seq] = last_word + 1 + self.channel.latency + skew
 
-    def _payload(self, parsed, clean, arrival, first_word):
+    def _payload(self, parsed, clean, arrival, sent):
         seq = parsed.seq
         body = clean[0:2] + clean[6:242]
-        self._retire_acks(first_word)
+        self._retire_acks(sent + LANE_LATENCY)
         if seq == self.next_seq:
-            if self.goback_next == seq:
-                self.goback_next = None
             self.counts["new_payload"] += 1
             self.payload_times.append(arrival)
             self.sent_payload[seq] = body
@@ -346,42 +368,162 @@ class LaneMonitor:
             if outstanding > 64:
                 self.fail(f"{outstanding} flits outstanding (A={self.acked_early}, N={self.next_seq})")
             self._decode_wire(parsed)
-            return
+            return "new"
         self.counts["replayed"] += 1
-        self._classify_replay(seq)
+        what = self._classify_replay(seq, sent)
         if seq_diff(seq, self.acked) >= seq_diff(self.next_seq, self.acked):
             self.fail(f"payload {seq} replayed after its ACK or never sent (A={self.acked}, N={self.next_seq})")
-            return
+            return what
         if self.sent_payload.get(seq) != body:
             self.fail(f"replay of {seq} differs from the original")
+        return what
 
-    def _classify_replay(self, seq):
-        """Counts a replayed flit as part of a go-back or as a selective replay. A go-back starts at a
-        delivered go-back NAK, or at A with no selective NAK for it (the replay timer), and owns every
-        later replay up to N, since covered selective replays are dropped."""
-        counts = self.counts
+    def _classify_replay(self, seq, sent):
+        """Counts a replayed flit as part of a go-back or as a selective replay, by the transmitter rules.
+        A go-back starts when a go-back NAK reaches the transmitter, whether or not any of its flits
+        leave before ACKs free them, and it owns the replays from its next number up to N. Any other
+        replay needs a selective NAK that reached the transmitter since the flit last left, or it is a
+        go-back from A started by the replay timer or at link-up."""
+        what = self._goback_or_selective(seq, sent)
+        if what is not None:
+            return what
+        cause = self._goback_without_nak(seq, sent)
+        if cause is not None:
+            self._log_recent(f"go-back replay from {seq} ({cause})")
+            self._start_goback(seq, sent, cause)
+            self._in_goback(seq)
+            self.counts["goback_flits"] += 1
+            return f"goback-{cause}"
+
+        # link control that may just have reached the transmitter
+        self._take_link_control(sent + REACTION - REACTION_EARLIEST)
+        what = self._goback_or_selective(seq, sent)
+        if what is not None:
+            return what
+
+        # A NAK of A that the transmitter ignored as recently replayed leaves a request behind, so
+        # the first flit of a go-back from A can pass for a selective replay. Its second flit shows it.
+        previous = self.last_selective
+        if previous is not None and previous[2] is not None and seq == seq_add(previous[0], 1):
+            if self.goback_next is None:
+                self.counts["selective_replays"] -= 1
+                self._start_goback(previous[0], previous[1], previous[2])
+                self._in_goback(previous[0])
+                self._in_goback(seq)
+                self.counts["goback_flits"] += 2
+                self.last_selective = None
+                return "goback-flit"
+
+        self._log_recent(f"unexplained replay of {seq}")
+        self.fail(
+            f"replay of {seq} that no selective NAK, go-back NAK, replay timer or link-up explains "
+            f"(A={self.tx_acked}, N={self.next_seq})"
+        )
+        self.counts["unexplained_replays"] += 1
+        return "unexplained"
+
+    def _goback_without_nak(self, seq, sent):
+        """'timer' or 'link-up' when a go-back from A may start at `sent` without a go-back NAK."""
+        if self.goback_next is not None or seq != self.tx_acked:
+            return None
+        if self.linked_up:
+            return "link-up"
+        if self.replay_timeout is not None and self.timer_restart is not None:
+            if sent - self.timer_restart < self.replay_timeout - REACTION:
+                return None
+        return "timer"
+
+    def _goback_or_selective(self, seq, sent):
+        if self._in_goback(seq):
+            self.counts["goback_flits"] += 1
+            return "goback-flit"
+        if seq in self.requests:
+            self.last_selective = (seq, sent, self._goback_without_nak(seq, sent))
+            self.requests.discard(seq)
+            self.counts["selective_replays"] += 1
+            return "selective"
+        return None
+
+    def _in_goback(self, seq):
         running = self.goback_next
-        if running is not None and seq_diff(seq, running) < seq_diff(self.next_seq, running):
-            counts["goback_flits"] += 1
-        elif seq in self.goback_starts or (seq == self.acked and seq not in self.nak_requests):
-            self._log_goback(seq)
-            counts["goback_replays"] += 1
-            counts["goback_flits"] += 1
-            self.goback_starts.discard(seq)
-        else:
-            counts["selective_replays"] += 1
-            self.nak_requests.discard(seq)
-            return
+        if running is None or seq_diff(seq, running) >= seq_diff(self.next_seq, running):
+            return False
         self.goback_next = seq_add(seq, 1)
         if self.goback_next == self.next_seq:
             self.goback_next = None
+        return True
 
-    def _log_goback(self, seq):
+    def _start_goback(self, seq, when, cause):
+        self.counts["goback_replays"] += 1
+        self.goback_start = seq
+        self.goback_next = seq if seq != self.next_seq else None
+        self.requests = {number for number in self.requests if not at_or_after(number, seq)}
+        self.timer_restart = when
+        self.linked_up = False
+        self.trace_note(f"go-back from {seq} ({cause})")
+
+    def _free_to(self, number):
+        self.tx_acked = number
+        self.requests = {seq for seq in self.requests if at_or_after(seq, number)}
+        if self.goback_next is not None and not at_or_after(self.goback_next, number):
+            self.goback_next = number if number != self.next_seq else None
+
+    def _take_link_control(self, now):
+        """Applies the link control that has reached the transmitter by the time a flit that leaves
+        in cycle `now` is chosen."""
+        while self.inbox and self.inbox[0][0] + REACTION <= now:
+            arrival, kind, seq = self.inbox.popleft()
+            when = arrival + REACTION
+            window = seq_diff(self.next_seq, self.tx_acked)
+            distance = seq_diff(seq, self.tx_acked)
+            if kind == "expected":
+                if distance <= window:
+                    self._free_to(seq)
+            elif kind == KIND_ACK:
+                if distance < window:
+                    self._free_to(seq_add(seq, 1))
+                    self.timer_restart = when
+            elif kind == KIND_NAK:
+                if distance < window and not self._in_goback_range(seq):
+                    self.requests.add(seq)
+            elif kind == KIND_GOBACK:
+                if distance < window and not (self.goback_next is not None and seq == self.goback_start):
+                    self._free_to(seq)
+                    self._log_recent(f"go-back from {seq} (NAK)")
+                    self._start_goback(seq, when, "NAK")
+
+    def _in_goback_range(self, seq):
+        running = self.goback_next
+        return running is not None and seq_diff(seq, running) < seq_diff(self.next_seq, running)
+
+    def _leave_up(self):
+        """A retrain or session end clears the go-back and the selective queue, and the transmitter
+        goes back from A at the next link-up."""
+        self.goback_next = None
+        self.goback_start = None
+        self.requests = set()
+        self.linked_up = True
+
+    def _trace_flit(self, what, parsed, good):
+        if self.trace is None:
+            return
+        control = parsed.link_control
+        kind = {KIND_ACK: "ack", KIND_NAK: "nak", KIND_GOBACK: "goback"}.get(control.kind, "none")
+        self.trace.write(
+            f"{self.cycle} {self.name} {what} {parsed.seq} {kind} {control.seq} {'good' if good else 'bad'} "
+            f"A={self.acked} A'={self.acked_early} N={self.next_seq} E={self.receiver.E} H={self.receiver.H}\n"
+        )
+
+    def trace_note(self, text):
+        if self.trace is not None:
+            self.trace.write(f"{self.cycle} {self.name} {text}\n")
+
+    def _log_recent(self, what):
         since = self.cycle + LANE_LATENCY - 800
         events = ", ".join(
-            f"{cycle} {what} {number}{'' if good else ' (bad)'}" for cycle, what, number, good in self.recent if cycle >= since
+            f"{cycle} {kind} {number}{'' if good else ' (bad)'}" for cycle, kind, number, good in self.recent if cycle >= since
         )
-        self.log.info(f"{self.name}: go-back replay from {seq} at {self.cycle + LANE_LATENCY}, after: {events}")
+        self.log.info(f"{self.name}: {what} at {self.cycle + LANE_LATENCY}, after: {events}")
 
     def _decode_wire(self, parsed):
         records = framing.read_directory(parsed.payload_dwords, parsed.records)
@@ -415,6 +557,7 @@ class LaneMonitor:
 
     def deliver_link_control(self, control, arrival):
         """A good flit from the far end carried this link control to our transmitter."""
+        self.inbox.append((arrival, control.kind, control.seq))
         if control.kind == KIND_ACK:
             window = seq_diff(self.next_seq, self.acked)
             if seq_diff(control.seq, self.acked) < window:
@@ -426,11 +569,8 @@ class LaneMonitor:
             if seq_diff(control.seq, self.acked) < window:
                 self.ack_times.append((arrival, control.seq))
                 self._early(control.seq)
-                self.goback_starts.add(control.seq)
         elif control.kind == KIND_NAK:
             self.counts["naks_delivered"] += 1
-            if seq_diff(control.seq, self.acked) < seq_diff(self.next_seq, self.acked):
-                self.nak_requests.add(control.seq)
 
     def _check_link_control(self, control, arrival):
         """The receiver of this direction's far end sends link control about our flits."""
