@@ -284,6 +284,12 @@ class Env:
         else:
             self.mon_ba = self.mon_ab
             self.mon_ab.peer = self.mon_ab
+        # UM_FLIT_TRACE names a file that gets one line per idle or payload flit of both directions
+        trace = os.environ.get("UM_FLIT_TRACE")
+        if trace:
+            self.trace = open(trace, "w")
+            for monitor in {self.mon_ab, self.mon_ba}:
+                monitor.trace = self.trace
         self.failures = []
         self.max_cycles = None
         self.in_reset = {self.a.name: True, self.b.name: True}
@@ -545,6 +551,23 @@ class Env:
                     self.fail(f"{monitor.name} class {msg_class}: wire message {first} differs from the message sent")
         if self.failures:
             raise TestFailure(f"{len(self.failures)} failures, first: {self.failures[0]}")
+
+    def check_replay_counters(self, counters):
+        """Once the link is quiet, each transmitter's replay counters equal the replays the lane monitor
+        classified, and each receiver's NAK counters equal the NAKs its flits carried. `counters` maps
+        the side names to their counters since rst_n."""
+        for monitor, side in ((self.mon_ab, self.a), (self.mon_ba, self.b)):
+            counts = monitor.counts
+            values = counters[side.name]
+            pairs = (
+                ("REPLAYS_SELECTIVE", counts["selective_replays"], "selective replays"),
+                ("REPLAYS_GOBACK", counts["goback_replays"], "go-back replays"),
+                ("NAKS_SENT", counts["naks"], "selective NAKs"),
+                ("GOBACKS_SENT", counts["gobacks"], "go-back NAKs"),
+            )
+            for name, seen, what in pairs:
+                if values[name] != seen:
+                    self.fail(f"{side.name} {name} reads {values[name]}, the monitor saw {seen} {what} {monitor.name}")
 
     def summary(self):
         parts = []

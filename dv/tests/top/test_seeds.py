@@ -14,8 +14,8 @@ SEED_CASES = [
         "pair_ber_1e4",
         1005,
         marks=pytest.mark.xfail(
-            reason="51 of 54 replays selective (94.4%), below the 95% target, after two lost NAKs and one "
-            "lost replay",
+            reason="51 of 55 replays selective (92.7%), below the 95% target, after two lost NAKs and one "
+            "lost replay, and a second go-back A->B from an idle flit sent in a go-back's gap",
             strict=False,
         ),
     ),

@@ -15,8 +15,9 @@ if str(HERE) not in sys.path:
 
 import modelpath  # noqa: E402,F401
 
+from channel import forge_link_control  # noqa: E402
 from env import LONG, LENGTH, REG_CTRL, REG_ID, RESET_DELAY, Env, TestFailure  # noqa: E402
-from model.flit import KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_PAYLOAD  # noqa: E402
+from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
 from model.replay import at_or_after, seq_add, seq_diff  # noqa: E402
 
 # UM_TOP_SEED moves the traffic and channel seeds of every top-level case, for sweeps outside CI
@@ -477,11 +478,14 @@ async def ber_run(env, size, clean_cycles, noisy_done, noisy_limit, step=1000):
         probe.restart()
         probe.latencies.clear()
     noisy = Window(env)
+    env.mon_ab.trace_note(f"window open, counters A {before[0]} B {before[1]}")
     while not noisy_done(noisy) and env.cycle - noisy.begin < noisy_limit:
         await env.cycles(step)
     noisy.close()
     noisy.hold = {probe.name: (probe.peak, probe.mean, probe.samples) for probe in probes}
+    env.mon_ab.trace_note("window closed")
     after = (await env.a.counters(), await env.b.counters())
+    env.mon_ab.trace_note(f"counters A {after[0]} B {after[1]}")
     counters = tuple({name: end[name] - start[name] for name in end} for start, end in zip(before, after))
 
     feeder.running = False
@@ -559,6 +563,8 @@ async def pair_ber_1e4(dut):
     90% of its error-free throughput and 95% of the replays are selective."""
     log_length(dut)
     env = await pair_up(dut, max_cycles=600_000)
+    for monitor in (env.mon_ab, env.mon_ba):
+        monitor.replay_timeout = REPLAY_TIMEOUT
     clean, noisy, counters = await ber_run(
         env, 256, 20_000 if LONG else 6_000, lambda window: False, 120_000 if LONG else 40_000
     )
@@ -574,10 +580,14 @@ async def pair_ber_1e4(dut):
         env.fail(f"{replays} replays over both directions, fewer than the {BER_REPLAY_FLOOR} the share needs")
     for text in failures:
         env.fail(text)
+    await env.cycles(500)
+    env.check_replay_counters({side.name: await side.counters() for side in (env.a, env.b)})
     env.check()
 
 
 BER_REPLAY_FLOOR = 40
+# REPLAY_TIMER.REPLAY at reset
+REPLAY_TIMEOUT = 1024
 PERF_UNCORRECTABLE = 200
 
 
@@ -591,11 +601,15 @@ async def pair_ber_perf(dut):
     def enough(window):
         return min(window.count(0, "uncorrectable"), window.count(1, "uncorrectable")) >= PERF_UNCORRECTABLE
 
+    for monitor in (env.mon_ab, env.mon_ba):
+        monitor.replay_timeout = REPLAY_TIMEOUT
     clean, noisy, counters = await ber_run(env, 256, 40_000, enough, 1_500_000, step=2000)
     lines, failures = ber_report(env, clean, noisy, counters, pooled=False)
     uncorrectable = [noisy.count(direction, "uncorrectable") for direction in (0, 1)]
     if min(uncorrectable) < PERF_UNCORRECTABLE:
         failures.append(f"run ended with {uncorrectable} uncorrectable flits (A->B, B->A), fewer than {PERF_UNCORRECTABLE}")
+    await env.cycles(500)
+    env.check_replay_counters({side.name: await side.counters() for side in (env.a, env.b)})
     try:
         env.check()
     except TestFailure as error:
@@ -794,6 +808,83 @@ async def pair_goback_order(dut):
     env.check()
 
 
+class GobackFreedFirst:
+    """Rewrites B's link control so that a go-back of A loses its first flits to an ACK before any of
+    them leaves. One ACK becomes a go-back NAK for A's oldest flit, the next flit's ACK frees that
+    flit and a few more, and the `hold` flits after it repeat that ACK, so the go-back is not moved
+    again while it sends."""
+
+    def __init__(self, after, hold=12):
+        self.after = after
+        self.hold = hold
+        self.seen = 0
+        self.last_ack = None
+        self.goback = None
+        self.freed_to = None
+        self.held = 0
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD) or self.held >= self.hold:
+            return
+        control = parsed.link_control
+        self.seen += 1
+        if self.freed_to is not None:
+            forge_link_control(monitor, info, KIND_ACK, self.freed_to)
+            self.held += 1
+        elif self.goback is not None:
+            self.freed_to = control.seq
+        elif control.kind == KIND_ACK:
+            # an ACK that moves on, so the next one frees the go-back's first flit
+            if self.seen > self.after and self.last_ack is not None and control.seq != self.last_ack:
+                self.goback = seq_add(self.last_ack, 1)
+                forge_link_control(monitor, info, KIND_GOBACK, self.goback)
+                return
+            self.last_ack = control.seq
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def pair_goback_freed_first(dut):
+    """A go-back whose first flits an ACK frees before they leave is still one go-back, and the flits
+    it then sends are go-back replays: A's REPLAYS_GOBACK and REPLAYS_SELECTIVE and the lane monitor
+    agree on one go-back and no selective replay."""
+    env = await pair_up(dut, max_cycles=200_000)
+    forger = GobackFreedFirst(after=300)
+    env.mon_ba.policies.append(forger)
+    replayed = []
+    env.mon_ab.policies.append(
+        lambda monitor, info: replayed.append(info["parsed"].seq)
+        if info["parsed"].flit_type == TYPE_PAYLOAD and info["parsed"].seq != monitor.next_seq
+        else None
+    )
+    feeder = Feeder(env, 256)
+    start = env.cycle
+    while forger.held < forger.hold and not env.failures and env.cycle - start < 40_000:
+        await env.cycles(500)
+    await env.cycles(2000)
+    feeder.running = False
+    await env.drain(limit=100_000)
+    await env.cycles(500)
+    counters = {side.name: await side.counters() for side in (env.a, env.b)}
+    dut._log.info(
+        f"go-back NAK {forger.goback} forged, then ACK {forger.freed_to} held for {forger.held} flits; "
+        f"A replayed {replayed}"
+    )
+    if forger.held < forger.hold:
+        env.fail(f"the forged link control did not run to its end ({forger.held} of {forger.hold} ACKs held)")
+    elif forger.goback in replayed or not replayed:
+        env.fail(f"the go-back from {forger.goback} was not cut at its first flits as intended: replays {replayed}")
+    counts = env.mon_ab.counts
+    if (counts["goback_replays"], counts["selective_replays"]) != (1, 0):
+        env.fail(
+            f"the monitor counts {counts['goback_replays']} go-backs and {counts['selective_replays']} "
+            f"selective replays A->B, expected 1 and 0"
+        )
+    env.check_replay_counters(counters)
+    dut._log.info(env.summary())
+    env.check()
+
+
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def pair_lane_death_mid_goback(dut):
     """Flit 30 and its selective replay are lost under saturated traffic, and A->B lane 3 dies after the
@@ -956,6 +1047,7 @@ PAIR_TESTS = [
     "pair_seq_wrap_goback",
     "pair_lane_death_mid_goback",
     "pair_goback_order",
+    "pair_goback_freed_first",
 ]
 
 
