@@ -810,9 +810,10 @@ async def pair_goback_order(dut):
 
 class GobackFreedFirst:
     """Rewrites B's link control so that a go-back of A loses its first flits to an ACK before any of
-    them leaves. One ACK becomes a go-back NAK for A's oldest flit, the next flit's ACK frees that
-    flit and a few more, and the `hold` flits after it repeat that ACK, so the go-back is not moved
-    again while it sends."""
+    them leaves. One ACK becomes a go-back NAK for A's oldest flit x and the next one an ACK of x + 1,
+    so the go-back goes on from x + 2. The flit after that carries a selective NAK of x + 2, which the
+    go-back covers, and the `hold` flits after it the ACK of x + 1 again, so the go-back is not moved
+    while it sends. An ACK is only rewritten where B has received x + 1."""
 
     def __init__(self, after, hold=12):
         self.after = after
@@ -820,7 +821,7 @@ class GobackFreedFirst:
         self.seen = 0
         self.last_ack = None
         self.goback = None
-        self.freed_to = None
+        self.step = 0
         self.held = 0
 
     def __call__(self, monitor, info):
@@ -829,25 +830,34 @@ class GobackFreedFirst:
             return
         control = parsed.link_control
         self.seen += 1
-        if self.freed_to is not None:
-            forge_link_control(monitor, info, KIND_ACK, self.freed_to)
-            self.held += 1
-        elif self.goback is not None:
-            self.freed_to = control.seq
-        elif control.kind == KIND_ACK:
-            # an ACK that moves on, so the next one frees the go-back's first flit
+        if self.goback is None:
+            # an ACK that moves on, so that B holds the flits after it soon
+            if control.kind != KIND_ACK:
+                return
             if self.seen > self.after and self.last_ack is not None and control.seq != self.last_ack:
                 self.goback = seq_add(self.last_ack, 1)
                 forge_link_control(monitor, info, KIND_GOBACK, self.goback)
                 return
             self.last_ack = control.seq
+            return
+        freed = seq_add(self.goback, 1)
+        if self.step == 1:
+            forge_link_control(monitor, info, KIND_NAK, seq_add(self.goback, 2))
+            self.step = 2
+        elif control.kind == KIND_ACK and at_or_after(control.seq, freed):
+            forge_link_control(monitor, info, KIND_ACK, freed)
+            if self.step == 0:
+                self.step = 1
+            else:
+                self.held += 1
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def pair_goback_freed_first(dut):
     """A go-back whose first flits an ACK frees before they leave is still one go-back, and the flits
-    it then sends are go-back replays: A's REPLAYS_GOBACK and REPLAYS_SELECTIVE and the lane monitor
-    agree on one go-back and no selective replay."""
+    it then sends are go-back replays, also the one that a covered selective NAK asked for: A's
+    REPLAYS_GOBACK and REPLAYS_SELECTIVE and the lane monitor agree on one go-back and no selective
+    replay, and A ignores the NAK."""
     env = await pair_up(dut, max_cycles=200_000)
     forger = GobackFreedFirst(after=300)
     env.mon_ba.policies.append(forger)
@@ -866,14 +876,15 @@ async def pair_goback_freed_first(dut):
     await env.drain(limit=100_000)
     await env.cycles(500)
     counters = {side.name: await side.counters() for side in (env.a, env.b)}
-    dut._log.info(
-        f"go-back NAK {forger.goback} forged, then ACK {forger.freed_to} held for {forger.held} flits; "
-        f"A replayed {replayed}"
-    )
+    dut._log.info(f"go-back NAK {forger.goback} forged, then a NAK and ACKs; A replayed {replayed}")
+    first = seq_add(forger.goback or 0, 2)
     if forger.held < forger.hold:
         env.fail(f"the forged link control did not run to its end ({forger.held} of {forger.hold} ACKs held)")
-    elif forger.goback in replayed or not replayed:
-        env.fail(f"the go-back from {forger.goback} was not cut at its first flits as intended: replays {replayed}")
+    elif not replayed or replayed[0] != first:
+        env.fail(f"the go-back from {forger.goback} did not start its flits at {first}: replays {replayed}")
+    ignored = counters[env.a.name]["IGNORED"]
+    if ignored != 1:
+        env.fail(f"A's IGNORED reads {ignored}, expected 1 for the NAK that the go-back covers")
     counts = env.mon_ab.counts
     if (counts["goback_replays"], counts["selective_replays"]) != (1, 0):
         env.fail(
