@@ -351,14 +351,17 @@ Figures and physical design
        let a new flit out ahead of a go-back that an ACK had moved on (:doc:`design_review`, row
        68), gave the same selective and go-back counts except one more go-back A->B on the lane
        monitor, so that fault does not explain these go-backs.
-   * - ``pair_ber_1e4`` misses the 95% selective share at ``UM_TOP_SEED=1005``. Over both
-       directions 51 of 54 replays are selective (94.4%). Two go-backs follow a NAK lost in a bad
-       flit and one follows a lost replay, as in the row above. The case is kept in
-       ``test_seeds.py`` and marked as expected to fail. Throughput at that seed is 98.2% and
-       98.3% of the error-free figure by direction (``make test`` on commit 7ae2511).
+   * - ``pair_ber_1e4`` misses the 95% selective share at ``UM_TOP_SEED=1005`` and at
+       ``UM_TOP_SEED=1``. At 1005, 51 of 55 replays are selective over both directions (92.7%).
+       Two go-backs follow a NAK lost in a bad flit, one follows a lost replay, as in the row
+       above, and one is the second go-back of the Checks row on ACK-moved go-backs. At 1, 73 of
+       79 are selective (92.4%), and two of the six go-backs are such second go-backs. Both cases
+       are kept in ``test_seeds.py`` and marked as expected to fail. Throughput at seed 1005 is
+       98.2% and 98.3% of the error-free figure by direction (``make test`` on commit 7ae2511).
      - The short window of ``make test`` gives about 55 replays, so three go-backs fall below
        the target. A sweep outside CI ran the bit error rate, burst, degrade, retrain and far-end
-       reset cases on seeds 1001 to 1011, and this was its only failure. ``make perf``, run on
+       reset cases on seeds 1001 to 1011, and 1005 was its only failure. Seed 1 failed in a later
+       run of seeds 1 to 4, by the old monitor count as well (94.8%). ``make perf``, run on
        commit 7ae2511, measured 99.3% and 97.7% by direction.
    * - The voted registers add an AND-OR of two levels after the flop on these paths: the
        link-control kind and number into the sequencer's link-control merge and CRC correction,
@@ -687,16 +690,46 @@ Checks
        that announced the go-back's next number instead would need a receiver rule of its own.
    * - In the ``make perf`` run on commit 7ae2511 the lane monitor counted 304 selective replays
        B->A, while A's flits carried 300 selective NAKs (A's ``NAKS_SENT`` reads 301) and B's
-       ``REPLAYS_SELECTIVE`` reads 296. A replay that no NAK asked for is neither selective by
-       the specification's rules nor counted by B, so at least four of the monitor's selective
-       replays are something else. A->B the monitor and A's counter agree on 299 selective
-       replays, but B's flits carried 3 go-back NAKs (B's ``GOBACKS_SENT`` reads 3 as well) and
-       A's ``REPLAYS_GOBACK`` reads 3, while the monitor saw 2 go-back replays.
-     - Not looked into yet. The run on commit 760ee71, before the go-back order fix (row 68 of
-       :doc:`design_review`), gave the same B->A counts and 3 go-backs A->B on both counts, so
-       the fix does not explain the B->A difference. The monitor takes a replay for selective
-       when it is not part of the go-back it is tracking. The B->A share is 97.7% by either
-       count, and the A->B share 99.3% by the monitor and 99.0% by A's counters.
+       ``REPLAYS_SELECTIVE`` reads 296. A->B it saw 2 go-back replays where A's
+       ``REPLAYS_GOBACK`` and B's ``GOBACKS_SENT`` read 3. The A->B difference was the
+       monitor's. For B->A the runs below found a monitor fault that gives more selective
+       replays than NAKs, but it also loses a go-back, while the monitor saw 7 like B. The old
+       rule kept the number of such a go-back as a go-back start, so a replay of that number
+       after the numbers wrap could have made up the go-back, but that was not seen, and the
+       B->A difference was not reproduced at random. Its cause is not proven.
+     - The monitor counted a go-back only when it saw the go-back's first flit leave, and took
+       every other replay outside the go-back it tracked for a selective one. A go-back NAK that
+       arrives while an ACK-moved go-back runs (next row) starts a second go-back by the
+       transmitter rules, but its flits look like the rest of the first one. A go-back whose
+       first flits an ACK frees before any leaves was taken for selective replays whenever its
+       new first flit had been NAKed: ``pair_goback_freed_first`` builds that case, and with the
+       old monitor it counts 13 selective replays and no go-back where A counts 0 and 1, which
+       is the B->A signature. The monitor now counts a go-back when its NAK reaches the
+       transmitter, as ``REPLAYS_GOBACK`` does, and fails every replay that no selective NAK,
+       go-back NAK, replay timer or link-up explains. ``pair_ber_1e4``, the ``make perf`` case and
+       ``pair_goback_freed_first`` compare ``REPLAYS_SELECTIVE``, ``REPLAYS_GOBACK``,
+       ``NAKS_SENT`` and ``GOBACKS_SENT`` of both sides with the monitor once the link is quiet.
+       We traced every flit of ``pair_ber_1e4`` at the short length at seeds 20261220, 1005 and 1
+       to 4, and at the long length at 20261220. The old count fell one go-back short A->B at seed
+       1005 and two at seed 1, with the new one the four counters agree with the monitor, and no
+       replay went without its NAK or go-back. ``make perf`` was not run again, and its next run
+       fails on the counter check if the B->A difference has another cause.
+   * - When an ACK moves a running go-back past flits that the far receiver already holds, the
+       flit boundary in the gap before the go-back's next flit is shown gets an idle flit that
+       announces ``N``. The far receiver's ``R`` still trails the flits it is releasing, so
+       ``n - R > 32`` and it sends a go-back NAK for its new ``E``. The transmitter starts a
+       second go-back from that number and counts it. Every later ACK moves that go-back on, and
+       each move leaves the next boundary in the gap again, so 16 idle flits in a row go out
+       before the one flit still missing (seed 1005, A->B cycles 34,167 to 34,287, and the same at
+       seed 1). With these go-backs counted, ``pair_ber_1e4`` has 51 selective replays of 55
+       (92.7%) at seed 1005 and 73 of 79 (92.4%) at seed 1, against 94.4% and 94.8% by the old
+       count.
+     - This follows the receiver rule for an idle flit and the transmitter rules for a go-back
+       NAK (its number is not the running go-back's start) and for an ACK that frees past the
+       go-back's next number. No message is lost or repeated. A transmitter that took a go-back
+       NAK for its running go-back's next number as a repeat, or that kept showing the next flit
+       across an ACK move, would avoid both the second go-back and the idle run, and either needs
+       a change of the specification and the replay controller.
    * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
        runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
        FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no

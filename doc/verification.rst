@@ -90,6 +90,19 @@ every corrected codeword against ``galois`` (in batches at the end of each test)
 ``replay.ReceiverModel`` to check the link control that comes back. The scoreboard in
 ``env.py`` compares each class's delivered messages with the sent ones.
 
+The monitor also follows each transmitter as the transmitter rules drive it. It takes in the
+link control of every good flit from the far end 16 cycles after that flit's last word reaches
+the transmitter's PHY inputs (the earliest that a replay was seen to follow at x4), so a go-back
+is counted when its NAK arrives, whether or not any of its flits leave before ACKs free them. A
+replayed flit inside the running go-back belongs to it, one with a selective NAK delivered since
+it last left is a selective replay, and one of ``A`` with neither is a go-back of the replay
+timer or of a link-up (checked against the timer where a test sets ``replay_timeout``). A NAK of
+``A`` that the transmitter ignored as recently replayed leaves the monitor a request, so a
+selective replay of ``A`` that the next replay continues is taken as the start of a go-back
+instead. Any other replay fails the test. ``dv/tests/top/test_monitor.py`` drives this
+classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
+during a go-back and NAKs that meet a timer go-back.
+
 Note that the unit testbenches carry their own models (``*_model.py`` beside each test) rather
 than importing ``dv/model``. They were also written from the specification, but they are not the
 one shared model that the top level uses.
@@ -217,7 +230,9 @@ with ``cocotbext-apb``. The pair testbench (``dv/tb/um_pair_tb.sv``) joins two l
 lane channel, which adds 40 cycles of latency, up to 16 cycles of skew, lane reversal, random and
 burst bit errors and dead lanes. ``UM_TOP_LENGTH=long`` runs the long versions, and
 ``UM_TOP_SEED`` replaces the seed of the traffic and the channel in every case (each case adds
-its own offset to it).
+its own offset to it). ``UM_FLIT_TRACE`` names a file that gets one line for every idle and
+payload flit of both directions, with its number, how the monitor classed it, the ACK or NAK it
+carries and whether the far end takes it as good, and a line for every go-back start.
 
 ==========================  =====================================================================
 Test                        What is checked
@@ -238,7 +253,9 @@ pair_corrupted_replay       the replayed flit is lost too: at most one go-back, 
 pair_bursts_17              17-bit bursts on every lane are corrected with no replay
 pair_ber_1e4                bit error rate 1e-4 both ways on all classes: throughput per
                             direction against its own error-free figure, at least 40 replays,
-                            and the selective share over both directions
+                            the selective share over both directions, and once the link is
+                            quiet each side's ``REPLAYS_SELECTIVE``, ``REPLAYS_GOBACK``,
+                            ``NAKS_SENT`` and ``GOBACKS_SENT`` against the monitor's counts
 pair_lane_death_mid_replay  lane 3 dies one flit after a lost flit, before its NAK reaches the
                             transmitter: retrain to x2, nothing lost
 pair_lane_death_mid_goback  flit 30 and its replay are lost under load, and lane 3 dies once
@@ -253,6 +270,12 @@ pair_seq_wrap_goback        flit 1020 and its replay are lost under load, so the
 pair_goback_order           the same at flit 500, where B's ACK frees past the running go-back's
                             next number. Every flit of the go-back must leave before any new
                             flit, and B must send one go-back NAK
+pair_goback_freed_first     B's link control is rewritten on the lanes into a go-back NAK for A's
+                            oldest flit ``x``, an ACK of ``x + 1`` in the next flit, so the
+                            go-back goes on from ``x + 2`` before any of its flits leaves, a
+                            selective NAK of ``x + 2``, which the go-back covers, and the ACK
+                            again for 12 flits. A must ignore the NAK, and A and the monitor
+                            must count one go-back and no selective replay
 ==========================  =====================================================================
 
 ``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the
@@ -302,8 +325,8 @@ and pass there. In the ``TRANSMIT_STATE`` case A counts 0 flits in ``RETRY_DISCA
 seeds, because no flit was held when the window broke.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
-each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below, marked as expected
-to fail, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
+each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below and at 1 from a run of
+seeds 1 to 4, both marked as expected to fail, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
 were run at the sweep's first seeds, which passes since the unpacker keeps decoding after the
 transmit-side causes. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
 ``pair_ber_1e4``, ``pair_bursts_17``, ``events_boundary_burst``, ``events_degrade``,

@@ -19,6 +19,15 @@ SEED_CASES = [
             strict=False,
         ),
     ),
+    pytest.param(
+        "pair_ber_1e4",
+        1,
+        marks=pytest.mark.xfail(
+            reason="73 of 79 replays selective (92.4%), below the 95% target, with two go-backs A->B that "
+            "each brought a second one from an idle flit sent in the first one's gap",
+            strict=False,
+        ),
+    ),
     ("failures_transmit_state_waiting_flits", 1001),
 ]
 

@@ -150,17 +150,20 @@ that printed it.
 
 The `make perf` figures come from one run on commit 7ae2511 of main, 334,000 cycles at 1e-4 after
 40,000 error-free ones (41 minutes, 5 of them for the testbench build, beside layouts). The share
-counts replays as the lane monitor sees them. B's own counters give 296 selective replays and 7
-go-backs for B->A, the same 97.7%. A's give 299 and 3 for A->B (99.0%), one go-back more than the
-monitor saw (see known issues). The other figures above were measured on commit 7ae2511 as well,
-twice with identical results. The release latency went from 137 to 145 cycles when the retry RAM
+counts replays as the lane monitor saw them on that commit. B's own counters give 296 selective
+replays and 7 go-backs for B->A, the same 97.7%. A's give 299 and 3 for A->B (99.0%), one go-back
+more than the monitor saw, because the monitor then missed a go-back that started while another
+ran. It now counts go-backs as the transmitter does, and the B->A difference is open (see known
+issues). The other figures above were measured on commit 7ae2511 as well, twice with identical
+results. The release latency went from 137 to 145 cycles when the retry RAM
 took its check bits and their read stage. It stayed at 145 when the sequencer began to register the
 link control one cycle before beat 0, and the replayed copy still reaches B's PHY inputs 136
 cycles (17 flit times) after the lost one. The short CI version of the bit error rate case
 (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at its own seed with 75
 selective replays of 77 over both directions (97.4%), although B->A alone has 34 of 36 (94.4%).
 Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run is kept as an
-expected failure (see known issues).
+expected failure (see known issues). With go-backs counted as the transmitter counts them it has
+51 of 55 (92.7%).
 
 Other checks, each from its own target:
 
