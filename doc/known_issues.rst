@@ -710,8 +710,9 @@ Checks
        ``pair_goback_freed_first`` compare ``REPLAYS_SELECTIVE``, ``REPLAYS_GOBACK``,
        ``NAKS_SENT`` and ``GOBACKS_SENT`` of both sides with the monitor once the link is quiet.
        We traced every flit of ``pair_ber_1e4`` at the short length at seeds 20261220, 1005 and 1
-       to 4, and at the long length at 20261220. The old count fell one go-back short A->B at seed
-       1005 and two at seed 1, with the new one the four counters agree with the monitor, and no
+       to 4, and at the long length at 20261220, 1005 and 7. The old count fell one go-back short
+       A->B at seed 1005 (short) and two at seed 1, and the new one gives two more at seed 7
+       (long). With the new count the four counters agree with the monitor at every seed, and no
        replay went without its NAK or go-back. ``make perf`` was not run again, and its next run
        fails on the counter check if the B->A difference has another cause.
    * - When an ACK moves a running go-back past flits that the far receiver already holds, the
@@ -720,8 +721,8 @@ Checks
        ``n - R > 32`` and it sends a go-back NAK for its new ``E``. The transmitter starts a
        second go-back from that number and counts it. Every later ACK moves that go-back on, and
        each move leaves the next boundary in the gap again, so 16 idle flits in a row go out
-       before the one flit still missing (seed 1005, A->B cycles 34,167 to 34,287, and the same at
-       seed 1). With these go-backs counted, ``pair_ber_1e4`` has 51 selective replays of 55
+       before the one flit still missing (seed 1005, A->B cycles 34,167 to 34,287, and the same
+       twice at seed 1 and twice in the long run at seed 7). With these go-backs counted, ``pair_ber_1e4`` has 51 selective replays of 55
        (92.7%) at seed 1005 and 73 of 79 (92.4%) at seed 1, against 94.4% and 94.8% by the old
        count.
      - This follows the receiver rule for an idle flit and the transmitter rules for a go-back
