@@ -722,9 +722,9 @@ Checks
        second go-back from that number and counts it. Every later ACK moves that go-back on, and
        each move leaves the next boundary in the gap again, so 16 idle flits in a row go out
        before the one flit still missing (seed 1005, A->B cycles 34,167 to 34,287, and the same
-       twice at seed 1 and twice in the long run at seed 7). With these go-backs counted, ``pair_ber_1e4`` has 51 selective replays of 55
-       (92.7%) at seed 1005 and 73 of 79 (92.4%) at seed 1, against 94.4% and 94.8% by the old
-       count.
+       twice at seed 1 and twice in the long run at seed 7). With these go-backs counted,
+       ``pair_ber_1e4`` has 51 selective replays of 55 (92.7%) at seed 1005 and 73 of 79 (92.4%)
+       at seed 1, against 94.4% and 94.8% by the old count.
      - This follows the receiver rule for an idle flit and the transmitter rules for a go-back
        NAK (its number is not the running go-back's start) and for an ACK that frees past the
        go-back's next number. No message is lost or repeated. A transmitter that took a go-back
