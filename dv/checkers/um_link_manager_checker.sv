@@ -117,10 +117,17 @@ module um_link_manager_checker
   assert property (link_up |-> state == LINK_UP && $past(state) == LINK_CHECK);
   link_up_single :
   assert property (link_up |=> !link_up);
+  // A restart in lock enters lock again and flushes like any other entry, so a restart in the
+  // first cycle of a lock gives a second pulse right after the first
   retrain_single :
-  assert property (retrain |=> !retrain);
+  assert property (retrain && !link_restart |=> !retrain);
   retrain_entry :
-  assert property (retrain |-> state inside {LINK_RETRAIN, LINK_LOCK} && $past(state) != state);
+  assert property (retrain |-> (state == LINK_RETRAIN && $past(state) != LINK_RETRAIN)
+      || (state == LINK_LOCK && ($past(state) != LINK_LOCK || $past(link_restart))));
+  retrain_on_fall_back :
+  assert property ((state == LINK_RETRAIN && $past(state) != LINK_RETRAIN)
+      || (state == LINK_LOCK && $past(state) inside {LINK_EXCHANGE, LINK_CHECK, LINK_UP})
+      |-> retrain);
   session_end_empty :
   assert property (session_end |-> hold_empty);
   session_end_single :

@@ -910,6 +910,55 @@ async def fatal_and_restart(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
+async def restart_in_lock(dut):
+    """A restart in lock keeps the side in lock, also in the first cycle of a lock. With no session
+    it ends none, and with a session kept across a retrain it ends that session once."""
+    env = await start(dut)
+    env.dut_rx.dead = 0xF
+    env.far_rx.dead = 0xF
+
+    # In the first cycle of lock after reset, so the flush of the restart follows that of the entry
+    env.pulse("link_restart")
+    await env.run(4)
+    assert env.dut_state == LOCK
+    entry = env.transitions[-1][0]
+    assert env.retrain_pulses == [(entry, LOCK), (entry + 1, LOCK)], env.retrain_pulses
+
+    # In a lock that has lasted, with no session
+    await env.run(3 * BLOCK_PERIOD)
+    mark = env.now
+    env.pulse("link_restart")
+    await env.run(3 * BLOCK_PERIOD)
+    assert env.states_since(entry) == [LOCK]
+    assert [state for when, state in env.retrain_pulses if when > mark] == [LOCK]
+    assert [state for _, state in env.session_ends] == [LOCK, LOCK]
+    assert not env.events_with("session_end") and not env.events_with("retrain")
+    env.dut_rx.dead = 0
+    env.far_rx.dead = 0
+    await bring_up(env, limit=30 * BLOCK_PERIOD)
+    assert len(env.session_ends) == 2 and not env.events
+
+    # In the lock after a retrain, which keeps the session until the restart ends it
+    env.dut_rx.dead = 0xF
+    env.far_rx.dead = 0xF
+    await env.wait_state(RETRAIN, 4 * BLOCK_PERIOD)
+    await env.wait_state(LOCK, RETRAIN_CYCLES + 10)
+    await env.run(500)
+    assert STATUS.get(env.status(), "session") == 1
+    mark = env.now
+    env.pulse("link_restart")
+    await env.run(3 * BLOCK_PERIOD)
+    assert env.states_since(mark) == []
+    assert [state for when, state in env.session_ends if when > mark] == [LOCK]
+    assert [when for when in env.events_with("session_end") if when > mark] == [env.session_ends[-1][0]]
+    assert len(env.events_with("retrain")) == 1
+    env.dut_rx.dead = 0
+    env.far_rx.dead = 0
+    await bring_up(env, limit=40 * BLOCK_PERIOD)
+    assert len(env.session_ends) == 3
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS * 2, timeout_unit="ms")
 async def disable_and_reset(dut):
     """Clearing the enable goes to disabled at once and counts as a restart; reset under traffic."""
     env = await start(dut)
@@ -1016,6 +1065,7 @@ def test_link_manager():
             "check_sees_far_lock",
             "check_after_late_far_lock",
             "fatal_and_restart",
+            "restart_in_lock",
             "disable_and_reset",
         ],
     )
