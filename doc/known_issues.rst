@@ -755,18 +755,6 @@ Checks
        (and retrain), which take block periods, so the block does not do this. The test's mode
        schedule is looser than the link manager, and its lane model takes no filler slot. Of
        seeds 61 to 80 of ``mode_changes``, only 79 fails.
-   * - ``test_meets[meets_restart_in_lock]`` fails and is marked as expected to fail. Both sides
-       wait in lock with no session, because every block is broken on the channel, and
-       ``CTRL.RESTART`` is written to A. A's link manager then raises its ``retrain`` output while
-       its state stays lock, and the bound checker's ``retrain_entry`` assertion, which allows that
-       pulse only on an entry to retrain or lock, stops the run a few cycles after the write. The
-       same happens for a restart in lock a few cycles after ``rst_n``.
-     - Not looked into, because the RTL was not read for the register audit. The specification
-       (Retrain) drops held flits on an entry to retrain and on a fall back to lock, and a side in
-       lock holds none, so the pulse may be harmless and the assertion too strict. A second restart
-       while one is pending (``meets_restart_twice``) and restarts from up, retrain or failed do not
-       trip it. What the ports show after such a restart (the link coming up, no session end
-       counted) is not known until the case runs to its end.
    * - A frozen lane that dies while its side is in exchange, with other frozen lanes still
        good, no longer ends the exchange. If it is an active receive lane the check ends at once
        and training runs again, a few block periods later than before. If it is not, the link

@@ -192,9 +192,9 @@ unpacker      test_unpacker.py              the framing model: random traffic wi
 link_manager  test_link_manager.py          a far end written from the specification: bring-up,
                                             reversed lanes, differing masks, far reset, sessions,
                                             check time-out, every retrain trigger, degrade, fatal and
-                                            restart, disable, random disturbances, a far end that
-                                            locks late and spends one period in exchange, lane
-                                            loss in exchange. The cases with receive masks of
+                                            restart, restart in lock, disable, random disturbances,
+                                            a far end that locks late and spends one period in
+                                            exchange, lane loss in exchange. The cases with receive masks of
                                             different widths run apart
                                             (``test_link_manager_narrow_masks``)
 registers     test_registers.py             the register model through ``cocotbext-apb``: reset
@@ -300,8 +300,9 @@ cycle, ``CTRL.RESTART`` in one write with ``CTRL.RETRAIN`` or with ``ENABLE`` cl
 one-cycle pulse while a message is partly taken at an output.
 The fatal case first measures the cycles from the forged flit to ``irq`` and then places the
 restart write 7, 5 and 3 cycles before that cycle. The restart wins in the first two, and the
-link fails first in the last. The restart in lock is kept as an expected failure
-(:doc:`known_issues`).
+link fails first in the last. A restart in lock enters lock again, so the link manager flushes
+the other units with a ``retrain`` pulse as on any entry to lock, and its checker allows that
+pulse without a change of state when a restart caused it.
 
 ``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
 from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit

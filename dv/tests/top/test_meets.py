@@ -947,14 +947,7 @@ MEET_TESTS = [
     "meets_ingress_every_class",
     "meets_one_cycle_reset_first_cycle",
     "meets_ctrl_combined",
-    pytest.param(
-        "meets_restart_in_lock",
-        marks=pytest.mark.xfail(
-            reason="CTRL.RESTART in lock with no restart pending trips the link manager checker's "
-            "retrain_entry assertion (a retrain pulse without a change of state)",
-            strict=False,
-        ),
-    ),
+    "meets_restart_in_lock",
     "meets_restart_in_retrain",
     "meets_fatal_at_restart",
     "meets_lanes_in_lock",
