@@ -261,6 +261,12 @@ i    Name                Counts
 19   SESSION_ENDS        sessions ended
 ===  ==================  ===============================================================
 
+Every flit slot judged in check or up is counted, so the filler received before the far end's
+first control flit, or while the far end retrains or restarts and this side is still up or in
+check, adds to ``CRC_ERRORS`` (a few slots at each link-up and several hundred on the far side of
+a retrain or restart), and while this side is up those slots also add to ``NAKS_SENT`` and its
+replay timer can expire (:doc:`specification`, Receiver rules).
+
 Interrupt causes
 ~~~~~~~~~~~~~~~~
 
@@ -303,6 +309,9 @@ CTRL.RESTART under traffic                                 the session ends as s
 message offered between CTRL.RESTART and the session end   taken, then discarded at the session end and
                                                            counted in INGRESS_DROPS
 CTRL.RESTART while a restart is in progress                no further effect
+CTRL.RESTART in lock                                       the side stays in lock at least until its
+                                                           session has ended, and the end counts in
+                                                           SESSION_ENDS only if it had a session
 CTRL.RETRAIN while not up                                  ignored
 CTRL.ENABLE cleared under traffic                          the link is in disabled, with every lane idle,
                                                            within 4 cycles of the write. Setting it again
