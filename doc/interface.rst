@@ -264,8 +264,9 @@ i    Name                Counts
 Every flit slot judged in check or up is counted, so the filler received before the far end's
 first control flit, or while the far end retrains or restarts and this side is still up or in
 check, adds to ``CRC_ERRORS`` (a few slots at each link-up and several hundred on the far side of
-a retrain or restart), and while this side is up those slots also add to ``NAKS_SENT`` and its
-replay timer can expire (:doc:`specification`, Receiver rules).
+a retrain or restart), and while this side is still up they add to ``NAKS_SENT`` and, because
+the far end acknowledges nothing, the replay timer can expire with flits outstanding
+(``REPLAY_TIMEOUTS``, :doc:`specification`, Receiver rules and Transmitter rules).
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~

@@ -385,9 +385,9 @@ starts its control flits, are judged and counted as CRC errors. A far end that f
 seen as bad flits until its lanes lose lock, which takes ``LIMITS.LOCK_MISS`` block periods when
 signal detect stays high. A flit is bad when a codeword
 is uncorrectable or the CRC fails. A bad flit is never written anywhere and its link control is
-not used. In the check state only control flits are counted. Idle and payload flits are handled
-as below in the check and up states, and the first good one in the check state also takes the
-link up.
+not used. In the check state only good control flits count toward the check. Idle and payload
+flits are handled as below in the check and up states, and the first good one in the check state
+also takes the link up.
 
 =======================================================  =======================================================================
 Event                                                    Receiver action
