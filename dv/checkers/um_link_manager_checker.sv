@@ -112,6 +112,22 @@ module um_link_manager_checker
   receive_enable :
   assert property (rx_enable == (state inside {LINK_CHECK, LINK_UP}));
 
+  // Entries that flush the other units
+  link_state_e state_before;
+  logic        restart_before;
+  logic        retrain_entered;
+  logic        lock_entered;
+  logic        fell_back;
+
+  always_ff @(posedge clk) begin
+    state_before   <= state;
+    restart_before <= link_restart;
+  end
+
+  assign retrain_entered = state == LINK_RETRAIN && state_before != LINK_RETRAIN;
+  assign lock_entered = state == LINK_LOCK && (state_before != LINK_LOCK || restart_before);
+  assign fell_back = state == LINK_LOCK && state_before inside {LINK_EXCHANGE, LINK_CHECK, LINK_UP};
+
   // Pulses
   link_up_entry :
   assert property (link_up |-> state == LINK_UP && $past(state) == LINK_CHECK);
@@ -122,12 +138,9 @@ module um_link_manager_checker
   retrain_single :
   assert property (retrain && !link_restart |=> !retrain);
   retrain_entry :
-  assert property (retrain |-> (state == LINK_RETRAIN && $past(state) != LINK_RETRAIN)
-      || (state == LINK_LOCK && ($past(state) != LINK_LOCK || $past(link_restart))));
+  assert property (retrain |-> retrain_entered || lock_entered);
   retrain_on_fall_back :
-  assert property ((state == LINK_RETRAIN && $past(state) != LINK_RETRAIN)
-      || (state == LINK_LOCK && $past(state) inside {LINK_EXCHANGE, LINK_CHECK, LINK_UP})
-      |-> retrain);
+  assert property (retrain_entered || fell_back |-> retrain);
   session_end_empty :
   assert property (session_end |-> hold_empty);
   session_end_single :
