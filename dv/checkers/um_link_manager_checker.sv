@@ -112,15 +112,35 @@ module um_link_manager_checker
   receive_enable :
   assert property (rx_enable == (state inside {LINK_CHECK, LINK_UP}));
 
+  // Entries that flush the other units
+  link_state_e state_before;
+  logic        restart_before;
+  logic        retrain_entered;
+  logic        lock_entered;
+  logic        fell_back;
+
+  always_ff @(posedge clk) begin
+    state_before   <= state;
+    restart_before <= link_restart;
+  end
+
+  assign retrain_entered = state == LINK_RETRAIN && state_before != LINK_RETRAIN;
+  assign lock_entered = state == LINK_LOCK && (state_before != LINK_LOCK || restart_before);
+  assign fell_back = state == LINK_LOCK && state_before inside {LINK_EXCHANGE, LINK_CHECK, LINK_UP};
+
   // Pulses
   link_up_entry :
   assert property (link_up |-> state == LINK_UP && $past(state) == LINK_CHECK);
   link_up_single :
   assert property (link_up |=> !link_up);
+  // A restart in lock enters lock again and flushes like any other entry, so a restart in the
+  // first cycle of a lock gives a second pulse right after the first
   retrain_single :
-  assert property (retrain |=> !retrain);
+  assert property (retrain && !link_restart |=> !retrain);
   retrain_entry :
-  assert property (retrain |-> state inside {LINK_RETRAIN, LINK_LOCK} && $past(state) != state);
+  assert property (retrain |-> retrain_entered || lock_entered);
+  retrain_on_fall_back :
+  assert property (retrain_entered || fell_back |-> retrain);
   session_end_empty :
   assert property (session_end |-> hold_empty);
   session_end_single :
