@@ -39,8 +39,8 @@ computed from (row 67). These remain.
    * - Item
      - Reason
    * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
-       the beat FIFO, window, staging rows, write queue, read stage or output FIFO, or two in
-       the fields of one word write, reach a message port unseen.
+       the beat FIFO, window, staging rows, write queue or output FIFO, or two in the fields of
+       one word write, reach a message port unseen.
      - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 589 (Yosys
        count, see :doc:`specification`, Unpacker data parity).
    * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
@@ -140,22 +140,37 @@ computed from (row 67). These remain.
      - Scrubbing would take a write on the RAM port after each corrected read, which has not
        been designed. The buffers rewrite every slot as their rings wrap, so a word that is read
        again is soon rewritten.
+   * - The read stage of the hold buffer and of the receive message buffer holds the RAM's words
+       ahead of the decode. An upset there in the cycle in which a word with a double error in
+       one group lands makes three errors in that group, which the decode can miscorrect without
+       a flag. In the receive message buffer the row is then written into the output FIFO with
+       good parity and offered. In the hold buffer the unpacker's release check fails the flit
+       by its CRC. A single upset in the stage is corrected, and one on top of a single error in
+       the RAM poisons the row (``test_data_parity``).
+     - By reading the RTL, not tested. It takes two upsets in one group of a stored word and a
+       third in the one cycle in which the stage holds it. Before the move, the receive message
+       buffer voted the poison flag after the decode, which cost a path from the macros through
+       the decode that did not meet the period in the layout.
    * - The ECC wrappers' decode timing is an estimate from the Liberty tables (corrected data about
-       9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner). The hold
-       buffer and the retry buffer read through the wrappers with ``READ_STAGE = 1``, where the
-       two-port wrapper of the hold buffer now registers the macros' words ahead of the decode and
-       the one-port wrapper of the retry buffer registers the decoded data. The receive
-       message buffer reads with ``READ_STAGE = 0`` into a stage of its own, with the parity of the
-       decoded data (four more XOR levels, about 1.4 ns) and the decoded metadata slice in front of
-       it, which has not been synthesized. No unit with a wrapper has been routed to the end, and
-       the retry buffer has not been laid out on its 2200 x 1500 um die with the ninth macro.
+       9.3 ns and the uncorrectable flag about 10.4 ns into the period at the slow corner). All
+       three buffers read through the wrappers with ``READ_STAGE = 1``. The two-port wrapper of
+       the hold buffer and of the receive message buffer registers the macros' words ahead of the
+       decode, and the one-port wrapper of the retry buffer registers the decoded data. In the
+       receive message buffer the decode, the parity of the decoded rows and the poison inversion
+       now run from that register into the output FIFO rows (about 6.5 ns without wires by the
+       estimate), which has not been synthesized or laid out. No unit with a wrapper has been
+       routed to the end, and the retry buffer has not been laid out on its 2200 x 1500 um die
+       with the ninth macro.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
        All three wrappers were in the latest synthesis run with 37 macros, where the paths
        from the macros' outputs through the decode end at +4.120 ns (hold buffer), +4.203 ns
        (receive message buffer) and +4.799 ns (retry buffer) without wire delay. That run came
        before the hold buffer's read stage moved ahead of the decode, after which the hold
        buffer's placement proxy gives +6.237 ns from a macro's output to its register (Figures
-       and physical design).
+       and physical design). The unpacker's layout on commit ad5ddca, with the decode still
+       in the macros' read cycle, ended at -1.97 ns after clock tree synthesis and stalled at
+       -2.564 ns with 700 failing endpoints in the repair after global route, the worst at the
+       voted poison flags behind the decode. Its read stage then moved ahead of the decode.
    * - After a row that the receive message buffer cannot correct, its class's output stays
        stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again

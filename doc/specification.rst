@@ -1230,7 +1230,7 @@ corrupt a delivered message, drop messages without a fatal cause, or pair every 
 the wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the
 write queue and the four output FIFOs, the parser's stage flags and the class left open, the
 walker's beat, segment and position counters and its output register, the read in flight from
-the receive buffer with the poison flags of its read stage, the flag that drops commits after a
+the receive buffer, the flag that drops commits after a
 write fails its parity, and the unpacker's pending session end, stop flag and fatal causes. Of its
 control registers only the read arbiter's last grant keeps one copy, since an upset there just
 changes which class is read next.
@@ -1430,8 +1430,8 @@ described below. The failing cases that led to them are rows E1 to E3 of :doc:`d
      - 1
      - all ones, every write is a whole 512-bit word of two beats
    * - receive message buffer
-     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 0`` with a stage of its own after the
-       decode, and the metadata slice kept apart
+     - ``um_ram_2p_ecc``, 512 bits, ``READ_STAGE = 1``, and the metadata slice kept apart
+       with a register of its own ahead of its decode
      - 16 + 1 two-port
      - 2
      - one mask bit per 256-bit row (four whole groups), and per row a 4-bit metadata field
@@ -1601,14 +1601,20 @@ Retry buffer
    is never acknowledged, and the fourth escalation raises ``REPLAY_STUCK``.
 
 Receive message buffer
-   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 0``, and the buffer keeps its own register
-   after the decode, which holds the decoded rows with their parity (see `Unpacker data parity`_).
-   The unpacker passed its last global route with only +0.005 ns of slack, so we keep the decode off
-   the path into the output FIFOs and give the read pipeline a cycle instead. A read lands in the
-   output FIFO two cycles after its grant. Both steps of a read in flight are voted, and the room
-   check of the read arbiter counts the rows of both, so the FIFO depth of four rows is unchanged.
-   The unpacker's throughput test still takes 1.0 beat per cycle with no stall at every message
-   size.
+   The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``, so the macros' words are registered
+   as read, with their check bits, and the decode follows that register. The metadata slice has a
+   register of its own in the same cycle. The decode, the parity of the decoded rows (see
+   `Unpacker data parity`_) and the poison of each row then go straight into the output FIFO rows
+   that the read lands in. No path runs from a macro's output through a decode. We moved the
+   register ahead of the decode because the unpacker's layout on its 2,700 um die missed setup
+   by 2.56 ns after global route on the paths from the data macros through the decode into the
+   register that followed it. The macro's read access (5.42 ns at the slow corner) and the wires
+   across the die left too little of the period for the decode and the parity.
+
+   A read lands in the output FIFO two cycles after its grant, as before the move. Both steps of a
+   read in flight are voted, and the room check of the read arbiter counts the rows of both, so the
+   FIFO depth of four rows is unchanged. The unpacker's throughput test still takes 1.0 beat per
+   cycle with no stall at every message size.
 
    The flags are taken per row, four groups each, because a single-row read returns a word
    whose other row may never have been written since power-up. A row is poisoned when one of
@@ -1616,8 +1622,8 @@ Receive message buffer
    written with a per-row mask inside a group, so it cannot share the data's groups. Each row's
    metadata instead gets its own 8 check bits from the same encoder with the other 60 data bits
    taken as zero (a shortened code). Row 0 keeps its metadata in bits 0 to 3 of the 32-bit slice
-   and its check bits in bits 4 to 11, and row 1 uses bits 12 to 23. The metadata is decoded
-   after the slice's macro and registered in the same stage as the data. A syndrome that
+   and its check bits in bits 4 to 11, and row 1 uses bits 12 to 23. Bits 0 to 23 of the slice
+   are registered as read, beside the data RAM's words, and decoded after that. A syndrome that
    points at one of the 60 zero bits cannot come from a single upset, so it also poisons the
    row. A corrected single error is used without any report.
 
@@ -1762,11 +1768,14 @@ on as after a failed release check. For example, with one bit of a staged dword 
 flipped, the check fails when that row is written as part of its word, and neither that message
 nor any other whose last word is written after it is offered.
 
-On the read side the parity is formed again from the decoded data and metadata, before the
-buffer's read stage, so no flop after the decode goes without it. Each row's uncorrectable
-flag is kept beside the stage in a vote register. A row that lands poisoned gets all 17 of its
-parity bits (16 for the data and one for the metadata) inverted in the output FIFO, so it fails
-the check like a row with an upset, and one more upset still leaves 16 bits failing. Every FIFO
+On the read side the buffer's read stage holds the RAM's words as read, covered by their
+check bits, so a single upset there is corrected by the decode that follows, and one upset on
+top of a single error in the RAM poisons the row. The parity is formed again from the decoded
+data and metadata in the landing cycle and written with the row into the output FIFO, so no
+flop after the decode goes without it. The uncorrectable flag is not kept in a flop of its
+own. A row that lands poisoned gets all 17 of its parity bits (16 for the data and one for the
+metadata) inverted in the output FIFO, so it fails the check like a row with an upset, and one
+more upset still leaves 16 bits failing. Every FIFO
 slot is checked on its own in every cycle and the head's result is selected, which keeps the
 parity trees off the head pointer's path to the port. A class offers its head row only when the
 row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long as it is there and
@@ -1780,7 +1789,7 @@ Flops                                    Parity                                 
 beat FIFO, carried bytes, walker window  one bit per 16-bit group                   at the RAM write
 router staging rows                      two bits per dword                         at the RAM write
 write queue                              data groups, one bit over the fields       at the RAM write
-read stage after the decode              data groups and metadata, poison voted     at the port
+read stage ahead of the decode           check bits of the RAM words (SECDED)       at the decode
 output FIFO rows                         data groups and metadata, poison inverted  at the port
 =======================================  =========================================  ================
 
@@ -1788,13 +1797,17 @@ An upset of a parity bit cannot be told from one of its data, so it stops the un
 (a false stop). On the write side that loses the messages not yet committed, and in the output
 FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
 
-The parity adds 589 flops to the unpacker, counted with Yosys after ``proc`` and
-``memory_map`` (beat FIFO 64, carried bytes 1, window 16, staging 128, write queue 99, the
-fault flag's vote 3, read stage 22 net of the wrapper's stage and the metadata stage, output
-FIFOs 256 net of the 16 poison bits). The logic has not been synthesized. By the estimate of
-`Check bits in the RAMs`_, the four XOR levels after the decode add about 1.4 ns to the path
-from the data macro into the stage, which the last synthesis timed at +4.203 ns without wire
-delay. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2
+The parity adds 567 flops to the unpacker (beat FIFO 64, carried bytes 1, window 16, staging
+128, write queue 99, the fault flag's vote 3, output FIFOs 256 net of the 16 poison bits). These
+are the figures counted with Yosys after ``proc`` and ``memory_map`` before the read stage moved
+ahead of the decode, less the 22 that the read stage then had. The read stage now holds the
+RAM's words and check bits and adds no parity. By the estimate of `Check bits in the RAMs`_,
+the path from the read stage to an output FIFO row is the decode (corrected data about 3.7 ns
+after the stage's clock-to-output, the uncorrectable flag about 1.1 ns later), the OR of a
+row's four group flags and its metadata flag (one level), the buffer that spreads the poison
+to the 17 parity bits and the XOR that inverts them (about 0.7 ns), and the FIFO row's load
+select (about 0.3 ns), so about 6.5 ns of the 12.5 ns period without wires. The data parity
+(four XOR levels, about 1.4 ns, after the corrected data) ends earlier. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2
 over each group and its parity bit, two levels of OR over the 17 results, the 4:1 select by the
 voted head and the port gate), within the 7.5 ns that the 5.0 ns output delay leaves. The write
 check has the same trees over the 33 parity bits of the queue head and gates the RAM's write

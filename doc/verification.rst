@@ -586,12 +586,14 @@ test_ram_upset.py             one bit flipped in each of 20 committed rows of th
                               one that offers poisoned rows the other two fail
 test_data_parity.py           one data, field or metadata bit and one parity bit flipped under
                               traffic in each of the unpacker's beat FIFO, window, staging rows,
-                              write queue, read stage and output FIFO: ``RECEIVE_STATE`` alone
-                              rises and every beat delivered before and after matches the
-                              model's stream. One copy of a voted poison flag flipped: streams
-                              whole, no fatal error. The write-side cases fail on a copy without
-                              the write check, and the read-side ones on a copy without the
-                              output check
+                              write queue and output FIFO: ``RECEIVE_STATE`` alone rises and
+                              every beat delivered before and after matches the model's stream.
+                              One data, check, metadata or metadata check bit flipped in the read
+                              stage ahead of the decode: streams whole, no fatal error. One bit
+                              flipped there on top of a single RAM error in the same group: the
+                              row is poisoned and the class delivers exactly the rows before it.
+                              The write-side cases fail on a copy without the write check, and
+                              the output FIFO ones on a copy without the output check
 test_release_check.py         one bit flipped at the unpacker's input in each beat, the header,
                               link control, CRC field, record count or directory of a flit that
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a

@@ -4,9 +4,9 @@
 // last and dword-count bits under a shortened code in a slice of their own. A write that
 // carries a commit moves its class's committed end once the word is in the RAM and its flit's
 // release check has passed, and until then the commit waits with its flit's tag. The read side
-// fetches up to two committed rows per cycle and files them two cycles later, decoded, into a
-// four-row FIFO per class. A row with an uncorrectable group is poisoned there, never offered,
-// and reported as uncorrectable for as long as it sits at the head.
+// fetches up to two committed rows per cycle, registers the RAM words as read and files them two
+// cycles later, decoded, into a four-row FIFO per class. A row with an uncorrectable group is
+// poisoned there, never offered, and reported as uncorrectable for as long as it sits at the head.
 // The data carries parity from the unpacker's input to the RAM write, where a word that fails
 // it is not written and no later commit is taken. Parity is generated again after the decode
 // and checked on every FIFO row in front of the output, and a poisoned row has it inverted.
@@ -95,21 +95,10 @@ module um_rx_message_buffer
   logic     [               ROWS_PER_WORD-1:0]                        meta_single;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [GROUPS_PER_ROW*ROWS_PER_WORD-1:0]                        read_uncorrectable;
+  logic     [             META_USED_WIDTH-1:0]                        meta_stage;
   logic     [               ROWS_PER_WORD-1:0][SECDED_DATA_WIDTH-1:0] meta_decoded;
   logic     [               ROWS_PER_WORD-1:0]                        meta_double;
   logic     [               ROWS_PER_WORD-1:0]                        decoded_poison;
-
-  // Read stage, after the decode
-  typedef struct packed {
-    row_meta_t                   meta;
-    logic                        meta_parity;
-    logic [ROW_WIDTH-1:0]        data;
-    logic [ROW_PARITY_WIDTH-1:0] data_parity;
-  } stage_row_t;
-
-  stage_row_t [ROWS_PER_WORD-1:0] stage_next;
-  stage_row_t [ROWS_PER_WORD-1:0] stage;
-  logic       [ROWS_PER_WORD-1:0] stage_poison;
 
   // Read in flight
   typedef struct packed {
@@ -192,7 +181,7 @@ module um_rx_message_buffer
   um_ram_2p_ecc #(
       .WORDS(BUFFER_WORDS),
       .WIDTH(WORD_WIDTH),
-      .READ_STAGE(0)
+      .READ_STAGE(1)
   ) u_ram (
       .clk,
       .write_enable(write_good),
@@ -243,46 +232,24 @@ module um_rx_message_buffer
       .read_data(meta_read_data)
   );
 
+  // Read stage
+  // The slice's words are registered as read, like the data RAM's inside its wrapper, so that
+  // no path runs from a macro's output through a decode. Both stages load in every cycle
+  // without a reset, because the RAM's read data holds between reads, and their flops are
+  // covered by the check bits they hold.
+  always_ff @(posedge clk) begin
+    meta_stage <= meta_read_data[META_USED_WIDTH-1:0];
+  end
+
   for (genvar half = 0; half < ROWS_PER_WORD; half++) begin : g_meta_decode
     um_secded_decode u_decode (
-        .data(SECDED_DATA_WIDTH'(meta_read_data[half*META_ROW_WIDTH+:META_BITS])),
-        .check(meta_read_data[half*META_ROW_WIDTH+META_BITS+:SECDED_CHECK_WIDTH]),
+        .data(SECDED_DATA_WIDTH'(meta_stage[half*META_ROW_WIDTH+:META_BITS])),
+        .check(meta_stage[half*META_ROW_WIDTH+META_BITS+:SECDED_CHECK_WIDTH]),
         .corrected_data(meta_decoded[half]),
         .single_error(meta_single[half]),
         .double_error(meta_double[half])
     );
   end
-
-  // Read stage
-  // Parity is taken from the decoded data before the stage, so no flop after the decode goes
-  // unchecked. The stage loads in every cycle without a reset, because the RAM's read data
-  // holds between reads. A correction into one of the metadata bits taken as zero can only come
-  // from several upsets, so it counts as uncorrectable.
-  always_comb begin
-    for (int half = 0; half < ROWS_PER_WORD; half++) begin
-      stage_next[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
-      stage_next[half].data_parity = row_parity(read_data[half*ROW_WIDTH+:ROW_WIDTH]);
-      stage_next[half].meta = meta_decoded[half][META_BITS-1:0];
-      stage_next[half].meta_parity = ^meta_decoded[half][META_BITS-1:0];
-      decoded_poison[half] = |read_uncorrectable[half*GROUPS_PER_ROW+:GROUPS_PER_ROW] ||
-          meta_double[half] || |meta_decoded[half][SECDED_DATA_WIDTH-1:META_BITS];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage <= stage_next;
-  end
-
-  // The poison flags are voted, so that one upset can neither pass a bad row nor stop a good one
-  um_vote_reg #(
-      .WIDTH(ROWS_PER_WORD)
-  ) u_stage_poison (
-      .clk,
-      .rst_n,
-      .load(1'b1),
-      .d   (decoded_poison),
-      .q   (stage_poison)
-  );
 
   // Commits
   // Committed rows become readable once their last word is written and its flit has passed the
@@ -369,8 +336,8 @@ module um_rx_message_buffer
   end
 
   // Reads in flight
-  // A read's data reaches the wrapper's stage one cycle after the fetch and lands in the
-  // output FIFO a cycle later. An upset here would push a row twice, drop it or file it under
+  // A read's words reach the read stage one cycle after the fetch and land in the output FIFO,
+  // decoded, a cycle later. An upset here would push a row twice, drop it or file it under
   // another class, so both steps sit in vote registers, which are loaded in every cycle.
   always_comb begin
     fetch_next.valid = read_enable;
@@ -446,17 +413,21 @@ module um_rx_message_buffer
 
   // Landed rows
   // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
-  // pushed since reset. Each slot then takes its data from one half of the RAM word only. A
-  // poisoned row gets every parity bit inverted, so one more upset cannot make it pass.
+  // pushed since reset. Each slot then takes its data from one half of the RAM word only. Parity
+  // is formed from the decoded rows, so no flop after the decode goes unchecked. A poisoned row
+  // gets every parity bit inverted, so one more upset cannot make it pass. A correction into one
+  // of the metadata bits taken as zero can only come from several upsets, so it poisons the row.
   always_comb begin
     for (int half = 0; half < ROWS_PER_WORD; half++) begin
-      landed_rows[half].data = stage[half].data;
-      landed_rows[half].meta = stage[half].meta;
-      landed_rows[half].data_parity =
-          stage[half].data_parity ^ {ROW_PARITY_WIDTH{stage_poison[half]}};
-      landed_rows[half].meta_parity = stage[half].meta_parity ^ stage_poison[half];
+      decoded_poison[half] = |read_uncorrectable[half*GROUPS_PER_ROW+:GROUPS_PER_ROW] ||
+          meta_double[half] || |meta_decoded[half][SECDED_DATA_WIDTH-1:META_BITS];
+      landed_rows[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
+      landed_rows[half].meta = meta_decoded[half][META_BITS-1:0];
+      landed_rows[half].data_parity = row_parity(read_data[half*ROW_WIDTH+:ROW_WIDTH]) ^
+          {ROW_PARITY_WIDTH{decoded_poison[half]}};
+      landed_rows[half].meta_parity = ^meta_decoded[half][META_BITS-1:0] ^ decoded_poison[half];
       landing_taken[half] = landing.valid && (landing.two || landing.slot[0] == 1'(half));
-      landing_poison[half] = landing_taken[half] && stage_poison[half];
+      landing_poison[half] = landing_taken[half] && decoded_poison[half];
     end
   end
 

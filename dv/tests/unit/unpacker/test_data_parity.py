@@ -42,11 +42,14 @@ WRITE_WORD = WRITE_MASK + 2
 WRITE_CLASS = WRITE_WORD + 6
 WRITE_BITS = WRITE_CLASS + CLASS_BITS
 
-# stage_row_t and egress_row_t, from the last field up
-STAGE_DATA_PARITY = 0
-STAGE_DATA = ROW_PARITY_BITS
-STAGE_META_PARITY = STAGE_DATA + ROW_BITS
-STAGE_META = STAGE_META_PARITY + 1
+# Read stage: the data RAM's words and check bits in its wrapper, and the metadata slice's used
+# bits, each row's 4 metadata bits below their 8 check bits
+GROUP_BITS = 64
+GROUPS_PER_ROW = 4
+CHECK_BITS = 8
+META_ROW_BITS = META_BITS + CHECK_BITS
+
+# egress_row_t, from the last field up
 EGRESS_DATA_PARITY = 0
 EGRESS_META_PARITY = ROW_PARITY_BITS
 EGRESS_DATA = EGRESS_META_PARITY + 1
@@ -172,22 +175,21 @@ def landing_half(buffer):
 
 
 def flip_read_stage(bench, kind):
+    """One bit of the landing row's words in the read stage, ahead of the decode."""
     buffer = bench.unpacker.u_buffer
     half = landing_half(buffer)
     if half is None:
         return False
-    if kind == "poison_copy":
-        toggle(buffer.u_stage_poison.copy1_q, half)
-        return True
-    base = half * ROW_ENTRY_BITS
-    bit = base + {
-        "data": STAGE_DATA + 200,
-        "meta": STAGE_META + 3,
-        "data_parity": STAGE_DATA_PARITY + 7,
-        "meta_parity": STAGE_META_PARITY,
-    }[kind]
-    assert len(buffer.stage.value) == 2 * ROW_ENTRY_BITS, "stage_row_t layout changed"
-    toggle(buffer.stage, bit)
+    ram = buffer.u_ram
+    if kind == "data":
+        handle, bit = ram.decode_data, half * ROW_BITS + 2 * GROUP_BITS + 19
+    elif kind == "check":
+        handle, bit = ram.decode_check, (half * GROUPS_PER_ROW + 3) * CHECK_BITS + 5
+    elif kind == "meta":
+        handle, bit = buffer.meta_stage, half * META_ROW_BITS + 2
+    else:
+        handle, bit = buffer.meta_stage, half * META_ROW_BITS + META_BITS + 6
+    toggle(handle, bit)
     return True
 
 
@@ -225,11 +227,10 @@ CASES = {
     "write_queue_commit_pointer": (flip_write_queue, "commit_pointer", True),
     "write_queue_data_parity": (flip_write_queue, "data_parity", True),
     "write_queue_field_parity": (flip_write_queue, "field_parity", True),
-    "read_stage_data": (flip_read_stage, "data", True),
-    "read_stage_meta": (flip_read_stage, "meta", True),
-    "read_stage_data_parity": (flip_read_stage, "data_parity", True),
-    "read_stage_meta_parity": (flip_read_stage, "meta_parity", True),
-    "read_stage_poison_copy": (flip_read_stage, "poison_copy", False),
+    "read_stage_data": (flip_read_stage, "data", False),
+    "read_stage_check": (flip_read_stage, "check", False),
+    "read_stage_meta": (flip_read_stage, "meta", False),
+    "read_stage_meta_check": (flip_read_stage, "meta_check", False),
     "output_row_data": (flip_output_row, "data", True),
     "output_row_meta": (flip_output_row, "meta", True),
     "output_row_data_parity": (flip_output_row, "data_parity", True),
@@ -241,8 +242,8 @@ async def parity_case(dut, name):
     """Random traffic on all classes, one bit flipped in mid-traffic.
 
     A flipped data, field or parity bit must stop the unpacker with RECEIVE_STATE alone, and
-    every beat delivered before and after must match the model's stream. A flipped copy of a
-    voted poison flag must change nothing.
+    every beat delivered before and after must match the model's stream. A bit flipped in the
+    read stage, ahead of the decode, must be corrected and change nothing.
     """
     flip_at, kind, stops = CASES[name]
     bench = ParityBench(dut, SEED + 31)
@@ -324,6 +325,62 @@ async def parity_poisoned_row_upset(dut):
         assert received == bench.decoder.delivered[msg_class][: len(received)], msg_class
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def parity_read_stage_double(dut):
+    """A row with one bit flipped in the RAM and one more in the same group in the read stage.
+
+    One bit of a committed row of the slow class is flipped in the RAM, and when the row lands a
+    second bit of the same group is flipped in the read stage. The decode must see a double
+    error and poison the row, which must never be offered, and the class must deliver exactly
+    the rows before it.
+    """
+    bench = RamBench(dut, SEED + 13)
+    await bench.start()
+    start_traffic(bench)
+    await bench.run(UPSET_CYCLE)
+    waiting = None
+    for _ in range(FATAL_WAIT):
+        await bench.step()
+        waiting = bench.waiting_row(SLOW_CLASS, 2)
+        if waiting is not None:
+            break
+    assert waiting is not None, "no committed row waiting in the slow class"
+    assert bench.fatal == 0, "fault before the upset"
+    address, half, number = waiting
+    slot = (bench.pointer("read_pointer", SLOW_CLASS) + 2) % FIFO_DEPTH
+    array, bits = upset_bits("data", half, 1, [9])
+    bench.flip(array, address, bits)
+
+    buffer = dut.u_unpacker.u_buffer
+
+    def row_landing():
+        # fetch_t: valid, class, two, slot
+        landing = int(buffer.landing.value)
+        if not (landing >> 5) & 1 or field(landing, 3, 2) != SLOW_CLASS:
+            return False
+        first = field(landing, 0, 2)
+        return first == slot or ((landing >> 2) & 1 and (first + 1) % FIFO_DEPTH == slot)
+
+    # Rows fetched before the flip can share the row's slot, and they have landed two cycles on
+    await bench.run(2)
+    reached = await bench.run(FATAL_WAIT, until=row_landing)
+    assert reached, "the row never landed"
+    assert bench.fatal == 0, "fault before the second flip"
+    toggle(buffer.u_ram.decode_data, half * ROW_BITS + GROUP_BITS + 50)
+
+    reached = await bench.run(FATAL_WAIT, until=lambda: bench.fatal != 0)
+    assert reached, "no fatal error after the second flip"
+    assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
+    bench.ready_chance = [1.0] * um.CLASSES
+    await bench.run(AFTER_FATAL_CYCLES)
+    assert bench.rows_taken[SLOW_CLASS] == number, (bench.rows_taken[SLOW_CLASS], number)
+    assert (int(dut.m_tvalid.value) >> SLOW_CLASS) & 1 == 0, "the poisoned row is offered"
+    assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
+    for msg_class in range(um.CLASSES):
+        received = bench.received[msg_class]
+        assert received == bench.decoder.delivered[msg_class][: len(received)], msg_class
+
+
 def make_test(name):
     async def parity_test(dut):
         await parity_case(dut, name)
@@ -340,7 +397,10 @@ for _name in CASES:
 # Same build as the other upset tests, without the bound checker, whose stable-offer assertion
 # a withdrawn tvalid would fail
 SOURCES = ["dv/tests/unit/unpacker/um_msg_unpacker_tb.sv"]
-TESTCASES = [f"parity_{name}" for name in CASES] + ["parity_poisoned_row_upset"]
+TESTCASES = [f"parity_{name}" for name in CASES] + [
+    "parity_poisoned_row_upset",
+    "parity_read_stage_double",
+]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)
