@@ -1226,14 +1226,13 @@ raises ``TRANSMIT_STATE`` as above. An upset of the flag or of a plan parity bit
 the same way although the data was good.
 
 The rest of the unpacker's control state is voted in the same way, because an upset there would
-corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with
-the wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the
-write queue and the four output FIFOs, the parser's stage flags and the class left open, the
-walker's beat, segment and position counters and its output register, the read in flight from
-the receive buffer, the flag that drops commits after a
-write fails its parity, and the unpacker's pending session end, stop flag and fatal causes. Of its
-control registers only the read arbiter's last grant keeps one copy, since an upset there just
-changes which class is read next.
+corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with the
+wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the write
+queue and the four output FIFOs, the parser's stage flags and the class left open, the walker's
+beat, segment and position counters and its output register, the read in flight from the receive
+buffer, the flag that drops commits after a write fails its parity, and the unpacker's pending
+session end, stop flag and fatal causes. Of its control registers only the read arbiter's last
+grant keeps one copy, since an upset there just changes which class is read next.
 
 Two values are not stored at all. A message fills its rows from the first dword of its first
 row, so its length in dwords is 8 times the rows between its first row and the current row, plus
@@ -1768,19 +1767,18 @@ on as after a failed release check. For example, with one bit of a staged dword 
 flipped, the check fails when that row is written as part of its word, and neither that message
 nor any other whose last word is written after it is offered.
 
-On the read side the buffer's read stage holds the RAM's words as read, covered by their
-check bits, so a single upset there is corrected by the decode that follows, and one upset on
-top of a single error in the RAM poisons the row. The parity is formed again from the decoded
-data and metadata in the landing cycle and written with the row into the output FIFO, so no
-flop after the decode goes without it. The uncorrectable flag is not kept in a flop of its
-own. A row that lands poisoned gets all 17 of its parity bits (16 for the data and one for the
-metadata) inverted in the output FIFO, so it fails the check like a row with an upset, and one
-more upset still leaves 16 bits failing. Every FIFO
-slot is checked on its own in every cycle and the head's result is selected, which keeps the
-parity trees off the head pointer's path to the port. A class offers its head row only when the
-row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long as it is there and
-holds its class until ``rst_n``, as a poisoned row does (see `Check bits in the three
-buffers`_). If a row fails while it is offered and the sink holds ``tready`` low, ``tvalid``
+On the read side the buffer's read stage holds the RAM's words as read, covered by their check
+bits, so a single upset there is corrected by the decode that follows, and one upset on top of a
+single error in the RAM poisons the row. The parity is formed again from the decoded data and
+metadata in the landing cycle and written with the row into the output FIFO, so no flop after the
+decode goes without it. The uncorrectable flag is not kept in a flop of its own. A row that lands
+poisoned gets all 17 of its parity bits (16 for the data and one for the metadata) inverted in the
+output FIFO, so it fails the check like a row with an upset, and one more upset still leaves 16
+bits failing. Every FIFO slot is checked on its own in every cycle and the head's result is
+selected, which keeps the parity trees off the head pointer's path to the port. A class offers its
+head row only when the row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long
+as it is there and holds its class until ``rst_n``, as a poisoned row does (see `Check bits in the
+three buffers`_). If a row fails while it is offered and the sink holds ``tready`` low, ``tvalid``
 falls before the handshake (:doc:`interface`, Message outputs).
 
 =======================================  =========================================  ================
@@ -1797,21 +1795,21 @@ An upset of a parity bit cannot be told from one of its data, so it stops the un
 (a false stop). On the write side that loses the messages not yet committed, and in the output
 FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
 
-The parity adds 567 flops to the unpacker (beat FIFO 64, carried bytes 1, window 16, staging
-128, write queue 99, the fault flag's vote 3, output FIFOs 256 net of the 16 poison bits). These
-are the figures counted with Yosys after ``proc`` and ``memory_map`` before the read stage moved
-ahead of the decode, less the 22 that the read stage then had. The read stage now holds the
-RAM's words and check bits and adds no parity. By the estimate of `Check bits in the RAMs`_,
-the path from the read stage to an output FIFO row is the decode (corrected data about 3.7 ns
-after the stage's clock-to-output, the uncorrectable flag about 1.1 ns later), the OR of a
-row's four group flags and its metadata flag (one level), the buffer that spreads the poison
-to the 17 parity bits and the XOR that inverts them (about 0.7 ns), and the FIFO row's load
-select (about 0.3 ns), so about 6.5 ns of the 12.5 ns period without wires. The data parity
-(four XOR levels, about 1.4 ns, after the corrected data) ends earlier. The port path is about 3.7 ns from the clock to ``m_axisN_tvalid`` (five levels of XOR2
-over each group and its parity bit, two levels of OR over the 17 results, the 4:1 select by the
-voted head and the port gate), within the 7.5 ns that the 5.0 ns output delay leaves. The write
-check has the same trees over the 33 parity bits of the queue head and gates the RAM's write
-enable and the commit.
+The parity adds 567 flops to the unpacker (beat FIFO 64, carried bytes 1, window 16, staging 128,
+write queue 99, the fault flag's vote 3, output FIFOs 256 net of the 16 poison bits). These are the
+figures counted with Yosys after ``proc`` and ``memory_map`` before the read stage moved ahead of
+the decode, less the 22 that the read stage then had. The read stage now holds the RAM's words and
+check bits and adds no parity. By the estimate of `Check bits in the RAMs`_, the path from the read
+stage to an output FIFO row is the decode (corrected data about 3.7 ns after the stage's
+clock-to-output, the uncorrectable flag about 1.1 ns later), the OR of a row's four group flags and
+its metadata flag (one level), the buffer that spreads the poison to the 17 parity bits and the XOR
+that inverts them (about 0.7 ns), and the FIFO row's load select (about 0.3 ns), so about 6.5 ns of
+the 12.5 ns period without wires. The data parity (four XOR levels, about 1.4 ns after the
+corrected data) is ready at about the same time as the poison. The port path is about 3.7 ns from
+the clock to ``m_axisN_tvalid`` (five levels of XOR2 over each group and its parity bit, two levels
+of OR over the 17 results, the 4:1 select by the voted head and the port gate), within the 7.5 ns
+that the 5.0 ns output delay leaves. The write check has the same trees over the 33 parity bits of
+the queue head and gates the RAM's write enable and the commit.
 
 Latencies
 ---------
