@@ -593,7 +593,9 @@ test_data_parity.py           one data, field or metadata bit and one parity bit
                               flipped there on top of a single RAM error in the same group: the
                               row is poisoned and the class delivers exactly the rows before it.
                               The write-side cases fail on a copy without the write check, and
-                              the output FIFO ones on a copy without the output check
+                              the output FIFO ones on a copy without the output check. The four
+                              read stage flips fail when two bits of one group are flipped
+                              instead of one, so the flips land
 test_release_check.py         one bit flipped at the unpacker's input in each beat, the header,
                               link control, CRC field, record count or directory of a flit that
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a
