@@ -136,6 +136,24 @@ computed from (row 67). These remain.
        the release check's verdicts, and an exact count would also have to follow the walker's
        end of each flit. For a release check failure the count is exact, because the walker has
        finished every passed flit before the next verdict.
+
+       A fix was run on a copy of this version and is ready for the next RTL change. The
+       unpacker adds one to ``RECEIVE_DISCARDED`` in the first stopped cycle when the release
+       check's judge tag is one ahead of the oldest flit tag still in the walker (the output
+       register's tag while it holds a piece, the walk tag otherwise). That takes one flop
+       (``stopped_before``), a select, a 2-bit compare and one more adder input on the events
+       output, which enters the registers unit through a flop, and nothing on the walker's paths. We
+       kept the specification's rule that the stop discards from the cycle after the cause,
+       since letting the walker finish would put a term into its window logic. The bound
+       checker asserts that the walker is never two flits off the judge tag and the count of
+       the first stopped cycle. On the copy this case passes with 2 flits counted from flit 15,
+       and ``upsets_stop_after_pass`` counts 4 from flit 15 instead of 3 from 16, although the
+       piece of flit 15 left in the walker ended no message, so the count can exceed the loss
+       by one flit. With the fix, the count rule in the specification (Flits lost to a
+       receive-side stop) gains that case.
+       Both fixes ran together on the copy, where ``test_upsets``, ``test_failures``, the two
+       hold cases of ``test_corners`` and the unit tests of the receive checker, unpacker and
+       sequencer passed, and ``make lint`` and ``make elab`` were clean.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
        kept directory, the header and mark flags) or in the parser's parity bits and stage flag
        fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs
@@ -285,6 +303,26 @@ computed from (row 67). These remain.
        32 held marks would put a vote in front of the search that moves ``E``, and holding a
        moved ``E`` back from the offer for the cycles the fault takes to stop the link would
        delay every ACK. Neither has been designed, and either would need a synthesis run.
+
+       A fix was run on a copy of this version and is ready for the next RTL change. The
+       verdict keeps one new flop, set when a flit in order moves ``E`` while the mark of
+       ``E + 1`` is set, so only a move over more than one flit sets it. The link-control
+       choice keeps its offer in the cycle after such a move, and from the cycle the receive
+       state check fails until the session ends. The hold enters the choice's selects and its
+       ACK leg, so the NAK search reaches the offer registers through no extra level, and the
+       new flop is loaded from logic that the advance of ``E`` already has. In the case above,
+       the beat 0 three cycles after the upset then carries the ACK of 15, and A frees nothing
+       that B did not release. A move of ``E`` over held flits after a replay sends its ACK
+       one cycle later, which the receiver rules of the specification and the receiver model
+       must then state.
+       With the receive checker synthesized alone (Yosys, slow corner, no wire delay), the
+       offer registers ended at +2.41 ns against +2.16 ns before, which is within the spread of
+       the mapping, and a load multiplexer in front of them instead had cost about 0.8 ns. The
+       bound checker asserts that a new ACK offer names a flit that is released, stored or
+       being written.
+       Both fixes ran together on the copy, where ``test_upsets``, ``test_failures``, the two
+       hold cases of ``test_corners`` and the unit tests of the receive checker, unpacker and
+       sequencer passed, and ``make lint`` and ``make elab`` were clean.
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits
