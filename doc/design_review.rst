@@ -667,12 +667,13 @@ on the design.
      - Even parity per 16-bit group from the walker's input to the RAM write, and one parity
        bit over each word write's fields. A failing write is not written, it and every later
        commit are dropped until the session restarts, and ``RECEIVE_STATE`` is raised. Parity
-       is formed again after the RAM's decode, the poison flags are voted and folded into it,
-       and every output FIFO row is checked before its class offers it (:doc:`specification`,
-       Unpacker data parity).
-     - ``test_data_parity`` (21 cases: one data, field or metadata bit and one parity bit in
-       each stage, one copy of a poison flag, and a poisoned row with one parity bit flipped
-       back). The 11 write-side cases fail on a copy whose write check is removed, and the 9
+       is formed again after the RAM's decode, the poison flags are folded into it, and every
+       output FIFO row is checked before its class offers it (:doc:`specification`, Unpacker
+       data parity). The poison flags were voted in a stage after the decode until that stage
+       moved ahead of the decode for timing, where the RAM's check bits cover it.
+     - ``test_data_parity`` (one data, field or metadata bit and one parity bit in each
+       stage, a bit of the read stage ahead of the decode alone and beside a RAM error, and a
+       poisoned row with one parity bit flipped back). The 11 write-side cases fail on a copy whose write check is removed, and the 9
        read-side cases that expect a stop fail on one whose output check is removed. There,
        every data, metadata and word address flip and the poisoned row deliver a wrong beat,
        and the commit pointer and parity flips end without a fatal cause

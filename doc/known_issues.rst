@@ -531,138 +531,31 @@ Figures and physical design
        reset values after the first edge of a reset. A copy of the lane units with a reset value
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
-   * - ``make pnr`` routes two units to the end with every check passing: the link manager on
-       the netlist of commit 835f8a2 (+2.486 ns setup and +0.205 ns hold at the worst corner,
-       no router violation left after 5 detailed-routing passes) and the sequencer on an earlier
-       netlist. The registers unit failed its first attempt on the APB read path, and its second
-       attempt had 6,533 router violations after the first detailed-routing pass when that
-       session ended. The unpacker passed global route with +0.005 ns on an older netlist. The
-       lane units' second attempt, with pins on all four edges of a 583 um die, had +0.75 ns
-       after global route and 10,445 router violations after the first detailed-routing pass,
-       6,402 after the second and 6,010 at 90% of the third, where the run was stopped. The
-       aligner's first attempt (28,201 instances, 1191 um die) had +1.51 ns after global route
-       and 27,760 router violations after the first detailed-routing pass. The retry buffer's
-       global route did not clear its overflow in two attempts. The FEC decoder's first attempt
-       (31,795 instances, 1251 um die) had +0.04 ns after clock tree synthesis and was stopped
-       before detailed routing finished.
-
-       Three more units have now had two attempts without a finished layout. The hold buffer's
-       first attempt reached detailed routing at -0.020 ns after global route on an earlier
-       netlist with 8 macros. Its second, on commit 835f8a2 with 9 macros on the 2000 x 1400 um
-       die, had +1.677 ns setup and +0.200 ns hold after clock tree synthesis, but its global
-       route left 7 overflows and the incremental route after the flow's repair stopped on
-       congestion (GRT-0232). The receive checker's first attempt (1096 um die) had +0.32 ns
-       after global route and was stopped at the start of detailed routing. Its second, on commit
-       835f8a2 (35,256 instances, 1102 um die), had +0.521 ns setup and +0.200 ns hold after
-       global route with no overflow, and was stopped at 10% of its first detailed-routing pass
-       (0 violations to that point) to free the machine for the final checks. The packer's first attempt passed global route with -0.005 ns (one output
-       bit, ``flit_out.data[112]``, 1785 um die). Its second, on commit 835f8a2 (69,056
-       instances, 1882 um die), passed global route with +0.004 ns setup and +0.201 ns hold and
-       no overflow, and was stopped in the detailed router's pin access step, before its first
-       pass, for the same reason. The unpacker has had one attempt only, on an older netlist
-       before its check bits, which passed global route at +0.005 ns.
-
-       ``make pnr`` now synthesizes every unit alone from its sources, so a unit's run no longer
-       waits for ``make synth``. The link manager passed every check that way on commit 9dba897
-       (+2.486 / +2.494 ns setup, +0.422 / +0.198 ns hold, no router violation). On commit 9dba897 the hold buffer, with 90 um macro channels,
-       passed global route with no overflow and +0.12 ns (from the input ``hold.write_seq`` into
-       the check-bit macro), and the sequencer passed it at -0.02 ns on the port-to-port path
-       from ``retry.replay_beat_valid`` to ``retry.write_first``. In the block that path runs
-       from the retry buffer through the sequencer and back, and a unit laid out alone gives it
-       only the 2.5 ns that the two 40% port budgets leave. Both runs were stopped in their first
-       detailed-routing passes, because both units needed an RTL change first. The unpacker's
-       floorplan repair ran over 900 passes at -38 ns (wire-load estimate of the nets that fan
-       out to its 19 macros) without gain, so that unit now only removes the synthesis buffers
-       there. Its next run, the receive checker's and the FEC decoder's were stopped in global
-       placement and the retry buffer's (120 um channels) in its floorplan, because none could
-       finish before the session ended. None of these runs is an attempt. Synthesis of a unit
-       alone took from 1 minute (sequencer, hold buffer, link manager) to 32 to 50 minutes
-       (unpacker, FEC decoder, receive checker) on the loaded machine, and no run went past
-       0.72 GB of memory up to the point where it stopped.
-
-       The sequencer's RTL was changed for that path in two steps on this version. First its
-       boundary decision is set up a cycle ahead in two flops, with the replay valid applied
-       last, its hold register loads in every cycle, and the reset term moved to the port
-       strobes. Then the late link-control inputs were kept off the 64 CRC rows. The link
-       control that beat 0 carried is kept in a 32-bit copy, whose CRC contribution is worked
-       out when beat 7 leaves, and the packer strobes take ``flit_in.valid`` and ``rst_n`` in
-       their last gate. The sequencer's unit tests pass (31, and the one listed expected
-       failure), and so do lint and elab. SymbiYosys miters from reset against the previous
-       modules prove ``um_flit_select`` equal (abc pdr) and ``um_lc_merge`` equal (abc dprove),
-       mutants M004 and M032 are killed, M005 stays waived, and the outputs of the
-       ``test_trace.py`` run are identical over its 12,546 cycles. We timed the unit alone
-       after placement (the flow of ``make pnr`` through placement, OpenSTA at the slow corner
-       with placement parasitics). Its worst port-to-port slack went from -0.06 ns (on the path
-       that had -0.02 ns after global route) to +0.39 ns with the first step and +0.559 ns with
-       the second (``retry.replay_beat_valid`` to ``flit_in.ready``). The worst
-       register-to-register path has +3.96 ns.
-
-       The hold buffer was also changed in two steps. Its store's read port is now formed from
-       registers only. The read side takes ``fetch_open`` in place of ``release_busy``, and the
-       read of beat 0 of a partly written flit is also issued in the cycle in which its last
-       beat is written, where it gets no tag and never lands. The two-port ECC wrapper with
-       ``READ_STAGE = 1`` registers the macros' words ahead of the decode. In the second step the
-       output queue's entries load whenever they are free and the push moves only the pointers,
-       so the release data may change while its valid is low. The hold buffer's unit tests and
-       ``test_ram_ecc`` pass (28), and so do the hold buffer's formal tasks, lint and elab.
-       Mutants M029 and M030 are killed and the trace run is identical. Yosys proved the
-       ``fetch_open`` change equivalent (7,377 equivalences), and a SymbiYosys miter proved the
-       wrapper change by k-induction at ``READ_STAGE`` 0 and 1. The register-only read enable is
-       covered by the tests, the proofs and the trace run only. A bounded miter of the queue
-       loading found no difference in 9 steps and then reached its 20-minute limit, which is
-       not a proof. The unpacker's receive message buffer uses the same wrapper with
-       ``READ_STAGE = 0``, where the miter shows its logic unchanged. Timed after placement (the
-       flow of ``make pnr`` through placement, OpenSTA on the placed database with ideal clocks
-       at the slow corner), the paths into the check-bit macro went from +1.707 to +3.482 ns,
-       those into the data macros from +1.727 to +4.462 ns, and those from a macro's output to
-       a register from +1.819 to +6.237 ns. The unit's worst path went from +0.918 ns to
-       +0.599 ns with the first step and to +1.584 ns with the second (``hold.write_seq`` to
-       ``hold.release_seq``). This measure read +1.71 ns on the path that had +0.12 ns after
-       global route, so it is optimistic for the macro paths.
-
-       The layouts that followed show that the placement measure was optimistic by 0.5 to
-       1.7 ns. The sequencer (commit 4dc2bd1) passed global route at only +0.02 ns, on the
-       port-to-port path from ``tx_lc.seq`` through the link-control merge to ``beat_out.data``,
-       which the measure had put at +0.686 ns. A unit laid out alone leaves such a path 2.5 ns,
-       and most of it is wire between the two pins. The hold buffer (commit 9a4449f) failed
-       global route by -0.11 ns, from its read stage (``u_store.decode_data``) through the
-       decode into ``slot_valid``, a path the read stage's move ahead of the decode created. In
-       the same runs from commit b8b2b65 the retry buffer passed global route at +0.01 ns
-       (input ``rx_lc.link_ctrl`` into ``u_controller.stalled_retrains``), with no overflow for
-       the first time, the FEC decoder at +0.04 ns after -0.26 ns at 171 endpoints after clock
-       tree synthesis (from the flit buffer's voted read state to ``fec_out.beat_data``), and the
-       receive checker at +0.44 ns (input ``fec_in.result_position`` into
-       ``u_fixup.computed_fixed``). All five are under the 0.5 ns that detailed routing needs.
-       The FEC decoder's flit buffer now drives ``fec_out.beat_data`` from a register loaded
-       with the next corrected beat (placement measure -0.235 to +0.337 ns with ideal clocks,
-       Yosys equivalence of all 4,689 points, trace run identical), which has not been laid out.
-       The other four paths have been changed since as well, and none of those changes has been
-       laid out. The sequencer registers the link control one cycle before beat 0, the hold
-       buffer takes a lost beat into ``slot_valid``, ``R`` and the release state one cycle after
-       its landing, the replay controller compares the received number with the window ends
-       directly, and the fix-up forms each computed bit as one flat parity.
-       The packer's run on commit 6b0820e was still in synthesis when it was stopped, and none
-       of these runs reached its final report, so none is an attempt. Only a global route tells
-       whether a unit has its margin, and the next changes for these paths must be judged there.
-
-       The lane, aligner and register units left thousands of Metal2 shorts and spacing
-       violations after the first detailed-routing pass (registers 6,577, lane units 10,266).
-       In the registers they lie over small cells with many inputs (nor4, a22oi, a221oi, and4,
-       nand4), none within 5 um of a pin and no more near the power grid than elsewhere, while
-       global routing used under a third of Metal2. These units now get one site of cell padding
-       and the flow's routing layer adjustment of 0.5 instead of the platform's 95% of each
-       layer. The registers' first pass went from 6,577 to 4,858 violations with it. Their runs
-       with the change, and any run of the aligner with it, had not finished when the session
-       ended.
-     - Every layout shares one 8-core machine with synthesis, CI and the design work, and the
-       detailed router of a unit of 10,000 to 30,000 instances takes hours there. The lane units
-       keep their router violations with pins on all four edges, so the cause is more likely the
-       wiring of their 256-bit striping and scrambler logic than the pins. Two attempts are
-       counted for the lane units, the registers, the retry buffer, the hold buffer, the receive
-       checker and the packer. The hold buffer's overflow sits in the channel under the second
-       macro of its right column. The flow's first global route takes ``GLOBAL_ROUTE_ARGS``
-       with ``-allow_congestion``, but the incremental route after its repair does not, so a
-       few overflows that the detailed router might have cleared stop the run there.
+   * - ``make pnr`` has routed seven of the eleven units to the end with every check passing:
+       the link manager (commit 9dba897), the registers unit and the lane units (b8b2b65), the
+       sequencer, the hold buffer and the FEC decoder (cb115bf) and the aligner (ad5ddca), each
+       on files of that unit that are the same as this version's. The packer, the receive
+       checker, the retry buffer and the unpacker have not reached the end of a layout on a
+       recent netlist, so none of them has had an attempt there. Their latest runs, on commit
+       ad5ddca, are in the README's layout table. The packer (+0.46 ns after global route, no
+       overflow), the receive checker (+0.52 ns, no overflow) and the retry buffer (+0.64 ns,
+       overflow cleared after 4 extra iterations, 26,605 router violations after the first
+       detailed-routing pass and 12,072 after the second) were still in detailed routing when
+       the session ended. The unpacker's global route cleared its overflow with the 110 um
+       channels, but its repair after global route stalled at -2.564 ns at 700 endpoints, on
+       the path from the macros' read data through the decode into the voted poison flags, and
+       the run was stopped there. Its read stage has since moved ahead of the decode (see the
+       row on the ECC wrappers' decode timing), which has not been laid out.
+     - The first detailed-routing pass of the packer and of the receive checker took well over
+       two hours each on the 8-core machine, which ran five layouts with 15 router threads
+       between them beside ``.ci/run`` and other tests, so neither could finish in one
+       session. Only a global route tells whether a unit has its margin: the placement measure
+       used earlier was optimistic by 0.5 to 1.7 ns. The one site of cell padding and the
+       routing layer adjustment of 0.5 for the dense units worked for the registers, the lane
+       units and now the aligner, whose 13,357 violations after the first pass fell to 0 by the
+       eighth. The packer's pause path, the target of at least 1 ns after its global route, is
+       missed after two attempts (+0.46 ns on ad5ddca, where the worst path runs from
+       ``u_flit_buffer.data_end_q`` to ``flit_out.data``).
    * - ``make pnr UM_PNR_UNITS=um_link`` placed the whole instance of commit 835f8a2 with its
        37 macros through global placement only (die 5200 x 3800 um, 361,486 cells, 48.5%
        utilization, 76 minutes). Its placed timing fails setup at the slow corner by up to

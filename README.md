@@ -60,9 +60,16 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   stop drops are counted in `RECEIVE_DISCARDED`. The upsets that are not yet covered are listed
   in the known issues.
 
-This is version 0.9. A release must pass `make pnr`, and of the eleven units only the link
-manager, the registers unit and the lane units have been routed to the end with every check
-passing on a recent netlist (see Measured results), so release 1.0 is not made. The known issues also list the upsets that are still not covered. The
+This is version 0.9, and release 1.0 is not made, for two reasons. A release must pass `make
+pnr`, and seven of the eleven units have been routed to the end with every check passing (see
+Measured results), but the packer, receive checker, retry buffer and unpacker have not. A release
+also has no known data corruption or hang, and two single upsets are now shown to lose messages
+without a count, in the top-level cases `upsets_held_mark_slot_after_ack` and
+`upsets_stop_after_pass_walker_behind`, which are kept as expected failures. A single upset in a
+row of the unpacker's output FIFOs also stops its class until `rst_n`. Fixes for the two losses
+have been designed and run on a copy, and they wait for an RTL change that will send the receive
+checker and the unpacker back to layout. The known issues list these and the other upsets that
+are still not covered. The
 later work named for the block (x8 width, standby with a retained retry buffer, release before
 the CRC with poison marking and independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
@@ -118,6 +125,12 @@ after the other, each on a clean clone with an empty `HOME` and every other job 
 paused. Both passed, in 27 min 21 s and 24 min 31 s, so both were inside the half hour, by 159 s
 and 329 s. The test step takes two thirds of a run and ends in a tail of long top-level tests
 (known issues). Each step's time below runs from its start to the start of the next. A third run, on commit 64ddb3a with the FEC decoder's read register, passed in 2,300 s beside layouts for its first 18 minutes (430 passed and the same 3 expected failures, 99.4% of lines (802 of 807) and 98.1% of branches (994 of 1013), all 49 cover points, 28 mutants killed and 2 waived).
+The latest run, on commit 685795f with this version's new tests and the unpacker's read stage,
+passed in 2,350 s on a clean clone with an empty `HOME`, beside four layouts with 11 router
+threads between them. It is the only run of this suite so far, and it ran past the half hour.
+Its test step took 1,989 s (482 passed and 6 expected failures), formal 99 s and mutants 92 s.
+The suite has 55 more items than on commit 4dc2bd1, and the longest single tests took 370 to
+496 s.
 
 | Step | First run | Second run |
 |---|---|---|
@@ -169,16 +182,16 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 4dc2bd1, in both `.ci/run` runs above, 430 pytest items pass and 3 are kept as expected failures (known issues): unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule and the trace run) and the reference model checks. The suite runs once, on the coverage builds, with 8 workers. Its longest tests are top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles |
+| `make test` | on commit 685795f, in the latest `.ci/run` above, 482 pytest items pass and 6 are kept as expected failures (known issues). On commit 4dc2bd1, in both quiet runs above, 430 passed and 3 were kept as expected failures. The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds, with 8 workers. Its longest tests are top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in both `.ci/run` runs on commit 4dc2bd1: 99.4% of RTL lines (801 of 806) and 98.1% of branches (988 of 1007) after the listed exclusions, all 49 cover points hit, 282 unit runs and 84 top-level runs merged. The step reports the counts of the test step and took 45 s and 54 s. With Verilator's functions split, the largest file of the two-instance coverage build took 98 s of CPU instead of 968 s. The top-level testbenches still compile one at a time to keep the memory down |
+| `make coverage` | in the latest `.ci/run` on commit 685795f: 99.5% of RTL lines (806 of 810) and 98.1% of branches (1010 of 1030), all 49 cover points hit, 293 unit runs and 119 top-level runs merged. In both `.ci/run` runs on commit 4dc2bd1: 99.4% of RTL lines (801 of 806) and 98.1% of branches (988 of 1007) after the listed exclusions, all 49 cover points hit, 282 unit runs and 84 top-level runs merged. The step reports the counts of the test step and took 45 s and 54 s. With Verilator's functions split, the largest file of the two-instance coverage build took 98 s of CPU instead of 968 s. The top-level testbenches still compile one at a time to keep the memory down |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the two `.ci/run` runs on commit 4dc2bd1, with two jobs, the target took 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
-| `make mutants` | in both `.ci/run` runs on commit 4dc2bd1: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent (M001 and M005) with the reason in the table. 8 rows ran at a time, and the target took 134 s and 131 s, with peaks of 3.2 GB and 3.7 GB over all rows |
+| `make mutants` | in the latest `.ci/run` on commit 685795f: 28 killed and 2 waived in 92 s, peak 3.3 GB. In both `.ci/run` runs on commit 4dc2bd1: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent (M001 and M005) with the reason in the table. 8 rows ran at a time, and the target took 134 s and 131 s, with peaks of 3.2 GB and 3.7 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
-| `make synth` | on commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
+| `make synth` | not run to its end on this version: a run on commit ad5ddca beside the layouts was stopped in its Yosys step. On commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. The link manager, registers, lane units, sequencer, hold buffer and FEC decoder pass every check (rows below). The last three passed on commit cb115bf, the first runs with the 0.5 ns setup margin that the seven units left under it after global route now get. The other units had not reached their end when this was written (rows below) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. The link manager, registers, lane units, sequencer, hold buffer, FEC decoder and aligner pass every check (rows below), the aligner on commit ad5ddca. The packer, receive checker and retry buffer were in detailed routing when the session ended, and the unpacker's run was stopped after its repair after global route stalled at -2.564 ns (rows below) |
 | `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns):
@@ -188,24 +201,26 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897 (unit synthesized alone, 3 h 35 min beside other runs, peak 1.26 GB). Also passed on the netlist of 835f8a2 |
 | `um_sequencer` | 67,380 | 942 x 942 | +0.700 / +1.774 | +0.409 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 1 h 25 min wall beside seven other layouts and `.ci/run`, peak 1.71 GB). Earlier runs on older versions were stopped before their end |
 | `um_registers` | 40,890 | 703 x 703 | +0.868 / +1.854 | +0.355 / +0.195 | 0 | routed, checks pass, on commit b8b2b65, whose registers files are those of this version (+0.66 after global route, 4,858 router violations after the first detailed-routing pass, 0 after the fifth; 3 h 11 min wall, of which 59 min paused, peak 1.30 GB). Earlier attempts before the cell padding: the first failed on `apb_prdata`, the second was stopped in detailed routing |
-| `um_msg_packer` | 69,056 after global route on 835f8a2 | 1882 x 1882 on 835f8a2 | +0.004 after global route on 835f8a2 | +0.201 after global route on 835f8a2 | | on 6b0820e, after both timing changes, still in synthesis (2 h 20 min of run time on the loaded machine) when the session ended, not an attempt. Second attempt, on 835f8a2: global route passed, stopped before its first detailed-routing pass. The first, on an older netlist, had -0.005 after global route. On cb115bf: 103,971 router violations after the first detailed-routing pass and 0 after the fifteenth, still in the flow's last steps when this was written, not an attempt |
-| `um_msg_unpacker` | 84,316 placed on b8b2b65 | 2700 x 2700 | +0.005 after global route on an older netlist | met after global route on an older netlist | | on b8b2b65 in global placement when the session ended, not an attempt. Detailed routing of the older netlist, before the check bits, did not finish. On cb115bf (110 um channels, TopMetal1, no pins under the columns), at low priority: in global route when this was written, not an attempt |
+| `um_msg_packer` | 75,316 after global route on ad5ddca | 1968 x 1968 at 40% | +0.46 after global route on ad5ddca (`u_flit_buffer.data_end_q` to `flit_out.data`) | +0.20 after global route on ad5ddca | 69,766 at 80% of the first detailed-routing pass on ad5ddca | on ad5ddca, whose packer files are those of this version, in its first detailed-routing pass when the session ended, not an attempt (global route with no overflow, 4 router threads beside four other layouts). The target of at least 1 ns after global route is missed (known issues). Earlier: on cb115bf, 103,971 router violations after the first pass and 0 after the fifteenth, ended with its session. On 835f8a2, +0.004 after global route, stopped before detailed routing. On an older netlist, -0.005 after global route |
+| `um_msg_unpacker` | 98,407 after clock tree synthesis on ad5ddca | 2700 x 2700 | -1.97 after clock tree synthesis on ad5ddca, -2.564 at 700 endpoints in the repair after global route (macro read data through the decode into `u_buffer.u_stage_poison`) | | | on ad5ddca: global route cleared its overflow with the 110 um channels, TopMetal1 and no pins under the columns, then the repair after it stalled at -2.564 ns and the run was stopped there, not an attempt. This version registers the RAM words ahead of the decode, which has not been laid out. Earlier runs on cb115bf and b8b2b65 ended with their sessions in global route and placement |
 | `um_tx_lanes` | 30,198 | 586 x 586 | +0.974 / +1.891 | +0.386 / +0.201 | 0 | routed, checks pass, on commit b8b2b65, whose lane files are those of this version (+0.71 after global route, 4,342 router violations after the first pass, 0 after the fifth; 3 h 10 min wall, of which 59 min paused, peak 1.39 GB). The earlier attempts, without the cell padding, were stopped in detailed routing |
-| `um_rx_aligner` | 28,069 placed on b8b2b65 | 1368 x 1368 at 30% | +1.94 after global route on b8b2b65 | | 13,357 after the first detailed-routing pass on b8b2b65, with the cell padding | on b8b2b65, whose aligner files are those of this version, in its second detailed-routing pass when the session ended, not an attempt. Earlier runs without the padding: 27,760 after the first pass at 40%, 6,095 at 30% of the first pass at 30%. On cb115bf, at low priority: 13,357 violations again after the first pass when this was written, not an attempt |
+| `um_rx_aligner` | 156,700 | 1370 x 1370 at 30% | +1.984 / +5.391 | +0.459 / +0.190 | 0 | routed, checks pass, on commit ad5ddca, whose aligner files are those of this version (unit synthesized alone with the cell padding, +1.94 after global route, 13,357 router violations after the first detailed-routing pass, then 2,886, 2,452, 53, 6, 1, 1 and 0, and two short rounds after antenna repair; 2 h 48 min wall with 2 router threads beside four other layouts, `.ci/run` and test runs, peak 2.10 GB by the flow's step logs). Earlier runs without the padding: 27,760 after the first pass at 40%. Runs with it on b8b2b65 and cb115bf ended with their sessions |
 | `um_hold_buffer` | 142,760 | 2000 x 1400 | +0.544 / +4.845 | +0.351 / +0.121 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin and 90 um channels, 1 h 22 min wall beside seven other layouts, peak 1.87 GB). Earlier attempts: global route failed on congestion on 835f8a2, -0.020 after global route on an older netlist |
-| `um_replay` | 30,476 placed on b8b2b65 | 2200 x 1500 | +0.01 after global route on b8b2b65 (input `rx_lc.link_ctrl` into `u_controller.stalled_retrains`) | | | on b8b2b65 with 120 um channels, global route left no overflow for the first time, then ran on when the session ended, not an attempt. Two earlier attempts with 60 and 80 um channels did not clear the overflow. On cb115bf: 31 router violations left after 42 detailed-routing passes when this was written, not an attempt |
+| `um_replay` | 35,638 after global route on ad5ddca | 2200 x 1500 | +0.64 after global route on ad5ddca | +0.14 after global route on ad5ddca | 26,605, 12,072 and 10,799 after the first three detailed-routing passes on ad5ddca | on ad5ddca, whose retry buffer files are those of this version, in its fourth detailed-routing pass when the session ended, not an attempt (2 router threads, global route with no overflow after 4 extra iterations). On cb115bf, 31 router violations were left after 42 passes when that session ended. Two attempts with 60 and 80 um channels did not clear the global route overflow |
 | `um_fec_decoder` | 134,452 | 1297 x 1297 | +0.615 / +1.728 | +0.461 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 51,723 router violations after the first detailed-routing pass and 0 at the end, 4 h 2 min wall beside seven other layouts and `.ci/run`, peak 2.59 GB) |
-| `um_rx_checker` | 30,566 placed on b8b2b65 | 1103 x 1103 | +0.44 after global route on b8b2b65 (input `fec_in.result_position` into `u_fixup.computed_fixed`). +0.521 on 835f8a2 | +0.200 after global route on 835f8a2 | | on b8b2b65, whose receive checker files are those of this version, in detailed routing when the session ended, not an attempt. Second attempt, on 835f8a2, stopped at 10% of its first detailed-routing pass. On cb115bf: 59,029 router violations after the first detailed-routing pass and 0 after the sixth, still in the flow's last steps when this was written, not an attempt |
+| `um_rx_checker` | 35,569 after global route on ad5ddca | 1103 x 1103 at 40% | +0.52 after global route on ad5ddca | +0.20 after global route on ad5ddca | 59,029 after the first detailed-routing pass on ad5ddca | on ad5ddca, whose receive checker files are those of this version, in its second detailed-routing pass when the session ended, not an attempt (3 router threads, global route with no overflow, the first pass took 2 h 40 min). On cb115bf, 59,029 after the first pass and 0 after the sixth, ended with its session. On 835f8a2, +0.521 after global route, stopped in its first pass |
 
-The latest runs, on commit cb115bf, synthesized each unit alone. Eight units started at once with
-two or three router threads each, the unpacker and aligner at low priority, beside one `.ci/run`.
-The sequencer, hold buffer and FEC decoder reached their final reports and passed. The rows of the units that
-had not reached their end give the latest figures, and a run that ends with the session is not an
-attempt. Slack after global route is the flow's own worst over both corners, and a routed unit's
-slacks are from the checks of `make pnr`.
+The latest runs, on commit ad5ddca, synthesized each unit alone. The unpacker, packer, receive
+checker, retry buffer and aligner started at once with 4, 4, 3, 2 and 2 router threads, beside
+test runs and, later, one `.ci/run`. The unpacker's run was stopped once its repair after global
+route had stalled. The `make pnr` wrappers of the other four runs were stopped with it, because
+they shared its process group, while their flows ran on untouched. The aligner's flow reached its
+final report, and its checks were then run with the same `pnr_check.tcl` command and settings as
+in `syn/run_pnr.sh`. Its wall time and peak memory come from the flow's own step logs, since the
+wrapper's `time.txt` was lost with it. The three other runs were still in detailed routing when
+the session ended, so none of them is an attempt. Slack after global route is the flow's own
+worst over both corners, and a routed unit's slacks are from the checks of `make pnr`.
 
-The unpacker row and the packer's and receive checker's earlier attempts come from older netlists,
-as their rows say. A unit's row stands for this version only where the files of that unit are
-the same, which holds for the registers, lane, aligner, receive checker, retry buffer and link
-manager rows. The unpacker's message buffer uses the two-port RAM wrapper that the hold buffer
-changed, and only at `READ_STAGE = 0`, where the change leaves its logic the same.
+A unit's row stands for this version only where the files of that unit are the same, which holds
+for every row except the unpacker's, whose message buffer changed after its run. The unpacker
+and the hold buffer share the two-port RAM wrapper, which this version leaves unchanged.
