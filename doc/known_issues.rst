@@ -43,17 +43,17 @@ computed from (row 67). These remain.
    * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
        the beat FIFO, window, staging rows, write queue or output FIFO, or two in the fields of
        one word write, reach a message port unseen.
-     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 589 (Yosys
-       count, see :doc:`specification`, Unpacker data parity).
+     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 567 (see
+       :doc:`specification`, Unpacker data parity).
    * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
        committed in that session are lost without a count, as after a failed release check. In
-       the read stage after the decode or in an output FIFO row it holds that class until
-       ``rst_n``, like a poisoned row, and ``RECEIVE_STATE`` returns after every restart.
+       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
+       ``RECEIVE_STATE`` returns after every restart.
        ``test_data_parity`` shows the stop for a parity bit in each stage.
-     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in the read
-       stage or an output FIFO row has the same cost, because part of its message may already
-       have been taken. No test restarts the session after such an upset. By reading the RTL, a
+     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an
+       output FIFO row has the same cost, because part of its message may already have been
+       taken. This stop of a class after one upset stands in the way of release 1.0. No test restarts the session after such an upset. By reading the RTL, a
        restart clears neither the output FIFO rows nor their pointers.
    * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
        of a head row that lands in the last few nanoseconds before the clock edge in which the
