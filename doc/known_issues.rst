@@ -544,8 +544,22 @@ Figures and physical design
        the session ended. The unpacker's global route cleared its overflow with the 110 um
        channels, but its repair after global route stalled at -2.564 ns at 700 endpoints, on
        the path from the macros' read data through the decode into the voted poison flags, and
-       the run was stopped there. Its read stage has since moved ahead of the decode (see the
-       row on the ECC wrappers' decode timing), which has not been laid out.
+       the run was stopped there. After clock tree synthesis 56 endpoints failed in seven
+       groups (OpenSTA on the run's database with placement parasitics). The read stage has
+       since moved ahead of the decode (see the row on the ECC wrappers' decode timing), which
+       removes the two groups from the macros' read data and has not been laid out. The other
+       five need RTL changes: the output FIFO's parity check into ``egress.tvalid`` (-1.970
+       ns, and -0.303 ns already with an ideal clock after placement, because the flops sit on
+       both sides of the right macro column and the path crosses the die), the release check's
+       voted control into ``events`` (-1.205 ns), ``credit.row_consume`` (-1.181 ns, 38
+       endpoints) and ``rx_lc.link_ctrl`` (-0.603 ns) into the credit manager's voted row
+       counters, and ``rst_n`` into ``egress.tvalid`` (-1.164 ns). The retry buffer's router
+       count fell from 26,605 to 186 in 13 passes and then crept down by a few a pass. By the
+       report of the tenth pass, 196 of its 197 markers lie over the check-bit macro at the
+       bottom of the left column, mostly Metal4 shorts between signal nets and ``VDD`` or
+       ``VSS``. The macro's Metal4 is all supply pins and obstructions with 0.26 um gaps, so no
+       legal Metal4 track crosses it. Its next attempt should keep signals off Metal4 over the
+       macros with a routing obstruction made before global route, which has not been tried.
      - The first detailed-routing pass of the packer and of the receive checker took well over
        two hours each on the 8-core machine, which ran five layouts with 15 router threads
        between them beside ``.ci/run`` and other tests, so neither could finish in one

@@ -202,7 +202,7 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_sequencer` | 67,380 | 942 x 942 | +0.700 / +1.774 | +0.409 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 1 h 25 min wall beside seven other layouts and `.ci/run`, peak 1.71 GB). Earlier runs on older versions were stopped before their end |
 | `um_registers` | 40,890 | 703 x 703 | +0.868 / +1.854 | +0.355 / +0.195 | 0 | routed, checks pass, on commit b8b2b65, whose registers files are those of this version (+0.66 after global route, 4,858 router violations after the first detailed-routing pass, 0 after the fifth; 3 h 11 min wall, of which 59 min paused, peak 1.30 GB). Earlier attempts before the cell padding: the first failed on `apb_prdata`, the second was stopped in detailed routing |
 | `um_msg_packer` | 75,316 after global route on ad5ddca | 1968 x 1968 at 40% | +0.46 after global route on ad5ddca (`u_flit_buffer.data_end_q` to `flit_out.data`) | +0.20 after global route on ad5ddca | 69,766 at 80% of the first detailed-routing pass on ad5ddca | on ad5ddca, whose packer files are those of this version, in its first detailed-routing pass when the session ended, not an attempt (global route with no overflow, 4 router threads beside four other layouts). The target of at least 1 ns after global route is missed (known issues). Earlier: on cb115bf, 103,971 router violations after the first pass and 0 after the fifteenth, ended with its session. On 835f8a2, +0.004 after global route, stopped before detailed routing. On an older netlist, -0.005 after global route |
-| `um_msg_unpacker` | 98,407 after clock tree synthesis on ad5ddca | 2700 x 2700 | -1.97 after clock tree synthesis on ad5ddca, -2.564 at 700 endpoints in the repair after global route (macro read data through the decode into `u_buffer.u_stage_poison`) | | | on ad5ddca: global route cleared its overflow with the 110 um channels, TopMetal1 and no pins under the columns, then the repair after it stalled at -2.564 ns and the run was stopped there, not an attempt. This version registers the RAM words ahead of the decode, which has not been laid out. Earlier runs on cb115bf and b8b2b65 ended with their sessions in global route and placement |
+| `um_msg_unpacker` | 98,407 after clock tree synthesis on ad5ddca | 2700 x 2700 | -1.97 after clock tree synthesis on ad5ddca, -2.564 at 700 endpoints in the repair after global route (macro read data through the decode into `u_buffer.u_stage_poison`) | | | on ad5ddca: global route cleared its overflow with the 110 um channels, TopMetal1 and no pins under the columns, then the repair after it stalled at -2.564 ns and the run was stopped there, not an attempt. After clock tree synthesis 56 endpoints failed in seven groups, of which this version fixes two by registering the RAM words ahead of the decode (not laid out yet). The others need RTL changes still: the output FIFO's parity check into `egress.tvalid` (-1.970 ns, already -0.303 ns with an ideal clock), the release check's control into `events` (-1.205 ns), `credit.row_consume` and `rx_lc.link_ctrl` into the credit manager's voted row counters (-1.181 and -0.603 ns) and `rst_n` into `egress.tvalid` (-1.164 ns). Earlier runs on cb115bf and b8b2b65 ended with their sessions in global route and placement |
 | `um_tx_lanes` | 30,198 | 586 x 586 | +0.974 / +1.891 | +0.386 / +0.201 | 0 | routed, checks pass, on commit b8b2b65, whose lane files are those of this version (+0.71 after global route, 4,342 router violations after the first pass, 0 after the fifth; 3 h 10 min wall, of which 59 min paused, peak 1.39 GB). The earlier attempts, without the cell padding, were stopped in detailed routing |
 | `um_rx_aligner` | 156,700 | 1370 x 1370 at 30% | +1.984 / +5.391 | +0.459 / +0.190 | 0 | routed, checks pass, on commit ad5ddca, whose aligner files are those of this version (unit synthesized alone with the cell padding, +1.94 after global route, 13,357 router violations after the first detailed-routing pass, then 2,886, 2,452, 53, 6, 1, 1 and 0, and two short rounds after antenna repair; 2 h 48 min wall with 2 router threads beside four other layouts, `.ci/run` and test runs, peak 2.10 GB by the flow's step logs). Earlier runs without the padding: 27,760 after the first pass at 40%. Runs with it on b8b2b65 and cb115bf ended with their sessions |
 | `um_hold_buffer` | 142,760 | 2000 x 1400 | +0.544 / +4.845 | +0.351 / +0.121 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin and 90 um channels, 1 h 22 min wall beside seven other layouts, peak 1.87 GB). Earlier attempts: global route failed on congestion on 835f8a2, -0.020 after global route on an older netlist |
