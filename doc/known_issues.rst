@@ -558,8 +558,10 @@ Figures and physical design
        report of the tenth pass, 196 of its 197 markers lie over the check-bit macro at the
        bottom of the left column, mostly Metal4 shorts between signal nets and ``VDD`` or
        ``VSS``. The macro's Metal4 is all supply pins and obstructions with 0.26 um gaps, so no
-       legal Metal4 track crosses it. Its next attempt should keep signals off Metal4 over the
-       macros with a routing obstruction made before global route, which has not been tried.
+       legal Metal4 track crosses it. The retry buffer now keeps signals off Metal4 over its
+       macros with an obstruction made before global route (``syn/macro_route_blockage.tcl``).
+       On this run's database the script made the nine obstructions, but it has not been
+       through a layout.
      - The first detailed-routing pass of the packer and of the receive checker took well over
        two hours each on the 8-core machine, which ran five layouts with 15 router threads
        between them beside ``.ci/run`` and other tests, so neither could finish in one

@@ -138,6 +138,11 @@ ifeq ($(UM_UNIT),um_replay)
   # end about 1,200 um up the core with about 260 um above them.
   export UM_MACRO_CHANNEL = 120
   export MAX_ROUTING_LAYER = TopMetal1
+  # The detailed router's last violations sat over the check-bit macro, as
+  # Metal4 shorts between signal nets and the macro's supply pins, which leave
+  # gaps of 0.26 um on that layer. Signals are kept off Metal4 over every macro
+  # from global route on and cross the macros on Metal5 and TopMetal1.
+  export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/macro_route_blockage.tcl
 else ifeq ($(UM_UNIT),um_hold_buffer)
   # The check bits take a ninth macro, so the macros split into two columns
   # of five and four at a quarter and three quarters of the core width. The
