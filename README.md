@@ -201,14 +201,14 @@ Layout by unit (`make pnr`, slow / fast corner, slack in ns):
 | `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897 (unit synthesized alone, 3 h 35 min beside other runs, peak 1.26 GB). Also passed on the netlist of 835f8a2 |
 | `um_sequencer` | 67,380 | 942 x 942 | +0.700 / +1.774 | +0.409 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 1 h 25 min wall beside seven other layouts and `.ci/run`, peak 1.71 GB). Earlier runs on older versions were stopped before their end |
 | `um_registers` | 40,890 | 703 x 703 | +0.868 / +1.854 | +0.355 / +0.195 | 0 | routed, checks pass, on commit b8b2b65, whose registers files are those of this version (+0.66 after global route, 4,858 router violations after the first detailed-routing pass, 0 after the fifth; 3 h 11 min wall, of which 59 min paused, peak 1.30 GB). Earlier attempts before the cell padding: the first failed on `apb_prdata`, the second was stopped in detailed routing |
-| `um_msg_packer` | 75,316 after global route on ad5ddca | 1968 x 1968 at 40% | +0.46 after global route on ad5ddca (`u_flit_buffer.data_end_q` to `flit_out.data`) | +0.20 after global route on ad5ddca | 69,766 at 80% of the first detailed-routing pass on ad5ddca | on ad5ddca, whose packer files are those of this version, in its first detailed-routing pass when the session ended, not an attempt (global route with no overflow, 4 router threads beside four other layouts). The target of at least 1 ns after global route is missed (known issues). Earlier: on cb115bf, 103,971 router violations after the first pass and 0 after the fifteenth, ended with its session. On 835f8a2, +0.004 after global route, stopped before detailed routing. On an older netlist, -0.005 after global route |
+| `um_msg_packer` | 75,316 after global route on ad5ddca | 1968 x 1968 at 40% | +0.46 after global route on ad5ddca (`u_flit_buffer.data_end_q` to `flit_out.data`) | +0.20 after global route on ad5ddca | 103,971 after the first detailed-routing pass on ad5ddca | on ad5ddca, whose packer files are those of this version, in its second detailed-routing pass when the session ended, not an attempt (global route with no overflow, 4 router threads beside four other layouts). The target of at least 1 ns after global route is missed (known issues). Earlier: on cb115bf, 103,971 router violations after the first pass and 0 after the fifteenth, ended with its session. On 835f8a2, +0.004 after global route, stopped before detailed routing. On an older netlist, -0.005 after global route |
 | `um_msg_unpacker` | 98,407 after clock tree synthesis on ad5ddca | 2700 x 2700 | -1.97 after clock tree synthesis on ad5ddca, -2.564 at 700 endpoints in the repair after global route (macro read data through the decode into `u_buffer.u_stage_poison`) | | | on ad5ddca: global route cleared its overflow with the 110 um channels, TopMetal1 and no pins under the columns, then the repair after it stalled at -2.564 ns and the run was stopped there, not an attempt. After clock tree synthesis 56 endpoints failed in seven groups, of which this version fixes two by registering the RAM words ahead of the decode (not laid out yet). The others need RTL changes still: the output FIFO's parity check into `egress.tvalid` (-1.970 ns, already -0.303 ns with an ideal clock), the release check's control into `events` (-1.205 ns), `credit.row_consume` and `rx_lc.link_ctrl` into the credit manager's voted row counters (-1.181 and -0.603 ns) and `rst_n` into `egress.tvalid` (-1.164 ns). Earlier runs on cb115bf and b8b2b65 ended with their sessions in global route and placement |
 | `um_tx_lanes` | 30,198 | 586 x 586 | +0.974 / +1.891 | +0.386 / +0.201 | 0 | routed, checks pass, on commit b8b2b65, whose lane files are those of this version (+0.71 after global route, 4,342 router violations after the first pass, 0 after the fifth; 3 h 10 min wall, of which 59 min paused, peak 1.39 GB). The earlier attempts, without the cell padding, were stopped in detailed routing |
 | `um_rx_aligner` | 156,700 | 1370 x 1370 at 30% | +1.984 / +5.391 | +0.459 / +0.190 | 0 | routed, checks pass, on commit ad5ddca, whose aligner files are those of this version (unit synthesized alone with the cell padding, +1.94 after global route, 13,357 router violations after the first detailed-routing pass, then 2,886, 2,452, 53, 6, 1, 1 and 0, and two short rounds after antenna repair; 2 h 48 min wall with 2 router threads beside four other layouts, `.ci/run` and test runs, peak 2.10 GB by the flow's step logs). Earlier runs without the padding: 27,760 after the first pass at 40%. Runs with it on b8b2b65 and cb115bf ended with their sessions |
 | `um_hold_buffer` | 142,760 | 2000 x 1400 | +0.544 / +4.845 | +0.351 / +0.121 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin and 90 um channels, 1 h 22 min wall beside seven other layouts, peak 1.87 GB). Earlier attempts: global route failed on congestion on 835f8a2, -0.020 after global route on an older netlist |
-| `um_replay` | 35,638 after global route on ad5ddca | 2200 x 1500 | +0.64 after global route on ad5ddca | +0.14 after global route on ad5ddca | 26,605, 12,072 and 10,799 after the first three detailed-routing passes on ad5ddca | on ad5ddca, whose retry buffer files are those of this version, in its fourth detailed-routing pass when the session ended, not an attempt (2 router threads, global route with no overflow after 4 extra iterations). On cb115bf, 31 router violations were left after 42 passes when that session ended. Two attempts with 60 and 80 um channels did not clear the global route overflow |
+| `um_replay` | 35,638 after global route on ad5ddca | 2200 x 1500 | +0.64 after global route on ad5ddca | +0.14 after global route on ad5ddca | 26,605, 12,072 and 10,799 after the first three detailed-routing passes on ad5ddca, 170 after the fifteenth | on ad5ddca, whose retry buffer files are those of this version, still in detailed routing when the session ended, not an attempt (2 router threads, global route with no overflow after 4 extra iterations). Its last violations sat over the check-bit macro as Metal4 shorts to the macro's supply pins, and its next run keeps signals off Metal4 over the macros (`syn/README.rst`). On cb115bf, 31 router violations were left after 42 passes when that session ended. Two attempts with 60 and 80 um channels did not clear the global route overflow |
 | `um_fec_decoder` | 134,452 | 1297 x 1297 | +0.615 / +1.728 | +0.461 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 51,723 router violations after the first detailed-routing pass and 0 at the end, 4 h 2 min wall beside seven other layouts and `.ci/run`, peak 2.59 GB) |
-| `um_rx_checker` | 35,569 after global route on ad5ddca | 1103 x 1103 at 40% | +0.52 after global route on ad5ddca | +0.20 after global route on ad5ddca | 59,029 after the first detailed-routing pass on ad5ddca | on ad5ddca, whose receive checker files are those of this version, in its second detailed-routing pass when the session ended, not an attempt (3 router threads, global route with no overflow, the first pass took 2 h 40 min). On cb115bf, 59,029 after the first pass and 0 after the sixth, ended with its session. On 835f8a2, +0.521 after global route, stopped in its first pass |
+| `um_rx_checker` | 35,569 after global route on ad5ddca | 1103 x 1103 at 40% | +0.52 after global route on ad5ddca | +0.20 after global route on ad5ddca | 59,029 after the first detailed-routing pass on ad5ddca | on ad5ddca, whose receive checker files are those of this version, in its second detailed-routing pass when the session ended, not an attempt (3 router threads, global route with no overflow, the first pass took 2 h 24 min). On cb115bf, 59,029 after the first pass and 0 after the sixth, ended with its session. On 835f8a2, +0.521 after global route, stopped in its first pass |
 
 The latest runs, on commit ad5ddca, synthesized each unit alone. The unpacker, packer, receive
 checker, retry buffer and aligner started at once with 4, 4, 3, 2 and 2 router threads, beside
