@@ -562,8 +562,9 @@ Figures and physical design
        macros with an obstruction made before global route (``syn/macro_route_blockage.tcl``).
        On this run's database the script made the nine obstructions, but it has not been
        through a layout.
-     - The first detailed-routing pass of the packer and of the receive checker took well over
-       two hours each on the 8-core machine, which ran five layouts with 15 router threads
+     - The first detailed-routing pass took 1 h 30 min for the packer (103,971 violations after
+       it, as on commit cb115bf) and 2 h 24 min for the receive checker (59,029, also as before)
+       on the 8-core machine, which ran five layouts with 15 router threads
        between them beside ``.ci/run`` and other tests, so neither could finish in one
        session. Only a global route tells whether a unit has its margin: the placement measure
        used earlier was optimistic by 0.5 to 1.7 ns. The one site of cell padding and the
