@@ -86,9 +86,19 @@ ifneq ($(UM_UNIT),)
   export DESIGN_NICKNAME = $(UM_UNIT)
 endif
 
+# Clock uncertainty from clock tree synthesis on
+export PRE_CTS_TCL = $(SYN_DIR)/cts_uncertainty.tcl
+
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
-export UM_MACRO_CHANNEL = 60
+
+# Macro channels
+# The routing channel below each macro, in um, for the units with macros. A
+# unit's own layout and the whole instance both take it from here.
+UM_MACRO_CHANNEL_um_replay = 120
+UM_MACRO_CHANNEL_um_hold_buffer = 90
+UM_MACRO_CHANNEL_um_msg_unpacker = 110
+export UM_MACRO_CHANNEL = $(or $(UM_MACRO_CHANNEL_$(UM_UNIT)),60)
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
@@ -115,8 +125,11 @@ endif
 # empty. A free site beside every cell keeps Metal2 tracks open above the
 # Metal1 pins, and the global router gets half of each layer (the flow's
 # default) instead of the 95% of the platform's fastroute.tcl, so that it
-# moves trunks off Metal2.
-ifneq ($(filter $(UM_UNIT),um_tx_lanes um_rx_aligner um_registers),)
+# moves trunks off Metal2. The packer and receive checker left 103,971 and
+# 59,029 violations after their first pass and took 15 and 6 passes to clear
+# them, longer than a layout may run, so they get the same treatment.
+ifneq ($(filter $(UM_UNIT),um_tx_lanes um_rx_aligner um_registers um_msg_packer \
+  um_rx_checker),)
   export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
   export FASTROUTE_TCL =
@@ -134,9 +147,8 @@ ifeq ($(UM_UNIT),um_replay)
   # the others. With 60 um channels and Metal5 as the top routing layer the
   # global router could not clear the overflow over and beside the column,
   # and two attempts at 80 um with TopMetal1 still left overflow after the
-  # extra congestion iterations. The channels are now 120 um, so the columns
-  # end about 1,200 um up the core with about 260 um above them.
-  export UM_MACRO_CHANNEL = 120
+  # extra congestion iterations. The channels are 120 um (above), so the
+  # columns end about 1,200 um up the core with about 260 um above them.
   export MAX_ROUTING_LAYER = TopMetal1
   # The detailed router's last violations sat over the check-bit macro, as
   # Metal4 shorts between signal nets and the macro's supply pins, which leave
@@ -152,20 +164,18 @@ else ifeq ($(UM_UNIT),um_hold_buffer)
   export CORE_AREA = 20 20 1980 1380
   # The global route on 60 um channels left 7 overflows in the channel under
   # the second macro of the right column, and the repair after it ended in
-  # GRT-0232, so the channels are widened to 90 um. The columns then end
-  # about 1,140 um up the core.
-  export UM_MACRO_CHANNEL = 90
+  # GRT-0232, so the channels are 90 um (above). The columns then end about
+  # 1,140 um up the core.
 else ifeq ($(UM_UNIT),um_msg_unpacker)
   export DIE_AREA = 0 0 2700 2700
   export CORE_AREA = 20 20 2680 2680
   # The same two-port macros as the hold buffer, ten to a column. With 80 um
   # channels the global router left 212 overflows over and between the top
-  # macros of the right column, so the channels are 110 um (the widest that
-  # fits ten macros in the core height), Metal5 is no longer the top routing
-  # layer, as in the retry buffer, and no pins sit on the bottom edge under
-  # the two columns (centred at 685 and 2015 um, 703 um wide), whose nets
-  # would otherwise climb through the channels.
-  export UM_MACRO_CHANNEL = 110
+  # macros of the right column, so the channels are 110 um (above, the widest
+  # that fits ten macros in the core height), Metal5 is no longer the top
+  # routing layer, as in the retry buffer, and no pins sit on the bottom edge
+  # under the two columns (centred at 685 and 2015 um, 703 um wide), whose
+  # nets would otherwise climb through the channels.
   export MAX_ROUTING_LAYER = TopMetal1
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:330-1040 \
     -exclude bottom:1660-2370
@@ -185,7 +195,12 @@ else ifeq ($(UM_UNIT),)
   # per column.
   export DIE_AREA = 0 0 5200 3800
   export CORE_AREA = 20 20 5180 3780
-  export UM_MACRO_GROUPS = u_replay 120 u_hold_buffer 90 u_msg_unpacker 80
+  # Each unit's columns keep the channel of its own layout, and the top
+  # routing layer is that of the retry buffer and unpacker.
+  export UM_MACRO_GROUPS = u_replay $(UM_MACRO_CHANNEL_um_replay) \
+    u_hold_buffer $(UM_MACRO_CHANNEL_um_hold_buffer) \
+    u_msg_unpacker $(UM_MACRO_CHANNEL_um_msg_unpacker)
+  export MAX_ROUTING_LAYER = TopMetal1
   # The floorplan step would otherwise repair setup on the unplaced netlist
   # with wire-load delays. Thousands of endpoints fail there by several ns,
   # and every repair pass retimes about 400,000 cells, which takes hours. We
@@ -195,9 +210,11 @@ else ifeq ($(UM_UNIT),)
   # The whole instance is not routed, so placement skips the routability
   # passes, which re-run the placement from a snapshot several times.
   export GPL_ROUTABILITY_DRIVEN = 0
-else ifeq ($(UM_UNIT),um_rx_aligner)
+else ifneq ($(filter $(UM_UNIT),um_rx_aligner um_msg_packer um_rx_checker),)
   # The first attempt at 40% left 27,760 violations after the first detailed
-  # routing pass, so the aligner gets a larger die.
+  # routing pass of the aligner, so it gets a larger die, and so do the two
+  # units that take the cell padding with it. A free site either side of every
+  # cell would otherwise fill about half of the core at 40%.
   export CORE_UTILIZATION = 30
   export CORE_ASPECT_RATIO = 1
 else

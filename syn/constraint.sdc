@@ -4,6 +4,18 @@ set clk_period 12.5
 set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
 
+# Clock uncertainty before the clock tree
+# The clock is recovered by the PHY, and we budget 0.10 ns of cycle-to-cycle
+# jitter on it, which shortens a setup path but cancels on a hold path, whose
+# launch and capture share one edge. Until the tree is built the clock is
+# ideal, so 0.25 ns is added to both checks for the skew we expect the tree to
+# leave between two flops of one unit. From clock tree synthesis on, the flow
+# replaces these values with those of cts_uncertainty.tcl.
+set clock_jitter 0.10
+set expected_skew 0.25
+set_clock_uncertainty -setup [expr {$clock_jitter + $expected_skew}] [get_clocks clk]
+set_clock_uncertainty -hold $expected_skew [get_clocks clk]
+
 # Port budget
 # The neighbouring logic on the message, register and PHY ports runs on the
 # same clock, so we give it 40% of the period on either side of the boundary

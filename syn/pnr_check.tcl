@@ -29,15 +29,16 @@ if {$placed} {
   read_db $::env(UM_RESULTS)/6_final.odb
   read_sdc $::env(UM_SDC)
   set_propagated_clock [all_clocks]
+  source [file join [file dirname [file normalize [info script]]] cts_uncertainty.tcl]
   read_spef $::env(UM_RESULTS)/6_final.spef
 }
 
 set report [open $::env(UM_PNR_REPORT) w]
 set block [ord::get_db_block]
 if {$placed} {
-  puts $report "Global placement of [$block getName] at 12.5 ns"
+  puts $report "Global placement of [$block getName] at 12.5 ns, ideal clock with the uncertainty of constraint.sdc"
 } else {
-  puts $report "Layout of [$block getName] at 12.5 ns"
+  puts $report "Layout of [$block getName] at 12.5 ns, propagated clock with the uncertainty of cts_uncertainty.tcl"
 }
 set failures 0
 
