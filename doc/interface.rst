@@ -78,8 +78,9 @@ Each input follows the AXI4-Stream handshake: a beat is taken in a cycle where `
 beat but the last, and on the last beat it must be a run of whole dwords from byte 0
 (``0x0000000F``, ``0x000000FF``, up to ``0xFFFFFFFF``).
 
-* A message that ends in its first beat with fewer than 8 bytes is dropped and counted
-  (``INGRESS_DROPS``, interrupt cause ``INGRESS``).
+* A message that ends in its first beat with fewer than 8 bytes kept (``TKEEP`` bits set),
+  whatever its ``TKEEP``, is dropped and counted (``INGRESS_DROPS``, interrupt cause
+  ``INGRESS``).
 * A message longer than 512 bytes, or one with a ``TKEEP`` that breaks the rule above, is
   aborted. Its beats up to ``TLAST`` are taken and discarded, and the far end discards what it
   received of it (``INGRESS_ABORTS``, interrupt cause ``INGRESS``).
@@ -318,10 +319,12 @@ CTRL.ENABLE cleared under traffic                          the link is in disabl
                                                            within 4 cycles of the write. Setting it again
                                                            is treated as a restart
 LANES or timer write while the link runs                   LANES at the next lock, the rest at once
-fatal error in the cycle of CTRL.RESTART or while pending  the restart wins, and the link does not enter
-                                                           failed, so the FATAL cause stays clear. The
-                                                           error's bit shows in FATAL_CAUSE until the
-                                                           restart clears it
+fatal error in the cycle of CTRL.RESTART or while pending  the restart wins when its access cycle comes
+                                                           before the first cycle in which a read of
+                                                           FATAL_CAUSE returns the error's bit. The link
+                                                           then does not enter failed, so the FATAL cause
+                                                           stays clear. The error's bit shows in
+                                                           FATAL_CAUSE until the restart clears it
 CTRL.RESTART and CTRL.RETRAIN in one write                 the restart wins. The link goes to lock without
                                                            entering retrain, and neither RETRAINS nor the
                                                            RETRAIN cause records the request
