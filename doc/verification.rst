@@ -148,6 +148,13 @@ rx_aligner    test_rx_aligner.py,           lock, lane order and reversal, deske
               test_lanes_loopback.py        and beyond, block errors, lane drops, width changes,
                                             reset under traffic. The loopback test joins the
                                             transmit lanes to the aligner at x4, x2 and x1
+              test_unused_lane.py           at x2 on lanes 0-1, lane 2 unlocking after missed
+                                            blocks and locking again, 2 to 4 cycles ahead of the
+                                            active lanes: every flit is delivered
+              test_early_relock.py          the early pair of lanes at a skew of 12 to 16 dies
+                                            (receive valid, signal detect, zero words, noise) and
+                                            relocks with reception on at once: the blocks of
+                                            every active lane line up while delivering
 fec_decoder   test_fec_decoder.py           single errors, check and header bytes, double errors
                                             against ``reedsolo``, bursts up to 24 bits, per-lane
                                             counts for every lane map, backpressure, reset, the

@@ -73,6 +73,11 @@ module um_rx_aligner_checker
     assert property (@(posedge clk) disable iff (!checking) delay[p] <= SKEW_WIDTH'(MAX_SKEW_CYCLES))
     else $error("lane %0d deskew delay beyond the history", p);
 
+    // Delays follow the active set one cycle later
+    idle_lane_undelayed :
+    assert property (@(posedge clk) disable iff (!checking) !$past(active[p]) |-> delay[p] == '0)
+    else $error("lane %0d outside the active set has a deskew delay", p);
+
     blocks_line_up :
     assert property (@(posedge clk) disable iff (!checking)
         deliver && active[p] && aligned_position == '0 |-> aligned_block[p])

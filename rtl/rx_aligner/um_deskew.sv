@@ -13,6 +13,8 @@ module um_deskew
     input logic [NUM_LANES-1:0][LANE_WIDTH-1:0] word,
     input logic [NUM_LANES-1:0][BLOCK_COUNTER_WIDTH-1:0] position,
     input logic [NUM_LANES-1:0] locked,
+    // A valid block at its expected position, also the one on which the lane locks
+    input logic [NUM_LANES-1:0] block_good,
     input logic [NUM_LANES-1:0] usable,
     input logic [NUM_LANES-1:0] active,
     output logic [NUM_LANES-1:0] late,
@@ -73,13 +75,14 @@ module um_deskew
     end
   end
 
-  // Delay is the lead over the latest active lane
+  // Delay is the lead over the latest active lane. A lane outside the active set gets none, so its
+  // lock changes never reach the aligner's setup and restart the stable count.
   always_comb begin
     for (int p = 0; p < NUM_LANES; p++) begin
       next_delay[p] = '0;
       next_late[p]  = 1'b0;
       for (int q = 0; q < NUM_LANES; q++) begin
-        if (active[q] && near_ahead[p][q] && lead[p][q] > next_delay[p]) begin
+        if (active[p] && active[q] && near_ahead[p][q] && lead[p][q] > next_delay[p]) begin
           next_delay[p] = lead[p][q];
         end
         if (usable[q] && far_ahead[q][p]) begin
@@ -99,10 +102,11 @@ module um_deskew
     end
   end
 
-  // Lane histories
+  // Lane histories. The block on which a lane locks is flagged too, because a lane with a long
+  // delay can start delivering before its history has passed that block.
   always_comb begin
     for (int p = 0; p < NUM_LANES; p++) begin
-      at_block[p] = locked[p] && position[p] == '0;
+      at_block[p] = block_good[p] || (locked[p] && position[p] == '0);
     end
   end
 

@@ -158,6 +158,7 @@ module um_rx_aligner
       .word(descrambled),
       .position,
       .locked,
+      .block_good,
       .usable,
       .active,
       .late,
