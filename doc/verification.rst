@@ -415,6 +415,29 @@ or x2 on lanes 0 and 1 when the relock misses the lock limit). A second case del
 four cycles, comes back at x2 and, after ``CTRL.RETRAIN``, at x4. ``test_bringup.py`` holds one side in lock while the other is
 in exchange and checks that the near side goes from check to up without returning to exchange.
 
+Four files drive the receiver with input that the block's own transmitter does not produce.
+``test_same_class_segments.py`` hands B's transmit lanes to a Python far end once the link is up
+at x4, with 20 cycles of channel latency each way. The far end goes on with B's blocks, sequence
+numbers and link control, follows the transmitter rules for A's ACKs, NAKs and credits, and
+builds its flits with the reference model. It sends 64, 128 or 512-byte messages on all four
+classes and stays at every segment boundary on the class it is on while that class has a message
+and credit for it (each class offers 2 KB at a time). A must count no hold buffer overflow and
+send no go-back NAK, keep ``IRQ_STATUS.HOLD_OVERFLOW`` clear and deliver at least 90% of the raw
+x4 bandwidth over 4,000 cycles, and every message must arrive intact. ``test_nak_retry_timer.py``
+loses A->B flit 95 and rewrites B's link control on the channel so that A keeps flit 64 as its
+oldest, sends nothing after flit 127 and never replays. Flit 127 overflows B's hold buffer, and
+the next NAK of 95 must leave B's lanes one ``REPLAY_TIMER.NAK`` after the go-back NAK, within
+the slot shift of an alignment block and three flit times. ``test_unused_lane_unlock.py`` trains
+at x2 with A allowing lanes 0-2, so B's lane 2 is locked but not active. It runs 2, 3 or 4 cycles
+ahead of the active lanes and unlocks under traffic in which every payload flit carries one
+correctable byte. B must judge every payload flit that arrived (``FLITS_RECEIVED``,
+``DUPLICATES`` and ``HOLD_OVERFLOWS``), count every corrected byte in its lane's
+``LANE_CORRECTED`` and send no NAK. ``test_early_lanes_relock.py`` retrains A with one pair of
+B->A lanes 12 to 16 cycles early, kills that pair while A is in check (receive valid and signal
+detect low, noise or zero words) and brings it back 1,200 to 2,000 cycles after A returns to
+lock, for both pairs and both wirings with two skews each. No bound assertion may fire, the link
+must come back at x4, and traffic after it must arrive intact.
+
 Pause time-out
 ~~~~~~~~~~~~~~
 

@@ -39,7 +39,7 @@ class Direction:
         self.masks = {}
         self.bit_error_rate = [0.0] * 4
         self.countdown = [None] * 4
-        self.dead = {}  # lane -> set of "valid", "detect", "noise"
+        self.dead = {}  # lane -> set of "valid", "detect", "noise", "zero"
         # Some PHYs drop signal detect as soon as the far transmitter idles a lane
         self.idle_drops_detect = False
         self.block_faults = {}  # lane -> predicate on the block, or None for every block
@@ -119,6 +119,8 @@ class Direction:
             if how:
                 if "noise" in how:
                     word = self.rng.getrandbits(64)
+                if "zero" in how:
+                    word = 0
                 if "valid" in how:
                     lane_valid = 0
                 if "detect" in how:
