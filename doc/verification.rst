@@ -158,8 +158,11 @@ fec_decoder   test_fec_decoder.py           single errors, check and header byte
                                             at the overrun edge
 rx_checker    test_rx_checker.py            a cycle model of the receiver rules: CRC fix-up at
                                             every byte, NAKs and ACKs, bad-flit rule, NAK retry
-                                            timer, go-back once per E, idle marks, control and
-                                            reserved flits, retrain and session end, random closed
+                                            timer, the timer restarted by a go-back NAK of E
+                                            (the next NAK of E 512 cycles after the go-back, not
+                                            after the earlier NAK), go-back once per E, idle
+                                            marks, control and reserved flits, retrain and
+                                            session end, random closed
                                             loop, reset, the per-lane charge of rejected flits,
                                             a taken report one cycle after its beat 0, applied
                                             to the choice of the cycle before that beat, that

@@ -72,9 +72,10 @@ class ReceiverModel:
         if seq == self.E:
             self.timer_start = now
 
-    def _goback(self):
-        if self.goback_sent_for != self.E:
+    def _goback(self, now):
+        if self.goback_sent_for != self.E and self.goback_pending != self.E:
             self.goback_pending = self.E
+            self.timer_start = now
 
     def _advance(self, now):
         self.E = seq_add(self.E, 1)
@@ -107,7 +108,7 @@ class ReceiverModel:
         if after(seq, self.E):
             if seq_diff(seq, self.R) >= HOLD_DEPTH:
                 self.counters["hold_overflows"] += 1
-                self._goback()
+                self._goback(now)
                 return "overflow"
             if seq in self.held:
                 self.counters["duplicates"] += 1
@@ -128,7 +129,7 @@ class ReceiverModel:
     def good_idle(self, announced, now=0):
         self.bad_in_row = 0
         if seq_diff(announced, self.R) > HOLD_DEPTH:
-            self._goback()
+            self._goback(now)
         elif after(announced, self.H):
             number = self.H
             while number != announced:

@@ -69,6 +69,7 @@ module um_rx_verdict
   logic                                          goback_pending_next;
   logic                                          goback_sent;
   logic                                          goback_sent_next;
+  logic                                          goback_raised;
   logic            [                  15:0]      nak_timer;
   logic            [                  15:0]      nak_timer_limit;
   logic                                          nak_timer_running;
@@ -148,6 +149,9 @@ module um_rx_verdict
   assign expected_missing = expected_seq != highest_seq || marked[expected_slot];
   assign nak_timer_running = state == LINK_UP && expected_missing;
   assign nak_timer_fire = nak_timer_running && nak_timer >= nak_timer_limit - 1'b1;
+
+  // A go-back NAK always names E, and the sent flag rises only when one is raised
+  assign goback_raised = goback_sent_next && !goback_sent;
 
   always_comb begin
     expected_next = expected_seq;
@@ -300,7 +304,7 @@ module um_rx_verdict
 
   always_ff @(posedge clk) begin
     if (!rst_n || retrain || session_end || !nak_timer_running || expected_advances ||
-        nak_mask[expected_slot]) begin
+        nak_mask[expected_slot] || goback_raised) begin
       nak_timer <= '0;
     end else if (!nak_timer_fire) begin
       nak_timer <= nak_timer + 1'b1;

@@ -519,6 +519,20 @@ def test_receiver_nak_timer():
     assert receiver.tick(8 + 512) == 1
 
 
+def test_receiver_goback_restarts_nak_timer():
+    receiver = replay.ReceiverModel(nak_timeout=512)
+    receiver.good_payload(0, now=0)
+    assert receiver.bad_flit(now=8) == 1
+    for seq in range(2, 33):
+        assert receiver.good_payload(seq, now=8 * seq) == "hold"
+    # 33 is 32 after R, so it overflows and raises a go-back NAK of 1
+    assert receiver.good_payload(33, now=264) == "overflow"
+    assert receiver.next_link_control() == (KIND_GOBACK, 1)
+    assert receiver.tick(8 + 512) is None
+    assert receiver.tick(264 + 511) is None
+    assert receiver.tick(264 + 512) == 1
+
+
 def test_transmitter_window_rules():
     tx = replay.TransmitterModel(round_trip=160)
     for _ in range(10):

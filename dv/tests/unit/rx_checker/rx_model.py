@@ -244,6 +244,7 @@ class ReceiverModel:
             or not running
             or expected_advanced
             or start_e in self._naked
+            or self._goback_raised
         ):
             self.timer = 0
         elif not fire:

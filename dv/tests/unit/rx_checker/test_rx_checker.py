@@ -585,6 +585,43 @@ async def nak_retry_timer(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def goback_restarts_nak_timer(dut):
+    """A go-back NAK of E restarts the NAK retry timer like a selective NAK of E.
+
+    Flit 3 is lost and NAKed, 4 to 34 are held, and 35 overflows the hold buffer 256 cycles later,
+    which raises a go-back NAK of 3. Only idle flits follow, so 3 stays missing. The next NAK of 3
+    must come one time-out (512 cycles) after the go-back, not after the selective NAK."""
+    bench = await started(dut, SEED + 35)
+    bench.take_rate = 1.0
+    lost = 3
+    for seq in range(lost):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    bench.send(flit(bench, TYPE_PAYLOAD, lost, "unc"))
+    for seq in range(lost + 1, lost + HOLD_SLOTS + 1):
+        bench.send(flit(bench, TYPE_PAYLOAD, seq))
+    for _ in range(200):
+        bench.send(flit(bench, TYPE_IDLE, lost + HOLD_SLOTS + 1))
+
+    # Cycles in which each link control of the lost flit is first offered
+    offered = []
+    previous = None
+    while bench.v1 or any(c >= bench.cycle for c in bench.results):
+        await bench.tick()
+        offer = (int(dut.tx_lc_kind.value), int(dut.tx_lc_seq.value))
+        if offer != previous and offer[0] in (LC_NAK, LC_GOBACK) and offer[1] == lost:
+            offered.append((bench.cycle, offer[0]))
+        previous = offer
+    kinds = [kind for _, kind in offered]
+    assert kinds[:3] == [LC_NAK, LC_GOBACK, LC_NAK], offered
+    goback_at = offered[1][0]
+    renak_at = offered[2][0]
+    assert goback_at - offered[0][0] >= 8 * HOLD_SLOTS, offered
+    assert 512 <= renak_at - goback_at <= 512 + BEATS, (
+        f"NAK of {lost} offered {renak_at - goback_at} cycles after its go-back NAK")
+    assert bench.model.E == lost
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def taken_report_meets_renak(dut):
     """The retry timer NAKs E again in the cycle a NAK of E leaves, which the late report must keep."""
     for timeout in (7, 9):
