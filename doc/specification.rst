@@ -515,9 +515,15 @@ These details were settled with the protocol model and the design:
   selective replay is sent from the first boundary at which it is shown, so a new flit can still
   go ahead of it in that gap.
 * The replay count of ``A`` goes up once for every go-back started by a NAK or the timer, and for
-  every selective replay of ``A``. The replay that brings the count to the limit is still sent. The go-back at link-up does not count. The count is cleared
-  by an ACK that frees flits, a retrain and a session end, and stops at 15. The escalation pulse
-  comes once, as the count reaches ``LIMITS.ESCALATE``.
+  every selective replay of ``A``. The go-back at link-up does not count. The count is cleared
+  by an ACK that frees flits, a retrain and a session end, and stops at 15. A go-back NAK that
+  moves ``A`` does not clear the count. The escalation pulse comes once for each time the count
+  reaches ``LIMITS.ESCALATE``, and the replay that brings it there is still sent. The pulse
+  reaches the link manager in the cycle after the sequencer takes the last beat of that
+  selective replay, or of the first flit of that go-back, so the flit leaves whole before the
+  retrain, and never later than 128 cycles after the cycle in which the count reached the
+  limit. A retrain or session end while the pulse waits drops it, and a count that reaches the
+  limit again in that time, after an ACK, joins it.
 * Every replay start marks its flit with the time, for the "recently replayed" rule. The offered
   selective replay is the lowest queued number from ``A``.
 * A retrain clears the go-back, the selective queue, the replay marks and the count, and keeps
@@ -1020,6 +1026,11 @@ upsets of two copies of one bit in the same cycle can break the window. The tran
 ``N - A`` above 64 as a full retry buffer, counts the broken window once as a protocol error and
 raises the fatal error ``TRANSMIT_STATE``, because an ``N`` that has moved cannot be repaired
 without a session end. Software restarts the link with ``CTRL.RESTART``.
+An escalation that waits for its replay (see `Transmitter rules`_) is kept in a vote register
+as well, with its age. One copy forced idle while an escalation waits, or forced to a wait at its
+bound while none does, changes nothing in the unit test. By reading the RTL, with one flop such
+an upset would drop the escalation, which does not come again while the count stays at the
+limit, or retrain a link that is up.
 
 At the session end ``RETRY_DISCARDED`` counts the flits that the retry buffer holds. While the
 window is whole that is ``N - A``. A broken window says nothing about them, so the transmitter

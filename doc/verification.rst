@@ -178,7 +178,14 @@ replay        test_replay.py                transmitter model at full size and a
                                             (the ACK swept from 3 cycles before to 3 after it), a
                                             go-back moved on by an ACK with a sequencer model that
                                             decides at flit boundaries (the ACK swept over a flit
-                                            time, no new flit before the go-back's last flit)
+                                            time, no new flit before the go-back's last flit), the
+                                            escalation in the cycle after the last beat of the
+                                            replay that reached the limit (selective NAKs of A
+                                            240 cycles apart at ``LIMITS.ESCALATE`` 2, 3 and 4, and
+                                            the third time-out's go-back at 3), 128 cycles after
+                                            the count for a replay never started or never taken,
+                                            none after a retrain in the wait, and one copy of the
+                                            voted wait forced either way
               test_retry_slot_busy.py       a slot freed by an ACK or a go-back while its replay is
                                             read, new flits written at once, every replayed beat
                                             checked at full size (fails with ``slot_busy`` tied

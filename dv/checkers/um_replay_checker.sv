@@ -47,6 +47,7 @@ module um_replay_checker
     input logic                goback_active,
     input logic [SEQ_BITS-1:0] goback_next,
     input logic [         3:0] replay_count,
+    input logic                escalation_bound,
     input logic                write_abandoned,
     input logic [         6:0] stored_count,
 
@@ -348,6 +349,12 @@ module um_replay_checker
   count_cleared_by_ack :
   assert property (@(posedge clk) disable iff (!checking)
       ack_in_window && !link_up && !retrain && !session_end |=> replay_count == '0);
+
+  // An escalation leaves only behind the last beat of a replay, or at the end of its wait
+  escalation_behind_last_beat :
+  assert property (@(posedge clk) disable iff (!checking) escalate |-> $past(
+      (replay_beat_valid && replay_beat_ready && replay_beat_last) || escalation_bound
+  ));
 `endif
 
 endmodule
@@ -384,6 +391,7 @@ bind um_replay um_replay_checker #(
     .goback_active(u_controller.goback_active),
     .goback_next(u_controller.goback_next),
     .replay_count(u_controller.replay_count),
+    .escalation_bound(u_controller.hold.age == '1),
     .write_abandoned(u_controller.write_abandoned),
     .stored_count(u_controller.stored_now),
     .ram_enable(u_buffer.ram_enable),

@@ -107,6 +107,7 @@ module um_replay
       .write_first(retry.write_valid & retry.write_first),
       .write_last(retry.write_valid & retry.write_last),
       .replay_start(retry.replay_start),
+      .replay_last_taken(retry.replay_beat_valid & retry.replay_beat_ready & retry.replay_beat_last),
       .next_seq,
       .replay_pending,
       .replay_seq,

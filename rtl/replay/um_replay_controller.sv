@@ -3,9 +3,10 @@
 // Received link control, the timer, the sequencer's starts and the link manager's commands are
 // all applied in the cycle they arrive. The offer is registered from the state at the start of
 // the cycle and is withdrawn for one cycle whenever that cycle's events could have made it wrong,
-// so the sequencer never starts a flit that was freed before the offer was shown. A and N are
-// triplicated, and a flit that escalates to retrain again and again without A moving ends the
-// link with a fatal error.
+// so the sequencer never starts a flit that was freed before the offer was shown. An escalation
+// is held until the sequencer has taken the last beat of the replay that reached the limit. A and
+// N are triplicated, and a flit that escalates to retrain again and again without A moving ends
+// the link with a fatal error.
 module um_replay_controller
   import um_pkg::*;
 #(
@@ -37,6 +38,7 @@ module um_replay_controller
     input  logic                write_first,
     input  logic                write_last,
     input  logic                replay_start,
+    input  logic                replay_last_taken,
     output logic [SEQ_BITS-1:0] next_seq,
     output logic                replay_pending,
     output logic [SEQ_BITS-1:0] replay_seq,
@@ -78,6 +80,23 @@ module um_replay_controller
   localparam logic [STALL_BITS-1:0] STALL_LIMIT = STALL_BITS'(RETRAIN_LIMIT);
   localparam int unsigned STORED_BITS = 7;
   localparam logic [STORED_BITS-1:0] STORED_MAX = STORED_BITS'(RETRY_FLITS);
+  localparam int unsigned HOLD_AGE_BITS = 7;
+  localparam logic [HOLD_AGE_BITS-1:0] HOLD_AGE_LIMIT = '1;
+
+  // Escalation hold: waiting for the counted go-back's first start, or for the last beat of the
+  // counted replay
+  typedef enum logic [1:0] {
+    HOLD_IDLE  = 2'd0,
+    HOLD_START = 2'd1,
+    HOLD_SEND  = 2'd2
+  } hold_phase_e;
+
+  typedef struct packed {
+    hold_phase_e              phase;
+    logic [HOLD_AGE_BITS-1:0] age;
+  } hold_t;
+
+  localparam hold_t HOLD_CLEAR = '{phase: HOLD_IDLE, age: '0};
 
   // Window and go-back
   logic [SEQ_BITS-1:0] oldest;
@@ -290,6 +309,32 @@ module um_replay_controller
     end
   end
 
+  // Escalation hold
+  hold_t hold;
+  hold_t hold_next;
+  logic  hold_busy;
+  logic  escalation_release;
+
+  // The retrain flush drops a flit whose beat 0 has not left, so the escalation waits until the
+  // sequencer has taken the last beat of the replay that reached the limit, or of the first flit
+  // of a counted go-back. A selective replay of A is counted at its start, and a go-back's first
+  // start comes later. The age bounds the wait for a replay that is never sent, and an escalation
+  // that reaches the limit again while one waits joins it. A retrain or session end drops it.
+  assign escalation_release = (((hold.phase == HOLD_SEND) & replay_last_taken)
+      | ((hold.phase != HOLD_IDLE) & (hold.age == HOLD_AGE_LIMIT))) & ~retrain & ~session_end;
+  assign hold_busy = (hold.phase != HOLD_IDLE) & ~escalation_release & ~retrain & ~session_end;
+
+  always_comb begin
+    hold_next = HOLD_CLEAR;
+    if (escalation_now) begin
+      hold_next.phase = selective_of_oldest ? HOLD_SEND : HOLD_START;
+      hold_next.age   = hold_busy ? hold.age + 1'b1 : HOLD_AGE_BITS'(1);
+    end else if (hold_busy) begin
+      hold_next.phase = ((hold.phase == HOLD_START) & start_goback) ? HOLD_SEND : hold.phase;
+      hold_next.age   = hold.age + 1'b1;
+    end
+  end
+
   // Offer: the go-back first, then the oldest queued selective replay
   always_comb begin
     if (goback_active) begin
@@ -370,9 +415,9 @@ module um_replay_controller
 
   always_comb begin
     if (progress) begin
-      stalled_next = escalation_now ? STALL_BITS'(1) : '0;
-      stalled_at_limit = escalation_now & (STALL_LIMIT == STALL_BITS'(1));
-    end else if (escalation_now) begin
+      stalled_next = escalation_release ? STALL_BITS'(1) : '0;
+      stalled_at_limit = escalation_release & (STALL_LIMIT == STALL_BITS'(1));
+    end else if (escalation_release) begin
       stalled_next = stalled_raised;
       stalled_at_limit = stalled_raised == STALL_LIMIT;
     end else begin
@@ -423,6 +468,19 @@ module um_replay_controller
       .load(1'b1),
       .d   (next_next),
       .q   (next)
+  );
+
+  // The held escalation too, because a lost one never comes again while the count stays at the
+  // limit, and a false one retrains a link that is up
+  um_vote_reg #(
+      .WIDTH($bits(hold_t)),
+      .RESET_VALUE(HOLD_CLEAR)
+  ) u_hold (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (hold_next),
+      .q   (hold)
   );
 
   // State
@@ -480,11 +538,11 @@ module um_replay_controller
       event_protocol_error <= 1'b0;
       event_discarded      <= '0;
     end else begin
-      escalate             <= escalation_now;
+      escalate             <= escalation_release;
       event_selective      <= start_selective;
       event_goback         <= goback_start;
       event_timeout        <= timer_expired;
-      event_escalation     <= escalation_now;
+      event_escalation     <= escalation_release;
       event_ignored        <= ignored;
       event_protocol_error <= ack_error | (link_up_usable & ~far_in_window);
       if (!session_end) begin

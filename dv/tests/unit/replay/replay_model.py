@@ -11,7 +11,9 @@ leaves open fixed as follows:
   * a go-back ends when its next number equals N as it was before the cycle's write, so a flit
     whose last beat is written in that cycle is not part of it;
   * the timer does not expire in a cycle with a freeing ACK, a go-back NAK or a link command,
-    and a selective NAK in an expiry cycle is ignored (the go-back covers it).
+    and a selective NAK in an expiry cycle is ignored (the go-back covers it);
+  * a count that reaches the limit again while an escalation waits joins it, and the wait keeps
+    its age.
 """
 
 ACK = 1
@@ -23,6 +25,10 @@ CRC_LOW = 144
 CRC_MASK = ((1 << 64) - 1) << CRC_LOW
 
 LINK_UP_STATE = 4
+
+# The escalation goes out at the latest this many cycles after the cycle that brought the replay
+# count to the limit (specification, Transmitter rules)
+ESCALATION_WAIT = 128
 
 
 class TxModel:
@@ -41,6 +47,8 @@ class TxModel:
         self.queue = set()
         self.marks = {}  # seq -> cycle of its last replay start
         self.count = 0
+        self.hold = None  # "start" or "send" while an escalation waits
+        self.hold_age = 0
         self.timer = 0
         self.write_open = False
         self.abandoned = False
@@ -71,10 +79,11 @@ class TxModel:
         return self.oldest_queued()
 
     def step(self, lc=None, link_up=None, retrain=False, session_end=False, link_is_up=True,
-             start=None, write_first=False, write_last=False, timeout=1024, limit=8,
-             round_trip=160):
+             start=None, last_taken=False, write_first=False, write_last=False, timeout=1024,
+             limit=8, round_trip=160):
         """Apply one cycle. lc is (kind, seq) or None, link_up the far end's E or None, start the
-        sequence number of a replay started in this cycle. Returns the events of the cycle."""
+        sequence number of a replay started in this cycle, last_taken whether the sequencer takes
+        the last beat of a replay in this cycle. Returns the events of the cycle."""
         ev = {"selective": 0, "goback": 0, "timeout": 0, "escalation": 0, "ignored": 0,
               "protocol": 0, "discarded": 0, "start_kind": None}
         timeout = max(timeout, 1)
@@ -173,15 +182,33 @@ class TxModel:
 
         # replay count
         increment = 0
+        counted_selective = start_kind == "selective" and start == A and goback_start is None
         if goback_start is not None and goback_start[1]:
             increment += 1
-        if start_kind == "selective" and start == A and goback_start is None:
+        if counted_selective:
             increment += 1
         if ack_frees or retrain or session_end:
             count = 0
         else:
             count = min(self.count + increment, 15)
+
+        # escalation: it waits for the last beat of the replay that reached the limit, or of the
+        # first flit of the go-back that did
+        cleared = retrain or session_end
+        release = self.hold is not None and not cleared and (
+            (self.hold == "send" and last_taken) or self.hold_age == ESCALATION_WAIT - 1)
+        waiting = self.hold is not None and not release and not cleared
         if self.count < limit <= count:
+            self.hold_age = self.hold_age + 1 if waiting else 1
+            self.hold = "send" if counted_selective else "start"
+        elif waiting:
+            self.hold_age += 1
+            if self.hold == "start" and start_kind == "goback":
+                self.hold = "send"
+        else:
+            self.hold = None
+            self.hold_age = 0
+        if release:
             ev["escalation"] = 1
 
         # queue and marks

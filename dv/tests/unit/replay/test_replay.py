@@ -72,6 +72,9 @@ class Env:
                       "full_cycles": 0, "busy_full": 0, "gobacks": 0}
         self.freed_ok = 0  # highest A the receiver side has allowed, as a count of flits
         self.starts = []  # (seq, "goback" or "selective") of every replay start
+        self.start_cycles = []  # (cycle, seq) of every replay start
+        self.last_beats = []  # (cycle, seq) of every replay's last beat taken
+        self.event_cycles = {}  # event name -> cycles in which the DUT shows it
         # With a pace, the sequencer model decides only at flit boundaries, as the sequencer does:
         # the shown replay, else a new flit if not full, else an idle flit
         self.pace = None
@@ -175,6 +178,7 @@ class Env:
                 assert last == (len(beats) == self.beats), "replay last flag misplaced"
                 if last:
                     stream_ends = True
+                    self.last_beats.append((self.cycle, seq))
                     self.check_stream(seq, beats)
         else:
             dut.replay_beat_ready.value = int(self.rng.random() < 0.5)
@@ -195,6 +199,7 @@ class Env:
             self.stream = (start, [])
             self.ready_phase = 0
             self.stats["replays"] += 1
+            self.start_cycles.append((self.cycle, start))
 
         # sequencer writes
         write_first = write_last = False
@@ -271,8 +276,8 @@ class Env:
             self.decisions.append((self.cycle, *decision, m.gb_active))
         events = m.step(lc=lc, link_up=link_up, retrain=retrain, session_end=session_end,
                         link_is_up=self.link_state == LINK_UP_STATE, start=start,
-                        write_first=write_first, write_last=write_last, timeout=self.timeout,
-                        limit=self.limit, round_trip=self.round_trip())
+                        last_taken=stream_ends, write_first=write_first, write_last=write_last,
+                        timeout=self.timeout, limit=self.limit, round_trip=self.round_trip())
         if events["start_kind"] == "goback":
             self.stats["goback_flits"] += 1
         if start is not None:
@@ -295,6 +300,8 @@ class Env:
             return self.ready_phase % 2 == 0
         if self.ready_pattern == "x1":
             return self.ready_phase % 4 == 0
+        if self.ready_pattern == "stalled":
+            return False
         return self.rng.random() < 0.6
 
     def check_events(self):
@@ -316,6 +323,8 @@ class Env:
             return
         for key, value in got.items():
             assert value == exp[key], f"cycle {self.cycle}: event {key} {value} != model {exp[key]}"
+            if value:
+                self.event_cycles.setdefault(key, []).append(self.cycle)
         self.stats["ignored"] += got["ignored"]
         self.stats["protocol"] += got["protocol"]
         self.stats["escalations"] += got["escalation"]
@@ -784,6 +793,157 @@ async def escalation_at_limit(dut):
     env.report()
 
 
+# The escalation reaches the link manager at the latest this many cycles after the cycle that
+# brought the replay count to the limit (specification, Transmitter rules)
+ESCALATION_WAIT = 128
+
+
+async def fill_for_replays(env, flits):
+    env.lc_rate = 0.0
+    env.write_rate = 1.0
+    await wait_until(env, lambda: env.model.outstanding() >= flits, 40 * flits * env.beats, "flits")
+    env.write_rate = 0.0
+    await wait_until(env, lambda: env.write_beats is None, 2 * env.beats, "write end")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def escalation_after_selective_replay(dut):
+    # The far end ACKs A - 1 only and NAKs A every 240 cycles with the replay timer off. The
+    # selective replay that brings the count to LIMITS.ESCALATE is still sent, so the escalation
+    # comes in the cycle after the sequencer takes that replay's last beat, never before.
+    env = make_env(dut, 1818)
+    await env.start()
+    env.timeout = 0xFFFF
+    for limit, pattern in ((2, "x4"), (3, "x2"), (4, "random")):
+        env.limit = limit
+        env.ready_pattern = pattern
+        await fill_for_replays(env, min(4, env.depth - 1))
+        env.start_rate = 1.0
+        a = env.model.A
+        beats_before = len(env.last_beats)
+        escalations_before = len(env.event_cycles.get("escalation", []))
+        for _ in range(limit):
+            await env.tick(lc=(NAK, a))
+            for cycle in range(239):
+                await env.tick(lc=(ACK, a - 1) if cycle % env.beats == 0 else None)
+        replays = [cycle for cycle, seq in env.last_beats[beats_before:] if seq == env.mask(a)]
+        escalations = env.event_cycles.get("escalation", [])[escalations_before:]
+        dut._log.info(f"ESCALATE {limit}: last beats of the replays of A in cycles {replays}, "
+                      f"escalation in {escalations}")
+        assert len(replays) == limit, replays
+        assert escalations == [replays[-1] + 1], (
+            f"ESCALATE {limit}: escalation in cycles {escalations}, the limit's replay ended in "
+            f"cycle {replays[-1]}")
+        # the link manager retrains, and an ACK of every flit ends the round
+        await env.tick(command=("retrain",))
+        await env.ack_all()
+        await env.run(4)
+    env.ready_pattern = "x4"
+    await env.drain()
+    env.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def escalation_after_timer_goback(dut):
+    # No NAKs and a replay timer of 300: the third time-out goes back from A and brings the count
+    # to the limit of 3. The escalation comes in the cycle after the sequencer takes the last beat
+    # of that go-back's first flit.
+    env = make_env(dut, 1919)
+    await env.start()
+    env.limit = 3
+    env.timeout = 300
+    await fill_for_replays(env, min(4, env.depth - 1))
+    env.start_rate = 1.0
+    a = env.model.A
+    await wait_until(env, lambda: len(env.event_cycles.get("timeout", [])) == 3, 4 * env.timeout,
+                     "three time-outs")
+    third = env.event_cycles["timeout"][2] - 1
+    await env.run(ESCALATION_WAIT + 10)
+    first = [cycle for cycle, seq in env.last_beats if seq == env.mask(a) and cycle > third]
+    escalations = env.event_cycles.get("escalation", [])
+    dut._log.info(f"third time-out in cycle {third}, last beat of its first flit in {first[:1]}, "
+                  f"escalation in {escalations}")
+    assert first and escalations == [first[0] + 1], (
+        f"escalation in cycles {escalations}, the go-back's first flit ended in cycle {first[:1]}")
+    await env.tick(command=("retrain",))
+    await env.ack_all()
+    await env.drain()
+    env.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def escalation_wait_bounded(dut):
+    # A replay that reaches the limit but is never sent, or whose beats are not taken, still
+    # escalates ESCALATION_WAIT cycles after the count reached the limit. A retrain while the
+    # escalation waits drops it.
+    env = make_env(dut, 2020)
+    await env.start()
+    env.limit = 1
+    env.timeout = 0xFFFF
+    await fill_for_replays(env, min(4, env.depth - 1))
+
+    # a counted go-back that the sequencer never starts
+    env.start_rate = 0.0
+    counted = env.cycle
+    await env.tick(lc=(GOBACK, env.model.A))
+    await env.run(ESCALATION_WAIT + 20)
+    assert env.event_cycles.get("escalation", []) == [counted + ESCALATION_WAIT], env.event_cycles
+    await env.tick(command=("retrain",))
+
+    # a selective replay of A whose beats the sequencer stops taking
+    env.ready_pattern = "stalled"
+    await env.tick(lc=(NAK, env.model.A))
+    env.start_rate = 1.0
+    await wait_until(env, lambda: env.stream is not None, 20, "replay start")
+    counted = env.start_cycles[-1][0]
+    env.start_rate = 0.0
+    await env.run(ESCALATION_WAIT + 20)
+    assert env.event_cycles["escalation"][1:] == [counted + ESCALATION_WAIT], env.event_cycles
+    env.ready_pattern = "x4"
+    await env.tick(command=("retrain",))
+    await env.run(2 * env.beats)
+
+    # a retrain while it waits
+    await env.tick(lc=(GOBACK, env.model.A))
+    await env.run(50)
+    await env.tick(command=("retrain",))
+    await env.run(ESCALATION_WAIT + 20)
+    assert len(env.event_cycles["escalation"]) == 2, env.event_cycles
+    env.start_rate = 1.0
+    await env.ack_all()
+    await env.drain()
+    env.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def escalation_hold_upset(dut):
+    # One copy of the voted escalation wait is forced idle while an escalation waits, and later
+    # forced to a wait at its bound while none does. The vote hides both.
+    env = make_env(dut, 2121)
+    await env.start()
+    env.limit = 1
+    env.timeout = 0xFFFF
+    await fill_for_replays(env, min(4, env.depth - 1))
+    env.start_rate = 0.0
+    hold = dut.u_dut.u_controller.u_hold
+    counted = env.cycle
+    await env.tick(lc=(GOBACK, env.model.A))
+    await env.run(10)
+    hold.copy1_q.value = 0
+    await env.run(ESCALATION_WAIT)
+    assert env.event_cycles.get("escalation", []) == [counted + ESCALATION_WAIT], env.event_cycles
+    await env.tick(command=("retrain",))
+    await env.run(4)
+    # phase HOLD_SEND above an age of all ones
+    hold.copy2_q.value = (2 << 7) | 0x7F
+    await env.run(ESCALATION_WAIT + 10)
+    assert len(env.event_cycles["escalation"]) == 1, env.event_cycles
+    env.start_rate = 1.0
+    await env.ack_all()
+    await env.drain()
+    env.report()
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def replay_timer(dut):
     env = make_env(dut, 909)
@@ -1017,6 +1177,10 @@ FULL_SIZE_TESTS = [
     "goback_moved_by_ack",
     "repeats_ignored_not_counted",
     "escalation_at_limit",
+    "escalation_after_selective_replay",
+    "escalation_after_timer_goback",
+    "escalation_wait_bounded",
+    "escalation_hold_upset",
     "replay_timer",
     "link_up_with_wrap",
     "sequence_wrap_during_goback",
@@ -1035,6 +1199,9 @@ SMALL_TESTS = [
     "goback_overtaken_by_ack",
     "goback_end_meets_last_beat",
     "goback_moved_by_ack",
+    "escalation_after_selective_replay",
+    "escalation_after_timer_goback",
+    "escalation_wait_bounded",
     "replay_timer",
     "link_up_with_wrap",
     "sequence_wrap_during_goback",
