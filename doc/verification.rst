@@ -165,8 +165,11 @@ fec_decoder   test_fec_decoder.py           single errors, check and header byte
                                             at the overrun edge
 rx_checker    test_rx_checker.py            a cycle model of the receiver rules: CRC fix-up at
                                             every byte, NAKs and ACKs, bad-flit rule, NAK retry
-                                            timer, go-back once per E, idle marks, control and
-                                            reserved flits, retrain and session end, random closed
+                                            timer, the timer restarted by a go-back NAK of E
+                                            (the next NAK of E 512 cycles after the go-back, not
+                                            after the earlier NAK), go-back once per E, idle
+                                            marks, control and reserved flits, retrain and
+                                            session end, random closed
                                             loop, reset, the per-lane charge of rejected flits,
                                             a taken report one cycle after its beat 0, applied
                                             to the choice of the cycle before that beat, that
@@ -182,7 +185,14 @@ replay        test_replay.py                transmitter model at full size and a
                                             (the ACK swept from 3 cycles before to 3 after it), a
                                             go-back moved on by an ACK with a sequencer model that
                                             decides at flit boundaries (the ACK swept over a flit
-                                            time, no new flit before the go-back's last flit)
+                                            time, no new flit before the go-back's last flit), the
+                                            escalation in the cycle after the last beat of the
+                                            replay that reached the limit (selective NAKs of A
+                                            240 cycles apart at ``LIMITS.ESCALATE`` 2, 3 and 4, and
+                                            the third time-out's go-back at 3), 128 cycles after
+                                            the count for a replay never started or never taken,
+                                            none after a retrain in the wait, and one copy of the
+                                            voted wait forced either way
               test_retry_slot_busy.py       a slot freed by an ACK or a go-back while its replay is
                                             read, new flits written at once, every replayed beat
                                             checked at full size (fails with ``slot_busy`` tied
