@@ -415,6 +415,28 @@ or x2 on lanes 0 and 1 when the relock misses the lock limit). A second case del
 four cycles, comes back at x2 and, after ``CTRL.RETRAIN``, at x4. ``test_bringup.py`` holds one side in lock while the other is
 in exchange and checks that the near side goes from check to up without returning to exchange.
 
+``test_escalation_replay.py`` checks that the replay which brings A's replay count to
+``LIMITS.ESCALATE`` still leaves, at limits 2, 3 and 4. B's link control is rewritten on the lanes
+into ACKs of A's oldest flit less one, so A frees nothing. In ``escalation_selective_replay``
+``REPLAY_TIMER.REPLAY`` is 0xFFFF and one B->A flit in every 240 cycles carries a selective NAK of
+the oldest flit instead, as many times as the limit, and each NAK must be answered by one replay.
+In ``escalation_timer_goback`` no NAK is sent and the replay timer is 300 cycles, so the timer goes
+back from the oldest flit until the limit. Every replay, the last one included, must leave A's
+lanes whole (every beat, check symbols and CRC good, header and payload as first sent) before
+A's first block that shows retrain, and ``REPLAYS_SELECTIVE``, ``REPLAYS_GOBACK`` and
+``REPLAY_TIMEOUTS``, read during the retrain, must equal the replays seen on the lanes. The lane
+monitor deframes only whole flits, so the test also takes beat 0 of every copy of the flit from
+the deframer's words, and a copy cut short fails.
+
+``test_restart_lane_masks.py`` runs the two ends with different ``CTRL.LANES``. The link comes up
+at x4, B's ``CTRL.LANES`` is set to 0x6 and A is restarted. A's lanes 0 and 3 are still locked
+when its lock moves on, so the link comes up at x1 with B sending on lane 0. After traffic A is
+restarted again, with the first access cycle of the ``CTRL`` write placed 64 cycles before to 64
+cycles after a block on A's lanes, in steps of 8 (17 pytest cases, ``UM_RESTART_PHASE``). After
+each restart both sides must be up with a confirmed session within the 25,000 cycles of
+:doc:`interface` (PHY), counted from the write, at x1 on lane maps that agree, with A sending on
+lane 1 or 2. The traffic after each restart must arrive intact.
+
 Pause time-out
 ~~~~~~~~~~~~~~
 
