@@ -298,7 +298,10 @@ message lost or duplicated), each counterexample of
 different widths with signal detect dropped on idle lanes, a restart with an access in the
 first cycle after it, a reset of A under traffic with a message on every class and an APB write
 offered in the first cycle after it, APB writes around a ``rst_n`` pulse (one decoded in the pulse cycle
-completes before the reset, one held from the next cycle completes once after it), a beat lost
+completes before the reset, one held from the next cycle completes once after it), a one-beat
+message held on every class of A while the link trains, across ``rst_n`` low for one cycle and
+for six (no bound assertion may fire, and each beat is taken once, after the reset, and delivered
+once), a beat lost
 in the hold buffer RAM, a bit flipped in a retry slot before the replay of its lost flit, and a
 bit flipped in the hold buffer's output queue. The two hold buffer cases compare
 ``RECEIVE_DISCARDED`` with the flits lost by the receiver model and the scoreboard (1 for the
@@ -514,11 +517,13 @@ the tests below.
    * - Each reset alone, in mid-traffic, with an access in the first cycle after it
      - ``pair_reset_under_traffic``, ``corners_first_cycle_every_port``,
        ``corners_restart_first_cycle``, ``corners_apb_write_at_reset``,
-       ``meets_one_cycle_reset_first_cycle``
+       ``meets_one_cycle_reset_first_cycle``, ``corners_beat_held_one_cycle_reset``,
+       ``corners_beat_held_long_reset``
      - ``rst_n`` is the block's only reset. B is reset with an APB read and a class 0 message in
        the first cycle after it, and A with a message on every class and an APB write, for eight
-       cycles and for one. ``CTRL.RESTART`` is tried with a class 3 message and a read of
-       ``CTRL``
+       cycles and for one. A holds a one-beat message on every class across ``rst_n`` of one
+       and six cycles while its link trains. ``CTRL.RESTART`` is tried with a class 3 message
+       and a read of ``CTRL``
 
 Upset tests
 ~~~~~~~~~~~

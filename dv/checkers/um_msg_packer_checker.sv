@@ -49,17 +49,31 @@ module um_msg_packer_checker
       .checking(checking)
   );
 
+  // Source hold
+  // um_link gates tvalid with its port gate, which closes a cycle before this unit enters reset,
+  // so a held beat can vanish here in the last cycle before the reset. Each cycle is therefore
+  // judged at the edge after it, and not at all when the unit is in reset by then.
+  logic [NUM_CLASSES-1:0]                 waiting_q;
+  logic [NUM_CLASSES-1:0]                 dropped_q;
+  logic [NUM_CLASSES-1:0][BEAT_WIDTH-1:0] data_q;
+  logic [NUM_CLASSES-1:0][KEEP_WIDTH-1:0] keep_q;
+  logic [NUM_CLASSES-1:0]                 last_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      dropped_q[c] <= checking && waiting_q[c] && !(s_tvalid[c] && s_tdata[c] == data_q[c] &&
+          s_tkeep[c] == keep_q[c] && s_tlast[c] == last_q[c]);
+    end
+    waiting_q <= checking ? s_tvalid & ~s_tready : '0;
+    data_q    <= s_tdata;
+    keep_q    <= s_tkeep;
+    last_q    <= s_tlast;
+  end
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     // Sources follow the AXI4-Stream rules
     source_stable :
-    assert property (@(posedge clk) disable iff (!checking)
-        s_tvalid[c] && !s_tready[c] |=> s_tvalid[c] && $stable(
-        s_tdata[c]
-    ) && $stable(
-        s_tkeep[c]
-    ) && $stable(
-        s_tlast[c]
-    ))
+    assert property (@(posedge clk) disable iff (!checking) !dropped_q[c])
     else $error("class %0d source changed a beat that was not taken", c);
 
     skid_head_stable :

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 if str(HERE) not in sys.path:
@@ -1519,6 +1519,101 @@ async def corners_apb_write_at_reset(dut):
     env.check()
 
 
+# A beat held across rst_n
+
+
+async def count_takes(env, side, msg_class, message, takes):
+    """Append the cycle of every handshake of `message` on `msg_class` of `side` to `takes`."""
+    dut = env.dut
+    stream = side.sources[msg_class].bus
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(stream.tvalid.value) and int(stream.tready.value):
+            if stream.tdata.value.to_unsigned() == int.from_bytes(message, "little"):
+                takes.append(env.cycle)
+                if len(takes) == 1:
+                    side.sent[msg_class].append(message)
+
+
+def offer_beats(side, messages):
+    for msg_class, message in enumerate(messages):
+        stream = side.sources[msg_class].bus
+        stream.tdata.value = int.from_bytes(message, "little")
+        stream.tkeep.value = (1 << len(message)) - 1
+        stream.tlast.value = 1
+        stream.tvalid.value = 1
+
+
+async def beats_held_across_reset(dut, low_cycles):
+    """A offers a one-beat message on every class while its link trains, so no beat is taken. rst_n
+    of A is low at the closing edge of a cycle in which the beats are offered, for `low_cycles`
+    edges, and the source holds every beat unchanged throughout. No bound assertion may fire, no
+    beat is taken while the ports are closed, and each is taken once after the reset and delivered
+    once."""
+    env = Env(dut, mode="pair", seed=SEED + 60)
+    await env.start(max_cycles=80_000)
+    side = env.a
+    await env.cycles(200)
+    messages = [env.message(env.rng, 32) for _ in range(4)]
+    takes = [[] for _ in range(4)]
+
+    await FallingEdge(dut.clk)
+    offer_beats(side, messages)
+    for msg_class in range(4):
+        side.queued[msg_class] += 1
+        cocotb.start_soon(count_takes(env, side, msg_class, messages[msg_class], takes[msg_class]))
+    for _ in range(4):
+        await ReadOnly()
+        ready = [index for index in range(4) if int(side.sources[index].bus.tready.value)]
+        if ready:
+            raise TestFailure(f"setup: s_axis{ready}_tready of A high before a session")
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    # Cycle 0: the beats are offered and rst_n is low at its closing edge. The source model clears
+    # its bus when it sees the reset, so the testbench drives the beats again at once.
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    await Timer(1, "ns")
+    offer_beats(side, messages)
+    reset_cycle = env.cycle
+    for _ in range(low_cycles):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+    dut._log.info(f"rst_n of A held low for {low_cycles} cycles with a beat held on every class")
+
+    await env.wait_up_both(limit=40_000)
+    await env.traffic(env.a, 2)
+    await env.traffic(env.b, 2)
+    await env.drain(limit=30_000)
+    for msg_class in range(4):
+        seen = [cycle - reset_cycle for cycle in takes[msg_class]]
+        dut._log.info(f"class {msg_class} beat taken in cycles {seen} counted from cycle 0")
+        if len(seen) != 1:
+            env.fail(f"class {msg_class} beat held across rst_n taken {len(seen)} times")
+        elif seen[0] < low_cycles + 2:
+            env.fail(f"class {msg_class} beat taken in cycle {seen[0]}, while the ports were closed")
+        copies = env.b.delivered[msg_class].count(messages[msg_class])
+        if copies != 1:
+            env.fail(f"class {msg_class} beat held across rst_n delivered {copies} times")
+    dut._log.info(env.summary())
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_beat_held_one_cycle_reset(dut):
+    """A beat held on every class across an rst_n pulse of one cycle."""
+    await beats_held_across_reset(dut, 1)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_beat_held_long_reset(dut):
+    """A beat held on every class across an rst_n that is low for six cycles."""
+    await beats_held_across_reset(dut, 6)
+
 
 # A beat lost in the hold buffer RAM
 
@@ -1828,6 +1923,8 @@ CORNER_TESTS = [
     "corners_restart_first_cycle",
     "corners_first_cycle_every_port",
     "corners_apb_write_at_reset",
+    "corners_beat_held_one_cycle_reset",
+    "corners_beat_held_long_reset",
     "corners_hold_ram_loss_restart",
     "corners_retry_ram_upset",
     "corners_hold_output_upset_restart",
