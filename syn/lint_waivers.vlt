@@ -8,15 +8,10 @@ lint_off -file "*/libs.ref/sg13g2_sram/verilog/*"
 // register map, and each build uses only part of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/um_pkg.sv"
 
-// The distributor frames flits by its own slot counter. first and last are
-// checked against it by the bound checkers only.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_tx_beat_if.sv" -match "*'first'*"
+// The lanes start a flit slot on a first beat and take the beats after it by their
+// own position counter, so last is read only by their bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_tx_beat_if.sv" -match "*'last'*"
 
 // Lane numbers per physical lane are kept on the interface for the bound
 // checker and the testbench, which compare them with the reversal decision.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_lane_status_if.sv" -match "*'lane_number'*"
-
-// The receive checker keeps its own copy of the held set, so the hold
-// buffer's slot_valid is read only by the bound checkers.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_hold_if.sv" -match "*'slot_valid'*"
