@@ -127,15 +127,17 @@ computed from (row 67). These remain.
    * - After a receive-side cause other than the release check, a flit that passed its release
        check just before the stop can still have up to four beats and a window waiting in the
        walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
-     - ``upsets_stop_after_pass_walker_behind`` shows it and is kept as an expected failure.
-       With 16-byte messages on class 0 alone the walker takes one segment a cycle and runs three
-       beats behind the release port. The unpacker stops in the cycle after flit 15 passes, while
-       the walker is on its beat 5, and the three messages that end in beats 5 to 7 are neither
-       delivered nor counted. With 8-byte messages on all four classes the walker keeps up, and
-       ``upsets_stop_after_pass`` delivers every message of the passed flit. The count follows
-       the release check's verdicts, and an exact count would also have to follow the walker's
-       end of each flit. For a release check failure the count is exact, because the walker has
-       finished every passed flit before the next verdict.
+     - ``upsets_stop_after_pass_walker_behind`` shows it. Its strict expected-failure mark
+       accepts only this loss, which the test raises as ``PassedFlitMessagesLost`` once every
+       other check of the run has passed. With 16-byte messages on class 0 alone the walker
+       takes one segment a cycle and runs three beats behind the release port. The unpacker
+       stops in the cycle after flit 15 passes, while the walker is on its beat 5, and the three
+       messages that end in beats 5 to 7 are neither delivered nor counted. With 8-byte
+       messages on all four classes the walker keeps up, and ``upsets_stop_after_pass``
+       delivers every message of the passed flit. The count follows the release check's
+       verdicts, and an exact count would also have to follow the walker's end of each flit.
+       For a release check failure the count is exact, because the walker has finished every
+       passed flit before the next verdict.
 
        A fix was run on a copy of this version and is ready for the next RTL change. The
        unpacker adds one to ``RECEIVE_DISCARDED`` in the first stopped cycle when the release
@@ -301,10 +303,11 @@ computed from (row 67). These remain.
        moved ``E`` from that same cycle, and because its offer and the lanes follow the mode one
        cycle late, a flit whose beat 0 leaves in that cycle is sent whole with it. The far end
        then frees a flit that was never received, and its messages are lost without a count.
-       ``upsets_held_mark_slot_after_ack`` shows it at x4 and is kept as an expected failure.
-       With ``E`` at 16, B's next slot starts three cycles after the upset with the ACK of 17,
-       A frees flit 17, and the class 2 and class 3 messages that end in it are neither
-       delivered nor counted.
+       ``upsets_held_mark_slot_after_ack`` shows it at x4. Its strict expected-failure mark
+       accepts only the freed flit, which the test raises as ``UnreceivedFlitFreed`` once every
+       other check of the run has passed. With ``E`` at 16, B's next slot starts three cycles
+       after the upset with the ACK of 17, A frees flit 17, and the class 2 and class 3
+       messages that end in it are neither delivered nor counted.
      - The fault reaches the link state through the link manager's input vote, and the ACK
        reaches beat 0 through the offer register and the sequencer's own link-control register,
        so both take three cycles from the upset, and the last slot start in FLITS mode meets the
@@ -481,8 +484,12 @@ Figures and physical design
        Two go-backs follow a NAK lost in a bad flit, one follows a lost replay, as in the row
        above, and one is the second go-back of the Checks row on ACK-moved go-backs. At 1, 73 of
        79 are selective (92.4%), and two of the six go-backs are such second go-backs. Both cases
-       are kept in ``test_seeds.py`` and marked as expected to fail. Throughput at seed 1005 is
-       98.2% and 98.3% of the error-free figure by direction (``make test`` on commit 7ae2511).
+       are kept in ``test_seeds.py`` with strict expected-failure marks that accept only the
+       shortfall of the share. The test raises it as ``SelectiveShareShortfall`` once every other
+       check of the run has passed (the streams, the lane monitors, galois, the replay counters
+       against the monitors, throughput, the bound assertions and the time-outs). Throughput is
+       98.2% and 98.3% of the error-free figure by direction at seed 1005, and 97.3% and 97.7% at
+       seed 1.
      - The short window of ``make test`` gives about 55 replays, so three go-backs fall below
        the target. A sweep outside CI ran the bit error rate, burst, degrade, retrain and far-end
        reset cases on seeds 1001 to 1011, and 1005 was its only failure. Seed 1 failed in a later
@@ -790,11 +797,13 @@ Checks
        NAK for its running go-back's next number as a repeat, or that kept showing the next flit
        across an ACK move, would avoid both the second go-back and the idle run, and either needs
        a change of the specification and the replay controller.
-   * - ``test_sequencer[mode_changes_short_filler]`` fails and is marked as expected to fail. It
-       runs the ``mode_changes`` schedule with seed 79, which leaves FLITS for two cycles of
-       FILLER and then enters CONTROL at x1. The idle flit chosen in FLITS is discarded, and no
-       control flit can be fetched before the slot start one cycle into CONTROL, where the
-       test's model of the lanes counts a hole. The lanes would send that slot as filler.
+   * - ``test_sequencer[mode_changes_short_filler]`` fails. It runs the ``mode_changes`` schedule
+       with seed 79, which leaves FLITS for two cycles of FILLER and then enters CONTROL at x1.
+       The idle flit chosen in FLITS is discarded, and no control flit can be fetched before the
+       slot start one cycle into CONTROL (cycle 807), where the test's model of the lanes counts
+       a hole. The lanes would send that slot as filler. The strict expected-failure mark accepts
+       only that hole, which the test raises as ``ShortFillerHole``, and a hole at any other
+       cycle fails the test.
      - Between leaving up and entering check the link manager passes through lock and exchange
        (and retrain), which take block periods, so the block does not do this. The test's mode
        schedule is looser than the link manager, and its lane model takes no filler slot. Of
@@ -892,8 +901,9 @@ Checks
        after its replay has read every word, and a just-written flit's last word reaches the RAM
        before its own replay can need it. SymbiYosys proved the checker's read-after-queued-write
        property without the guard at 2 and 8 beats per flit, on a copy. The guard is kept.
-   * - ``test_retry_read_hazard`` ends as an expected failure (``pytest.xfail``) once its replayed
-       data has passed. Its sweep no longer reaches the corner it was written for, a new flit
+   * - ``test_retry_read_hazard`` is kept as a strict expected failure whose mark accepts only
+       the missed corner, which the test raises as ``CornerOutOfReach`` once every replayed beat
+       has matched. Its sweep no longer reaches the corner it was written for, a new flit
        replayed three cycles after its last beat and one cycle after its last word landed. The
        closest it reaches is five cycles and two.
      - The retry buffer now shows an offer to the sequencer only once the offered flit's first

@@ -182,7 +182,8 @@ replay        test_replay.py                transmitter model at full size and a
                                             to zero on a copy)
               test_retry_read_hazard.py     replay of a flit just written, 320 rounds of write
                                             offset and stall pattern, every replayed beat checked
-                                            (an expected failure, see :doc:`known_issues`).
+                                            (an expected failure for its missed corner alone, see
+                                            :doc:`known_issues`).
                                             It shares its bench with the slot test
                                             (``retry_bench.py``)
               test_replay_crc.py            sequencer and replay unit together, 300 flits under
@@ -359,7 +360,8 @@ judges flit ``E`` the test sets B's held mark of ``E + 1``, which is still on it
 released from reset three cycles or zero cycles after A, which puts B's next slot start three
 cycles or one cycle after the upset, and the test fails its set-up if it lands elsewhere. A must
 then free no flit that B's hold buffer never released. With the slot three cycles later A frees
-the missing flit, and that case is kept as an expected failure (:doc:`known_issues`). Seven
+the missing flit, and that case is kept as an expected failure for that loss alone
+(:doc:`known_issues`). Seven
 cases lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after the
 replay, clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the
 output queue, flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands, or
@@ -373,8 +375,8 @@ mark half a window above ``E`` one cycle after B's unpacker takes a beat 7, so t
 in the cycle after that flit passes. Every message that ends in a released flit must then be
 delivered or lie in a flit that ``RECEIVE_DISCARDED`` counts.
 ``upsets_stop_after_pass_walker_behind`` does the same with 16-byte messages on class 0 alone,
-which keep the walker three beats behind, and is kept as an expected failure
-(:doc:`known_issues`). In ``upsets_stale_slot_at_restart`` A has sent fewer than 32 flits, both
+which keep the walker three beats behind, and is kept as an expected failure for the messages
+it loses alone (:doc:`known_issues`). In ``upsets_stale_slot_at_restart`` A has sent fewer than 32 flits, both
 sides restart, and in the cycle after B's session end the valid bit of B's slot 0, which still
 holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing of that flit, whose
 number and CRC the release check accepts, and come up again after ``CTRL.RESTART`` of B. The
@@ -386,7 +388,8 @@ buffer between its session end and its unpacker's restart.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below and at 1 from a run of
-seeds 1 to 4, both marked as expected to fail, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
+seeds 1 to 4, both marked as expected to fail for the selective share alone, so that every other
+check of those runs must pass, and ``failures_transmit_state_waiting_flits`` at 1001, found when the fatal-cause cases
 were run at the sweep's first seeds, which passes since the unpacker keeps decoding after the
 transmit-side causes, together with the other three runs of the fatal-cause cases at 1001 and
 1002. The sweep ran outside CI with ``-n 2`` over seeds 1001 to 1011 (57 minutes) on
@@ -729,6 +732,14 @@ core, but no more than one per 2.4 GB of memory and never fewer than two (``JOBS
 8-core, 24 GB machine). Workers steal queued tests from each other (``--dist worksteal``), so a
 long top-level case does not hold back the tests queued behind it, and the run ends with a list
 of the 15 slowest tests.
+
+A test that fails for a reason the known issues list keeps a strict expected-failure mark
+(``pytest.mark.xfail(strict=True, raises=...)``) that names an exception class of that failure
+alone, so any other failure of the run, an assertion that stops the simulator or a time-out still
+fails, and a case that starts to pass fails too. The pytest entry takes the class from the cocotb
+results only when it is the run's one failure (``run_listed`` in ``dv/cocotb_run.py``). The
+top-level tests raise their listed failure after every other check of the run has passed, and
+``mode_changes_short_filler`` raises its hole when it happens, which ends that run.
 
 A testbench that several cases share is built once, under a lock, and built again only when a
 stamp of its sources, their modification times and its options changes. The top-level

@@ -52,6 +52,43 @@ class BuildError(RuntimeError):
     """The design or testbench did not compile."""
 
 
+def sole_failure(results: Path) -> tuple[str, str] | None:
+    """Exception class name and message of the only failure of a run that had exactly one cocotb
+    test, otherwise None."""
+    import xml.etree.ElementTree as tree
+
+    try:
+        root = tree.parse(results).getroot()
+    except (OSError, tree.ParseError):
+        return None
+    cases = list(root.iter("testcase"))
+    failures = [child for case in cases for child in case if child.tag in ("failure", "error")]
+    if len(cases) != 1 or len(failures) != 1:
+        return None
+    return failures[0].get("type") or "", failures[0].get("message") or ""
+
+
+def results_file(test_dir: Path) -> Path:
+    """Results that a cocotb runner's test step writes in `test_dir` when pytest calls it."""
+    current = os.environ.get("PYTEST_CURRENT_TEST", "")
+    name = current.rsplit(":", maxsplit=1)[-1].split(" ", maxsplit=1)[0]
+    return test_dir / (f"{name}.result.xml" if name else "results.xml")
+
+
+def run_listed(test, results: Path, listed: type[Exception] | None):
+    """Call `test`, a cocotb runner's test step. When the run's only failure is an exception of
+    the class `listed` (a failure that the known issues list, which the run raises last, once
+    every other check has passed), that exception is raised in place of the runner's exit, so an
+    expected-failure mark can accept it alone. Every other end of the run is passed on as it is."""
+    try:
+        return test()
+    except SystemExit:
+        found = sole_failure(results) if listed is not None else None
+        if found is not None and found[0] == listed.__name__:
+            raise listed(found[1]) from None
+        raise
+
+
 def rtl_root() -> Path:
     """RTL folder used by the build, moved by UM_RTL_ROOT for mutant runs."""
     override = os.environ.get("UM_RTL_ROOT")
@@ -109,6 +146,7 @@ def run(
     testcase: str | list[str] | None = None,
     seed: int = DEFAULT_SEED,
     shared: bool = False,
+    listed: type[Exception] | None = None,
 ) -> Path:
     """Build `toplevel` into build/sim/<name> and run the cocotb tests of `test_module`.
 
@@ -121,6 +159,9 @@ def run(
     under a lock, and each call runs in its own folder beside it, named after
     the test module and cases, so parallel workers can run cases of one build
     at the same time.
+
+    `listed` names the one failure that an expected-failure mark of the calling test accepts
+    (see `run_listed`).
     """
     caller = Path(inspect.stack()[1].filename).resolve()
     if test_module is None:
@@ -186,15 +227,19 @@ def run(
         build()
     _record_status(name, "built")
 
-    return runner.test(
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        test_module=test_module,
-        testcase=testcase,
-        build_dir=build_dir,
-        test_dir=test_dir,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        + list(plusargs),
-        timescale=TIMESCALE,
+    return run_listed(
+        lambda: runner.test(
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            test_module=test_module,
+            testcase=testcase,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+            + list(plusargs),
+            timescale=TIMESCALE,
+        ),
+        results_file(test_dir),
+        listed,
     )

@@ -291,6 +291,7 @@ class Env:
             for monitor in {self.mon_ab, self.mon_ba}:
                 monitor.trace = self.trace
         self.failures = []
+        self.listed = []
         self.max_cycles = None
         self.in_reset = {self.a.name: True, self.b.name: True}
         self.hold_rx = {self.a.name: False, self.b.name: False}
@@ -439,6 +440,12 @@ class Env:
         self.failures.append(text)
         self.log.error(text)
 
+    def fail_listed(self, kind, text):
+        """A failure that the known issues list for this test, as an exception class of its own.
+        check() raises it only when every other check has passed."""
+        self.listed.append((kind, text))
+        self.log.error(text)
+
     # traffic
     def message(self, rng, size):
         return bytes(rng.getrandbits(8) for _ in range(size))
@@ -550,7 +557,11 @@ class Env:
                     first = next(i for i, (w, s) in enumerate(zip(wire + [None], sent + [None])) if w != s)
                     self.fail(f"{monitor.name} class {msg_class}: wire message {first} differs from the message sent")
         if self.failures:
-            raise TestFailure(f"{len(self.failures)} failures, first: {self.failures[0]}")
+            also = f" (and {len(self.listed)} listed in the known issues)" if self.listed else ""
+            raise TestFailure(f"{len(self.failures)} failures{also}, first: {self.failures[0]}")
+        if self.listed:
+            kind, text = self.listed[0]
+            raise kind(text)
 
     def check_replay_counters(self, counters):
         """Once the link is quiet, each transmitter's replay counters equal the replays the lane monitor

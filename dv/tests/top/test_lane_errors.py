@@ -221,22 +221,9 @@ async def lane_errors_x2(dut):
 # pytest entry points
 
 
-def lane_registers_built():
-    """The per-lane bad-flit registers are in the RTL under test."""
-    sys.path.append(str(HERE.parent.parent))
-    import cocotb_run
-
-    return "REG_LANE_UNCORRECTABLE" in (cocotb_run.rtl_root() / "um_pkg.sv").read_text()
-
-
 LANE_ERROR_TESTS = ["lane_errors_x4", "lane_errors_x2"]
 
 
-@pytest.mark.xfail(
-    not lane_registers_built(),
-    reason="the LANE_UNCORRECTABLE registers are not in this RTL yet, so they read zero",
-    strict=False,
-)
 @pytest.mark.parametrize("testcase", LANE_ERROR_TESTS)
 def test_lane_errors(testcase):
     from test_top import PAIR_SOURCES, run_top

@@ -44,6 +44,16 @@ class SetupError(TestFailure):
     """The case did not reach the state it was written for."""
 
 
+class UnreceivedFlitFreed(TestFailure):
+    """A freed a flit that B's hold buffer never released, after the ACK of a flit that E moved
+    over by a held-mark upset."""
+
+
+class PassedFlitMessagesLost(TestFailure):
+    """Messages that end in flits which passed B's release check before a receive-side stop were
+    neither delivered nor counted in RECEIVE_DISCARDED."""
+
+
 class RestartWindow:
     """Beats that leave one side's hold buffer after its session end and before its unpacker
     restarts. The release check counts flits from the unpacker's restart, so it relies on there
@@ -184,7 +194,8 @@ async def held_mark_at_judge(dut, release_b, slot_start):
     gap = seq_diff(freed, released)
     if 0 < gap < 512:
         lost = [after - before for after, before in zip(marks.before.get(freed, []), marks.before.get(released, []))]
-        env.fail(
+        env.fail_listed(
+            UnreceivedFlitFreed,
             f"A freed flits {released} to {seq_add(freed, -1)}, which B never received, after the ACK of {missing} "
             f"left B {acked[0][0] if acked else '?'} cycles after the upset; {lost} messages per class end "
             "in them and no counter counts them"
@@ -502,7 +513,8 @@ async def stop_after_pass(dut, delay, count, size, classes):
         env.fail(f"flit {counted_from} was never sent")
     elif any(got < owed for got, owed in zip(delivered, floor)):
         lost = [max(owed - got, 0) for got, owed in zip(delivered, floor)]
-        env.fail(
+        env.fail_listed(
+            PassedFlitMessagesLost,
             f"{lost} messages per class end in flits before {counted_from}, which passed B's release check "
             "before the stop, and were neither delivered nor counted"
         )
@@ -668,12 +680,14 @@ def failure_message(testcase):
     return "no failure in the cocotb results"
 
 
-def run_upset(testcase):
+def run_upset(testcase, listed=None):
     from test_top import PAIR_SOURCES, run_top
 
     try:
-        run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_upsets")
+        run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_upsets", listed=listed)
     except (SystemExit, AssertionError) as error:
+        if listed is not None and isinstance(error, listed):
+            raise
         # A case that missed its set-up shows nothing, so it must not count as an expected failure
         message = str(error) if isinstance(error, AssertionError) else failure_message(testcase)
         if "setup:" in message:
@@ -681,11 +695,19 @@ def run_upset(testcase):
         raise AssertionError(message) from None
 
 
+# Each mark accepts its own listed failure alone, which the run raises only after every other check
+# has passed
+LISTED = {
+    "upsets_held_mark_slot_after_ack": UnreceivedFlitFreed,
+    "upsets_stop_after_pass_walker_behind": PassedFlitMessagesLost,
+}
+
 UPSET_TESTS = [
     pytest.param(
         "upsets_held_mark_slot_after_ack",
         marks=pytest.mark.xfail(
-            raises=AssertionError,
+            raises=UnreceivedFlitFreed,
+            strict=True,
             reason="the ACK of a flit that E moved over by a held-mark upset leaves in the cycle in which "
             "B fails, so A frees a flit that B never received (known issues)",
         ),
@@ -702,7 +724,8 @@ UPSET_TESTS = [
     pytest.param(
         "upsets_stop_after_pass_walker_behind",
         marks=pytest.mark.xfail(
-            raises=AssertionError,
+            raises=PassedFlitMessagesLost,
+            strict=True,
             reason="a receive-side stop in the cycle after a flit passes its release check drops the "
             "messages in the beats the walker has not reached, and RECEIVE_DISCARDED does not count the "
             "flit (known issues)",
@@ -715,4 +738,4 @@ UPSET_TESTS = [
 
 @pytest.mark.parametrize("testcase", UPSET_TESTS)
 def test_upsets(testcase):
-    run_upset(testcase)
+    run_upset(testcase, LISTED.get(testcase))

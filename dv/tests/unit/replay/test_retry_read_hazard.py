@@ -15,6 +15,11 @@ CORNER_FILE = "read_hazard_corner.json"
 WATCHDOG_US = 4000
 
 
+class CornerOutOfReach(AssertionError):
+    """The sweep no longer replays a new flit three cycles after its last beat, right behind the
+    landing of its last word."""
+
+
 class Bench(RetryBench):
     """Inputs are driven at the falling edge, after the outputs of the last rising edge are read.
     The RAM port of the coming edge is sampled once the inputs have settled. It is only used to
@@ -242,6 +247,9 @@ async def replay_of_flit_just_written(dut):
     Path(CORNER_FILE).write_text(json.dumps(closest))
 
 
+@pytest.mark.xfail(raises=CornerOutOfReach, strict=True,
+                   reason="the retry buffer shows an offer only once its first word is read, so the "
+                   "sweep no longer reaches its corner (known issues)")
 def test_retry_read_hazard():
     corner = build_root() / "replay" / CORNER_FILE
     corner.unlink(missing_ok=True)
@@ -249,12 +257,11 @@ def test_retry_read_hazard():
 
     # The sweep must keep reaching the corner it was written for: a new flit replayed three
     # cycles after its last beat, in the cycle after a read of the older replay let its last
-    # word into the RAM. The retry buffer now shows an offer only once its first word is read,
-    # so this corner is out of reach (a known issue), while every replayed beat still matches.
+    # word into the RAM. Every replayed beat must match in any case, which the run checks.
     closest = json.loads(corner.read_text())
     if closest["offer"] > 3 or closest["start_gap"] > 1:
-        pytest.xfail(f"closest approach {closest}: no new flit replayed three cycles after its "
-                     "last beat, right behind the landing of its last word")
+        raise CornerOutOfReach(f"closest approach {closest}: no new flit replayed three cycles after "
+                               "its last beat, right behind the landing of its last word")
 
 
 if __name__ == "__main__":

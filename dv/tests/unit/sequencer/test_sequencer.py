@@ -45,6 +45,8 @@ WATCHDOG_US = 2000
 # Seed of mode_changes and a log of its schedule, for sweeps outside CI
 MODE_SEED = int(os.environ.get("SEQUENCER_MODE_SEED", "61"))
 MODE_TRACE = bool(os.environ.get("SEQUENCER_MODE_TRACE"))
+# Slot start at which seed 79 of mode_changes finds no beat (known issues)
+SHORT_FILLER_HOLE = 807
 CLOCK_STARTED = False
 DECISION_TO_VALID = 4
 LC_BYTES = slice(2, 6)
@@ -52,6 +54,10 @@ LC_BYTES = slice(2, 6)
 # 2 cycles up to the changed offer, and this test the rest.
 LC_STEP_BUDGET = 3
 RECEIVER_LC_CYCLES = 2
+
+
+class ShortFillerHole(AssertionError):
+    """The slot start one cycle into CONTROL, after two cycles of FILLER, found no beat on beat_out."""
 
 
 class Entry:
@@ -88,6 +94,8 @@ class Env:
         self.schedule = None
         self.distributor = Distributor(self.rng.randrange(BLOCK_PERIOD))
         self.lc_driven = None
+        # cycle of a hole that the known issues list, raised as ShortFillerHole
+        self.listed_hole = None
         self.clear()
         self.stats = {"flits": 0, "kinds": {}, "valid_latency": [], "take_latency": [], "holes": 0,
                       "replays": 0, "full_cycles": 0, "discards": 0, "first_cycle_takes": 0,
@@ -294,6 +302,8 @@ class Env:
             self.distributor.took()
             if not beat_valid:
                 self.stats["holes"] += 1
+                if self.cycle == self.listed_hole:
+                    raise ShortFillerHole(f"hole on beat_out at cycle {self.cycle}")
                 raise AssertionError(f"hole on beat_out at cycle {self.cycle}")
             self.take_beat(events)
             self.previous_take = self.cycle
@@ -529,8 +539,9 @@ def legal_mode_schedule(rng, mean_hold):
     return schedule
 
 
-async def random_mode_changes(dut, seed):
+async def random_mode_changes(dut, seed, listed_hole=None):
     env = Env(dut, seed=seed, offer_rate=0.05, ack_rate=0.1)
+    env.listed_hole = listed_hole
     env.mode = MODE_OFF
     env.stats["width_grows_in_slot"] = 0
     env.stats["discard_then_x4_control"] = 0
@@ -591,7 +602,7 @@ async def mode_changes_short_filler(dut):
     # Seed 79 leaves FLITS for two cycles of FILLER and enters CONTROL at x1. The idle flit
     # chosen in FLITS is discarded, and no control flit can be fetched before the slot start at
     # cycle 807, where this model of the lanes counts a hole
-    await random_mode_changes(dut, 79)
+    await random_mode_changes(dut, 79, listed_hole=SHORT_FILLER_HOLE)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -828,8 +839,9 @@ async def command_copies_flipped(dut):
         pytest.param(
             "mode_changes_short_filler",
             marks=pytest.mark.xfail(
+                raises=ShortFillerHole,
+                strict=True,
                 reason="a slot start two cycles after FLITS ends finds no beat (known issues)",
-                strict=False,
             ),
         ),
         "discard_after_decision",
@@ -850,6 +862,7 @@ def test_sequencer(testcase):
         sources=TESTBENCH,
         testcase=testcase,
         shared=True,
+        listed=ShortFillerHole if testcase == "mode_changes_short_filler" else None,
     )
 
 
