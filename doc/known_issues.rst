@@ -743,8 +743,8 @@ Checks
        sends 16 idle flits in a row before 547. The streams stay intact, nothing retrains, and
        500 is released 401 cycles after its lost copy.
      - Both sides follow the receiver and transmitter rules. Whether ``N - R`` exceeds 32 when
-       the idle flit is judged depends on when ``R`` moves during a release, which the
-       specification does not fix, and here it is one flit from the limit. The case costs about
+       the idle flit is judged depends on when ``R`` moves during the release (specification,
+       Receiver rules), and here it is one flit from the limit. The case costs about
        17 flit times and a go-back that sends no flit, so A counts two go-backs where the lanes
        show one. That may be the extra go-back NAK in the ``make perf`` run below. It also shows
        that a go-back can come of an idle flit like the one in the row above, and that ACKs once a flit can

@@ -431,6 +431,30 @@ design.
   goes to the replay controller and the credit manager. A flit judged while the link manager
   disables reception, or in the cycle of a retrain or session end, is dropped without a verdict.
 
+The rules that name ``R`` use its value in the cycle in which the flit is judged, which is 7
+cycles after the flit's last word is at the receive PHY inputs (on the active lane that delivers
+it last). ``R`` moves past a flit once the hold buffer has sent the flit's last beat towards the
+unpacker. Let ``t`` be the cycle of a flit's last lane word and ``p`` the cycle in which ``R``
+passed the flit before it. We call a flit whole when ``p >= t + 16``, that is, when it was all in
+the hold buffer before ``R`` reached it. While the unpacker takes every beat offered to it, ``R``
+passes the flit in cycle ``max(t + 16, p + 8)`` or in the cycle after.
+
+* A flit with ``p <= t + 8`` that follows a flit that was not whole passes at ``t + 16``.
+* A whole flit passes at ``p + 8`` behind a whole flit and at ``p + 9`` behind one that was not,
+  because it first reads its last beat for the directory (`Check bits in the three buffers`_,
+  hold buffer).
+* Otherwise the cycle after is taken when the flit, released as it is written, waits for a read
+  of the flit before to land, or when its release starts in the cycle in which its last beat is
+  written.
+
+For example, at x4 with every class busy, a flit that arrives in order with nothing held is judged
+7 cycles and passes ``R`` 16 cycles after its last lane word. After a replay closes a gap at
+``E``, ``R`` passes ``E`` 16 cycles after the replay's last lane word, ``E + 1`` 9 cycles later and
+each flit held behind it 8 cycles after the one before. The outcome of the overflow and idle-flit
+compares is therefore fixed at the ports, except where that one cycle decides it. These figures
+were measured from the ports at x4, x2 and x1 by ``pair_release_pointer_x4``, ``_x2`` and
+``_x1``, which check them for every flit that passes ``R``.
+
 A number is NAKed by marking it and queuing it. Marks and queued NAKs below ``E`` are dropped
 as ``E`` advances. The link control of each outgoing idle or payload flit is chosen in this
 order:

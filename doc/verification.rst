@@ -282,6 +282,14 @@ pair_goback_freed_first     B's link control is rewritten on the lanes into a go
                             selective NAK of ``x + 2``, which the go-back covers, and the ACK
                             again for 12 flits. A must ignore the NAK, and A and the monitor
                             must count one go-back and no selective replay
+pair_release_pointer_x4     the cycles in which B judges each flit and ``R`` passes it, counted
+                            from the flit's last lane word at B's PHY inputs, against the
+                            receiver rules (7 and 16 cycles, and 8 or 9 after the flit before
+                            for a flit released from the hold buffer) for single messages, full
+                            load with two flits lost and spaced messages with three lost, on
+                            skewed lanes. Every flit that passes ``R`` is checked, and each case
+                            of the rule must occur. ``pair_release_pointer_x2`` and
+                            ``pair_release_pointer_x1`` do the same at x2 and x1
 ==========================  =====================================================================
 
 ``dv/tests/top/test_corners.py`` holds directed tests for the cases of the design review and the

@@ -948,6 +948,178 @@ async def pair_lane_death_mid_goback(dut):
 
 # pytest entry points
 
+
+# When R passes a flit
+
+# Cycles from a flit's last word at the receiver's PHY inputs to its judging and to R passing it,
+# and from R passing one flit to R passing the next (specification, Receiver rules)
+JUDGE_DELAY = 7
+RELEASE_DELAY = 16
+RELEASE_STEP = 8
+
+
+class ReleasePointer:
+    """R of one receiving side, sampled every cycle by the channel loop, with the cycles in which
+    each payload flit's last lane word was at that side's PHY inputs (one per copy), the cycles in
+    which good flits were judged and those in which the unpacker held a released beat up.
+    `monitor` watches the direction into `side`."""
+
+    def __init__(self, env, side, monitor):
+        dut = env.dut
+        link = getattr(dut, f"u_link_{side.name.lower()}")
+        probe = getattr(dut, f"u_probe_{side.name.lower()}")
+        verdict = link.u_rx_checker.u_verdict
+        self.release_seq = link.u_hold_buffer.release_seq
+        self.judge = verdict.judge
+        self.bad = verdict.bad
+        self.judged_seq = verdict.v0_seq
+        self.release_valid = probe.release_valid
+        self.release_ready = probe.release_ready
+        self.last_word = {}
+        self.judged = {}
+        self.passed = {}
+        self.stalls = []
+        self.previous = None
+        self.jumps = 0
+        monitor.policies.append(self.arrival)
+        env.probes.append(self)
+
+    def arrival(self, monitor, info):
+        if info["parsed"].flit_type != TYPE_PAYLOAD:
+            return
+        skew = max(monitor.channel.skew[lane] for lane in info["active"])
+        last = info["cycles"][-1] + 1 + monitor.channel.latency + skew
+        self.last_word.setdefault(info["parsed"].seq, []).append(last)
+
+    def sample(self, cycle):
+        release = self.release_seq.value.to_unsigned()
+        if self.previous is not None and release != self.previous:
+            if release == seq_add(self.previous, 1):
+                self.passed[self.previous] = cycle
+            else:
+                self.jumps += 1
+        self.previous = release
+        if self.judge.value and not self.bad.value:
+            self.judged.setdefault(self.judged_seq.value.to_unsigned(), []).append(cycle)
+        if self.release_valid.value and not self.release_ready.value:
+            self.stalls.append(cycle)
+
+    def flits(self):
+        """(seq, last word, judged, passed, ahead, whole ahead) of every payload flit that R passed
+        after the flit before it, where `ahead` is the cycle R passed that flit and `whole ahead`
+        tells whether that flit was whole in the hold buffer when R reached it."""
+        rows = []
+        for seq, passed in sorted(self.passed.items(), key=lambda item: item[1]):
+            before = seq_add(seq, -1)
+            ahead = self.passed.get(before)
+            if ahead is None or seq not in self.last_word or before not in self.last_word:
+                continue
+            last = self.last_word[seq][-1]
+            judged = min((cycle for cycle in self.judged.get(seq, []) if cycle >= last), default=None)
+            earlier = self.passed.get(seq_add(seq, -2))
+            whole_ahead = earlier is not None and earlier >= self.last_word[before][-1] + RELEASE_DELAY
+            rows.append((seq, last, judged, passed, ahead, whole_ahead))
+        return rows
+
+
+async def release_pointer_run(dut, width, seed):
+    """A sends B single messages far apart, then every class at full load with two flits lost,
+    then messages with random gaps with three flits lost, so that flits pass R as they arrive, from
+    a held run and in between."""
+
+    def setup(env):
+        for lane in {4: (), 2: (0, 1), 1: (0, 1, 2)}[width]:
+            env.ab.kill(lane)
+            env.ba.kill(lane)
+
+    skew = {4: (0, 5, 16, 9), 2: (0, 0, 3, 11), 1: (0, 0, 0, 7)}[width]
+    env = Env(dut, mode="pair", seed=seed, skew=(skew, (0, 0, 0, 0)))
+    setup(env)
+    await env.start(max_cycles=80_000)
+    await env.wait_link_up(limit=40_000)
+    pointer = ReleasePointer(env, env.b, env.mon_ab)
+
+    for _ in range(8):
+        await env.traffic(env.a, 1, sizes=(64, 64), classes=(0,))
+        await env.cycles(300)
+
+    first = env.mon_ab.next_seq
+    for offset in (12, 60):
+        env.mon_ab.policies.append(FlitCorrupter(seq=seq_add(first, offset)))
+    await env.traffic(env.a, 40, sizes=(256, 256))
+    await env.drain(limit=200_000)
+
+    first = env.mon_ab.next_seq
+    for offset in (5, 15, 25):
+        env.mon_ab.policies.append(FlitCorrupter(seq=seq_add(first, offset)))
+    for _ in range(40):
+        await env.traffic(env.a, 1, sizes=(64, 256))
+        await env.cycles(env.rng.randrange(8, 120))
+    await env.drain(limit=200_000)
+    check_release_pointer(env, pointer, width)
+
+
+def check_release_pointer(env, pointer, width):
+    """Every flit is judged JUDGE_DELAY cycles after its last lane word t. With p the cycle in which
+    R passed the flit before, R passes it in max(t + RELEASE_DELAY, p + RELEASE_STEP) or the cycle
+    after. It is exactly t + RELEASE_DELAY when p <= t + RELEASE_STEP and the flit before was not
+    whole in the hold buffer when R reached it. When the flit is whole in the buffer as R reaches it
+    (p >= t + RELEASE_DELAY) it is p + RELEASE_STEP, one more when the flit before was not whole."""
+    stalls = sorted(pointer.stalls)
+    kinds = {"arrival": 0, "held run": 0, "run start": 0, "other": 0}
+    late = 0
+    for seq, last, judged, passed, ahead, whole_ahead in pointer.flits():
+        if judged != last + JUDGE_DELAY:
+            env.fail(f"x{width}: flit {seq} judged {None if judged is None else judged - last} cycles after "
+                     f"its last lane word, expected {JUDGE_DELAY}")
+        # A beat that the unpacker held up delays the release, which the rule leaves out
+        if any(min(ahead, last) <= cycle <= passed for cycle in stalls):
+            continue
+        earliest = max(last + RELEASE_DELAY, ahead + RELEASE_STEP)
+        if ahead >= last + RELEASE_DELAY:
+            kind = "held run" if whole_ahead else "run start"
+            expected = [ahead + RELEASE_STEP + (0 if whole_ahead else 1)]
+        elif ahead <= last + RELEASE_STEP and not whole_ahead:
+            kind = "arrival"
+            expected = [last + RELEASE_DELAY]
+        else:
+            kind = "other"
+            expected = [earliest, earliest + 1]
+        kinds[kind] += 1
+        late += passed == earliest + 1
+        if passed not in expected:
+            env.fail(f"x{width}: R passed flit {seq} {passed - last} cycles after its last lane word and "
+                     f"{passed - ahead} after the flit before, expected {[cycle - last for cycle in expected]} "
+                     f"after the last lane word")
+    env.dut._log.info(f"x{width}: flits checked by kind {kinds}, {late} a cycle after the earliest, "
+                      f"{len(stalls)} cycles with a released beat held up, {pointer.jumps} jumps of R")
+    for kind in ("arrival", "held run", "run start"):
+        if not kinds[kind]:
+            env.fail(f"x{width}: no flit of the kind {kind} was checked")
+    if pointer.jumps:
+        env.fail(f"x{width}: R jumped {pointer.jumps} times")
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def pair_release_pointer_x4(dut):
+    """When R passes a flit at x4, from the ports: judging and release cycles against the receiver
+    rules, lanes skewed by up to 16 cycles."""
+    await release_pointer_run(dut, 4, SEED + 80)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def pair_release_pointer_x2(dut):
+    """The same at x2 on lanes 2 and 3."""
+    await release_pointer_run(dut, 2, SEED + 82)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def pair_release_pointer_x1(dut):
+    """The same at x1 on lane 3."""
+    await release_pointer_run(dut, 1, SEED + 81)
+
+
 # The bound checkers of every unit ride along, so their assertions run at the top level too
 CHECKERS = sorted(str(p.relative_to(HERE.parent.parent.parent)) for p in (HERE.parent.parent / "checkers").glob("*.sv"))
 PAIR_SOURCES = CHECKERS + ["dv/tb/um_hold_probe.sv", "dv/tb/um_pair_tb.sv"]
@@ -1075,6 +1247,9 @@ PAIR_TESTS = [
     "pair_lane_death_mid_goback",
     "pair_goback_order",
     "pair_goback_freed_first",
+    "pair_release_pointer_x4",
+    "pair_release_pointer_x2",
+    "pair_release_pointer_x1",
 ]
 
 
