@@ -128,8 +128,9 @@ computed from (row 67). These remain.
        check just before the stop can still have up to four beats and a window waiting in the
        walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
      - ``upsets_stop_after_pass_walker_behind`` shows it and is kept as an expected failure.
-       With 16-byte messages on class 0 alone the walker takes one segment a cycle and runs three
-       beats behind the release port. The unpacker stops in the cycle after flit 15 passes, while
+       The walker takes the next message of a class in the same cycle only when it runs on past
+       the window, so with 16-byte messages on class 0 alone it runs three beats behind the
+       release port. The unpacker stops in the cycle after flit 15 passes, while
        the walker is on its beat 5, and the three messages that end in beats 5 to 7 are neither
        delivered nor counted. With 8-byte messages on all four classes the walker keeps up, and
        ``upsets_stop_after_pass`` delivers every message of the passed flit. The count follows

@@ -201,7 +201,13 @@ unpacker      test_unpacker.py              the framing model: random traffic wi
                                             with and without another unit's fatal cause (counted
                                             once in ``receive_discarded``), the
                                             transmit-side causes with flits waiting and then a
-                                            receive-side one, reset, throughput
+                                            receive-side one, reset, throughput. A transmitter that
+                                            stays on its class at segment boundaries gives windows
+                                            that end one message and open the next of that class:
+                                            one beat per cycle with no stall at 64, 128 and
+                                            512 bytes, a pause continued by its class, an end or
+                                            abort followed by the next message, random traffic,
+                                            and the row beyond credit opened in such a window
 link_manager  test_link_manager.py          a far end written from the specification: bring-up,
                                             reversed lanes, differing masks, far reset, sessions,
                                             check time-out, every retrain trigger, degrade, fatal and

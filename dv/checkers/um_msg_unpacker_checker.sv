@@ -50,6 +50,9 @@ module um_msg_unpacker_checker
     input logic                                                       parity_fault,
     input logic                                                       write_fault,
     // Router
+    input logic                                                       piece_valid,
+    input logic                                                       valid_a,
+    input logic                                                       valid_b,
     input logic                                                       apply_a,
     input logic                                                       apply_b,
     input logic         [     CLASS_WIDTH-1:0]                        class_a,
@@ -253,6 +256,15 @@ module um_msg_unpacker_checker
   assert property (@(posedge clk) disable iff (!checking)
       receive_discarded != '0 |-> stopped || session_restart);
 
+  // Two pieces of one class in a cycle: the walker sends a pause and the rest of its message as
+  // one piece, so the first ends or aborts its message, and the second goes ahead with it only
+  // when it runs on past the window
+  assert property (@(posedge clk) disable iff (!checking)
+      piece_valid && valid_a && valid_b && class_a == class_b |->
+      close_a == CLOSE_END || close_a == CLOSE_ABORT);
+  assert property (@(posedge clk) disable iff (!checking)
+      apply_a && apply_b && class_a == class_b |-> close_b == CLOSE_NONE);
+
   // A commit comes only from an ending record of its class
   for (genvar port = 0; port < 2; port++) begin : g_commit
     assert property (@(posedge clk) disable iff (!checking)
@@ -305,6 +317,9 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .uncorrectable(u_buffer.uncorrectable),
     .parity_fault(u_buffer.parity_fault),
     .write_fault(u_buffer.write_fault),
+    .piece_valid(u_router.in_valid),
+    .valid_a(u_router.in_piece_a.valid),
+    .valid_b(u_router.in_piece_b.valid),
     .apply_a(u_router.apply_a),
     .apply_b(u_router.apply_b),
     .class_a(u_router.in_piece_a.msg_class),

@@ -14,7 +14,7 @@ module um_credit_manager
     input  logic                                                      session_end,
     input  logic                                                      session_restart,
     // Receive side
-    input  logic             [NUM_CLASSES-1:0]                        row_open,
+    input  logic             [NUM_CLASSES-1:0][                  1:0] rows_opened,
     input  logic             [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] rows_held,
     output logic             [NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
     output credit_counters_t                                          grant_counter,
@@ -58,7 +58,7 @@ module um_credit_manager
         credit_rows_next[c]   = '0;
         grant_counter_next[c] = '0;
       end else begin
-        credit_rows_next[c] = credit_rows[c] - ROW_COUNT_WIDTH'(row_open[c]) +
+        credit_rows_next[c] = credit_rows[c] - ROW_COUNT_WIDTH'(rows_opened[c]) +
             (ROW_COUNT_WIDTH'(new_units[c]) << UNIT_SHIFT);
         grant_counter_next[c] = grant_counter[c] + new_units[c];
       end

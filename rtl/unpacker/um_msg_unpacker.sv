@@ -79,7 +79,7 @@ module um_msg_unpacker
   logic                                                     accept_a_only;
 
   // Router and buffer
-  logic         [   NUM_CLASSES-1:0]                        row_open;
+  logic         [   NUM_CLASSES-1:0][                  1:0] rows_opened;
   logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end;
   logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] read_pointer;
   logic         [   NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end;
@@ -187,7 +187,7 @@ module um_msg_unpacker
       .session_restart,
       .committed_end,
       .credit_rows,
-      .row_open,
+      .rows_opened,
       .received_end,
       .error(router_error),
       .queue_has_room,
@@ -227,7 +227,7 @@ module um_msg_unpacker
       .rst_n,
       .session_end(link.session_end),
       .session_restart,
-      .row_open,
+      .rows_opened,
       .rows_held,
       .credit_rows,
       .grant_counter(credit.grant_counter),

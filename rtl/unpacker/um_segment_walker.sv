@@ -1,10 +1,11 @@
 // Segment walker of the message unpacker.
 // Released beats wait in a small FIFO, and each is rebuilt into a window of eight dwords
 // (flit dwords 8b-2 to 8b+5, so two bytes come from the previous beat). Following the flit's
-// plan, we cut each window into at most two pieces per cycle, each a run of one segment's
-// dwords, and stay on the window for another cycle when it holds more boundaries, or when two
-// consecutive segments belong to the same class. Each 16-bit group gets its parity as the beat
-// is taken, and the parity moves with its group through the FIFO and the window.
+// plan, we cut each window into at most two pieces per cycle, whatever their classes, and stay on
+// the window for another cycle when it holds more segments. A pause followed by a segment of its
+// own class is one run of the same message, so the two segments leave as one piece. Each 16-bit
+// group gets its parity as the beat is taken, and the parity moves with its group through the
+// FIFO and the window.
 module um_segment_walker
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -100,10 +101,11 @@ module um_segment_walker
   logic          [     POSITION_WIDTH-1:0] window_end;
   logic                                    closes_a;
   logic                                    closes_b;
-  logic                                    room_for_b;
   logic                                    take_b;
+  logic                                    merge;
   logic          [     POSITION_WIDTH-1:0] end_a;
   logic          [     POSITION_WIDTH-1:0] end_b;
+  logic          [     POSITION_WIDTH-1:0] end_first;
   logic                                    window_done;
   logic                                    flit_done;
   logic          [     POSITION_WIDTH-1:0] next_position;
@@ -155,45 +157,35 @@ module um_segment_walker
 
   assign closes_a = segment_a.last_position <= window_end;
   assign end_a = closes_a ? segment_a.last_position : window_end;
-  assign room_for_b = closes_a && segment_a.last_position < window_end;
-  assign take_b = room_for_b &&
-      (segment_a.discard || segment_b.discard || segment_a.msg_class != segment_b.msg_class);
+  assign take_b = closes_a && segment_a.last_position < window_end;
   assign closes_b = segment_b.last_position <= window_end;
   assign end_b = closes_b ? segment_b.last_position : window_end;
 
-  always_comb begin
-    if (discard_now || !room_for_b) begin
-      window_done = 1'b1;
-    end else if (!take_b) begin
-      window_done = 1'b0;
-    end else begin
-      window_done = !closes_b || segment_b.last_position == window_end;
-    end
-  end
+  assign window_done = discard_now || !take_b || !closes_b || segment_b.last_position == window_end;
+  assign next_position = (window_done ? window_end : segment_b.last_position) + POSITION_WIDTH'(1);
 
-  always_comb begin
-    if (window_done) begin
-      next_position = window_end + POSITION_WIDTH'(1);
-    end else if (take_b) begin
-      next_position = segment_b.last_position + POSITION_WIDTH'(1);
-    end else begin
-      next_position = segment_a.last_position + POSITION_WIDTH'(1);
-    end
-  end
+  // Paused message continued by its own class
+  assign merge = take_b && segment_a.close == CLOSE_PAUSE && !segment_b.discard &&
+      segment_a.msg_class == segment_b.msg_class;
+  assign end_first = merge ? end_b : end_a;
 
   assign flit_done = window_done && last_beat;
-  assign beat_pop  = go && window_done;
-  assign plan_pop  = (go && flit_done) || (drop_flit && plan_valid);
+  assign beat_pop = go && window_done;
+  assign plan_pop = (go && flit_done) || (drop_flit && plan_valid);
 
   // Pieces
   always_comb begin
     piece_a.valid = !discard_now && !segment_a.discard;
     piece_a.msg_class = segment_a.msg_class;
     piece_a.first_slot = position[SLOT_WIDTH-1:0];
-    piece_a.length = PIECE_LENGTH_WIDTH'(end_a - position) + PIECE_LENGTH_WIDTH'(1);
-    piece_a.close = closes_a ? segment_a.close : CLOSE_NONE;
+    piece_a.length = PIECE_LENGTH_WIDTH'(end_first - position) + PIECE_LENGTH_WIDTH'(1);
+    if (merge) begin
+      piece_a.close = closes_b ? segment_b.close : CLOSE_NONE;
+    end else begin
+      piece_a.close = closes_a ? segment_a.close : CLOSE_NONE;
+    end
 
-    piece_b.valid = !discard_now && take_b && !segment_b.discard;
+    piece_b.valid = !discard_now && take_b && !segment_b.discard && !merge;
     piece_b.msg_class = segment_b.msg_class;
     piece_b.first_slot = SLOT_WIDTH'(segment_a.last_position + POSITION_WIDTH'(1));
     piece_b.length = PIECE_LENGTH_WIDTH'(end_b - segment_a.last_position);

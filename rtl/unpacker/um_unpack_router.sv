@@ -2,11 +2,12 @@
 // Each class keeps its open message's first row, the row being filled and one word (two rows)
 // of staging. Pieces from the walker are rotated onto the fill position of their class, and a
 // word goes to the write queue when its upper row is full or when a message ends in it, with a
-// mask for the rows that are new. Length and credit are checked per piece, and an aborted
-// message, or every open message after a fatal error, rolls its class back to the message's
-// first row, so its rows are simply reused. Every dword carries the parity of its two 16-bit
-// groups through the rotation and the staging rows, and each word write gets a parity bit over
-// its other fields.
+// mask for the rows that are new. The two pieces of a cycle may belong to one class, the second
+// then opening the message after the first. Length and credit are checked per piece, and an
+// aborted message, or every open message after a fatal error, rolls its class back to the
+// message's first row, so its rows are simply reused. Every dword carries the parity of its two
+// 16-bit groups through the rotation and the staging rows, and each word write gets a parity bit
+// over its other fields.
 module um_unpack_router
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -31,7 +32,7 @@ module um_unpack_router
     input  logic                                                        session_restart,
     input  logic         [      NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_end,
     input  logic         [      NUM_CLASSES-1:0][  ROW_COUNT_WIDTH-1:0] credit_rows,
-    output logic         [      NUM_CLASSES-1:0]                        row_open,
+    output logic         [      NUM_CLASSES-1:0][                  1:0] rows_opened,
     output logic         [      NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] received_end,
     output fatal_cause_t                                                error,
     // Word writes
@@ -114,7 +115,8 @@ module um_unpack_router
   logic                                                token_error;
   row_t         [NUM_CLASSES-1:0]                      piece_rows;
   logic         [NUM_CLASSES-1:0][1:0][ROW_DWORDS-1:0] staging_write;
-  logic         [NUM_CLASSES-1:0]                      class_spills;
+  logic         [NUM_CLASSES-1:0][1:0][ROW_DWORDS-1:0] writes_a;
+  logic         [NUM_CLASSES-1:0][1:0][ROW_DWORDS-1:0] writes_b;
   logic         [NUM_CLASSES-1:0]                      takes_a;
   logic         [NUM_CLASSES-1:0]                      takes_b;
   row_t         [            1:0]                      word_a;
@@ -218,6 +220,23 @@ module um_unpack_router
     return (TOTAL_WIDTH'(fill) + piece_length) > TOTAL_WIDTH'(ROW_DWORDS);
   endfunction
 
+  // Staging dwords that a piece writes: from the fill position of the current row on, and the
+  // whole other row when it spills
+  function automatic logic [1:0][ROW_DWORDS-1:0] row_writes(
+      logic upper, logic [SLOT_WIDTH-1:0] fill, logic spills);
+    logic [1:0][ROW_DWORDS-1:0] writes;
+    for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < ROW_DWORDS; slot++) begin
+        if (1'(half) == upper) begin
+          writes[half][slot] = SLOT_WIDTH'(slot) >= fill;
+        end else begin
+          writes[half][slot] = spills;
+        end
+      end
+    end
+    return writes;
+  endfunction
+
   // Word of a first write: the staged dwords below the fill position, the piece from there on.
   // A row that the write mask leaves out just carries the piece.
   function automatic row_t [1:0] first_word(row_t [1:0] staged, row_t rotated, logic upper,
@@ -300,20 +319,54 @@ module um_unpack_router
       in_piece_b.length, in_piece_b.close, state_b, credit_rows[in_piece_b.msg_class] == '0
   );
 
+  // Piece B of piece A's class
+  logic                                 same_class;
+  logic         [ROW_POINTER_WIDTH-1:0] follow_row;
+  class_state_t                         follow_next;
+  logic                                 follow_no_credit;
+  logic         [       SLOT_WIDTH-1:0] fill_b;
+  logic                                 length_error_b;
+  logic                                 credit_error_b;
+
+  // The walker sends a pause and the rest of its message as one piece, so here A has ended or
+  // aborted its message and B opens the next one from the first dword of the row that A leaves
+  // next. We take such a B together with A only when it runs on past the window. It then pushes
+  // no word, and its new state is that row with B's length as the fill. A B that closes in the
+  // window, which only a short message or a pause can bring, waits for the next cycle.
+  assign same_class = in_piece_a.valid && in_piece_b.valid &&
+      in_piece_a.msg_class == in_piece_b.msg_class;
+  assign follow_row = effect_a.next.row;
+  assign follow_no_credit =
+      credit_rows[in_piece_b.msg_class] == ROW_COUNT_WIDTH'(effect_a.opens_row);
+
+  always_comb begin
+    follow_next.open = 1'b1;
+    follow_next.length = LENGTH_WIDTH'(in_piece_b.length);
+    follow_next.start_row = follow_row;
+    follow_next.row = follow_row;
+    follow_next.fill = SLOT_WIDTH'(in_piece_b.length);
+    follow_next.dirty = follow_row[0] ? UPPER_ROW : LOWER_ROW;
+  end
+
+  assign fill_b = same_class ? '0 : state_b.fill;
+  assign length_error_b = !same_class && effect_b.length_error;
+  assign credit_error_b = same_class ? follow_no_credit : effect_b.credit_error;
+
   // Window dword first_slot lands on the fill position of the class
   assign rotated_a = rotate(window, in_piece_a.first_slot - state_a.fill);
-  assign rotated_b = rotate(window, in_piece_b.first_slot - state_b.fill);
+  assign rotated_b = rotate(window, in_piece_b.first_slot - fill_b);
 
   // Which pieces go ahead this cycle
   assign stall = in_valid && !stopped && !queue_has_room;
   assign try_a = in_valid && !stopped && !stall && in_piece_a.valid;
   assign bad_a = effect_a.length_error || effect_a.credit_error;
   assign pushes_a = 2'(effect_a.push_first) + 2'(effect_a.push_second);
-  assign pushes_b = 2'(effect_b.push_first) + 2'(effect_b.push_second);
-  assign defer_b = try_a && !bad_a && in_piece_b.valid && (3'(pushes_a) + 3'(pushes_b) > 3'd2);
+  assign pushes_b = same_class ? 2'd0 : 2'(effect_b.push_first) + 2'(effect_b.push_second);
+  assign defer_b = try_a && !bad_a && in_piece_b.valid &&
+      (same_class ? in_piece_b.close != CLOSE_NONE : 3'(pushes_a) + 3'(pushes_b) > 3'd2);
   assign try_b = in_valid && !stopped && !stall && in_piece_b.valid && !(try_a && bad_a) &&
       !defer_b;
-  assign bad_b = effect_b.length_error || effect_b.credit_error;
+  assign bad_b = length_error_b || credit_error_b;
   assign apply_a = try_a && !bad_a;
   assign apply_b = try_b && !bad_b;
   assign token_error = in_valid && !stopped && (in_malformed || in_no_message);
@@ -323,31 +376,33 @@ module um_unpack_router
 
   always_comb begin
     error = '0;
-    error.bad_length = (try_a && effect_a.length_error) || (try_b && effect_b.length_error);
-    error.row_beyond_credit = (try_a && effect_a.credit_error) || (try_b && effect_b.credit_error);
+    error.bad_length = (try_a && effect_a.length_error) || (try_b && length_error_b);
+    error.row_beyond_credit = (try_a && effect_a.credit_error) || (try_b && credit_error_b);
     error.malformed_directory = token_error && in_malformed;
     error.continuation_without_message = token_error && in_no_message;
   end
 
   // Staging rows per class
-  // The piece lands from the fill position of the current row on, and a spill fills the other
-  // row from its first dword.
+  // When both pieces take a class, only B is staged. A's message has ended or aborted, so its
+  // rows are either in its own word writes or given up.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       takes_a[c] = apply_a && in_piece_a.msg_class == CLASS_WIDTH'(c);
       takes_b[c] = apply_b && in_piece_b.msg_class == CLASS_WIDTH'(c);
-      piece_rows[c] = takes_a[c] ? rotated_a : rotated_b;
-      class_spills[c] =
-          spills_of(state[c].fill, takes_a[c] ? in_piece_a.length : in_piece_b.length);
-      for (int half = 0; half < 2; half++) begin
-        for (int slot = 0; slot < ROW_DWORDS; slot++) begin
-          if (1'(half) == state[c].row[0]) begin
-            staging_write[c][half][slot] = SLOT_WIDTH'(slot) >= state[c].fill;
-          end else begin
-            staging_write[c][half][slot] = class_spills[c];
-          end
-          staging_write[c][half][slot] &= takes_a[c] || takes_b[c];
-        end
+      writes_a[c] =
+          row_writes(state[c].row[0], state[c].fill, spills_of(state[c].fill, in_piece_a.length));
+      if (same_class) begin
+        writes_b[c] = row_writes(follow_row[0], '0, 1'b0);
+      end else begin
+        writes_b[c] =
+            row_writes(state[c].row[0], state[c].fill, spills_of(state[c].fill, in_piece_b.length));
+      end
+      if (takes_b[c]) begin
+        piece_rows[c] = rotated_b;
+        staging_write[c] = writes_b[c];
+      end else begin
+        piece_rows[c] = rotated_a;
+        staging_write[c] = takes_a[c] ? writes_a[c] : '0;
       end
     end
   end
@@ -368,10 +423,10 @@ module um_unpack_router
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       next_state[c] = state[c];
-      if (takes_a[c]) begin
+      if (takes_b[c]) begin
+        next_state[c] = same_class ? follow_next : effect_b.next;
+      end else if (takes_a[c]) begin
         next_state[c] = effect_a.next;
-      end else if (takes_b[c]) begin
-        next_state[c] = effect_b.next;
       end
       if (drop_open && next_state[c].open) begin
         next_state[c].open = 1'b0;
@@ -436,7 +491,8 @@ module um_unpack_router
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      row_open[c] = (takes_a[c] && effect_a.opens_row) || (takes_b[c] && effect_b.opens_row);
+      rows_opened[c] = 2'(takes_a[c] && effect_a.opens_row) +
+          2'(takes_b[c] && (same_class || effect_b.opens_row));
       received_end[c] = state[c].row + ROW_POINTER_WIDTH'(state[c].fill != '0);
     end
   end
@@ -491,8 +547,8 @@ module um_unpack_router
 
   assign push_first_a  = apply_a && effect_a.push_first;
   assign push_second_a = apply_a && effect_a.push_second;
-  assign push_first_b  = apply_b && effect_b.push_first;
-  assign push_second_b = apply_b && effect_b.push_second;
+  assign push_first_b  = apply_b && !same_class && effect_b.push_first;
+  assign push_second_b = apply_b && !same_class && effect_b.push_second;
 
   always_comb begin
     push_valid[0] = push_first_a || push_first_b;

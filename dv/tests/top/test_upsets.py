@@ -523,9 +523,10 @@ async def upsets_stop_after_pass(dut):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def upsets_stop_after_pass_walker_behind(dut):
-    """The same stop with 16-byte messages on class 0 alone. The walker takes one segment a cycle
-    when two in a row have one class, so it runs three beats behind the release port, and the
-    last beats of the flit that has just passed are still waiting at the stop."""
+    """The same stop with 16-byte messages on class 0 alone. The walker takes the next message of
+    a class in the same cycle only when that message runs on past the window, so here it runs
+    three beats behind the release port, and the last beats of the flit that has just passed are
+    still waiting at the stop."""
     await stop_after_pass(dut, 1, 200, 16, (0,))
 
 

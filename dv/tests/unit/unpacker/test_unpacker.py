@@ -50,6 +50,8 @@ class Bench:
         self.credit_feedback = check_credit
         self.auto_refill = True
         self.max_fatal_seen = 0
+        # Record count and directory of every flit queued
+        self.directories = []
         # The hold buffer releases payload flits in order, numbered from 0 in each session
         self.release_seq = 0
 
@@ -88,6 +90,7 @@ class Bench:
         flit = self.number(flit)
         self.decoder.decode(flit)
         beats, count, directory = um.flit_beats(flit)
+        self.directories.append((count, directory))
         for index, beat in enumerate(beats):
             sideband = (count, directory) if index == 0 else (0, 0)
             self.beats.append((beat, index == 0, index == um.BEATS - 1) + sideband)
@@ -834,6 +837,180 @@ async def throughput(dut):
     assert not failures, f"release port stalled at sizes {failures}"
 
 
+# Consecutive segments of one class
+
+SAME_CLASS_SIZES = [64, 128, 512]
+
+
+def same_class_boundaries(bench):
+    """Position records that end a segment and open the next one in the same class, over the
+    flits queued so far, and whether a flit continued class c's open message to dword 7 and
+    carried positions 23, 39 and 55 of class c after it, the last message going on into the next
+    flit."""
+    boundaries = 0
+    example_seen = False
+    open_class = None
+    for count, directory in bench.directories:
+        records = [(directory >> (8 * r)) & 0xFF for r in range(count)]
+        codes = [value & 63 for value in records]
+        last = um.last_data_dword(count)
+        current = records[0] >> 6 if codes and codes[0] == um.START else open_class
+        classes = [value >> 6 for value in records]
+        if codes == [7, 23, 39, 55] and set(classes) == {current}:
+            example_seen = True
+        for value, code in zip(records, codes):
+            if code < last and value >> 6 == current:
+                boundaries += 1
+            if code <= 58:
+                current = value >> 6
+        closed = codes and (codes[-1] == um.PAD or codes[-1] == last)
+        open_class = None if closed else current
+    return boundaries, example_seen
+
+
+async def measure_same_class(dut, size_bytes, first):
+    """Four saturated classes whose transmitter stays on its class at segment boundaries while
+    that class has data and credit, every output always ready."""
+    bench = Bench(dut, SEED + 200 + size_bytes)
+    bench.transmitter.stay = True
+    await bench.start(clock=first)
+    dwords = size_bytes // 4
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, [dwords] * ((WARMUP + WINDOW) * 8 // dwords // 3 + 8))
+    await bench.run(WARMUP)
+    beats = bench.beats_taken
+    stalls = bench.release_stalls
+    await bench.run(WINDOW)
+    beats = bench.beats_taken - beats
+    idle = WINDOW - beats - (bench.release_stalls - stalls)
+    await bench.drain(30000)
+    bench.check_streams()
+    assert bench.decoder.delivered == bench.transmitter.sent_messages, "decoder and transmitter differ"
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    return bench, beats / WINDOW, idle
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def same_class_rate(dut):
+    """The transmitter stays on its class at segment boundaries, so windows end one message and
+    open the next of the same class. Every message arrives, and the release port takes one beat
+    per cycle with no stall."""
+    failures = []
+    for size in SAME_CLASS_SIZES:
+        bench, beat_rate, idle = await measure_same_class(dut, size, size == SAME_CLASS_SIZES[0])
+        stalls = bench.release_stalls
+        boundaries, example_seen = same_class_boundaries(bench)
+        dut._log.info(
+            "same class %d B: %d release stalls in %d cycles, %.3f beats/cycle and %d cycles "
+            "without an offer in the window, %d same-class boundaries, %d messages",
+            size, stalls, bench.cycle, beat_rate, idle, boundaries,
+            sum(len(r) for r in bench.received))
+        assert idle == 0, f"{size} B: the source left {idle} cycles of the window without a beat"
+        assert boundaries > 100, f"{size} B: only {boundaries} same-class boundaries"
+        if size == 64:
+            assert example_seen, "no flit with positions 7, 23, 39 and 55 of one class"
+        if stalls or beat_rate < 0.99:
+            failures.append(f"{size} B ({stalls} stalls, {beat_rate:.3f} beats/cycle)")
+    assert not failures, "release port stalled at " + ", ".join(failures)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def same_class_windows(dut):
+    """Windows holding two segments of one class: a pause that its class continues, an end or an
+    abort followed by the next message, and a next message that ends in the same window."""
+    bench = Bench(dut, SEED + 210)
+    await bench.start()
+    bench.auto_refill = False
+    rec = um.record
+    flits = [
+        # class 2 pauses at dword 3 and ends at 12, class 1 ends at 30 and opens its next message
+        [rec(2, um.START), rec(0, um.PAUSE), rec(2, 3), rec(1, 12), rec(1, 30), rec(0, 56)],
+        # class 3 aborts at dword 4 and opens messages at 5, 21 and 23
+        [rec(3, um.START), rec(0, um.ABORT), rec(3, 4), rec(3, 20), rec(3, 22), rec(0, 40),
+         rec(1, 56)],
+        # class 1 ends at 9, and its next message ends at 12 in the same window
+        [rec(1, um.START), rec(1, 9), rec(1, 12), rec(2, 30), rec(0, 56)],
+        # class 0 pauses at 1, ends at 4 and opens its next message at 5
+        [rec(0, um.START), rec(0, um.PAUSE), rec(0, 1), rec(0, 4), rec(0, 56)],
+    ]
+    for records in flits:
+        data = um.random_message(bench.rng, um.last_data_dword(len(records)) + 1)
+        bench.queue_flit(um.build_flit(records, data))
+    assert bench.decoder.fatal == 0
+    await bench.run(300)
+    bench.check_streams()
+    assert [len(d) for d in bench.decoder.delivered] == [3, 5, 2, 3], bench.summary()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def same_class_random(dut):
+    """Sizes 8-512 bytes, pauses, start switches, aborts and backpressure, with the transmitter
+    staying on its class at segment boundaries."""
+    bench = Bench(dut, SEED + 220, pause_chance=0.08, switch_chance=0.1)
+    bench.transmitter.stay = True
+    await bench.start()
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 60), abort_chance=0.05)
+    bench.valid_chance = 0.9
+    bench.ready_chance = [1.0, 0.7, 0.4, 1.0]
+    await bench.drain(40000)
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    boundaries, _ = same_class_boundaries(bench)
+    assert boundaries > 50, f"only {boundaries} same-class boundaries"
+
+
+def message_end(bench, number):
+    """Flit dword at which the given message ends (counting from 1) in a stream of one class
+    without pauses or pads, and the last data dword of its flit."""
+    ended = 0
+    for count, directory in bench.directories:
+        last = um.last_data_dword(count)
+        for r in range(count):
+            code = (directory >> (8 * r)) & 63
+            if code <= last:
+                ended += 1
+                if ended == number:
+                    return code, last
+    return None, None
+
+
+async def run_same_class_credit(dut, size_dwords, first):
+    """Class 2 sends a 12-dword message and then messages of `size_dwords` back to back with no
+    regard for credit while every output is held. The first 64 messages take the 128 granted
+    rows, and the 65th opens in the window where the 64th ends, so its first row is beyond
+    credit. That is fatal, and the 64 messages before it are delivered."""
+    bench = Bench(dut, SEED + 230 + size_dwords, check_credit=False)
+    bench.credit_feedback = False
+    bench.transmitter.stay = True
+    await bench.start(clock=first)
+    bench.decoder.rows_allowed = [128] * 4
+    bench.stall_until = [10**9] * 4
+    bench.queue_messages(2, [12] + [size_dwords] * 80)
+    await bench.run(1500)
+    assert bench.decoder.fatal == um.BEYOND_CREDIT, "model disagrees with the case"
+    end, last = message_end(bench, 64)
+    assert end is not None and end < last and (end + 2) // 8 == (end + 3) // 8, (end, last)
+    assert bench.fatal == um.BEYOND_CREDIT, f"fatal {bench.fatal:#x}"
+    bench.stall_until = [0] * 4
+    bench.auto_refill = False
+    bench.beats.clear()
+    bench.current = None
+    await bench.run(1500)
+    bench.check_streams()
+    assert len(bench.received[2]) == 64, bench.summary()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def same_class_beyond_credit(dut):
+    """The row beyond credit opens a message in the window where the message before it ends,
+    once with no row of the ending message in that window and once with its last row there."""
+    # 16-dword messages end in the window after their second row starts, 9-dword ones in it
+    await run_same_class_credit(dut, 16, True)
+    await run_same_class_credit(dut, 9, False)
+
+
 RTL = [
     "um_pkg.sv",
     "lib/um_vote_reg.sv",
@@ -879,6 +1056,10 @@ TESTCASES = [
     "lost_tail_session_end",
     "transmit_cause_waiting_flits",
     "throughput",
+    "same_class_rate",
+    "same_class_windows",
+    "same_class_random",
+    "same_class_beyond_credit",
 ] + [f"fatal_{name}" for name in FATAL_CASES]
 
 

@@ -261,13 +261,16 @@ class Message:
 class Transmitter:
     """Packs queued messages into payload flits by the transmitter framing rules: round robin at
     segment boundaries among classes with an open message or 16 rows of credit, pauses, aborts
-    and pads, and every record count matched to its data area."""
+    and pads, and every record count matched to its data area. With `stay` set it keeps the
+    current class at a segment boundary while that class can send, an encoding that the decoding
+    rules accept as well."""
 
     def __init__(self, rng, pause_chance=0.0, switch_chance=0.0, check_credit=True):
         self.rng = rng
         self.pause_chance = pause_chance
         self.switch_chance = switch_chance
         self.check_credit = check_credit
+        self.stay = False
         self.queues = [deque() for _ in range(CLASSES)]
         self.reset()
 
@@ -387,7 +390,10 @@ class Transmitter:
                 records.append(record(self.rng.randrange(CLASSES), position))
                 self.open_segment = None
                 return records, data, segments
-            following = self.pick(exclude=current if pause else None)
+            if self.stay and not pause and self.can_send(current):
+                following = current
+            else:
+                following = self.pick(exclude=current if pause else None)
             if following is None or len(records) >= MAX_RECORDS - 4:
                 # Nothing ready, or the directory is nearly full: close the flit with a pad
                 records.append(record(self.rng.randrange(CLASSES), position))
