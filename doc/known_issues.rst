@@ -457,14 +457,22 @@ Figures and physical design
 
    * - Item
      - Reason
-   * - One class alone at 64-byte messages delivers 67.4% of the raw x4 bandwidth (``make
-       test``, ``pair_throughput``), against the specification's estimate of about 84%. This is
-       not a target.
-     - The credit loop is longer than the 136 cycles the estimate assumed. A row's credit leaves
-       the transmitter when the beat enters the packer and comes back only when the row is read
-       out of the far receive buffer and the next outgoing flit carries the grant, so the packer's
-       ingress and flit buffer, both pipelines, the lanes twice and the grant granularity of 8
-       rows are all in the loop. Traffic on all four classes is not affected.
+   * - One class alone at 64-byte messages delivers 69.9% of the raw x4 bandwidth (``make
+       test``, ``pair_throughput``, commit 3748755), against the specification's estimate of
+       about 84%. This is not a target.
+     - The credit loop sets it. A class has 128 rows of credit, and at 0.70 rows per cycle the
+       credit of a row came round in about 183 cycles: 27 as granted rows not yet used at the
+       packer (19 on average, and a message waits while fewer than 16 are left), 79 from the
+       packer's row consume to the row's first dword in the far unpacker, 10 in the far receive
+       buffer until the row is read into its output FIFO, 5 until eight freed rows make a grant
+       unit, and 62 until the grant reaches the packer. The estimate assumed about 136 cycles
+       for the whole loop. These are the mean occupancies and delays of both instances' credit
+       state over the test's window, taken by a probe outside the suite. The far unpacker took
+       every released beat with no stall and never spent a second cycle on a window. A class's
+       output FIFO, four rows deep with reads of two rows that land three cycles after their
+       grant, passes at most 0.8 rows per cycle (measured at the unpacker alone), so one class
+       could not pass 80% of raw at 64-byte messages with a shorter loop either. Traffic on all
+       four classes is not affected.
    * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
        and a go-back, and the flits behind it miss the release target of 160 cycles (one round
        trip plus three flit times). ``make perf`` on commit 7ae2511 measured 2 and 7 go-backs

@@ -153,7 +153,7 @@ that printed it.
 | Figure | Requirement | Measured |
 |---|---|---|
 | Error-free delivered message bytes, all four classes, 64 / 68 / 100 / 132 / 196 / 228 / 260 / 512-byte messages (`pair_throughput`) | at least 90% of raw lane bandwidth | 90.6 / 90.5 / 90.5 / 90.4 / 90.4 / 90.6 / 90.3 / 91.5% |
-| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 67.4% (see known issues) |
+| One class alone, 64-byte messages (`pair_throughput`) | stated as about 84%, not a target | 69.9% (see known issues) |
 | Throughput at a random bit error rate of 1e-4 per lane, traffic both ways (`make perf`) | at least 90% of the error-free figure | 99.1% and 98.9% by direction (89.83% of raw against 90.64%, 89.61% against 90.64%) |
 | Share of replays that are selective at 1e-4 (`make perf`) | at least 95% | 299 of 301 and 304 of 311 by direction (99.3% and 97.7%), after 226 and 201 uncorrectable flits |
 | Hold buffer occupancy at 1e-4 (`make perf`) | about 20 of 32 flits in the plan, not a target | mean 17.04 and 16.15, largest 32 flits in both directions |
@@ -168,8 +168,9 @@ replays and 7 go-backs for B->A, the same 97.7%. A's give 299 and 3 for A->B (99
 more than the monitor saw, because the monitor then missed a go-back that started while another
 ran. It now counts go-backs as the transmitter does, and the B->A difference is open (see known
 issues). The other figures above were measured on commit 7ae2511 as well, twice with identical
-results. The release latency went from 137 to 145 cycles when the retry RAM
-took its check bits and their read stage. It stayed at 145 when the sequencer began to register the
+results, except the one-class figure, which comes from commit 3748755, where the figures on all
+four classes were the same as on 7ae2511. The release latency went from 137 to 145 cycles when
+the retry RAM took its check bits and their read stage. It stayed at 145 when the sequencer began to register the
 link control one cycle before beat 0, and the replayed copy still reaches B's PHY inputs 136
 cycles (17 flit times) after the lost one. The short CI version of the bit error rate case
 (`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at its own seed with 75
