@@ -475,6 +475,17 @@ Figures and physical design
        grant, passes at most 0.8 rows per cycle (measured at the unpacker alone), so one class
        could not pass 80% of raw at 64-byte messages with a shorter loop either. Traffic on all
        four classes is not affected.
+   * - A far end that sends messages shorter than 64 bytes of one class back to back, or that
+       pauses a message and goes on with it in the same window, can still make the receiver fall
+       behind on a clean link, and the hold buffer then overflows and a go-back follows. No data
+       is lost. With 64-byte and longer messages on any mix of classes the unpacker takes one
+       beat a cycle (``test_same_class_segments`` at 64, 128 and 512 bytes, and the unpacker's
+       ``same_class_rate``).
+     - The walker cuts at most two pieces from a window in a cycle, and the router takes a
+       second piece of the first piece's class in the same cycle only when it runs on past the
+       window. A window of eight dwords can hold four or more segments of short messages. The
+       throughput target of the requirements is for messages of 64 bytes or more, so this is not
+       a missed target.
    * - At 1e-4 with traffic both ways, a lost NAK or a lost replay ends in a hold-buffer overflow
        and a go-back, and the flits behind it miss the release target of 160 cycles (one round
        trip plus three flit times). ``make perf`` on commit 7ae2511 measured 2 and 7 go-backs
@@ -716,6 +727,14 @@ Checks
      - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
        tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
        report spacing and the two-instance tests, which all pass.
+   * - Nothing asserts the margin between units on which the escalation that waits for its
+       replay relies. The replay controller releases the escalation once the sequencer has taken
+       the replay's last beat, the link manager retrains a few cycles later, and the
+       sequencer's retrain flush keeps a flit whose beat 0 has left. The unit trace at x1 showed
+       about 7 cycles between the two.
+     - ``test_escalation_replay`` checks at the ports that every limit-reaching replay leaves
+       whole, at x4. A later change in the sequencer's or link manager's latency could close the
+       margin without a failing unit test, and no bound assertion spans the three units.
    * - Two thirds of a ``.ci/run`` is the test step, and the step ends in a tail of long
        top-level tests. Two runs on commit 4dc2bd1, each on a clean clone with an empty ``HOME``
        and nothing else running on the 8-core machine, took 1,641 s and 1,471 s, of which the
