@@ -213,7 +213,8 @@ STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` i
 ``2i+1:2i`` of the field. The widths use the codes 0 none, 1 x1, 2 x2, 3 x4, and read none from
 lock until the next check. FAR_GOOD is the far end's mask that the current lane choice was made
 from. Changes to ``CTRL.LANES`` take effect at the next lock, and a value of zero is treated as
-all four lanes (it reads back as zero). Timer and limit registers take effect at once. A timer or
+all four lanes (it reads back as zero). The block never sends on a lane outside ``CTRL.LANES`` as
+it stood at the last lock. Timer and limit registers take effect at once. A timer or
 limit of zero is treated as one, and reads back as zero. Such small values are accepted but
 not useful: a training time-out of one cycle keeps the link from coming up, and a replay time-out
 of one cycle makes it retrain over and over. A write with every ``apb_pstrb`` bit low has no effect,

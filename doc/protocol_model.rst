@@ -7,7 +7,7 @@ two models in ``model/``. ``replay_link.m`` works at the level of flits and
 parameter blocks. ``replay_pipeline.m`` works cycle by cycle on the two
 places where a pipeline reads protocol state and writes it later. A third,
 ``lane_training.m``, was added later for lane training with receive masks
-of different widths (`Training model`_).
+and ``CTRL.LANES`` of different widths (`Training model`_).
 ``model/run.sh`` (``make model``) generates, compiles and runs each one
 with a 300 second limit. It fails on a build error, a time-out or any
 violated property.
@@ -100,35 +100,66 @@ Training model
 
 ``lane_training.m`` runs the lane training of both sides in ticks of an
 eighth of a block period, and every tick is deterministic. The start state
-chooses the receive mask of each side (every pair of the 15 masks that are
-not empty), whether the PHY drops signal detect as soon as the far
+chooses the lanes that the channel delivers to each side, each side's
+``CTRL.LANES``, whether the PHY drops signal detect as soon as the far
 transmitter idles a lane or the lane first misses four blocks, Y's block
 phase, and either a start from reset with Y up to seven ticks late or both
-sides up at x4 when the masks appear. That gives 57,600 start states.
+sides up at x4, with every lane allowed, when the masks appear. The new
+``CTRL.LANES`` takes effect at each side's next lock. ``run.sh`` runs the
+file three times:
+
+* ``training``: every pair of the 15 channel masks that are not empty, with
+  every lane allowed, both PHY behaviours and both starts. That gives
+  57,600 start states.
+* ``training_lanes``: every lane delivered, every pair of the 15
+  ``CTRL.LANES`` values that are not empty, signal detect kept on idle
+  lanes, and both sides leaving reset together. From up, X is restarted in
+  the first tick, and in every run X is restarted once more at any tick in
+  which both sides are up. That gives 3,600 start states.
+* ``training_lanes_drop``: the same with signal detect dropped on idle
+  lanes.
 
 Each side runs lock, exchange, check, up and retrain by the specification's
 rules. A lane locks on two blocks in a row and unlocks on signal detect or
-on four missed blocks. Lock waits four block periods for lanes that are not
-good. The far end's mask comes from two consecutive blocks in exchange,
-check or up, and its state and ready fields from any two consecutive
-blocks, which are forgotten on entering check. The width and lane sets
-follow the lane choice, and a transmitter in check or up idles every lane
-outside its set. Blocks, flits and idle lanes reach the far side one tick
-after they are sent. A control flit is good when the sender's lanes are the
-receiver's active lanes, and two good ones in a row pass the check.
+on four missed blocks. Lock waits four block periods for allowed lanes that
+are not good. The far end's mask comes from two consecutive blocks in
+exchange, check or up, and its state and ready fields from any two
+consecutive blocks, which are forgotten on entering check. Everything taken
+from the far end is forgotten on entering lock, exchange and up. The width
+and lane sets follow the lane choice, a transmit lane outside the side's
+``CTRL.LANES`` keeps it in exchange, and a transmitter in check or up
+idles every lane outside its set. A restart of X enters lock. Blocks,
+flits and idle lanes reach the far side one tick after they are sent. A
+control flit is good when the sender's lanes are the receiver's active
+lanes, and two good ones in a row pass the check.
 
-Because every tick is deterministic, rumur's liveness property (a state
-with both sides up can be reached from every reachable state) holds only if
-every run reaches that state, so a livelock fails the run. Two invariants
-check that both sides use matching lane sets once up and that they stay
-up.
+Because every tick is deterministic and a restart needs both sides up,
+rumur's liveness property (a state with both sides up can be reached from
+every reachable state) holds only if every run reaches that state, so a
+livelock fails the run. The property is waived when no lane in one
+direction is both delivered and allowed by both ends, since no link is
+possible there. Two invariants check that both sides use matching lane
+sets once up and that they stay up until the next restart.
 
-The model was also run by hand with ``ANY_LOSS_ENDS_EXCHANGE`` set, which
-makes the loss of any frozen lane end the exchange. With signal detect
-dropped on idle lanes the liveness property fails after 1,157,920 states
-(counterexample 8). When idle lanes miss
-four blocks instead it holds (528,018 states), which is why the top-level
+The ``training`` run was also made by hand with ``ANY_LOSS_ENDS_EXCHANGE``
+set, which makes the loss of any frozen lane end the exchange. With signal
+detect dropped on idle lanes the liveness property fails after 1,125,198
+states (counterexample 8). When idle lanes miss
+four blocks instead it holds (527,946 states), which is why the top-level
 pair, whose channel kept signal detect high, never showed the cycle.
+
+Two more rules were found with the ``CTRL.LANES`` runs and can be put back
+by hand. With ``SEND_OUTSIDE_LANES`` set, a side in check or up sends on
+its transmit lanes even outside its own ``CTRL.LANES``, and
+``training_lanes`` fails its liveness property after 1,674,509 states
+(counterexample 9). With ``LOCK_KEEPS_FAR_FIELDS`` set, far fields read in
+lock survive the move to exchange, and ``training_lanes`` fails after
+1,394,180 states (counterexample 10). That cycle needs no difference in
+``CTRL.LANES``. The channel masks of ``training`` with a restart of X
+while both are up, signal detect kept and the sides leaving reset together
+fail as well (1,799,554 states), and pass with the rule (2,116,297 states).
+That run is not in ``run.sh``, because with both PHY behaviours and the
+late starts it would run past the time limit.
 
 Properties
 ----------
@@ -161,7 +192,9 @@ Results
 The runs below used two cores (``taskset -c 6,7 make model``) of a shared 8-core machine under
 a load of about 15. The replay run is close to the limit. On one core it runs past it (its
 search ended after about 250 s and the liveness check had not finished at 300 s), so ``make
-model`` stays out of CI.
+model`` stays out of CI. The three training runs were timed the same way under a load of about
+27. A ``make model`` on all cores at that load passed every other run, but the replay run's
+liveness check had not finished at 300 s.
 
 .. list-table::
    :header-rows: 1
@@ -187,9 +220,19 @@ model`` stays out of CI.
      - 57 s
      - no error
    * - training
-     - 1,044,660
-     - 1,044,660
-     - 31 s
+     - 1,044,628
+     - 1,044,628
+     - 47 s
+     - no error
+   * - training_lanes
+     - 1,553,429
+     - 1,603,709
+     - 104 s
+     - no error
+   * - training_lanes_drop
+     - 1,348,333
+     - 1,392,007
+     - 69 s
      - no error
 
 What the models leave out
@@ -212,11 +255,18 @@ What the models leave out
   has no corruption and two messages.
 * The cycle model has no NAK marks, H or link training.
 * The training model has no sessions, expected numbers, degrade, bad flits
-  or blocks, forged blocks, lane reversal or skew, and every lane is
-  allowed. It takes one block per tick, so the 18-cycle window is not
-  modelled, and its counts are in ticks (the channel latency is one tick,
-  about 128 cycles, against 40 in the design). Lanes change only when the
-  far transmitter idles them, never by a fault during training.
+  or blocks, forged blocks, lane reversal or skew. A restart is only a
+  move to lock, because the session end and its wait are not modelled. It
+  takes one block per tick, so the 18-cycle window is not modelled, and
+  its counts are in ticks (the channel latency is one tick, about 128
+  cycles, against 40 in the design). Lanes change only when the far
+  transmitter idles them, never by a fault during training.
+* The ``training`` run allows every lane and has no restart. The
+  ``CTRL.LANES`` runs deliver every lane, leave reset with both sides
+  together, and restart only X, once in the first tick from up and once
+  more while both sides are up. ``CTRL.LANES`` changes only from the
+  start from up to each side's next lock. Channel masks and ``CTRL.LANES``
+  of different widths are not combined.
 
 Rules the specification must state
 ----------------------------------
@@ -296,12 +346,18 @@ counterexample 5.
     frees the flits before it and starts an uncounted go-back from it.
 20. A side in exchange returns to lock when no frozen lane is good, not
     when only some of them are lost (training model, counterexample 8).
+21. A side never sends on a lane outside its own ``CTRL.LANES``. A
+    transmit lane outside them keeps it in exchange (training model,
+    counterexample 9).
+22. Everything taken from the far end is forgotten on entering exchange,
+    so an exchange completes only on blocks received in it (training
+    model, counterexample 10).
 
 Counterexamples
 ---------------
 
 Each of these was a rule as first written that the checker broke. Each
-is a directed top-level test.
+is a directed test, at the top level unless a unit test is named.
 
 1. Out-of-window NAK. Payloads 6, 7 and 0 are sent with 7 corrupted and
    0 lost, followed by two corrupted idle flits. The receiver NAKs 2
@@ -340,3 +396,27 @@ is a directed top-level test.
    frozen lanes while still in exchange and returns to lock, X leaves
    check on Y's lock blocks, and the two repeat this for ever. Fixed by
    rule 20. The top-level test is ``corners_idle_lanes_lose_detect``.
+9. Lane locked only by the far end's check (training model, liveness). X
+   allows lanes 1 to 3 and Y lane 2, and both were up at x4 before X's
+   restart. X freezes lanes 1 to 3, which are all still locked, and Y,
+   whose new ``CTRL.LANES`` took effect in its lock, lane 2. The link
+   comes up at x1 with Y sending on lane 1, the lowest lane of X's mask.
+   After the next restart X's lane 1 is still locked from Y's up blocks
+   when X's lock ends, so X freezes lanes 1 and 2 and checks on lane 1,
+   which Y has not driven since it left up. The lane unlocks, X returns to
+   lock, and Y's check, on lane 1, relocks it just in time for X to freeze
+   it again. Fixed by rule 21. The top-level test is
+   ``bringup_far_lanes_narrower``.
+10. Far fields read in lock (training model, liveness). X allows lanes 0
+    and 2 and Y lanes 0, 1 and 3, so only lane 0 runs each way and neither
+    lock ends before its four block periods. The link comes up at x1 on
+    lane 0, and X is restarted. Each side then ends its lock with the far
+    mask already read from the other's check blocks, goes through exchange
+    to check at once while the other is back in lock, and returns to lock
+    on the other's lock blocks, for ever. With every lane allowed and a
+    channel that delivers only lanes 2 and 3 each way the cycle shows as
+    well. Fixed by rule 22. In the design the session flags differ after a
+    restart, which holds the restarted side in exchange until the far end
+    has ended its session, so a restart does not lead into the cycle there,
+    but the cycle itself needs no difference in the flags. The unit test is
+    ``exchange_forgets_lock_blocks``.

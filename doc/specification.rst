@@ -592,9 +592,9 @@ Lock
 
 In lock every allowed lane (``CTRL.LANES``) sends blocks and filler. The state moves to exchange
 when at least one usable lane is good and either every allowed lane is good or four block
-periods (4,100 cycles) have passed since the first usable lane became good. On that move the
-advertised mask is frozen as the good logical lanes, ANDed with ``CTRL.LANES`` and without the
-lanes marked bad for degrade.
+periods (4,100 cycles) have passed since entering lock or since the first usable lane became
+good, whichever is later. On that move the advertised mask is frozen as the good logical lanes,
+ANDed with ``CTRL.LANES`` and without the lanes marked bad for degrade.
 
 Exchange
 ~~~~~~~~
@@ -613,10 +613,10 @@ A field of the far end's parameter block is used only when two consecutive block
 The lane mask, session flag and expected number are taken together, from two consecutive blocks
 that agree on all three and whose state field is exchange, check or up (outside up, a block in
 any other state breaks the chain). The state and ready fields are taken from any two consecutive
-blocks that agree on them. Everything taken from the far end is forgotten on entering lock and
-on entering up, and the state and ready fields are also forgotten on entering check (see `Check
-and link-up`_). Once the lane mask, session and expected number are known, the session rule is
-applied:
+blocks that agree on them. Everything taken from the far end is forgotten on entering lock,
+exchange and up, so an exchange completes only on blocks received in it, and the state and ready
+fields are also forgotten on entering check (see `Check and link-up`_). Once the lane mask,
+session and expected number are known, the session rule is applied:
 
 * If this side has a session and the far end has none, the far end was reset. This side ends its
   session (see `Sessions`_) and goes on.
@@ -637,8 +637,10 @@ the loss of an active receive lane returns to lock.
 The design also accepts check and up blocks here, so that a side that enters exchange just
 after the far end left it is not held until its time-out. The protocol model was checked both
 with this rule and with exchange completing only on a block that shows exchange (see
-:doc:`protocol_model`). Both pass once lock lasts longer than the channel latency, which it does
-here, since lock takes at least two block periods and the channel about 40 cycles.
+:doc:`protocol_model`). Both pass once lock lasts longer than the channel latency. Here a side
+spends at least a block period in exchange, because the two blocks that complete it are a block
+period apart and both received in it, so nothing sent before the side entered lock reaches it in
+check or up.
 
 Lane choice
 ~~~~~~~~~~~
@@ -650,6 +652,11 @@ link is symmetric. Within a mask the lanes at width ``W`` are all four at x4, la
 are good and otherwise lanes 2-3 at x2, and the lowest good lane at x1. The transmit lanes come
 from the far end's mask and the receive lanes from this side's own frozen mask. Both sides use
 the same two masks, so they agree. A width of 0 keeps the side in exchange.
+
+A side never sends on a lane outside its own ``CTRL.LANES``, so a transmit lane outside them also
+keeps it in exchange. The far receiver locks only on lanes that this side sends on, and its mask
+can name such a lane only while the lane is still locked from before this side's ``CTRL.LANES``
+last took effect. The side waits for a mask without it (see `Progress of training`_).
 
 Example: the wiring is reversed and the path from A's transmit lane 0 dies. B's receiver sees
 logical lane 0 unlocked and advertises lanes 1-3. A advertises all four. The width is 2. A
@@ -683,22 +690,50 @@ far end's advertised number and session flag are ignored.
 Progress of training
 ~~~~~~~~~~~~~~~~~~~~
 
-When the channel delivers a fixed set of lanes in each direction and no block is altered,
-training ends with both sides up, whatever the two receive masks are. A transmitter sends on
-every allowed lane in lock, exchange, retrain and failed. In check and up it sends on the lanes
-that the far mask gives at width ``W``, which lie within the far receiver's frozen mask and are
-exactly its active receive lanes. So a side in exchange never loses every frozen lane, a side in
-check never loses an active receive lane, and neither returns to lock before its time-out. Once
-both sides are in exchange, each completes it on two consecutive blocks of the other and checks
-at the same width on the lanes that the other sends on, so both checks pass and both sides go
-up.
+When the channel delivers a fixed set of lanes in each direction, ``CTRL.LANES`` stays as it is
+and no block is altered, training ends with both sides up, whatever the two receive masks and the
+two ends' ``CTRL.LANES`` are, as long as each direction delivers a lane that both ends'
+``CTRL.LANES`` allow. A transmitter sends only on lanes that its ``CTRL.LANES`` allows: on all of
+them in lock, exchange, retrain and failed, and in check and up on the lanes that the far mask
+gives at width ``W``, which lie within the far receiver's frozen mask and are exactly its active
+receive lanes. A receiver therefore locks only on lanes that the far end sends on in every state,
+except for lanes still locked from before the far end's ``CTRL.LANES`` last took effect. Those
+get no further block, unlock within ``LIMITS.LOCK_MISS`` block periods and never lock again, so
+they can spoil only the tries that freeze them. From then on a side in exchange never loses every
+frozen lane, a side in check never loses an active receive lane, and neither returns to lock
+before its time-out.
+
+An exchange completes only on two consecutive blocks received in it. The later one left the far
+end at least a block period, less the channel latency, after this side entered exchange, and the
+far end was then in exchange, check or up. A far end in exchange completes its own exchange on
+this side's exchange and check blocks. A far end in check stays there, because this side sends
+no lock block from exchange on, and two lock blocks that reached the far end before it sent that
+block would already have ended its check. So both sides check together, at the same width and on
+the lanes that the other sends on, both checks pass and both sides go up.
 
 If the loss of any frozen lane ended the exchange, receive masks of different widths could make
 the two sides cycle for ever. For example, B receives lanes 0-2 and A receives all four, so the
 width is 2. A completes its exchange first and checks on lanes 0-1, with lanes 2-3 idle. B is
 still in exchange, loses its frozen lanes 2-3 at once and returns to lock, A leaves check on B's
-lock blocks, and the same happens at the next attempt. The protocol model checks training for
-every pair of receive masks (:doc:`protocol_model`).
+lock blocks, and the same happens at the next attempt.
+
+If a side could send outside its ``CTRL.LANES`` in check and up, lock could freeze a lane that
+the far end drives in no other state, and the two sides could cycle for ever. For example, A
+allows every lane and B lanes 1-2, over a channel that delivers all four. The link comes up at
+x1 with B sending on lane 0, which A's mask still named from before B's ``CTRL.LANES`` took
+effect, and A is then restarted. Lane 0 is still locked from B's last blocks when A's lock ends,
+so A freezes lanes 0-2 and checks on lane 0, which B, still in exchange, does not drive. A loses
+lane 0 and returns to lock, and B's check, on lane 0, relocks it just in time for A to freeze it
+again.
+
+If an exchange could complete on blocks read in lock, two sides whose locks both wait out the
+four block periods could take turns in check for ever. For example, the channel delivers only
+lanes 2-3 each way, and A is in check while B is in lock. B reads A's check blocks, and A returns
+to lock on B's lock blocks. B's lock then ends with A's mask already known, B goes straight
+through exchange to check while A is in lock, and the roles change at every turn.
+
+The protocol model checks training for every pair of receive masks, and for every pair of
+``CTRL.LANES`` with a restart (:doc:`protocol_model`).
 
 Lock can still freeze a narrower mask than the channel gives, when the far end idles lanes in
 check or up while this side waits out its four block periods. The link then comes up at that

@@ -207,7 +207,9 @@ link_manager  test_link_manager.py          a far end written from the specifica
                                             check time-out, every retrain trigger, degrade, fatal and
                                             restart, restart in lock, disable, random disturbances,
                                             a far end that locks late and spends one period in
-                                            exchange, lane loss in exchange. The cases with receive masks of
+                                            exchange, lane loss in exchange, far blocks read in lock
+                                            (not used in exchange), a far mask that would send
+                                            outside ``CTRL.LANES``. The cases with receive masks of
                                             different widths run apart
                                             (``test_link_manager_narrow_masks``)
 registers     test_registers.py             the register model through ``cocotbext-apb``: reset
@@ -414,6 +416,10 @@ sides check at different widths, and the link must come back at a width both sid
 or x2 on lanes 0 and 1 when the relock misses the lock limit). A second case delays lane 3 by
 four cycles, comes back at x2 and, after ``CTRL.RETRAIN``, at x4. ``test_bringup.py`` holds one side in lock while the other is
 in exchange and checks that the near side goes from check to up without returning to exchange.
+A second case lets the ends allow different lanes (A every lane, B lanes 1-2). B's
+``CTRL.LANES`` is written while up at x4, A is restarted once and then at 17 offsets 8 cycles
+apart around its block position, and every restart must come up within 30,000 cycles at x1 on
+lane 1 or 2.
 
 Pause time-out
 ~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
--- Umangite-LL lane training with receive masks of different widths, one tick at a time
+-- Umangite-LL lane training with receive masks and CTRL.LANES of different widths, one tick at a time
 
 const
   PERIOD        : 8;
@@ -9,8 +9,20 @@ const
   TIMEOUT       : 128;
   CHECK_PASS    : 2;
   START_SPREAD  : 8;
+  -- lowest channel mask and CTRL.LANES of the start states
+  CHANNEL_LO    : 1;
+  LANES_LO      : 15;
+  -- PHYs that keep (0) or drop (1) signal detect on idle lanes
+  DROP_LO       : 0;
+  DROP_HI       : 1;
+  -- restarts of X while both sides are up
+  RESTARTS      : 0;
   -- true puts back the rule in which the loss of any frozen lane ends the exchange
   ANY_LOSS_ENDS_EXCHANGE : false;
+  -- true puts back the rule in which check and up send on lanes outside the sender's CTRL.LANES
+  SEND_OUTSIDE_LANES : false;
+  -- true puts back the rule in which an exchange can complete on blocks read in lock
+  LOCK_KEEPS_FAR_FIELDS : false;
 
 type
   side_t  : enum { X, Y };
@@ -57,6 +69,9 @@ type
     far_ready  : boolean;
     pass       : 0..CHECK_PASS;
     passed     : boolean;
+    -- CTRL.LANES as written and as taken at the last lock
+    ctrl_lanes : lanes_t;
+    allowed    : lanes_t;
   end;
 
 var
@@ -69,6 +84,7 @@ var
   block_phase : array [side_t] of phase_t;
   delay       : 0..START_SPREAD;
   up_seen     : boolean;
+  restarts    : 0..RESTARTS;
 
 -- lane sets
 
@@ -140,6 +156,13 @@ begin
   return r;
 end;
 
+function both(a : lanes_t; b : lanes_t) : lanes_t;
+var m : lanes_t;
+begin
+  for l : lane_t do m[l] := a[l] & b[l]; end;
+  return m;
+end;
+
 function good(s : side_t) : lanes_t;
 var m : lanes_t;
 begin
@@ -152,7 +175,7 @@ end;
 function output(s : side_t) : wire_t;
 var w : wire_t;
 begin
-  w.tx := all_lanes();
+  w.tx := link[s].allowed;
   w.flit := NO_FLIT;
   switch link[s].state
   case OFF:
@@ -169,7 +192,7 @@ begin
     w.blk_state := link[s].state;
     w.blk_ready := link[s].passed;
     if link[s].state = LOCK then
-      w.blk_mask := good(s);
+      w.blk_mask := both(good(s), link[s].allowed);
     else
       w.blk_mask := link[s].frozen;
     end;
@@ -242,10 +265,14 @@ begin
     link[s].timer := 0;
   end;
   if next = LOCK then
+    link[s].allowed := link[s].ctrl_lanes;
     forget_far(s);
     link[s].frozen := no_lanes();
     link[s].tx := no_lanes();
     link[s].rx := no_lanes();
+  end;
+  if next = EXCH & !LOCK_KEEPS_FAR_FIELDS then
+    forget_far(s);
   end;
   if next = CHECK then
     forget_status(s);
@@ -277,9 +304,10 @@ begin
     end;
 
   case LOCK:
+    lanes_good := both(lanes_good, link[s].allowed);
     if !meets(lanes_good, all_lanes()) then
       link[s].timer := 0;
-    elsif subset(all_lanes(), lanes_good) | link[s].timer >= SETTLE then
+    elsif subset(link[s].allowed, lanes_good) | link[s].timer >= SETTLE then
       link[s].frozen := lanes_good;
       enter(s, EXCH);
     end;
@@ -297,7 +325,7 @@ begin
       if width(link[s].far_mask) < w then
         w := width(link[s].far_mask);
       end;
-      if w > 0 then
+      if w > 0 & (SEND_OUTSIDE_LANES | subset(lanes_at(link[s].far_mask, w), link[s].allowed)) then
         link[s].rx := lanes_at(link[s].frozen, w);
         link[s].tx := lanes_at(link[s].far_mask, w);
         enter(s, CHECK);
@@ -416,20 +444,35 @@ begin
   end;
 end;
 
--- Every pair of nonzero receive masks, both sides from reset with Y up to START_SPREAD ticks late
--- or both up at x4 when the masks appear, Y's block phase, and either PHY behaviour on idle lanes
-ruleset x_mask : 1..15; y_mask : 1..15; late : 0..START_SPREAD-1; y_phase : phase_t;
-        drop : boolean; from_up : boolean do
+rule "restart X"
+  restarts > 0 & both_up()
+==>
+begin
+  restarts := restarts - 1;
+  up_seen := false;
+  enter(X, LOCK);
+end;
+
+-- Every pair of channel masks and of CTRL.LANES in range, both sides from reset with Y up to
+-- START_SPREAD ticks late or both up at x4 when the masks appear, Y's block phase, and the PHY
+-- behaviours on idle lanes. With restarts, X is also restarted in the first tick from up.
+ruleset x_mask : CHANNEL_LO..15; y_mask : CHANNEL_LO..15; x_lanes : LANES_LO..15;
+        y_lanes : LANES_LO..15; late : 0..START_SPREAD-1; y_phase : phase_t;
+        drop : DROP_LO..DROP_HI; from_up : boolean do
 startstate "start"
 begin
   chan[X] := from_bits(x_mask);
   chan[Y] := from_bits(y_mask);
-  detect_drop := drop;
+  link[X].ctrl_lanes := from_bits(x_lanes);
+  link[Y].ctrl_lanes := from_bits(y_lanes);
+  detect_drop := drop = 1;
+  restarts := RESTARTS;
   phase := 0;
   block_phase[X] := 0;
   block_phase[Y] := y_phase;
   up_seen := false;
   for s : side_t do
+    link[s].allowed := all_lanes();
     link[s].timer := 0;
     link[s].pass := 0;
     link[s].passed := false;
@@ -454,6 +497,9 @@ begin
       end;
     end;
   end;
+  if from_up & RESTARTS > 0 then
+    enter(X, LOCK);
+  end;
   if from_up then
     delay := 0;
   else
@@ -464,6 +510,13 @@ begin
 end;
 end;
 
+-- a lane each way that the channel delivers and both ends' CTRL.LANES allow
+function linkable() : boolean;
+begin
+  return meets(both(chan[X], link[X].ctrl_lanes), link[Y].ctrl_lanes)
+         & meets(both(chan[Y], link[Y].ctrl_lanes), link[X].ctrl_lanes);
+end;
+
 invariant "lanes agree when both are up"
   both_up() -> (same(link[X].tx, link[Y].rx) & same(link[Y].tx, link[X].rx));
 
@@ -471,4 +524,4 @@ invariant "both stay up once up"
   up_seen -> both_up();
 
 liveness "both up"
-  both_up();
+  both_up() | !linkable();

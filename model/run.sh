@@ -48,6 +48,18 @@ run session "$top/model/replay_link.m" \
   -e 's/^  MESSAGES    : 3;/  MESSAGES    : 2;/'
 run pipeline "$top/model/replay_pipeline.m" -e ''
 run training "$top/model/lane_training.m" -e ''
+run training_lanes "$top/model/lane_training.m" \
+  -e 's/^  CHANNEL_LO    : 1;/  CHANNEL_LO    : 15;/' \
+  -e 's/^  LANES_LO      : 15;/  LANES_LO      : 1;/' \
+  -e 's/^  START_SPREAD  : 8;/  START_SPREAD  : 1;/' \
+  -e 's/^  DROP_HI       : 1;/  DROP_HI       : 0;/' \
+  -e 's/^  RESTARTS      : 0;/  RESTARTS      : 1;/'
+run training_lanes_drop "$top/model/lane_training.m" \
+  -e 's/^  CHANNEL_LO    : 1;/  CHANNEL_LO    : 15;/' \
+  -e 's/^  LANES_LO      : 15;/  LANES_LO      : 1;/' \
+  -e 's/^  START_SPREAD  : 8;/  START_SPREAD  : 1;/' \
+  -e 's/^  DROP_LO       : 0;/  DROP_LO       : 1;/' \
+  -e 's/^  RESTARTS      : 0;/  RESTARTS      : 1;/'
 run port_flush_in "$top/model/port_flush.m" -e ''
 run port_flush_out "$top/model/port_flush.m" \
   -e 's/^  INGRESS      : true;/  INGRESS      : false;/'

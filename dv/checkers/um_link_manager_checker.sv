@@ -7,6 +7,7 @@ module um_link_manager_checker
     input link_state_e                  state,
     input tx_mode_e                     tx_mode,
     input logic         [NUM_LANES-1:0] tx_lane_enable,
+    input logic         [NUM_LANES-1:0] allowed_lanes,
     input lane_map_t                    tx_lanes,
     input lane_map_t                    rx_lanes,
     input logic                         rx_enable,
@@ -16,6 +17,7 @@ module um_link_manager_checker
     input logic                         retrain,
     input logic                         session_end,
     input logic                         hold_empty,
+    input logic                         far_valid,
     // The advertised expected number has no invariant of its own here
     /* verilator lint_off UNUSEDSIGNAL */
     input param_block_t                 local_param,
@@ -87,6 +89,8 @@ module um_link_manager_checker
   ) == lane_count(
       tx_lanes.width
   ));
+  transmit_within_allowed :
+  assert property (state inside {LINK_CHECK, LINK_UP} |-> (tx_lane_enable & ~allowed_lanes) == '0);
   receive_lanes_in_mask :
   assert property (state inside {LINK_CHECK, LINK_UP} |-> (map_lanes(
       rx_lanes
@@ -127,6 +131,10 @@ module um_link_manager_checker
   assign retrain_entered = state == LINK_RETRAIN && state_before != LINK_RETRAIN;
   assign lock_entered = state == LINK_LOCK && (state_before != LINK_LOCK || restart_before);
   assign fell_back = state == LINK_LOCK && state_before inside {LINK_EXCHANGE, LINK_CHECK, LINK_UP};
+
+  // Far fields read in lock are not used
+  exchange_starts_unknown :
+  assert property (state == LINK_EXCHANGE && state_before == LINK_LOCK |-> !far_valid);
 
   // Pulses
   link_up_entry :
@@ -188,6 +196,7 @@ bind um_link_manager um_link_manager_checker u_link_manager_checker (
     .state,
     .tx_mode(link.tx_mode),
     .tx_lane_enable(link.tx_lane_enable),
+    .allowed_lanes,
     .tx_lanes,
     .rx_lanes,
     .rx_enable,
@@ -197,6 +206,7 @@ bind um_link_manager um_link_manager_checker u_link_manager_checker (
     .retrain(link.retrain),
     .session_end(link.session_end),
     .hold_empty,
+    .far_valid,
     .local_param(link.local_param),
     .events,
     .link_restart

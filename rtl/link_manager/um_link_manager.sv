@@ -88,6 +88,7 @@ module um_link_manager
   logic         [  NUM_LANES-1:0]      candidate;
   logic                                lock_go;
   logic                                lost_frozen;
+  logic                                tx_outside_allowed;
   logic                                lost_active;
   logic                                train_expired;
   logic                                far_ready_or_up;
@@ -187,6 +188,10 @@ module um_link_manager
     // on to check idles the lanes outside its transmit set at once.
     lost_frozen = !(|(frozen_mask & lane_good_q)) || |(frozen_mask & degraded);
     lost_active = |(rx_active & ~usable);
+    // We never send outside CTRL.LANES. A far mask can still name such a lane when the far
+    // receiver locked it before our CTRL.LANES last changed, and then we wait here until it
+    // advertises a mask without it.
+    tx_outside_allowed = |(choice_tx_active & ~allowed_lanes);
   end
 
   // Transition conditions
@@ -224,7 +229,7 @@ module um_link_manager
       LINK_EXCHANGE: begin
         if (lost_frozen || train_expired) begin
           next_state = LINK_LOCK;
-        end else if (exchange_go && choice_width != WIDTH_NONE) begin
+        end else if (exchange_go && choice_width != WIDTH_NONE && !tx_outside_allowed) begin
           next_state = LINK_CHECK;
         end
       end
@@ -421,13 +426,16 @@ module um_link_manager
 
   assign {retrain_event, retrain_pulse} = retrain_votes;
 
+  // Blocks read in lock are dropped on entering exchange. Two sides whose locks both wait out the
+  // four block periods could otherwise take turns in check, each completing its exchange at once
+  // on the other's check blocks while the other is back in lock.
   um_param_filter u_param_filter (
       .clk,
       .rst_n,
       .param_valid(param_valid_q),
       .param(param_q),
       .require_usable(state != LINK_UP),
-      .clear(enter_lock || going_up),
+      .clear(enter_lock || lock_to_exchange || going_up),
       .clear_state(exchange_to_check),
       .exchange_valid(far_valid),
       .far_lane_good,

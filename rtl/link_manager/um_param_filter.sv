@@ -79,7 +79,8 @@ module um_param_filter
   end
 
   // A flipped valid or session flag in exchange can end the session, and a flipped number moves
-  // the go-back at link-up, so these three are voted. A wrong lane mask only fails the check.
+  // the go-back at link-up, so these three are voted. A wrong lane mask only fails the check or
+  // holds the exchange until the next agreeing pair.
   always_comb begin
     exchange_load = clear || (param_valid && keep && exchange_agree);
   end

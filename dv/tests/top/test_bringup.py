@@ -1,5 +1,6 @@
-"""Bring-up of the pair when one side locks late."""
+"""Bring-up of the pair when one side locks late or the two ends allow different lanes."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -12,7 +13,7 @@ if str(HERE) not in sys.path:
 
 import modelpath  # noqa: E402,F401
 
-from env import STATE_NAMES, Env, TestFailure  # noqa: E402
+from env import REG_CTRL, STATE_NAMES, Env, TestFailure  # noqa: E402
 from test_param_block import (  # noqa: E402
     STATE_EXCHANGE,
     STATE_LOCK,
@@ -106,9 +107,105 @@ async def bringup_late_far_lock(dut):
     env.check()
 
 
+# CTRL values: A's restart with every lane allowed, and B's ENABLE with lanes 1-2
+CTRL_RESTART_A = 0xF3
+CTRL_LANES_B = 0x61
+B_LANES = 0x6
+# Offsets of the second restart from A's block position, 8 cycles apart
+RESTART_OFFSETS = [int(value) for value in os.environ.get("UM_RESTART_OFFSETS", "").split()] or list(
+    range(-64, 72, 8)
+)
+# Training from a restart with one lane each way takes about four block periods in lock, two in
+# exchange and the check, so 30,000 cycles is several tries
+RESTART_UP_LIMIT = 30_000
+
+
+class RestartTimer:
+    """Lands a CTRL.RESTART write on A at a chosen cycle. A's state, probed inside the instance, gives
+    the cycle in which the write took effect, and the first write measures the APB latency."""
+
+    def __init__(self, env):
+        self.env = env
+        self.state = env.dut.u_link_a.u_link_manager.state
+        self.latency = None
+
+    async def restart(self, when=None):
+        env = self.env
+        if when is not None and self.latency is not None:
+            if when - self.latency < env.cycle:
+                raise TestFailure(f"restart at cycle {when} is too close to cycle {env.cycle}")
+            await env.cycles(when - self.latency - env.cycle)
+        start = env.cycle
+        cocotb.start_soon(env.a.write(REG_CTRL, CTRL_RESTART_A))
+        while self.state.value.to_unsigned() != STATE_LOCK:
+            await env.cycles(1)
+        landed = env.cycle
+        if self.latency is None:
+            self.latency = landed - start
+        return landed
+
+
+async def up_at_one_lane(env, label):
+    """Both sides up at x1, each on the lane that the other receives on, and on a lane that both ends'
+    CTRL.LANES allow (lane 1 or 2)."""
+    a = await env.a.status()
+    b = await env.b.status()
+    env.dut._log.info(f"{label}: A {a}, B {b}")
+    if (a["tx_width"], a["rx_width"], b["tx_width"], b["rx_width"]) != (1, 1, 1, 1):
+        env.fail(f"{label}: widths A tx x{a['tx_width']} rx x{a['rx_width']}, B tx x{b['tx_width']} rx "
+                 f"x{b['rx_width']}, expected x1")
+        return
+    if a["rx_map"] != b["tx_map"] or b["rx_map"] != a["tx_map"]:
+        env.fail(f"{label}: A sends on {a['tx_map']} and receives on {a['rx_map']}, B sends on {b['tx_map']} "
+                 f"and receives on {b['rx_map']}")
+    for side, status in (("A", a), ("B", b)):
+        lane = status["tx_map"][0]
+        if not B_LANES >> lane & 1:
+            env.fail(f"{label}: {side} sends on lane {lane}, outside B's CTRL.LANES {B_LANES:#x}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def bringup_far_lanes_narrower(dut):
+    """A allows every lane and B only lanes 1 and 2, over a channel that delivers all four lanes each
+    way. The link is up at x4 when B's CTRL.LANES is written, and A is restarted. Lanes 0 and 3 are
+    still locked at A from B's x4 blocks when A's lock ends. A is then restarted again, at each of 17
+    offsets 8 cycles apart around its block position. After every restart both sides must come up,
+    within a few tries, at x1 on a lane that both ends allow."""
+    env = Env(dut, mode="pair", seed=SEED + 61)
+    a_blocks = BlockStates(env, env.ab)
+    await env.start(max_cycles=120_000 + len(RESTART_OFFSETS) * 40_000)
+    await env.wait_up_both(limit=25_000)
+    await expect_x4(env, "before the restarts")
+    await traffic_round(env, "x4")
+
+    await env.b.write(REG_CTRL, CTRL_LANES_B)
+    timer = RestartTimer(env)
+    landed = await timer.restart()
+    took = await env.wait_up_both(limit=RESTART_UP_LIMIT)
+    dut._log.info(f"first restart at cycle {landed}, up {took} cycles later")
+    await up_at_one_lane(env, "after the first restart")
+    await traffic_round(env, "after the first restart")
+
+    for offset in RESTART_OFFSETS:
+        block = max(when for when, _ in a_blocks.seen) + 2 * BLOCK_PERIOD
+        landed = await timer.restart(block + offset)
+        try:
+            took = await env.wait_up_both(limit=RESTART_UP_LIMIT)
+        except TestFailure as error:
+            a = await env.a.lane_status()
+            raise TestFailure(
+                f"restart {landed - block:+d} cycles from A's block: {error} (A's LANE_STATUS {a})"
+            ) from None
+        dut._log.info(f"restart {landed - block:+d} cycles from A's block, up {took} cycles later")
+        await up_at_one_lane(env, f"restart at {offset:+d}")
+    await traffic_round(env, "after the restarts")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # pytest entry points
 
-BRINGUP_TESTS = ["bringup_late_far_lock"]
+BRINGUP_TESTS = ["bringup_late_far_lock", "bringup_far_lanes_narrower"]
 
 
 @pytest.mark.parametrize("testcase", BRINGUP_TESTS)

@@ -198,6 +198,9 @@ class FarEnd:
         if state not in (CHECK, UP):
             self.passed = 0
             self.pass_count = 0
+        if state == EXCHANGE:
+            # Only blocks received in exchange complete it
+            self.clear_far()
         if state == CHECK:
             self.clear_status()
             self.pass_count = 0
@@ -245,7 +248,8 @@ class FarEnd:
                         self.end_session()
                 elif self.session == far_session:
                     width, tx_lanes, rx_lanes = lane_choice(self.frozen, far_good)
-                    if width != WIDTH_NONE:
+                    # No lane outside CTRL.LANES is ever sent on
+                    if width != WIDTH_NONE and not lane_set(tx_lanes) & ~self.allowed:
                         self.width = width
                         self.tx_lanes = tx_lanes
                         self.rx_lanes = rx_lanes

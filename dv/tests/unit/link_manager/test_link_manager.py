@@ -620,6 +620,55 @@ async def exchange_ignores_training_blocks(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def exchange_forgets_lock_blocks(dut):
+    """Far blocks read in lock are forgotten on entering exchange. Lane 3 never locks, so lock waits
+    its four block periods. The far end shows check in agreeing blocks for the first two of them and
+    lock after that, so the DUT must wait in exchange rather than go on to check at once."""
+    env = await start(dut)
+    env.dut_rx.dead = 0b1000
+    env.far_block_override = Block(CHECK, 0, 0xF, 0, 0)
+    await env.run(6 * BLOCK_PERIOD, until=lambda: env.dut_lane_good != 0)
+    await env.run(2 * BLOCK_PERIOD + BLOCK_PERIOD // 2)
+    assert env.dut_state == LOCK, STATE_NAMES[env.dut_state]
+    env.far_block_override = Block(LOCK, 0, 0xF, 0, 0)
+    await env.wait_state(EXCHANGE, 2 * BLOCK_PERIOD)
+    await env.run(3 * BLOCK_PERIOD)
+    assert env.states_since(0) == [LOCK, EXCHANGE], [STATE_NAMES[state] for state in env.states_since(0)]
+
+    # Two agreeing blocks received in exchange go on
+    env.far_block_override = Block(EXCHANGE, 0, 0xF, 0, 0)
+    await env.wait_state(CHECK, 3 * BLOCK_PERIOD)
+    env.far_block_override = None
+    env.pulse("link_restart")
+    await env.wait_state(LOCK, 5)
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def exchange_waits_for_allowed_lanes(dut):
+    """CTRL.LANES allows lanes 1-2 here and every lane at the far end. The far end advertises lanes
+    0-2, as it would with lane 0 still locked from before the DUT's CTRL.LANES took effect, so x1
+    would have the DUT send on lane 0. The DUT must never send outside its CTRL.LANES: it waits in
+    exchange until the far mask drops lane 0, then checks at x1 on lane 1 and comes up."""
+    dut.rst_n.value = 0
+    Clock(dut.clk, 10, unit="ns").start()
+    env = Env(dut)
+    env.config["allowed_lanes"] = 0b0110
+    await env.reset()
+    env.far_block_override = Block(EXCHANGE, 0, 0b0111, 0, 0)
+    await env.wait_state(EXCHANGE, 6 * BLOCK_PERIOD)
+    assert Block.unpack(int(dut.local_param.value)).lane_good == 0b0110
+    await env.run(4 * BLOCK_PERIOD)
+    assert env.dut_state == EXCHANGE, STATE_NAMES[env.dut_state]
+
+    env.far_block_override = Block(EXCHANGE, 0, 0b0110, 0, 0)
+    await env.wait_state(CHECK, 3 * BLOCK_PERIOD)
+    check_maps(env, WIDTH_X1, (1,), (1,))
+    env.far_block_override = None
+    await bring_up(env, limit=30 * BLOCK_PERIOD)
+    check_maps(env, WIDTH_X1, (1,), (1,))
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def new_session_confirmation(dut):
     """A new session accepts no messages until a good idle or payload flit arrives."""
     env = await start(dut)
@@ -1029,6 +1078,7 @@ def unit_files(unit):
 # lanes that drop as soon as their transmitter idles them
 NARROW_MASK_CASES = [
     "exchange_lane_loss",
+    "exchange_waits_for_allowed_lanes",
     "reversed_lanes",
     "widths_differ",
     "retrain_triggers",
@@ -1059,6 +1109,7 @@ def test_link_manager():
             "far_reset",
             "side_without_session_waits",
             "exchange_ignores_training_blocks",
+            "exchange_forgets_lock_blocks",
             "new_session_confirmation",
             "far_number_with_ready",
             "check_timeout",
