@@ -25,7 +25,8 @@ copies of the link commands, rows 59 and 60 by the top-level cases of transmit-s
 causes, rows 61 to 63 by the known issues of the unpacker's data and input, row 64 by the known
 issue of acknowledged flits lost after a release check failure, rows 65 and 66 by the known issue
 of the block's size, row 67 by the known issue of the link control after the receiver's CRC
-check, and row 68 by a top-level case of a go-back under load. They are kept here in the same
+check, row 68 by a top-level case of a go-back under load, and rows 69 to 75 by top-level cases
+of legal input that the design or its checkers mishandled. They are kept here in the same
 form. A row whose test is listed as a known issue in :doc:`known_issues` is not yet shown to hold
 on the design.
 
@@ -800,6 +801,69 @@ on the design.
      - ``test_replay`` (``goback_moved_by_ack`` at full and proof size, which fails on the
        design before the fix), the replay control proof's ``goback_holds_new_flits`` and its
        twin, top ``pair_goback_order``
+   * - 69
+     - A far end that stays on one class at segment boundaries puts the end of one message and
+       the start of the next of that class in one window. The walker took two cycles for such a
+       window, so at 64-byte messages the unpacker popped 0.76 beats a cycle, ``R`` fell behind
+       ``E`` and the hold buffer overflowed on a clean link (68.9% of raw x4).
+     - high
+     - The walker cuts the second piece whatever its class, and the router opens the next
+       message of the same class in the cycle when that piece runs on past the window. Shorter
+       messages can still take two cycles (:doc:`known_issues`).
+     - top ``test_same_class_segments`` at 64, 128 and 512 bytes, ``test_unpacker``
+       (``same_class_rate``, ``same_class_windows``, ``same_class_random``,
+       ``same_class_beyond_credit``)
+   * - 70
+     - With x2 on lanes 0 and 1, a locked but unused lane 2 two to four cycles ahead gets a
+       deskew delay. When it unlocks the delay drops to zero, the aligner's stable count
+       restarts and the next flit slot is dropped without a verdict.
+     - medium
+     - A lane outside the active set gets no deskew delay.
+     - top ``test_unused_lane_unlock`` (2, 3 and 4 cycles ahead), ``test_unused_lane``
+   * - 71
+     - A go-back NAK of ``E`` did not restart the NAK retry timer, so a selective NAK of ``E``
+       followed 264 cycles after it instead of ``REPLAY_TIMER.NAK``.
+     - low
+     - The timer also restarts when a go-back NAK is raised. The reference model had the same
+       omission.
+     - top ``test_nak_retry_timer``, ``test_rx_checker`` (``goback_restarts_nak_timer``),
+       ``test_model``
+   * - 72
+     - The escalation was raised in the cycle the limit-reaching replay started, and the retrain
+       flush dropped that flit before its beat 0 left, against the rule that it is still sent.
+     - medium
+     - The escalation waits, voted, until the sequencer has taken that replay's last beat, or
+       the first flit of that go-back, and at most 128 cycles.
+     - top ``test_escalation_replay`` (selective and timer cases at limits 2, 3 and 4),
+       ``test_replay`` (``escalation_after_selective_replay``,
+       ``escalation_after_timer_goback``, ``escalation_wait_bounded``,
+       ``escalation_hold_upset``)
+   * - 73
+     - A beat held by its source across ``rst_n`` fired the packer checker's ``source_stable``,
+       because the port gate in ``um_link`` drops ``tvalid`` one cycle before the packer enters
+       reset.
+     - low
+     - The checker judges a waiting beat one edge later and not across the packer's reset.
+     - top ``corners_beat_held_one_cycle_reset``, ``corners_beat_held_long_reset``
+   * - 74
+     - With this side allowing every lane and the far end lanes 1 and 2, a restart left lane 0
+       locked from the far end's check blocks, the only state in which it drove that lane. Lock
+       froze it, check lost it, and the far end's next check relocked it in time for the next
+       freeze, so training never ended at some restart phases.
+     - high
+     - A side never sends on a lane outside its ``CTRL.LANES`` and waits in exchange while its
+       lane choice would, and the far fields read in lock are dropped on entering exchange.
+       The training model covers ends whose ``CTRL.LANES`` differ (:doc:`protocol_model`).
+     - top ``test_restart_lane_masks`` (17 restart phases), ``bringup_far_lanes_narrower``,
+       ``test_link_manager`` (``exchange_forgets_lock_blocks``,
+       ``exchange_waits_for_allowed_lanes``), ``make model``
+   * - 75
+     - With a lane pair 12 to 16 cycles early that dies in check and relocks, the deskew history
+       did not flag the block on which a lane locks, and the aligned view reached it while
+       delivering, so ``blocks_line_up`` fired on legal input.
+     - low
+     - The block on which a lane locks is flagged too.
+     - top ``test_early_lanes_relock`` (both pairs, both wirings), ``test_early_relock``
 
 Independent message-port clocks
 -------------------------------

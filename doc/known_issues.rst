@@ -530,26 +530,15 @@ Figures and physical design
        failed on congestion. The registers unit on commit b8b2b65 and the sequencer, hold buffer
        and FEC decoder on commit cb115bf have since been routed with them and pass every check
        of ``make pnr``.
-   * - ``make synth`` ran to its end on commit 835f8a2, the version of main when the run
-       started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm2
-       with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no
-       failing endpoint, reset check passed, in 68 minutes beside the test builds of other work.
-       The worst unit-to-unit path runs from the replay controller's voted oldest number through
-       the sequencer into the packer's drop count at +5.543 ns. The area is a miss against the
-       aim of making the block smaller. It grew from 8.84 mm2 (374,770 cells, 44,345 flops, 33
-       macros) before the upset protection to 9.54 mm2 with the first vote registers and
-       check-bit macros, to 10.19 mm2 with the retry RAM's check bits, the release check, the
-       transmit parity and the later votes, and to 10.23 mm2 on this commit. A second run on
-       commit 22553ec, after the hold buffer lost its slot directory and the unpacker, release
-       check and receive checker took their new check bits and votes, gave 446,265 cells
-       (188,263 synthesis buffers), 46,930 flops and 9.95 mm2 with 37 macros, worst setup slack
-       +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns, and
-       passed the reset check, in 86 minutes. That is still larger than before the upset
-       protection, so the area stays a miss.
-     - The go-back hold of row 68 of :doc:`design_review` came after the second run and has not
-       been synthesized (one AND and OR on the retry buffer's ``full``). The flop arrays over
-       1,000 bits that the plan does not name are listed below. Of them, only the hold buffer's
-       slot directory was removed and its output queue shrunk.
+   * - The block's area is larger than before the upset protection. ``make synth`` on commit
+       d7af092 gave 454,765 cells (192,223 of them synthesis buffers), 47,460 flops and 10.07
+       mm2 with 37 macros, against 8.84 mm2 (374,770 cells, 44,345 flops, 33 macros) before the
+       vote registers and check-bit macros. Its worst setup slack is +4.469 ns at the slow
+       corner without wire delay and with the ideal-clock uncertainty, with no failing endpoint,
+       and the reset check passed. The link manager's files changed after that commit (training
+       with different lane masks), so its row of that report is not of this version.
+     - The votes, parity and check bits are what the single-upset rules of the specification
+       ask for. The flop arrays over 1,000 bits are listed in the synthesis report.
    * - The lane units load their registered copy of the mode and lane set in reset as well and
        have no reset value for it, and so does the sequencer for its copy of the mode.
      - A beat or packer flit offered in the first cycle after reset must still be taken. In the
@@ -557,49 +546,38 @@ Figures and physical design
        reset values after the first edge of a reset. A copy of the lane units with a reset value
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
-   * - ``make pnr`` has routed seven of the eleven units to the end with every check passing:
-       the link manager (commit 9dba897), the registers unit and the lane units (b8b2b65), the
-       sequencer, the hold buffer and the FEC decoder (cb115bf) and the aligner (ad5ddca), each
-       on files of that unit that are the same as this version's. The packer, the receive
-       checker, the retry buffer and the unpacker have not reached the end of a layout on a
-       recent netlist, so none of them has had an attempt there. Their latest runs, on commit
-       ad5ddca, are in the README's layout table. The packer (+0.46 ns after global route, no
-       overflow), the receive checker (+0.52 ns, no overflow) and the retry buffer (+0.64 ns,
-       overflow cleared after 4 extra iterations, 26,605 router violations after the first
-       detailed-routing pass and 12,072 after the second) were still in detailed routing when
-       the session ended. The unpacker's global route cleared its overflow with the 110 um
-       channels, but its repair after global route stalled at -2.564 ns at 700 endpoints, on
-       the path from the macros' read data through the decode into the voted poison flags, and
-       the run was stopped there. After clock tree synthesis 56 endpoints failed in seven
-       groups (OpenSTA on the run's database with placement parasitics). The read stage has
-       since moved ahead of the decode (see the row on the ECC wrappers' decode timing), which
-       removes the two groups from the macros' read data and has not been laid out. The other
-       five need RTL changes: the output FIFO's parity check into ``egress.tvalid`` (-1.970
-       ns, and -0.303 ns already with an ideal clock after placement, because the flops sit on
-       both sides of the right macro column and the path crosses the die), the release check's
-       voted control into ``events`` (-1.205 ns), ``credit.row_consume`` (-1.181 ns, 38
-       endpoints) and ``rx_lc.link_ctrl`` (-0.603 ns) into the credit manager's voted row
-       counters, and ``rst_n`` into ``egress.tvalid`` (-1.164 ns). The retry buffer's router
-       count fell from 26,605 to 186 in 13 passes and then crept down by a few a pass. By the
-       report of the tenth pass, 196 of its 197 markers lie over the check-bit macro at the
-       bottom of the left column, mostly Metal4 shorts between signal nets and ``VDD`` or
-       ``VSS``. The macro's Metal4 is all supply pins and obstructions with 0.26 um gaps, so no
-       legal Metal4 track crosses it. The retry buffer now keeps signals off Metal4 over its
-       macros with an obstruction made before global route (``syn/macro_route_blockage.tcl``).
-       On this run's database the script made the nine obstructions, but it has not been
-       through a layout.
-     - The first detailed-routing pass took 1 h 30 min for the packer (103,971 violations after
-       it, as on commit cb115bf) and 2 h 24 min for the receive checker (59,029, also as before)
-       on the 8-core machine, which ran five layouts with 15 router threads
-       between them beside ``.ci/run`` and other tests, so neither could finish in one
-       session. Only a global route tells whether a unit has its margin: the placement measure
-       used earlier was optimistic by 0.5 to 1.7 ns. The one site of cell padding and the
-       routing layer adjustment of 0.5 for the dense units worked for the registers, the lane
-       units and now the aligner, whose 13,357 violations after the first pass fell to 0 by the
-       eighth. The packer's pause path, the target of at least 1 ns after its global route, is
-       missed after two attempts (+0.46 ns on ad5ddca, where the worst path runs from
-       ``u_flit_buffer.data_end_q`` to ``flit_out.data``).
-   * - ``make pnr UM_PNR_UNITS=um_link`` placed the whole instance of commit 835f8a2 with its
+   * - ``make pnr`` at this version's constraints, which carry clock uncertainty, has routed
+       five of the eleven units to the end with every check passing: the lane units, the
+       registers, the hold buffer and the sequencer (commit c405984) and the aligner (8d40415),
+       each on files of that unit that are the same as this version's. The receive checker and
+       retry buffer (a8a4dff) were still in detailed routing when the session ended, and the
+       packer, FEC decoder (c405984) and unpacker (d7af092) were stopped before their end, so
+       none of these five has had an attempt on this version. The link manager's files changed
+       with the training mend and it has not been laid out since. The latest figures are in the
+       README's layout table.
+     - Routing is what takes the time. The packer's first detailed-routing pass took 54 min, after 13 min of pin access,
+       and the FEC decoder's did not end in 2 h 14 min, beside six other layouts and the
+       session's test runs on the 8-core machine. The one site of cell padding and the routing
+       layer adjustment of 0.5, now also given to the packer and receive checker, cut their
+       first-pass counts from 103,971 to 38,903 and from 59,029 to 20,025. The packer's target
+       of at least 1 ns after global route is missed after two attempts at its pause path
+       (+0.232 ns on c405984, +0.46 ns on ad5ddca before the clock uncertainty).
+   * - The unpacker fails setup by 2.45 ns after clock tree synthesis on commit d7af092, on the
+       paths from ``rx_lc.link_ctrl`` into the credit manager's voted row counters, and by 2.32
+       and 1.63 ns into ``egress.tvalid`` and ``events``. On the worst of them (OpenSTA on the
+       run's database with placement parasitics), 15 delay cells of about 0.6 ns each that the
+       clock tree's hold repair inserted make up 9 ns of the path.
+     - The input delays are set against the ideal clock, while the unit's clock tree adds about
+       3 ns of latency on its 2,700 um die, so every path from an input port into a flop is
+       repaired for hold by about 3 ns of delay and then misses setup. The constraints of a
+       unit laid out alone would have to take the latency of the clock at its inputs into
+       account. The output FIFO's parity check into ``egress.tvalid``, the release check's voted
+       control into ``events`` and ``rst_n`` into ``egress.tvalid`` also failed before the clock
+       uncertainty and need RTL work, and the router's second piece of one class adds to the
+       row count that the credit manager sums.
+   * - ``make pnr UM_PNR_UNITS=um_link`` has not been run on this version, whose whole-instance
+       floorplan now gives each unit the macro channels of its own layout and whose constraints
+       carry clock uncertainty. Its last run placed the whole instance of commit 835f8a2 with its
        37 macros through global placement only (die 5200 x 3800 um, 361,486 cells, 48.5%
        utilization, 76 minutes). Its placed timing fails setup at the slow corner by up to
        -0.355 ns at 86 endpoints. 79 of them are in the packer, from the arbiter's ``idle_q``
@@ -727,6 +705,16 @@ Checks
      - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
        tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
        report spacing and the two-instance tests, which all pass.
+   * - The top-level lane monitor drops a flit that is cut short without a report, and it
+       drops a flit in progress when the set of lanes that are on changes. A retrain at x2 or x1
+       switches every allowed lane on while the last flit is still being sent on its own lanes,
+       so the monitor misses that flit there. ``test_escalation_replay`` therefore runs at x4
+       only, and ``events_replay_escalation`` accepts either ``LIMITS.ESCALATE`` or one more
+       copies of the flit before the retrain, so it would not see a lost limit-reaching replay.
+     - The deframer would have to keep a slot on the lanes it started on and report a slot that
+       stops early. That change has been run on a copy of the testbench, where the x2 and x1
+       escalation cases and an exact copy count passed, but it has not been through the whole
+       suite and is not in this version.
    * - Nothing asserts the margin between units on which the escalation that waits for its
        replay relies. The replay controller releases the escalation once the sequencer has taken
        the replay's last beat, the link manager retrains a few cycles later, and the

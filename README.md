@@ -61,17 +61,16 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   in the known issues.
 
 This is version 0.9, and release 1.0 is not made, for two reasons. A release must pass `make
-pnr`, and seven of the eleven units have been routed to the end with every check passing (see
-Measured results), but the packer, receive checker, retry buffer and unpacker have not. A release
-also has no known data corruption or hang, and two single upsets are now shown to lose messages
-without a count, in the top-level cases `upsets_held_mark_slot_after_ack` and
+pnr`, and at this version's constraints, with clock uncertainty, five of the eleven
+units have been routed to the end with every check passing (see Measured results). The packer,
+FEC decoder, receive checker, retry buffer, unpacker and link manager have not. A release also
+has no known data corruption or hang, and two single upsets are shown to lose messages without a
+count, in the top-level cases `upsets_held_mark_slot_after_ack` and
 `upsets_stop_after_pass_walker_behind`, which are kept as expected failures. A single upset in a
-row of the unpacker's output FIFOs also stops its class until `rst_n`. Fixes for the two losses
-have been designed and run on a copy, and they wait for an RTL change that will send the receive
-checker and the unpacker back to layout. The known issues list these and the other upsets that
-are still not covered. The
-later work named for the block (x8 width, standby with a retained retry buffer, release before
-the CRC with poison marking and independent message-port clocks) is not built. The plan for the message-port clocks is in
+row of the unpacker's output FIFOs also stops its class until `rst_n`. The known issues list
+these and the other upsets that are still not covered. The later work named for the block (x8
+width, standby with a retained retry buffer, release before the CRC with poison marking and
+independent message-port clocks) is not built. The plan for the message-port clocks is in
 `doc/port_clocks.rst`.
 
 The specification is in `doc/specification.rst`, the ports and registers in
@@ -190,38 +189,32 @@ Other checks, each from its own target:
 | `make mutants` | in the latest `.ci/run` on commit 685795f: 28 killed and 2 waived in 92 s, peak 3.3 GB. In both `.ci/run` runs on commit 4dc2bd1: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent (M001 and M005) with the reason in the table. 8 rows ran at a time, and the target took 134 s and 131 s, with peaks of 3.2 GB and 3.7 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | the Murphi models pass: replay run 4.5 million states, session run, pipeline run, and four runs of the planned port FIFO flush |
-| `make synth` | not run to its end on this version: a run on commit ad5ddca beside the layouts was stopped in its Yosys step. On commit 835f8a2, the version of main when the run started: 449,115 cells (187,511 of them synthesis buffers), 50,287 flops and 10.23 mm² with 37 macros, worst setup slack +3.313 ns at the slow corner without wire delay, no failing endpoint, worst unit-to-unit path +5.543 ns, gate-level reset check passed, 68 minutes on the shared machine. Before the upset protection: 374,770 cells, 44,345 flops and 8.84 mm² with 33 macros. Then on commit 22553ec (the hold buffer without its slot directory and the new receive-side checks, before the go-back fix): 446,265 cells (188,263 synthesis buffers), 46,930 flops and 9.95 mm² with 37 macros, worst setup slack +3.772 ns without wire delay, no failing endpoint, worst unit-to-unit path +5.614 ns (replay controller through the sequencer into the packer), gate-level reset check passed, 86 minutes beside other runs |
-| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 835f8a2), flattened by Yosys and simulated in Verilator: 6,851 cycles, 18 minutes (7 to flatten, 10 to build, 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. The link manager, registers, lane units, sequencer, hold buffer, FEC decoder and aligner pass every check (rows below), the aligner on commit ad5ddca. The packer, receive checker and retry buffer were in detailed routing when the session ended, and the unpacker's run was stopped after its repair after global route stalled at -2.564 ns (rows below) |
-| `make pnr UM_PNR_UNITS=um_link` | the whole instance of commit 835f8a2 with its 37 macros through global placement: die 5200 x 3800 um, 361,486 cells, 48.5% utilization, placed setup slack -0.355 ns at the slow corner at 86 endpoints (79 from the packer's arbiter into its ingress queues, 7 into the retry buffer's check-bit macro), hold failing at SRAM data inputs before any clock tree (-0.418 ns slow, -0.135 ns fast), 76 minutes. No path from `rst_n` and no APB read path fails any more |
+| `make synth` | on commit d7af092, whose files differ from this version's only in the link manager: 454,765 cells (192,223 of them synthesis buffers), 47,460 flops and 10.07 mm² with 37 macros, worst setup slack +4.469 ns at the slow corner without wire delay and with the ideal-clock uncertainty, no failing endpoint, worst unit-to-unit path +4.979 ns (the replay controller's voted oldest number through the sequencer into the packer), reset check from X in Icarus passed, 35 min beside layouts |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit d7af092), flattened by Yosys and simulated in Verilator: 6,851 cycles, 17 min 28 s (8 to flatten, 9 to build, under 1 to simulate) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources, at this version's constraints with clock uncertainty. The lane units, registers, hold buffer, aligner and sequencer pass every check (rows below). The receive checker and retry buffer were in detailed routing when the session ended, the packer, FEC decoder and unpacker were stopped before their end, and the link manager, whose files changed, has not been laid out at these constraints, so six of the eleven units do not pass on this version |
+| `make pnr UM_PNR_UNITS=um_link` | not run on this version. The last run placed the whole instance of commit 835f8a2, before the clock uncertainty and the per-unit macro channels, and its figures are in the known issues |
 
-Layout by unit (`make pnr`, slow / fast corner, slack in ns):
+Layout by unit (`make pnr`, slow / fast corner, slack in ns). Every row below was made at the
+constraints of this version, with the clock uncertainty of `syn/constraint.sdc` and
+`syn/cts_uncertainty.tcl`, unless it says otherwise. Slack after global route is the flow's own
+worst over both corners, and a routed unit's slacks are from the checks of `make pnr`.
 
 | Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
 |---|---|---|---|---|---|---|
-| `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897 (unit synthesized alone, 3 h 35 min beside other runs, peak 1.26 GB). Also passed on the netlist of 835f8a2 |
-| `um_sequencer` | 67,380 | 942 x 942 | +0.700 / +1.774 | +0.409 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 1 h 25 min wall beside seven other layouts and `.ci/run`, peak 1.71 GB). Earlier runs on older versions were stopped before their end |
-| `um_registers` | 40,890 | 703 x 703 | +0.868 / +1.854 | +0.355 / +0.195 | 0 | routed, checks pass, on commit b8b2b65, whose registers files are those of this version (+0.66 after global route, 4,858 router violations after the first detailed-routing pass, 0 after the fifth; 3 h 11 min wall, of which 59 min paused, peak 1.30 GB). Earlier attempts before the cell padding: the first failed on `apb_prdata`, the second was stopped in detailed routing |
-| `um_msg_packer` | 75,316 after global route on ad5ddca | 1968 x 1968 at 40% | +0.46 after global route on ad5ddca (`u_flit_buffer.data_end_q` to `flit_out.data`) | +0.20 after global route on ad5ddca | 103,971 after the first detailed-routing pass on ad5ddca | on ad5ddca, whose packer files are those of this version, in its second detailed-routing pass when the session ended, not an attempt (global route with no overflow, 4 router threads beside four other layouts). The target of at least 1 ns after global route is missed (known issues). Earlier: on cb115bf, 103,971 router violations after the first pass and 0 after the fifteenth, ended with its session. On 835f8a2, +0.004 after global route, stopped before detailed routing. On an older netlist, -0.005 after global route |
-| `um_msg_unpacker` | 98,407 after clock tree synthesis on ad5ddca | 2700 x 2700 | -1.97 after clock tree synthesis on ad5ddca, -2.564 at 700 endpoints in the repair after global route (macro read data through the decode into `u_buffer.u_stage_poison`) | | | on ad5ddca: global route cleared its overflow with the 110 um channels, TopMetal1 and no pins under the columns, then the repair after it stalled at -2.564 ns and the run was stopped there, not an attempt. After clock tree synthesis 56 endpoints failed in seven groups, of which this version fixes two by registering the RAM words ahead of the decode (not laid out yet). The others need RTL changes still: the output FIFO's parity check into `egress.tvalid` (-1.970 ns, already -0.303 ns with an ideal clock), the release check's control into `events` (-1.205 ns), `credit.row_consume` and `rx_lc.link_ctrl` into the credit manager's voted row counters (-1.181 and -0.603 ns) and `rst_n` into `egress.tvalid` (-1.164 ns). Earlier runs on cb115bf and b8b2b65 ended with their sessions in global route and placement |
-| `um_tx_lanes` | 30,198 | 586 x 586 | +0.974 / +1.891 | +0.386 / +0.201 | 0 | routed, checks pass, on commit b8b2b65, whose lane files are those of this version (+0.71 after global route, 4,342 router violations after the first pass, 0 after the fifth; 3 h 10 min wall, of which 59 min paused, peak 1.39 GB). The earlier attempts, without the cell padding, were stopped in detailed routing |
-| `um_rx_aligner` | 156,700 | 1370 x 1370 at 30% | +1.984 / +5.391 | +0.459 / +0.190 | 0 | routed, checks pass, on commit ad5ddca, whose aligner files are those of this version (unit synthesized alone with the cell padding, +1.94 after global route, 13,357 router violations after the first detailed-routing pass, then 2,886, 2,452, 53, 6, 1, 1 and 0, and two short rounds after antenna repair; 2 h 48 min wall with 2 router threads beside four other layouts, `.ci/run` and test runs, peak 2.10 GB by the flow's step logs). Earlier runs without the padding: 27,760 after the first pass at 40%. Runs with it on b8b2b65 and cb115bf ended with their sessions |
-| `um_hold_buffer` | 142,760 | 2000 x 1400 | +0.544 / +4.845 | +0.351 / +0.121 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin and 90 um channels, 1 h 22 min wall beside seven other layouts, peak 1.87 GB). Earlier attempts: global route failed on congestion on 835f8a2, -0.020 after global route on an older netlist |
-| `um_replay` | 35,638 after global route on ad5ddca | 2200 x 1500 | +0.64 after global route on ad5ddca | +0.14 after global route on ad5ddca | 26,605, 12,072 and 10,799 after the first three detailed-routing passes on ad5ddca, 170 after the fifteenth | on ad5ddca, whose retry buffer files are those of this version, still in detailed routing when the session ended, not an attempt (2 router threads, global route with no overflow after 4 extra iterations). Its last violations sat over the check-bit macro as Metal4 shorts to the macro's supply pins, and its next run keeps signals off Metal4 over the macros (`syn/README.rst`). On cb115bf, 31 router violations were left after 42 passes when that session ended. Two attempts with 60 and 80 um channels did not clear the global route overflow |
-| `um_fec_decoder` | 134,452 | 1297 x 1297 | +0.615 / +1.728 | +0.461 / +0.191 | 0 | routed, checks pass, on commit cb115bf (unit synthesized alone with the 0.5 ns setup margin, 51,723 router violations after the first detailed-routing pass and 0 at the end, 4 h 2 min wall beside seven other layouts and `.ci/run`, peak 2.59 GB) |
-| `um_rx_checker` | 35,569 after global route on ad5ddca | 1103 x 1103 at 40% | +0.52 after global route on ad5ddca | +0.20 after global route on ad5ddca | 59,029 after the first detailed-routing pass on ad5ddca | on ad5ddca, whose receive checker files are those of this version, in its second detailed-routing pass when the session ended, not an attempt (3 router threads, global route with no overflow, the first pass took 2 h 24 min). On cb115bf, 59,029 after the first pass and 0 after the sixth, ended with its session. On 835f8a2, +0.521 after global route, stopped in its first pass |
+| `um_tx_lanes` | 30,310 | 586 x 586 | +1.115 / +1.877 | +0.345 / +0.184 | 0 | routed, checks pass, on commit c405984, whose lane files are those of this version (4,387 router violations after the first detailed-routing pass, 0 after the fifth; 1 h 15 min wall beside other layouts and tests, peak 1.00 GB) |
+| `um_registers` | 41,007 | 703 x 703 | +0.982 / +1.830 | +0.337 / +0.179 | 0 | routed, checks pass, on commit c405984, whose registers files are those of this version (4,986 after the first pass, 0 after the fifth; 1 h 5 min, peak 1.05 GB) |
+| `um_hold_buffer` | 142,572 | 2000 x 1400 | +0.382 / +4.766 | +0.468 / +0.149 | 0 | routed, checks pass, on commit c405984, whose hold buffer files are those of this version (10,828 after the first pass, 0 after the eighth, then three rounds after antenna repair; 2 h 33 min, peak 1.86 GB) |
+| `um_rx_aligner` | 157,056 | 1367 x 1367 at 30% | +1.277 / +5.023 | +0.469 / +0.173 | 0 | routed, checks pass, on commit 8d40415, whose aligner files are those of this version (13,939 after the first pass, 0 after the fifth, then rounds after antenna repair; 2 h 14 min, peak 2.36 GB) |
+| `um_sequencer` | 67,440 | 942 x 942 | +0.731 / +1.708 | +0.464 / +0.184 | 0 | routed, checks pass, on commit c405984, whose sequencer files are those of this version (18,691 after the first pass, 0 after the eighth, then rounds after antenna repair; 3 h 13 min, peak 1.54 GB). The clock tree's hold repair inserted 2,931 hold buffers, and the first pass left Metal2 shorts and spacing violations while Metal4 and Metal5 carried under 5% of the wire |
+| `um_rx_checker` | 30,635 placed | 30% with cell padding | +0.542 after global route | | 20,025, 7,405 and 6,357 after the first three detailed-routing passes | on commit a8a4dff, whose receive checker files are those of this version, still in detailed routing when the session ended, not an attempt. The cell padding took the first pass from 59,029 to 20,025 violations |
+| `um_replay` | 30,690 placed | 2200 x 1500 | +0.521 after global route | | 26,355 and 10,712 after the first two detailed-routing passes | on commit a8a4dff, whose retry buffer files are those of this version, still in detailed routing when the session ended, not an attempt. This is the first run with the Metal4 obstruction over its macros |
+| `um_msg_packer` | 63,497 placed | 30% with cell padding | +0.232 after global route | | 38,903 after the first detailed-routing pass | on commit c405984, whose packer files are those of this version, stopped in its second detailed-routing pass so that the session's checks could run, not an attempt. The cell padding took the first pass from 103,971 to 38,903 violations. The target of at least 1 ns after global route is missed (known issues) |
+| `um_fec_decoder` | 33,815 placed | 40% | +0.531 after global route | | | on commit c405984, whose decoder files are those of this version, stopped in its first detailed-routing pass after 2 h 14 min in it, not an attempt |
+| `um_msg_unpacker` | 88,296 placed | 2700 x 2700 | -2.45 after clock tree synthesis | | | on commit d7af092, whose unpacker files are those of this version, stopped in global route, not an attempt. After clock tree synthesis the worst paths run from `rx_lc.link_ctrl` into the credit manager's voted row counters (-2.45 ns), into `egress.tvalid` (-2.32 ns) and into `events` (-1.63 ns), and the clock tree's hold repair had filled the input paths with delay cells (known issues) |
+| `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897, before the clock uncertainty and before this version's training change, so it does not stand for this version |
 
-The latest runs, on commit ad5ddca, synthesized each unit alone. The unpacker, packer, receive
-checker, retry buffer and aligner started at once with 4, 4, 3, 2 and 2 router threads, beside
-test runs and, later, one `.ci/run`. The unpacker's run was stopped once its repair after global
-route had stalled. The `make pnr` wrappers of the other four runs were stopped with it, because
-they shared its process group, while their flows ran on untouched. The aligner's flow reached its
-final report, and its checks were then run with the same `pnr_check.tcl` command and settings as
-in `syn/run_pnr.sh`. Its wall time and peak memory come from the flow's own step logs, since the
-wrapper's `time.txt` was lost with it. The three other runs were still in detailed routing when
-the session ended, so none of them is an attempt. Slack after global route is the flow's own
-worst over both corners, and a routed unit's slacks are from the checks of `make pnr`.
-
-A unit's row stands for this version only where the files of that unit are the same, which holds
-for every row except the unpacker's, whose message buffer changed after its run. The unpacker
-and the hold buffer share the two-port RAM wrapper, which this version leaves unchanged.
+The runs started from copies of main at the session's start (c405984) and as each unit's mend
+landed (8d40415, a8a4dff and d7af092), each unit synthesized alone, with two or three router
+threads each beside the test runs of the same session. The packer, FEC decoder and unpacker were
+stopped by hand before their end, so that `.ci/run` could be measured, and none of them is an
+attempt.
