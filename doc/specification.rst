@@ -668,9 +668,9 @@ The design also accepts check and up blocks here, so that a side that enters exc
 after the far end left it is not held until its time-out. The protocol model was checked both
 with this rule and with exchange completing only on a block that shows exchange (see
 :doc:`protocol_model`). Both pass once lock lasts longer than the channel latency. Here a side
-spends at least a block period in exchange, because the two blocks that complete it are a block
-period apart and both received in it, so nothing sent before the side entered lock reaches it in
-check or up.
+spends at least a block period less the 16-cycle skew limit in exchange, because the two blocks
+that complete it were sent at least a block period apart and both received in it, so nothing
+sent before the side entered lock reaches it in check or up.
 
 Lane choice
 ~~~~~~~~~~~
@@ -726,12 +726,12 @@ two ends' ``CTRL.LANES`` are, as long as each direction delivers a lane that bot
 ``CTRL.LANES`` allow. A transmitter sends only on lanes that its ``CTRL.LANES`` allows: on all of
 them in lock, exchange, retrain and failed, and in check and up on the lanes that the far mask
 gives at width ``W``, which lie within the far receiver's frozen mask and are exactly its active
-receive lanes. A receiver therefore locks only on lanes that the far end sends on in every state,
-except for lanes still locked from before the far end's ``CTRL.LANES`` last took effect. Those
-get no further block, unlock within ``LIMITS.LOCK_MISS`` block periods and never lock again, so
-they can spoil only the tries that freeze them. From then on a side in exchange never loses every
-frozen lane, a side in check never loses an active receive lane, and neither returns to lock
-before its time-out.
+receive lanes. A receiver therefore locks only on lanes that the far end sends on in lock,
+exchange, retrain and failed, except for lanes still locked from before the far end's
+``CTRL.LANES`` last took effect. Those get no further block, unlock within ``LIMITS.LOCK_MISS``
+block periods and never lock again, so they can spoil only the tries that freeze them. From then
+on a side in exchange never loses every frozen lane, a side in check never loses an active
+receive lane, and neither returns to lock before its time-out.
 
 An exchange completes only on two consecutive blocks received in it. The later one left the far
 end at least a block period, less the channel latency, after this side entered exchange, and the
