@@ -705,6 +705,11 @@ Checks
      - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
        tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
        report spacing and the two-instance tests, which all pass.
+   * - ``make model`` failed in this version's run, because the replay run did not finish its
+       liveness check within its 300 s limit on a machine with a load of about 27 on 8 cores.
+       Every other run passed.
+     - The replay model is unchanged and passed with 4.5 million states on a quieter machine,
+       but it sits close to the five-minute limit, so it has to be cut down to be sure of it.
    * - The top-level lane monitor drops a flit that is cut short without a report, and it
        drops a flit in progress when the set of lanes that are on changes. A retrain at x2 or x1
        switches every allowed lane on while the last flit is still being sent on its own lanes,
