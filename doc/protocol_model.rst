@@ -300,7 +300,8 @@ Transmitter:
     selective replay. A go-back that starts counts once as a replay of A,
     and so does a selective replay of A and a replay-timer go-back. The
     link-up go-back does not count. The count is cleared by an ACK that
-    frees flits and at every retrain. The replay timer restarts when a
+    frees flits and at every retrain, and a go-back NAK that moves A does
+    not clear it. The replay timer restarts when a
     go-back starts, so it does not expire during one.
 11. A retrain clears the go-back, the selective queue, the replay marks
     and the replay count, and keeps the retry entries, A and N.
