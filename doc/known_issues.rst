@@ -547,12 +547,12 @@ Figures and physical design
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
    * - ``make pnr`` at this version's constraints, which carry clock uncertainty, has routed
-       five of the eleven units to the end with every check passing: the lane units, the
-       registers, the hold buffer and the sequencer (commit c405984) and the aligner (8d40415),
-       each on files of that unit that are the same as this version's. The receive checker and
-       retry buffer (a8a4dff) were still in detailed routing when the session ended, and the
-       packer, FEC decoder (c405984) and unpacker (d7af092) were stopped before their end, so
-       none of these five has had an attempt on this version. The link manager's files changed
+       six of the eleven units to the end with every check passing: the lane units, the
+       registers, the hold buffer and the sequencer (commit c405984), the aligner (8d40415) and
+       the receive checker (a8a4dff), each on files of that unit that are the same as this
+       version's. The retry buffer (a8a4dff) was still in detailed routing when the session
+       ended, and the packer, FEC decoder (c405984) and unpacker (d7af092) were stopped before
+       their end, so none of these four has had an attempt on this version. The link manager's files changed
        with the training mend and it has not been laid out since. The latest figures are in the
        README's layout table.
      - Routing is what takes the time. The packer's first detailed-routing pass took 54 min, after 13 min of pin access,

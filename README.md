@@ -61,9 +61,9 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   in the known issues.
 
 This is version 0.9, and release 1.0 is not made, for two reasons. A release must pass `make
-pnr`, and at this version's constraints, with clock uncertainty, five of the eleven
+pnr`, and at this version's constraints, with clock uncertainty, six of the eleven
 units have been routed to the end with every check passing (see Measured results). The packer,
-FEC decoder, receive checker, retry buffer, unpacker and link manager have not. A release also
+FEC decoder, retry buffer, unpacker and link manager have not. A release also
 has no known data corruption or hang, and two single upsets are shown to lose messages without a
 count, in the top-level cases `upsets_held_mark_slot_after_ack` and
 `upsets_stop_after_pass_walker_behind`, which are kept as expected failures. A single upset in a
@@ -191,7 +191,7 @@ Other checks, each from its own target:
 | `make model` | in this version's run, beside layouts with a load of about 27 on 8 cores, the training runs passed (1,044,628, 1,553,429 and 1,348,333 states in 25, 43 and 41 s, the last two with ends whose `CTRL.LANES` differ), and so did every other run but the replay run, whose model is unchanged and which did not finish its liveness check within its 300 s limit, so the target failed. On an earlier version the replay run passed with 4.5 million states |
 | `make synth` | on commit d7af092, whose files differ from this version's only in the link manager: 454,765 cells (192,223 of them synthesis buffers), 47,460 flops and 10.07 mm² with 37 macros, worst setup slack +4.469 ns at the slow corner without wire delay and with the ideal-clock uncertainty, no failing endpoint, worst unit-to-unit path +4.979 ns (the replay controller's voted oldest number through the sequencer into the packer), reset check from X in Icarus passed, 35 min beside layouts |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit d7af092), flattened by Yosys and simulated in Verilator: 6,851 cycles, 17 min 28 s (8 to flatten, 9 to build, under 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources, at this version's constraints with clock uncertainty. The lane units, registers, hold buffer, aligner and sequencer pass every check (rows below). The receive checker and retry buffer were in detailed routing when the session ended, the packer, FEC decoder and unpacker were stopped before their end, and the link manager, whose files changed, has not been laid out at these constraints, so six of the eleven units do not pass on this version |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources, at this version's constraints with clock uncertainty. The lane units, registers, hold buffer, aligner, sequencer and receive checker pass every check (rows below). The retry buffer was in detailed routing when the session ended, the packer, FEC decoder and unpacker were stopped before their end, and the link manager, whose files changed, has not been laid out at these constraints, so five of the eleven units do not pass on this version |
 | `make pnr UM_PNR_UNITS=um_link` | not run on this version. The last run placed the whole instance of commit 835f8a2, before the clock uncertainty and the per-unit macro channels, and its figures are in the known issues |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). Every row below was made at the
@@ -206,7 +206,7 @@ worst over both corners, and a routed unit's slacks are from the checks of `make
 | `um_hold_buffer` | 142,572 | 2000 x 1400 | +0.382 / +4.766 | +0.468 / +0.149 | 0 | routed, checks pass, on commit c405984, whose hold buffer files are those of this version (10,828 after the first pass, 0 after the eighth, then three rounds after antenna repair; 2 h 33 min, peak 1.86 GB) |
 | `um_rx_aligner` | 157,056 | 1367 x 1367 at 30% | +1.277 / +5.023 | +0.469 / +0.173 | 0 | routed, checks pass, on commit 8d40415, whose aligner files are those of this version (13,939 after the first pass, 0 after the fifth, then rounds after antenna repair; 2 h 14 min, peak 2.36 GB) |
 | `um_sequencer` | 67,440 | 942 x 942 | +0.731 / +1.708 | +0.464 / +0.184 | 0 | routed, checks pass, on commit c405984, whose sequencer files are those of this version (18,691 after the first pass, 0 after the eighth, then rounds after antenna repair; 3 h 13 min, peak 1.54 GB). The clock tree's hold repair inserted 2,931 hold buffers, and the first pass left Metal2 shorts and spacing violations while Metal4 and Metal5 carried under 5% of the wire |
-| `um_rx_checker` | 30,635 placed | 30% with cell padding | +0.542 after global route | | 20,025, 7,405 and 6,357 after the first three detailed-routing passes | on commit a8a4dff, whose receive checker files are those of this version, still in detailed routing when the session ended, not an attempt. The cell padding took the first pass from 59,029 to 20,025 violations |
+| `um_rx_checker` | 152,685 | 1269 x 1269 at 30% | +0.829 / +1.938 | +0.516 / +0.174 | 0 | routed, checks pass, on commit a8a4dff, whose receive checker files are those of this version (20,025 after the first pass, 0 after the seventh, then rounds after antenna repair; 2 h 15 min, peak 2.35 GB). The cell padding took the first pass from 59,029 to 20,025 violations |
 | `um_replay` | 30,690 placed | 2200 x 1500 | +0.521 after global route | | 26,355 and 10,712 after the first two detailed-routing passes | on commit a8a4dff, whose retry buffer files are those of this version, still in detailed routing when the session ended, not an attempt. This is the first run with the Metal4 obstruction over its macros |
 | `um_msg_packer` | 63,497 placed | 30% with cell padding | +0.232 after global route | | 38,903 after the first detailed-routing pass | on commit c405984, whose packer files are those of this version, stopped in its second detailed-routing pass so that the session's checks could run, not an attempt. The cell padding took the first pass from 103,971 to 38,903 violations. The target of at least 1 ns after global route is missed (known issues) |
 | `um_fec_decoder` | 33,815 placed | 40% | +0.531 after global route | | | on commit c405984, whose decoder files are those of this version, stopped in its first detailed-routing pass after 2 h 14 min in it, not an attempt |
