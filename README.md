@@ -124,12 +124,14 @@ after the other, each on a clean clone with an empty `HOME` and every other job 
 paused. Both passed, in 27 min 21 s and 24 min 31 s, so both were inside the half hour, by 159 s
 and 329 s. The test step takes two thirds of a run and ends in a tail of long top-level tests
 (known issues). Each step's time below runs from its start to the start of the next. A third run, on commit 64ddb3a with the FEC decoder's read register, passed in 2,300 s beside layouts for its first 18 minutes (430 passed and the same 3 expected failures, 99.4% of lines (802 of 807) and 98.1% of branches (994 of 1013), all 49 cover points, 28 mutants killed and 2 waived).
-The latest run, on commit 685795f with this version's new tests and the unpacker's read stage,
-passed in 2,350 s on a clean clone with an empty `HOME`, beside four layouts with 11 router
-threads between them. It is the only run of this suite so far, and it ran past the half hour.
-Its test step took 1,989 s (482 passed and 6 expected failures), formal 99 s and mutants 92 s.
-The suite has 55 more items than on commit 4dc2bd1, and the longest single tests took 370 to
-496 s.
+The latest run, on commit 563ddbb, the last commit of this version to change anything but
+documents, passed in 2,774 s (46 min 14 s) on a clean clone with an empty `HOME`, with `JOBS=6`
+and `MUTANT_JOBS=6` beside two to four layouts. It is the only run of this suite so far, and it
+ran past the half hour. Its test step took 2,454 s (539 passed and 6 expected failures), formal
+106 s and mutants 102 s. The suite has 57 more items than on commit 685795f, and its longest
+tests took 588 to 784 s (`bringup_far_lanes_narrower`, `test_restart_lane_masks` at phase 24,
+`bringup_late_far_lock` and `test_nak_retry_after_goback`). The table below is of the two quiet
+runs on commit 4dc2bd1.
 
 | Step | First run | Second run |
 |---|---|---|
@@ -182,11 +184,11 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 685795f, in the latest `.ci/run` above, 482 pytest items pass and 6 are kept as expected failures (known issues). On commit 4dc2bd1, in both quiet runs above, 430 passed and 3 were kept as expected failures. The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds, with 8 workers. Its longest tests are top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
+| `make test` | on commit 563ddbb, in the latest `.ci/run` above, 539 pytest items pass and 6 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds, with 8 workers. Its longest tests are top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the latest `.ci/run` on commit 685795f: 99.5% of RTL lines (806 of 810) and 98.1% of branches (1010 of 1030), all 49 cover points hit, 293 unit runs and 119 top-level runs merged. In both `.ci/run` runs on commit 4dc2bd1: 99.4% of RTL lines (801 of 806) and 98.1% of branches (988 of 1007) after the listed exclusions, all 49 cover points hit, 282 unit runs and 84 top-level runs merged. The step reports the counts of the test step and took 45 s and 54 s. With Verilator's functions split, the largest file of the two-instance coverage build took 98 s of CPU instead of 968 s. The top-level testbenches still compile one at a time to keep the memory down |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the two `.ci/run` runs on commit 4dc2bd1, with two jobs, the target took 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
-| `make mutants` | in the latest `.ci/run` on commit 685795f: 28 killed and 2 waived in 92 s, peak 3.3 GB. In both `.ci/run` runs on commit 4dc2bd1: 30 one-line faults across the units, 28 killed by their tests, 2 waived as equivalent (M001 and M005) with the reason in the table. 8 rows ran at a time, and the target took 134 s and 131 s, with peaks of 3.2 GB and 3.7 GB over all rows |
+| `make coverage` | in the latest `.ci/run` on commit 563ddbb: 99.5% of RTL lines (802 of 806) and 98.0% of branches (1037 of 1058) after the listed exclusions, all 49 cover points hit, 309 unit runs and 159 top-level runs merged |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 563ddbb it took 106 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
+| `make mutants` | in the latest `.ci/run` on commit 563ddbb: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 6 rows at a time, in 102 s, peak 2.4 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | in this version's run, beside layouts with a load of about 27 on 8 cores, the training runs passed (1,044,628, 1,553,429 and 1,348,333 states in 25, 43 and 41 s, the last two with ends whose `CTRL.LANES` differ), and so did every other run but the replay run, whose model is unchanged and which did not finish its liveness check within its 300 s limit, so the target failed. On an earlier version the replay run passed with 4.5 million states |
 | `make synth` | on commit d7af092, whose files differ from this version's only in the link manager: 454,765 cells (192,223 of them synthesis buffers), 47,460 flops and 10.07 mm² with 37 macros, worst setup slack +4.469 ns at the slow corner without wire delay and with the ideal-clock uncertainty, no failing endpoint, worst unit-to-unit path +4.979 ns (the replay controller's voted oldest number through the sequencer into the packer), reset check from X in Icarus passed, 35 min beside layouts |
