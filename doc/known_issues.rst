@@ -739,8 +739,8 @@ Checks
        352 s and 494 s). A third run, on commit 64ddb3a beside layouts for its first 18 minutes,
        passed in 2,300 s, past the half hour. The latest, on commit 563ddbb with six workers
        beside two to four layouts, passed in 2,774 s, of which the test step took 2,454 s. Its
-       longest tests were ``bringup_far_lanes_narrower`` (784 s, and 562 and 688 s in two
-       earlier runs of the same case), ``test_restart_lane_masks`` at phase 24 (776 s) and
+       longest tests were ``bringup_far_lanes_narrower`` (784 s, and 688 s in an earlier run
+       of the same case), ``test_restart_lane_masks`` at phase 24 (776 s) and
        ``bringup_late_far_lock`` (631 s). This suite has not been timed on a quiet machine.
      - The two runs on the quiet machine are inside the half hour that CI aims at, so no case
        was shortened. The step cannot end before its longest case, and a top-level case waits for

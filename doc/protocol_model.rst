@@ -341,6 +341,7 @@ case was found that needs it once rules 14 and 17 hold. It is kept as
 the plan states it. Without the wait in rule 14 (a side without a session
 proceeding on the far end's session flag), the checker fails, see
 counterexample 5.
+
 19. At link-up without a session a side starts one at zero and accepts no
     message until a good idle or payload flit has arrived. At link-up
     with a session the far end's E must lie in A to N, the transmitter
