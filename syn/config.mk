@@ -86,8 +86,8 @@ ifneq ($(UM_UNIT),)
   export DESIGN_NICKNAME = $(UM_UNIT)
 endif
 
-# Clock uncertainty from clock tree synthesis on
-export PRE_CTS_TCL = $(SYN_DIR)/cts_uncertainty.tcl
+# Clock uncertainty and port reference from clock tree synthesis on
+export PRE_CTS_TCL = $(SYN_DIR)/cts_constraints.tcl
 
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl

@@ -29,8 +29,9 @@ if {$placed} {
   read_db $::env(UM_RESULTS)/6_final.odb
   read_sdc $::env(UM_SDC)
   set_propagated_clock [all_clocks]
-  source [file join [file dirname [file normalize [info script]]] cts_uncertainty.tcl]
+  source [file join [file dirname [file normalize [info script]]] cts_constraints.tcl]
   read_spef $::env(UM_RESULTS)/6_final.spef
+  set port_latency [um_reference_ports]
 }
 
 set report [open $::env(UM_PNR_REPORT) w]
@@ -38,7 +39,9 @@ set block [ord::get_db_block]
 if {$placed} {
   puts $report "Global placement of [$block getName] at 12.5 ns, ideal clock with the uncertainty of constraint.sdc"
 } else {
-  puts $report "Layout of [$block getName] at 12.5 ns, propagated clock with the uncertainty of cts_uncertainty.tcl"
+  puts $report "Layout of [$block getName] at 12.5 ns, propagated clock with the uncertainty of cts_constraints.tcl"
+  puts $report [format "ports timed from %s (mean register clock arrival %.3f ns)" \
+    [get_full_name $::um_port_reference_pin] $port_latency]
 }
 set failures 0
 
