@@ -1,6 +1,6 @@
 # Constraints once the clock tree is built
 
-set um_syn_dir [file dirname [file normalize [info script]]]
+set ::um_syn_dir [file dirname [file normalize [info script]]]
 
 # Clock uncertainty
 # The propagated clock carries the tree's own skew, so setup keeps only the
