@@ -632,10 +632,6 @@ Figures and physical design
        placed again, so the -0.355 ns and the 79 packer endpoints from ``idle_q`` above are
        still those of commit 835f8a2. Clock tree, detailed placement and routing of the whole
        instance are not run.
-   * - A unit laid out alone takes its ``rst_n`` as an input with the full port input delay,
-       although in the block it comes from a flop of the reset tree.
-     - Every unit is laid out with the block's one SDC. The timing of the unit reset nets has not
-       been checked after placement.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.

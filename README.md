@@ -198,7 +198,7 @@ Other checks, each from its own target:
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). Every row below was made at the
 constraints of this version, with the clock uncertainty of `syn/constraint.sdc` and
-`syn/cts_uncertainty.tcl`, unless it says otherwise. Slack after global route is the flow's own
+`syn/cts_constraints.tcl`, unless it says otherwise. Slack after global route is the flow's own
 worst over both corners, and a routed unit's slacks are from the checks of `make pnr`.
 
 | Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
