@@ -508,7 +508,7 @@ on the design.
      - high
      - These registers are held in vote registers, loaded in every cycle as before, so no
        output moves by a cycle. The far lane mask, ready bit, state timer, check count, other
-       input copies and the 32 counters keep one copy (:doc:`specification`, Single upsets).
+       input copies and the 33 counters keep one copy (:doc:`specification`, Single upsets).
      - ``test_link_upset`` (``link_up_copy``, ``retrain_copy``, ``mode_copy``,
        ``degrade_event_copy``, ``far_state_copy``, ``lane_good_copy``, ``escalate_copy``,
        ``fatal_copy``, ``far_valid_copy``, ``far_number_copy``, ``hold_empty_copy``,

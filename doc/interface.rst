@@ -142,7 +142,7 @@ must be high on every cycle of a lane in use. The PHY model may add any fixed la
 16 cycles of skew between lanes. A lane whose far transmitter is idle carries no blocks and does
 not lock, so the block does not rely on signal detect falling for it. With every lane working,
 two instances come up within 25,000 cycles after the later of them leaves reset (the top-level
-testbench checks this bound).
+tests of ``make test`` check this bound).
 
 Registers
 ---------
@@ -172,7 +172,7 @@ write to a read-only register is ignored without an error. Writes honour ``apb_p
 byte. Reserved bits read as zero.
 
 Access types: RO read-only, RW read-write, W1C write one to clear, W1P write one for a one-cycle
-pulse (reads zero), RC read-only counter cleared by any write.
+pulse (reads zero), RC read-only counter, cleared by a write with any byte strobe set.
 
 =======  =====================  ======  ==========  ===============================================
 Offset   Register               Access  Reset       Fields
@@ -238,9 +238,9 @@ Counters
 Every counter is 32 bits and saturates at all ones. Counter ``i`` is at ``0x060 + 4i``, and the
 last one (19) is at ``0x0AC``, just below ``LANE_UNCORRECTABLE0``.
 
-===  ==================  ===============================================================
+===  ==================  ======================================================================
 i    Name                Counts
-===  ==================  ===============================================================
+===  ==================  ======================================================================
 0    FLITS_SENT          new payload flits sent (replays not included)
 1    FLITS_RECEIVED      good payload flits accepted (duplicates not included)
 2    UNCORRECTABLE       flits with an uncorrectable codeword
@@ -253,15 +253,15 @@ i    Name                Counts
 9    REPLAYS_GOBACK      go-back replays started (NAK, time-out or link-up)
 10   REPLAY_TIMEOUTS     replay timer expiries
 11   ESCALATIONS         retrains asked for by the replay count
-12   IGNORED             ACKs and NAKs ignored as outside the window
-13   PROTOCOL_ERRORS     ACKs of N, reserved flit types and a transmit window above 64
+12   IGNORED             ACKs and NAKs that the transmitter rules ignore and count
+13   PROTOCOL_ERRORS     ACKs at or after N, reserved flit types and a transmit window above 64
 14   INGRESS_DROPS       messages dropped at ingress, and messages discarded at a session end
 15   INGRESS_ABORTS      messages aborted at ingress
 16   RETRY_DISCARDED     retry-buffer flits discarded at a session end, at most 64
 17   RETRAINS            retrains started
 18   DEGRADES            lanes marked bad
 19   SESSION_ENDS        sessions ended
-===  ==================  ===============================================================
+===  ==================  ======================================================================
 
 Every flit slot judged in check or up is counted, so the filler received before the far end's
 first control flit, or while the far end retrains or restarts and this side is still up or in

@@ -434,9 +434,9 @@ computed from (row 67). These remain.
    * - Degrade marks are kept until software restarts the link, so one burst narrows the link for
        good, and with all four lanes marked the link stays in lock.
      - This follows the specification and has not been changed for upsets.
-   * - The 32 statistics counters keep one copy. An upset of a counter leaves a wrong count
+   * - The 33 statistics counters keep one copy. An upset of a counter leaves a wrong count
        until software clears it.
-     - Voting them would add 2,048 flops for values that no decision in the block reads.
+     - Voting them would add 2,112 flops for values that no decision in the block reads.
 
 The release check at the unpacker's input (:doc:`specification`, Release check) checks the data
 after the receiver's CRC check a second time. A flit that fails it cannot be NAKed, because it

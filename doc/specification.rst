@@ -452,8 +452,8 @@ For example, at x4 with every class busy, a flit that arrives in order with noth
 ``E``, ``R`` passes ``E`` 16 cycles after the replay's last lane word, ``E + 1`` 9 cycles later and
 each flit held behind it 8 cycles after the one before. The outcome of the overflow and idle-flit
 compares is therefore fixed at the ports, except where that one cycle decides it. These figures
-were measured from the ports at x4, x2 and x1 by ``pair_release_pointer_x4``, ``_x2`` and
-``_x1``, which check them for every flit that passes ``R``.
+were measured from the ports at x4, x2 and x1 by the top-level tests ``pair_release_pointer_x4``,
+``_x2`` and ``_x1`` of ``make test``, which check them for every flit that passes ``R``.
 
 A number is NAKed by marking it and queuing it. Marks and queued NAKs below ``E`` are dropped
 as ``E`` advances. The link control of each outgoing idle or payload flit is chosen in this
@@ -500,7 +500,7 @@ Event                                             Transmitter action
 ACK ``x`` with ``d < o``                          free every flit up to ``x`` (``A = x + 1``), restart the replay
                                                   timer, clear the replay count
 ACK ``x = A - 1``                                 nothing
-ACK ``x = N``                                     protocol error, counted, otherwise ignored
+ACK ``x`` at or after ``N``                       protocol error, counted, otherwise ignored
 selective NAK ``x`` with ``d < o``                queue ``x`` for one replay unless it is queued or recently
                                                   replayed. Nothing is freed
 go-back NAK ``x`` with ``d < o``                  free every flit before ``x``, replay ``x .. N-1`` in order, drop
@@ -588,7 +588,8 @@ aborted one, and none for a message dropped at ingress.
 
 One class alone waits for its credit to come back over the whole loop: the packer's flit buffer,
 both pipelines, the lanes twice, the receive buffer and the next outgoing flit. The 84% figure
-above assumes a loop of about 136 cycles, and the measured figure is given in the README.
+above assumes a loop of about 136 cycles, and the measured figure is given in the README
+(Measured results).
 
 Link management
 ---------------
@@ -866,7 +867,7 @@ uncorrectable codeword or CRC failure               the flit is bad (receiver ru
 duplicate payload flit                              data dropped, link control used, counted
 hold buffer overflow                                flit dropped, one go-back NAK per ``E``, counted
 ACK or NAK outside the window                       ignored, counted
-ACK of ``N``                                        protocol error, counted, interrupt cause
+ACK at or after ``N``                               protocol error, counted, interrupt cause
 reserved flit type with a good CRC                  protocol error, handled as a bad flit
 replay escalation                                   retrain, counted, interrupt cause
 message shorter than 8 bytes at ingress             dropped before sending, counted, interrupt cause
@@ -1397,8 +1398,8 @@ until software clears it, or count an event that did not happen. The rest of the
 status is not voted, because it is rebuilt from the units in every cycle and a flipped bit shows
 in one read at most.
 
-The 32 statistics counters (1,024 flops) keep one copy, so an upset there leaves a wrong count
-until software clears the counter. Voting them would add 2,048 flops and a vote in front of every
+The 33 statistics counters (1,056 flops) keep one copy, so an upset there leaves a wrong count
+until software clears the counter. Voting them would add 2,112 flops and a vote in front of every
 adder, and nothing in the block reads a count. The APB response flops (ready, error and the
 32 data bits) are voted. With one copy, an upset of the ready flop in the wait state would end
 the transfer at once with zero data, so a read would return zero and a write would be dropped,
@@ -1530,8 +1531,9 @@ These figures are an estimate from the Liberty tables, not a synthesis result.
 Hold buffer
    The store is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``, so a read lands two cycles after it
    is issued. We chose the stage because the hold buffer was already 0.020 ns short of the
-   period after global route on an earlier netlist, and because the uncorrectable flag is
-   needed in the same cycle as the data to decide whether the beat enters the output queue.
+   period after global route in ``make pnr`` on an earlier netlist, and because the
+   uncorrectable flag is needed in the same cycle as the data to decide whether the beat enters
+   the output queue.
    With the decode in the macro's read cycle the flag would arrive about 10.4 ns into the
    period and then gate the write enables of the whole queue. The stage costs one cycle on
    every beat read from the RAM. It costs nothing on the bypass, which takes the beat from the
@@ -1574,9 +1576,11 @@ Hold buffer
    where the flit's last beat is being written the read waits, and the flit then takes the head
    read, because the next flit's first beat could load that register before the read lands.
    The macros still see a read of beat 0 in that cycle, which gets no tag and never lands, so
-   that the write port does not reach their read enable. Without the register such a flit waited for its whole write, and the one-class figure of
-   ``pair_throughput`` fell from 67.8% to 64.3%, which we take to be the longer credit loop.
-   With it the figure is 67.4%, and the figures on all four classes are unchanged.
+   that the write port does not reach their read enable. Without the register such a flit
+   waited for its whole write, and the one-class figure of ``pair_throughput`` (``make test``)
+   fell from 67.8% to 64.3%, which we take to be the longer credit loop. With it the figure came
+   back to 67.4% on that version, and the figures on all four classes did not change. The
+   current figure is in the README (Measured results).
 
    For example, with flits 5 and 6 held behind a gap at 4, the replayed flit 4
    leaves by the bypass, then the reads are 5/7, 5/0 to 5/6, the tail slot of flit 5 together
@@ -1626,16 +1630,17 @@ Hold buffer
    keeps the number of every landing read, so the port sees the same cycles as above. We split
    it this way because the flag comes out of the decode late in the landing cycle, and the
    slots, ``R`` and the release state were too many endpoints for it to reach before the clock
-   edge (the path into ``slot_valid`` failed setup after global route at the slow corner).
+   edge (the path into ``slot_valid`` failed setup after global route in ``make pnr`` at the
+   slow corner).
 
 Retry buffer
    The store is ``um_ram_1p_ecc`` with ``READ_STAGE = 1``, so a read lands two cycles after it
    is issued. We chose the stage for timing. The read data feeds the replay stream, which runs
-   through the sequencer's flit select into its CRC pipeline, and that path from a retry macro's
-   output was already the worst path between two units (+4.622 ns without wire delay in the last
-   synthesis). The corrected data is ready about 3.7 ns after the macro's output, which would
-   leave under a nanosecond for the wires of a path that crosses two units. With the stage the
-   path into the sequencer starts at a flop.
+   through the sequencer's flit select into its CRC pipeline, and before the stage that path
+   from a retry macro's output was the worst path between two units (+4.622 ns without wire
+   delay in ``make synth``). The corrected data is ready about 3.7 ns after the macro's output,
+   which would leave under a nanosecond for the wires of a path that crosses two units. With the
+   stage the path into the sequencer starts at a flop.
 
    The ring in front of the stream has four words instead of three and counts two reads in
    flight, the read issued in the last cycle and the one on the stage's output. A read in flight
@@ -1652,10 +1657,10 @@ Retry buffer
    cycle after the controller makes it when the port is free, and later while queued writes,
    a waiting last word or the previous stream's reads take the port. A replay that misses a
    flit boundary by that cycle waits for the next one, so at x4 the release latency after an
-   uncorrectable flit went from 137 to 145 cycles in ``pair_uncorrectable_flit``, against the
-   limit of 160. While a go-back runs, the unit reports ``full`` to the sequencer in every cycle
-   in which the go-back's next flit is not shown, so the gap never lets a new flit out (see
-   `Transmitter rules`_).
+   uncorrectable flit went from 137 to 145 cycles in ``pair_uncorrectable_flit`` (``make
+   test``), against the limit of 160. While a go-back runs, the unit reports ``full`` to the
+   sequencer in every cycle in which the go-back's next flit is not shown, so the gap never lets
+   a new flit out (see `Transmitter rules`_).
 
    Every word is written whole, with check bits computed over all eight groups. The last word
    of a flit waits in its own register for the CRC (bits 400 to 463 span groups 6 and 7) and is
@@ -1679,14 +1684,15 @@ Receive message buffer
    `Unpacker data parity`_) and the poison of each row then go straight into the output FIFO rows
    that the read lands in. No path runs from a macro's output through a decode. We moved the
    register ahead of the decode because the unpacker's layout on its 2,700 um die missed setup
-   by 2.56 ns after global route on the paths from the data macros through the decode into the
-   register that followed it. The macro's read access (5.42 ns at the slow corner) and the wires
-   across the die left too little of the period for the decode and the parity.
+   by 2.56 ns after global route in ``make pnr`` on the paths from the data macros through the
+   decode into the register that followed it. The macro's read access (5.42 ns at the slow
+   corner) and the wires across the die left too little of the period for the decode and the
+   parity.
 
    A read lands in the output FIFO two cycles after its grant, as before the move. Both steps of a
    read in flight are voted, and the room check of the read arbiter counts the rows of both, so the
-   FIFO depth of four rows is unchanged. The unpacker's throughput test still takes 1.0 beat per
-   cycle with no stall at every message size.
+   FIFO depth of four rows is unchanged. The unpacker's unit test ``throughput`` (``make test``)
+   still takes 1.0 beat per cycle with no stall at every message size.
 
    The flags are taken per row, four groups each, because a single-row read returns a word
    whose other row may never have been written since power-up. A row is poisoned when one of
@@ -1936,4 +1942,5 @@ One class alone at 64 bytes                                            about 84%
                                                                        target)
 =====================================================================  =========================
 
-Measured figures are in the README with the make target that produced them.
+Measured figures are in the README (Measured results) with the make target that produced
+them.

@@ -156,7 +156,7 @@
 #define UM_OCCUPANCY_HOLD_SHIFT   8u
 #define UM_OCCUPANCY_HOLD_MASK    0x00003F00u
 
-/* Counter indexes for UM_REG_COUNTER(i): 32 bits, saturating, cleared by any write */
+/* Counter indexes for UM_REG_COUNTER(i): 32 bits, saturating, cleared by a strobed write */
 #define UM_COUNTER_FLITS_SENT          0u
 #define UM_COUNTER_FLITS_RECEIVED      1u
 #define UM_COUNTER_UNCORRECTABLE       2u

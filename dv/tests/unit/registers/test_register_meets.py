@@ -82,7 +82,7 @@ async def settle(dut, cycles=4):
 
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
 async def counter_meets_every_counter(dut):
-    """At each of the 29 counters, with its largest step: a read in the increment cycle returns the
+    """At each of the 33 counters, with its largest step: a read in the increment cycle returns the
     value before it, a write without strobes keeps both, and a clear leaves the step."""
     harness, apb = await start(dut, seed=31)
     for address in all_counter_addresses():

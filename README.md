@@ -71,10 +71,10 @@ row of the unpacker's output FIFOs also stops its class until `rst_n`. The known
 these and the other upsets that are still not covered. The later work named for the block (x8
 width, standby with a retained retry buffer, release before the CRC with poison marking and
 independent message-port clocks) is not built. The plan for the message-port clocks is in
-`doc/port_clocks.rst`.
+the document Independent message-port clocks.
 
-The specification is in `doc/specification.rst`, the ports and registers in
-`doc/interface.rst`, and the open items in `doc/known_issues.rst`.
+The design is specified in the Umangite-LL specification, the ports and registers in the
+Umangite-LL interface, and the open items are in the Known issues, all in `doc/`.
 
 ## Layout
 
@@ -171,11 +171,12 @@ ran. It now counts go-backs as the transmitter does, and the B->A difference is 
 issues). The other figures above were measured on commit 7ae2511 as well, twice with identical
 results, except the one-class figure, which comes from commit 3748755, where the figures on all
 four classes were the same as on 7ae2511. The release latency went from 137 to 145 cycles when
-the retry RAM took its check bits and their read stage. It stayed at 145 when the sequencer began to register the
-link control one cycle before beat 0, and the replayed copy still reaches B's PHY inputs 136
-cycles (17 flit times) after the lost one. The short CI version of the bit error rate case
-(`pair_ber_1e4`), which fails below 40 replays or under the targets, passes at its own seed with 75
-selective replays of 77 over both directions (97.4%), although B->A alone has 34 of 36 (94.4%).
+the retry RAM took its check bits and their read stage. It stayed at 145 when the sequencer
+began to register the link control one cycle before beat 0, and in `pair_uncorrectable_flit` the
+replayed copy still reaches B's PHY inputs 136 cycles (17 flit times) after the lost one. The
+short CI version of the bit error rate case (`pair_ber_1e4`), which fails below 40 replays or
+under the targets, passes at its own seed with 75 selective replays of 77 over both directions
+(97.4%), although B->A alone has 34 of 36 (94.4%).
 Of eleven other seeds, 1005 gave 51 selective replays of 54 (94.4%), and that run is kept as an
 expected failure (see known issues). With go-backs counted as the transmitter counts them it has
 51 of 55 (92.7%).
@@ -184,7 +185,7 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 563ddbb, in the latest `.ci/run` above, 539 pytest items pass and 6 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds, with 8 workers. Its longest tests are top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
+| `make test` | on commit 563ddbb, in the latest `.ci/run` above, 539 pytest items pass and 6 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 6 workers and its longest tests took 588 to 784 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
 | `make coverage` | in the latest `.ci/run` on commit 563ddbb: 99.5% of RTL lines (802 of 806) and 98.0% of branches (1037 of 1058) after the listed exclusions, all 49 cover points hit, 309 unit runs and 159 top-level runs merged |
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 563ddbb it took 106 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
