@@ -94,11 +94,20 @@ lay_out_unit() {
   local dirs=ihp-sg13g2/$unit/base
   mkdir -p "$work"
   rm -f "$work/pnr_report.txt"
-  echo "pnr: $unit started, log $work/flow.log"
-  if ! /usr/bin/time -v -o "$work/time.txt" timeout 28800 make -f "$flow_home/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" UM_FILELIST="$filelist" UM_UNIT="$unit" \
-    WORK_HOME="$work" finish >"$work/flow.log" 2>&1; then
-    echo "PNR FAIL $unit: layout flow failed, see $work/flow.log" >"$work/pnr_report.txt"
+  if [ "${UM_PNR_CHECK_ONLY:-0}" = 1 ]; then
+    # The checks alone, on a finished layout, at the constraint files of this tree
+    echo "pnr: $unit checks only, on $work"
+    [ -f "$work/results/$dirs/6_final.odb" ] \
+      || echo "PNR FAIL $unit: no finished layout in $work" >"$work/pnr_report.txt"
+  else
+    echo "pnr: $unit started, log $work/flow.log"
+    /usr/bin/time -v -o "$work/time.txt" timeout 28800 make -f "$flow_home/Makefile" \
+      DESIGN_CONFIG="$root/syn/config.mk" UM_FILELIST="$filelist" UM_UNIT="$unit" \
+      WORK_HOME="$work" finish >"$work/flow.log" 2>&1 \
+      || echo "PNR FAIL $unit: layout flow failed, see $work/flow.log" >"$work/pnr_report.txt"
+  fi
+  if [ -f "$work/pnr_report.txt" ]; then
+    :
   elif ! UM_RESULTS=$work/results/$dirs UM_DRC_REPORT=$work/reports/$dirs/5_route_drc.rpt \
     UM_ROUTE_LOG=$work/logs/$dirs/5_2_route.log UM_SDC=$work/results/$dirs/6_final.sdc \
     UM_SLOW_LIBS=$slow_libs UM_FAST_LIBS=$fast_libs UM_PNR_REPORT=$work/pnr_report.txt \
@@ -107,7 +116,7 @@ lay_out_unit() {
     echo "PNR FAIL $unit: checks failed to run, see $work/check.log" >"$work/pnr_report.txt"
   fi
   [ -f "$work/pnr_report.txt" ] || echo "PNR FAIL $unit: no report" >"$work/pnr_report.txt"
-  grep -h -E 'Maximum resident|Elapsed \(wall' "$work/time.txt" 2>/dev/null \
+  [ "${UM_PNR_CHECK_ONLY:-0}" = 1 ] || grep -h -E 'Maximum resident|Elapsed \(wall' "$work/time.txt" 2>/dev/null \
     | sed 's/^[[:space:]]*/pnr: '"$unit"' /' || true
   tail -1 "$work/pnr_report.txt"
 }
