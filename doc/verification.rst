@@ -251,6 +251,15 @@ registers     test_registers.py             the register model through ``cocotbe
                                             also one below all ones and at all ones, a W1C in the
                                             cycle each of the 11 causes sets, and every
                                             ``apb_pprot`` value
+              test_register_header.py       every offset, field, mask, reset value, code and
+                                            index of ``sw/um_link_regs.h`` against the register
+                                            model, the field positions found by driving the
+                                            model one bit at a time. The header is read as
+                                            text and any line or expression that the reader
+                                            does not understand fails. The FATAL_CAUSE bit
+                                            names, the VERSION fields and the width codes are
+                                            not in the model and are typed from the register
+                                            table
 ============  ============================  ==========================================================
 
 Top-level tests
