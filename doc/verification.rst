@@ -75,14 +75,19 @@ framing.py    the receiver's directory decoding rules and a random encoder that 
 lanes.py      striping at x4, x2 and x1, the scrambler keystream, alignment blocks, block lock and
               a deframer for a transmitter's lane words
 replay.py     the receiver rules (E, H, R, NAK marks, go-back once per E, NAK retry timer) and the
-              transmitter rules (A, N, selective queue, go-back, replay timer, escalation), event
-              by event with the time passed in by the caller
+              transmitter rules (A, N, selective queue, go-back, replay timer, replay count,
+              escalation and ``REPLAY_STUCK``, the ignored and protocol-error counts, retrain and
+              link-up), event by event with the time passed in by the caller
 ============  ===================================================================================
 
 ``dv/tests/top/test_model.py`` checks the model against the independent references: the CRC
 check value and a bitwise CRC, RS parity and single corrections against ``reedsolo`` and
 ``galois``, double errors decided as both references decide, 17-bit bursts at every offset of
-every lane, directory round trips and decoding errors, and the replay rules on small cases.
+every lane, directory round trips and decoding errors, and the replay rules on small cases. The
+transmitter cases cover every row of the specification's transmitter table, among them an ACK past
+``N`` across the sequence wrap and a NAK that arrives while a go-back is still sending. Only these
+cases use ``replay.TransmitterModel``, because at the top level the lane monitor follows each
+transmitter itself (below).
 
 At the top level the lane monitor (``dv/tests/top/channel.py``) deframes each transmitter's lane
 words with ``lanes.py``, checks every flit's encoding against ``reedsolo`` and every encoded and

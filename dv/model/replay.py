@@ -12,6 +12,8 @@ SEQ_SPACE = 1024
 HALF = 512
 RETRY_DEPTH = 64
 HOLD_DEPTH = 32
+REPLAY_COUNT_MAX = 15
+STUCK_ESCALATIONS = 4
 
 
 def seq_add(a, b):
@@ -185,7 +187,7 @@ class ReceiverModel:
 
 
 class TransmitterModel:
-    """A, N, the retry buffer, selective and go-back replays and the replay timer."""
+    """A, N, the retry buffer, selective and go-back replays, the replay timer and escalation."""
 
     def __init__(self, round_trip=160, replay_timeout=1024, escalate=8):
         self.round_trip = round_trip
@@ -194,16 +196,19 @@ class TransmitterModel:
         self.reset()
 
     def reset(self):
+        """Session end."""
         self.A = 0
         self.N = 0
         self.retry = {}
-        self.selective = deque()
+        self.selective = set()
         self.goback_from = None
         self.goback_next = None
         self.replayed_at = {}
         self.replay_count = 0
         self.timer_start = None
         self.escalations = 0
+        self.escalations_since_move = 0
+        self.fatal = None
         self.counters = {
             "ignored": 0,
             "protocol_errors": 0,
@@ -216,14 +221,48 @@ class TransmitterModel:
     def outstanding(self):
         return seq_diff(self.N, self.A)
 
+    # helpers
     def _free_to(self, new_a):
+        if new_a != self.A:
+            self.escalations_since_move = 0
         while self.A != new_a:
             self.retry.pop(self.A, None)
             self.A = seq_add(self.A, 1)
-        self.selective = deque(s for s in self.selective if at_or_after(s, self.A))
+        self.selective = {s for s in self.selective if at_or_after(s, self.A)}
         if self.goback_next is not None and not at_or_after(self.goback_next, self.A):
             self.goback_next = self.A if self.A != self.N else None
 
+    def _ignore(self, what):
+        self.counters["ignored"] += 1
+        return what
+
+    def _recently_replayed(self, seq, now):
+        last = self.replayed_at.get(seq)
+        return last is not None and now - last < self.round_trip
+
+    def _covered(self, seq):
+        """Still to be sent by the go-back in progress."""
+        start = self.goback_next
+        return start is not None and seq_diff(seq, start) < seq_diff(self.N, start)
+
+    def _start_goback(self, seq, now):
+        self.goback_from = seq
+        self.goback_next = seq
+        self.timer_start = now
+        self.counters["replays_goback"] += 1
+
+    def _count_replay(self):
+        before = self.replay_count
+        self.replay_count = min(before + 1, REPLAY_COUNT_MAX)
+
+        # a limit of zero acts as one
+        if before < max(self.escalate, 1) <= self.replay_count:
+            self.escalations += 1
+            self.escalations_since_move += 1
+            if self.escalations_since_move >= STUCK_ESCALATIONS:
+                self.fatal = "REPLAY_STUCK"
+
+    # events
     def receive(self, kind, seq, now=0):
         """Apply a received ACK, NAK or go-back. Returns what was done."""
         distance = seq_diff(seq, self.A)
@@ -236,39 +275,52 @@ class TransmitterModel:
                 return "freed"
             if seq == seq_diff(self.A, 1):
                 return "nothing"
-            if seq == self.N:
+            if at_or_after(seq, self.N):
                 self.counters["protocol_errors"] += 1
                 return "protocol_error"
-            self.counters["ignored"] += 1
-            return "ignored"
+            return self._ignore("ignored")
         if kind == KIND_NAK and distance < window:
-            if seq in self.selective:
-                return "repeat"
-            last = self.replayed_at.get(seq)
-            if last is not None and now - last < self.round_trip:
-                return "repeat"
-            self.selective.append(seq)
+            if seq in self.selective or self._recently_replayed(seq, now):
+                return self._ignore("repeat")
+            if self._covered(seq):
+                return self._ignore("covered")
+            self.selective.add(seq)
             return "queued"
         if kind == KIND_GOBACK and distance < window:
             if self.goback_from == seq and self.goback_next is not None:
-                return "repeat"
+                return self._ignore("repeat")
             self._free_to(seq)
-            self.goback_from = seq
-            self.goback_next = seq
-            self.selective = deque(s for s in self.selective if not at_or_after(s, seq))
-            self.counters["replays_goback"] += 1
-            return "goback"
-        self.counters["ignored"] += 1
-        return "ignored"
 
-    def link_up(self, far_expected):
-        """Free every flit before the far end's expected number and go back from it."""
-        if at_or_after(far_expected, self.A) and seq_diff(far_expected, self.A) <= self.outstanding:
+            # every queued number left is at or after seq, so the go-back covers it
+            self.selective = set()
+            self._start_goback(seq, now)
+            self._count_replay()
+            return "goback"
+        return self._ignore("ignored")
+
+    def retrain(self):
+        """Keeps the retry entries, A and N."""
+        self.goback_from = None
+        self.goback_next = None
+        self.selective = set()
+        self.replayed_at = {}
+        self.replay_count = 0
+        self.timer_start = None
+
+    def link_up(self, far_expected, now=0):
+        """Free every flit before the far end's expected number and go back from it. Returns
+        'goback', 'nothing' or 'protocol_error' (nothing freed, go-back from A)."""
+        result = "goback"
+        if seq_diff(far_expected, self.A) <= self.outstanding:
             self._free_to(far_expected)
+        else:
+            self.counters["protocol_errors"] += 1
+            result = "protocol_error"
         if self.outstanding:
-            self.goback_from = self.A
-            self.goback_next = self.A
-            self.counters["replays_goback"] += 1
+            self._start_goback(self.A, now)
+        elif result == "goback":
+            result = "nothing"
+        return result
 
     def tick(self, now):
         if not self.outstanding:
@@ -278,21 +330,10 @@ class TransmitterModel:
             self.timer_start = now
         if now - self.timer_start >= self.replay_timeout:
             self.counters["timeouts"] += 1
-            self.timer_start = now
-            self.goback_from = self.A
-            self.goback_next = self.A
-            self.counters["replays_goback"] += 1
+            self._start_goback(self.A, now)
+            self._count_replay()
             return "timeout"
         return None
-
-    def _count_replay(self, seq):
-        if seq == self.A:
-            self.replay_count += 1
-            if self.replay_count >= self.escalate:
-                self.escalations += 1
-                self.replay_count = 0
-                return True
-        return False
 
     def next_flit(self, payload_ready, now=0):
         """('replay', seq), ('payload', seq) or ('idle', N) at a flit boundary."""
@@ -301,17 +342,19 @@ class TransmitterModel:
             nxt = seq_add(seq, 1)
             self.goback_next = nxt if nxt != self.N else None
             self.replayed_at[seq] = now
-            self._count_replay(seq)
             return ("replay", seq)
         if self.selective:
-            seq = self.selective.popleft()
+            seq = min(self.selective, key=lambda number: seq_diff(number, self.A))
+            self.selective.discard(seq)
             self.replayed_at[seq] = now
             self.counters["replays_selective"] += 1
-            self._count_replay(seq)
+            if seq == self.A:
+                self._count_replay()
             return ("replay", seq)
         if payload_ready and self.outstanding < RETRY_DEPTH:
             seq = self.N
             self.retry[seq] = now
+            self.replayed_at.pop(seq, None)
             self.N = seq_add(self.N, 1)
             if self.timer_start is None:
                 self.timer_start = now

@@ -540,7 +540,8 @@ def test_transmitter_window_rules():
     assert tx.receive(KIND_ACK, 3, now=0) == "freed" and tx.A == 4
     assert tx.receive(KIND_ACK, 3) == "nothing"
     assert tx.receive(KIND_ACK, 10) == "protocol_error"
-    assert tx.receive(KIND_ACK, 500) == "ignored"
+    assert tx.receive(KIND_ACK, 500) == "protocol_error"
+    assert tx.receive(KIND_ACK, 900) == "ignored"
     assert tx.receive(KIND_NAK, 6, now=10) == "queued"
     assert tx.receive(KIND_NAK, 6, now=12) == "repeat"
     assert tx.next_flit(True, now=20) == ("replay", 6)
@@ -552,6 +553,79 @@ def test_transmitter_window_rules():
     assert [tx.next_flit(True)[1] for _ in range(5)] == [5, 6, 7, 8, 9]
     assert tx.next_flit(True) == ("payload", 10)
     assert tx.receive(KIND_NAK, 11) == "ignored"
+    assert tx.counters["protocol_errors"] == 2 and tx.counters["ignored"] == 5
+
+
+def test_transmitter_ack_at_or_after_n_across_the_wrap():
+    tx = replay.TransmitterModel()
+    tx.A = tx.N = 1000
+    for _ in range(30):
+        tx.next_flit(True)
+    assert tx.N == 6
+    for ack in (6, 7, 517):
+        assert tx.receive(KIND_ACK, ack) == "protocol_error"
+
+    # N + 512 is before N in the half-range sense
+    assert tx.receive(KIND_ACK, 518) == "ignored"
+    assert tx.receive(KIND_ACK, 999) == "nothing"
+    assert tx.counters["protocol_errors"] == 3 and tx.counters["ignored"] == 1
+
+
+def test_transmitter_repeats_counted_as_ignored():
+    tx = replay.TransmitterModel(round_trip=160)
+    for _ in range(8):
+        tx.next_flit(True, now=0)
+    assert tx.receive(KIND_NAK, 3, now=10) == "queued"
+    assert tx.receive(KIND_NAK, 3, now=11) == "repeat"
+    assert tx.next_flit(True, now=16) == ("replay", 3)
+    assert tx.receive(KIND_NAK, 3, now=100) == "repeat"
+    assert tx.receive(KIND_GOBACK, 2, now=110) == "goback"
+    assert tx.receive(KIND_GOBACK, 2, now=118) == "repeat"
+    assert tx.receive(KIND_ACK, 1, now=120) == "nothing"
+    assert tx.counters["ignored"] == 3
+
+
+def test_transmitter_nak_covered_by_goback():
+    tx = replay.TransmitterModel(round_trip=160)
+    for _ in range(30):
+        tx.next_flit(True, now=0)
+    assert tx.receive(KIND_GOBACK, 0, now=0) == "goback"
+    assert [tx.next_flit(True, now=8 * seq)[1] for seq in range(25)] == list(range(25))
+
+    # 25 to 29 are still to come, 1 left 192 cycles ago and is not covered any more
+    assert tx.receive(KIND_NAK, 27, now=200) == "covered"
+    assert tx.receive(KIND_NAK, 20, now=200) == "repeat"
+    assert tx.receive(KIND_NAK, 1, now=200) == "queued"
+    sent = [tx.next_flit(True, now=200 + 8 * i) for i in range(7)]
+    assert sent == [("replay", seq) for seq in (25, 26, 27, 28, 29, 1)] + [("payload", 30)]
+    assert tx.counters["ignored"] == 2 and tx.counters["replays_selective"] == 1
+
+
+def test_transmitter_selective_replays_lowest_from_a():
+    tx = replay.TransmitterModel()
+    tx.A = tx.N = 1020
+    for _ in range(10):
+        tx.next_flit(True)
+    for seq in (3, 1022, 1):
+        assert tx.receive(KIND_NAK, seq) == "queued"
+    assert [tx.next_flit(False)[1] for _ in range(3)] == [1022, 1, 3]
+    assert tx.replay_count == 0
+
+
+def test_transmitter_goback_nak_restarts_replay_timer():
+    tx = replay.TransmitterModel(replay_timeout=1024)
+    for _ in range(4):
+        tx.next_flit(True, now=0)
+    assert tx.receive(KIND_GOBACK, 2, now=600) == "goback"
+    assert tx.tick(1024) is None
+    assert tx.tick(1623) is None
+    assert tx.tick(1624) == "timeout"
+
+    # the go-back at link-up restarts it too
+    tx.retrain()
+    assert tx.link_up(2, now=2000) == "goback"
+    assert tx.tick(3023) is None
+    assert tx.tick(3024) == "timeout"
 
 
 def test_transmitter_64_outstanding_and_wrap():
@@ -576,6 +650,75 @@ def test_transmitter_timeout_and_escalation():
         tx.tick(now)
         tx.next_flit(False, now=now)
     assert tx.escalations == 1
+
+
+def expire_and_replay(tx, now):
+    """Lets the replay timer expire at `now` and sends the go-back that it starts."""
+    assert tx.tick(now) == "timeout"
+    while tx.goback_next is not None:
+        assert tx.next_flit(False, now=now)[0] == "replay"
+
+
+def test_transmitter_escalation_once_per_limit():
+    tx = replay.TransmitterModel(replay_timeout=1024, escalate=2)
+    for _ in range(3):
+        tx.next_flit(True, now=0)
+    for step in range(1, 21):
+        expire_and_replay(tx, 1024 * step)
+    assert tx.escalations == 1 and tx.replay_count == 15
+
+    # an ACK that frees a flit clears the count
+    assert tx.receive(KIND_ACK, 0, now=30_000) == "freed" and tx.replay_count == 0
+    for step in range(1, 3):
+        expire_and_replay(tx, 30_000 + 1024 * step)
+    assert tx.escalations == 2
+
+
+def test_link_up_goback_not_counted():
+    tx = replay.TransmitterModel()
+    for _ in range(8):
+        tx.next_flit(True)
+    tx.link_up(3)
+    assert [tx.next_flit(False)[1] for _ in range(5)] == [3, 4, 5, 6, 7]
+    assert tx.replay_count == 0 and tx.counters["replays_goback"] == 1
+    assert tx.receive(KIND_GOBACK, 4) == "goback"
+    assert tx.replay_count == 1
+
+
+def test_link_up_far_expected_outside_window():
+    tx = replay.TransmitterModel()
+    for _ in range(8):
+        tx.next_flit(True)
+    for far_expected in (9, 1000):
+        assert tx.link_up(far_expected) == "protocol_error"
+        assert tx.A == 0 and tx.goback_next == 0
+    assert tx.counters["protocol_errors"] == 2 and tx.counters["replays_goback"] == 2
+    assert tx.link_up(8) == "nothing"
+    assert tx.A == 8 and tx.goback_next is None and tx.counters["protocol_errors"] == 2
+
+
+def test_replay_stuck_after_four_escalations_without_a_move():
+    tx = replay.TransmitterModel(replay_timeout=1024, escalate=1)
+    for _ in range(4):
+        tx.next_flit(True, now=0)
+    now = 0
+    for escalation in range(1, 4):
+        now += 1024
+        expire_and_replay(tx, now)
+        assert tx.escalations == escalation and tx.fatal is None
+        tx.retrain()
+        tx.link_up(0, now=now)
+
+    # a go-back NAK that moves A restarts the run of escalations
+    assert tx.receive(KIND_GOBACK, 1, now=now + 100) == "goback"
+    assert tx.escalations == 4 and tx.fatal is None
+    for _ in range(3):
+        tx.retrain()
+        tx.link_up(1, now=now)
+        now += 1024
+        assert tx.fatal is None
+        expire_and_replay(tx, now)
+    assert tx.escalations == 7 and tx.fatal == "REPLAY_STUCK"
 
 
 def test_link_up_frees_before_far_expected():
