@@ -254,7 +254,8 @@ i    Name                Counts
 10   REPLAY_TIMEOUTS     replay timer expiries
 11   ESCALATIONS         retrains asked for by the replay count
 12   IGNORED             ACKs and NAKs that the transmitter rules ignore and count
-13   PROTOCOL_ERRORS     ACKs at or after N, reserved flit types and a transmit window above 64
+13   PROTOCOL_ERRORS     ACKs at or after N, a far expected number outside A .. N at link-up,
+                         reserved flit types and a transmit window above 64
 14   INGRESS_DROPS       messages dropped at ingress, and messages discarded at a session end
 15   INGRESS_ABORTS      messages aborted at ingress
 16   RETRY_DISCARDED     retry-buffer flits discarded at a session end, at most 64

@@ -507,7 +507,8 @@ go-back NAK ``x`` with ``d < o``                  free every flit before ``x``, 
                                                   queued selective replays that it covers. A repeat for the
                                                   go-back in progress (same ``x``) is ignored
 any other ACK or NAK                              ignored and counted
-replay timer expires with flits outstanding       go-back replay from ``A``, counted as a replay time-out
+replay timer expires with flits outstanding       go-back replay from ``A``, drop every queued selective replay,
+                                                  counted as a replay time-out
 replays of flit ``A`` reach ``LIMITS.ESCALATE``   ask the link manager to retrain. Ignored repeats do not count
 fourth escalation in a row with no flit freed     fatal error ``REPLAY_STUCK``
 ================================================  ===============================================================
@@ -868,6 +869,7 @@ duplicate payload flit                              data dropped, link control u
 hold buffer overflow                                flit dropped, one go-back NAK per ``E``, counted
 ACK or NAK outside the window                       ignored, counted
 ACK at or after ``N``                               protocol error, counted, interrupt cause
+far expected number outside ``A .. N`` at link-up   protocol error, counted, interrupt cause
 reserved flit type with a good CRC                  protocol error, handled as a bad flit
 replay escalation                                   retrain, counted, interrupt cause
 message shorter than 8 bytes at ingress             dropped before sending, counted, interrupt cause
