@@ -364,6 +364,42 @@ link fails first in the last. A restart in lock enters lock again, so the link m
 the other units with a ``retrain`` pulse as on any entry to lock, and its checker allows that
 pulse without a change of state when a restart caused it.
 
+``dv/tests/top/test_register_map.py`` checks the register map at A's ports against the tables of
+:doc:`interface`, with APB transfers driven by hand so that every access cycle is seen. A watcher
+checks in every cycle that ``apb_prdata`` and ``apb_pslverr`` are zero while ``apb_pready`` is low,
+and that neither an APB output nor ``irq`` moves between the clock edges, although the testbench
+drives the APB inputs, ``rst_n`` and the lanes at the falling edge. Each access must have exactly
+one wait state.
+
+* ``map_reset_and_access`` holds B in reset, so A stays in lock with no lane locked and nothing
+  but software changes a register. We read every register and counter after reset, write all
+  ones to each, write each RW register one byte strobe at a time, and access the unlisted
+  addresses (the gap at ``0x03C``, the space above ``0x0C0`` and copies of ``ID`` and ``CTRL``
+  with one upper address bit set). Then come transfers back to back and 300 random transfers with
+  random strobes, ``apb_pprot``, address bits 1:0 and idle gaps, each against the table.
+* ``map_irq_and_counters`` brings the link up with ``IRQ_ENABLE`` clear and then enables and clears
+  ``LINK_UP``. ``irq`` must stay low while no enabled cause is set, and must rise and fall in the
+  cycle after the first access cycle of the write that enables or clears the cause. ``STATUS`` is read back to back through the bring-up and through a ``CTRL.RETRAIN``,
+  and must show no width in lock and exchange and a width in check and up. ``FLITS_SENT`` at A and
+  ``FLITS_RECEIVED`` at B must equal the new payload flits that the lane monitor saw, also across
+  a counter clear and one uncorrectable flit, whose replay, NAK and ``UNCORRECTABLE`` counts must
+  equal the monitor's. CTRL writes that carry ``RESTART`` and ``RETRAIN`` without the strobe of
+  byte 0 must do nothing.
+* ``map_restart_and_reset`` moves every RW register off its reset value and sets ``INGRESS`` with a
+  4-byte message. ``CTRL.RESTART`` must keep every register, cause and counter. A read held from
+  cycle 1 of a six-cycle ``rst_n`` pulse must complete in cycle 9 with the reset value, with
+  ``irq`` high in cycle 0 and low from cycle 1, and every register must then read its reset value.
+  A read whose first access cycle is cycle 0 of a one-cycle pulse must complete in cycle 1 with the
+  value from before the reset, and a read of an unlisted address held across a pulse must complete
+  in cycle 4 with ``apb_pslverr``.
+* ``map_meets_at_drop`` drops 4-byte messages at A's class 0 ingress. Two drops give the cycle in
+  which ``INGRESS`` sets, from ``irq``, which is 3 cycles after the handshake in both. A W1C of
+  ``INGRESS``, a read of ``INGRESS_DROPS`` and a write to it then each have their first access cycle
+  one cycle before, in and one cycle after that cycle, and must end as the table of requests that
+  meet gives (the cause stays set, the read returns the count before the drop, the clear keeps the
+  drop) in the first two and as an ordinary access in the last. A drop whose cause sets in another
+  cycle fails the test's set-up.
+
 ``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
 from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit
 group are flipped in B's receive message buffer RAM, in the first row of a message that no read
