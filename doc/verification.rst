@@ -399,6 +399,10 @@ one wait state.
   meet gives (the cause stays set, the read returns the count before the drop, the clear keeps the
   drop) in the first two and as an ordinary access in the last. A drop whose cause sets in another
   cycle fails the test's set-up.
+* ``map_block_errors_reversed`` wires the A->B lanes in reverse and breaks the next two alignment
+  blocks of A's transmit lane 1, which B receives on its physical lane 2. B's
+  ``LANE_BLOCK_ERRORS1`` must rise by exactly two and the other lanes' counts not at all, and the
+  link must stay up at x4 with every lane locked and no degrade.
 
 ``dv/tests/top/test_failures.py`` raises fatal causes at the top level and follows the link back
 from them. In the first case B's class 2 output is held not ready, and two bits of one 64-bit

@@ -91,6 +91,12 @@ MOVED = {
     "TRAIN_TIMEOUT": 0x00004100,
 }
 RANDOM_TRANSFERS = 300
+BROKEN_LANE = 1
+BROKEN_BLOCKS = 2
+
+
+class SetupError(RuntimeError):
+    """The test did not reach the state it checks."""
 
 
 @dataclass
@@ -792,10 +798,6 @@ async def map_restart_and_reset(dut):
 # Accesses in the cycle of an ingress drop
 
 
-class SetupError(RuntimeError):
-    """The test did not reach the state it checks."""
-
-
 async def drop_with_access(env, apb, transfer, offset, latency):
     """Offer a 4-byte message on A's class 0, which the ingress drops, and start `transfer` so that its
     first access cycle is `offset` cycles after the cycle `latency` after the handshake. Returns the
@@ -919,6 +921,55 @@ async def map_meets_at_drop(dut):
     env.check()
 
 
+# Block errors by logical lane
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def map_block_errors_reversed(dut):
+    """The A->B lanes are wired in reverse, so B receives A's transmit lane 1 on its physical lane 2.
+    Once up, the next two alignment blocks of A's lane 1 are broken on the channel. B counts exactly
+    two block errors, in LANE_BLOCK_ERRORS1, none on the other lanes, and the link stays up at x4 with
+    every lane locked and no degrade."""
+    env = Env(dut, mode="pair", seed=SEED + 406, reversed_lanes=(True, False))
+    await env.start(max_cycles=120_000)
+    await wait_up(env)
+    apb = Apb(env, env.b)
+    block_errors = [COUNTERS[f"LANE_BLOCK_ERRORS{lane}"] for lane in range(4)]
+    before = [await apb.read(address) for address in block_errors]
+    status = await apb.read(REGISTERS["STATUS"][0])
+    if not decode_status(status)["reversed"]:
+        raise SetupError(f"setup: B's STATUS reads {status:#x}, without REVERSED")
+
+    broken = []
+
+    def next_two(block):
+        broken.append(block.lane)
+        return len(broken) <= BROKEN_BLOCKS
+
+    env.ab.corrupt_blocks(BROKEN_LANE, next_two)
+    start = env.cycle
+    while len(broken) <= BROKEN_BLOCKS:
+        if env.cycle - start > (BROKEN_BLOCKS + 2) * 1025:
+            raise SetupError(f"setup: {len(broken)} blocks on A's lane {BROKEN_LANE} in {env.cycle - start} cycles")
+        await env.cycles(64)
+    env.ab.heal_blocks(BROKEN_LANE)
+    await env.cycles(200)
+    counts = [await apb.read(address) - base for address, base in zip(block_errors, before)]
+    dut._log.info(f"B block errors per logical lane {counts} after {BROKEN_BLOCKS} broken blocks on A's lane "
+                  f"{BROKEN_LANE}, lane numbers read {broken}")
+    expected = [BROKEN_BLOCKS if lane == BROKEN_LANE else 0 for lane in range(4)]
+    if counts != expected:
+        env.fail(f"B's LANE_BLOCK_ERRORS0-3 rose by {counts}, expected {expected}")
+    status = decode_status(await apb.read(REGISTERS["STATUS"][0]))
+    lanes = await apb.read(REGISTERS["LANE_STATUS"][0])
+    if status["state"] != STATE_UP or status["rx_width"] != 4 or lanes & 0xFFFF != 0x0FFF:
+        env.fail(f"B is {STATE_NAMES[status['state']]} at rx x{status['rx_width']} with LANE_STATUS {lanes:#x} "
+                 f"after the broken blocks")
+    expect(env, "B DEGRADES", await apb.read(COUNTERS["DEGRADES"]), 0)
+    apb.check()
+    env.check()
+
+
 # pytest entry points
 
 MAP_TESTS = [
@@ -926,6 +977,7 @@ MAP_TESTS = [
     "map_irq_and_counters",
     "map_restart_and_reset",
     "map_meets_at_drop",
+    "map_block_errors_reversed",
 ]
 
 
