@@ -210,9 +210,14 @@ Offset   Register               Access  Reset       Fields
 0x0C0    RECEIVE_DISCARDED      RC      0           released flits cut off by a receive-side stop
 =======  =====================  ======  ==========  ===============================================
 
+The reset value of ``STATUS``, ``LANE_STATUS`` and ``OCCUPANCY`` is what they hold while the
+block is in reset. Once the units leave reset these registers follow them, so with
+``CTRL.ENABLE`` set ``STATUS.STATE`` reads lock from the first access after reset.
+
 STATUS.TX_MAP and RX_MAP give the logical lane of each active slot, slot ``i`` in bits
-``2i+1:2i`` of the field. The widths use the codes 0 none, 1 x1, 2 x2, 3 x4, and read none from
-lock until the next check. FAR_GOOD is the far end's mask that the current lane choice was made
+``2i+1:2i`` of the field, and slots beyond the width read zero. The widths use the codes 0 none,
+1 x1, 2 x2, 3 x4. They keep their value through a retrain, read none from lock until the next
+check, and while a width reads none its map reads zero. FAR_GOOD is the far end's mask that the current lane choice was made
 from. Changes to ``CTRL.LANES`` take effect at the next lock, and a value of zero is treated as
 all four lanes (it reads back as zero). The block never sends on a lane outside ``CTRL.LANES`` as
 it stood at the last lock. Timer and limit registers take effect at once. A timer or
