@@ -1175,6 +1175,35 @@ or PDK file, a cell without a Liberty function, a standard cell left after flatt
 Verilator warning on the testbench and a failing test. Two faults planted in copies of the
 flat netlist (an inverted CRC flop input and an inverted gate on an output data bit) made it fail.
 
+``test_lane_loss_credits.py`` follows the credit flow on the lanes. A ledger takes each
+receiver's grants from the cumulative counters in its idle and payload flits, and the rows that
+its far transmitter uses from the messages in the far end's new payload flits, each message
+taking a row at its first dword and at every eighth dword after it. No transmitter may use a row
+before its far receiver has sent the grant for it, no receiver may have more than 128 rows of a
+class granted and unused, and once the link is quiet every class must have 128 rows granted and
+unused, less the rows of a partly used unit. With every sink of both sides held, each class is
+then offered more 64-byte messages than its grant allows, and the lanes must carry exactly the
+messages that the 16-row start rule allows, counting the one unit that the four rows of the far
+output FIFO can free. In ``lane_loss_every_class`` A->B lane 1 loses receive valid and signal
+detect at x4 with every class of both sides busy. The link must come back at x2 (A->B on lanes
+2-3, B->A on lanes 0-1) with nothing lost or repeated, and the registers must agree with the
+lanes: one retrain each, ``FLITS_SENT`` and the far ``FLITS_RECEIVED`` equal to the new flits on
+the lanes, the replay and NAK counts, ``LIMITS.LOCK_MISS`` block errors on each receive lane that
+the far end idles and none elsewhere, no corrected byte and an empty ``OCCUPANCY``.
+``lane_loss_return_widen`` brings the lane back while the link runs at x2, and ``CTRL.RETRAIN``
+on A under traffic must bring the link back at x4 with two retrains each.
+``credits_one_class_held`` holds B's class 1 sink at x4 while A keeps every class busy. Class 1
+must stop on the lanes with fewer than 16 rows of grant left, and each other class must deliver
+at least the bytes it delivered in an equal window with all four busy.
+``degrade_mark_kept_across_retrain`` has B mark lane 1 by corrected bytes. After the errors stop,
+``CTRL.RETRAIN`` must bring the link back at x2 with the mark kept, and ``CTRL.RESTART`` on B,
+with the traffic delivered, must clear it and bring the link back at x4. ``retrain_mid_goback``
+loses A->B flit 60 and its selective replay under load at x4 and writes ``CTRL.RETRAIN`` to B once
+eight flits of the go-back that follows have left A. Nothing may be lost or repeated, and the
+ledger and the statistics are checked as in ``lane_loss_every_class``. The lane monitor of these
+tests keeps a flit slot on the lanes it started on, so it sees the last flit before a retrain at
+x2 (:doc:`known_issues`, Checks).
+
 Not verified yet
 ----------------
 
