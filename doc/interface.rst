@@ -255,7 +255,8 @@ i    Name                Counts
 6    NAKS_SENT           selective NAKs sent
 7    GOBACKS_SENT        go-back NAKs sent
 8    REPLAYS_SELECTIVE   flits replayed for a selective NAK
-9    REPLAYS_GOBACK      go-back replays started (NAK, time-out or link-up)
+9    REPLAYS_GOBACK      go-back replays started (NAK, time-out or link-up). A link-up with
+                         nothing to replay starts none
 10   REPLAY_TIMEOUTS     replay timer expiries
 11   ESCALATIONS         retrains asked for by the replay count
 12   IGNORED             ACKs and NAKs that the transmitter rules ignore and count

@@ -580,6 +580,11 @@ many flits were lost, and replayed flits need no special handling. Both counters
 zero at the start of each session and keep running across a retrain. Since a wrong count is
 never corrected, the counters are held against single upsets (see `Single upsets`_).
 
+Because grants come in whole units, a class whose traffic stops can hold up to 7 rows that the
+receiver has freed but not yet granted, so its transmitter sees between 121 and 128 rows
+available on a quiet link. A class whose output is not read holds its rows in the buffer and its
+4-row output FIFO, and sends no further row once its grant is used.
+
 A transmitter that sees a counter step of more than 16 units, or one that would take its
 available rows above 128, raises a fatal error (``CREDIT_OVERFLOW``). A receiver that receives a
 row of a class that has no granted row left raises a fatal error (``BEYOND_CREDIT``).
