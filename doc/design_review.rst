@@ -864,6 +864,33 @@ on the design.
      - low
      - The block on which a lane locks is flagged too.
      - top ``test_early_lanes_relock`` (both pairs, both wirings), ``test_early_relock``
+   * - 76
+     - A unit laid out alone had its port delays taken from the ideal clock edge after the clock
+       tree was built, so a tree of 2 to 3 ns made every input early and every output late. The
+       unpacker's clock tree step repaired hold on its inputs with about 9 ns of delay cells and
+       then failed setup by 2.45 ns, while the hold buffer's input paths passed on a clock edge
+       that its neighbours' flops would not see. A unit's ``rst_n``, which comes from a flop of
+       the reset tree, carried the full port budget.
+     - medium
+     - From clock tree synthesis on, the port delays start at the arrival at the register
+       clock pin nearest the mean, per corner, and the sign-off check picks that pin again on
+       the routed tree. A unit's ``rst_n`` gets 20% of the period.
+     - ``make pnr`` of every unit, and ``make pnr UM_PNR_CHECK_ONLY=1`` on the layouts made
+       before the change
+   * - 77
+     - A retrain flushes a flit that has its number but has not left. It first leaves in the
+       go-back at link-up, so it is counted in ``REPLAYS_GOBACK`` and in no ``FLITS_SENT``.
+     - low
+     - Not made. The transmitter would have to count a flit when its beat 0 first leaves.
+     - top ``lane_loss_every_class`` and ``retrain_mid_goback`` (strict expected failures)
+   * - 78
+     - The reference model's transmitter took only an ACK of ``N`` as a protocol error, left
+       repeats out of ``IGNORED``, queued NAKs that a go-back covers, counted the link-up
+       go-back, did not restart the replay timer on a NAK's go-back and had no
+       ``REPLAY_STUCK``. No top-level test uses it, so nothing caught these.
+     - low
+     - The model follows the transmitter rules of the specification.
+     - ``test_model`` (ten transmitter cases that failed on the old model)
 
 Independent message-port clocks
 -------------------------------
