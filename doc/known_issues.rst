@@ -715,19 +715,20 @@ Checks
        switches every allowed lane on while the last flit is still being sent on its own lanes,
        so the monitor misses that flit there. ``test_escalation_replay`` therefore runs at x4
        only, and ``events_replay_escalation`` accepts either ``LIMITS.ESCALATE`` or one more
-       copies of the flit before the retrain, so it would not see a lost limit-reaching replay.
+       copies of the flit before the retrain, so its port checks would not see a lost
+       limit-reaching replay. Only ``um_link_checker`` would fail there.
      - The deframer would have to keep a slot on the lanes it started on and report a slot that
        stops early. That change has been run on a copy of the testbench, where the x2 and x1
        escalation cases and an exact copy count passed, but it has not been through the whole
        suite and is not in this version.
-   * - Nothing asserts the margin between units on which the escalation that waits for its
-       replay relies. The replay controller releases the escalation once the sequencer has taken
-       the replay's last beat, the link manager retrains a few cycles later, and the
-       sequencer's retrain flush keeps a flit whose beat 0 has left. The unit trace at x1 showed
-       about 7 cycles between the two.
-     - ``test_escalation_replay`` checks at the ports that every limit-reaching replay leaves
-       whole, at x4. A later change in the sequencer's or link manager's latency could close the
-       margin without a failing unit test, and no bound assertion spans the three units.
+   * - In the suite, ``um_link_checker`` asserts the margin on which the held escalation relies
+       at x4 only, because every top-level case that escalates runs at x4. The checker takes the
+       flit to follow from the replay controller's own count (``escalation_now``).
+     - The lane monitor keeps the escalation cases at x4 (the row above). Both cases at x2 and
+       the go-back case at x1, run outside the suite, kept the same margin and fired none of the
+       checker's assertions, while their port checks failed on the monitor (:doc:`verification`,
+       Escalation margin). The count is checked against the unit model by the replay unit tests,
+       so a wrong count fails there.
    * - Two thirds of a ``.ci/run`` is the test step, and the step ends in a tail of long
        top-level tests. Two runs on commit 4dc2bd1, each on a clean clone with an empty ``HOME``
        and nothing else running on the 8-core machine, took 1,641 s and 1,471 s, of which the

@@ -12,7 +12,9 @@ Every test starts the design from random initial state (``--x-initial unique`` a
 ``+verilator+rand+reset+2``) with assertions on, uses fixed seeds and ends with a check. A cocotb
 time-out ends a hung test as a failure. The checkers of ``dv/checkers`` are bound into their unit in
 the unit tests and in every top-level build, so each unit's assertions also run with two links
-back to back. ``make test`` runs all the tests in parallel with pytest (`Test runs`_).
+back to back. One of them, ``um_link_checker``, spans units and is bound into ``um_link``, so it
+runs in the top-level builds only (`Escalation margin`_). ``make test`` runs all the tests in
+parallel with pytest (`Test runs`_).
 
 Verilator can clock the design at 0 ps before the testbench's first write lands, so a checker
 gated by ``rst_n`` alone could judge random state. Each checker therefore instantiates
@@ -502,6 +504,64 @@ cycles after a block on A's lanes, in steps of 8 (17 pytest cases, ``UM_RESTART_
 each restart both sides must be up with a confirmed session within the 25,000 cycles of
 :doc:`interface` (PHY), counted from the write, at x1 on lane maps that agree, with A sending on
 lane 1 or 2. The traffic after each restart must arrive intact.
+
+Escalation margin
+~~~~~~~~~~~~~~~~~
+
+The replay that brings the count to ``LIMITS.ESCALATE`` is still sent because of a margin that no
+single unit owns. The replay controller holds the escalation until the sequencer fetches the
+flit's last beat from the retry buffer, and the sequencer's retrain flush keeps a flit whose
+beat 0 the lanes have already taken. The flit is therefore safe when beat 0 leaves no later than
+the last cycle in which the lanes can still start a slot. The path at x4, in cycles from the
+release (``T``), as traced in ``escalation_selective_replay`` and ``escalation_timer_goback``, is:
+
+=====  ==============================================  =============================================
+Cycle  Signal                                          Event
+=====  ==============================================  =============================================
+T-4    ``u_merge.first_taken``                         beat 0 of the replay taken by the lanes
+T      ``escalation_release``, ``replay_last_taken``   beat 7 fetched from the retry buffer
+T+1    ``alarm.escalate``                              pulse leaves the replay controller
+T+2    ``escalate_q``                                  link manager's input vote, next state retrain
+T+3    ``link.retrain``, ``link.tx_mode``              retrain pulse and mode FILLER, last cycle in
+                                                       which a slot can start
+T+3    ``u_merge.beat_taken``                          beat 7 taken by the lanes
+T+4    ``retrain_seen``                                the sequencer sees the retrain, and
+                                                       ``flush_now`` rises as ``sending`` has fallen
+T+5    ``u_merge.flush``                               output buffer and fetch dropped
+T+5    ``phy_tx_data``                                 last word of the replay on the lanes
+=====  ==============================================  =============================================
+
+Beat 0 thus leaves 7 cycles before the last slot start. Traced the same way outside the suite,
+with lanes dead from reset, both cases at x2 and the go-back case at x1 gave the same 7 cycles.
+Only the later beats are taken more slowly there (beat 7 at ``T+10`` at x2 and ``T+24`` at x1),
+and the flush waits for them. By reading the RTL the margin does not depend on the width, because
+the decision leads its slot start by 4 cycles and the fetch of 8 beats takes at least 8 cycles.
+A slot that follows an alignment block starts a cycle later, which leaves 6.
+
+``um_link_checker`` follows that flit from the cycle in which the count reaches the limit
+(the controller's ``escalation_now``). A selective replay of ``A`` is the flit decided in that
+cycle, and a counted go-back's is its first flit. The next first beat that the lanes take after
+the decision is that flit's, because no flit is decided while another waits for its first beat.
+Once the pulse has left, its four assertions require the flit to leave whole:
+``escalated_goback_started`` fails when the retrain ends a counted go-back before its first flit
+is decided, ``escalated_replay_not_dropped`` when the output buffer is flushed or the flit is
+discarded before its beat 0 has left, ``escalated_replay_not_cut`` when the flush comes before its
+last beat, and ``escalated_replay_in_its_slot`` when one of its beats is taken outside the lanes'
+running flit slot. A retrain for another cause before the pulse drops the wait and is not judged,
+and neither is a flit that has not started when the pulse comes at the end of the
+specification's 128-cycle wait. The checker arms once the replay unit, the sequencer, the link
+manager and the transmit lanes have each had their reset of two cycles.
+
+On a copy whose replay controller raises the escalation in the cycle after the count reaches the
+limit, as it did before the wait was added, both cases of ``test_escalation_replay`` at limit 3
+fail. The replay checker's ``escalation_behind_last_beat`` stops them first, in the cycle of the
+pulse. With Verilator's error limit raised, ``escalated_replay_not_dropped`` follows three cycles
+later in ``escalation_selective_replay``, where the sequencer discards the chosen flit as the mode
+leaves FLITS, and ``escalated_goback_started`` two cycles later in ``escalation_timer_goback``,
+where the retrain ends the go-back before its first flit. The port checks of both cases fail
+too. This planted fault is not a mutant row, because the table takes only rows drawn by
+``dv/mutants/draw.py``, and its test would be a top-level case of about a minute on top of a
+build of its own.
 
 Pause time-out
 ~~~~~~~~~~~~~~
