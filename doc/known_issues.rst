@@ -143,8 +143,8 @@ computed from (row 67). These remain.
        unpacker adds one to ``RECEIVE_DISCARDED`` in the first stopped cycle when the release
        check's judge tag is one ahead of the oldest flit tag still in the walker (the output
        register's tag while it holds a piece, the walk tag otherwise). That takes one flop
-       (``stopped_before``), a select, a 2-bit compare and one more adder input on the events
-       output, which enters the registers unit through a flop, and nothing on the walker's paths. We
+       (``stopped_before``), a select, a 2-bit compare and one more adder input in front of the
+       unpacker's events flop, and nothing on the walker's paths. We
        kept the specification's rule that the stop discards from the cycle after the cause,
        since letting the walker finish would put a term into its window logic. The bound
        checker asserts that the walker is never two flits off the judge tag and the count of
@@ -571,10 +571,11 @@ Figures and physical design
        3 ns of latency on its 2,700 um die, so every path from an input port into a flop is
        repaired for hold by about 3 ns of delay and then misses setup. The constraints of a
        unit laid out alone would have to take the latency of the clock at its inputs into
-       account. The output FIFO's parity check into ``egress.tvalid``, the release check's voted
-       control into ``events`` and ``rst_n`` into ``egress.tvalid`` also failed before the clock
-       uncertainty and need RTL work, and the router's second piece of one class adds to the
-       row count that the credit manager sums.
+       account. The output FIFO's parity check into ``egress.tvalid`` and ``rst_n`` into
+       ``egress.tvalid`` also failed before the clock uncertainty and need RTL work, and the
+       router's second piece of one class adds to the row count that the credit manager sums.
+       The release check's voted control and ``release_in.valid`` no longer reach ``events``,
+       which this version takes from a flop.
    * - ``make pnr UM_PNR_UNITS=um_link`` has not been run on this version, whose whole-instance
        floorplan now gives each unit the macro channels of its own layout and whose constraints
        carry clock uncertainty. Its last run placed the whole instance of commit 835f8a2 with its

@@ -964,11 +964,13 @@ them in ``RETRY_DISCARDED``. The receiver counts them itself in ``RECEIVE_DISCAR
 The unpacker keeps the number of payload flits whose beat 0 it has taken from the release port
 and whose release check has not passed yet. While decoding runs, that is at most two flits, the
 one being judged and the next one, whose first beats can be taken in the two cycles before the
-verdict. In the first cycle in which the unpacker is stopped, the number is added to
-``RECEIVE_DISCARDED`` and set to zero, and while the unpacker stays stopped it remains zero,
-every verdict is ignored, and each flit adds one in the cycle its beat 0 is taken. A session
-restart without a stop adds the number as well, which can then only be a flit whose release
-stopped before its last beat. The register follows one cycle late, like every counter.
+verdict. In the first cycle in which the unpacker is stopped, the number is counted and set to
+zero, and while the unpacker stays stopped it remains zero, every verdict is ignored, and each
+flit counts one in the cycle its beat 0 is taken. A session restart without a stop counts the
+number as well, which can then only be a flit whose release stopped before its last beat. The
+unpacker puts the count on its events output through a flop, and the registers take the events
+through one more, so ``RECEIVE_DISCARDED`` adds it two cycles after the cycle in which it is
+counted. No path runs from the release port to the events output.
 
 A released flit therefore counts once, exactly when one of these holds:
 
@@ -984,14 +986,15 @@ does a flit that never left the hold buffer. Messages are not counted. A message
 is lost with the flit that would have ended it, which counts if it was released. The
 transmit-side causes do not stop the unpacker, so they count nothing. Messages of passed flits
 that wait behind a row the receive buffer cannot correct are not counted either, because that
-class is held until ``rst_n``, which clears the counter. The count keeps one copy,
-like the register counters, and an upset of it changes only the statistic.
+class is held until ``rst_n``, which clears the counter. The count and its events flop keep one
+copy, like the register counters, and an upset of them changes only the statistic.
 
 For example, flits 40 to 44 are released back to back, and flit 41 fails the check. Its beat 7 is
 taken in cycle 100, the verdict fails in cycle 102 and the unpacker is stopped from cycle 103.
-Flit 42's beat 0 was taken in cycle 101, so cycle 103 adds 2 (flits 41 and 42), and flits 43 and
-44 add one each when their beats 0 are taken in cycles 109 and 117. ``RECEIVE_DISCARDED`` grows
-by 4, and every message that ended in flit 40 or earlier is delivered. When a beat of flit 5 is
+Flit 42's beat 0 was taken in cycle 101, so cycle 103 counts 2 (flits 41 and 42), which
+``RECEIVE_DISCARDED`` adds in cycle 105. Flits 43 and 44 count one each when their beats 0 are
+taken in cycles 109 and 117. ``RECEIVE_DISCARDED`` grows by 4, and every message that ended in
+flit 40 or earlier is delivered. When a beat of flit 5 is
 lost in the hold buffer RAM after its beats 0 to 2 have left, flit 5 counts one at the stop, and
 the flits held behind it are dropped in the hold buffer without a count.
 

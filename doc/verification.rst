@@ -834,8 +834,8 @@ test_release_check.py         one bit flipped at the unpacker's input in each be
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a
                               later one leaves, and after a session end every class is granted
                               16 units and delivers whole messages. The flipped flit and the four
-                              behind it count once each in ``receive_discarded``, from the first
-                              stopped cycle on. The same for good flits
+                              behind it count once each in ``receive_discarded``, the first in the
+                              cycle after the first stopped cycle. The same for good flits
                               released one, minus one or four numbers away from their header's,
                               with an idle header, or with ``first`` or ``last`` missing or
                               extra. A clean random run passes every flit, a run of over 1,024

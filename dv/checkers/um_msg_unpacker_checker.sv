@@ -251,10 +251,11 @@ module um_msg_unpacker_checker
       write_flits_ahead == '0 || write_flits_ahead == '1);
 
   // Discarded flits: at most the judged flit and the next one wait for a verdict, and a count
-  // leaves only while stopped or at a session restart
+  // leaves in the cycle after a stopped cycle or a session restart
   assert property (@(posedge clk) disable iff (!checking) flits_unpassed <= FLIT_TAG_WIDTH'(2));
   assert property (@(posedge clk) disable iff (!checking)
-      receive_discarded != '0 |-> stopped || session_restart);
+      !stopped && !session_restart |=> receive_discarded == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> receive_discarded == '0);
 
   // Two pieces of one class in a cycle: the walker sends a pause and the rest of its message as
   // one piece, so the first ends or aborts its message, and the second goes ahead with it only

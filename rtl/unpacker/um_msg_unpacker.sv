@@ -313,8 +313,11 @@ module um_msg_unpacker
   // Flits lost to a receive-side stop
   // A flit released and not yet passed when decoding stops or the session restarts is counted
   // then, and a flit that starts while stopped at once. The count is statistics only, so it keeps
-  // one copy like the register counters.
-  logic [FLIT_TAG_WIDTH-1:0] flits_unpassed;
+  // one copy like the register counters. The events leave through a flop, because the release
+  // port's valid reaches the count through flit_start, and a path from an input port to an output
+  // port gets only what the neighbours on both sides leave of the period.
+  logic       [FLIT_TAG_WIDTH-1:0] flits_unpassed;
+  um_events_t                      events_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stopped || session_restart) begin
@@ -326,9 +329,17 @@ module um_msg_unpacker
   end
 
   always_comb begin
-    events = '0;
-    events.receive_discarded = (stopped || session_restart) ? 3'(flits_unpassed) : 3'd0;
-    events.receive_discarded += 3'(stopped && flit_start);
+    events_next = '0;
+    events_next.receive_discarded = (stopped || session_restart) ? 3'(flits_unpassed) : 3'd0;
+    events_next.receive_discarded += 3'(stopped && flit_start);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= events_next;
+    end
   end
 
 endmodule

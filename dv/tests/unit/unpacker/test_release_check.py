@@ -126,10 +126,11 @@ async def upset_case(dut, where, bit, seed):
     bench.check_streams()
     delivered_old = [len(d) for d in bench.decoder.delivered]
 
-    # The flipped flit and the flits behind it are counted once each, and only while stopped
+    # The flipped flit and the flits behind it are counted once each, and only while stopped. The
+    # first count leaves in the cycle after the first stopped cycle.
     dut._log.info("discarded flits counted (cycle, amount, stopped): %s", bench.watch.counted)
     counted = bench.watch.counted
-    assert counted and counted[0][0] == bench.watch.first_stopped, (
+    assert counted and counted[0][0] == bench.watch.first_stopped + 1, (
         f"first discarded count {counted[:1]}, first stopped cycle {bench.watch.first_stopped}"
     )
     assert bench.watch.total == 1 + FLITS_AFTER, counted

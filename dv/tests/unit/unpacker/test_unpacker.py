@@ -272,9 +272,9 @@ class Bench:
 
 
 class DiscardWatch:
-    """Every cycle in which the unpacker counts discarded flits, as (cycle, amount, stopped). It
-    samples once the cycle's inputs are driven, which is what the registers take at the next
-    rising edge."""
+    """Every cycle in which the unpacker's events output carries discarded flits, as (cycle,
+    amount, stopped). The output is registered, so stopped is the flag of the cycle before, in
+    which the flits were counted."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -285,6 +285,7 @@ class DiscardWatch:
     async def watch(self):
         unpacker = self.dut.u_unpacker
         cycle = 0
+        stopped_before = 0
         while True:
             await FallingEdge(self.dut.clk)
             await Timer(1, unit="ns")
@@ -295,7 +296,8 @@ class DiscardWatch:
             if stopped and self.first_stopped is None:
                 self.first_stopped = cycle
             if amount:
-                self.counted.append((cycle, amount, stopped))
+                self.counted.append((cycle, amount, stopped_before))
+            stopped_before = stopped
 
     @property
     def total(self):
