@@ -705,11 +705,6 @@ Checks
      - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
        tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
        report spacing and the two-instance tests, which all pass.
-   * - ``make model`` failed in this version's run, because the replay run did not finish its
-       liveness check within its 300 s limit on a machine with a load of about 27 on 8 cores.
-       Every other run passed.
-     - The replay model is unchanged and passed with 4.5 million states on a quieter machine,
-       but it sits close to the five-minute limit, so it has to be cut down to be sure of it.
    * - The top-level lane monitor drops a flit that is cut short without a report, and it
        drops a flit in progress when the set of lanes that are on changes. A retrain at x2 or x1
        switches every allowed lane on while the last flit is still being sent on its own lanes,
@@ -963,9 +958,12 @@ Checks
        cycles inside the lock limit, so lane skew of 2 cycles gives x2 until the next retrain.
      - This follows the specification (Lane sets that differ). ``param_two_forged_blocks``
        accepts either width, and ``param_two_forged_blocks_lane3_late`` requires x2.
-   * - The replay model run of ``make model`` takes about 250 seconds of search and fails its
-       300-second limit on one core. It fits on two.
-     - The model is not cut down, and the protocol model notes say so.
+   * - Beside layout runs, the replay run of ``make model`` took 337 to 770 s on one core and
+       ``port_flush_late_out`` 316 to 498 s, and the pipeline run came within 11 s of five
+       minutes. The liveness pass runs on one thread after the search, so every run's limit is
+       1800 s.
+     - No model is cut down, because each run needs under five minutes of processor time (the
+       replay run about 255 s). The timed runs are in :doc:`protocol_model` (Results).
    * - ``make gate`` runs one test at one seed, zero-delay and two-state.
      - X propagation is covered by the Icarus reset check of ``make synth`` only.
    * - ``test_fec_decoder.py``, ``test_fec_decoder_overflow.py`` and ``test_fec_decoder_upset.py``

@@ -9,8 +9,8 @@ places where a pipeline reads protocol state and writes it later. A third,
 ``lane_training.m``, was added later for lane training with receive masks
 and ``CTRL.LANES`` of different widths (`Training model`_).
 ``model/run.sh`` (``make model``) generates, compiles and runs each one
-with a 300 second limit. It fails on a build error, a time-out or any
-violated property.
+within a time limit (`Results`_). It fails on a build error, a time-out or
+any violated property.
 
 Message-level model
 -------------------
@@ -71,7 +71,7 @@ counted.
      - one, of either side
 
 The session run is the same file with its constants changed by
-``run.sh``. Both runs were cut to fit the time limit. Runs of the replay
+``run.sh``. Both runs were cut to fit a 300 second limit. Runs of the replay
 configuration with two-flit channels, with loss as well as corruption, or
 with lane loss did not finish within 300 seconds. They explored 7 to 13
 million states with no safety violation, and rumur checks liveness only
@@ -159,7 +159,7 @@ lock survive the move to exchange, and ``training_lanes`` fails after
 while both are up, signal detect kept and the sides leaving reset together
 fail as well (1,799,554 states), and pass with the rule (2,116,297 states).
 That run is not in ``run.sh``, because with both PHY behaviours and the
-late starts it would run past the time limit.
+late starts it would run past five minutes.
 
 Properties
 ----------
@@ -190,11 +190,7 @@ Results
 -------
 
 The runs below used two cores (``taskset -c 6,7 make model``) of a shared 8-core machine under
-a load of about 15. The replay run is close to the limit. On one core it runs past it (its
-search ended after about 250 s and the liveness check had not finished at 300 s), so ``make
-model`` stays out of CI. The three training runs were timed the same way under a load of about
-27. A ``make model`` on all cores at that load passed every other run, but the replay run's
-liveness check had not finished at 300 s.
+a load of about 15. The three training runs were timed the same way under a load of about 27.
 
 .. list-table::
    :header-rows: 1
@@ -234,6 +230,75 @@ liveness check had not finished at 300 s.
      - 1,392,007
      - 69 s
      - no error
+
+Every run has a limit of 1800 seconds. The liveness pass that rumur makes after the search runs
+on one thread, so a run's time beside other work depends mostly on the share of a core it gets.
+The longer runs were timed alone with ``nice -n 10`` beside layout runs, as ``run.sh`` builds
+them and pinned to one core (``taskset -c 4`` or ``5``), at most two at a time. The replay run
+was also built once with ``--threads 1`` and not pinned. Each found the same number of states as
+its ``make model`` run and no error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Load at start and end
+     - Time
+     - Processor time
+     - Peak memory
+   * - replay
+     - 10, 23
+     - 337 s
+     - 258 s
+     - 277 MiB
+   * - replay
+     - 20, 26
+     - 510 s
+     - 253 s
+     - 275 MiB
+   * - replay
+     - 26, 24
+     - 510 s
+     - 253 s
+     - 276 MiB
+   * - replay, one thread, not pinned
+     - 28, 21
+     - 770 s
+     - 256 s
+     - 276 MiB
+   * - pipeline
+     - 19, 23
+     - 289 s
+     - 71 s
+     - 34 MiB
+   * - ``port_flush_out``
+     - 22, 24
+     - 247 s
+     - 82 s
+     - 136 MiB
+   * - ``port_flush_late_in``
+     - 18, 20
+     - 142 s
+     - 76 s
+     - 133 MiB
+   * - ``port_flush_late_out``
+     - 23, 22
+     - 488 s
+     - 211 s
+     - 440 MiB
+   * - ``port_flush_late_out``
+     - 23, 23
+     - 498 s
+     - 210 s
+     - 440 MiB
+   * - ``port_flush_late_out``
+     - 22, 20
+     - 316 s
+     - 210 s
+     - 440 MiB
+
+The limit is more than twice the longest of these. No model is cut down, because each run needs
+under five minutes of processor time.
 
 What the models leave out
 -------------------------

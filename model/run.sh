@@ -1,5 +1,5 @@
 #!/bin/sh
-# Generate, compile and run every protocol model, 300 s limit each.
+# Generate, compile and run every protocol model, 1800 s limit each.
 set -u
 top=$(cd "$(dirname "$0")/.." && pwd)
 build=$top/build/model
@@ -27,7 +27,11 @@ run() {
     status=1
     return
   fi
-  timeout 300 "$build/$name" > "$build/$name.log" 2>&1
+
+  # Beside layout runs a run's time depends mostly on the share of a core it gets, because
+  # rumur's liveness pass after the search runs on one thread. The limit is more than twice the
+  # longest time measured there (770 s, the replay run on one core).
+  timeout 1800 "$build/$name" > "$build/$name.log" 2>&1
   rc=$?
   summary=$(grep -E "states, .* rules fired" "$build/$name.log" | tail -n 1)
   if [ $rc -eq 0 ] && grep -q "No error found" "$build/$name.log"; then

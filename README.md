@@ -190,7 +190,7 @@ Other checks, each from its own target:
 | `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 563ddbb it took 106 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
 | `make mutants` | in the latest `.ci/run` on commit 563ddbb: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 6 rows at a time, in 102 s, peak 2.4 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
-| `make model` | in this version's run, beside layouts with a load of about 27 on 8 cores, the training runs passed (1,044,628, 1,553,429 and 1,348,333 states in 25, 43 and 41 s, the last two with ends whose `CTRL.LANES` differ), and so did every other run but the replay run, whose model is unchanged and which did not finish its liveness check within its 300 s limit, so the target failed. On an earlier version the replay run passed with 4.5 million states |
+| `make model` | in this version's run, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
 | `make synth` | on commit d7af092, whose files differ from this version's only in the link manager: 454,765 cells (192,223 of them synthesis buffers), 47,460 flops and 10.07 mm² with 37 macros, worst setup slack +4.469 ns at the slow corner without wire delay and with the ideal-clock uncertainty, no failing endpoint, worst unit-to-unit path +4.979 ns (the replay controller's voted oldest number through the sequencer into the packer), reset check from X in Icarus passed, 35 min beside layouts |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit d7af092), flattened by Yosys and simulated in Verilator: 6,851 cycles, 17 min 28 s (8 to flatten, 9 to build, under 1 to simulate) |
 | `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources, at this version's constraints with clock uncertainty. The lane units, registers, hold buffer, aligner, sequencer and receive checker pass every check (rows below). The retry buffer was in detailed routing when the session ended, the packer, FEC decoder and unpacker were stopped before their end, and the link manager, whose files changed, has not been laid out at these constraints, so five of the eleven units do not pass on this version |
