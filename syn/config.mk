@@ -127,9 +127,11 @@ endif
 # default) instead of the 95% of the platform's fastroute.tcl, so that it
 # moves trunks off Metal2. The packer and receive checker left 103,971 and
 # 59,029 violations after their first pass and took 15 and 6 passes to clear
-# them, longer than a layout may run, so they get the same treatment.
+# them, longer than a layout may run, so they get the same treatment. So does
+# the FEC decoder, whose first pass at 40% took 93 minutes and left 53,555,
+# 44,295 of them Metal2 shorts and spacing violations.
 ifneq ($(filter $(UM_UNIT),um_tx_lanes um_rx_aligner um_registers um_msg_packer \
-  um_rx_checker),)
+  um_rx_checker um_fec_decoder),)
   export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
   export FASTROUTE_TCL =
@@ -210,9 +212,9 @@ else ifeq ($(UM_UNIT),)
   # The whole instance is not routed, so placement skips the routability
   # passes, which re-run the placement from a snapshot several times.
   export GPL_ROUTABILITY_DRIVEN = 0
-else ifneq ($(filter $(UM_UNIT),um_rx_aligner um_msg_packer um_rx_checker),)
+else ifneq ($(filter $(UM_UNIT),um_rx_aligner um_msg_packer um_rx_checker um_fec_decoder),)
   # The first attempt at 40% left 27,760 violations after the first detailed
-  # routing pass of the aligner, so it gets a larger die, and so do the two
+  # routing pass of the aligner, so it gets a larger die, and so do the three
   # units that take the cell padding with it. A free site either side of every
   # cell would otherwise fill about half of the core at 40%.
   export CORE_UTILIZATION = 30
