@@ -97,6 +97,25 @@ every corrected codeword against ``galois`` (in batches at the end of each test)
 ``replay.ReceiverModel`` to check the link control that comes back. The scoreboard in
 ``env.py`` compares each class's delivered messages with the sent ones.
 
+The deframer follows the lane rules of the specification (Alignment blocks and framing). A slot
+starts on the lanes that were on in the cycle before its first word, because the transmitter's
+lanes act on the lane set of that cycle, and it keeps those lanes and its width to its last word
+whatever the other lanes do. A retrain at x2 or x1 switches on every allowed lane within the flit
+in progress, and that flit is still collected whole from its own lanes. The only thing that may
+cut a flit short is a lane of its slot being switched off, which goes idle at once. That happens
+only as the side leaves check or up: every lane on disabling or ``rst_n``, or the lanes outside
+the allowed set on entering lock, retrain or failed. The monitor counts each slot cut short
+(``cut_short``, with its lanes, words and header in ``cut_flits``) unless it carried only filler.
+It fails the test when a lane of the slot stops while still on, or when the first block after a
+cut that left some lanes on, read from the raw words of any lane that is on, shows check or up, or
+when no block follows such a cut before the end of the test. A side reaches check only on two far
+blocks received after it entered lock, so a block sent within a block period of a legal cut shows
+lock, exchange, retrain or failed.
+
+The monitor's ``acked`` (``A`` as the ACKs that reached the transmitter leave it, a grace time
+after their arrival) moves on idle flits as well as payload flits, so it stays current on an idle
+link.
+
 The monitor also follows each transmitter as the transmitter rules drive it. It takes in the
 link control of every good flit from the far end 16 cycles after that flit's last word reaches
 the transmitter's PHY inputs (the earliest that a replay was seen to follow at x4), so a go-back
@@ -108,7 +127,10 @@ timer or of a link-up (checked against the timer where a test sets ``replay_time
 selective replay of ``A`` that the next replay continues is taken as the start of a go-back
 instead. Any other replay fails the test. ``dv/tests/top/test_monitor.py`` drives this
 classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
-during a go-back and NAKs that meet a timer go-back.
+during a go-back and NAKs that meet a timer go-back. It also drives the deframer and the monitor
+with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
+cut by every lane going idle and by a lane outside the allowed set, filler cut short, and a cut
+that the next block shows to be illegal or that no block follows.
 
 Note that the unit testbenches carry their own models (``*_model.py`` beside each test) rather
 than importing ``dv/model``. They were also written from the specification, but they are not the
@@ -357,11 +379,14 @@ bit flipped in the hold buffer's output queue. The two hold buffer cases compare
 ``RECEIVE_DISCARDED`` with the flits lost by the receiver model and the scoreboard (1 for the
 cut flit in the first, the flits from the flipped one to the receiver model's ``E`` in the
 second).
-``dv/tests/top/test_events.py`` drives the events that the
-other tests never reach: ingress aborts, a forged flit with a reserved record (fatal error and
-restart), clearing ``CTRL.ENABLE``, x1, degrade by error count, replay escalation, a full retry
-buffer, zero written to every timer and limit, and a burst across a flit boundary with the
-release latency of both replayed flits at the released beat.
+``dv/tests/top/test_events.py`` drives the events that the other tests never reach: ingress aborts,
+a forged flit with a reserved record (fatal error and restart), clearing ``CTRL.ENABLE``, x1,
+degrade by error count, replay escalation, a full retry buffer, zero written to every timer and
+limit, and a burst across a flit boundary with the release latency of both replayed flits at the
+released beat. In the escalation case every copy of flit 30 is lost at ``LIMITS.ESCALATE`` 3. B
+acknowledges 29 before it NAKs 30, which the test checks against the lane monitor's view of A, so
+every replay of 30 counts, and exactly the original and three replays must leave A's lanes whole
+before A's first retrain block. The replay that brings the count to the limit is the last of them.
 
 ``dv/tests/top/test_meets.py`` holds register writes that meet a change of link state and inputs
 that meet on one counter (:doc:`interface`, Requests that meet): a second ``CTRL.RESTART`` while
@@ -538,17 +563,21 @@ lock, for both pairs and both wirings with two skews each. No bound assertion ma
 must come back at x4, and traffic after it must arrive intact.
 
 ``test_escalation_replay.py`` checks that the replay which brings A's replay count to
-``LIMITS.ESCALATE`` still leaves, at limits 2, 3 and 4. B's link control is rewritten on the lanes
-into ACKs of A's oldest flit less one, so A frees nothing. In ``escalation_selective_replay``
-``REPLAY_TIMER.REPLAY`` is 0xFFFF and one B->A flit in every 240 cycles carries a selective NAK of
-the oldest flit instead, as many times as the limit, and each NAK must be answered by one replay.
+``LIMITS.ESCALATE`` still leaves, at limits 2, 3 and 4 at x4 and at limit 3 at x2 and x1. For x2
+and x1, B's ``CTRL.LANES`` is set to 0x3 or 0x1 with a restart before the link first comes up, and
+A keeps all four lanes allowed, so A's retrain switches on its unused lanes within the last
+replay. B's link control is rewritten on the lanes into ACKs of A's oldest flit less one, so A
+frees nothing. In ``escalation_selective_replay`` ``REPLAY_TIMER.REPLAY`` is 0xFFFF and one B->A
+flit carries a selective NAK of the oldest flit instead every 240, 360 or 480 cycles at x4, x2 and
+x1, more than one default round trip after the replay before, as many times as the limit, and
+each NAK must be answered by one replay within 120, 150 or 180 cycles.
 In ``escalation_timer_goback`` no NAK is sent and the replay timer is 300 cycles, so the timer goes
 back from the oldest flit until the limit. Every replay, the last one included, must leave A's
 lanes whole (every beat, check symbols and CRC good, header and payload as first sent) before
 A's first block that shows retrain, and ``REPLAYS_SELECTIVE``, ``REPLAYS_GOBACK`` and
-``REPLAY_TIMEOUTS``, read during the retrain, must equal the replays seen on the lanes. The lane
-monitor deframes only whole flits, so the test also takes beat 0 of every copy of the flit from
-the deframer's words, and a copy cut short fails.
+``REPLAY_TIMEOUTS``, read during the retrain, must equal the replays seen on the lanes. The
+copies are taken from the lane monitor's whole flits and from the slots it reports cut short, and
+a copy cut short fails.
 
 ``test_restart_lane_masks.py`` runs the two ends with different ``CTRL.LANES``. The link comes up
 at x4, B's ``CTRL.LANES`` is set to 0x6 and A is restarted. A's lanes 0 and 3 are still locked

@@ -201,9 +201,14 @@ class Deframer:
     """Transmit-side monitor: block lock per lane, descramble, unstripe into flits.
 
     Feed one cycle at a time with the four lane words, the idle mask and
-    optional per-lane error masks. Complete flits come back as
-    (clean_flit, error_pattern, first_word_index) with the error pattern in
-    flit byte order.
+    optional per-lane error masks. A slot starts on the lanes that were on in
+    the cycle before its first word, since the transmitter's lanes act on the
+    lane set of that cycle, and it keeps those lanes and its width to its last
+    word, whatever the other lanes do. Complete flits come back as
+    ('flit', clean, errors, lanes) with the error pattern in flit byte order.
+    A slot that carried more than filler and whose lanes stop delivering
+    before its last word comes back as ('cut', lanes, words, words_per_flit,
+    stopped, header), with the lanes that stopped and the 16-bit header.
     """
 
     def __init__(self, miss_limit=4):
@@ -212,10 +217,14 @@ class Deframer:
         self.collect = None
         self.errors = None
         self.active = None
+        self.first_index = None
+        self.words_per_flit = None
+        self.lanes_before = ()
         self.flits_out = 0
 
     def push(self, words, idle_mask, error_masks=(0, 0, 0, 0)):
-        """Returns a list of events: ('block', lane, AlignBlock), ('flit', clean, errors), ('filler',)."""
+        """Returns a list of events: ('block', lane, AlignBlock), ('flit', clean, errors, lanes),
+        ('cut', ...) and ('filler',)."""
         events = []
         data = {}
         for lane in range(4):
@@ -230,34 +239,64 @@ class Deframer:
                 events.append(("block", lane, result[1]))
             elif result[0] == "data":
                 data[lane] = (result[1], result[2], error_masks[lane])
-        active = [lane for lane in range(4) if not idle_mask >> lane & 1]
+
+        if self.collect is not None:
+            self._continue(data, events)
+        else:
+            self._start(data, events)
+        self.lanes_before = tuple(lane for lane in range(4) if not idle_mask >> lane & 1)
+        return events
+
+    def _start(self, data, events):
+        active = self.lanes_before
         width = len(active)
-        if not data or width not in (1, 2, 4) or any(lane not in data for lane in active):
-            self.collect = None
-            return events
+        if width not in (1, 2, 4) or any(lane not in data for lane in active):
+            return
         index = data[active[0]][0]
-        if any(data[lane][0] != index for lane in active):
-            self.collect = None
-            return events
         words_per_flit = FLIT_BYTES // (8 * width)
-        offset = index % words_per_flit
-        if offset == 0 or self.collect is None or self.active != active:
-            if offset != 0:
-                self.collect = None
-                return events
-            self.collect = [[] for _ in active]
-            self.errors = [[] for _ in active]
-            self.active = active
-        for slot, lane in enumerate(active):
+        if index % words_per_flit or any(data[lane][0] != index for lane in active):
+            return
+        self.collect = [[] for _ in active]
+        self.errors = [[] for _ in active]
+        self.active = active
+        self.first_index = index
+        self.words_per_flit = words_per_flit
+        self._append(data, events)
+
+    def _continue(self, data, events):
+        index = self.first_index + len(self.collect[0])
+        stopped = tuple(lane for lane in self.active if lane not in data or data[lane][0] != index)
+        if not stopped:
+            self._append(data, events)
+            return
+
+        # lanes of the slot stopped short: report it unless it was filler
+        if any(any(words) for words in self.collect):
+            events.append(
+                ("cut", self.active, len(self.collect[0]), self.words_per_flit, stopped, self.header())
+            )
+        self.collect = None
+
+    def _append(self, data, events):
+        for slot, lane in enumerate(self.active):
             self.collect[slot].append(data[lane][1])
             self.errors[slot].append(data[lane][2])
-        if offset == words_per_flit - 1:
-            clean = unstripe(self.collect)
-            pattern = unstripe(self.errors)
-            self.collect = None
-            if any(clean):
-                self.flits_out += 1
-                events.append(("flit", clean, pattern, tuple(active)))
-            else:
-                events.append(("filler",))
-        return events
+        if len(self.collect[0]) < self.words_per_flit:
+            return
+        clean = unstripe(self.collect)
+        pattern = unstripe(self.errors)
+        self.collect = None
+        if any(clean):
+            self.flits_out += 1
+            events.append(("flit", clean, pattern, self.active))
+        else:
+            events.append(("filler",))
+
+    def header(self):
+        """The 16-bit header of the slot being collected, from its first word on each lane."""
+        width = len(self.collect)
+        value = 0
+        for byte in (0, 1):
+            lane_byte = byte // width
+            value |= (self.collect[byte % width][lane_byte // 8] >> (8 * (lane_byte % 8)) & 0xFF) << (8 * byte)
+        return value

@@ -181,9 +181,13 @@ class LaneMonitor:
             "goback_replays": 0,
             "goback_flits": 0,
             "unexplained_replays": 0,
+            "cut_short": 0,
         }
         self.payload_times = []
         self.events = []
+        # slots cut short by lanes switched off, and those still waiting for a block to show the state
+        self.cut_flits = []
+        self.cuts_unconfirmed = []
         # losses, replays and NAKs of this direction's payload flits, for the go-back log
         self.recent = deque(maxlen=64)
         self.far_block = None
@@ -237,6 +241,66 @@ class LaneMonitor:
                 active = event[3]
                 words_per_flit = 32 // len(active)
                 self._flit(event[1], active, list(range(cycle - words_per_flit + 1, cycle + 1)))
+            elif event[0] == "cut":
+                self._cut(*event[1:], idle)
+        if self.cuts_unconfirmed:
+            self._confirm_cuts(words, idle)
+
+    def _confirm_cuts(self, words, idle):
+        """The first block after a cut, on any lane that is on, locked here or not, shows the state the
+        side went to. Check needs two far blocks received after lock, so no block sent within a block
+        period of leaving check or up can show check or up."""
+        if idle & 0xF == 0xF:
+            # every lane off: disabled or in reset
+            self.cuts_unconfirmed = []
+            return
+        blocks = [lanes.AlignBlock.decode(words[lane]) for lane in range(4)
+                  if not idle >> lane & 1 and lanes.AlignBlock.valid(words[lane])]
+        if not blocks:
+            return
+        state = blocks[0].state
+        if state in (STATE_CHECK, STATE_UP):
+            for cut in self.cuts_unconfirmed:
+                self.fail(
+                    f"slot on lanes {list(cut['lanes'])} from cycle {cut['cycle']} cut short by lanes "
+                    f"{list(cut['stopped'])} switched off, and the next block shows state {state}"
+                )
+        self.cuts_unconfirmed = []
+
+    def _cut(self, active, words, words_per_flit, stopped, header, idle):
+        """A slot whose lanes stopped before its last word. A lane switched off goes idle at once, even
+        within a flit, and that happens to a lane of the slot only as the side leaves check or up: every
+        lane on disabling or reset, or the lanes outside the allowed set on entering lock, retrain or
+        failed. A slot lane that is still on must carry the slot to its end."""
+        self.counts["cut_short"] += 1
+        cut = {
+            "cycle": self.cycle - words,
+            "lanes": active,
+            "words": words,
+            "words_per_flit": words_per_flit,
+            "stopped": stopped,
+            "seq": header & 0x3FF,
+            "type": header >> 10 & 3,
+        }
+        self.cut_flits.append(cut)
+        what = f"slot on lanes {list(active)} from cycle {cut['cycle']} (header seq {cut['seq']} type {cut['type']})"
+        self.log.info(f"{self.name}: {what} cut short after {words} of {words_per_flit} words, lanes {list(stopped)} off")
+        if cut["type"] == TYPE_PAYLOAD:
+            self.recent.append((self.cycle + LANE_LATENCY, "cut", cut["seq"], False))
+        still_on = [lane for lane in stopped if not idle >> lane & 1]
+        if still_on:
+            self.fail(f"{what} stopped after {words} of {words_per_flit} words on lanes {still_on} that are still on")
+        elif idle & 0xF != 0xF:
+            self.cuts_unconfirmed.append(cut)
+
+    def finish_cuts(self):
+        """Every slot cut short while some lanes stayed on must be followed by a block."""
+        for cut in self.cuts_unconfirmed:
+            self.fail(
+                f"slot on lanes {list(cut['lanes'])} from cycle {cut['cycle']} cut short, and no block "
+                "followed to show that the side left check or up"
+            )
+        self.cuts_unconfirmed = []
 
     def _block(self, lane, block):
         if block.reserved:
@@ -314,6 +378,7 @@ class LaneMonitor:
             self.fail(f"reserved flit type {kind}")
             return
         self.up_seen = True
+        self._retire_acks(cycles[0] + LANE_LATENCY)
         control = parsed.link_control
         if control.kind == 0:
             self.fail(f"{'payload' if kind == TYPE_PAYLOAD else 'idle'} flit with link control kind none")

@@ -543,6 +543,7 @@ class Env:
         """End-of-test checks: monitor errors, wire streams, galois cross-check."""
         monitors = [self.mon_ab] if self.mode == "loop" else [self.mon_ab, self.mon_ba]
         for monitor in monitors:
+            monitor.finish_cuts()
             monitor.finish_galois()
             self.failures += monitor.errors
         pairs = [(self.mon_ab, self.a)] if self.mode == "loop" else [(self.mon_ab, self.a), (self.mon_ba, self.b)]

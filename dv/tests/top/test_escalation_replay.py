@@ -14,23 +14,32 @@ if str(HERE) not in sys.path:
 import modelpath  # noqa: E402,F401
 
 from channel import LANE_LATENCY, forge_link_control  # noqa: E402
-from env import REG_LIMITS, REG_REPLAY_TIMER, Env, TestFailure  # noqa: E402
+from env import REG_CTRL, REG_LIMITS, REG_REPLAY_TIMER, Env, TestFailure  # noqa: E402
 from model import fec  # noqa: E402
 from model.flit import KIND_ACK, KIND_NAK, TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
 from model.replay import seq_add, seq_diff  # noqa: E402
 from test_top import SEED  # noqa: E402
 
 ESCALATE = int(os.environ.get("UM_ESCALATE", "3"))
-ESCALATE_LIMITS = (2, 3, 4)
+WIDTH = int(os.environ.get("UM_ESCALATE_WIDTH", "4"))
 STATE_RETRAIN = 5
 NAK_TIMER_DEFAULT = 0x200
 # No replay time-out in the selective case, and one about two round trips long in the go-back case
 REPLAY_TIMER_OFF = 0xFFFF
 REPLAY_TIMER_SHORT = 300
-NAK_SPACING = 240
+# B's CTRL at x2 and x1: LANES 0x3 or 0x1 with ENABLE and RESTART. A keeps every lane allowed, so its
+# retrain switches on the lanes that the link does not use, within the flit in progress.
+CTRL_B = {2: 0x33, 1: 0x13}
+# A NAK must come more than one round trip (ROUND_TRIP, 160, 208 and 304 by default) after the
+# replay of the one before, or A ignores it as recently replayed
+NAK_SPACING = {4: 240, 2: 360, 1: 480}[WIDTH]
 # from a NAK's last word at A's PHY inputs to the replay's first word on A's lanes
-REPLAY_WINDOW = 120
+REPLAY_WINDOW = {4: 120, 2: 150, 1: 180}[WIDTH]
 RETRAIN_WAIT = 4_000
+
+
+class SetupError(TestFailure):
+    pass
 
 
 def limits(escalate, lock_miss=4, check_pass=4, pause_timeout=16):
@@ -63,41 +72,31 @@ class Forger:
 
 
 class OldestWatch:
-    """Every payload flit of number `seq` whose beat 0 leaves A's lanes, whole or not, and the cycle of
-    A's first retrain block.
-
-    The lane monitor deframes only whole flits, so beat 0 is caught here, from the descrambled words the
-    deframer has collected for the slot."""
+    """Every copy of payload flit `seq` that starts on A's lanes, whole or cut short by the lane monitor's
+    account, and the cycle of A's first retrain block."""
 
     def __init__(self, monitor, seq):
         self.monitor = monitor
         self.seq = seq
         self.original = None
-        self.starts = []  # first-word cycles
-        self.whole = {}  # first-word cycle -> list of faults, empty when the flit is whole and matches
+        self.first = None  # first-word cycle of the original
+        self.whole = {}  # first-word cycle of a later copy that left whole -> list of faults
         self.retrain_cycle = None
         observe = monitor.observe
 
         def watched(words, idle, cycle):
             observe(words, idle, cycle)
-            self._beat0(cycle)
             if self.retrain_cycle is None and monitor.state == STATE_RETRAIN:
                 self.retrain_cycle = cycle
 
         monitor.observe = watched
         monitor.policies.append(self._flit)
 
-    def _beat0(self, cycle):
-        collect = self.monitor.deframer.collect
-        if collect is None or len(collect[0]) != 1:
-            return
-        if not any(words[0] for words in collect):
-            return
-        width = len(collect)
-        header = [(collect[k % width][0] >> (8 * (k // width))) & 0xFF for k in (0, 1)]
-        value = header[0] | header[1] << 8
-        if value & 0x3FF == self.seq and (value >> 10) & 3 == TYPE_PAYLOAD:
-            self.starts.append(cycle)
+    @property
+    def starts(self):
+        """First-word cycles of every copy, the original first."""
+        cut = [slot["cycle"] for slot in self.monitor.cut_flits if slot["type"] == TYPE_PAYLOAD and slot["seq"] == self.seq]
+        return sorted(([] if self.first is None else [self.first]) + list(self.whole) + cut)
 
     def _flit(self, monitor, info):
         parsed = info["parsed"]
@@ -107,6 +106,7 @@ class OldestWatch:
         body = clean[0:2] + clean[6:242]
         if self.original is None:
             self.original = body
+            self.first = info["cycles"][0]
             return
         faults = []
         if not parsed.crc_ok:
@@ -126,8 +126,14 @@ class OldestWatch:
 async def start_pair(dut, seed, replay_timer):
     env = Env(dut, mode="pair", seed=seed)
     await env.start(max_cycles=90_000)
-    took = await env.wait_up_both(limit=30_000)
+    if WIDTH != 4:
+        await env.b.write(REG_CTRL, CTRL_B[WIDTH])
+    took = await env.wait_up_both(limit=40_000)
     dut._log.info(f"link up with a confirmed session {took} cycles after the checks began")
+    for side in (env.a, env.b):
+        status = await side.status()
+        if status["tx_width"] != WIDTH or status["rx_width"] != WIDTH or status["tx_map"] != status["rx_map"]:
+            raise SetupError(f"setup: {side.name} is up with {status}, expected x{WIDTH} on one lane set both ways")
     await env.a.write(REG_LIMITS, limits(ESCALATE))
     await env.a.write(REG_REPLAY_TIMER, NAK_TIMER_DEFAULT << 16 | replay_timer)
     env.mon_ab.replay_timeout = replay_timer
@@ -204,7 +210,7 @@ async def finish(env, forger):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def escalation_selective_replay(dut):
-    """B's link control reaching A is rewritten into ACKs of A - 1 and, every 240 cycles, a selective NAK
+    """B's link control reaching A is rewritten into ACKs of A - 1 and, every NAK_SPACING cycles, a selective NAK
     of A, LIMITS.ESCALATE times. Every NAK gets its replay of A, and the one that brings the count to the
     limit leaves whole before A retrains. The replay counters match the lanes."""
     env = await start_pair(dut, SEED + 301 + ESCALATE, REPLAY_TIMER_OFF)
@@ -232,7 +238,7 @@ async def escalation_selective_replay(dut):
 
     replays = watch.replays_before_retrain()
     dut._log.info(
-        f"LIMITS.ESCALATE {ESCALATE}: NAKs of {oldest} at A's PHY inputs {forger.naks}, replays of {oldest} "
+        f"x{WIDTH}, LIMITS.ESCALATE {ESCALATE}: NAKs of {oldest} at A's PHY inputs {forger.naks}, replays of {oldest} "
         f"started {watch.starts[1:]}, whole {sorted(watch.whole)}, first retrain block {watch.retrain_cycle}"
     )
     dut._log.info(f"A counters before {before}")
@@ -274,7 +280,7 @@ async def escalation_timer_goback(dut):
     replays = watch.replays_before_retrain()
     timer = [(seq, when) for seq, when, cause in causes if cause == "timer"]
     dut._log.info(
-        f"LIMITS.ESCALATE {ESCALATE}: go-backs from the timer {timer}, replays of {oldest} started "
+        f"x{WIDTH}, LIMITS.ESCALATE {ESCALATE}: go-backs from the timer {timer}, replays of {oldest} started "
         f"{watch.starts[1:]}, whole {sorted(watch.whole)}, first retrain block {watch.retrain_cycle}, "
         f"{seq_diff(monitor.next_seq, oldest)} flits sent from {oldest}"
     )
@@ -295,12 +301,14 @@ async def escalation_timer_goback(dut):
 # pytest entry points
 
 ESCALATION_TESTS = ["escalation_selective_replay", "escalation_timer_goback"]
+# (width, LIMITS.ESCALATE)
+ESCALATION_CASES = [(4, 2), (4, 3), (4, 4), (2, 3), (1, 3)]
 
 
-@pytest.mark.parametrize("escalate", ESCALATE_LIMITS)
+@pytest.mark.parametrize("width, escalate", ESCALATION_CASES, ids=[f"x{w}-{e}" for w, e in ESCALATION_CASES])
 @pytest.mark.parametrize("testcase", ESCALATION_TESTS)
-def test_escalation_replay(testcase, escalate):
+def test_escalation_replay(testcase, width, escalate):
     from test_top import PAIR_SOURCES, run_top
 
-    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, {"UM_ESCALATE": str(escalate)},
-            test_module="test_escalation_replay")
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase,
+            {"UM_ESCALATE": str(escalate), "UM_ESCALATE_WIDTH": str(width)}, test_module="test_escalation_replay")

@@ -625,11 +625,13 @@ async def events_degrade(dut):
 
 
 class EveryCopyCorrupter:
-    """Corrupts every copy of A->B payload flit `seq` until stopped."""
+    """Corrupts every copy of A->B payload flit `seq` until stopped, and keeps A's oldest flit, as the lane
+    monitor follows it, when each copy leaves."""
 
     def __init__(self, seq):
         self.seq = seq
         self.copies = []
+        self.oldest = []
         self.stopped = False
 
     def __call__(self, monitor, info):
@@ -638,13 +640,16 @@ class EveryCopyCorrupter:
             return
         corrupt_codeword(monitor, info)
         self.copies.append(info["cycles"][-1])
+        self.oldest.append(monitor.tx_acked)
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def events_replay_escalation(dut):
     """A's LIMITS.ESCALATE is 3 and every copy of A->B flit 30 is lost: once its replays reach 3, A counts
-    one escalation, sets its ESCALATION cause and retrains. After the retrain the flit goes through and
-    both streams are intact."""
+    one escalation, sets its ESCALATION cause and retrains. B acknowledges 29 before it NAKs 30, so 30 is
+    A's oldest flit at its first replay, every replay of it counts, and the one that brings the count
+    to 3 still leaves whole before the retrain. After the retrain the flit goes through and both streams
+    are intact."""
     escalate = 3
     env = await start_pair(dut, seed=SEED + 106, max_cycles=100_000)
     await env.a.write(REG_LIMITS, limits(escalate=escalate))
@@ -669,11 +674,17 @@ async def events_replay_escalation(dut):
         env.fail("A counts no retrain after its escalation")
     if "ESCALATION" not in await env.a.irq_causes():
         env.fail("A's ESCALATION interrupt cause is not set")
-    if len(corrupter.copies) not in (escalate, escalate + 1):
+    dut._log.info(f"copies of flit 30 before the retrain at {corrupter.copies}, A then {corrupter.oldest}")
+    if any(oldest != 30 for oldest in corrupter.oldest[1:]):
+        env.fail(f"A's oldest flit was {corrupter.oldest} as the copies of flit 30 left, so not every replay counts")
+    if len(corrupter.copies) != escalate + 1:
         env.fail(
-            f"flit 30 was sent {len(corrupter.copies)} times before the retrain, expected the original and "
-            f"{escalate - 1} or {escalate} replays"
+            f"flit 30 left A's lanes whole {len(corrupter.copies)} times before the retrain, expected the "
+            f"original and {escalate} replays"
         )
+    cut = [slot["cycle"] for slot in env.mon_ab.cut_flits if slot["type"] == TYPE_PAYLOAD and slot["seq"] == 30]
+    if cut:
+        env.fail(f"copies of flit 30 from cycles {cut} were cut short on A's lanes")
     dut._log.info(env.summary())
     env.check()
 

@@ -1,10 +1,211 @@
-"""Replay classification of the lane monitor, driven with link control and replays by hand."""
+"""Deframing and replay classification of the lane monitor, driven by hand."""
 
 import logging
+import random
 
 import modelpath  # noqa: F401
-from channel import REACTION, LaneMonitor
-from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, LinkControl
+from channel import REACTION, Direction, LaneMonitor
+from model import flit, lanes
+from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_PAYLOAD, LinkControl
+
+STATE_LOCK = 1
+STATE_EXCHANGE = 2
+STATE_CHECK = 3
+STATE_UP = 4
+STATE_RETRAIN = 5
+ALL_LANES = (0, 1, 2, 3)
+
+
+class LaneStream:
+    """A transmitter's lane words, cycle by cycle: blocks every 1,025th word on the lanes that are on,
+    flits striped over the lanes the slot started on, and scrambled filler on every other lane."""
+
+    def __init__(self):
+        self.position = lanes.WORDS_PER_PERIOD
+        self.on = ALL_LANES
+        self.state = STATE_LOCK
+        self.queue = []
+        self.slot = None  # (striped words, lanes, next word)
+
+    def send(self, clean, slot_lanes):
+        self.queue.append((clean, tuple(slot_lanes)))
+
+    def step(self):
+        """Words and idle mask of one cycle. A slot starts on the lanes that were on in the cycle before."""
+        words = [0, 0, 0, 0]
+        idle = sum(1 << lane for lane in ALL_LANES if lane not in self.on)
+        if self.position == lanes.WORDS_PER_PERIOD:
+            self.position = 0
+            for lane in self.on:
+                words[lane] = lanes.AlignBlock(lane=lane, state=self.state, session=1).encode()
+            return tuple(words), idle
+        if self.slot is None and self.queue:
+            clean, slot_lanes = self.queue[0]
+            if self.position % (32 // len(slot_lanes)) == 0:
+                self.queue.pop(0)
+                self.slot = [lanes.stripe(clean, len(slot_lanes)), slot_lanes, 0]
+        for lane in self.on:
+            word = 0
+            if self.slot is not None and lane in self.slot[1]:
+                word = self.slot[0][self.slot[1].index(lane)][self.slot[2]]
+            words[lane] = word ^ lanes.keystream_words(lane)[self.position]
+        if self.slot is not None:
+            self.slot[2] += 1
+            if self.slot[2] == len(self.slot[0][0]):
+                self.slot = None
+        self.position += 1
+        return tuple(words), idle
+
+    def run(self, cycles, sink):
+        for _ in range(cycles):
+            sink(*self.step())
+
+    def to_slot_start(self, width, sink):
+        """Runs to the cycle before a slot start at `width`, past the block if one is near."""
+        while self.position == lanes.WORDS_PER_PERIOD or (self.position + 1) % (32 // width) or \
+                self.position + 1 >= lanes.WORDS_PER_PERIOD - 64:
+            sink(*self.step())
+
+
+def locked_stream(sink, on):
+    """Two block periods on every lane, so that each locks, then `on` alone, up, at the next block."""
+    stream = LaneStream()
+    stream.run(2 * lanes.BLOCK_PERIOD + 1, sink)
+    stream.on = tuple(on)
+    stream.state = STATE_UP
+    while stream.position != lanes.WORDS_PER_PERIOD:
+        sink(*stream.step())
+    return stream
+
+
+def control_flit():
+    return flit.build_flit(0, TYPE_CONTROL, LinkControl())
+
+
+def deframer_events():
+    deframer = lanes.Deframer()
+    events = []
+    return deframer, events, lambda words, idle: events.extend(deframer.push(words, idle))
+
+
+def kinds(events):
+    return [event[0] for event in events if event[0] in ("flit", "cut")]
+
+
+def test_flit_goes_on_across_a_retrain_at_x1_and_x2():
+    # the retrain switches on every allowed lane within the flit, which goes on whole on its own lanes
+    for slot_lanes in ((1,), (2, 3)):
+        deframer, events, sink = deframer_events()
+        stream = locked_stream(sink, slot_lanes)
+        sent = flit.build_flit(17, TYPE_PAYLOAD, LinkControl(KIND_ACK, 16), list(range(59)), 0)
+        stream.to_slot_start(len(slot_lanes), sink)
+        events.clear()
+        stream.send(sent, slot_lanes)
+        stream.run(5, sink)
+        stream.on = ALL_LANES
+        stream.state = STATE_RETRAIN
+        stream.run(40, sink)
+        assert kinds(events) == ["flit"]
+        assert events[-1][1] == sent and events[-1][3] == slot_lanes
+
+
+def test_flit_cut_by_lanes_switched_off():
+    # disabled: every lane idle within the flit
+    deframer, events, sink = deframer_events()
+    stream = locked_stream(sink, (0, 1))
+    stream.to_slot_start(2, sink)
+    events.clear()
+    stream.send(flit.build_flit(40, TYPE_PAYLOAD, LinkControl(KIND_ACK, 39), list(range(59)), 0), (0, 1))
+    stream.run(6, sink)
+    stream.on = ()
+    stream.run(20, sink)
+    assert kinds(events) == ["cut"]
+    _, slot_lanes, words, words_per_flit, stopped, header = events[-1]
+    assert (slot_lanes, words, words_per_flit, stopped) == ((0, 1), 5, 16, (0, 1))
+    assert header == flit.flit_header(40, TYPE_PAYLOAD, 0)
+
+    # a retrain whose allowed lanes leave out lane 0 of the slot
+    deframer, events, sink = deframer_events()
+    stream = locked_stream(sink, (0, 1))
+    stream.to_slot_start(2, sink)
+    events.clear()
+    stream.send(control_flit(), (0, 1))
+    stream.run(3, sink)
+    stream.on = (1, 2, 3)
+    stream.run(20, sink)
+    assert kinds(events) == ["cut"] and events[-1][4] == (0,)
+
+
+def test_filler_cut_short_is_not_reported():
+    deframer, events, sink = deframer_events()
+    stream = locked_stream(sink, (0, 1, 2, 3))
+    stream.to_slot_start(4, sink)
+    stream.run(3, sink)
+    stream.on = ()
+    stream.run(10, sink)
+    assert not kinds(events)
+
+
+def monitor_on_lanes():
+    monitor = LaneMonitor("A->B", Direction("A->B", random.Random(1)), logging.getLogger("test_monitor"))
+    return monitor, lambda words, idle: monitor.observe(words, idle, monitor.cycle + 1)
+
+
+def test_monitor_counts_a_cut_flit_at_a_retrain():
+    monitor, sink = monitor_on_lanes()
+    stream = locked_stream(sink, (0,))
+    stream.to_slot_start(1, sink)
+    stream.send(control_flit(), (0,))
+    stream.send(control_flit(), (0,))
+    stream.run(40, sink)
+    assert monitor.counts["control"] == 1
+    # lane 0 is outside the allowed lanes, and lanes 1 and 2 show the retrain before they lock
+    stream.on = (1, 2)
+    stream.state = STATE_RETRAIN
+    stream.run(lanes.BLOCK_PERIOD, sink)
+    monitor.finish_cuts()
+    assert monitor.counts["cut_short"] == 1
+    assert not monitor.errors
+
+
+def test_monitor_takes_a_cut_in_check_followed_by_exchange():
+    # a side whose lanes are still good goes from lock to exchange in the next cycle
+    monitor, sink = monitor_on_lanes()
+    stream = locked_stream(sink, (0,))
+    stream.state = STATE_CHECK
+    stream.to_slot_start(1, sink)
+    stream.send(control_flit(), (0,))
+    stream.run(30, sink)
+    stream.on = (1, 2)
+    stream.state = STATE_EXCHANGE
+    stream.run(lanes.BLOCK_PERIOD, sink)
+    monitor.finish_cuts()
+    assert monitor.counts["cut_short"] == 1
+    assert not monitor.errors
+
+
+def test_monitor_fails_a_cut_while_the_link_stays_up():
+    monitor, sink = monitor_on_lanes()
+    stream = locked_stream(sink, (2, 3))
+    stream.to_slot_start(2, sink)
+    stream.send(control_flit(), (2, 3))
+    stream.run(4, sink)
+    stream.on = (3,)
+    stream.run(lanes.BLOCK_PERIOD + 10, sink)
+    assert monitor.counts["cut_short"] == 1
+    assert monitor.errors
+
+
+def test_monitor_fails_a_cut_without_a_block_after_it():
+    monitor, sink = monitor_on_lanes()
+    stream = locked_stream(sink, (0, 1, 2, 3))
+    stream.to_slot_start(4, sink)
+    stream.send(control_flit(), (0, 1, 2, 3))
+    stream.run(4, sink)
+    stream.on = (0, 1)
+    stream.run(20, sink)
+    monitor.finish_cuts()
+    assert monitor.errors
 
 
 def monitor_with_outstanding(count):
