@@ -834,7 +834,8 @@ on the design.
      - medium
      - The escalation waits, voted, until the sequencer has taken that replay's last beat, or
        the first flit of that go-back, and at most 128 cycles.
-     - top ``test_escalation_replay`` (selective and timer cases at limits 2, 3 and 4),
+     - top ``test_escalation_replay`` (selective and timer cases at limits 2, 3 and 4 at x4
+       and at limit 3 at x2 and x1),
        ``test_replay`` (``escalation_after_selective_replay``,
        ``escalation_after_timer_goback``, ``escalation_wait_bounded``,
        ``escalation_hold_upset``)

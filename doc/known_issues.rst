@@ -702,26 +702,20 @@ Checks
      - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
        tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
        report spacing and the two-instance tests, which all pass.
-   * - The top-level lane monitor drops a flit that is cut short without a report, and it
-       drops a flit in progress when the set of lanes that are on changes. A retrain at x2 or x1
-       switches every allowed lane on while the last flit is still being sent on its own lanes,
-       so the monitor misses that flit there. ``test_escalation_replay`` therefore runs at x4
-       only, and ``events_replay_escalation`` accepts either ``LIMITS.ESCALATE`` or one more
-       copies of the flit before the retrain, so its port checks would not see a lost
-       limit-reaching replay. Only ``um_link_checker`` would fail there.
-     - The deframer would have to keep a slot on the lanes it started on and report a slot that
-       stops early. That change has been run on a copy of the testbench, where the x2 and x1
-       escalation cases and an exact copy count passed, but it has not been through the whole
-       suite and is not in this version. ``test_lane_loss_credits`` keeps the slot, without the
-       report, in a deframer of its own, because it retrains at x2 under traffic.
-   * - In the suite, ``um_link_checker`` asserts the margin on which the held escalation relies
-       at x4 only, because every top-level case that escalates runs at x4. The checker takes the
-       flit to follow from the replay controller's own count (``escalation_now``).
-     - The lane monitor keeps the escalation cases at x4 (the row above). Both cases at x2 and
-       the go-back case at x1, run outside the suite, kept the same margin and fired none of the
-       checker's assertions, while their port checks failed on the monitor (:doc:`verification`,
-       Escalation margin). The count is checked against the unit model by the replay unit tests,
-       so a wrong count fails there.
+   * - The lane monitor does not see a slot that loses a lane in its first cycle. A slot starts
+       on the lanes that were on in the cycle before, and a lane of the slot can be switched off
+       in that very cycle (the first cycle of lock or retrain after ``CTRL.LANES`` was narrowed
+       while up). The rest of the flit leaves on the other lanes, and the deframer neither
+       collects it nor reports it as cut short. Such a cut while the link stays up is not failed
+       either.
+     - ``test_monitor_counts_a_flit_cut_at_its_first_word`` shows it with a control flit at x2
+       whose lane 0 leaves the allowed set as lock begins. Its strict expected-failure mark
+       accepts only ``FirstWordCutUnreported``. The deframer would have to start such a slot on
+       the lanes that still deliver words and report it.
+   * - ``um_link_checker`` takes the flit whose escalation margin it asserts from the replay
+       controller's own count (``escalation_now``).
+     - The count is checked against the unit model by the replay unit tests, so a wrong count
+       fails there.
    * - Two thirds of a ``.ci/run`` is the test step, and the step ends in a tail of long
        top-level tests. Two runs on commit 4dc2bd1, each on a clean clone with an empty ``HOME``
        and nothing else running on the 8-core machine, took 1,641 s and 1,471 s, of which the

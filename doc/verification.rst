@@ -110,7 +110,8 @@ It fails the test when a lane of the slot stops while still on, or when the firs
 cut that left some lanes on, read from the raw words of any lane that is on, shows check or up, or
 when no block follows such a cut before the end of the test. A side reaches check only on two far
 blocks received after it entered lock, so a block sent within a block period of a legal cut shows
-lock, exchange, retrain or failed.
+lock, exchange, retrain or failed. A slot that loses a lane in its first cycle is not seen at
+all (:doc:`known_issues`).
 
 The monitor's ``acked`` (``A`` as the ACKs that reached the transmitter leave it, a grace time
 after their arrival) moves on idle flits as well as payload flits, so it stays current on an idle
@@ -129,8 +130,9 @@ instead. Any other replay fails the test. ``dv/tests/top/test_monitor.py`` drive
 classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
 during a go-back and NAKs that meet a timer go-back. It also drives the deframer and the monitor
 with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
-cut by every lane going idle and by a lane outside the allowed set, filler cut short, and a cut
-that the next block shows to be illegal or that no block follows.
+cut by every lane going idle and by a lane outside the allowed set, filler cut short, a cut
+that the next block shows to be illegal or that no block follows, and a slot cut in its first
+cycle, which is kept as an expected failure.
 
 Note that the unit testbenches carry their own models (``*_model.py`` beside each test) rather
 than importing ``dv/model``. They were also written from the specification, but they are not the
@@ -1343,9 +1345,7 @@ at least the bytes it delivered in an equal window with all four busy.
 with the traffic delivered, must clear it and bring the link back at x4. ``retrain_mid_goback``
 loses A->B flit 60 and its selective replay under load at x4 and writes ``CTRL.RETRAIN`` to B once
 eight flits of the go-back that follows have left A. Nothing may be lost or repeated, and the
-ledger and the statistics are checked as in ``lane_loss_every_class``. The lane monitor of these
-tests keeps a flit slot on the lanes it started on, so it sees the last flit before a retrain at
-x2 (:doc:`known_issues`, Checks).
+ledger and the statistics are checked as in ``lane_loss_every_class``.
 
 Not verified yet
 ----------------

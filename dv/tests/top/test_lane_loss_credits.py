@@ -22,7 +22,7 @@ from env import (  # noqa: E402
     STATE_NAMES,
     TestFailure,
 )
-from model import framing, lanes  # noqa: E402
+from model import framing  # noqa: E402
 from model.flit import TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
 from test_events import (  # noqa: E402
     CTRL_RESTART,
@@ -56,24 +56,6 @@ PROBE_SETTLE = 3_000
 PROBE_HOLD = 1_500
 
 LANE_MISS_LIMIT = 4  # LIMITS.LOCK_MISS at reset
-
-
-class SlotDeframer(lanes.Deframer):
-    """Keeps a flit slot on the lanes it started on. A retrain at x2 or x1 switches every allowed lane
-    on while the last flit is still being sent on its own lanes, and the shared deframer drops that
-    flit, so the lanes that join within a slot are taken as idle until it ends."""
-
-    def push(self, words, idle_mask, error_masks=(0, 0, 0, 0)):
-        if self.collect is not None and self.active:
-            slot_lanes = sum(1 << lane for lane in self.active)
-            if not idle_mask & slot_lanes:
-                idle_mask |= 0xF & ~slot_lanes
-        return super().push(words, idle_mask, error_masks)
-
-
-def keep_slots(env):
-    for monitor in (env.mon_ab, env.mon_ba):
-        monitor.deframer = SlotDeframer()
 
 
 def rows_of(dwords):
@@ -381,7 +363,7 @@ async def lane_loss_every_class(dut):
     exactly the messages that the 16-row start rule allows with the far sinks held. The statistics
     agree with the lanes: one retrain each, every new flit sent and accepted once, the replay and NAK
     counts, and LIMITS.LOCK_MISS block errors on each receive lane that the far end idles at x2."""
-    env = await start_pair(dut, seed=SEED + 900, max_cycles=300_000, setup=keep_slots)
+    env = await start_pair(dut, seed=SEED + 900, max_cycles=300_000)
     ledger = CreditLedger(env)
     await wait_quiet(env, ledger, "at link-up", settle=200)
     await full_credit_probe(env, ledger, "x4 before the loss")
@@ -408,7 +390,7 @@ async def lane_loss_return_widen(dut):
     CTRL.RETRAIN on A, with every class busy, brings the link back to x4 on all four lanes. Nothing
     is lost or repeated across either retrain, every class has its full grant again, and each side
     counts two retrains."""
-    env = await start_pair(dut, seed=SEED + 901, max_cycles=300_000, setup=keep_slots)
+    env = await start_pair(dut, seed=SEED + 901, max_cycles=300_000)
     ledger = CreditLedger(env)
     feeders = [Feeder(env, env.a), Feeder(env, env.b)]
     await lose_lane_under_traffic(env, 1)
@@ -451,7 +433,7 @@ async def credits_one_class_held(dut):
     classes sharing the link, since the packer picks round robin among the classes that have credit.
     Once the sink is released every message is delivered in order and every class has its full grant
     again."""
-    env = await start_pair(dut, seed=SEED + 902, max_cycles=200_000, setup=keep_slots)
+    env = await start_pair(dut, seed=SEED + 902, max_cycles=200_000)
     ledger = CreditLedger(env)
     held = 1
     window = 4_000
@@ -498,7 +480,7 @@ async def degrade_mark_kept_across_retrain(dut):
     same lanes, because a degrade mark is cleared only by a restart or by disabling the link.
     CTRL.RESTART on B, with the traffic delivered, clears the mark and the link comes back at x4.
     Every message is delivered once and in order."""
-    env = await start_pair(dut, seed=SEED + 903, max_cycles=300_000, setup=keep_slots)
+    env = await start_pair(dut, seed=SEED + 903, max_cycles=300_000)
     await env.b.write(REG_DEGRADE_WINDOW, 4096)
     await env.b.write(REG_DEGRADE_THRESHOLD, 16)
     env.ab.set_bit_error_rate(3e-4, lanes_hit=(1,))
@@ -557,7 +539,7 @@ async def retrain_mid_goback(dut):
     number at link-up must deliver every message once and in order. The credit ledger must hold
     throughout, every class must have its grant back once the link is quiet, and the statistics
     must agree with the lanes as in lane_loss_every_class, with one retrain each."""
-    env = await start_pair(dut, seed=SEED + 904, max_cycles=300_000, setup=keep_slots)
+    env = await start_pair(dut, seed=SEED + 904, max_cycles=300_000)
     ledger = CreditLedger(env)
     corrupter = FlitCorrupter(seq=60, times=2)
     base = env.mon_ab.counts["goback_flits"]

@@ -4,6 +4,7 @@ import logging
 import random
 
 import modelpath  # noqa: F401
+import pytest
 from channel import REACTION, Direction, LaneMonitor
 from model import flit, lanes
 from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_PAYLOAD, LinkControl
@@ -14,6 +15,10 @@ STATE_CHECK = 3
 STATE_UP = 4
 STATE_RETRAIN = 5
 ALL_LANES = (0, 1, 2, 3)
+
+
+class FirstWordCutUnreported(AssertionError):
+    """A slot whose lanes were partly switched off in its first cycle went unreported."""
 
 
 class LaneStream:
@@ -206,6 +211,28 @@ def test_monitor_fails_a_cut_without_a_block_after_it():
     stream.run(20, sink)
     monitor.finish_cuts()
     assert monitor.errors
+
+
+@pytest.mark.xfail(
+    raises=FirstWordCutUnreported,
+    strict=True,
+    reason="a slot that loses a lane in its first cycle is neither collected nor reported (known issues)",
+)
+def test_monitor_counts_a_flit_cut_at_its_first_word():
+    # the slot starts on lanes 0 and 1 in the first cycle of lock, when lane 0 leaves the allowed set
+    monitor, sink = monitor_on_lanes()
+    stream = locked_stream(sink, (0, 1))
+    stream.to_slot_start(2, sink)
+    stream.send(control_flit(), (0, 1))
+    stream.on = (1, 2, 3)
+    stream.state = STATE_LOCK
+    stream.run(lanes.BLOCK_PERIOD, sink)
+    monitor.finish_cuts()
+    assert not monitor.errors
+    if monitor.counts["cut_short"] == 0:
+        raise FirstWordCutUnreported("half a control flit left on lane 1 and the monitor counts no cut slot")
+    assert monitor.counts["cut_short"] == 1
+    assert monitor.cut_flits[0]["lanes"] == (0, 1) and monitor.cut_flits[0]["stopped"] == (0,)
 
 
 def monitor_with_outstanding(count):
