@@ -546,93 +546,46 @@ Figures and physical design
        reset values after the first edge of a reset. A copy of the lane units with a reset value
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
-   * - ``make pnr`` at this version's constraints, which carry clock uncertainty, has routed
-       six of the eleven units to the end with every check passing: the lane units, the
-       registers, the hold buffer and the sequencer (commit c405984), the aligner (8d40415) and
-       the receive checker (a8a4dff), each on files of that unit that are the same as this
-       version's. The retry buffer (a8a4dff) was still in detailed routing when the session
-       ended, and the packer, FEC decoder (c405984) and unpacker (d7af092) were stopped before
-       their end, so none of these four has had an attempt on this version. The link manager's files changed
-       with the training mend and it has not been laid out since. The latest figures are in the
-       README's layout table.
-     - Routing is what takes the time. The packer's first detailed-routing pass took 54 min, after 13 min of pin access,
-       and the FEC decoder's did not end in 2 h 14 min, beside six other layouts and the
-       session's test runs on the 8-core machine. The one site of cell padding and the routing
-       layer adjustment of 0.5, now also given to the packer and receive checker, cut their
-       first-pass counts from 103,971 to 38,903 and from 59,029 to 20,025. The packer's target
-       of at least 1 ns after global route is missed after two attempts at its pause path
-       (+0.232 ns on c405984, +0.46 ns on ad5ddca before the clock uncertainty).
-   * - The unpacker fails setup by 2.45 ns after clock tree synthesis on commit d7af092, on the
-       paths from ``rx_lc.link_ctrl`` into the credit manager's voted row counters, and by 2.32
-       and 1.63 ns into ``egress.tvalid`` and ``events``. On the worst of them (OpenSTA on the
-       run's database with placement parasitics), 15 delay cells of about 0.6 ns each that the
-       clock tree's hold repair inserted make up 9 ns of the path.
-     - The input delays are set against the ideal clock, while the unit's clock tree adds about
-       3 ns of latency on its 2,700 um die, so every path from an input port into a flop is
-       repaired for hold by about 3 ns of delay and then misses setup. The constraints of a
-       unit laid out alone would have to take the latency of the clock at its inputs into
-       account. The output FIFO's parity check into ``egress.tvalid`` and ``rst_n`` into
-       ``egress.tvalid`` also failed before the clock uncertainty and need RTL work, and the
-       router's second piece of one class adds to the row count that the credit manager sums.
-       The release check's voted control and ``release_in.valid`` no longer reach ``events``,
-       which this version takes from a flop.
-   * - ``make pnr UM_PNR_UNITS=um_link`` has not been run on this version, whose whole-instance
-       floorplan now gives each unit the macro channels of its own layout and whose constraints
-       carry clock uncertainty. Its last run placed the whole instance of commit 835f8a2 with its
-       37 macros through global placement only (die 5200 x 3800 um, 361,486 cells, 48.5%
-       utilization, 76 minutes). Its placed timing fails setup at the slow corner by up to
-       -0.355 ns at 86 endpoints. 79 of them are in the packer, from the arbiter's ``idle_q``
-       into the ingress queues, and 7 in the retry buffer, from a copy of the replay
-       controller's voted next number into the check-bit macro's data inputs. Hold fails at
-       SRAM data inputs in the retry buffer and the unpacker (-0.418 ns at 309 endpoints at the
-       slow corner, -0.135 ns at 251 at the fast corner), since the flow repairs hold only
-       after the clock tree.
-     - The ``rst_n`` and APB read paths that failed the run before the reset tree and the APB
-       wait state no longer fail. The failing setup paths lie inside one unit each, and the worst
-       has 33 cells. The retry buffer now chooses the word on its RAM write port without the
-       sequencer's write strobe, which takes the voted number's path off the macros' data pins
-       (pre-placement slack into the check-bit macro from +3.89 to +5.86 ns, unit synthesized
-       alone).
-
-       The packer's pause path has been changed on this version. The time-out flag is now
-       registered from the pause timer's next value, so the compare no longer lies between
-       ``idle_q`` and the plan. The ingress queue's next state is built for every pop count,
-       and every class's fit is worked out before the class is chosen. A Yosys equivalence check
-       outside the make targets proved the changed arbiter and ingress equal to the old ones
-       (757 and 1,511 equivalences), and the trace comparison found the outputs unchanged. In
-       the packer's own layout (``make pnr``, packer alone), timed after global placement with
-       no repair, the paths into the ingress queues went from +0.44 ns to +0.93 ns, and the
-       packer's worst path is now +0.311 ns, on the ``flit_out.data`` port path. After the
-       flow's resize step the packer's worst is -0.192 ns (it was -0.381 ns), at the flit
-       buffer's second-beat capture select. The packer's area grew by 7.8%.
-
-       A second change followed. The second-beat select now comes from the chosen class, the
-       window end is summed per fit, the output beat is built from per-buffer images
-       with voted selects per quarter, the ingress checks credits against fixed thresholds, and
-       the plan parity is formed in 10 shorter groups. The packer's unit tests pass (27), and so
-       do lint and elab, the trace run is identical, M002 and M003 are killed and M001 stays
-       waived. Yosys proved the ingress equivalent (1,646 of 1,646 equivalences). For the
-       arbiter it proved 1,100 and left 6 unproven, the raw ``second_class`` and
-       ``second_entry`` bits, which differ on purpose, and the second-beat source is proven
-       where the flit buffer writes it. The flit buffer's equivalence run did not finish within
-       its memory cap. It had proven
-       3,136 of the 3,142 cells tried, among them all 256 ``out_data`` and 16 ``out_parity``
-       bits, and the capture registers and the two-cycle pass were not checked. ``make equiv``
-       has not been run on the new arbiter. In the packer's placement run (unit alone, the flow
-       of ``make pnr`` through detailed placement) the worst slack after global placement went
-       from +0.311 to +0.258 ns and after detailed placement from -0.192 to +0.317 ns.
-       ``flit_out.data`` went from +0.311 to +1.305 ns, the second-beat capture from -0.192 to
-       +1.374 ns, and the endpoints under +1.0 ns from 163 to 83. The worst path now starts at
-       the arbiter's offset copy (``u_offset.copy0_q``) and runs through the record multiplexer
-       and five XNORs into ``plan_parity_q[8]``, and the paths into the ``plan_q`` records and
-       the ingress queues have +0.671 and +0.706 ns. We aim at +1.0 ns after global route for
-       the packer, and both of its changes were made for that aim. The measure above is still
-       below it, and the packer stays a listed miss until its layout shows otherwise.
-
-       The packer has not been routed since these changes, and the whole instance has not been
-       placed again, so the -0.355 ns and the 79 packer endpoints from ``idle_q`` above are
-       still those of commit 835f8a2. Clock tree, detailed placement and routing of the whole
-       instance are not run.
+   * - ``make pnr`` at this version's constraints passes for eight of the eleven units: the lane
+       units, registers, aligner, sequencer, receive checker and packer, laid out on commits
+       c405984, 8d40415 and a8a4dff and judged again by the sign-off check at this version's constraints
+       (``make pnr UM_PNR_CHECK_ONLY=1``), the hold buffer (39fe2d0) and the link manager
+       (1319855), each on files of that unit that are the same as this version's. The retry
+       buffer's layout on a8a4dff passed its own checks (+0.084 ns) but fails this version's by
+       -0.812 ns at 92 endpoints, on input paths from ``rx_lc.link_ctrl`` into the selective
+       queue. The packer's layout on c405984 passes this version's check (+0.589 ns), though its slack after global route, +0.232 ns, misses the aim of +1.0 ns that its timing changes were made for. The FEC decoder, the unpacker and a run of the retry buffer at this
+       version's constraints were still going when the session ended, so none of them is an
+       attempt. The figures are in the README's layout table.
+     - The port delays of the earlier constraints started at the ideal clock edge, so an input
+       path was timed as if its neighbour's flop had no clock tree in front of it. That is
+       about 1 ns of setup time that the retry buffer's and hold buffer's input paths no longer
+       have. The hold buffer passes after a run at this version's constraints, and the retry
+       buffer needs the same. Routing is what takes the time. The FEC decoder's first
+       detailed-routing pass at 40% took 93 minutes and left 53,555 violations, 44,295 of them
+       Metal2 shorts and spacing, so it now takes the dense units' cell padding and 30%
+       utilization, which cut the packer's and receive checker's first passes from 103,971 to
+       38,903 and from 59,029 to 20,025.
+   * - The unpacker, on this version's files (run on commit 5911073), had -0.10 ns after global
+       route at one endpoint, from the output FIFO's parity check into ``egress.tvalid[0]``, and
+       was in detailed routing when the session ended. The run on commit 39fe2d0, before
+       ``events`` came from a flop, had -0.91 ns after global route from ``release_in.valid``
+       into ``events`` and was stopped by hand.
+     - Detailed routing may take back the last 0.10 ns or add to it, and the port check's path
+       into ``tvalid`` is set by the design (its parity tree and compare are combinational on
+       purpose, see the rows on the port check above). The clock tree step puts in about
+       10,400 hold buffers, for the tree's own spread of 2.1 to 3.0 ns of latency across the
+       2,700 um die.
+   * - The whole instance of commit 39fe2d0, placed by ``make pnr UM_PNR_UNITS=um_link``
+       through global placement only (die 5200 x 3800 um, 361,964 cells, 47.9% utilization, 42
+       minutes), fails setup at the slow corner by up to -0.334 ns at 177 endpoints, every one
+       in the unpacker. The worst runs from the write queue's pointer copies into the committed
+       end of a class, and one endpoint is ``m_axis2_tvalid``. Hold fails at 587 endpoints at
+       the slow corner and 37,773 at the fast corner, up to -0.629 ns at the retry buffer's
+       macro data inputs, since the flow repairs hold only after the clock tree and the ideal
+       clock carries 0.25 ns of hold uncertainty.
+     - No other unit fails setup in the whole-instance placement, including the packer, whose
+       79 endpoints from ``idle_q`` failed in the placement of commit 835f8a2. Clock tree,
+       detailed placement and routing of the whole instance are not run.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.
@@ -725,11 +678,12 @@ Checks
        ``param_single_forged_block``, ``bringup_late_far_lock``, ``pair_ber_1e4`` and its kept
        seed 1005), and one case can take very different times in two runs (``test_pause`` took
        352 s and 494 s). A third run, on commit 64ddb3a beside layouts for its first 18 minutes,
-       passed in 2,300 s, past the half hour. The latest, on commit 563ddbb with six workers
-       beside two to four layouts, passed in 2,774 s, of which the test step took 2,454 s. Its
-       longest tests were ``bringup_far_lanes_narrower`` (784 s, and 688 s in an earlier run
-       of the same case), ``test_restart_lane_masks`` at phase 24 (776 s) and
-       ``bringup_late_far_lock`` (631 s). This suite has not been timed on a quiet machine.
+       passed in 2,300 s, past the half hour. CI's run of commit 422c788 passed in 1,628 s. The
+       latest here, on commit 139a273 with six workers beside four to six layouts, passed in
+       4,267 s, of which the test step took 3,983 s for 589 items. Its longest tests were
+       ``bringup_far_lanes_narrower`` (1,088 s), ``bringup_late_far_lock`` (502 s) and
+       ``failures_transmit_state_waiting_flits`` (475 s). This suite has not been timed on a
+       quiet machine.
      - The two runs on the quiet machine are inside the half hour that CI aims at, so no case
        was shortened. The step cannot end before its longest case, and a top-level case waits for
        its testbench, which compiles one at a time with the other top-level testbenches to keep

@@ -61,9 +61,8 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   in the known issues.
 
 This is version 0.9, and release 1.0 is not made, for two reasons. A release must pass `make
-pnr`, and at this version's constraints, with clock uncertainty, six of the eleven
-units have been routed to the end with every check passing (see Measured results). The packer,
-FEC decoder, retry buffer, unpacker and link manager have not. A release also
+pnr`, and at this version's constraints eight of the eleven units pass every check (see Measured
+results). The retry buffer, FEC decoder and unpacker do not yet. A release also
 has no known data corruption or hang, and two single upsets are shown to lose messages without a
 count, in the top-level cases `upsets_held_mark_slot_after_ack` and
 `upsets_stop_after_pass_walker_behind`, which are kept as expected failures. A single upset in a
@@ -124,13 +123,14 @@ after the other, each on a clean clone with an empty `HOME` and every other job 
 paused. Both passed, in 27 min 21 s and 24 min 31 s, so both were inside the half hour, by 159 s
 and 329 s. The test step takes two thirds of a run and ends in a tail of long top-level tests
 (known issues). Each step's time below runs from its start to the start of the next. A third run, on commit 64ddb3a with the FEC decoder's read register, passed in 2,300 s beside layouts for its first 18 minutes (430 passed and the same 3 expected failures, 99.4% of lines (802 of 807) and 98.1% of branches (994 of 1013), all 49 cover points, 28 mutants killed and 2 waived).
-The latest run, on commit 563ddbb, the last commit of this version to change anything but
-documents, passed in 2,774 s (46 min 14 s) on a clean clone with an empty `HOME`, with `JOBS=6`
-and `MUTANT_JOBS=6` beside two to four layouts. It is the only run of this suite so far, and it
-ran past the half hour. Its test step took 2,454 s (539 passed and 6 expected failures), formal
-106 s and mutants 102 s. The suite has 57 more items than on commit 685795f, and its longest
-tests took 588 to 784 s (`bringup_far_lanes_narrower`, `test_restart_lane_masks` at phase 24,
-`bringup_late_far_lock` and `test_nak_retry_after_goback`). The table below is of the two quiet
+CI's own run of the commit that landed before this version (422c788) passed in 1,628 s. The
+latest `.ci/run` here, on commit 139a273, the last commit of this version to change anything but
+documents and the layout settings, passed in 4,267 s (1 h 11 min) on a clean clone with an empty
+`HOME`, with `JOBS=6` and `MUTANT_JOBS=6` beside four to six layouts with a load of 11 to 28 on
+8 cores, far past the half hour. Its test step took 3,983 s (580 passed and 9 expected
+failures), formal 81 s and mutants 109 s, and its longest tests took 475 to 1,088 s
+(`bringup_far_lanes_narrower`, `bringup_late_far_lock` and
+`failures_transmit_state_waiting_flits`). This suite has not been timed on a quiet machine. The table below is of the two quiet
 runs on commit 4dc2bd1.
 
 | Step | First run | Second run |
@@ -185,39 +185,36 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 563ddbb, in the latest `.ci/run` above, 539 pytest items pass and 6 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 6 workers and its longest tests took 588 to 784 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
+| `make test` | on commit 139a273, in the latest `.ci/run` above, 580 pytest items pass and 9 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 6 workers and its longest tests took 475 to 1,088 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the latest `.ci/run` on commit 563ddbb: 99.5% of RTL lines (802 of 806) and 98.0% of branches (1037 of 1058) after the listed exclusions, all 49 cover points hit, 309 unit runs and 159 top-level runs merged |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 563ddbb it took 106 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
-| `make mutants` | in the latest `.ci/run` on commit 563ddbb: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 6 rows at a time, in 102 s, peak 2.4 GB over all rows |
+| `make coverage` | in the latest `.ci/run` on commit 139a273: 99.5% of RTL lines (803 of 807) and 98.0% of branches (1039 of 1060) after the listed exclusions, all 49 cover points hit, 309 unit runs and 173 top-level runs merged |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 139a273 it took 81 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
+| `make mutants` | in the latest `.ci/run` on commit 139a273: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 6 rows at a time, in 109 s, peak 2.6 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | in this version's run, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
-| `make synth` | on commit d7af092, whose files differ from this version's only in the link manager: 454,765 cells (192,223 of them synthesis buffers), 47,460 flops and 10.07 mm² with 37 macros, worst setup slack +4.469 ns at the slow corner without wire delay and with the ideal-clock uncertainty, no failing endpoint, worst unit-to-unit path +4.979 ns (the replay controller's voted oldest number through the sequencer into the packer), reset check from X in Icarus passed, 35 min beside layouts |
-| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit d7af092), flattened by Yosys and simulated in Verilator: 6,851 cycles, 17 min 28 s (8 to flatten, 9 to build, under 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources, at this version's constraints with clock uncertainty. The lane units, registers, hold buffer, aligner, sequencer and receive checker pass every check (rows below). The retry buffer was in detailed routing when the session ended, the packer, FEC decoder and unpacker were stopped before their end, and the link manager, whose files changed, has not been laid out at these constraints, so five of the eleven units do not pass on this version |
-| `make pnr UM_PNR_UNITS=um_link` | not run on this version. The last run placed the whole instance of commit 835f8a2, before the clock uncertainty and the per-unit macro channels, and its figures are in the known issues |
+| `make synth` | on commit 39fe2d0, whose files differ from this version's only in the unpacker's registered `events` output: 458,908 cells (194,465 of them synthesis buffers), 47,460 flops and 10.10 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.850 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 27 min beside layouts |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 39fe2d0), flattened by Yosys and simulated in Verilator: 6,851 cycles, 13 min 45 s (7 to flatten, 7 to build, under 1 to simulate) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints eight of the eleven units pass every check: the lane units, registers, hold buffer, aligner, sequencer, receive checker, link manager and packer (rows below). The retry buffer's layout passed at the constraints it was made with but fails this version's, and the FEC decoder, the unpacker and a new run of the retry buffer had not finished when the session ended, so three units do not pass on this version |
+| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 39fe2d0), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 361,964 cells, 47.9% utilization, 42 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.334 ns at 177 endpoints, all of them in the unpacker (176 inside it, one into `m_axis2_tvalid`), and hold fails at 587 endpoints at the slow corner and 37,773 at the fast corner (up to -0.629 ns), since the flow repairs hold only after the clock tree (known issues) |
 
-Layout by unit (`make pnr`, slow / fast corner, slack in ns). Every row below was made at the
-constraints of this version, with the clock uncertainty of `syn/constraint.sdc` and
-`syn/cts_constraints.tcl`, unless it says otherwise. Slack after global route is the flow's own
-worst over both corners, and a routed unit's slacks are from the checks of `make pnr`.
+Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
+every port delay from the clock's arrival at one of the unit's own registers once the clock tree
+is built, and give a unit's `rst_n` a fifth of the period (`syn/README.rst`, Constraints). Units
+laid out before that change were judged again at this version's constraints by the sign-off
+check alone (`make pnr UM_PNR_CHECK_ONLY=1`, run from commit a1d1ec4, whose constraint files are
+this version's), and their slacks below are from that check. Every routed row has 0 DRC
+violations and no unrouted net.
 
-| Unit | Instances | Die (um) | Setup slack | Hold slack | DRC | State |
-|---|---|---|---|---|---|---|
-| `um_tx_lanes` | 30,310 | 586 x 586 | +1.115 / +1.877 | +0.345 / +0.184 | 0 | routed, checks pass, on commit c405984, whose lane files are those of this version (4,387 router violations after the first detailed-routing pass, 0 after the fifth; 1 h 15 min wall beside other layouts and tests, peak 1.00 GB) |
-| `um_registers` | 41,007 | 703 x 703 | +0.982 / +1.830 | +0.337 / +0.179 | 0 | routed, checks pass, on commit c405984, whose registers files are those of this version (4,986 after the first pass, 0 after the fifth; 1 h 5 min, peak 1.05 GB) |
-| `um_hold_buffer` | 142,572 | 2000 x 1400 | +0.382 / +4.766 | +0.468 / +0.149 | 0 | routed, checks pass, on commit c405984, whose hold buffer files are those of this version (10,828 after the first pass, 0 after the eighth, then three rounds after antenna repair; 2 h 33 min, peak 1.86 GB) |
-| `um_rx_aligner` | 157,056 | 1367 x 1367 at 30% | +1.277 / +5.023 | +0.469 / +0.173 | 0 | routed, checks pass, on commit 8d40415, whose aligner files are those of this version (13,939 after the first pass, 0 after the fifth, then rounds after antenna repair; 2 h 14 min, peak 2.36 GB) |
-| `um_sequencer` | 67,440 | 942 x 942 | +0.731 / +1.708 | +0.464 / +0.184 | 0 | routed, checks pass, on commit c405984, whose sequencer files are those of this version (18,691 after the first pass, 0 after the eighth, then rounds after antenna repair; 3 h 13 min, peak 1.54 GB). The clock tree's hold repair inserted 2,931 hold buffers, and the first pass left Metal2 shorts and spacing violations while Metal4 and Metal5 carried under 5% of the wire |
-| `um_rx_checker` | 152,685 | 1269 x 1269 at 30% | +0.829 / +1.938 | +0.516 / +0.174 | 0 | routed, checks pass, on commit a8a4dff, whose receive checker files are those of this version (20,025 after the first pass, 0 after the seventh, then rounds after antenna repair; 2 h 15 min, peak 2.35 GB). The cell padding took the first pass from 59,029 to 20,025 violations |
-| `um_replay` | 30,690 placed | 2200 x 1500 | +0.521 after global route | | 26,355 and 10,712 after the first two detailed-routing passes | on commit a8a4dff, whose retry buffer files are those of this version, still in detailed routing when the session ended, not an attempt. This is the first run with the Metal4 obstruction over its macros |
-| `um_msg_packer` | 63,497 placed | 30% with cell padding | +0.232 after global route | | 38,903 after the first detailed-routing pass | on commit c405984, whose packer files are those of this version, stopped in its second detailed-routing pass so that the session's checks could run, not an attempt. The cell padding took the first pass from 103,971 to 38,903 violations. The target of at least 1 ns after global route is missed (known issues) |
-| `um_fec_decoder` | 33,815 placed | 40% | +0.531 after global route | | | on commit c405984, whose decoder files are those of this version, stopped in its first detailed-routing pass after 2 h 14 min in it, not an attempt |
-| `um_msg_unpacker` | 88,296 placed | 2700 x 2700 | -2.45 after clock tree synthesis | | | on commit d7af092, whose unpacker files are those of this version, stopped in global route, not an attempt. After clock tree synthesis the worst paths run from `rx_lc.link_ctrl` into the credit manager's voted row counters (-2.45 ns), into `egress.tvalid` (-2.32 ns) and into `events` (-1.63 ns), and the clock tree's hold repair had filled the input paths with delay cells (known issues) |
-| `um_link_manager` | 11,087 | 389 x 389 | +2.486 / +2.494 | +0.422 / +0.198 | 0 | routed, checks pass, on commit 9dba897, before the clock uncertainty and before this version's training change, so it does not stand for this version |
-
-The runs started from copies of main at the session's start (c405984) and as each unit's mend
-landed (8d40415, a8a4dff and d7af092), each unit synthesized alone, with two or three router
-threads each beside the test runs of the same session. The packer, FEC decoder and unpacker were
-stopped by hand before their end, so that `.ci/run` could be measured, and none of them is an
-attempt.
+| Unit | Instances | Die (um) | Setup slack | Hold slack | State |
+|---|---|---|---|---|---|
+| `um_tx_lanes` | 30,310 | 586 x 586 | +1.538 / +2.056 | +0.532 / +0.184 | passes. Laid out on commit c405984, whose lane files are those of this version (1 h 15 min) |
+| `um_registers` | 41,007 | 703 x 703 | +2.358 / +4.330 | +0.519 / +0.179 | passes. Laid out on c405984 (1 h 5 min) |
+| `um_hold_buffer` | 143,120 | 2000 x 1400 | +0.136 / +4.871 | +0.008 / +0.161 | passes. Laid out at this version's constraints on commit 39fe2d0, whose hold buffer files are those of this version (10,475 router violations after the first pass, 0 after the ninth, then rounds after antenna repair; 1 h 59 min wall beside other layouts and tests, peak 1.87 GB). Its layout on c405984 fails this version's check by -0.382 ns at 3 endpoints, on input paths into the check-bit macro |
+| `um_rx_aligner` | 157,056 | 1367 x 1367 at 30% | +0.431 / +4.612 | +0.469 / +0.173 | passes. Laid out on 8d40415 (2 h 14 min) |
+| `um_sequencer` | 67,440 | 942 x 942 | +0.731 / +1.708 | +0.545 / +0.184 | passes. Laid out on c405984 (3 h 13 min) |
+| `um_rx_checker` | 152,685 | 1269 x 1269 at 30% | +0.088 / +1.938 | +0.516 / +0.174 | passes. Laid out on a8a4dff (2 h 15 min) |
+| `um_link_manager` | 11,134 | 389 x 389 | +2.387 / +2.394 | +0.513 / +0.178 | passes. Laid out at this version's constraints on commit 1319855, whose link manager files are those of this version (25 min, peak 0.68 GB) |
+| `um_replay` | 180,847 | 2200 x 1500 | -0.812 / +4.141 | +0.140 / +0.037 | fails this version's check at 92 endpoints, on input paths from `rx_lc.link_ctrl` into the selective queue. Laid out on a8a4dff, whose retry buffer files are those of this version, where it passed its own checks with +0.084 ns (26,355 violations after the first pass, 0 after the eleventh, then rounds after antenna repair; routing resumed from global route took 2 h 21 min, peak 2.76 GB). A run at this version's constraints was in placement when the session ended |
+| `um_msg_packer` | 443,058 | 2269 x 2269 at 30% | +0.589 / +1.687 | +0.520 / +0.186 | passes. Laid out on c405984, whose packer files are those of this version (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB). Its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
+| `um_fec_decoder` | | 30% with cell padding | | | started again at this version's constraints on commit 78a9053 with the cell padding of the dense units, after the run on c405984 left 53,555 violations after its first pass (93 min), 44,295 of them Metal2 shorts and spacing. In detailed routing when the session ended, not an attempt |
+| `um_msg_unpacker` | | 2700 x 2700 | -0.10 after global route | | on commit 5911073, whose unpacker files are those of this version, in detailed routing when the session ended, not an attempt. After global route one endpoint failed, the output FIFO's parity check into `egress.tvalid[0]`. The run before it, on 39fe2d0, had -0.91 ns after global route from `release_in.valid` into `events`, which this version takes from a flop, and was stopped by hand |
