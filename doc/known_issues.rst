@@ -669,6 +669,13 @@ Checks
        controller's own count (``escalation_now``).
      - The count is checked against the unit model by the replay unit tests, so a wrong count
        fails there.
+   * - The transmitter rules are kept three times in the testbench: in the reference model
+       (``dv/model/replay.py``), in the top-level lane monitor and in the replay unit test's
+       cycle model. Only the model's own cases in ``test_model`` use the reference model's
+       transmitter.
+     - Six slips of the reference model against the specification were found by reading and
+       are mended, each with a case. A slip in one copy that the others do not share would be
+       caught only where that copy is used.
    * - Two thirds of a ``.ci/run`` is the test step, and the step ends in a tail of long
        top-level tests. Two runs on commit 4dc2bd1, each on a clean clone with an empty ``HOME``
        and nothing else running on the 8-core machine, took 1,641 s and 1,471 s, of which the
