@@ -37,7 +37,6 @@ module um_flit_select
     output logic                        beat_first,
     output logic                        beat_last,
     output flit_type_e                  beat_type,
-    output logic                        beat_new,
     output logic                        beat_replay,
     output logic       [BEAT_WIDTH-1:0] beat_data,
 
@@ -107,6 +106,9 @@ module um_flit_select
     end
     return cleared;
   endfunction
+
+  // The staged beat belongs to a packer flit
+  logic                                 beat_new;
 
   // Decision state
   logic         [       OWED_WIDTH-1:0] owed;

@@ -18,12 +18,12 @@ module um_lc_merge
     input logic                        in_first,
     input logic                        in_last,
     input flit_type_e                  in_type,
-    input logic                        in_new,
     input logic                        in_replay,
     input logic       [BEAT_WIDTH-1:0] in_data,
     input logic       [          63:0] in_crc,
     input logic                        discard,
     input logic                        retrain,
+    input logic                        session_end,
     input logic                        fetching,
 
     // Mode that the next cycle's offer is made in
@@ -51,7 +51,6 @@ module um_lc_merge
     logic       first;
     logic       last;
     flit_type_e flit_type;
-    logic       is_new;
   } flags_t;
 
   typedef struct packed {
@@ -90,14 +89,14 @@ module um_lc_merge
   link_ctrl_t                       link_ctrl_sent;
   logic       [      CRC_WIDTH-1:0] correction;
   logic                             link_ctrl_taken;
+  logic       [      SEQ_WIDTH-1:0] head_seq;
+  logic       [      SEQ_WIDTH-1:0] unsent_seq;
+  logic                             head_unsent;
 
   // Buffer write, with the CRC placed into beat 7. A replay sends the CRC stored with its
   // first transmission instead, so an upset of the slot fails the CRC at the far end.
   always_comb begin
-    incoming = '{
-        data: in_data,
-        flags: '{first: in_first, last: in_last, flit_type: in_type, is_new: in_new}
-    };
+    incoming = '{data: in_data, flags: '{first: in_first, last: in_last, flit_type: in_type}};
     if (in_last && !in_replay) begin
       incoming.data[CRC_LOW+:CRC_WIDTH] = in_crc;
     end
@@ -190,7 +189,7 @@ module um_lc_merge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer      <= 1'b0;
-      head_flags <= '{first: 1'b0, last: 1'b0, flit_type: FLIT_CONTROL, is_new: 1'b0};
+      head_flags <= '{first: 1'b0, last: 1'b0, flit_type: FLIT_CONTROL};
     end else begin
       offer      <= offer_next;
       head_flags <= head_flags_next;
@@ -204,7 +203,26 @@ module um_lc_merge
   assign beat_taken = beat_out.valid & beat_out.ready;
   assign first_taken = beat_taken & head_flags.first;
   assign carries_link_ctrl = head_flags.flit_type != FLIT_CONTROL;
-  assign flit_sent = first_taken & head_flags.is_new;
+
+  // A payload flit counts as sent the first time its beat 0 leaves. Numbers leave in order
+  // apart from replays, so that is when its number is at or after the lowest number not yet
+  // sent in this session. A new flit that a retrain flushed before it left is counted when
+  // it leaves in the go-back after link-up.
+  assign head_seq = head_data[SEQ_WIDTH-1:0];
+  assign head_unsent = seq_at_or_after(unsent_seq, head_seq);
+  assign flit_sent = first_taken & (head_flags.flit_type == FLIT_PAYLOAD) & head_unsent;
+
+  // Voted, because one flip would leave flits out of FLITS_SENT, or count replays, for as many
+  // numbers as it moved the mark
+  um_vote_reg #(
+      .WIDTH(SEQ_WIDTH)
+  ) u_unsent_seq (
+      .clk,
+      .rst_n,
+      .load(session_end | flit_sent),
+      .d   (session_end ? '0 : head_seq + 1'b1),
+      .q   (unsent_seq)
+  );
 
   // The taken report goes out one cycle late, to keep the lane units' ready out of the receive
   // checker's state. The checker applies it to its copy of the choice that beat 0 carried. It is

@@ -32,7 +32,6 @@ module um_sequencer
   logic                                  beat_first;
   logic                                  beat_last;
   flit_type_e                            beat_type;
-  logic                                  beat_new;
   logic                                  beat_replay;
   logic        [         BEAT_WIDTH-1:0] beat_data;
   logic                                  crc_store;
@@ -49,6 +48,7 @@ module um_sequencer
   logic        [$bits(link_width_e)-1:0] width_vote;
   link_width_e                           width_seen;
   logic                                  retrain_seen;
+  logic                                  session_end_seen;
   logic                                  crc_store_valid;
 
   // Link commands, one cycle late. The output buffer registers its offer from the mode that
@@ -80,12 +80,15 @@ module um_sequencer
   assign mode_seen  = tx_mode_e'(mode_vote);
   assign width_seen = link_width_e'(width_vote);
 
-  // A wrong cycle of retrain costs one slot, so it keeps one copy
+  // A wrong cycle of retrain costs one slot, so it keeps one copy. The session end only
+  // restarts the count of sent flit numbers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retrain_seen <= 1'b0;
+      retrain_seen     <= 1'b0;
+      session_end_seen <= 1'b0;
     end else begin
-      retrain_seen <= link.retrain;
+      retrain_seen     <= link.retrain;
+      session_end_seen <= link.session_end;
     end
   end
 
@@ -108,7 +111,6 @@ module um_sequencer
       .beat_first,
       .beat_last,
       .beat_type,
-      .beat_new,
       .beat_replay,
       .beat_data,
       .crc_store,
@@ -133,12 +135,12 @@ module um_sequencer
       .in_first(beat_first),
       .in_last (beat_last),
       .in_type (beat_type),
-      .in_new   (beat_new),
       .in_replay(beat_replay),
       .in_data  (beat_data),
       .in_crc  (crc),
       .discard,
       .retrain (retrain_seen),
+      .session_end(session_end_seen),
       .fetching,
       .next_mode(link.tx_mode),
       .tx_lc,

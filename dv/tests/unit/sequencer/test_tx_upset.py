@@ -17,8 +17,8 @@ MODE_FILLER, MODE_CONTROL, MODE_FLITS = 1, 2, 3
 WIDTH_X1, WIDTH_X4 = 1, 3
 WATCHDOG_US = 3000
 POINTER_MASK = 0xF
-# first, last, a 2-bit flit type and the new mark, first at the top
-FIRST_FLAG = 1 << 4
+# first, last and a 2-bit flit type, first at the top
+FIRST_FLAG = 1 << 3
 
 
 class Bench:
