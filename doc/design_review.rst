@@ -154,7 +154,7 @@ on the design.
      - low
      - None. An uncorrectable codeword cannot be located, so the charge follows the bytes that
        the decoder located, and the specification states the limit.
-     - ``test_fec_decoder[lane_charge_examples]``, ``test_rx_checker[lane_charge_on_rejected_flits]``, ``test_model``, top ``test_lane_errors`` at x4 and x2
+     - ``test_fec_decoder`` (``lane_charge_examples``), ``test_rx_checker`` (``lane_charge_on_rejected_flits``), ``test_model``, top ``test_lane_errors`` at x4 and x2
    * - 17
      - The far end locks late and spends one block period in exchange. This side finishes its
        exchange while the last far state agreed by two blocks is still lock, leaves check three
@@ -162,7 +162,7 @@ on the design.
      - low
      - The far state and ready bit are forgotten on entering check, and only blocks received
        in check can end it.
-     - ``test_link_manager[check_after_late_far_lock]``, top ``bringup_late_far_lock``, the session run of the protocol model with the rule added (run by hand, the committed model acts only on blocks received in check)
+     - ``test_link_manager`` (``check_after_late_far_lock``), top ``bringup_late_far_lock``, the session run of the protocol model with the rule added (run by hand, the committed model acts only on blocks received in check)
    * - 18
      - At x4 under full load in both directions, a payload flit is lost and so is the flit that
        carries its NAK (or its replay is lost too). The NAK retry timer (512 cycles) and the
@@ -211,7 +211,7 @@ on the design.
        cycle of reset and from power-on, against the rule for ports in reset.
      - medium
      - The lane outputs are gated with ``rst_n`` like the other ports.
-     - ``test_lanes_upset[idle_in_first_reset_cycle]``
+     - ``test_lanes_upset`` (``idle_in_first_reset_cycle``)
    * - 24
      - The FEC decoder's write count is offset by one beat. Every later flit is decoded across
        two flits and judged bad until ``rst_n``.
@@ -856,8 +856,8 @@ on the design.
        lane choice would, and the far fields read in lock are dropped on entering exchange.
        The training model covers ends whose ``CTRL.LANES`` differ (:doc:`protocol_model`).
      - top ``test_restart_lane_masks`` (17 restart phases), ``bringup_far_lanes_narrower``,
-       ``test_link_manager`` (``exchange_forgets_lock_blocks``,
-       ``exchange_waits_for_allowed_lanes``), ``make model``
+       ``test_link_manager`` (``exchange_forgets_lock_blocks``),
+       ``test_link_manager_narrow_masks`` (``exchange_waits_for_allowed_lanes``), ``make model``
    * - 75
      - With a lane pair 12 to 16 cycles early that dies in check and relocks, the deskew history
        did not flag the block on which a lane locks, and the aligned view reached it while
