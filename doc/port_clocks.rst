@@ -166,8 +166,8 @@ output FIFO of the class that the egress FIFO replaces                          
 whole block, with ``PORT_STATUS`` and the new counter                            about 14,340
 ==============================================================================  ============
 
-That is about 31% more flops than the 46,016 of the last full netlist (:doc:`known_issues`, section
-Figures). Merging the ingress FIFO with the packer's 3-beat queue would save about 800 flops per port,
+That is about 31% more flops than the 46,016 of the last full netlist (:doc:`known_issues`,
+Figures and physical design). Merging the ingress FIFO with the packer's 3-beat queue would save about 800 flops per port,
 but it changes the packer and is left for later.
 
 Latency
