@@ -107,12 +107,16 @@ class Distributor:
         self.takes = deque()
         self.slot_mode = None
 
+    def slot_start(self, cycle: int, width: int) -> bool:
+        """A slot can start in this cycle, when no flit is still being taken."""
+        position = (cycle - self.offset) % BLOCK_PERIOD
+        return position >= 1 and (position - 1) % (FLIT_BEATS * PACE.get(width, 4)) == 0
+
     def ready(self, cycle: int, mode: int, width: int) -> bool:
         if self.takes:
             return self.takes[0] == cycle
-        position = (cycle - self.offset) % BLOCK_PERIOD
         pace = PACE.get(width, 4)
-        if position >= 1 and (position - 1) % (FLIT_BEATS * pace) == 0 and mode in (MODE_CONTROL, MODE_FLITS):
+        if self.slot_start(cycle, width) and mode in (MODE_CONTROL, MODE_FLITS):
             self.slot_mode = mode
             self.takes.extend(cycle + beat * pace for beat in range(FLIT_BEATS))
             return True
@@ -132,6 +136,7 @@ class ReplaySide:
         self.last_bubble = -bubble_spacing
         self.ack_rate = ack_rate
         self.offer_rate = offer_rate
+        self.retire_rate = 0.01
         self.ack_hold = 0
         self.reset()
 
@@ -173,7 +178,7 @@ class ReplaySide:
                 self.offers = deque((start + i) % SEQ_SPACE for i in range(count))
             elif start not in self.offers:
                 self.offers.append(start)
-        if self.offers and rng.random() < 0.01:
+        if self.offers and rng.random() < self.retire_rate:
             # an ACK or NAK retires the offer under the sequencer
             self.offers.popleft()
 

@@ -94,12 +94,15 @@ class Env:
         self.schedule = None
         self.distributor = Distributor(self.rng.randrange(BLOCK_PERIOD))
         self.lc_driven = None
+        # one-cycle link manager commands, set by a schedule
+        self.retrain = False
+        self.session_end = False
         # cycle of a hole that the known issues list, raised as ShortFillerHole
         self.listed_hole = None
         self.clear()
         self.stats = {"flits": 0, "kinds": {}, "valid_latency": [], "take_latency": [], "holes": 0,
                       "replays": 0, "full_cycles": 0, "discards": 0, "first_cycle_takes": 0,
-                      "pauses_in_flit": 0}
+                      "pauses_in_flit": 0, "departures": []}
 
     def clear(self):
         self.packer_current = None
@@ -115,6 +118,8 @@ class Env:
         self.previous_take = None
         self.lc_report_at = None
         self.crc_due = deque()
+        # Numbers of payload flits written in this session that have not been on the lanes
+        self.unsent = set()
 
     # Inputs of one cycle
     def drive(self):
@@ -125,6 +130,10 @@ class Env:
         dut.rst_n.value = 0 if self.reset_low else 1
         dut.tx_mode.value = self.mode
         dut.tx_width.value = self.width
+        dut.retrain.value = int(self.retrain)
+        dut.session_end.value = int(self.session_end)
+        self.retrain = False
+        self.session_end = False
         self.seen_mode, self.seen_width = self.driven
         self.driven = (self.mode, self.width)
 
@@ -257,6 +266,7 @@ class Env:
             assert write_last == (self.packer_beat == FLIT_BEATS - 1)
             if self.packer_beat == 0:
                 self.writing = (replay.next_seq, [])
+                self.unsent.add(replay.next_seq)
                 expected = split_beats(with_seq(self.packer_current, replay.next_seq))[0]
             else:
                 expected = beats[self.packer_beat]
@@ -336,7 +346,18 @@ class Env:
                 offered = self.lc_driven.get(data >> (8 * LC_BYTES.start) & 0xFFFFFFFF)
                 assert offered is not None, f"link control of no offer in the beat 0 at cycle {self.cycle}"
                 self.stats["lc_step"].append(self.cycle - offered)
-            assert (events >> FLIT_SENT_BIT) & 1 == int(entry.kind == "new"), "flit_sent event"
+            # FLITS_SENT leaves out replays, and a flit whose number has never been on the
+            # lanes is no replay, so a payload flit counts the first time its beat 0 leaves
+            sent = (events >> FLIT_SENT_BIT) & 1
+            payload = entry.kind in ("new", "replay")
+            first_time = payload and entry.seq in self.unsent
+            assert sent == int(first_time), (
+                f"flit_sent {sent} for the {entry.kind} flit {entry.seq} at cycle {self.cycle}, "
+                f"{'never' if first_time else 'already'} on the lanes")
+            if first_time:
+                self.unsent.discard(entry.seq)
+            if payload:
+                self.stats["departures"].append((self.cycle, entry.seq, entry.kind, sent))
             if entry.valid_cycle is not None and entry.mode in (MODE_CONTROL, MODE_FLITS):
                 self.stats["valid_latency"].append(entry.valid_cycle - entry.decided)
             pace = {WIDTH_X4: 1, WIDTH_X2: 2, WIDTH_X1: 4}.get(self.width, 4)
@@ -632,6 +653,151 @@ async def discard_after_decision(dut):
     assert env.stats["discards"] > 20
 
 
+async def retrain_on_waiting_new_flit(env, limit=3000):
+    """Retrain in a cycle in which the beat 0 of a new flit waits on beat_out and no slot takes
+    it, so the retrain reaches the sequencer with that beat still at the head of its output
+    buffer. The mode leaves FLITS in the same cycle, as the link manager moves it. Returns the
+    flit's entry and the cycle of the retrain."""
+    dut = env.dut
+    found = {}
+
+    def schedule(cycle, mode, width):
+        if found or mode != MODE_FLITS or env.driven[0] != MODE_FLITS:
+            return mode, width
+        if not (int(dut.beat_valid.value) and int(dut.beat_first.value)):
+            return mode, width
+        if env.distributor.takes or env.distributor.slot_start(cycle, env.driven[1]) or env.replay.stream:
+            return mode, width
+        head = next((entry for entry in env.expected if not entry.started and not entry.dropped), None)
+        if head is None or head.kind != "new":
+            return mode, width
+        found.update(entry=head, cycle=cycle)
+        env.retrain = True
+        return MODE_FILLER, width
+
+    env.schedule = schedule
+    for _ in range(limit):
+        await env.tick()
+        if found:
+            break
+    env.schedule = None
+    assert found, f"no new flit waited on beat_out outside a slot start in {limit} cycles"
+    return found["entry"], found["cycle"]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def flushed_flit_first_in_goback(dut):
+    # A retrain flushes a new flit whose beat 0 waits in the output buffer. Its number first
+    # reaches the lanes in the go-back at link-up, so FLITS_SENT counts it there, exactly once,
+    # and counts none of the replays of numbers that had left before it
+    env = Env(dut, seed=91, width=WIDTH_X1, ack_rate=0.1, offer_rate=0.01)
+    env.replay.retire_rate = 0.0
+    await env.start()
+    rounds = []
+    for _ in range(4):
+        await env.run(env.rng.randrange(300, 900))
+
+        # acks held from a few flits before the retrain until the flushed flit has been
+        # replayed twice, and no new offers from the retrain on
+        env.replay.ack_hold = 1 << 20
+        await env.run(200)
+        entry, retrain_cycle = await retrain_on_waiting_new_flit(env)
+        env.replay.offers.clear()
+        env.replay.offer_rate = 0.0
+        flushes = 0
+        for _ in range(env.rng.randrange(20, 60)):
+            await env.tick()
+            flushes += int(dut.u_dut.u_merge.flush.value)
+        assert flushes == 1, f"{flushes} output buffer flushes after the retrain at cycle {retrain_cycle}"
+        assert entry.dropped and not entry.started, f"new flit {entry.seq} was not dropped"
+        assert entry.seq in env.unsent, f"flit {entry.seq} was on the lanes before the retrain"
+        env.mode = MODE_CONTROL
+        await env.run(env.rng.randrange(50, 200))
+
+        # link-up, with a go-back from the far end's expected number a few flits before the
+        # flushed one, all of which left before the retrain
+        replay = env.replay
+        outstanding = (entry.seq - replay.oldest) % SEQ_SPACE
+        assert outstanding < replay.outstanding(), f"flit {entry.seq} freed before it was sent"
+        behind = min(env.rng.randrange(1, 5), outstanding)
+        start = (entry.seq - behind) % SEQ_SPACE
+        replay.oldest = start
+        replay.offers = deque((start + i) % SEQ_SPACE for i in range((replay.next_seq - start) % SEQ_SPACE))
+        assert replay.offers[-1] == entry.seq, "a new flit was written after the flushed one"
+        env.mode = MODE_FLITS
+
+        def leaves():
+            return sum(1 for cycle, number, _, _ in env.stats["departures"]
+                       if number == entry.seq and cycle > retrain_cycle)
+
+        for _ in range(2000):
+            await env.tick()
+            if leaves() == 1 and not replay.offers:
+                break
+        else:
+            raise AssertionError(f"go-back from {start} not sent in 2,000 cycles")
+
+        # a selective replay of the flushed flit, now that it has left
+        replay.offers.append(entry.seq)
+        for _ in range(2000):
+            await env.tick()
+            if leaves() == 2:
+                break
+        else:
+            raise AssertionError(f"selective replay of {entry.seq} not sent in 2,000 cycles")
+        replay.ack_hold = 0
+        replay.offer_rate = 0.01
+        rounds.append((entry.seq, retrain_cycle, behind))
+
+    await env.run(600)
+    env.finish(min_flits=150)
+    departures = env.stats["departures"]
+    for seq, retrain_cycle, behind in rounds:
+        times = [(kind, sent) for cycle, number, kind, sent in departures if number == seq and cycle > retrain_cycle]
+        assert len(times) >= 2 and times[0][0] == "replay", f"flit {seq} left as {times}"
+        assert [sent for _, sent in times] == [1] + [0] * (len(times) - 1), (
+            f"flit_sent for flit {seq}, flushed at cycle {retrain_cycle}: {times}")
+        earlier = [(cycle, number, sent) for cycle, number, kind, sent in departures
+                   if cycle > retrain_cycle and (seq - number) % SEQ_SPACE in range(1, behind + 1)]
+        assert len(earlier) >= behind and not any(sent for _, _, sent in earlier), (
+            f"replays before flit {seq}: {earlier}")
+    assert sum(behind for _, _, behind in rounds) >= len(rounds), "go-backs with no flit that had left"
+    dut._log.info(f"flushed and replayed: {rounds}")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def session_end_restarts_count(dut):
+    # Numbers start again from 0 after a session end, and each new flit of the next session
+    # counts in FLITS_SENT when it first leaves
+    env = Env(dut, seed=95, ack_rate=0.1, offer_rate=0.02)
+    await env.start()
+    for round_index in range(3):
+        await env.run(env.rng.randrange(400, 1200))
+        last = env.replay.next_seq
+        assert last > 0, f"no payload flit before session end {round_index}"
+
+        # the session ends outside FLITS, with no packer flit part-written
+        env.mode = MODE_FILLER
+        await env.run(40)
+        assert (env.packer_current is None or env.packer_beat == 0) and not env.crc_due
+        env.session_end = True
+        env.replay.reset()
+        env.unsent.clear()
+        await env.tick()
+        await env.run(env.rng.randrange(20, 60))
+        env.mode = MODE_CONTROL
+        await env.run(env.rng.randrange(50, 200))
+        env.mode = MODE_FLITS
+        since = env.cycle
+        await env.run(600)
+        counted = [number for cycle, number, kind, sent in env.stats["departures"]
+                   if cycle > since and kind == "new" and sent]
+        assert counted[:8] == list(range(8)), (
+            f"new flits counted after session end {round_index} (numbers up to {last - 1} before): "
+            f"{counted[:8]}")
+    env.finish(min_flits=400)
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def control_mode_only(dut):
     env = Env(dut, seed=71)
@@ -845,6 +1011,8 @@ async def command_copies_flipped(dut):
             ),
         ),
         "discard_after_decision",
+        "flushed_flit_first_in_goback",
+        "session_end_restarts_count",
         "control_mode_only",
         "reset_under_traffic",
         "reset_at_stored_crc",

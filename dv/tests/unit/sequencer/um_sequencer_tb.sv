@@ -35,6 +35,8 @@ module um_sequencer_tb
     output logic                                        beat_last,
     input  logic [                                 1:0] tx_mode,
     input  logic [                                 1:0] tx_width,
+    input  logic                                        retrain,
+    input  logic                                        session_end,
     output logic [              $bits(um_events_t)-1:0] events,
     output logic                                        transmit_state
 );
@@ -97,8 +99,8 @@ module um_sequencer_tb
     link.accept_messages = 1'b0;
     link.link_up = 1'b0;
     link.far_expected_seq = '0;
-    link.retrain = 1'b0;
-    link.session_end = 1'b0;
+    link.retrain = retrain;
+    link.session_end = session_end;
     config_regs = '0;
   end
 
