@@ -787,14 +787,15 @@ Checks
    * - ``test_sequencer[mode_changes_short_filler]`` fails. It runs the ``mode_changes`` schedule
        with seed 79, which leaves FLITS for two cycles of FILLER and then enters CONTROL at x1.
        The idle flit chosen in FLITS is discarded, and no control flit can be fetched before the
-       slot start one cycle into CONTROL (cycle 807), where the test's model of the lanes counts
-       a hole. The lanes would send that slot as filler. The strict expected-failure mark accepts
-       only that hole, which the test raises as ``ShortFillerHole``, and a hole at any other
-       cycle fails the test.
+       slot start one cycle into CONTROL (cycle 807), so no beat is on offer there. The test's
+       model of the lanes sends that one slot as filler, as the lanes do, and the run goes on to
+       the end of its 24,000 cycles with every other check. A slot start with no beat at any
+       other cycle is a hole and fails the test. Once everything else has passed, the test raises
+       ``ShortFillerHole``, the only failure that its strict expected-failure mark accepts.
      - Between leaving up and entering check the link manager passes through lock and exchange
        (and retrain), which take block periods, so the block does not do this. The test's mode
-       schedule is looser than the link manager, and its lane model takes no filler slot. Of
-       seeds 61 to 80 of ``mode_changes``, only 79 fails.
+       schedule is looser than the link manager, and its lane model leaves no other slot to
+       filler. Of seeds 61 to 80 of ``mode_changes``, only 79 fails.
    * - A frozen lane that dies while its side is in exchange, with other frozen lanes still
        good, no longer ends the exchange. If it is an active receive lane the check ends at once
        and training runs again, a few block periods later than before. If it is not, the link

@@ -97,8 +97,9 @@ class Env:
         # one-cycle link manager commands, set by a schedule
         self.retrain = False
         self.session_end = False
-        # cycle of a hole that the known issues list, raised as ShortFillerHole
+        # slot start of a hole that the known issues list, and the listed failures seen
         self.listed_hole = None
+        self.listed = []
         self.clear()
         self.stats = {"flits": 0, "kinds": {}, "valid_latency": [], "take_latency": [], "holes": 0,
                       "replays": 0, "full_cycles": 0, "discards": 0, "first_cycle_takes": 0,
@@ -140,7 +141,14 @@ class Env:
         # distributor
         ready = False
         if not self.reset_low:
-            ready = self.distributor.ready(self.cycle, self.seen_mode, self.seen_width)
+            if self.cycle == self.listed_hole and self.listed_slot_empty():
+                # The lanes leave a slot with no beat on offer to filler. Only this slot start
+                # does so, and every other one takes a beat, so a hole there fails the run.
+                text = f"no beat on beat_out at the slot start at cycle {self.cycle}"
+                self.listed.append(ShortFillerHole(text))
+                dut._log.error(f"{text}, sent as filler (known issues)")
+            else:
+                ready = self.distributor.ready(self.cycle, self.seen_mode, self.seen_width)
         dut.beat_ready.value = int(ready)
         self.ready = ready
 
@@ -190,6 +198,12 @@ class Env:
         dut.lc_kind.value = self.lc[0]
         dut.lc_seq.value = self.lc[1]
         dut.grant_counter.value = self.lc[2]
+
+    def listed_slot_empty(self):
+        """A slot starts in this cycle and the registered offer has no beat for it."""
+        starts = not self.distributor.takes and self.distributor.slot_start(self.cycle, self.seen_width) \
+            and self.seen_mode in (MODE_CONTROL, MODE_FLITS)
+        return starts and not int(self.dut.beat_valid.value)
 
     # Outputs of the same cycle, and the handshakes at its closing edge
     def sample(self):
@@ -312,8 +326,6 @@ class Env:
             self.distributor.took()
             if not beat_valid:
                 self.stats["holes"] += 1
-                if self.cycle == self.listed_hole:
-                    raise ShortFillerHole(f"hole on beat_out at cycle {self.cycle}")
                 raise AssertionError(f"hole on beat_out at cycle {self.cycle}")
             self.take_beat(events)
             self.previous_take = self.cycle
@@ -441,6 +453,11 @@ class Env:
     async def run(self, cycles):
         for _ in range(cycles):
             await self.tick()
+
+    def raise_listed(self):
+        """Raises the first failure that the known issues list, once every other check has passed."""
+        if self.listed:
+            raise self.listed[0]
 
     def finish(self, min_flits=50):
         stats = self.stats
@@ -593,6 +610,7 @@ async def random_mode_changes(dut, seed, listed_hole=None):
     kinds = env.stats["kinds"]
     assert kinds.get("control", 0) > 50 and kinds.get("idle", 0) + kinds.get("new", 0) > 100
     assert env.stats["discards"] > 10
+    env.raise_listed()
     return env
 
 
@@ -622,7 +640,7 @@ async def mode_changes_discard_before_control(dut):
 async def mode_changes_short_filler(dut):
     # Seed 79 leaves FLITS for two cycles of FILLER and enters CONTROL at x1. The idle flit
     # chosen in FLITS is discarded, and no control flit can be fetched before the slot start at
-    # cycle 807, where this model of the lanes counts a hole
+    # cycle 807. That slot goes out as filler and the run goes on to its end.
     await random_mode_changes(dut, 79, listed_hole=SHORT_FILLER_HOLE)
 
 
