@@ -964,9 +964,9 @@ A test that fails for a reason the known issues list keeps a strict expected-fai
 (``pytest.mark.xfail(strict=True, raises=...)``) that names an exception class of that failure
 alone, so any other failure of the run, an assertion that stops the simulator or a time-out still
 fails, and a case that starts to pass fails too. The pytest entry takes the class from the cocotb
-results only when it is the run's one failure (``run_listed`` in ``dv/cocotb_run.py``). The
-top-level tests raise their listed failure after every other check of the run has passed, and
-``mode_changes_short_filler`` raises its hole when it happens, which ends that run.
+results only when it is the run's one failure (``run_listed`` in ``dv/cocotb_run.py``). Every
+such test notes its listed failure, runs to its end with every other check, and raises the listed
+failure only after everything else has passed.
 
 A testbench that several cases share is built once, under a lock, and built again only when a
 stamp of its sources, their modification times and its options changes. The top-level
