@@ -23,7 +23,7 @@ from env import (  # noqa: E402
     TestFailure,
 )
 from model import framing  # noqa: E402
-from model.flit import TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
+from model.flit import TYPE_CONTROL, TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
 from test_events import (  # noqa: E402
     CTRL_RESTART,
     DEFAULT_DEGRADE_THRESHOLD,
@@ -228,35 +228,61 @@ async def lane_counts(side, base):
     return [await side.read(base + 4 * lane) for lane in range(4)]
 
 
-class FlushedFlitNotCounted(AssertionError):
-    """A payload flit numbered before a retrain and first sent by the go-back at link-up is counted as
-    a go-back replay and not in FLITS_SENT (known issues)."""
+class LinkUps:
+    """Link-ups of each transmitter as its lanes show them, the first idle or payload flit after its
+    control flits. A link-up after a retrain is quiet when the first payload flit after it carries
+    a new number, so the lanes show no go-back there."""
+
+    def __init__(self, env):
+        self.names = [env.mon_ab.name, env.mon_ba.name]
+        self.training = dict.fromkeys(self.names, False)
+        self.waiting = dict.fromkeys(self.names, False)
+        self.quiet = dict.fromkeys(self.names, 0)
+        for monitor in (env.mon_ab, env.mon_ba):
+            monitor.policies.append(self)
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        name = monitor.name
+        if parsed.flit_type == TYPE_CONTROL:
+            self.training[name] = True
+            return
+        if parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        if self.training[name]:
+            self.training[name] = False
+            # the first link-up of a session has nothing numbered to go back to
+            if monitor.up_seen:
+                self.waiting[name] = True
+        if parsed.flit_type == TYPE_PAYLOAD and self.waiting[name]:
+            self.waiting[name] = False
+            if parsed.seq == monitor.next_seq:
+                self.quiet[name] += 1
 
 
-def check_sent_counts(env, side, monitor, mine, far):
-    """FLITS_SENT and REPLAYS_GOBACK of `side` against the lanes. Each retrain can leave one numbered
-    flit in the transmitter that first leaves in the go-back at link-up, which the lanes show as a new
-    flit. Only that shortfall, with at most one go-back the lanes cannot show for each such flit, is
-    the listed failure."""
-    carried = monitor.counts["new_payload"]
-    gobacks = monitor.counts["goback_replays"]
+def check_sent_counts(env, side, mine, far, carried, gobacks, quiet):
+    """FLITS_SENT and the far FLITS_RECEIVED against the new flits that `side` carried on its lanes,
+    and REPLAYS_GOBACK against the go-backs the lanes show, given the quiet link-ups among them."""
+    if mine["FLITS_SENT"] != carried:
+        env.fail(f"{side.name} FLITS_SENT reads {mine['FLITS_SENT']}, its lanes carried {carried} new flits")
     if far["FLITS_RECEIVED"] != carried:
-        env.fail(f"{side.peer.name} FLITS_RECEIVED reads {far['FLITS_RECEIVED']}, {monitor.name} carried {carried} new flits")
-    short = carried - mine["FLITS_SENT"]
-    extra = mine["REPLAYS_GOBACK"] - gobacks
-    if short == 0 and extra == 0:
-        return
-    text = (
-        f"{side.name} FLITS_SENT reads {mine['FLITS_SENT']} and REPLAYS_GOBACK {mine['REPLAYS_GOBACK']}, "
-        f"{monitor.name} carried {carried} new flits and {gobacks} go-backs"
-    )
-    if 0 < short <= mine["RETRAINS"] and 0 <= extra <= short:
-        env.fail_listed(FlushedFlitNotCounted, text)
-    else:
-        env.fail(text)
+        env.fail(
+            f"{side.peer.name} FLITS_RECEIVED reads {far['FLITS_RECEIVED']}, {side.name} carried {carried} new flits"
+        )
+
+    # A retrain can flush a numbered flit before it leaves. The go-back at link-up then starts from
+    # the far end's expected number and counts in REPLAYS_GOBACK, although its flits show on the
+    # lanes as new numbers. So we allow one go-back more than the lanes show for each quiet link-up
+    # after a retrain, and none anywhere else.
+    hidden = mine["REPLAYS_GOBACK"] - gobacks
+    if not 0 <= hidden <= quiet:
+        env.fail(
+            f"{side.name} REPLAYS_GOBACK reads {mine['REPLAYS_GOBACK']}, its lanes showed {gobacks} go-backs and "
+            f"{quiet} quiet link-ups after a retrain"
+        )
 
 
-async def check_statistics(env, retrains, block_errors, events=()):
+async def check_statistics(env, link_ups, retrains, block_errors, events=()):
     """Registers of both sides against the lanes once the link is quiet. `block_errors` maps the side
     names to LANE_BLOCK_ERRORS0-3, and `events` names the counters and interrupt causes that the
     test's own faults may set."""
@@ -273,7 +299,8 @@ async def check_statistics(env, retrains, block_errors, events=()):
         for name, values, seen in pairs:
             if values[name] != seen:
                 env.fail(f"{side.name} {name} reads {values[name]}, {monitor.name} carried {seen}")
-        check_sent_counts(env, side, monitor, mine, far)
+        check_sent_counts(env, side, mine, far, monitor.counts["new_payload"], monitor.counts["goback_replays"],
+                          link_ups.quiet[monitor.name])
         quiet = ("DUPLICATES", "HOLD_OVERFLOWS", "ESCALATIONS", "PROTOCOL_ERRORS", "INGRESS_DROPS", "INGRESS_ABORTS",
                  "RETRY_DISCARDED", "DEGRADES", "SESSION_ENDS")
         for name in quiet:
@@ -365,6 +392,7 @@ async def lane_loss_every_class(dut):
     counts, and LIMITS.LOCK_MISS block errors on each receive lane that the far end idles at x2."""
     env = await start_pair(dut, seed=SEED + 900, max_cycles=300_000)
     ledger = CreditLedger(env)
+    link_ups = LinkUps(env)
     await wait_quiet(env, ledger, "at link-up", settle=200)
     await full_credit_probe(env, ledger, "x4 before the loss")
 
@@ -378,7 +406,10 @@ async def lane_loss_every_class(dut):
 
     check_streams(env)
     await check_statistics(
-        env, retrains=1, block_errors={"A": [0, 0, LANE_MISS_LIMIT, LANE_MISS_LIMIT], "B": [LANE_MISS_LIMIT, 0, 0, 0]}
+        env,
+        link_ups,
+        retrains=1,
+        block_errors={"A": [0, 0, LANE_MISS_LIMIT, LANE_MISS_LIMIT], "B": [LANE_MISS_LIMIT, 0, 0, 0]},
     )
     dut._log.info(env.summary())
     env.check()
@@ -392,6 +423,7 @@ async def lane_loss_return_widen(dut):
     counts two retrains."""
     env = await start_pair(dut, seed=SEED + 901, max_cycles=300_000)
     ledger = CreditLedger(env)
+    link_ups = LinkUps(env)
     feeders = [Feeder(env, env.a), Feeder(env, env.b)]
     await lose_lane_under_traffic(env, 1)
     state = await env.a.status()
@@ -416,7 +448,10 @@ async def lane_loss_return_widen(dut):
 
     check_streams(env)
     await check_statistics(
-        env, retrains=2, block_errors={"A": [0, 0, LANE_MISS_LIMIT, LANE_MISS_LIMIT], "B": [LANE_MISS_LIMIT, 0, 0, 0]}
+        env,
+        link_ups,
+        retrains=2,
+        block_errors={"A": [0, 0, LANE_MISS_LIMIT, LANE_MISS_LIMIT], "B": [LANE_MISS_LIMIT, 0, 0, 0]},
     )
     dut._log.info(env.summary())
     env.check()
@@ -541,6 +576,7 @@ async def retrain_mid_goback(dut):
     must agree with the lanes as in lane_loss_every_class, with one retrain each."""
     env = await start_pair(dut, seed=SEED + 904, max_cycles=300_000)
     ledger = CreditLedger(env)
+    link_ups = LinkUps(env)
     corrupter = FlitCorrupter(seq=60, times=2)
     base = env.mon_ab.counts["goback_flits"]
     started = []
@@ -565,6 +601,7 @@ async def retrain_mid_goback(dut):
     check_streams(env)
     await check_statistics(
         env,
+        link_ups,
         retrains=1,
         block_errors={"A": [0] * 4, "B": [0] * 4},
         events=("DUPLICATES", "HOLD_OVERFLOWS", "HOLD_OVERFLOW"),
@@ -575,30 +612,12 @@ async def retrain_mid_goback(dut):
 
 # pytest entry points
 
-LISTED = {"lane_loss_every_class": FlushedFlitNotCounted, "retrain_mid_goback": FlushedFlitNotCounted}
-
 LANE_LOSS_TESTS = [
-    pytest.param(
-        "lane_loss_every_class",
-        marks=pytest.mark.xfail(
-            raises=FlushedFlitNotCounted,
-            strict=True,
-            reason="B's flit 294, numbered before the retrain and first sent by the go-back at link-up, is "
-            "counted in REPLAYS_GOBACK and not in FLITS_SENT (known issues)",
-        ),
-    ),
+    "lane_loss_every_class",
     "lane_loss_return_widen",
     "credits_one_class_held",
     "degrade_mark_kept_across_retrain",
-    pytest.param(
-        "retrain_mid_goback",
-        marks=pytest.mark.xfail(
-            raises=FlushedFlitNotCounted,
-            strict=True,
-            reason="B's last numbered flit before CTRL.RETRAIN first leaves in the go-back at link-up and is "
-            "not counted in FLITS_SENT (known issues)",
-        ),
-    ),
+    "retrain_mid_goback",
 ]
 
 
@@ -606,5 +625,4 @@ LANE_LOSS_TESTS = [
 def test_lane_loss_credits(testcase):
     from test_top import PAIR_SOURCES, run_top
 
-    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_lane_loss_credits",
-            listed=LISTED.get(testcase))
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase, test_module="test_lane_loss_credits")
