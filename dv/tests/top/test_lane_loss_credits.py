@@ -1,5 +1,6 @@
 """Lane loss and retrain under traffic on every class, with the credit flow checked on the lanes."""
 
+import random
 import sys
 from pathlib import Path
 
@@ -610,6 +611,77 @@ async def retrain_mid_goback(dut):
     env.check()
 
 
+RETRAIN_WRITES = 12
+# CTRL.RETRAIN goes out this many cycles after both sides are up again, drawn from its own generator
+RETRAIN_DELAY = (200, 4_000)
+
+
+async def stop_and_drain(env, feeders):
+    for feeder in feeders:
+        feeder.running = False
+    await env.drain(limit=60_000)
+    await env.cycles(1_000)
+
+
+def lane_counts_now(env, link_ups):
+    return {
+        monitor.name: (monitor.counts["new_payload"], monitor.counts["goback_replays"], link_ups.quiet[monitor.name])
+        for monitor in (env.mon_ab, env.mon_ba)
+    }
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def flits_sent_across_retrains(dut):
+    """x4 with every class of both sides busy and every output ready. CTRL.RETRAIN is written twelve
+    times, to A and B in turn, each at a random cycle under traffic, and the link comes back after
+    each, at x4 after the last. Between a read of the counters on the quiet link before the first
+    write and one after the last link-up, each side's FLITS_SENT must grow by the new flit numbers
+    its lanes carried, also those that a retrain flushed before they left, and the far
+    FLITS_RECEIVED by the same. REPLAYS_GOBACK is held to the lanes as in lane_loss_every_class, and
+    every message is delivered once and in order."""
+    env = await start_pair(dut, seed=SEED + 905, max_cycles=400_000)
+    link_ups = LinkUps(env)
+    rng = random.Random(SEED + 905)
+    feeders = [Feeder(env, env.a), Feeder(env, env.b)]
+    await run_until_new_flits(env, 100, 20_000)
+    await stop_and_drain(env, feeders)
+    before = {side.name: await side.counters() for side in (env.a, env.b)}
+    lanes_before = lane_counts_now(env, link_ups)
+
+    feeders = [Feeder(env, env.a), Feeder(env, env.b)]
+    for index in range(RETRAIN_WRITES):
+        side = (env.a, env.b)[index % 2]
+        await env.cycles(rng.randrange(*RETRAIN_DELAY))
+        written = env.cycle
+        await side.write(REG_CTRL, CTRL_RETRAIN)
+        await wait_state(env, side, tuple(s for s in range(7) if s != STATE_UP), 200, f"{side.name} leaving up", step=4)
+        took = await env.wait_up_both(limit=40_000)
+        dut._log.info(f"CTRL.RETRAIN {index + 1} on {side.name} at cycle {written}, up again {took} cycles later")
+    await run_until_new_flits(env, 100, 20_000)
+    await stop_and_drain(env, feeders)
+    after = {side.name: await side.counters() for side in (env.a, env.b)}
+    lanes_after = lane_counts_now(env, link_ups)
+    await check_lanes(env, "after the retrains", [0, 1, 2, 3], [0, 1, 2, 3], 0b1111, 0b1111)
+
+    check_streams(env)
+    grown = {
+        name: {counter: after[name][counter] - before[name][counter] for counter in after[name]} for name in after
+    }
+    for side, monitor in ((env.a, env.mon_ab), (env.b, env.mon_ba)):
+        carried, gobacks, quiet = (now - then for now, then in zip(lanes_after[monitor.name], lanes_before[monitor.name]))
+        mine = grown[side.name]
+        env.log.info(
+            f"{side.name} across the retrains: FLITS_SENT +{mine['FLITS_SENT']}, REPLAYS_GOBACK "
+            f"+{mine['REPLAYS_GOBACK']}; {monitor.name} carried {carried} new flits and {gobacks} go-backs, "
+            f"{quiet} quiet link-ups"
+        )
+        check_sent_counts(env, side, mine, grown[side.peer.name], carried, gobacks, quiet)
+        if mine["RETRAINS"] != RETRAIN_WRITES:
+            env.fail(f"{side.name} RETRAINS grew by {mine['RETRAINS']}, expected {RETRAIN_WRITES}")
+    dut._log.info(env.summary())
+    env.check()
+
+
 # pytest entry points
 
 LANE_LOSS_TESTS = [
@@ -618,6 +690,7 @@ LANE_LOSS_TESTS = [
     "credits_one_class_held",
     "degrade_mark_kept_across_retrain",
     "retrain_mid_goback",
+    "flits_sent_across_retrains",
 ]
 
 
