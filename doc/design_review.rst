@@ -879,11 +879,15 @@ on the design.
      - ``make pnr`` of every unit, and ``make pnr UM_PNR_CHECK_ONLY=1`` on the layouts made
        before the change
    * - 77
-     - A retrain flushes a flit that has its number but has not left. It first leaves in the
-       go-back at link-up, so it is counted in ``REPLAYS_GOBACK`` and in no ``FLITS_SENT``.
+     - A retrain flushed a flit that had its number but had not left. It first left in the
+       go-back at link-up, whose flits were not counted as new, so no ``FLITS_SENT`` counted it
+       while the far end's ``FLITS_RECEIVED`` did.
      - low
-     - Not made. The transmitter would have to count a flit when its beat 0 first leaves.
-     - top ``lane_loss_every_class`` and ``retrain_mid_goback`` (strict expected failures)
+     - The transmitter counts a payload flit in ``FLITS_SENT`` when its beat 0 first leaves, also
+       inside a go-back. The go-back at link-up that carries it still counts in
+       ``REPLAYS_GOBACK``.
+     - top ``lane_loss_every_class``, ``retrain_mid_goback`` and ``flits_sent_across_retrains``
+       (twelve ``CTRL.RETRAIN`` writes at random cycles under traffic on every class)
    * - 78
      - The reference model's transmitter took only an ACK of ``N`` as a protocol error, left
        repeats out of ``IGNORED``, queued NAKs that a go-back covers, counted the link-up

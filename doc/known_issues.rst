@@ -770,20 +770,6 @@ Checks
        NAK for its running go-back's next number as a repeat, or that kept showing the next flit
        across an ACK move, would avoid both the second go-back and the idle run, and either needs
        a change of the specification and the replay controller.
-   * - ``lane_loss_every_class`` and ``retrain_mid_goback`` of ``test_lane_loss_credits`` fail on
-       B's ``FLITS_SENT``. In the first, B retrains 11 cycles after A->B lane 1 is lost, while
-       B->A flit 294 already has its number but has not left. The retrain flush drops it, and it
-       first leaves B's lanes in the go-back from A's expected number at link-up. B counts that
-       go-back in ``REPLAYS_GOBACK`` and the flit in no ``FLITS_SENT``, so B reads 649 new flits
-       where the lanes carried 650 and A's ``FLITS_RECEIVED`` reads 650. The second, a
-       ``CTRL.RETRAIN`` of B, ends the same way with 387 against 388. The strict
-       expected-failure marks accept only a shortfall of at most one flit per retrain, with at
-       most that many go-backs that the lanes cannot show, which the test raises as
-       ``FlushedFlitNotCounted`` once every other check has passed.
-     - A flit that never left before is not a replay, so by the counter table of
-       :doc:`interface` it is a new payload flit sent. No message is lost or repeated, and only
-       the statistic is wrong. The transmitter would have to count a flit when its beat 0 first
-       leaves, also inside a go-back, and the RTL has not been changed.
    * - ``test_sequencer[mode_changes_short_filler]`` fails. It runs the ``mode_changes`` schedule
        with seed 79, which leaves FLITS for two cycles of FILLER and then enters CONTROL at x1.
        The idle flit chosen in FLITS is discarded, and no control flit can be fetched before the
