@@ -377,11 +377,12 @@ on the design.
        flags). The length and dirty marks are derived from the voted row position, and the walker
        counts the 8 beats of a flit instead of keeping a last mark with each beat. The control
        fields inside plan and write queue entries keep one copy (:doc:`known_issues`).
-     - ``test_state_upset`` (13 cases, each failing on a copy with plain registers),
-       ``test_unpacker``, ``test_credit_upset``. The derived length and dirty marks were compared
-       with the old registers in every cycle of ``test_unpacker`` on a copy. The last mark and
-       length cases were read from the RTL and not injected. ``make synth`` ran on it with no
-       failing endpoint without wire delay. No layout has been run on it
+     - ``test_state_upset`` (15 cases, of which 14 fail on a copy with plain registers.
+       ``upset_judge_tag`` passes on that copy, so it does not show the need for the release
+       check's vote), ``test_unpacker``, ``test_credit_upset``. The derived length and dirty
+       marks were compared with the old registers in every cycle of ``test_unpacker`` on a copy.
+       The last mark and length cases were read from the RTL and not injected. ``make synth`` ran
+       on it with no failing endpoint without wire delay. No layout has been run on it
    * - 41
      - A bit flips in a retry slot's RAM word. The replay runs the stored bytes through the CRC
        pipeline again, so the far end accepts the corrupted flit and delivers it.
@@ -445,8 +446,9 @@ on the design.
        buffer, and registers the mode and the retrain pulse, so it acts on them in the same cycle
        as the lanes and no beat is offered later than before. ``tx_lc.taken`` was still taken by
        the receive checker in the same cycle (row 50).
-     - ``test_sequencer`` (all ten cases, the checker's ``offer_follows_buffer`` and
-       ``first_follows_head``), ``test_tx_upset`` (``offer_upsets``, ``first_flag_upsets``),
+     - ``test_sequencer`` (all 18 cases, the checker's ``offer_follows_buffer`` and
+       ``first_follows_head``. ``mode_changes_short_filler`` is a strict expected failure listed
+       in :doc:`known_issues`), ``test_tx_upset`` (``offer_upsets``, ``first_flag_upsets``),
        ``test_tx_lanes``, top ``pair_throughput`` and ``pair_uncorrectable_flit``. No path report
        has been made
    * - 48
@@ -485,7 +487,7 @@ on the design.
        has the same effect as before, and only the NAK events and the stale offer move by one
        cycle (see :doc:`specification`, Receiver rules). The go-back guard needs two verdicts in
        consecutive cycles, which one verdict per flit rules out, and no test reaches it.
-     - ``test_rx_checker`` (all 13 cases, with the model applying the report one cycle after the
+     - ``test_rx_checker`` (all 15 cases, with the model applying the report one cycle after the
        beat, and ``taken_report_meets_renak`` and ``taken_report_after_retrain``, which fail on
        copies of the design without the NAK or the clear guard), ``test_rx_control_upset``,
        ``test_rx_state_upset``, ``test_sequencer`` (report one cycle after beat 0, the checker's
@@ -545,7 +547,8 @@ on the design.
      - ``test_sequencer`` (``mode_changes_width_grows`` and
        ``mode_changes_discard_before_control``, the schedules of seeds 66 and 63, which failed
        before the change, and ``mode_changes`` at seed 61). Seeds 61 to 80 of ``mode_changes``
-       were also run by hand, and 79 still fails (:doc:`known_issues`)
+       were also run by hand. Seed 79 fails, and it is in the suite as the strict expected
+       failure ``mode_changes_short_filler`` (:doc:`known_issues`)
    * - 54
      - A receive-side register with one copy flips. The first or last mark of a hold buffer
        read in flight misframes one release, its slot select merges another slot's record count
