@@ -914,9 +914,10 @@ the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive me
 reads a row that it cannot correct, a beat is lost in the hold buffer RAM, a released flit
 fails the release check, a parser directory or plan fails its parity (`Single upsets`_) or the
 unpacker's data fails its parity (`Unpacker data parity`_). Like the other causes, the last two are
-kept until the session ends. Fatal errors are ignored while a restart is pending and while
-disabled. The unpacker still stops on the receive-side ones until the next session end. Software
-restarts the link with ``CTRL.RESTART``, which also clears ``FATAL_CAUSE``.
+kept until the session ends. A fatal error while a restart is pending or while disabled does not
+fail the link, but its cause still shows in ``FATAL_CAUSE``. The unpacker still stops on the
+receive-side ones until the next session end. Software restarts the link with ``CTRL.RESTART``,
+which also clears ``FATAL_CAUSE``.
 
 The receive-side causes are those after which the unpacker's input or its own state can no
 longer be trusted:
