@@ -102,7 +102,7 @@ credit then stops the far transmitter for that class alone.
 A message is presented only after the flit in which it ends has passed the unpacker's release
 check (:doc:`specification`, Release check). A flit that fails it sets
 ``FATAL_CAUSE.RECEIVE_STATE``, no message that ends in it or in a later flit is presented, and
-those flits are counted in ``RECEIVE_DISCARDED``.
+each of those flits that the hold buffer releases is counted in ``RECEIVE_DISCARDED``.
 
 After a fatal error with a receive-side cause (every cause but ``REPLAY_STUCK`` and
 ``TRANSMIT_STATE``), an output presents only the messages that had arrived whole when the
