@@ -64,7 +64,6 @@ module um_rx_message_buffer
   logic                                                           write_fault;
   logic                                                           write_fault_seen;
   logic                                                           write_good;
-  logic                                                           commit_write;
 
   logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
   logic        [      FLIT_TAG_WIDTH-1:0]                         write_flits_ahead;
@@ -134,6 +133,19 @@ module um_rx_message_buffer
   logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] slot_fault;
   logic            [  NUM_CLASSES-1:0]                         head_poisoned;
 
+  // Commit of the last queue head, applied one cycle late
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0]       target;
+    logic                         waits;
+    logic [ROW_POINTER_WIDTH-1:0] pointer;
+  } staged_commit_t;
+
+  staged_commit_t                                          staged;
+  staged_commit_t                                          staged_next;
+  logic           [NUM_CLASSES-1:0]                        staged_apply;
+  logic           [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_stored;
+  pending_t       [NUM_CLASSES-1:0]                        pending_view;
+
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
       .DEPTH(QUEUE_DEPTH)
@@ -160,7 +172,6 @@ module um_rx_message_buffer
   // restart then takes each class back to its committed end.
   assign write_fault = write_valid && word_write_fault(write_head);
   assign write_good = write_valid && !write_fault;
-  assign commit_write = write_good && write_head.commit && !write_fault_seen;
 
   um_vote_reg #(
       .WIDTH(1)
@@ -259,23 +270,54 @@ module um_rx_message_buffer
   // of any other tag can only follow a failed verdict, and its commit is dropped.
   assign write_flits_ahead = write_head.flit_tag - judge_tag;
 
+  // Staged commit
+  // The write check spans the whole queue head, so its result goes only to the write enable, the
+  // fault flag and the stop. The head's commit is registered with its class and target and
+  // applied in the next cycle, when the fault flag already holds that word's check. The committed
+  // ends and waiting commits seen by the read side, the router and the next update include the
+  // staged commit, so every cycle sees the values that a commit taken at the write would give.
   always_comb begin
-    committed_end_next = committed_end;
-    pending_next = pending;
+    staged_next = '0;
+    staged_next.pointer = write_head.commit_pointer;
+    if (write_valid && write_head.commit && !write_fault_seen) begin
+      if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
+        staged_next.target[write_head.msg_class] = 1'b1;
+      end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
+        staged_next.target[write_head.msg_class] = 1'b1;
+        staged_next.waits = 1'b1;
+      end
+    end
+  end
+
+  um_vote_reg #(
+      .WIDTH($bits(staged_commit_t))
+  ) u_staged_commit (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (staged_next),
+      .q   (staged)
+  );
+
+  assign staged_apply = write_fault_seen ? '0 : staged.target;
+
+  always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (verdict_pass && pending[c].valid) begin
-        committed_end_next[c] = pending[c].pointer;
+      committed_end[c] = committed_stored[c];
+      pending_view[c]  = pending[c];
+      if (staged_apply[c] && staged.waits) begin
+        pending_view[c] = '{valid: 1'b1, pointer: staged.pointer};
+      end else if (staged_apply[c]) begin
+        committed_end[c] = staged.pointer;
+      end
+
+      committed_end_next[c] = committed_end[c];
+      pending_next[c] = pending_view[c];
+      if (verdict_pass && pending_view[c].valid) begin
+        committed_end_next[c] = pending_view[c].pointer;
       end
       if (verdict_pass || verdict_fail || session_restart) begin
         pending_next[c] = '0;
-      end
-
-      if (commit_write && write_head.msg_class == CLASS_WIDTH'(c)) begin
-        if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
-          committed_end_next[c] = write_head.commit_pointer;
-        end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
-          pending_next[c] = '{valid: 1'b1, pointer: write_head.commit_pointer};
-        end
       end
     end
   end
@@ -377,8 +419,8 @@ module um_rx_message_buffer
 
   // Row pointers
   // The committed end and the read pointer decide which rows are held, and so the credit
-  // returned for them, and a waiting commit decides which rows become readable. They sit in
-  // vote registers so that an upset cannot move them for the rest of the session.
+  // returned for them, and a waiting or staged commit decides which rows become readable. They
+  // sit in vote registers so that an upset cannot move them for the rest of the session.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pointer
     um_vote_reg #(
         .WIDTH($bits(pending_t))
@@ -397,7 +439,7 @@ module um_rx_message_buffer
         .rst_n,
         .load(1'b1),
         .d   (committed_end_next[c]),
-        .q   (committed_end[c])
+        .q   (committed_stored[c])
     );
 
     um_vote_reg #(

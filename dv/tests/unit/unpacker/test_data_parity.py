@@ -151,6 +151,11 @@ def flip_write_queue(bench, kind):
     entry = buffer.u_write_queue.storage[int(buffer.u_write_queue.read_index.value)]
     assert len(entry.value) == WRITE_BITS, "word_write_t layout changed"
     value = int(entry.value)
+    if kind == "commit_data":
+        # Only the word that ends a message, whose commit must then never take effect
+        if not field(value, WRITE_COMMIT, 1):
+            return False
+        kind = "data"
     mask = field(value, WRITE_MASK, 2)
     half = 1 if mask == 2 else 0
     bit = {
@@ -227,6 +232,7 @@ CASES = {
     "write_queue_commit_pointer": (flip_write_queue, "commit_pointer", True),
     "write_queue_data_parity": (flip_write_queue, "data_parity", True),
     "write_queue_field_parity": (flip_write_queue, "field_parity", True),
+    "write_queue_commit_data": (flip_write_queue, "commit_data", True),
     "read_stage_data": (flip_read_stage, "data", False),
     "read_stage_check": (flip_read_stage, "check", False),
     "read_stage_meta": (flip_read_stage, "meta", False),
