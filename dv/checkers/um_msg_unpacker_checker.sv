@@ -46,6 +46,12 @@ module um_msg_unpacker_checker
     input logic         [     NUM_CLASSES-1:0][                  2:0] egress_count,
     input logic         [     NUM_CLASSES-1:0][                  1:0] egress_push,
     input logic         [     NUM_CLASSES-1:0]                        head_poisoned,
+    input logic         [     NUM_CLASSES-1:0][                  1:0] egress_head,
+    input logic         [     NUM_CLASSES-1:0][                  1:0] egress_head_next,
+    input egress_row_t  [     NUM_CLASSES-1:0][                  3:0] egress_store,
+    input egress_row_t  [     NUM_CLASSES-1:0]                        head_row,
+    input logic         [     NUM_CLASSES-1:0]                        head_landed,
+    input logic         [                 1:0]                        landing_slot,
     input logic                                                       uncorrectable,
     input logic                                                       parity_fault,
     input logic                                                       write_fault,
@@ -198,6 +204,13 @@ module um_msg_unpacker_checker
 
     // A poisoned row is never offered
     assert property (@(posedge clk) disable iff (!checking) head_poisoned[c] |-> !tvalid[c]);
+
+    // The head row is a copy of the FIFO's head slot, and a landed row reaches it only as the
+    // first row of its read
+    assert property (@(posedge clk) disable iff (!checking)
+        egress_count[c] != '0 |-> head_row[c] == egress_store[c][egress_head[c]]);
+    assert property (@(posedge clk) disable iff (!checking)
+        head_landed[c] |-> landing_slot == egress_head_next[c]);
 
     // Buffer occupancy and pointers
     assert property (@(posedge clk) disable iff (!checking)
@@ -353,6 +366,17 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .egress_count(u_buffer.egress_count),
     .egress_push(u_buffer.egress_push),
     .head_poisoned(u_buffer.head_poisoned),
+    .egress_head(u_buffer.egress_head),
+    .egress_head_next({
+      u_buffer.egress_next[3].head,
+      u_buffer.egress_next[2].head,
+      u_buffer.egress_next[1].head,
+      u_buffer.egress_next[0].head
+    }),
+    .egress_store(u_buffer.egress_store),
+    .head_row(u_buffer.head_row),
+    .head_landed(u_buffer.head_landed),
+    .landing_slot(u_buffer.landing.slot),
     .uncorrectable(u_buffer.uncorrectable),
     .parity_fault(u_buffer.parity_fault),
     .write_fault(u_buffer.write_fault),

@@ -9,7 +9,8 @@
 // poisoned there, never offered, and reported as uncorrectable for as long as it sits at the head.
 // The data carries parity from the unpacker's input to the RAM write, where a word that fails
 // it is not written and no later commit is taken. Parity is generated again after the decode
-// and checked on every FIFO row in front of the output, and a poisoned row has it inverted.
+// and checked on a copy of each class's head row in front of the output, and a poisoned row has
+// it inverted.
 module um_rx_message_buffer
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -129,8 +130,14 @@ module um_rx_message_buffer
   logic            [  NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
   logic            [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
   logic            [  NUM_CLASSES-1:0][                   1:0] egress_push;
+  logic            [  NUM_CLASSES-1:0]                         egress_pop;
   logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
-  logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] slot_fault;
+  egress_row_t                                                 first_landed;
+  egress_row_t     [  NUM_CLASSES-1:0]                         head_row;
+  egress_row_t     [  NUM_CLASSES-1:0]                         head_next;
+  logic            [  NUM_CLASSES-1:0]                         head_load;
+  logic            [  NUM_CLASSES-1:0]                         head_landed;
+  logic            [  NUM_CLASSES-1:0]                         head_fault;
   logic            [  NUM_CLASSES-1:0]                         head_poisoned;
 
   // Commit of the last queue head, applied one cycle late
@@ -501,12 +508,10 @@ module um_rx_message_buffer
   // An upset of either would misorder or drop the rows of the class until rst_n, so both sit in
   // a vote register per class.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_egress
-    logic pop;
-
-    assign pop = out_valid[c] && out_ready[c];
-    assign egress_next[c].head = egress_head[c] + EGRESS_INDEX_WIDTH'(pop);
+    assign egress_pop[c] = out_valid[c] && out_ready[c];
+    assign egress_next[c].head = egress_head[c] + EGRESS_INDEX_WIDTH'(egress_pop[c]);
     assign egress_next[c].count = egress_count[c] + EGRESS_COUNT_WIDTH'(egress_push[c][0]) +
-        EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(pop);
+        EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(egress_pop[c]);
 
     um_vote_reg #(
         .WIDTH($bits(egress_pointer_t))
@@ -522,19 +527,39 @@ module um_rx_message_buffer
     assign egress_count[c] = egress_pointer[c].count;
   end
 
-  // Outputs
-  // Every slot is checked on its own and the head's result is picked, which keeps the parity
-  // trees off the head pointer's path to the port. A row that fails, poisoned or upset, is never
-  // offered, so it holds its class's output, and the rows of its message that follow it, until
-  // rst_n. An upset of the row at the head withdraws tvalid before the handshake.
+  // Head rows
+  // Each class keeps a copy of its head row, parity and all, taken from the landing or from the
+  // slot behind the head as the head moves. The output and its check read only this copy, so
+  // the port path holds one parity tree and no select by the head pointer. A row lands at the
+  // head only as the first row of its read, whose half is that of its slot.
+  assign first_landed = landed_rows[landing.slot[0]];
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
-        slot_fault[c][slot] = egress_row_fault(egress_store[c][slot]);
+      head_load[c]   = egress_pop[c] || egress_write[c][egress_head[c]];
+      head_landed[c] = egress_write[c][egress_next[c].head];
+      head_next[c]   = head_landed[c] ? first_landed : egress_store[c][egress_next[c].head];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (head_load[c]) begin
+        head_row[c] <= head_next[c];
       end
-      out_row[c] = egress_store[c][egress_head[c]];
-      head_poisoned[c] = egress_count[c] != '0 && slot_fault[c][egress_head[c]];
-      out_valid[c] = egress_count[c] != '0 && !slot_fault[c][egress_head[c]];
+    end
+  end
+
+  // Outputs
+  // A row that fails, poisoned or upset, is never offered, so it holds its class's output, and
+  // the rows of its message that follow it, until rst_n. An upset of the head row withdraws
+  // tvalid before the handshake.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      head_fault[c] = egress_row_fault(head_row[c]);
+      out_row[c] = head_row[c];
+      head_poisoned[c] = egress_count[c] != '0 && head_fault[c];
+      out_valid[c] = egress_count[c] != '0 && !head_fault[c];
     end
   end
 
