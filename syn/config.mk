@@ -129,9 +129,12 @@ endif
 # 59,029 violations after their first pass and took 15 and 6 passes to clear
 # them, longer than a layout may run, so they get the same treatment. So does
 # the FEC decoder, whose first pass at 40% took 93 minutes and left 53,555,
-# 44,295 of them Metal2 shorts and spacing violations.
+# 44,295 of them Metal2 shorts and spacing violations, and so does the
+# unpacker, whose first pass on its fixed die took 50 minutes and left
+# 121,531, 94,709 of them Metal2 shorts and spacing, with global routing at
+# 25% of Metal2 and no overflow.
 ifneq ($(filter $(UM_UNIT),um_tx_lanes um_rx_aligner um_registers um_msg_packer \
-  um_rx_checker um_fec_decoder),)
+  um_rx_checker um_fec_decoder um_msg_unpacker),)
   export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
   export FASTROUTE_TCL =
