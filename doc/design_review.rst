@@ -570,8 +570,8 @@ on the design.
        (``write_beat_copy_back_to_back``, ``write_beat_copy_between_flits``). All 11 fail on a
        copy of the design whose vote acts as a plain flop, the two tail mark cases with a wrong
        directory and a wrong beat 7. ``make formal`` passes with the
-       voted tags, with a lemma in the hold proof that their copies agree (the hold prove task
-       took 104 s of its 300 s limit on a loaded machine, and timed out without the lemma)
+       voted tags, with a lemma in the hold proof that their copies agree, without which the
+       hold prove task timed out (its time and limit are in :doc:`verification`)
    * - 55
      - A bit of a held flit flips in the hold buffer's output queue after the flit passed the
        receiver's CRC check (or in the FEC decoder's flit buffer, the receive checker's beat
@@ -889,7 +889,8 @@ on the design.
      - The transmitter counts a payload flit in ``FLITS_SENT`` when its beat 0 first leaves, also
        inside a go-back. The go-back at link-up that carries it still counts in
        ``REPLAYS_GOBACK``.
-     - top ``lane_loss_every_class``, ``retrain_mid_goback`` and ``flits_sent_across_retrains``
+     - ``test_sequencer`` (``flushed_flit_first_in_goback``, ``session_end_restarts_count``),
+       top ``lane_loss_every_class``, ``retrain_mid_goback`` and ``flits_sent_across_retrains``
        (twelve ``CTRL.RETRAIN`` writes at random cycles under traffic on every class)
    * - 78
      - The reference model's transmitter took only an ACK of ``N`` as a protocol error, left

@@ -1350,6 +1350,15 @@ with the traffic delivered, must clear it and bring the link back at x4. ``retra
 loses A->B flit 60 and its selective replay under load at x4 and writes ``CTRL.RETRAIN`` to B once
 eight flits of the go-back that follows have left A. Nothing may be lost or repeated, and the
 ledger and the statistics are checked as in ``lane_loss_every_class``.
+``flits_sent_across_retrains`` writes ``CTRL.RETRAIN`` twelve times under traffic on every class,
+alternately to A and B, each write 200 to 4,000 cycles after the previous link-up (fixed seed).
+It reads the counters on a quiet link before the first write and after the last link-up, and each
+side's ``FLITS_SENT`` must grow by the new flit numbers on its lanes, as must the far
+``FLITS_RECEIVED``, with every stream delivered once and in order and the link back at x4.
+``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the number of quiet
+link-ups after a retrain, those at which the first payload flit carries a new number. A go-back at
+link-up that starts at a flit flushed before it ever left is counted as a go-back, but the lanes
+show its flits as new ones.
 
 Not verified yet
 ----------------
