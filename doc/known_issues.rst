@@ -40,6 +40,14 @@ computed from (row 67). These remain.
 
    * - Item
      - Reason
+   * - An upset of the sequencer's retrain copy, which flushes its output buffer while the mode
+       stays FLITS, can leave a new flit that had not left behind newer ones. If the far end then
+       NAKs it, its first transmission is a selective replay after flits with higher numbers, and
+       ``FLITS_SENT`` never counts it. A unit probe showed this at x1 (flit 21 flushed, 22 to 29
+       sent, 21 replayed and not counted). Only the statistic is wrong.
+     - The sequencer counts a payload flit whose number is at or after the lowest number not yet
+       sent in the session, which is exact while numbers first leave in order. Outside an upset
+       a flush comes only with a retrain, after which the go-back sends the numbers in order.
    * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
        the beat FIFO, window, staging rows, write queue or output FIFO, or two in the fields of
        one word write, reach a message port unseen.
@@ -651,6 +659,28 @@ Checks
 
    * - Item
      - Reason
+   * - ``test_state_upset`` (``upset_judge_tag``) passes on a copy of the design whose vote
+       gives only the flipped copy, so it does not show that the release check's judge tag needs
+       its vote. The other 14 cases of that test fail on such copies.
+     - The flip lands where the wrong tag decides no verdict in that run. The case needs its flip
+       timed to a verdict of the tagged flit.
+   * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` allows one
+       hidden go-back per quiet link-up after a retrain and no other. A replay-timer go-back that
+       a retrain clears before its first flit leaves is counted by the transmitter and shows
+       nothing on the lanes, so the check would fail on it although the design follows the
+       specification.
+     - The window is a few cycles, and no seed of the suite hits it. The lanes cannot show a
+       go-back that sent no flit, so the test would need the retrain's cycle to allow it.
+   * - After a quiet link-up the lane monitor keeps its link-up label, so a later replay-timer
+       go-back is labelled a link-up go-back (seen in ``flits_sent_across_retrains``, A->B from
+       711). The counts are not affected, but a check of a timer go-back against the replay
+       timer does not see such a go-back, so one that came too early would pass there.
+     - The label is cleared only by a go-back the monitor sees at link-up.
+   * - No test raises a fatal error while the link is disabled, and none combines a failed
+       release check with flits held behind a gap that is never filled.
+     - The first rests on reading the link manager. The second follows the count of
+       ``corners_hold_ram_loss_restart``, where the held flits are not counted, and of
+       ``corners_hold_output_upset_restart``, where every released flit is.
    * - The ``test_trace.py`` run checks the sequencer's link-control register only for the
        credit counters. Against the trace from before that register, 46 of its 12,546 cycles
        differ: word 0 and word 7 of 22 flits, each carrying the grant counter of one cycle
