@@ -675,7 +675,8 @@ Checks
        go-back is labelled a link-up go-back (seen in ``flits_sent_across_retrains``, A->B from
        711). The counts are not affected, but a check of a timer go-back against the replay
        timer does not see such a go-back, so one that came too early would pass there.
-     - The label is cleared only by a go-back the monitor sees at link-up.
+     - The label is cleared only when the monitor sees a go-back start, and a quiet link-up
+       shows none.
    * - No test raises a fatal error while the link is disabled, and none combines a failed
        release check with flits held behind a gap that is never filled.
      - The first rests on reading the link manager. The second follows the count of
