@@ -53,11 +53,27 @@ computed from (row 67). These remain.
        one word write, reach a message port unseen.
      - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 635 (see
        :doc:`specification`, Unpacker data parity).
+   * - Some upsets of the receive message buffer are not tested: a flip of the head slot after
+       it was copied (which does nothing), a flip of one copy of the staged commit, and flips of
+       the tail mark, last and keep fields or their parity in the row behind the head (the output
+       row cases flip data and data parity only).
+     - These follow from the vote and the parity of the specification's Unpacker data parity
+       section by reading. The bound checker does not see them, because the upset tests run
+       without it.
+   * - The unpacker checker's model of the committed ends and waiting commits is the commit rule
+       of the design before the commit was staged, taken from its RTL, and no assertion checks
+       that a staged commit is dropped after a write fault. No checked run has a commit at the
+       queue head in the cycle of a failed verdict or a failed release check.
+     - A fault that the old and new rules share would pass the checker. The drop after a fault
+       is checked end to end by the stream check of ``write_queue_commit_data``
+       (``test_data_parity``), and the other cases rest on reading the RTL.
    * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
-       committed in that session are lost without a count, as after a failed release check. In
-       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
-       ``RECEIVE_STATE`` returns after every restart.
+       committed in that session are lost without a count, as after a failed release check. In a
+       class's head row copy, or in an output FIFO row before it is copied to the head, it holds
+       that class until ``rst_n``, like a poisoned row, and ``RECEIVE_STATE`` returns after every
+       restart. The slot that the head row was copied from is not read again before a landing
+       rewrites it.
        ``test_data_parity`` shows the stop for a parity bit in each stage.
      - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an
        output FIFO row has the same cost, because part of its message may already have been
