@@ -55,8 +55,8 @@ computed from (row 67). These remain.
        :doc:`specification`, Unpacker data parity).
    * - Some upsets of the receive message buffer are not tested: a flip of the head slot after
        it was copied (which does nothing), a flip of one copy of the staged commit, and flips of
-       the tail mark, last and keep fields or their parity in the row behind the head (the output
-       row cases flip data and data parity only).
+       the row fields or their parity bit in the row behind the head (the output row cases flip
+       data and data parity only).
      - These follow from the vote and the parity of the specification's Unpacker data parity
        section by reading. The bound checker does not see them, because the upset tests run
        without it.
