@@ -51,39 +51,23 @@ computed from (row 67). These remain.
    * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
        the beat FIFO, window, staging rows, write queue or output FIFO, or two in the fields of
        one word write, reach a message port unseen.
-     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 635 (see
+     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 567 (see
        :doc:`specification`, Unpacker data parity).
-   * - Some upsets of the receive message buffer are not tested: a flip of the head slot after
-       it was copied (which does nothing), a flip of one copy of the staged commit, and flips of
-       the row fields or their parity bit in the row behind the head (the output row cases flip
-       data and data parity only).
-     - These follow from the vote and the parity of the specification's Unpacker data parity
-       section by reading. The bound checker does not see them, because the upset tests run
-       without it.
-   * - The unpacker checker's model of the committed ends and waiting commits is the commit rule
-       of the design before the commit was staged, taken from its RTL, and no assertion checks
-       that a staged commit is dropped after a write fault. No checked run has a commit at the
-       queue head in the cycle of a failed verdict or a failed release check.
-     - A fault that the old and new rules share would pass the checker. The drop after a fault
-       is checked end to end by the stream check of ``write_queue_commit_data``
-       (``test_data_parity``), and the other cases rest on reading the RTL.
    * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
-       committed in that session are lost without a count, as after a failed release check. In a
-       class's head row copy, or in an output FIFO row before it is copied to the head, it holds
-       that class until ``rst_n``, like a poisoned row, and ``RECEIVE_STATE`` returns after every
-       restart. The slot that the head row was copied from is not read again before a landing
-       rewrites it.
+       committed in that session are lost without a count, as after a failed release check. In
+       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
+       ``RECEIVE_STATE`` returns after every restart.
        ``test_data_parity`` shows the stop for a parity bit in each stage.
      - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an
        output FIFO row has the same cost, because part of its message may already have been
        taken. This stop of a class after one upset stands in the way of release 1.0. No test restarts the session after such an upset. By reading the RTL, a
        restart clears neither the output FIFO rows nor their pointers.
-   * - The port check is combinational, from each class's head row copy to ``m_axisN_tvalid``. An
-       upset of a head row that lands in the last few nanoseconds before the clock edge in which
-       the beat is taken can show on ``tdata`` before ``tvalid`` falls, and the sink then takes a
-       wrong beat. In a synthesis of the unpacker alone (slow corner, no wires), the parity tree
-       and compare make the ``tvalid`` path 1.84 ns longer than the ``tdata`` path.
+   * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
+       of a head row that lands in the last few nanoseconds before the clock edge in which the
+       beat is taken can show on ``tdata`` before ``tvalid`` falls, and the sink then takes a wrong
+       beat. By the Liberty estimate of the specification, the parity tree and compare make the
+       ``tvalid`` path about 2.4 ns longer than the ``tdata`` path.
      - By reading the RTL, not tested, since the simulation flips bits between edges. A
        registered check would leave a whole cycle open instead. The window applies only to the
        head row in the cycle it is taken.
@@ -598,8 +582,7 @@ Figures and physical design
        into ``tvalid`` is set by the design (its parity tree and compare are combinational on
        purpose, see the rows on the port check above). The clock tree step puts in about
        10,400 hold buffers, for the tree's own spread of 2.1 to 3.0 ns of latency across the
-       2,700 um die. The port check now runs on a copy of each class's head row, with no select
-       by the head pointer and one parity tree per class, and no layout has been made of it.
+       2,700 um die.
    * - The whole instance of commit 39fe2d0, placed by ``make pnr UM_PNR_UNITS=um_link``
        through global placement only (die 5200 x 3800 um, 361,964 cells, 47.9% utilization, 42
        minutes), fails setup at the slow corner by up to -0.334 ns at 177 endpoints, every one
@@ -610,10 +593,7 @@ Figures and physical design
        clock carries 0.25 ns of hold uncertainty.
      - No other unit fails setup in the whole-instance placement, including the packer, whose
        79 endpoints from ``idle_q`` failed in the placement of commit 835f8a2. Clock tree,
-       detailed placement and routing of the whole instance are not run. The receive buffer now
-       applies each commit from a staged register one cycle after the write check, so the write
-       queue's pointers and parity trees no longer reach the committed ends, and the port check
-       runs on a head row copy. No placement has been made of these changes.
+       detailed placement and routing of the whole instance are not run.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.
@@ -625,15 +605,14 @@ Figures and physical design
        ``make pnr``. The unit passed global route with +0.005 ns before any of its registers
        were voted, and each vote adds an AND-OR level after its flops. The write queue count,
        the beat FIFO count and the walker's counters feed the router's stall and the walker's
-       step in the same cycle, and the output FIFO heads select the row copied into each
-       class's head row.
+       step in the same cycle, and the output FIFO heads select ``m_axisN_tdata``.
      - The throughput tests pass with the same cycle timing. ``make synth`` of commit 835f8a2
        had these votes, the release check, the waiting commits and the stop on receive-side
        causes, and no failing endpoint without wire delay (+4.092 ns on the unpacker's worst
        path, a macro read into the check-bit decode). The unpacker has not been laid out since.
    * - The block is still large. The hold buffer's 1,156-bit output queue, the unpacker's
-       egress store (4,176 bits) and its head row copies (1,108 bits), staging (1,920 bits),
-       write queue (1,623 bits) and beat FIFO (1,024 bits), the sequencer's output buffer (2,088 bits) and the retry buffer's read ring
+       egress store (4,176 bits), staging (1,920 bits), write queue (1,623 bits) and beat FIFO
+       (1,024 bits), the sequencer's output buffer (2,088 bits) and the retry buffer's read ring
        and write buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read
        stage) are the arrays over 1,000 bits not named in the plan (``make synth``, flop
        arrays). The retry buffer's register for a last word waiting for its CRC adds 512 bits.

@@ -1315,10 +1315,9 @@ corrupt a delivered message, drop messages without a fatal cause, or pair every 
 wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the write
 queue and the four output FIFOs, the parser's stage flags and the class left open, the walker's
 beat, segment and position counters and its output register, the read in flight from the receive
-buffer, the flag that drops commits after a write fails its parity, the commit staged behind it,
-and the unpacker's pending session end, stop flag and fatal causes. Of its control registers only
-the read arbiter's last grant keeps one copy, since an upset there just changes which class is
-read next.
+buffer, the flag that drops commits after a write fails its parity, and the unpacker's pending
+session end, stop flag and fatal causes. Of its control registers only the read arbiter's last
+grant keeps one copy, since an upset there just changes which class is read next.
 
 Two values are not stored at all. A message fills its rows from the first dword of its first
 row, so its length in dwords is 8 times the rows between its first row and the current row, plus
@@ -1858,17 +1857,6 @@ on as after a failed release check. For example, with one bit of a staged dword 
 flipped, the check fails when that row is written as part of its word, and neither that message
 nor any other whose last word is written after it is offered.
 
-The check spans the whole queue head, so we do not let the commit wait for it in the same cycle.
-The buffer registers the head's commit with its class and whether it moves the committed end or
-waits for its flit's verdict, and applies it in the next cycle unless the fault flag, which the
-same word's check loads, is then set. The committed ends and waiting commits that the read side,
-the router and the next update see already include this staged commit, so in every cycle they
-hold what a commit taken at the write would give, and no port sees the stage. For example, the
-word that ends a class 2 message leaves the queue in cycle 50 with its flit already passed. The
-stage holds the commit in cycle 51, and the read side sees the new committed end in cycle 51, as
-it would with the commit taken in cycle 50. Had the word failed its check, the fault flag would
-be set in cycle 51 and the staged commit ignored. The stage sits in a vote register.
-
 On the read side the buffer's read stage holds the RAM's words as read, covered by their check
 bits, so a single upset there is corrected by the decode that follows, and one upset on top of a
 single error in the RAM poisons the row. The parity is formed again from the decoded data and
@@ -1876,14 +1864,9 @@ metadata in the landing cycle and written with the row into the output FIFO, so 
 decode goes without it. The uncorrectable flag is not kept in a flop of its own. A row that lands
 poisoned gets all 17 of its parity bits (16 for the data and one for the metadata) inverted in the
 output FIFO, so it fails the check like a row with an upset, and one more upset still leaves 16
-bits failing. Each class also keeps a copy of its head row in a register of its own, parity and
-all, which drives ``tdata``, ``tkeep`` and ``tlast``. The copy takes the row that lands at the
-head of an empty FIFO, or the row in the slot behind the head when the head moves, so a row
-reaches the port with the parity it was given in its landing cycle. Only the copy is checked,
-which keeps the parity tree local to the port and off the head pointer's path. A row upset in a
-slot behind the head is seen once it reaches the head, and an upset of the slot that the head row
-was copied from does nothing, because that slot is not read again. A class offers its head row
-only when the row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long
+bits failing. Every FIFO slot is checked on its own in every cycle and the head's result is
+selected, which keeps the parity trees off the head pointer's path to the port. A class offers its
+head row only when the row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long
 as it is there and holds its class until ``rst_n``, as a poisoned row does (see `Check bits in the
 three buffers`_). If a row fails while it is offered and the sink holds ``tready`` low, ``tvalid``
 falls before the handshake (:doc:`interface`, Message outputs).
@@ -1895,9 +1878,7 @@ beat FIFO, carried bytes, walker window  one bit per 16-bit group               
 router staging rows                      two bits per dword                         at the RAM write
 write queue                              data groups, one bit over the fields       at the RAM write
 read stage ahead of the decode           check bits of the RAM words (SECDED)       at the decode
-output FIFO rows                         data groups and metadata, poison inverted  at the port,
-                                                                                    as head row
-head row copies                          carried from the output FIFO rows          at the port
+output FIFO rows                         data groups and metadata, poison inverted  at the port
 =======================================  =========================================  ================
 
 An upset of a parity bit cannot be told from one of its data, so it stops the unpacker as well
@@ -1907,25 +1888,18 @@ FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
 The parity adds 567 flops to the unpacker (beat FIFO 64, carried bytes 1, window 16, staging 128,
 write queue 99, the fault flag's vote 3, output FIFOs 256 net of the 16 poison bits). These are the
 figures counted with Yosys after ``proc`` and ``memory_map`` before the read stage moved ahead of
-the decode, less the 22 that the read stage then had. The head row copies add 68 more (17 per
-class), so the parity now takes 635 flops. The read stage now holds the RAM's words and
+the decode, less the 22 that the read stage then had. The read stage now holds the RAM's words and
 check bits and adds no parity. By the estimate of `Check bits in the RAMs`_, the path from the read
 stage to an output FIFO row is the decode (corrected data about 3.7 ns after the stage's
 clock-to-output, the uncorrectable flag about 1.1 ns later), the OR of a row's four group flags and
 its metadata flag (one level), the buffer that spreads the poison to the 17 parity bits and the XOR
 that inverts them (about 0.7 ns), and the FIFO row's load select (about 0.3 ns), so about 6.5 ns of
 the 12.5 ns period without wires. The data parity (four XOR levels, about 1.4 ns after the
-corrected data) is ready at about the same time as the poison. A landing row that goes straight
-to the head row copy passes one more select, on the landing's half.
-
-The port path runs from the head row copy through five levels of XOR2 over each group and its
-parity bit, three levels of OR over the 17 results and the port gate to ``m_axisN_tvalid``. In a
-synthesis of the unpacker alone, timed at the slow corner with the ideal clock and no wires, it
-takes 2.13 ns against the 7.15 ns that the 5.0 ns output delay and the clock uncertainty leave.
-``tdata`` and ``tlast`` come straight from the copy's flops and ``tkeep`` through its decode
-(1.13 ns). The write check has the same trees over the 33 parity bits of the queue head, and
-they feed only the RAM's write enable, the fault flag and the stop. The commit's path starts at
-the staged commit instead (see above).
+corrected data) is ready at about the same time as the poison. The port path is about 3.7 ns from
+the clock to ``m_axisN_tvalid`` (five levels of XOR2 over each group and its parity bit, two levels
+of OR over the 17 results, the 4:1 select by the voted head and the port gate), within the 7.5 ns
+that the 5.0 ns output delay leaves. The write check has the same trees over the 33 parity bits of
+the queue head and gates the RAM's write enable and the commit.
 
 Latencies
 ---------

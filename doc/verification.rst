@@ -912,10 +912,6 @@ test_data_parity.py           one data, field or metadata bit and one parity bit
                               traffic in each of the unpacker's beat FIFO, window, staging rows,
                               write queue and output FIFO: ``RECEIVE_STATE`` alone rises and
                               every beat delivered before and after matches the model's stream.
-                              The same for a data bit of a queued word that ends a message, and
-                              for a bit of the row behind an output FIFO's head, which stops its
-                              class once the row reaches the head row copy. The commit case fails
-                              on a copy that applies a staged commit despite the fault flag.
                               One data, check, metadata or metadata check bit flipped in the read
                               stage ahead of the decode: streams whole, no fatal error. One bit
                               flipped there on top of a single RAM error in the same group: the

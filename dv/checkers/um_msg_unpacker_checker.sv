@@ -46,19 +46,9 @@ module um_msg_unpacker_checker
     input logic         [     NUM_CLASSES-1:0][                  2:0] egress_count,
     input logic         [     NUM_CLASSES-1:0][                  1:0] egress_push,
     input logic         [     NUM_CLASSES-1:0]                        head_poisoned,
-    input logic         [     NUM_CLASSES-1:0][                  1:0] egress_head,
-    input logic         [     NUM_CLASSES-1:0][                  1:0] egress_head_next,
-    input egress_row_t  [     NUM_CLASSES-1:0][                  3:0] egress_store,
-    input egress_row_t  [     NUM_CLASSES-1:0]                        head_row,
-    input logic         [     NUM_CLASSES-1:0]                        head_landed,
-    input logic         [                 1:0]                        landing_slot,
     input logic                                                       uncorrectable,
     input logic                                                       parity_fault,
     input logic                                                       write_fault,
-    input logic                                                       write_fault_seen,
-    input word_write_t                                                write_head,
-    input logic         [     NUM_CLASSES-1:0]                        staged_target,
-    input logic         [     NUM_CLASSES-1:0][  ROW_POINTER_WIDTH:0] pending_view,
     // Router
     input logic                                                       piece_valid,
     input logic                                                       valid_a,
@@ -205,13 +195,6 @@ module um_msg_unpacker_checker
     // A poisoned row is never offered
     assert property (@(posedge clk) disable iff (!checking) head_poisoned[c] |-> !tvalid[c]);
 
-    // The head row is a copy of the FIFO's head slot, and a landed row reaches it only as the
-    // first row of its read
-    assert property (@(posedge clk) disable iff (!checking)
-        egress_count[c] != '0 |-> head_row[c] == egress_store[c][egress_head[c]]);
-    assert property (@(posedge clk) disable iff (!checking)
-        head_landed[c] |-> landing_slot == egress_head_next[c]);
-
     // Buffer occupancy and pointers
     assert property (@(posedge clk) disable iff (!checking)
         rows_held[c] <= ROW_POINTER_WIDTH'(ROWS_PER_CLASS));
@@ -266,40 +249,6 @@ module um_msg_unpacker_checker
   assert property (@(posedge clk) disable iff (!checking)
       write_commit && !check_failed |->
       write_flits_ahead == '0 || write_flits_ahead == '1);
-
-  // Commits
-  // The receive buffer applies each commit one cycle after its word leaves the write queue. The
-  // committed ends and waiting commits that it shows must be those of a commit taken at the write.
-  logic [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] direct_end;
-  logic [NUM_CLASSES-1:0][  ROW_POINTER_WIDTH:0] direct_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      direct_end <= '0;
-      direct_pending <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (verdict_pass && direct_pending[c][ROW_POINTER_WIDTH]) begin
-          direct_end[c] <= direct_pending[c][ROW_POINTER_WIDTH-1:0];
-        end
-        if (verdict_pass || verdict_fail || session_restart) begin
-          direct_pending[c] <= '0;
-        end
-        if (write_commit && !write_fault && !write_fault_seen &&
-            write_head.msg_class == CLASS_WIDTH'(c)) begin
-          if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
-            direct_end[c] <= write_head.commit_pointer;
-          end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
-            direct_pending[c] <= {1'b1, write_head.commit_pointer};
-          end
-        end
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!checking)
-      committed_end == direct_end && pending_view == direct_pending);
-  assert property (@(posedge clk) disable iff (!checking) $onehot0(staged_target));
 
   // Discarded flits: at most the judged flit and the next one wait for a verdict, and a count
   // leaves in the cycle after a stopped cycle or a session restart
@@ -366,24 +315,9 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .egress_count(u_buffer.egress_count),
     .egress_push(u_buffer.egress_push),
     .head_poisoned(u_buffer.head_poisoned),
-    .egress_head(u_buffer.egress_head),
-    .egress_head_next({
-      u_buffer.egress_next[3].head,
-      u_buffer.egress_next[2].head,
-      u_buffer.egress_next[1].head,
-      u_buffer.egress_next[0].head
-    }),
-    .egress_store(u_buffer.egress_store),
-    .head_row(u_buffer.head_row),
-    .head_landed(u_buffer.head_landed),
-    .landing_slot(u_buffer.landing.slot),
     .uncorrectable(u_buffer.uncorrectable),
     .parity_fault(u_buffer.parity_fault),
     .write_fault(u_buffer.write_fault),
-    .write_fault_seen(u_buffer.write_fault_seen),
-    .write_head(u_buffer.write_head),
-    .staged_target(u_buffer.staged.target),
-    .pending_view(u_buffer.pending_view),
     .piece_valid(u_router.in_valid),
     .valid_a(u_router.in_piece_a.valid),
     .valid_b(u_router.in_piece_b.valid),

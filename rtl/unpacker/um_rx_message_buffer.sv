@@ -9,8 +9,7 @@
 // poisoned there, never offered, and reported as uncorrectable for as long as it sits at the head.
 // The data carries parity from the unpacker's input to the RAM write, where a word that fails
 // it is not written and no later commit is taken. Parity is generated again after the decode
-// and checked on a copy of each class's head row in front of the output, and a poisoned row has
-// it inverted.
+// and checked on every FIFO row in front of the output, and a poisoned row has it inverted.
 module um_rx_message_buffer
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -65,6 +64,7 @@ module um_rx_message_buffer
   logic                                                           write_fault;
   logic                                                           write_fault_seen;
   logic                                                           write_good;
+  logic                                                           commit_write;
 
   logic        [         NUM_CLASSES-1:0][ ROW_POINTER_WIDTH-1:0] committed_end_next;
   logic        [      FLIT_TAG_WIDTH-1:0]                         write_flits_ahead;
@@ -130,28 +130,9 @@ module um_rx_message_buffer
   logic            [  NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
   logic            [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
   logic            [  NUM_CLASSES-1:0][                   1:0] egress_push;
-  logic            [  NUM_CLASSES-1:0]                         egress_pop;
   logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
-  egress_row_t                                                 first_landed;
-  egress_row_t     [  NUM_CLASSES-1:0]                         head_row;
-  egress_row_t     [  NUM_CLASSES-1:0]                         head_next;
-  logic            [  NUM_CLASSES-1:0]                         head_load;
-  logic            [  NUM_CLASSES-1:0]                         head_landed;
-  logic            [  NUM_CLASSES-1:0]                         head_fault;
+  logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] slot_fault;
   logic            [  NUM_CLASSES-1:0]                         head_poisoned;
-
-  // Commit of the last queue head, applied one cycle late
-  typedef struct packed {
-    logic [NUM_CLASSES-1:0]       target;
-    logic                         waits;
-    logic [ROW_POINTER_WIDTH-1:0] pointer;
-  } staged_commit_t;
-
-  staged_commit_t                                          staged;
-  staged_commit_t                                          staged_next;
-  logic           [NUM_CLASSES-1:0]                        staged_apply;
-  logic           [NUM_CLASSES-1:0][ROW_POINTER_WIDTH-1:0] committed_stored;
-  pending_t       [NUM_CLASSES-1:0]                        pending_view;
 
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
@@ -179,6 +160,7 @@ module um_rx_message_buffer
   // restart then takes each class back to its committed end.
   assign write_fault = write_valid && word_write_fault(write_head);
   assign write_good = write_valid && !write_fault;
+  assign commit_write = write_good && write_head.commit && !write_fault_seen;
 
   um_vote_reg #(
       .WIDTH(1)
@@ -277,54 +259,23 @@ module um_rx_message_buffer
   // of any other tag can only follow a failed verdict, and its commit is dropped.
   assign write_flits_ahead = write_head.flit_tag - judge_tag;
 
-  // Staged commit
-  // The write check spans the whole queue head, so its result goes only to the write enable, the
-  // fault flag and the stop. The head's commit is registered with its class and target and
-  // applied in the next cycle, when the fault flag already holds that word's check. The committed
-  // ends and waiting commits seen by the read side, the router and the next update include the
-  // staged commit, so every cycle sees the values that a commit taken at the write would give.
   always_comb begin
-    staged_next = '0;
-    staged_next.pointer = write_head.commit_pointer;
-    if (write_valid && write_head.commit && !write_fault_seen) begin
-      if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
-        staged_next.target[write_head.msg_class] = 1'b1;
-      end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
-        staged_next.target[write_head.msg_class] = 1'b1;
-        staged_next.waits = 1'b1;
-      end
-    end
-  end
-
-  um_vote_reg #(
-      .WIDTH($bits(staged_commit_t))
-  ) u_staged_commit (
-      .clk,
-      .rst_n,
-      .load(1'b1),
-      .d   (staged_next),
-      .q   (staged)
-  );
-
-  assign staged_apply = write_fault_seen ? '0 : staged.target;
-
-  always_comb begin
+    committed_end_next = committed_end;
+    pending_next = pending;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      committed_end[c] = committed_stored[c];
-      pending_view[c]  = pending[c];
-      if (staged_apply[c] && staged.waits) begin
-        pending_view[c] = '{valid: 1'b1, pointer: staged.pointer};
-      end else if (staged_apply[c]) begin
-        committed_end[c] = staged.pointer;
-      end
-
-      committed_end_next[c] = committed_end[c];
-      pending_next[c] = pending_view[c];
-      if (verdict_pass && pending_view[c].valid) begin
-        committed_end_next[c] = pending_view[c].pointer;
+      if (verdict_pass && pending[c].valid) begin
+        committed_end_next[c] = pending[c].pointer;
       end
       if (verdict_pass || verdict_fail || session_restart) begin
         pending_next[c] = '0;
+      end
+
+      if (commit_write && write_head.msg_class == CLASS_WIDTH'(c)) begin
+        if (write_flits_ahead == '1 || (write_flits_ahead == '0 && verdict_pass)) begin
+          committed_end_next[c] = write_head.commit_pointer;
+        end else if (write_flits_ahead == '0 && !verdict_fail && !check_failed) begin
+          pending_next[c] = '{valid: 1'b1, pointer: write_head.commit_pointer};
+        end
       end
     end
   end
@@ -426,8 +377,8 @@ module um_rx_message_buffer
 
   // Row pointers
   // The committed end and the read pointer decide which rows are held, and so the credit
-  // returned for them, and a waiting or staged commit decides which rows become readable. They
-  // sit in vote registers so that an upset cannot move them for the rest of the session.
+  // returned for them, and a waiting commit decides which rows become readable. They sit in
+  // vote registers so that an upset cannot move them for the rest of the session.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_pointer
     um_vote_reg #(
         .WIDTH($bits(pending_t))
@@ -446,7 +397,7 @@ module um_rx_message_buffer
         .rst_n,
         .load(1'b1),
         .d   (committed_end_next[c]),
-        .q   (committed_stored[c])
+        .q   (committed_end[c])
     );
 
     um_vote_reg #(
@@ -508,10 +459,12 @@ module um_rx_message_buffer
   // An upset of either would misorder or drop the rows of the class until rst_n, so both sit in
   // a vote register per class.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_egress
-    assign egress_pop[c] = out_valid[c] && out_ready[c];
-    assign egress_next[c].head = egress_head[c] + EGRESS_INDEX_WIDTH'(egress_pop[c]);
+    logic pop;
+
+    assign pop = out_valid[c] && out_ready[c];
+    assign egress_next[c].head = egress_head[c] + EGRESS_INDEX_WIDTH'(pop);
     assign egress_next[c].count = egress_count[c] + EGRESS_COUNT_WIDTH'(egress_push[c][0]) +
-        EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(egress_pop[c]);
+        EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(pop);
 
     um_vote_reg #(
         .WIDTH($bits(egress_pointer_t))
@@ -527,39 +480,19 @@ module um_rx_message_buffer
     assign egress_count[c] = egress_pointer[c].count;
   end
 
-  // Head rows
-  // Each class keeps a copy of its head row, parity and all, taken from the landing or from the
-  // slot behind the head as the head moves. The output and its check read only this copy, so
-  // the port path holds one parity tree and no select by the head pointer. A row lands at the
-  // head only as the first row of its read, whose half is that of its slot.
-  assign first_landed = landed_rows[landing.slot[0]];
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      head_load[c]   = egress_pop[c] || egress_write[c][egress_head[c]];
-      head_landed[c] = egress_write[c][egress_next[c].head];
-      head_next[c]   = head_landed[c] ? first_landed : egress_store[c][egress_next[c].head];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (head_load[c]) begin
-        head_row[c] <= head_next[c];
-      end
-    end
-  end
-
   // Outputs
-  // A row that fails, poisoned or upset, is never offered, so it holds its class's output, and
-  // the rows of its message that follow it, until rst_n. An upset of the head row withdraws
-  // tvalid before the handshake.
+  // Every slot is checked on its own and the head's result is picked, which keeps the parity
+  // trees off the head pointer's path to the port. A row that fails, poisoned or upset, is never
+  // offered, so it holds its class's output, and the rows of its message that follow it, until
+  // rst_n. An upset of the row at the head withdraws tvalid before the handshake.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      head_fault[c] = egress_row_fault(head_row[c]);
-      out_row[c] = head_row[c];
-      head_poisoned[c] = egress_count[c] != '0 && head_fault[c];
-      out_valid[c] = egress_count[c] != '0 && !head_fault[c];
+      for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
+        slot_fault[c][slot] = egress_row_fault(egress_store[c][slot]);
+      end
+      out_row[c] = egress_store[c][egress_head[c]];
+      head_poisoned[c] = egress_count[c] != '0 && slot_fault[c][egress_head[c]];
+      out_valid[c] = egress_count[c] != '0 && !slot_fault[c][egress_head[c]];
     end
   end
 

@@ -151,11 +151,6 @@ def flip_write_queue(bench, kind):
     entry = buffer.u_write_queue.storage[int(buffer.u_write_queue.read_index.value)]
     assert len(entry.value) == WRITE_BITS, "word_write_t layout changed"
     value = int(entry.value)
-    if kind == "commit_data":
-        # Only the word that ends a message, whose commit must then never take effect
-        if not field(value, WRITE_COMMIT, 1):
-            return False
-        kind = "data"
     mask = field(value, WRITE_MASK, 2)
     half = 1 if mask == 2 else 0
     bit = {
@@ -198,48 +193,24 @@ def flip_read_stage(bench, kind):
     return True
 
 
-EGRESS_BITS = {
-    "data": EGRESS_DATA + 130,
-    "meta": EGRESS_META + 1,
-    "data_parity": EGRESS_DATA_PARITY + 12,
-    "meta_parity": EGRESS_META_PARITY,
-}
-
-
-def egress_pointer(bench, msg_class):
-    """Head and count of a class's output FIFO."""
+def flip_output_row(bench, kind):
+    """Head row of the slow class while it is offered and held."""
+    buffer = bench.unpacker.u_buffer
+    msg_class = SLOW_CLASS
+    if (int(bench.dut.m_tvalid.value) >> msg_class) & 1 == 0:
+        return False
     # egress_pointer_t per class: head (2 bits), count (3 bits)
     pointer = copy_handle(bench.dut, "u_buffer.g_egress[{c}].u_egress", msg_class, 0)
-    value = int(pointer.value)
-    return field(value, 3, 2), field(value, 0, 3)
-
-
-def flip_output_row(bench, kind):
-    """Head row of the slow class, in the copy that drives the output, while it is offered and
-    held."""
-    buffer = bench.unpacker.u_buffer
-    msg_class = SLOW_CLASS
-    if (int(bench.dut.m_tvalid.value) >> msg_class) & 1 == 0:
-        return False
+    head = field(int(pointer.value), 3, 2)
+    base = (msg_class * FIFO_DEPTH + head) * ROW_ENTRY_BITS
+    bit = base + {
+        "data": EGRESS_DATA + 130,
+        "meta": EGRESS_META + 1,
+        "data_parity": EGRESS_DATA_PARITY + 12,
+        "meta_parity": EGRESS_META_PARITY,
+    }[kind]
     bench.stall_until[msg_class] = bench.cycle + 4
-    toggle(buffer.head_row, msg_class * ROW_ENTRY_BITS + EGRESS_BITS[kind])
-    return True
-
-
-def flip_output_slot(bench, kind):
-    """The slow class's row behind the head, in its FIFO slot, while the head row is offered.
-    The class is held for a few cycles, so the row only reaches the output afterwards."""
-    buffer = bench.unpacker.u_buffer
-    msg_class = SLOW_CLASS
-    if (int(bench.dut.m_tvalid.value) >> msg_class) & 1 == 0:
-        return False
-    head, count = egress_pointer(bench, msg_class)
-    if count < 2:
-        return False
-    slot = (head + 1) % FIFO_DEPTH
-    bench.stall_until[msg_class] = bench.cycle + 4
-    row_base = (msg_class * FIFO_DEPTH + slot) * ROW_ENTRY_BITS
-    toggle(buffer.egress_store, row_base + EGRESS_BITS[kind])
+    toggle(buffer.egress_store, bit)
     return True
 
 
@@ -256,7 +227,6 @@ CASES = {
     "write_queue_commit_pointer": (flip_write_queue, "commit_pointer", True),
     "write_queue_data_parity": (flip_write_queue, "data_parity", True),
     "write_queue_field_parity": (flip_write_queue, "field_parity", True),
-    "write_queue_commit_data": (flip_write_queue, "commit_data", True),
     "read_stage_data": (flip_read_stage, "data", False),
     "read_stage_check": (flip_read_stage, "check", False),
     "read_stage_meta": (flip_read_stage, "meta", False),
@@ -265,8 +235,6 @@ CASES = {
     "output_row_meta": (flip_output_row, "meta", True),
     "output_row_data_parity": (flip_output_row, "data_parity", True),
     "output_row_meta_parity": (flip_output_row, "meta_parity", True),
-    "output_slot_data": (flip_output_slot, "data", True),
-    "output_slot_data_parity": (flip_output_slot, "data_parity", True),
 }
 
 
@@ -275,8 +243,7 @@ async def parity_case(dut, name):
 
     A flipped data, field or parity bit must stop the unpacker with RECEIVE_STATE alone, and
     every beat delivered before and after must match the model's stream. A bit flipped in the
-    read stage, ahead of the decode, must be corrected and change nothing. A bit flipped in an
-    output FIFO row behind the head must stop its class once the row reaches the head.
+    read stage, ahead of the decode, must be corrected and change nothing.
     """
     flip_at, kind, stops = CASES[name]
     bench = ParityBench(dut, SEED + 31)
@@ -319,9 +286,8 @@ async def parity_poisoned_row_upset(dut):
     """A poisoned row with one of its parity bits flipped back in the output FIFO.
 
     Two bits flipped in one group of a committed row of the slow class poison it. Once it sits
-    at the head of the class's FIFO, one of its inverted parity bits is flipped back in the head
-    row that drives the output. The row must still not be offered, and the class must deliver
-    exactly the rows before it.
+    at the head of the class's FIFO, one of its inverted parity bits is flipped back. The row
+    must still not be offered, and the class must deliver exactly the rows before it.
     """
     bench = RamBench(dut, SEED + 12)
     await bench.start()
@@ -346,9 +312,8 @@ async def parity_poisoned_row_upset(dut):
     )
     assert reached, "the poisoned row never reached the head"
     assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
-    head, _ = egress_pointer(bench, SLOW_CLASS)
-    assert head == slot, (head, slot)
-    toggle(buffer.head_row, SLOW_CLASS * ROW_ENTRY_BITS + EGRESS_DATA_PARITY + 3)
+    row_base = (SLOW_CLASS * FIFO_DEPTH + slot) * ROW_ENTRY_BITS
+    toggle(buffer.egress_store, row_base + EGRESS_DATA_PARITY + 3)
 
     bench.ready_chance = [1.0] * um.CLASSES
     await bench.run(AFTER_FATAL_CYCLES)
