@@ -554,46 +554,46 @@ Figures and physical design
        reset values after the first edge of a reset. A copy of the lane units with a reset value
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
-   * - ``make pnr`` at this version's constraints passes for eight of the eleven units: the lane
-       units, registers, aligner, sequencer, receive checker and packer, laid out on commits
-       c405984, 8d40415 and a8a4dff and judged again by the sign-off check at this version's constraints
-       (``make pnr UM_PNR_CHECK_ONLY=1``), the hold buffer (39fe2d0) and the link manager
-       (1319855), each on files of that unit that are the same as this version's. The retry
-       buffer's layout on a8a4dff passed its own checks (+0.084 ns) but fails this version's by
-       -0.812 ns at 92 endpoints, on input paths from ``rx_lc.link_ctrl`` into the selective
-       queue. The packer's layout on c405984 passes this version's check (+0.589 ns), though its slack after global route, +0.232 ns, misses the aim of +1.0 ns that its timing changes were made for. The FEC decoder, the unpacker and a run of the retry buffer at this
-       version's constraints were still going when the session ended, so none of them is an
-       attempt. The figures are in the README's layout table.
+   * - ``make pnr`` at this version's constraints passes for ten of the eleven units: the lane
+       units, registers, aligner and receive checker on layouts made on commits c405984, 8d40415
+       and a8a4dff and judged again by the sign-off check at this version's constraints (``make
+       pnr UM_PNR_CHECK_ONLY=1``), the packer on c405984 judged the same way, the hold buffer
+       (39fe2d0) and link manager (1319855), and the retry buffer and FEC decoder (31f6dce) and
+       sequencer (3f0809b) laid out at these constraints, each on files of that unit that are the
+       same as this version's. The unpacker has no finished layout at these constraints. The packer's slack after
+       global route, +0.232 ns, misses the aim of +1.0 ns that its timing changes were made for.
+       The figures are in the README's layout table.
      - The port delays of the earlier constraints started at the ideal clock edge, so an input
-       path was timed as if its neighbour's flop had no clock tree in front of it. That is
-       about 1 ns of setup time that the retry buffer's and hold buffer's input paths no longer
-       have. The hold buffer passes after a run at this version's constraints, and the retry
-       buffer needs the same. Routing is what takes the time. The FEC decoder's first
-       detailed-routing pass at 40% took 93 minutes and left 53,555 violations, 44,295 of them
-       Metal2 shorts and spacing, so it now takes the dense units' cell padding and 30%
-       utilization, which cut the packer's and receive checker's first passes from 103,971 to
-       38,903 and from 59,029 to 20,025.
-   * - The unpacker, on this version's files (run on commit 5911073), had -0.10 ns after global
-       route at one endpoint, from the output FIFO's parity check into ``egress.tvalid[0]``, and
-       was in detailed routing when the session ended. The run on commit 39fe2d0, before
-       ``events`` came from a flop, had -0.91 ns after global route from ``release_in.valid``
-       into ``events`` and was stopped by hand.
-     - Detailed routing may take back the last 0.10 ns or add to it, and the port check's path
-       into ``tvalid`` is set by the design (its parity tree and compare are combinational on
-       purpose, see the rows on the port check above). The clock tree step puts in about
-       10,400 hold buffers, for the tree's own spread of 2.1 to 3.0 ns of latency across the
-       2,700 um die.
-   * - The whole instance of commit 39fe2d0, placed by ``make pnr UM_PNR_UNITS=um_link``
-       through global placement only (die 5200 x 3800 um, 361,964 cells, 47.9% utilization, 42
-       minutes), fails setup at the slow corner by up to -0.334 ns at 177 endpoints, every one
-       in the unpacker. The worst runs from the write queue's pointer copies into the committed
-       end of a class, and one endpoint is ``m_axis2_tvalid``. Hold fails at 587 endpoints at
-       the slow corner and 37,773 at the fast corner, up to -0.629 ns at the retry buffer's
-       macro data inputs, since the flow repairs hold only after the clock tree and the ideal
-       clock carries 0.25 ns of hold uncertainty.
-     - No other unit fails setup in the whole-instance placement, including the packer, whose
-       79 endpoints from ``idle_q`` failed in the placement of commit 835f8a2. Clock tree,
-       detailed placement and routing of the whole instance are not run.
+       path was timed as if its neighbour's flop had no clock tree in front of it. The units laid
+       out before the change were judged again at these constraints, and the hold buffer, retry
+       buffer, FEC decoder and sequencer were laid out again. Routing is what takes the time.
+       The dense units take cell padding, which cut the first detailed-routing pass of the packer
+       from 103,971 to 38,903 violations and of the FEC decoder from 53,555 to 20,571.
+   * - The unpacker has no layout at this version's constraints. Its run on commit 31f6dce,
+       whose unpacker files are this version's, had -0.103 ns after global route at one
+       endpoint, the output FIFO's parity check into ``egress.tvalid[0]``. Its first
+       detailed-routing pass took 50 minutes and left 121,531 violations, 50,603 Metal2 shorts
+       and 44,106 Metal2 spacing among them, while global route had used 25% of Metal2 with no
+       overflow. It was stopped by hand, so it is not an attempt.
+     - The violations are the pin-access pattern that cell padding cleared in the other dense
+       units, so the unpacker now takes the same padding and routing layer share. No run with it
+       has finished. A register copy of each class's head row does not shorten the ``tvalid``
+       path by itself, because the copy's check then reaches the copy's own load through
+       ``tvalid``, the pop and the slot select into about 1,100 flops. In a whole-instance
+       placement of such a copy, 276 endpoints failed there by up to -0.93 ns.
+   * - The whole instance of commit 3f0809b, whose design files are this version's, placed by
+       ``make pnr UM_PNR_UNITS=um_link`` through global placement only (die 5200 x 3800 um,
+       360,411 cells, 47.9% utilization, 27 minutes), fails setup at the slow corner by up to
+       -0.845 ns at 4 endpoints, every one an ``m_axisN_tvalid`` from the unpacker's output FIFO
+       parity check, whose flops and parity tree are placed far from the port. Hold fails at 593
+       endpoints at the slow corner and 37,585 at the fast corner, up to -0.694 ns at the retry
+       buffer's macro data inputs, since the flow repairs hold only after the clock tree and the
+       ideal clock carries 0.25 ns of hold uncertainty.
+     - No other unit fails setup in the whole-instance placement. The 176 endpoints from the
+       unpacker's write queue pointer copies into the committed ends that failed in the placement
+       of commit 39fe2d0 pass in this one. The port check's parity tree and compare are
+       combinational on purpose (the rows on the port check above). Clock tree, detailed placement
+       and routing of the whole instance are not run.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.

@@ -547,8 +547,8 @@ These details were settled with the protocol model and the design:
   reaches the link manager in the cycle after the sequencer takes the last beat of that
   selective replay, or of the first flit of that go-back, so the flit has started on the lanes
   when the retrain begins, and is sent whole. The pulse comes never later than 128 cycles after
-  the cycle in which the count reached the limit. A retrain or session end while the pulse waits drops it, and a count that reaches the
-  limit again in that time, after an ACK, joins it.
+  the cycle in which the count reached the limit. A retrain or session end while the pulse waits
+  drops it, and a count that reaches the limit again in that time, after an ACK, joins it.
 * Every replay start marks its flit with the time, for the "recently replayed" rule. The offered
   selective replay is the lowest queued number from ``A``.
 * A retrain clears the go-back, the selective queue, the replay marks and the count, and keeps

@@ -61,8 +61,8 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   in the known issues.
 
 This is version 0.9, and release 1.0 is not made, for two reasons. A release must pass `make
-pnr`, and at this version's constraints eight of the eleven units pass every check (see Measured
-results). The retry buffer, FEC decoder and unpacker do not yet. A release also
+pnr`, and at this version's constraints ten of the eleven units pass every check (see Measured
+results). The unpacker does not yet, because none of its runs at these constraints has finished. A release also
 has no known data corruption or hang, and two single upsets are shown to lose messages without a
 count, in the top-level cases `upsets_held_mark_slot_after_ack` and
 `upsets_stop_after_pass_walker_behind`, which are kept as expected failures. A single upset in a
@@ -118,20 +118,16 @@ memory (`JOBS`), and `make mutants` runs as many rows at a time as the cores and
 (`MUTANT_JOBS`). On the 8-core, 24 GB machine both come to 8. Set `JOBS=2` or `MUTANT_JOBS=2` on a
 machine that is shared.
 
-CI is meant to finish within half an hour. We ran `.ci/run` twice on commit 4dc2bd1, one run
+CI is meant to finish within half an hour. CI's own run of the commit that landed before this
+version (31f6dce) passed in 1,106 s. The latest `.ci/run` here, on commit 42ad4a5, the last commit
+of this version to change anything but documents, passed in 1,776 s (29 min 36 s) on a clean clone
+with an empty `HOME`, with `JOBS=7` and `MUTANT_JOBS=7` and no other job on the machine. Its test
+step took 1,439 s (585 passed and 7 expected failures), formal 111 s and mutants 104 s, and its
+longest tests took 252 to 378 s (`flits_sent_across_retrains` and `bringup_far_lanes_narrower`). The test step takes most of a run and ends in a tail of long
+top-level tests (known issues). The table below is of two earlier runs on commit 4dc2bd1, one
 after the other, each on a clean clone with an empty `HOME` and every other job on the machine
-paused. Both passed, in 27 min 21 s and 24 min 31 s, so both were inside the half hour, by 159 s
-and 329 s. The test step takes two thirds of a run and ends in a tail of long top-level tests
-(known issues). Each step's time below runs from its start to the start of the next. A third run, on commit 64ddb3a with the FEC decoder's read register, passed in 2,300 s beside layouts for its first 18 minutes (430 passed and the same 3 expected failures, 99.4% of lines (802 of 807) and 98.1% of branches (994 of 1013), all 49 cover points, 28 mutants killed and 2 waived).
-CI's own run of the commit that landed before this version (422c788) passed in 1,628 s. The
-latest `.ci/run` here, on commit 139a273, the last commit of this version to change anything but
-documents and the layout settings, passed in 4,267 s (1 h 11 min) on a clean clone with an empty
-`HOME`, with `JOBS=6` and `MUTANT_JOBS=6` beside four to six layouts with a load of 11 to 28 on
-8 cores, far past the half hour. Its test step took 3,983 s (580 passed and 9 expected
-failures), formal 81 s and mutants 109 s, and its longest tests took 475 to 1,088 s
-(`bringup_far_lanes_narrower`, `bringup_late_far_lock` and
-`failures_transmit_state_waiting_flits`). This suite has not been timed on a quiet machine. The table below is of the two quiet
-runs on commit 4dc2bd1.
+paused, which passed in 27 min 21 s and 24 min 31 s. Each step's time runs from its start to the
+start of the next.
 
 | Step | First run | Second run |
 |---|---|---|
@@ -185,17 +181,17 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 139a273, in the latest `.ci/run` above, 580 pytest items pass and 9 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 6 workers and its longest tests took 475 to 1,088 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
+| `make test` | on commit 42ad4a5, in the latest `.ci/run` above, 585 pytest items pass and 7 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 7 workers and its longest tests took 252 to 378 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the latest `.ci/run` on commit 139a273: 99.5% of RTL lines (803 of 807) and 98.0% of branches (1039 of 1060) after the listed exclusions, all 49 cover points hit, 309 unit runs and 173 top-level runs merged |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 139a273 it took 81 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 14 replay and 10 hold unit tests, in 55 s and 43 s |
-| `make mutants` | in the latest `.ci/run` on commit 139a273: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 6 rows at a time, in 109 s, peak 2.6 GB over all rows |
+| `make coverage` | in the latest `.ci/run` on commit 42ad4a5: 99.5% of RTL lines (803 of 807) and 98.0% of branches (1039 of 1060) after the listed exclusions, all 49 cover points hit, 311 unit runs and 174 top-level runs merged |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 42ad4a5 it took 111 s (78 s of proofs with two jobs, then the twins), and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 17 replay and 10 hold unit tests |
+| `make mutants` | in the latest `.ci/run` on commit 42ad4a5: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 7 rows at a time, in 104 s, peak 2.9 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
-| `make model` | in this version's run, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
-| `make synth` | on commit 39fe2d0, whose files differ from this version's only in the unpacker's registered `events` output: 458,908 cells (194,465 of them synthesis buffers), 47,460 flops and 10.10 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.850 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 27 min beside layouts |
-| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 39fe2d0), flattened by Yosys and simulated in Verilator: 6,851 cycles, 13 min 45 s (7 to flatten, 7 to build, under 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints eight of the eleven units pass every check: the lane units, registers, hold buffer, aligner, sequencer, receive checker, link manager and packer (rows below). The retry buffer's layout passed at the constraints it was made with but fails this version's, and the FEC decoder, the unpacker and a new run of the retry buffer had not finished when the session ended, so three units do not pass on this version |
-| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 39fe2d0), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 361,964 cells, 47.9% utilization, 42 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.334 ns at 177 endpoints, all of them in the unpacker (176 inside it, one into `m_axis2_tvalid`), and hold fails at 587 endpoints at the slow corner and 37,773 at the fast corner (up to -0.629 ns), since the flow repairs hold only after the clock tree (known issues) |
+| `make model` | on commit 5911073, whose models are this version's, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
+| `make synth` | on commit 3f0809b, whose design files are this version's: 456,931 cells (193,756 of them synthesis buffers), 47,483 flops and 10.10 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.812 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 27 min beside layouts |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 3f0809b), flattened by Yosys and simulated in Verilator: 6,851 cycles, 11 min 15 s (6 to flatten, 5 to build, under 1 to simulate) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker does not pass on this version. Its run on commit 31f6dce, whose unpacker files are this version's, had -0.10 ns after global route at one endpoint and left 121,531 violations after its first detailed-routing pass, and it was stopped by hand for an RTL change that was then taken out again, so it is not an attempt. The unit now takes the dense units' cell padding, and no run with it has finished (known issues) |
+| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 3f0809b), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 360,411 cells, 47.9% utilization, 27 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.845 ns at 4 endpoints, all of them `m_axisN_tvalid` from the unpacker's output FIFO parity check, and hold fails at 593 endpoints at the slow corner and 37,585 at the fast corner (up to -0.694 ns), since the flow repairs hold only after the clock tree (known issues) |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
 every port delay from the clock's arrival at one of the unit's own registers once the clock tree
@@ -211,10 +207,10 @@ violations and no unrouted net.
 | `um_registers` | 41,007 | 703 x 703 | +2.358 / +4.330 | +0.519 / +0.179 | passes. Laid out on c405984 (1 h 5 min) |
 | `um_hold_buffer` | 143,120 | 2000 x 1400 | +0.136 / +4.871 | +0.008 / +0.161 | passes. Laid out at this version's constraints on commit 39fe2d0, whose hold buffer files are those of this version (10,475 router violations after the first pass, 0 after the ninth, then rounds after antenna repair; 1 h 59 min wall beside other layouts and tests, peak 1.87 GB). Its layout on c405984 fails this version's check by -0.382 ns at 3 endpoints, on input paths into the check-bit macro |
 | `um_rx_aligner` | 157,056 | 1367 x 1367 at 30% | +0.431 / +4.612 | +0.469 / +0.173 | passes. Laid out on 8d40415 (2 h 14 min) |
-| `um_sequencer` | 67,440 | 942 x 942 | +0.731 / +1.708 | +0.545 / +0.184 | passes. Laid out on c405984 (3 h 13 min) |
+| `um_sequencer` | 67,928 | 944 x 944 | +0.560 / +1.651 | +0.556 / +0.193 | passes. Laid out at this version's constraints on commit 3f0809b, whose sequencer files are those of this version (17,872 violations after the first pass, 0 after the sixth, then rounds after antenna repair; 1 h 23 min wall beside other layouts and tests, peak 1.65 GB) |
 | `um_rx_checker` | 152,685 | 1269 x 1269 at 30% | +0.088 / +1.938 | +0.516 / +0.174 | passes. Laid out on a8a4dff (2 h 15 min) |
 | `um_link_manager` | 11,134 | 389 x 389 | +2.387 / +2.394 | +0.513 / +0.178 | passes. Laid out at this version's constraints on commit 1319855, whose link manager files are those of this version (25 min, peak 0.68 GB) |
-| `um_replay` | 180,847 | 2200 x 1500 | -0.812 / +4.141 | +0.140 / +0.037 | fails this version's check at 92 endpoints, on input paths from `rx_lc.link_ctrl` into the selective queue. Laid out on a8a4dff, whose retry buffer files are those of this version, where it passed its own checks with +0.084 ns (26,355 violations after the first pass, 0 after the eleventh, then rounds after antenna repair; routing resumed from global route took 2 h 21 min, peak 2.76 GB). A run at this version's constraints was in placement when the session ended |
+| `um_replay` | 181,221 | 2200 x 1500 | +0.243 / +4.673 | +0.090 / +0.059 | passes. Laid out at this version's constraints on commit 31f6dce, whose retry buffer files are those of this version (26,163 violations after the first pass, 0 after the twelfth, then rounds after antenna repair; 1 h 57 min wall beside other layouts and tests, peak 2.58 GB) |
 | `um_msg_packer` | 443,058 | 2269 x 2269 at 30% | +0.589 / +1.687 | +0.520 / +0.186 | passes. Laid out on c405984, whose packer files are those of this version (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB). Its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
-| `um_fec_decoder` | | 30% with cell padding | | | started again at this version's constraints on commit 78a9053 with the cell padding of the dense units, after the run on c405984 left 53,555 violations after its first pass (93 min), 44,295 of them Metal2 shorts and spacing. In detailed routing when the session ended, not an attempt |
-| `um_msg_unpacker` | | 2700 x 2700 | -0.10 after global route | | on commit 5911073, whose unpacker files are those of this version, in detailed routing when the session ended, not an attempt. After global route one endpoint failed, the output FIFO's parity check into `egress.tvalid[0]`. The run before it, on 39fe2d0, had -0.91 ns after global route from `release_in.valid` into `events`, which this version takes from a flop, and was stopped by hand |
+| `um_fec_decoder` | 192,532 | 1492 x 1492 at 30% with cell padding | +0.677 / +1.937 | +0.509 / +0.179 | passes. Laid out at this version's constraints on commit 31f6dce, whose FEC decoder files are those of this version (20,571 violations after the first pass, 0 after the seventh, then rounds after antenna repair; 1 h 42 min wall beside other layouts and tests, peak 3.66 GB) |
+| `um_msg_unpacker` | | 2700 x 2700, now with cell padding | -0.10 after global route | | not laid out on this version. The run on commit 31f6dce, whose unpacker files are those of this version, had -0.103 ns after global route at one endpoint (the output FIFO's parity check into `egress.tvalid[0]`), and its first detailed-routing pass took 50 min and left 121,531 violations (50,603 Metal2 shorts and 44,106 Metal2 spacing among them) while global route had used 25% of Metal2 with no overflow. It was stopped by hand and is not an attempt. The unit now takes the dense units' cell padding |
