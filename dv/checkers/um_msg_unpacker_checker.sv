@@ -66,6 +66,11 @@ module um_msg_unpacker_checker
     input logic                                                       check_failed,
     input logic         [  FLIT_TAG_WIDTH-1:0]                        write_flits_ahead,
     input logic                                                       write_commit,
+    input logic         [  FLIT_TAG_WIDTH-1:0]                        judge_tag,
+    // Walker
+    input logic                                                       walker_out_valid,
+    input logic         [  FLIT_TAG_WIDTH-1:0]                        walker_out_tag,
+    input logic         [  FLIT_TAG_WIDTH-1:0]                        walker_walk_tag,
     // Discarded flit count
     input logic         [  FLIT_TAG_WIDTH-1:0]                        flits_unpassed,
     input logic         [                 2:0]                        receive_discarded
@@ -257,6 +262,30 @@ module um_msg_unpacker_checker
       !stopped && !session_restart |=> receive_discarded == '0);
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> receive_discarded == '0);
 
+  // The walker's oldest flit is the judged one, the one before or the one after it, until a
+  // verdict fails. A flit that has passed and is still in the walker at the first stopped cycle
+  // counts then, with the unpassed flits and a flit whose beat 0 is taken in that cycle.
+  logic [FLIT_TAG_WIDTH-1:0] walker_tag;
+  logic                      passed_in_walker;
+  logic [               2:0] first_stop_count;
+  logic [               2:0] first_stop_expected;
+  logic                      stopped_seen;
+
+  assign walker_tag = walker_out_valid ? walker_out_tag : walker_walk_tag;
+  assign passed_in_walker = judge_tag - walker_tag == FLIT_TAG_WIDTH'(1);
+  assign first_stop_count = 3'(flits_unpassed) + 3'(release_taken && release_beat == '0) +
+      3'(passed_in_walker);
+
+  always_ff @(posedge clk) begin
+    stopped_seen <= rst_n && stopped;
+    first_stop_expected <= first_stop_count;
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+      !check_failed |-> judge_tag - walker_tag != FLIT_TAG_WIDTH'(2));
+  assert property (@(posedge clk) disable iff (!checking)
+      stopped && !stopped_seen |=> receive_discarded == first_stop_expected);
+
   // Two pieces of one class in a cycle: the walker sends a pause and the rest of its message as
   // one piece, so the first ends or aborts its message, and the second goes ahead with it only
   // when it runs on past the window
@@ -333,6 +362,10 @@ bind um_msg_unpacker um_msg_unpacker_checker u_um_msg_unpacker_checker (
     .check_failed(check_failed),
     .write_flits_ahead(u_buffer.write_flits_ahead),
     .write_commit(u_buffer.write_valid && u_buffer.write_head.commit),
+    .judge_tag(judge_tag),
+    .walker_out_valid(u_walker.out_valid),
+    .walker_out_tag(u_walker.out_flit_tag),
+    .walker_walk_tag(u_walker.walk.flit_tag),
     .flits_unpassed(flits_unpassed),
     .receive_discarded(events.receive_discarded)
 );

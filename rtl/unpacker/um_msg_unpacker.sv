@@ -60,6 +60,7 @@ module um_msg_unpacker
   logic                                                     plan_error;
   logic                                                     writes_drained;
   logic         [FLIT_TAG_WIDTH-1:0]                        piece_flit_tag;
+  logic         [FLIT_TAG_WIDTH-1:0]                        walker_flit_tag;
 
   // Parser and walker
   flit_plan_t                                               plan;
@@ -164,6 +165,7 @@ module um_msg_unpacker
       .out_malformed(piece_malformed),
       .out_no_message(piece_no_message),
       .out_flit_tag(piece_flit_tag),
+      .oldest_flit_tag(walker_flit_tag),
       .accept_all,
       .accept_a_only,
       .drained(walker_drained)
@@ -312,11 +314,16 @@ module um_msg_unpacker
 
   // Flits lost to a receive-side stop
   // A flit released and not yet passed when decoding stops or the session restarts is counted
-  // then, and a flit that starts while stopped at once. The count is statistics only, so it keeps
-  // one copy like the register counters. The events leave through a flop, because the release
-  // port's valid reaches the count through flit_start, and a path from an input port to an output
-  // port gets only what the neighbours on both sides leave of the period.
+  // then, and a flit that starts while stopped at once. A flit that has passed but still has
+  // beats or a piece in the walker is counted in the first stopped cycle too, because the stop
+  // drops them. The walker is never two flits off the judge tag, so the two-bit tags compare
+  // without ambiguity. The count is statistics only, so it keeps one copy like the register
+  // counters. The events leave through a flop, because the release port's valid reaches the count
+  // through flit_start, and a path from an input port to an output port gets only what the
+  // neighbours on both sides leave of the period.
   logic       [FLIT_TAG_WIDTH-1:0] flits_unpassed;
+  logic                            stopped_before;
+  logic                            passed_flit_in_walker;
   um_events_t                      events_next;
 
   always_ff @(posedge clk) begin
@@ -328,10 +335,21 @@ module um_msg_unpacker
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_before <= 1'b0;
+    end else begin
+      stopped_before <= stopped;
+    end
+  end
+
+  assign passed_flit_in_walker = judge_tag == walker_flit_tag + FLIT_TAG_WIDTH'(1);
+
   always_comb begin
     events_next = '0;
     events_next.receive_discarded = (stopped || session_restart) ? 3'(flits_unpassed) : 3'd0;
     events_next.receive_discarded += 3'(stopped && flit_start);
+    events_next.receive_discarded += 3'(stopped && !stopped_before && passed_flit_in_walker);
   end
 
   always_ff @(posedge clk) begin

@@ -31,6 +31,7 @@ module um_segment_walker
     output logic                               out_malformed,
     output logic                               out_no_message,
     output logic       [   FLIT_TAG_WIDTH-1:0] out_flit_tag,
+    output logic       [   FLIT_TAG_WIDTH-1:0] oldest_flit_tag,
     input  logic                               accept_all,
     input  logic                               accept_a_only,
     output logic                               drained
@@ -297,5 +298,8 @@ module um_segment_walker
   end
 
   assign drained = !out_valid && !beat_valid;
+
+  // Oldest flit not yet finished
+  assign oldest_flit_tag = output_q.valid ? output_q.flit_tag : walk.flit_tag;
 
 endmodule

@@ -22,6 +22,8 @@ ROWS_PER_UNIT = 8
 FULL_KEEP = (1 << 32) - 1
 # receive_discarded is the top field of um_events_t
 DISCARDED_BITS = 3
+# The walker's flit tag is the top field of its walk state
+FLIT_TAG_BITS = 2
 
 
 class Bench:
@@ -746,6 +748,131 @@ async def lost_tail_session_end(dut):
     await run_lost_tail(dut, SEED + 81, other_fatal=False)
 
 
+# A receive-side stop in the cycle after a flit passes
+
+
+class MarkedBench(Bench):
+    """Keeps, for each flit queued in the session, the messages per class that the model delivers
+    before it, and counts the release check's passes."""
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.marks = []
+        self.passed = 0
+        self.check = dut.u_unpacker.u_release_check
+        self.walker = dut.u_unpacker.u_walker
+
+    def queue_flit(self, flit):
+        self.marks.append([len(d) for d in self.decoder.delivered])
+        super().queue_flit(flit)
+
+    async def step(self):
+        await super().step()
+        self.passed += int(self.check.verdict_pass.value)
+
+    def walk_flit(self):
+        """Tag of the flit that the walker walks or waits for."""
+        walk = self.walker.walk.value
+        return walk.to_unsigned() >> (len(walk) - FLIT_TAG_BITS)
+
+    def oldest_flit(self):
+        """Tag of the oldest flit that the walker has not finished."""
+        if int(self.walker.out_valid.value):
+            return int(self.walker.out_flit_tag.value)
+        return self.walk_flit()
+
+
+async def run_stop_after_pass(dut, seed, size, classes, valid_chance, walker_behind):
+    """Traffic of `size`-dword messages on `classes`. In the cycle in which a flit passes
+    its release check, another unit raises RECEIVE_STATE, so the unpacker stops in the next cycle
+    with the walker still on that flit or done with it, as `walker_behind` asks. Every message
+    that ends in a released flit must be delivered or lie in a flit that the discarded count
+    covers, and the count starts at the passed flit exactly when the walker still holds it."""
+    bench = MarkedBench(dut, seed)
+    await bench.start()
+    watch = DiscardWatch(dut)
+    for msg_class in classes:
+        bench.queue_messages(msg_class, [size] * 600)
+    bench.valid_chance = valid_chance
+    await bench.run(300)
+
+    # The passed flit, with the walker inside it or through it. The stop comes a cycle later,
+    # when the walker may have moved by one beat.
+    for _ in range(2000):
+        await bench.step()
+        if not int(bench.check.verdict_pass.value):
+            continue
+        judged = int(bench.check.judge_tag.value)
+        if walker_behind:
+            chosen = bench.walk_flit() == judged and int(bench.walker.beat_index.value) < um.BEATS - 1
+        else:
+            chosen = bench.walk_flit() != judged
+        if chosen:
+            break
+    else:
+        raise AssertionError("setup: no verdict with the walker where the case needs it")
+    passed_flit = bench.passed - 1
+    dut.other_fatal.value = um.RECEIVE_STATE
+    bench.auto_refill = False
+    await bench.step()
+    assert int(dut.u_unpacker.stopped.value), "setup: not stopped in the cycle after the verdict"
+    holds = bench.oldest_flit() == judged
+    dut._log.info("flit %d passed, first stopped cycle with %d beats waiting for the walker and "
+                  "the walker %s", passed_flit, int(bench.walker.beat_count.value),
+                  "still on it" if holds else "done with it")
+    assert holds == walker_behind, "setup: the walker is not where the case needs it"
+
+    # Flits already queued are still released and dropped
+    reached = await bench.run(200, until=lambda: not bench.beats and bench.current is None)
+    assert reached, "release port stuck while stopped"
+    await bench.run(400)
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    assert bench.beats_taken % um.BEATS == 0
+    released = bench.beats_taken // um.BEATS
+    counted = watch.total
+    assert 0 < counted <= released - passed_flit, (counted, released, passed_flit)
+    counted_from = released - counted
+    owed = bench.marks[counted_from]
+    got = [len(r) for r in bench.received]
+    dut._log.info("%d flits released, %d counted from flit %d, messages delivered %s, ending "
+                  "before flit %d %s", released, counted, counted_from, got, counted_from, owed)
+    assert all(g >= o for g, o in zip(got, owed)), (
+        f"messages ending before flit {counted_from} lost without a count: delivered {got}, owed {owed}"
+    )
+    assert not any(bench.partial), "partial message left at the outputs"
+    # The passed flit counts exactly when the walker still holds it at the stop
+    assert counted_from == passed_flit + (0 if walker_behind else 1), (counted_from, passed_flit)
+
+    # The next session starts with every row free and delivers again
+    await bench.session_end()
+    bench.decoder = um.Decoder()
+    bench.received = [[] for _ in range(um.CLASSES)]
+    await bench.run(5)
+    assert bench.grant_counters() == [16] * 4, bench.grant_counters()
+    bench.auto_refill = True
+    for msg_class in range(um.CLASSES):
+        bench.queue_messages(msg_class, sizes_for(bench.rng, 8))
+    await bench.drain()
+    bench.check_streams()
+    assert bench.fatal == 0, f"fatal {bench.fatal:#x}"
+    assert watch.total == counted, "flits of the new session counted"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def stop_after_pass_walker_behind(dut):
+    """4-dword messages on class 0 alone, released back to back, keep the walker three beats behind
+    the release port, so the flit that has just passed still has beats in the walker at the
+    stop."""
+    await run_stop_after_pass(dut, SEED + 85, 4, (0,), 1.0, walker_behind=True)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def stop_after_pass_walker_done(dut):
+    """16-dword messages on every class with gaps at the release port, which let the walker catch
+    up. It has finished the passed flit at the stop, so the count starts at the next one."""
+    await run_stop_after_pass(dut, SEED + 86, 16, tuple(range(um.CLASSES)), 0.5, walker_behind=False)
+
+
 # Transmit-side causes
 
 
@@ -1056,6 +1183,8 @@ TESTCASES = [
     "reset_under_traffic",
     "lost_tail_fatal_restart",
     "lost_tail_session_end",
+    "stop_after_pass_walker_behind",
+    "stop_after_pass_walker_done",
     "transmit_cause_waiting_flits",
     "throughput",
     "same_class_rate",
