@@ -900,6 +900,27 @@ on the design.
      - low
      - The model follows the transmitter rules of the specification.
      - ``test_model`` (ten transmitter cases that failed on the old model)
+   * - 79
+     - 16-byte messages on class 0 alone keep B's walker three beats behind the release port. A
+       held mark of B is set half a window above ``E`` one cycle after B's unpacker takes beat 7
+       of flit 15, so ``RECEIVE_STATE`` stops the unpacker in the cycle after flit 15 passes its
+       release check. The walker is on beat 5 of flit 15, and the stop drops the messages that
+       end in beats 5 to 7. ``RECEIVE_DISCARDED`` counted only the flits that had not passed, so
+       those messages were lost without a count.
+     - medium
+     - In the first stopped cycle the unpacker also counts a passed flit that the walker still
+       holds, found by comparing the release check's judge tag with the oldest flit tag in the
+       walker. This adds a flop, a select, a 2-bit compare and an adder input in front of the
+       events flop, and nothing on the walker's paths. The stop still drops from the cycle after
+       the cause, so the count can exceed the loss by one flit (:doc:`specification`, Flits lost
+       to a receive-side stop).
+     - top ``upsets_stop_after_pass_walker_behind`` (2 flits counted from flit 15) and
+       ``upsets_stop_after_pass`` (4 from flit 15), ``test_unpacker``
+       (``stop_after_pass_walker_behind``, which fails on the design before the fix, and
+       ``stop_after_pass_walker_done``), the unpacker checker's assertions that the walker is
+       never two flits off the judge tag (it fires on a copy whose walker keeps its tag across a
+       session restart) and on the count of the first stopped cycle (it fires on the design
+       before the fix)
 
 Independent message-port clocks
 -------------------------------

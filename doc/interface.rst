@@ -232,9 +232,9 @@ rule and worked examples are in :doc:`specification`, section Bad flits per lane
 
 ``RECEIVE_DISCARDED`` counts the payload flits that the hold buffer released to the unpacker and
 that had not passed the release check when the unpacker stopped on a receive-side fatal cause,
-together with every flit released after that until the session end, and a flit that lost its
-tail at a session end. The flits are counted once each, whether or not some of their messages
-were delivered. It is 32 bits, saturates at all ones and is cleared like the other counters. The
+a flit that had passed but was not yet fully decoded then, every flit released after that until
+the session end, and a flit that lost its tail at a session end. The flits are counted once
+each, whether or not some of their messages were delivered. It is 32 bits, saturates at all ones and is cleared like the other counters. The
 rule and examples are in :doc:`specification`, section Flits lost to a receive-side stop.
 
 Counters

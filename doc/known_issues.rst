@@ -132,38 +132,6 @@ computed from (row 67). These remain.
      - ``RECEIVE_DISCARDED`` is counted where flits are released. The hold buffer would need a
        count of the slots it drops below ``E``, which has not been designed.
        ``corners_hold_ram_loss_restart`` reads 1, the cut flit only.
-   * - After a receive-side cause other than the release check, a flit that passed its release
-       check just before the stop can still have up to four beats and a window waiting in the
-       walker. Their messages are dropped, and the flit is not counted in ``RECEIVE_DISCARDED``.
-     - ``upsets_stop_after_pass_walker_behind`` shows it. Its strict expected-failure mark
-       accepts only this loss, which the test raises as ``PassedFlitMessagesLost`` once every
-       other check of the run has passed. The walker takes the next message of a class in the
-       same cycle only when it runs on past the window, so with 16-byte messages on class 0
-       alone it runs three beats behind the release port. The unpacker stops in the cycle after
-       flit 15 passes, while the walker is on its beat 5, and the three messages that end in
-       beats 5 to 7 are neither delivered nor counted. With 8-byte messages on all four classes
-       the walker keeps up, and ``upsets_stop_after_pass`` delivers every message of the passed
-       flit. The count follows the release check's verdicts, and an exact count would also have
-       to follow the walker's end of each flit. For a release check failure the count is exact,
-       because the walker has finished every passed flit before the next verdict.
-
-       A fix was run on a copy of this version and is ready for the next RTL change. The
-       unpacker adds one to ``RECEIVE_DISCARDED`` in the first stopped cycle when the release
-       check's judge tag is one ahead of the oldest flit tag still in the walker (the output
-       register's tag while it holds a piece, the walk tag otherwise). That takes one flop
-       (``stopped_before``), a select, a 2-bit compare and one more adder input in front of the
-       unpacker's events flop, and nothing on the walker's paths. We
-       kept the specification's rule that the stop discards from the cycle after the cause,
-       since letting the walker finish would put a term into its window logic. The bound
-       checker asserts that the walker is never two flits off the judge tag and the count of
-       the first stopped cycle. On the copy this case passes with 2 flits counted from flit 15,
-       and ``upsets_stop_after_pass`` counts 4 from flit 15 instead of 3 from 16, although the
-       piece of flit 15 left in the walker ended no message, so the count can exceed the loss
-       by one flit. With the fix, the count rule in the specification (Flits lost to a
-       receive-side stop) gains that case.
-       Both fixes ran together on the copy, where ``test_upsets``, ``test_failures``, the two
-       hold cases of ``test_corners`` and the unit tests of the receive checker, unpacker and
-       sequencer passed, and ``make lint`` and ``make elab`` were clean.
    * - An upset in the release check's own data flops (the CRC stages, the kept CRC field or the
        kept directory, the header and mark flags) or in the parser's parity bits and stage flag
        fails a good flit. The link then fails with ``RECEIVE_STATE`` and needs

@@ -973,22 +973,32 @@ unpacker puts the count on its events output through a flop, and the registers t
 through one more, so ``RECEIVE_DISCARDED`` adds it two cycles after the cycle in which it is
 counted. No path runs from the release port to the events output.
 
+A flit that has passed can still have beats or a piece in the walker, which runs up to four
+beats and a window behind the release port. The stop drops them as well, so the first stopped
+cycle also counts one when the release check's judge tag is one ahead of the oldest flit tag in
+the walker. That tag is the output register's while it holds a piece and the walk tag otherwise.
+The walker is never two flits away from the judge tag, so the 2-bit tags compare without
+ambiguity. We do not let the walker finish the flit after the stop, because that would add a
+term to its window logic.
+
 A released flit therefore counts once, exactly when one of these holds:
 
 * it fails the release check,
 * its beat 0 was taken before the stop and it had not passed when the unpacker stopped, also
   when it passes later and the messages that ended in its beats decoded before the stop are
   delivered,
+* it passed before the stop, and the walker still held it in the first stopped cycle,
 * its beat 0 is taken while the unpacker is stopped, up to the session restart,
 * its release stopped before its last beat, with or without a stop.
 
-A flit that passed the release check before the first stopped cycle does not count, and neither
-does a flit that never left the hold buffer. Messages are not counted. A message open at the stop
-is lost with the flit that would have ended it, which counts if it was released. The
-transmit-side causes do not stop the unpacker, so they count nothing. Messages of passed flits
-that wait behind a row the receive buffer cannot correct are not counted either, because that
-class is held until ``rst_n``, which clears the counter. The count and its events flop keep one
-copy, like the register counters, and an upset of them changes only the statistic.
+A flit that passed the release check before the first stopped cycle and that the walker had
+finished does not count, and neither does a flit that never left the hold buffer. Messages are
+not counted. A message open at the stop is lost with the flit that would have ended it, which
+counts if it was released. The transmit-side causes do not stop the unpacker, so they count
+nothing. Messages of passed flits that wait behind a row the receive buffer cannot correct are
+not counted either, because that class is held until ``rst_n``, which clears the counter. The
+count, the flag that marks the first stopped cycle and the events flop keep one copy, like the
+register counters, and an upset of them changes only the statistic.
 
 For example, flits 40 to 44 are released back to back, and flit 41 fails the check. Its beat 7 is
 taken in cycle 100, the verdict fails in cycle 102 and the unpacker is stopped from cycle 103.
@@ -999,10 +1009,13 @@ flit 40 or earlier is delivered. When a beat of flit 5 is
 lost in the hold buffer RAM after its beats 0 to 2 have left, flit 5 counts one at the stop, and
 the flits held behind it are dropped in the hold buffer without a count.
 
-For the release check the rule is exact, because the walker has decoded every beat of a passed
-flit before the next verdict. For the other receive-side causes a flit that passed just before
-the stop can still have beats waiting in the walker (up to four beats and a window), whose
-messages are then dropped without a count (see :doc:`known_issues`).
+With 16-byte messages on class 0 alone the walker runs three beats behind the release port. If
+a receive-side cause stops the unpacker in the cycle after flit 15 passes, the walker is on beat
+5 of flit 15 and beat 0 of flit 16 has been taken. The first stopped cycle counts 2 (flits 15 and
+16), and the messages that end in beats 5 to 7 of flit 15 are lost with them. A flit counted
+because the walker still held it may have only a piece left that ends no message, so the count
+can exceed the loss by one flit. After a failed verdict the walker term never counts, because the
+walker has finished every passed flit before the next verdict.
 
 Bad flits per lane
 ~~~~~~~~~~~~~~~~~~

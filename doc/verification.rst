@@ -248,7 +248,10 @@ unpacker      test_unpacker.py              the framing model: random traffic wi
                                             and pads, full directory, long stalls, credit grants,
                                             every fatal cause, session end, a flit cut short
                                             with and without another unit's fatal cause (counted
-                                            once in ``receive_discarded``), the
+                                            once in ``receive_discarded``), another unit's
+                                            receive-side cause in the cycle after a flit passes,
+                                            with the walker still on that flit (it counts) or
+                                            done with it (it does not), the
                                             transmit-side causes with flits waiting and then a
                                             receive-side one, reset, throughput. A transmitter that
                                             stays on its class at segment boundaries gives windows
@@ -491,8 +494,8 @@ mark half a window above ``E`` one cycle after B's unpacker takes a beat 7, so t
 in the cycle after that flit passes. Every message that ends in a released flit must then be
 delivered or lie in a flit that ``RECEIVE_DISCARDED`` counts.
 ``upsets_stop_after_pass_walker_behind`` does the same with 16-byte messages on class 0 alone,
-which keep the walker three beats behind, and is kept as an expected failure for the messages
-it loses alone (:doc:`known_issues`). In ``upsets_stale_slot_at_restart`` A has sent fewer than 32 flits, both
+which keep the walker three beats behind, so the flit that has just passed still has beats in the
+walker at the stop and must be counted. In ``upsets_stale_slot_at_restart`` A has sent fewer than 32 flits, both
 sides restart, and in the cycle after B's session end the valid bit of B's slot 0, which still
 holds flit 0, is set. B must fail with ``RECEIVE_STATE`` and deliver nothing of that flit, whose
 number and CRC the release check accepts, and come up again after ``CTRL.RESTART`` of B. The

@@ -700,7 +700,6 @@ def run_upset(testcase, listed=None):
 # has passed
 LISTED = {
     "upsets_held_mark_slot_after_ack": UnreceivedFlitFreed,
-    "upsets_stop_after_pass_walker_behind": PassedFlitMessagesLost,
 }
 
 UPSET_TESTS = [
@@ -722,16 +721,7 @@ UPSET_TESTS = [
     "upsets_tail_crc_field",
     "upsets_release_check_crc_field",
     "upsets_stop_after_pass",
-    pytest.param(
-        "upsets_stop_after_pass_walker_behind",
-        marks=pytest.mark.xfail(
-            raises=PassedFlitMessagesLost,
-            strict=True,
-            reason="a receive-side stop in the cycle after a flit passes its release check drops the "
-            "messages in the beats the walker has not reached, and RECEIVE_DISCARDED does not count the "
-            "flit (known issues)",
-        ),
-    ),
+    "upsets_stop_after_pass_walker_behind",
     "upsets_stale_slot_at_restart",
     "upsets_crc_fixup",
 ]
