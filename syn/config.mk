@@ -184,6 +184,11 @@ else ifeq ($(UM_UNIT),um_msg_unpacker)
   export MAX_ROUTING_LAYER = TopMetal1
   export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:330-1040 \
     -exclude bottom:1660-2370
+  # With the padding, half of every layer left the global router about 1,900
+  # overflows, most of them horizontal, along the channels and over the
+  # columns, and each round of its congestion iterations ended there. Only
+  # Metal2 keeps the dense units' share.
+  export FASTROUTE_TCL = $(SYN_DIR)/fastroute_unpacker.tcl
   # Before placement the wire-load model puts the nets that fan out to all
   # nineteen macros at -38 ns, and the floorplan's setup repair, which may not
   # buffer, ran over 900 passes without gain. We only remove the synthesis
