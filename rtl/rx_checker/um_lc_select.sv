@@ -1,8 +1,9 @@
 // Link control to send next: a pending go-back NAK for E, then the lowest queued selective
 // NAK unless the two flits before both carried a NAK, then the ACK of E - 1. The choice is
-// registered, so it trails the receiver state by one cycle. The sequencer registers it again
-// and reports a taken choice one cycle after its beat 0 left, so the report is applied to the
-// choice of two cycles before, judged with the state of the cycle the beat left.
+// registered, so it trails the receiver state by one cycle, and it is kept while `keep` is
+// high. The sequencer registers it again and reports a taken choice one cycle after its beat 0
+// left, so the report is applied to the choice of two cycles before, judged with the state of
+// the cycle the beat left.
 module um_lc_select
   import um_pkg::*;
   import um_rx_check_pkg::*;
@@ -14,6 +15,7 @@ module um_lc_select
     input  window_t                  pending,
     input  window_t                  nak_mask,
     input  logic                     goback_pending,
+    input  logic                     keep,
     input  logic                     taken,
     output lc_kind_e                 kind,
     output logic     [SEQ_WIDTH-1:0] seq,
@@ -50,16 +52,18 @@ module um_lc_select
 
   assign oldest_distance = first_set_from(pending, slot_t'(expected_seq));
 
+  // The kept choice goes through the ACK leg, because a load multiplexer in front of the choice
+  // registers would add a level behind the NAK search, their longest path
   always_comb begin
-    if (goback_pending) begin
+    if (goback_pending && !keep) begin
       kind_next = LC_GOBACK;
       seq_next  = expected_seq;
-    end else if (pending != '0 && nak_history != 2'b11) begin
+    end else if (pending != '0 && nak_history != 2'b11 && !keep) begin
       kind_next = LC_NAK;
       seq_next  = expected_seq + SEQ_WIDTH'(oldest_distance);
     end else begin
-      kind_next = LC_ACK;
-      seq_next  = expected_seq - 1'b1;
+      kind_next = keep ? kind : LC_ACK;
+      seq_next  = keep ? seq : expected_seq - 1'b1;
     end
   end
 

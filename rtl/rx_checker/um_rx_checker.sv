@@ -140,6 +140,10 @@ module um_rx_checker
       .expected_nak_aged
   );
 
+  // Link control to send. The offer is kept from a receive state fault until the session ends.
+  // A held mark that an upset sets just above E, in the cycle in which the flit at E is judged,
+  // moves E over a flit that never arrived, and the fault raised in the next cycle keeps that
+  // flit's ACK from being offered.
   um_lc_select u_lc_select (
       .clk,
       .rst_n,
@@ -148,6 +152,7 @@ module um_rx_checker
       .pending,
       .nak_mask,
       .goback_pending,
+      .keep(state_fault),
       .taken(tx_lc.taken),
       .kind(tx_lc.kind),
       .seq(tx_lc.seq),

@@ -191,15 +191,18 @@ class ReceiverModel:
         self.goback_sent = False
         self.bad_run = 0
 
-    def step(self, now, state_up, taken, flit=None, release=0, retrain=False, session_end=False):
+    def step(
+        self, now, state_up, taken, flit=None, release=0, retrain=False, session_end=False, state_fault=False
+    ):
         """One cycle. `flit` is (Received, judged, up_at_result) when V1 holds a flit this cycle.
 
         `taken` is the sequencer's report, which names the choice offered two cycles before,
         because the sequencer registers the choice once more before placing it into beat 0.
+        `state_fault` is RECEIVE_STATE in this cycle, which keeps the offer.
         Returns (offer during this cycle, report or None, write flag).
         """
         offer = self.offer
-        next_offer = self.choose()
+        next_offer = offer if state_fault else self.choose()
         self._naked = set()
         self._goback_raised = False
         start_e = self.E

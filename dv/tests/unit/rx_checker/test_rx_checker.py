@@ -44,6 +44,7 @@ HOLD_SLOTS = 32
 # The receive checker's share of the 3 cycles from link control chosen to beat 0 on the lanes.
 # The sequencer's unit test measures the rest.
 CHOICE_TO_OFFER = 2
+FATAL_RECEIVE_STATE = 1 << 5
 
 # um_events_t, most significant field first
 EVENT_FIELDS = [
@@ -387,6 +388,7 @@ class Bench:
             self.release,
             retrain,
             session_end,
+            bool(int(dut.fatal.value) & FATAL_RECEIVE_STATE),
         )
         if report:
             self.expected_reports[c + 1] = report

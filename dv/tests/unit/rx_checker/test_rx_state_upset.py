@@ -4,10 +4,10 @@ import fcntl
 
 import cocotb
 import pytest
-from cocotb.triggers import Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from cocotb_run import build_root, run
-from rx_model import TYPE_PAYLOAD
+from rx_model import HALF, LC_ACK, SEQ_SPACE, TYPE_PAYLOAD, dist
 from test_rx_checker import flit, started
 
 SEED = 4242
@@ -16,6 +16,10 @@ GAP_SEQ = 3
 HELD_SEQ = 4
 SETTLE_CYCLES = 60
 RESULT_CYCLES = 80
+HOLD_SLOTS = 32
+IN_ORDER_FLITS = 8
+JUDGED_SEQ = 5
+WATCH_CYCLES = 120
 
 
 async def hold_behind_gap(dut):
@@ -80,6 +84,62 @@ async def held_mark_set(dut):
     await upset(lambda: setattr(held, "value", int(held.value) | 1 << 7))
     await bench.run(4)
     assert int(dut.fatal.value) == RECEIVE_STATE, "the false held mark was not reported"
+
+
+async def judge_with_held_mark(bench, seq):
+    """Runs until flit `seq` is judged in order and sets the held mark of `seq + 1` on the design
+    and the model in that cycle, so E moves over a flit that has not arrived."""
+    dut = bench.dut
+    while not (bench.cycle + 1 in bench.v1 and bench.v1[bench.cycle + 1][0].seq == seq):
+        await bench.tick()
+    assert bench.model.E == seq and not bench.model.held, "setup: the flit is not judged in order"
+    missing = (seq + 1) % SEQ_SPACE
+    await FallingEdge(dut.clk)
+    bench.cycle += 1
+    bench.drive()
+    held = dut.u_dut.u_verdict.held
+    held.value = int(held.value) | 1 << (missing % HOLD_SLOTS)
+    bench.model.held.add(missing)
+    await ReadOnly()
+    assert int(dut.u_dut.u_verdict.advance.value) == 2, "setup: the held mark did not reach the advance of E"
+    bench.check()
+    return missing
+
+
+@cocotb.test()
+async def held_mark_at_judge(dut):
+    """The held mark of flit 6 is set in the cycle in which flit 5 is judged, at x4, x2 and x1.
+
+    E moves to 7 over flit 6, which has not arrived. RECEIVE_STATE must rise in the next cycle,
+    and no offer may acknowledge flit 6 in any cycle after, because the sequencer can place an
+    offer into beat 0 at every slot phase and the far end would free a flit the hold buffer never
+    receives. The offers follow the model, which keeps its offer while RECEIVE_STATE is raised.
+    """
+    for width in (4, 2, 1):
+        bench = await started(dut, SEED + width, width=width, clock=width == 4)
+        bench.fault_allowed = True
+        bench.take_rate = 1.0
+        for seq in range(IN_ORDER_FLITS):
+            bench.send(flit(bench, TYPE_PAYLOAD, seq))
+        missing = await judge_with_held_mark(bench, JUDGED_SEQ)
+        upset_at = bench.cycle
+
+        acknowledged = []
+        fault_at = None
+        for _ in range(WATCH_CYCLES):
+            await bench.tick()
+            if fault_at is None and int(dut.fatal.value) == RECEIVE_STATE:
+                fault_at = bench.cycle
+            kind, seq = int(dut.tx_lc_kind.value), int(dut.tx_lc_seq.value)
+            if kind == LC_ACK and dist(seq, missing) < HALF:
+                acknowledged.append((bench.cycle - upset_at, seq))
+        dut._log.info(f"x{width}: RECEIVE_STATE {fault_at - upset_at if fault_at else None} cycles after the upset")
+        assert fault_at == upset_at + 1, f"x{width}: RECEIVE_STATE not raised in the cycle after the upset"
+        assert int(dut.expected_seq.value) == IN_ORDER_FLITS, "the flits after the missing one did not arrive"
+        assert not acknowledged, (
+            f"x{width}: the missing flit {missing} acknowledged (cycle after the upset, number): {acknowledged}"
+        )
+        assert int(dut.hold_release_seq.value) == missing, "the hold buffer moved past the missing flit"
 
 
 @cocotb.test()
@@ -147,7 +207,7 @@ def run_case(name, sources, testcase):
 
 # Each case runs alone, because a failed assertion stops the simulation and would take the
 # cases after it down too
-@pytest.mark.parametrize("testcase", ["held_slot_cleared", "held_mark_set", "no_upset"])
+@pytest.mark.parametrize("testcase", ["held_slot_cleared", "held_mark_set", "held_mark_at_judge", "no_upset"])
 def test_rx_state_upset(testcase):
     run_case("rx_state_upset", WRAPPER + CHECKERS, testcase)
 
