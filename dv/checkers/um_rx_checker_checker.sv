@@ -22,12 +22,16 @@ module um_rx_checker_checker
     input logic                            session_restart,
     input logic                            session_end,
     input logic            [SEQ_WIDTH-1:0] release_seq,
+    input window_t                         slot_valid,
+    input logic                            release_active,
+    input logic                            write_busy,
     input logic            [SEQ_WIDTH-1:0] expected_seq,
     input logic            [SEQ_WIDTH-1:0] highest_seq,
     input window_t                         held,
     input window_t                         marked,
     input window_t                         pending,
     input lc_kind_e                        tx_lc_kind,
+    input logic            [SEQ_WIDTH-1:0] tx_lc_seq,
     input logic                            tx_lc_taken,
     input logic                            rx_lc_valid,
     input logic                            good_traffic
@@ -108,8 +112,47 @@ module um_rx_checker_checker
   a_lc_kind :
   assert property (@(posedge clk) disable iff (!checking) tx_lc_kind != LC_NONE);
   a_taken_once :
-  assert property (@(posedge clk) disable iff (!checking)
-      tx_lc_taken |=> !tx_lc_taken [* 3]);
+  assert property (@(posedge clk) disable iff (!checking) tx_lc_taken |=> !tx_lc_taken [* 3]);
+
+  // A new ACK offer names only flits that are released, stored or being written. A flit
+  // acknowledged otherwise would be freed at the far end and never reach the unpacker. The first
+  // offer after a session end still trails the old session, so the check waits one cycle more.
+  lc_kind_e                 offer_kind_before;
+  logic     [SEQ_WIDTH-1:0] offer_seq_before;
+  logic                     session_end_seen;
+  logic                     ack_new;
+  logic     [SEQ_WIDTH-1:0] ack_ahead;
+  window_t                  ack_slots;
+  window_t                  releasing;
+  window_t                  writing;
+  window_t                  present;
+  logic                     ack_received;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_kind_before <= LC_ACK;
+      offer_seq_before  <= '1;
+      session_end_seen  <= 1'b0;
+    end else begin
+      offer_kind_before <= tx_lc_kind;
+      offer_seq_before  <= tx_lc_seq;
+      session_end_seen  <= session_end;
+    end
+  end
+
+  assign ack_new = tx_lc_kind == LC_ACK &&
+      (offer_kind_before != LC_ACK || tx_lc_seq != offer_seq_before);
+  assign ack_ahead = tx_lc_seq - release_seq;
+  assign ack_slots = window_range(slot_t'(release_seq), length_t'(ack_ahead + 1'b1));
+  assign releasing = release_active ? slot_bit(slot_t'(release_seq)) : '0;
+  assign writing = write_busy ? slot_bit(slot_t'(write_seq)) : '0;
+  assign present = slot_valid | releasing | writing;
+  assign ack_received = ack_ahead[SEQ_WIDTH-1] ||
+      (ack_ahead < WINDOW_SEQ && (ack_slots & ~present) == '0);
+
+  a_ack_received :
+  assert property (@(posedge clk) disable iff (!checking || session_end || session_end_seen)
+      ack_new |-> ack_received);
 
   // A lane is charged only for a rejected flit, and such a flit credits no corrected bytes
   a_lane_charge_rejected :
@@ -145,12 +188,16 @@ bind um_rx_checker um_rx_checker_checker u_checker (
     .session_restart(hold.session_restart),
     .session_end(link.session_end),
     .release_seq(hold.release_seq),
+    .slot_valid(hold.slot_valid),
+    .release_active(hold.release_active),
+    .write_busy(stream_now && stream_write_now),
     .expected_seq,
     .highest_seq(u_verdict.highest_seq),
     .held(u_verdict.held),
     .marked,
     .pending,
     .tx_lc_kind(tx_lc.kind),
+    .tx_lc_seq(tx_lc.seq),
     .tx_lc_taken(tx_lc.taken),
     .rx_lc_valid(rx_lc.valid),
     .good_traffic(rx_status.good_traffic)
