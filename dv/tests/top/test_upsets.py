@@ -699,20 +699,11 @@ def run_upset(testcase, listed=None):
 # Each mark accepts its own listed failure alone, which the run raises only after every other check
 # has passed
 LISTED = {
-    "upsets_held_mark_slot_after_ack": UnreceivedFlitFreed,
     "upsets_stop_after_pass_walker_behind": PassedFlitMessagesLost,
 }
 
 UPSET_TESTS = [
-    pytest.param(
-        "upsets_held_mark_slot_after_ack",
-        marks=pytest.mark.xfail(
-            raises=UnreceivedFlitFreed,
-            strict=True,
-            reason="the ACK of a flit that E moved over by a held-mark upset leaves in the cycle in which "
-            "B fails, so A frees a flit that B never received (known issues)",
-        ),
-    ),
+    "upsets_held_mark_slot_after_ack",
     "upsets_held_mark_slot_before_ack",
     "upsets_queue_first_cleared",
     "upsets_queue_last_on_first_beat",
