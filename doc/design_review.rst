@@ -25,10 +25,10 @@ copies of the link commands, rows 59 and 60 by the top-level cases of transmit-s
 causes, rows 61 to 63 by the known issues of the unpacker's data and input, row 64 by the known
 issue of acknowledged flits lost after a release check failure, rows 65 and 66 by the known issue
 of the block's size, row 67 by the known issue of the link control after the receiver's CRC
-check, row 68 by a top-level case of a go-back under load, and rows 69 to 75 by top-level cases
-of legal input that the design or its checkers mishandled. They are kept here in the same
-form. A row whose test is listed as a known issue in :doc:`known_issues` is not yet shown to hold
-on the design.
+check, row 68 by a top-level case of a go-back under load, rows 69 to 75 by top-level cases
+of legal input that the design or its checkers mishandled, and row 79 by the known issue of a
+held mark set above ``E``. They are kept here in the same form. A row whose test is listed as a
+known issue in :doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -900,6 +900,20 @@ on the design.
      - low
      - The model follows the transmitter rules of the specification.
      - ``test_model`` (ten transmitter cases that failed on the old model)
+   * - 79
+     - An upset sets the held mark of ``E + 1`` in the cycle in which flit ``E`` is judged, so
+       ``E`` moves over a flit that has not arrived. ``RECEIVE_STATE`` is raised in the next
+       cycle, but the choice of that cycle already offers the ACK of the missing flit, and a
+       flit whose beat 0 leaves three cycles after the upset carries it. The far end frees the
+       flit, and the messages that end in it are neither delivered nor counted.
+     - high
+     - The link-control choice keeps its offer from the cycle in which the receive state check
+       fails until the session ends. The keep enters the choice's selects and its ACK leg, so
+       the offer registers get no load multiplexer. The bound checker asserts that every flit
+       up to a new ACK offer is released, stored or being written.
+     - top ``upsets_held_mark_slot_after_ack`` and ``upsets_held_mark_slot_before_ack``,
+       ``test_rx_state_upset`` (``held_mark_at_judge`` at x4, x2 and x1, which fails on the
+       previous design)
 
 Independent message-port clocks
 -------------------------------

@@ -6,9 +6,9 @@ and is kept as a known issue, a weakness found by probing, or a feature not buil
 land with them, but a release passes ``make pnr``, has all its features and has no known data
 corruption or hang, so release 1.0 is not made and this is version 0.9. The layouts (Figures and
 physical design) stand in the way first. Most of the single upsets below now end in a fatal cause
-instead of wrong data, but a few are still not shown to be harmless, as their rows say, and two
-are shown by test to lose messages without a count (a held mark set above ``E`` and a stop just
-after a flit passes its release check).
+instead of wrong data, but a few are still not shown to be harmless, as their rows say, and one
+is shown by test to lose messages without a count (a stop just after a flit passes its release
+check).
 
 Upsets
 ------
@@ -32,7 +32,8 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). The unpacker's data and 
 its word writes carry parity from the release check to the ports (row 61), and the receiver counts
 the released flits that a receive-side stop cuts off in ``RECEIVE_DISCARDED`` (row 64). The
 received link control after the CRC check is voted, and so is ``E``, which the offered ACK is
-computed from (row 67). These remain.
+computed from (row 67). The offer is kept once the receive state check fails, so a held mark set
+above ``E`` no longer lets the far end free a flit that never arrived (row 79). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -304,50 +305,20 @@ computed from (row 67). These remain.
      - Found by reading the path from the receiver rules to the sequencer's link-control bytes.
        No flit is acknowledged that was not received, and nothing is lost, so these were left
        single. ``E``, from which the ACK is computed, is voted.
-   * - ``H`` and the held marks have one copy and rely on the receive state check. A held mark
-       set by an upset just above ``E``, in the cycle in which the flit at ``E`` is judged, lets
-       ``E`` move over a flit that has not arrived. ``RECEIVE_STATE`` is raised in the next
-       cycle and the link is failed two cycles after that. The sequencer holds the ACK of the
-       moved ``E`` from that same cycle, and because its offer and the lanes follow the mode one
-       cycle late, a flit whose beat 0 leaves in that cycle is sent whole with it. The far end
-       then frees a flit that was never received, and its messages are lost without a count.
-       ``upsets_held_mark_slot_after_ack`` shows it at x4. Its strict expected-failure mark
-       accepts only the freed flit, which the test raises as ``UnreceivedFlitFreed`` once every
-       other check of the run has passed. With ``E`` at 16, B's next slot starts three cycles
-       after the upset with the ACK of 17, A frees flit 17, and the class 2 and class 3
-       messages that end in it are neither delivered nor counted.
-     - The fault reaches the link state through the link manager's input vote, and the ACK
-       reaches beat 0 through the offer register and the sequencer's own link-control register,
-       so both take three cycles from the upset, and the last slot start in FLITS mode meets the
-       first ACK of the moved ``E``. That is one slot phase in 8 at x4, and by reading the RTL
-       one in 16 at x2 and 32 at x1. ``upsets_held_mark_slot_before_ack`` puts the slot start
-       one cycle after the upset, where it carries the old ACK, and nothing is lost. Outside CI
-       the case was run with B released 0 to 11 cycles after A. Slot starts one and two cycles
-       after the upset carried the old ACK, one three cycles after carried the ACK of the
-       missing flit (offsets 3 and 11), and no slot started four to eight cycles after. Voting the
-       32 held marks would put a vote in front of the search that moves ``E``, and holding a
-       moved ``E`` back from the offer for the cycles the fault takes to stop the link would
-       delay every ACK. Neither has been designed, and either would need a synthesis run.
-
-       A fix was run on a copy of this version and is ready for the next RTL change. The
-       verdict keeps one new flop, set when a flit in order moves ``E`` while the mark of
-       ``E + 1`` is set, so only a move over more than one flit sets it. The link-control
-       choice keeps its offer in the cycle after such a move, and from the cycle the receive
-       state check fails until the session ends. The hold enters the choice's selects and its
-       ACK leg, so the NAK search reaches the offer registers through no extra level, and the
-       new flop is loaded from logic that the advance of ``E`` already has. In the case above,
-       the beat 0 three cycles after the upset then carries the ACK of 15, and A frees nothing
-       that B did not release. A move of ``E`` over held flits after a replay sends its ACK
-       one cycle later, which the receiver rules of the specification and the receiver model
-       must then state.
-       With the receive checker synthesized alone (Yosys, slow corner, no wire delay), the
-       offer registers ended at +2.41 ns against +2.16 ns before, which is within the spread of
-       the mapping, and a load multiplexer in front of them instead had cost about 0.8 ns. The
-       bound checker asserts that a new ACK offer names a flit that is released, stored or
-       being written.
-       Both fixes ran together on the copy, where ``test_upsets``, ``test_failures``, the two
-       hold cases of ``test_corners`` and the unit tests of the receive checker, unpacker and
-       sequencer passed, and ``make lint`` and ``make elab`` were clean.
+   * - ``H`` and the held marks have one copy. An upset of one fails the link with
+       ``RECEIVE_STATE``, and software must restart it. The flits not yet released are lost and
+       counted in ``RECEIVE_DISCARDED`` and ``RETRY_DISCARDED``.
+     - Voting the 32 held marks would put a vote in front of the search that moves ``E``, and
+       neither that nor its synthesis run has been done. No flit is acknowledged that was not
+       received, because the receive state check sees a wrong mark in the cycle in which the search
+       uses it and the offered link control is kept from the next cycle on. This relies on the check
+       never being skipped in a cycle in which a flit is judged. By reading the RTL that holds,
+       because a retrain or session end stops the judging and a retrain's drop ends long before the
+       link manager enables reception again. ``upsets_held_mark_slot_after_ack`` and
+       ``upsets_held_mark_slot_before_ack`` set the mark of ``E + 1`` as flit ``E`` is judged, with
+       B's next slot start three and one cycles later. Both flits carry the ACK of ``E - 1``, and A
+       frees nothing that B did not release. The unit case ``held_mark_at_judge`` checks the offer
+       in every cycle at x4, x2 and x1, so every slot phase is covered.
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits

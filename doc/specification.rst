@@ -467,7 +467,9 @@ order:
 So queued NAKs may take consecutive flits, and an ACK goes out at least every third flit. The
 choice is registered in the receive checker and again in the sequencer, which places into beat 0
 the choice offered in the cycle before. A flit sent in the two cycles after ``E`` moves may
-therefore carry the previous ACK, which is harmless.
+therefore carry the previous ACK, which is harmless. Once the receive state check has failed
+(`Single upsets`_), the offer is kept as it stood, from the cycle in which ``RECEIVE_STATE`` is
+raised until the session ends.
 
 The sequencer reports a taken choice from a flop, in the cycle after the beat 0 that carried it.
 The receive checker keeps a copy of the choice it offered, one cycle behind, which is the choice
@@ -1234,10 +1236,16 @@ With one copy, the check would see a flipped ``E`` in the cycle of the upset, bu
 register would already take the ACK of the flipped ``E - 1``, and a flit leaving before the link
 fails would carry it. For example, with ``E = 5`` and bit 4 flipped, the ACK of 20 would tell
 the far end to free 16 flits that were never received. The check still covers ``H``, the held
-numbers, the hold buffer's side and upsets of two copies of ``E``. A held mark set in the cycle
-in which the flit at ``E`` is judged is not covered in time. ``E`` then moves over the marked
-number, and a flit whose beat 0 leaves in the cycle in which the link fails carries the ACK of
-the moved ``E`` (see :doc:`known_issues`).
+numbers, the hold buffer's side and upsets of two copies of ``E``. A held mark set just above
+``E`` in the cycle in which the flit at ``E`` is judged moves ``E`` over a number that never
+arrived. The check sees the same mark in that cycle and raises ``RECEIVE_STATE`` in the next,
+which is the first cycle whose choice of link control would use the moved ``E``. The choice
+keeps its offer from then on (`Receiver rules`_), so the ACK of the missing flit is never
+offered and the far end frees nothing that the hold buffer will not release. For example, with
+``E = 16`` and the mark of 17 set as flit 16 is judged, ``E`` becomes 18 and ``RECEIVE_STATE`` is
+raised one cycle later, so every flit sent before the link fails carries a choice made while
+``E`` was still 16. The kept offer is fed back through the ACK leg of the choice, so the offer
+registers get no load multiplexer behind the NAK search.
 
 The credit counts cannot be rebuilt, because credits travel as steps of cumulative counters.
 Every register that takes part in them is therefore held in three copies with a majority vote,

@@ -475,9 +475,10 @@ arrive intact. In the first two cases B accepts A's flits in order, and in the c
 judges flit ``E`` the test sets B's held mark of ``E + 1``, which is still on its way. B is
 released from reset three cycles or zero cycles after A, which puts B's next slot start three
 cycles or one cycle after the upset, and the test fails its set-up if it lands elsewhere. A must
-then free no flit that B's hold buffer never released. With the slot three cycles later A frees
-the missing flit, and that case is kept as an expected failure for that loss alone
-(:doc:`known_issues`). Seven
+then free no flit that B's hold buffer never released, and B must fail with ``RECEIVE_STATE``
+alone. The receive checker's bound checker asserts that every flit up to a new ACK offer is
+released, stored or being written (``a_ack_received``), and on a copy of the design without the
+kept offer it stops both cases two cycles after the upset. Seven
 cases lose A->B flit ``S`` on the channel and, while ``S + 1`` leaves B's hold buffer after the
 replay, clear or set the ``first`` or ``last`` mark of its beat 0 or beat 7 at the head of the
 output queue, flip record 0 or a CRC bit of its beat 7 in the tail register as beat 0 lands, or
@@ -868,7 +869,11 @@ test_mode_upset.py            every bit of the lanes' registered mode and lane s
                               previous setup before and after a slot start: at most one slot is
                               not delivered and no bad slot appears
 test_rx_state_upset.py        a held slot cleared, a false held mark and ``R`` upset each raise
-                              ``RECEIVE_STATE``, and a run without an upset raises no fault
+                              ``RECEIVE_STATE``, and a run without an upset raises no fault.
+                              The held mark of ``E + 1`` set as flit ``E`` is judged, at x4, x2
+                              and x1 (``held_mark_at_judge``): ``RECEIVE_STATE`` in the next
+                              cycle, offers as the model's, and no cycle offers the ACK of the
+                              missing flit. Fails on a copy without the kept offer
 test_credit_upset.py          one copy of each credit counter and row pointer of the unpacker
                               flipped under traffic: streams whole, no fatal error, and the
                               grants and available rows match the model's count
