@@ -68,6 +68,7 @@ hold/um_hold_buffer.sv
 unpacker/um_credit_manager.sv
 unpacker/um_directory_parser.sv
 unpacker/um_msg_unpacker.sv
+unpacker/um_output_fifo.sv
 unpacker/um_release_check.sv
 unpacker/um_rx_message_buffer.sv
 unpacker/um_segment_walker.sv

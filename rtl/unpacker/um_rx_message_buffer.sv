@@ -5,11 +5,10 @@
 // carries a commit moves its class's committed end once the word is in the RAM and its flit's
 // release check has passed, and until then the commit waits with its flit's tag. The read side
 // fetches up to two committed rows per cycle, registers the RAM words as read and files them two
-// cycles later, decoded, into a four-row FIFO per class. A row with an uncorrectable group is
-// poisoned there, never offered, and reported as uncorrectable for as long as it sits at the head.
-// The data carries parity from the unpacker's input to the RAM write, where a word that fails
-// it is not written and no later commit is taken. Parity is generated again after the decode
-// and checked on every FIFO row in front of the output, and a poisoned row has it inverted.
+// cycles later, decoded and with new check bits, into a four-row output FIFO per class. A row
+// with an uncorrectable group lands poisoned, is never offered, and is reported as uncorrectable
+// for as long as it sits at the head. The data carries parity from the unpacker's input to the
+// RAM write, where a word that fails it is not written and no later commit is taken.
 module um_rx_message_buffer
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -108,31 +107,25 @@ module um_rx_message_buffer
     logic [EGRESS_INDEX_WIDTH-1:0] slot;
   } fetch_t;
 
-  fetch_t                     fetch;
-  fetch_t                     fetch_next;
-  logic                       fetch_valid;
-  logic   [  CLASS_WIDTH-1:0] fetch_class;
-  logic                       fetch_two;
-  fetch_t                     landing;
-  logic   [ROWS_PER_WORD-1:0] landing_taken;
-  logic   [ROWS_PER_WORD-1:0] landing_poison;
+  fetch_t                                                                         fetch;
+  fetch_t                                                                         fetch_next;
+  logic                                                                           fetch_valid;
+  logic       [  CLASS_WIDTH-1:0]                                                 fetch_class;
+  logic                                                                           fetch_two;
+  fetch_t                                                                         landing;
+  logic       [ROWS_PER_WORD-1:0]                                                 landing_taken;
+  logic       [ROWS_PER_WORD-1:0]                                                 landing_poison;
 
   // Output FIFOs
-  typedef struct packed {
-    logic [EGRESS_INDEX_WIDTH-1:0] head;
-    logic [EGRESS_COUNT_WIDTH-1:0] count;
-  } egress_pointer_t;
-
-  egress_pointer_t [  NUM_CLASSES-1:0]                         egress_pointer;
-  egress_pointer_t [  NUM_CLASSES-1:0]                         egress_next;
-  egress_row_t     [ROWS_PER_WORD-1:0]                         landed_rows;
-  egress_row_t     [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_store;
-  logic            [  NUM_CLASSES-1:0][EGRESS_INDEX_WIDTH-1:0] egress_head;
-  logic            [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0] egress_count;
-  logic            [  NUM_CLASSES-1:0][                   1:0] egress_push;
-  logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] egress_write;
-  logic            [  NUM_CLASSES-1:0][      EGRESS_DEPTH-1:0] slot_fault;
-  logic            [  NUM_CLASSES-1:0]                         head_poisoned;
+  coded_row_t [ROWS_PER_WORD-1:0]                                                 landed_rows;
+  logic       [ROWS_PER_WORD-1:0][        ROW_GROUPS-1:0][SECDED_CHECK_WIDTH-1:0] landed_check;
+  logic       [  NUM_CLASSES-1:0][EGRESS_COUNT_WIDTH-1:0]                         egress_count;
+  logic       [  NUM_CLASSES-1:0]                                                 head_fault;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Rows pushed and classes stopped are read by the bound checker only
+  logic       [  NUM_CLASSES-1:0][                   1:0]                         egress_push;
+  logic       [  NUM_CLASSES-1:0]                                                 head_poisoned;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   um_unpack_fifo #(
       .WIDTH($bits(word_write_t)),
@@ -412,91 +405,63 @@ module um_rx_message_buffer
   end
 
   // Landed rows
-  // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
-  // pushed since reset. Each slot then takes its data from one half of the RAM word only. Parity
-  // is formed from the decoded rows, so no flop after the decode goes unchecked. A poisoned row
-  // gets every parity bit inverted, so one more upset cannot make it pass. A correction into one
-  // of the metadata bits taken as zero can only come from several upsets, so it poisons the row.
+  // The check bits are formed again from the decoded rows, so no flop after the decode goes
+  // without them. A poisoned row gets the poison pattern on the check bits of all four groups.
+  // A correction into one of the metadata bits taken as zero can only come from several upsets,
+  // so it poisons the row.
+  for (genvar half = 0; half < ROWS_PER_WORD; half++) begin : g_land
+    for (genvar group = 0; group < ROW_GROUPS; group++) begin : g_encode
+      um_secded_encode u_encode (
+          .data (read_data[half*ROW_WIDTH+group*SECDED_DATA_WIDTH+:SECDED_DATA_WIDTH]),
+          .check(landed_check[half][group])
+      );
+    end
+  end
+
   always_comb begin
     for (int half = 0; half < ROWS_PER_WORD; half++) begin
       decoded_poison[half] = |read_uncorrectable[half*GROUPS_PER_ROW+:GROUPS_PER_ROW] ||
           meta_double[half] || |meta_decoded[half][SECDED_DATA_WIDTH-1:META_BITS];
       landed_rows[half].data = read_data[half*ROW_WIDTH+:ROW_WIDTH];
+      landed_rows[half].data_check = landed_check[half] ^
+          {ROW_GROUPS{decoded_poison[half] ? POISON_CHECK : SECDED_CHECK_WIDTH'(0)}};
       landed_rows[half].meta = meta_decoded[half][META_BITS-1:0];
-      landed_rows[half].data_parity = row_parity(read_data[half*ROW_WIDTH+:ROW_WIDTH]) ^
-          {ROW_PARITY_WIDTH{decoded_poison[half]}};
-      landed_rows[half].meta_parity = ^meta_decoded[half][META_BITS-1:0] ^ decoded_poison[half];
+      landed_rows[half].meta_check = meta_check_bits(meta_decoded[half][META_BITS-1:0]);
       landing_taken[half] = landing.valid && (landing.two || landing.slot[0] == 1'(half));
       landing_poison[half] = landing_taken[half] && decoded_poison[half];
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      egress_push[c]  = '0;
-      egress_write[c] = '0;
-      if (landing.valid && landing.msg_class == CLASS_WIDTH'(c)) begin
-        egress_push[c] = {landing.two, 1'b1};
-        egress_write[c][landing.slot] = 1'b1;
-        if (landing.two) begin
-          egress_write[c][landing.slot+EGRESS_INDEX_WIDTH'(1)] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
-        if (egress_write[c][slot]) begin
-          egress_store[c][slot] <= landed_rows[slot%ROWS_PER_WORD];
-        end
-      end
-    end
-  end
-
-  // Output FIFO head and count
-  // An upset of either would misorder or drop the rows of the class until rst_n, so both sit in
-  // a vote register per class.
+  // Output FIFOs
+  // Row r of a class always sits in slot r mod 4, because the read pointer counts every row
+  // pushed since reset, so each slot takes its data from one half of the RAM word only.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_egress
-    logic pop;
+    logic land_valid;
 
-    assign pop = out_valid[c] && out_ready[c];
-    assign egress_next[c].head = egress_head[c] + EGRESS_INDEX_WIDTH'(pop);
-    assign egress_next[c].count = egress_count[c] + EGRESS_COUNT_WIDTH'(egress_push[c][0]) +
-        EGRESS_COUNT_WIDTH'(egress_push[c][1]) - EGRESS_COUNT_WIDTH'(pop);
+    assign land_valid = landing.valid && landing.msg_class == CLASS_WIDTH'(c);
+    assign egress_push[c] = {land_valid && landing.two, land_valid};
 
-    um_vote_reg #(
-        .WIDTH($bits(egress_pointer_t))
-    ) u_egress (
+    um_output_fifo u_fifo (
         .clk,
         .rst_n,
-        .load(1'b1),
-        .d   (egress_next[c]),
-        .q   (egress_pointer[c])
+        .land_valid,
+        .land_two(landing.two),
+        .land_slot(landing.slot),
+        .landed_rows,
+        .landed_poison(decoded_poison),
+        .out_valid(out_valid[c]),
+        .out_ready(out_ready[c]),
+        .out_row(out_row[c]),
+        .rows_held(egress_count[c]),
+        .head_fault(head_fault[c]),
+        .stopped(head_poisoned[c])
     );
-
-    assign egress_head[c]  = egress_pointer[c].head;
-    assign egress_count[c] = egress_pointer[c].count;
   end
 
   // Outputs
-  // Every slot is checked on its own and the head's result is picked, which keeps the parity
-  // trees off the head pointer's path to the port. A row that fails, poisoned or upset, is never
-  // offered, so it holds its class's output, and the rows of its message that follow it, until
-  // rst_n. An upset of the row at the head withdraws tvalid before the handshake.
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int slot = 0; slot < EGRESS_DEPTH; slot++) begin
-        slot_fault[c][slot] = egress_row_fault(egress_store[c][slot]);
-      end
-      out_row[c] = egress_store[c][egress_head[c]];
-      head_poisoned[c] = egress_count[c] != '0 && slot_fault[c][egress_head[c]];
-      out_valid[c] = egress_count[c] != '0 && !slot_fault[c][egress_head[c]];
-    end
-  end
-
-  assign uncorrectable = |landing_poison;
-  assign parity_fault  = write_fault || |head_poisoned;
+  // A row that cannot be corrected at the head of its FIFO is reported for as long as it is
+  // there, which is until rst_n, because the class stops in front of it.
+  assign uncorrectable = |landing_poison || |head_fault;
+  assign parity_fault  = write_fault;
 
 endmodule

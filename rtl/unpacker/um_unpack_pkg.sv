@@ -77,13 +77,30 @@ package um_unpack_pkg;
     logic                                           field_parity;
   } word_write_t;
 
-  // One row on its way to an output. A poisoned row has every parity bit inverted.
+  // One row as an output presents it
+  typedef struct packed {
+    row_meta_t            meta;
+    logic [ROW_WIDTH-1:0] data;
+  } egress_row_t;
+
+  // Output FIFO rows: SECDED check bits per 64-bit group of data, and a (8,4) extended Hamming
+  // code over the metadata
+  localparam int unsigned ROW_GROUPS = ROW_WIDTH / um_secded_pkg::SECDED_DATA_WIDTH;
+  localparam int unsigned ROW_CHECK_WIDTH = ROW_GROUPS * um_secded_pkg::SECDED_CHECK_WIDTH;
+  localparam int unsigned META_CHECK_WIDTH = 4;
+  localparam logic [META_CHECK_WIDTH-1:0] META_COLUMNS[$bits(
+row_meta_t
+)] = '{4'h7, 4'hB, 4'hD, 4'hE};
+  // A poisoned row has this pattern added to the check bits of every group. Its weight is odd
+  // and it is no column of the code, so the group stays uncorrectable after one more upset.
+  localparam logic [um_secded_pkg::SECDED_CHECK_WIDTH-1:0] POISON_CHECK = 8'h7F;
+
   typedef struct packed {
     row_meta_t                   meta;
+    logic [META_CHECK_WIDTH-1:0] meta_check;
     logic [ROW_WIDTH-1:0]        data;
-    logic                        meta_parity;
-    logic [ROW_PARITY_WIDTH-1:0] data_parity;
-  } egress_row_t;
+    logic [ROW_CHECK_WIDTH-1:0]  data_check;
+  } coded_row_t;
 
   function automatic logic [ROW_PARITY_WIDTH-1:0] row_parity(logic [ROW_WIDTH-1:0] data);
     logic [ROW_PARITY_WIDTH-1:0] parity;
@@ -120,8 +137,15 @@ package um_unpack_pkg;
     return fault;
   endfunction
 
-  function automatic logic egress_row_fault(egress_row_t row);
-    return row_parity(row.data) != row.data_parity || ^row.meta != row.meta_parity;
+  function automatic logic [META_CHECK_WIDTH-1:0] meta_check_bits(row_meta_t meta);
+    logic [META_CHECK_WIDTH-1:0] check;
+    check = '0;
+    for (int bit_index = 0; bit_index < $bits(row_meta_t); bit_index++) begin
+      if (meta[bit_index]) begin
+        check ^= META_COLUMNS[bit_index];
+      end
+    end
+    return check;
   endfunction
 
 endpackage

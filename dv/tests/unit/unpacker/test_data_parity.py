@@ -49,12 +49,15 @@ GROUPS_PER_ROW = 4
 CHECK_BITS = 8
 META_ROW_BITS = META_BITS + CHECK_BITS
 
-# egress_row_t, from the last field up
-EGRESS_DATA_PARITY = 0
-EGRESS_META_PARITY = ROW_PARITY_BITS
-EGRESS_DATA = EGRESS_META_PARITY + 1
-EGRESS_META = EGRESS_DATA + ROW_BITS
-ROW_ENTRY_BITS = EGRESS_META + META_BITS
+# coded_row_t of the output FIFO rows, from the last field up
+OUTPUT_CHECK = 0
+OUTPUT_DATA = OUTPUT_CHECK + GROUPS_PER_ROW * CHECK_BITS
+OUTPUT_META_CHECK = OUTPUT_DATA + ROW_BITS
+OUTPUT_META = OUTPUT_META_CHECK + 4
+OUTPUT_ROW_BITS = OUTPUT_META + META_BITS
+# state_t of an output FIFO: stage valid, count (3 bits), head (2 bits)
+OUTPUT_COUNT = 1
+OUTPUT_HEAD = 4
 
 SLOW_CLASS = 2
 
@@ -194,23 +197,20 @@ def flip_read_stage(bench, kind):
 
 
 def flip_output_row(bench, kind):
-    """Head row of the slow class while it is offered and held."""
-    buffer = bench.unpacker.u_buffer
-    msg_class = SLOW_CLASS
-    if (int(bench.dut.m_tvalid.value) >> msg_class) & 1 == 0:
+    """Head row of the slow class's output FIFO while it waits behind the row offered."""
+    fifo = bench.unpacker.u_buffer.g_egress[SLOW_CLASS].u_fifo
+    state = int(fifo.state.value)
+    if field(state, OUTPUT_COUNT, 3) == 0:
         return False
-    # egress_pointer_t per class: head (2 bits), count (3 bits)
-    pointer = copy_handle(bench.dut, "u_buffer.g_egress[{c}].u_egress", msg_class, 0)
-    head = field(int(pointer.value), 3, 2)
-    base = (msg_class * FIFO_DEPTH + head) * ROW_ENTRY_BITS
-    bit = base + {
-        "data": EGRESS_DATA + 130,
-        "meta": EGRESS_META + 1,
-        "data_parity": EGRESS_DATA_PARITY + 12,
-        "meta_parity": EGRESS_META_PARITY,
+    entry = fifo.storage[field(state, OUTPUT_HEAD, 2)]
+    assert len(entry.value) == OUTPUT_ROW_BITS, "coded_row_t layout changed"
+    bit = {
+        "data": OUTPUT_DATA + 130,
+        "meta": OUTPUT_META + 1,
+        "check": OUTPUT_CHECK + 2 * CHECK_BITS + 5,
+        "meta_check": OUTPUT_META_CHECK + 2,
     }[kind]
-    bench.stall_until[msg_class] = bench.cycle + 4
-    toggle(buffer.egress_store, bit)
+    toggle(entry, bit)
     return True
 
 
@@ -231,19 +231,20 @@ CASES = {
     "read_stage_check": (flip_read_stage, "check", False),
     "read_stage_meta": (flip_read_stage, "meta", False),
     "read_stage_meta_check": (flip_read_stage, "meta_check", False),
-    "output_row_data": (flip_output_row, "data", True),
-    "output_row_meta": (flip_output_row, "meta", True),
-    "output_row_data_parity": (flip_output_row, "data_parity", True),
-    "output_row_meta_parity": (flip_output_row, "meta_parity", True),
+    "output_row_data": (flip_output_row, "data", False),
+    "output_row_meta": (flip_output_row, "meta", False),
+    "output_row_check": (flip_output_row, "check", False),
+    "output_row_meta_check": (flip_output_row, "meta_check", False),
 }
 
 
 async def parity_case(dut, name):
     """Random traffic on all classes, one bit flipped in mid-traffic.
 
-    A flipped data, field or parity bit must stop the unpacker with RECEIVE_STATE alone, and
-    every beat delivered before and after must match the model's stream. A bit flipped in the
-    read stage, ahead of the decode, must be corrected and change nothing.
+    A flipped data, field or parity bit on the write side must stop the unpacker with
+    RECEIVE_STATE alone, and every beat delivered before and after must match the model's
+    stream. A bit flipped in the read stage, ahead of the decode, or in an output FIFO row must
+    be corrected and change nothing.
     """
     flip_at, kind, stops = CASES[name]
     bench = ParityBench(dut, SEED + 31)
@@ -283,11 +284,12 @@ async def parity_case(dut, name):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def parity_poisoned_row_upset(dut):
-    """A poisoned row with one of its parity bits flipped back in the output FIFO.
+    """A poisoned row with one more bit flipped in each group's check bits in the output FIFO.
 
     Two bits flipped in one group of a committed row of the slow class poison it. Once it sits
-    at the head of the class's FIFO, one of its inverted parity bits is flipped back. The row
-    must still not be offered, and the class must deliver exactly the rows before it.
+    at the head of the class's FIFO, one check bit of each of its four groups is flipped. Every
+    group stays uncorrectable, so the row must still not be offered, and the class must deliver
+    exactly the rows before it.
     """
     bench = RamBench(dut, SEED + 12)
     await bench.start()
@@ -306,14 +308,17 @@ async def parity_poisoned_row_upset(dut):
     array, bits = upset_bits("data", half, 1, [9, 50])
     bench.flip(array, address, bits)
 
-    buffer = dut.u_unpacker.u_buffer
-    reached = await bench.run(
-        FATAL_WAIT, until=lambda: (int(buffer.head_poisoned.value) >> SLOW_CLASS) & 1
-    )
+    fifo = dut.u_unpacker.u_buffer.g_egress[SLOW_CLASS].u_fifo
+    reached = await bench.run(FATAL_WAIT, until=lambda: int(fifo.head_fault.value) == 1)
     assert reached, "the poisoned row never reached the head"
     assert bench.fatal == um.RECEIVE_STATE, f"fatal {bench.fatal:#x}"
-    row_base = (SLOW_CLASS * FIFO_DEPTH + slot) * ROW_ENTRY_BITS
-    toggle(buffer.egress_store, row_base + EGRESS_DATA_PARITY + 3)
+    assert field(int(fifo.state.value), OUTPUT_HEAD, 2) == slot
+    # One write for all four flips, because a write lands only at the end of the step
+    entry = fifo.storage[slot]
+    value = int(entry.value)
+    for group in range(GROUPS_PER_ROW):
+        value ^= 1 << (OUTPUT_CHECK + group * CHECK_BITS + group + 1)
+    entry.value = value
 
     bench.ready_chance = [1.0] * um.CLASSES
     await bench.run(AFTER_FATAL_CYCLES)
@@ -394,8 +399,8 @@ def make_test(name):
 for _name in CASES:
     globals()[f"parity_{_name}"] = make_test(_name)
 
-# Same build as the other upset tests, without the bound checker, whose stable-offer assertion
-# a withdrawn tvalid would fail
+# Same build as the other upset tests, without the bound checker, which asserts that no word
+# write fails its parity
 SOURCES = ["dv/tests/unit/unpacker/um_msg_unpacker_tb.sv"]
 TESTCASES = [f"parity_{name}" for name in CASES] + [
     "parity_poisoned_row_upset",

@@ -39,8 +39,8 @@ def piece_waiting(unpacker):
 # Vote register, class, copy, bit, and the cycle to flip in. Bits count from the last field of
 # each packed struct.
 UPSETS = {
-    "egress_head": ("u_buffer.g_egress[{c}].u_egress", 1, 0, 3, None),
-    "egress_count": ("u_buffer.g_egress[{c}].u_egress", 2, 2, 0, None),
+    "egress_head": ("u_buffer.g_egress[{c}].u_fifo.u_state", 1, 0, 4, None),
+    "egress_count": ("u_buffer.g_egress[{c}].u_fifo.u_state", 2, 2, 1, None),
     "fetch_class": ("u_buffer.u_fetch", 0, 1, 3, fetching),
     "write_queue": ("u_buffer.u_write_queue.u_pointers", 0, 0, 0, None),
     "beat_fifo": ("u_walker.u_beat_fifo.u_pointers", 0, 1, 3, None),

@@ -1034,6 +1034,7 @@ RTL = [
     "unpacker/um_segment_walker.sv",
     "unpacker/um_unpack_router.sv",
     "unpacker/um_release_check.sv",
+    "unpacker/um_output_fifo.sv",
     "unpacker/um_rx_message_buffer.sv",
     "unpacker/um_credit_manager.sv",
     "unpacker/um_msg_unpacker.sv",
@@ -1041,6 +1042,7 @@ RTL = [
 SOURCES = [
     "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_msg_unpacker_checker.sv",
+    "dv/checkers/um_output_fifo_checker.sv",
     "dv/checkers/um_ram_ecc_checker.sv",
     "dv/tests/unit/unpacker/um_msg_unpacker_tb.sv",
 ]
