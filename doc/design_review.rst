@@ -670,17 +670,20 @@ on the design.
      - high
      - Even parity per 16-bit group from the walker's input to the RAM write, and one parity
        bit over each word write's fields. A failing write is not written, it and every later
-       commit are dropped until the session restarts, and ``RECEIVE_STATE`` is raised. Parity
-       is formed again after the RAM's decode, the poison flags are folded into it, and every
-       output FIFO row is checked before its class offers it (:doc:`specification`, Unpacker
-       data parity). The poison flags were voted in a stage after the decode until that stage
-       moved ahead of the decode for timing, where the RAM's check bits cover it.
+       commit are dropped until the session restarts, and ``RECEIVE_STATE`` is raised. After
+       the RAM's decode the output FIFO rows carry SECDED check bits, with the poison as a
+       pattern on them, and the head row is corrected on its way into an output stage kept in
+       three copies (:doc:`specification`, Output FIFOs). The poison flags were voted in a
+       stage after the decode until that stage moved ahead of the decode for timing, where the
+       RAM's check bits cover it.
      - ``test_data_parity`` (one data, field or metadata bit and one parity bit in each
-       stage, a bit of the read stage ahead of the decode alone and beside a RAM error, and a
-       poisoned row with one parity bit flipped back). The 11 write-side cases fail on a copy whose write check is removed, and the 9
-       read-side cases that expect a stop fail on one whose output check is removed. There,
-       every data, metadata and word address flip and the poisoned row deliver a wrong beat,
-       and the commit pointer and parity flips end without a fatal cause
+       write-side stage, a bit of the read stage ahead of the decode alone and beside a RAM
+       error, and a poisoned row with a check bit of each group flipped) and
+       ``test_output_upset`` (every field of the output FIFOs). The 11 write-side cases fail on
+       a copy whose write check is removed. The output FIFO cases fail on copies whose stage
+       takes the head row uncorrected, whose votes pass one copy, or that move uncorrectable
+       rows. The output FIFOs with check bits have not been through the plan review that this
+       table records
    * - 62
      - The number in the FEC decoder's result header flips from 40 to 41 (bit 0) on a good
        flit. The hold buffer files it in slot 41, releases it after flit 40's replay as the

@@ -115,23 +115,19 @@ output after some of its beats were taken. That message never shows ``TLAST``, a
 reset every output starts with a whole message, so a sink that is not reset with the block must
 drop the beats of a message that is open at the reset.
 
-A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM, or in
-the row's metadata) is never presented. Its output stops in front of that row, so the message
+A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM or of
+its output FIFO row, or in the row's metadata) is never presented. Its output stops in front of that row, so the message
 that holds it never shows ``TLAST``, although its earlier beats may already have been taken.
 ``FATAL_CAUSE.RECEIVE_STATE`` is set, and it is set again after every restart, because that
 output stays stopped until ``rst_n``. The other outputs go on as after any receive-side fatal
 error.
 
-The unpacker's data carries parity from its input to the output (:doc:`specification`,
+The unpacker's data carries parity from its input to the receive buffer (:doc:`specification`,
 Unpacker data parity). A word that fails it on the way into the receive buffer sets
 ``FATAL_CAUSE.RECEIVE_STATE``, and no message whose last word is written after it is presented
-in that session. A row that fails it in the output FIFO is handled like an uncorrectable row
-above. It is never presented, its output stays stopped until ``rst_n``, and ``RECEIVE_STATE``
-is set again after every restart. If the row fails while it is already presented, ``tvalid``
-falls before the beat is taken, in the same cycle in which the flipped bit shows on
-``tdata``, ``tkeep`` or ``tlast``. This breaks the rule above that ``tvalid`` stays high until
-the beat is taken, and it happens only after an upset in the unpacker's flops, never in normal
-operation.
+in that session. From the receive buffer to the output the rows carry check bits, and the
+presented beat and ``tvalid`` come from a register kept in three copies (:doc:`specification`,
+Output FIFOs). A single upset there is corrected or outvoted and does not show at the output.
 
 PHY
 ~~~

@@ -32,7 +32,8 @@ window no longer inflates ``RETRY_DISCARDED`` (row 60). The unpacker's data and 
 its word writes carry parity from the release check to the ports (row 61), and the receiver counts
 the released flits that a receive-side stop cuts off in ``RECEIVE_DISCARDED`` (row 64). The
 received link control after the CRC check is voted, and so is ``E``, which the offered ACK is
-computed from (row 67). These remain.
+computed from (row 67). The unpacker's output FIFOs correct a single upset in a row and offer
+their beats from a voted stage (:doc:`specification`, Output FIFOs). These remain.
 
 .. list-table::
    :header-rows: 1
@@ -49,32 +50,26 @@ computed from (row 67). These remain.
        sent in the session, which is exact while numbers first leave in order. Outside an upset
        a flush comes only with a retrain, after which the go-back sends the numbers in order.
    * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
-       the beat FIFO, window, staging rows, write queue or output FIFO, or two in the fields of
-       one word write, reach a message port unseen.
+       the beat FIFO, window, staging rows or write queue, or two in the fields of one word
+       write, reach a message port unseen.
      - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 567 (see
        :doc:`specification`, Unpacker data parity).
-   * - An upset of one of the unpacker's parity bits is a false stop. In the write path it
+   * - An upset of one of the unpacker's parity bits in the write path is a false stop. It
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
-       committed in that session are lost without a count, as after a failed release check. In
-       an output FIFO row it holds that class until ``rst_n``, like a poisoned row, and
-       ``RECEIVE_STATE`` returns after every restart.
+       committed in that session are lost without a count, as after a failed release check.
        ``test_data_parity`` shows the stop for a parity bit in each stage.
-     - Parity cannot tell which bit flipped, so it cannot correct. A real data upset in an
-       output FIFO row has the same cost, because part of its message may already have been
-       taken. This stop of a class after one upset stands in the way of release 1.0. No test restarts the session after such an upset. By reading the RTL, a
-       restart clears neither the output FIFO rows nor their pointers.
-   * - The port check is combinational, from the output FIFO rows to ``m_axisN_tvalid``. An upset
-       of a head row that lands in the last few nanoseconds before the clock edge in which the
-       beat is taken can show on ``tdata`` before ``tvalid`` falls, and the sink then takes a wrong
-       beat. By the Liberty estimate of the specification, the parity tree and compare make the
-       ``tvalid`` path about 2.4 ns longer than the ``tdata`` path.
-     - By reading the RTL, not tested, since the simulation flips bits between edges. A
-       registered check would leave a whole cycle open instead. The window applies only to the
-       head row in the cycle it is taken.
-   * - A row that fails its parity while it is offered withdraws ``m_axisN_tvalid`` before the
-       handshake, which AXI4-Stream forbids.
-     - Fault-only behaviour, stated in :doc:`interface` (Message outputs). Holding the offer would
-       deliver the wrong beat.
+     - Parity cannot tell which bit flipped, so it cannot correct.
+   * - The output stage takes the corrected head row of its ring through the decode. An upset of
+       that row that lands in the last 2.7 ns or so before the edge at which the row moves can
+       reach the stage on the data path before the correction does, and all three copies then
+       take the flipped bit, which the port delivers. By the Liberty estimate of the
+       specification, a data bit passes the 4:1 select and the correcting XOR in about 1.0 ns,
+       and its correction follows about 2.7 ns later. An upset of the read stage in the landing
+       cycle reaches the new check bits of the ring row in the same way.
+     - By reading the RTL, not tested, since the simulation flips bits between edges. Like the
+       write queue's window below, it exists only if an upset can land at any time within the
+       cycle, and only for a row in the cycle in which it moves. A stage whose copies each took
+       a separately corrected row would need three decodes per class.
    * - The head of the hold buffer's output queue and the head of the unpacker's write queue
        pass their data from one check to the next within a cycle, as the port check above does.
        The walker forms the parity of each 16-bit group from the released beat through four XOR
@@ -182,8 +177,8 @@ computed from (row 67). These remain.
        after the plan is built and about eight between the plan FIFO head and the walker's
        ``plan_valid``, which runs beside the longer segment compares of the walker.
      - ``make synth`` of commit 22553ec had them and no failing endpoint without wire delay, and
-       the unpacker's files have not changed since. The unpacker's layout has not reached its
-       end (Figures and physical design).
+       the unpacker's files other than its output FIFOs have not changed since. The unpacker's
+       layout has not reached its end (Figures and physical design).
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -207,15 +202,20 @@ computed from (row 67). These remain.
        test.
    * - The ECC RAM wrappers do not write a corrected word back. An upset stays until the word
        is rewritten, and a second one in the same 64-bit group before that is uncorrectable.
-       Three or more upsets in one group can be miscorrected without a flag.
+       Three or more upsets in one group can be miscorrected without a flag. The rows of the
+       unpacker's output FIFO rings are not scrubbed either. A corrected upset stays in a row
+       until the row moves into the output stage, and a second one in the same group before that
+       stops the class.
      - Scrubbing would take a write on the RAM port after each corrected read, which has not
        been designed. The buffers rewrite every slot as their rings wrap, so a word that is read
-       again is soon rewritten.
+       again is soon rewritten. A row waits in an output FIFO ring only while the row ahead of it
+       is not taken, and writing the head back would put a third input on all 1,184 ring flops
+       of a class (specification, Output FIFOs).
    * - The read stage of the hold buffer and of the receive message buffer holds the RAM's words
        ahead of the decode. An upset there in the cycle in which a word with a double error in
        one group lands makes three errors in that group, which the decode can miscorrect without
        a flag. In the receive message buffer the row is then written into the output FIFO with
-       good parity and offered. In the hold buffer the unpacker's release check fails the flit
+       good check bits and offered. In the hold buffer the unpacker's release check fails the flit
        by its CRC. A single upset in the stage is corrected, and one on top of a single error in
        the RAM poisons the row (``test_data_parity``).
      - By reading the RTL, not tested. It takes two upsets in one group of a stored word and a
@@ -227,9 +227,9 @@ computed from (row 67). These remain.
        three buffers read through the wrappers with ``READ_STAGE = 1``. The two-port wrapper of
        the hold buffer and of the receive message buffer registers the macros' words ahead of the
        decode, and the one-port wrapper of the retry buffer registers the decoded data. In the
-       receive message buffer the decode, the parity of the decoded rows and the poison inversion
-       now run from that register into the output FIFO rows (about 6.5 ns without wires by the
-       estimate), which has not been synthesized or laid out. Of the three units with a wrapper
+       receive message buffer the decode, the new check bits of the decoded rows and the poison
+       run from that register into the output FIFO rows (about 6.2 ns without wires by the
+       estimate), which has not been through ``make synth`` or laid out. Of the three units with a wrapper
        only the hold buffer has been routed to the end.
      - ``make lint`` checks the wrappers inside ``rtl/um_link.f`` and from their own file list.
        All three wrappers were in the synthesis run of 10.19 mm2 that came before commit
@@ -245,15 +245,17 @@ computed from (row 67). These remain.
        tree synthesis and stalled at -2.564 ns with 700 failing endpoints in the repair after
        global route, the worst at the voted poison flags behind the decode. That run was stopped
        there and is not an attempt. The read stage then moved ahead of the decode.
-   * - After a row that the receive message buffer cannot correct, its class's output stays
-       stopped until ``rst_n``. The message that holds the row is left at the port without its
+   * - After a row that the receive message buffer or an output FIFO cannot correct, its class's
+       output stays stopped until ``rst_n``. The message that holds the row is left at the port without its
        last beat. ``RECEIVE_STATE`` is raised again after every restart, so the link fails again
        and only ``rst_n`` brings it back. The unit test shows the cause after a session end, and
        the top-level case ``failures_message_buffer_double_upset`` shows the return to failed
-       after each of two restarts and the recovery after ``rst_n``.
+       after each of two restarts and the recovery after ``rst_n``. ``test_output_upset`` shows
+       the same stop for two upsets in one code word of a ring row at each slot. A single upset
+       no longer stops a class.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
-       no wrong data leaves it, which ``test_ram_upset`` shows.
+       no wrong data leaves it, which ``test_ram_upset`` and ``test_output_upset`` show.
    * - The hold buffer's tail register, which holds beat 7 of a flit read from the store and
        gives its directory, and its copy of the directory of the flit being written have one
        copy each. An upset there fails the release check of that flit, so the link fails with
@@ -570,18 +572,22 @@ Figures and physical design
        The dense units take cell padding, which cut the first detailed-routing pass of the packer
        from 103,971 to 38,903 violations and of the FEC decoder from 53,555 to 20,571.
    * - The unpacker has no layout at this version's constraints. Its run on commit 31f6dce,
-       whose unpacker files are this version's, had -0.103 ns after global route at one
-       endpoint, the output FIFO's parity check into ``egress.tvalid[0]``. Its first
+       whose unpacker files were this version's but for the output FIFOs, had -0.103 ns after
+       global route at one endpoint, the output FIFO's former parity check into
+       ``egress.tvalid[0]``. Its first
        detailed-routing pass took 50 minutes and left 121,531 violations, 50,603 Metal2 shorts
        and 44,106 Metal2 spacing among them, while global route had used 25% of Metal2 with no
        overflow. It was stopped by hand, so it is not an attempt.
      - The violations are the pin-access pattern that cell padding cleared in the other dense
        units, so the unpacker now takes the same padding and routing layer share. No run with it
-       has finished. A register copy of each class's head row does not shorten the ``tvalid``
-       path by itself, because the copy's check then reaches the copy's own load through
-       ``tvalid``, the pop and the slot select into about 1,100 flops. In a whole-instance
-       placement of such a copy, 276 endpoints failed there by up to -0.93 ns.
-   * - The whole instance of commit 3f0809b, whose design files are this version's, placed by
+       has finished. A register copy of each class's head row with a parity check of its own did
+       not shorten the ``tvalid`` path, because the copy's check reached the copy's own load
+       through ``tvalid``, the pop and the slot select into about 1,100 flops. In a
+       whole-instance placement of such a copy, 276 endpoints failed there by up to -0.93 ns.
+       The output stage now takes ``tvalid`` from its voted valid flag, so no check is on that
+       path (specification, Output FIFOs).
+   * - The whole instance of commit 3f0809b, whose design files are this version's but for the
+       unpacker's output FIFOs, placed by
        ``make pnr UM_PNR_UNITS=um_link`` through global placement only (die 5200 x 3800 um,
        360,411 cells, 47.9% utilization, 27 minutes), fails setup at the slow corner by up to
        -0.845 ns at 4 endpoints, every one an ``m_axisN_tvalid`` from the unpacker's output FIFO
@@ -591,8 +597,8 @@ Figures and physical design
        ideal clock carries 0.25 ns of hold uncertainty.
      - No other unit fails setup in the whole-instance placement. The 176 endpoints from the
        unpacker's write queue pointer copies into the committed ends that failed in the placement
-       of commit 39fe2d0 pass in this one. The port check's parity tree and compare are
-       combinational on purpose (the rows on the port check above). Clock tree, detailed placement
+       of commit 39fe2d0 pass in this one. The output FIFOs of this version have no check between
+       their flops and ``m_axisN_tvalid`` and have not been placed. Clock tree, detailed placement
        and routing of the whole instance are not run.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
@@ -600,18 +606,33 @@ Figures and physical design
      - The gate comes from a flop and costs one gate on each of these input paths. ``make
        synth`` of commit 835f8a2 had the gate and no failing endpoint without wire delay, and
        the whole-instance placement of that netlist has no failing path from these ports.
+   * - The unpacker's output FIFOs have not been through ``make synth`` or ``make pnr``. They add
+       3,436 flops and about 15,800 cells to the unpacker, whose standard cells grow by 22%
+       (0.28 mm2), and ``m_axisN_tready`` now reaches the load of the 780 stage flops of its
+       class.
+     - A Yosys run of the unpacker alone with its 19 macros (the command of the row on the
+       block's size below, with ``--keep-hierarchy``, ``keep`` on the vote copies, ``dfflibmap``
+       and ``abc`` on the slow-corner library, about 2 minutes at one thread), timed in OpenSTA
+       with ``syn/constraint.sdc`` after ``repair_design -pre_placement`` as ``make synth`` does,
+       without wires, gives against the same run on the files before the change: 85,145 cells
+       and 16,013 flops against 69,358 and 12,577, flops to ``m_axisN_tvalid`` 0.80 ns against
+       2.58 ns, to ``tdata`` 0.56 ns against 1.53 ns, to ``tkeep`` 1.51 ns against 1.87 ns,
+       ``m_axisN_tready`` to the stage 1.25 ns after its 5.0 ns input delay (+5.69 ns slack),
+       ring head to the stage 4.20 ns and to the head, count and stage valid 5.47 ns, read stage
+       to a ring row 4.55 ns. The unit's worst path is +4.01 ns against +3.78 ns, both from the
+       received link control into the credit counters.
    * - The unpacker's vote registers (about 200 flops more, while the 40 flops of length and
        dirty marks and the beat FIFO's 4 last marks were removed) have not been through
        ``make pnr``. The unit passed global route with +0.005 ns before any of its registers
        were voted, and each vote adds an AND-OR level after its flops. The write queue count,
        the beat FIFO count and the walker's counters feed the router's stall and the walker's
-       step in the same cycle, and the output FIFO heads select ``m_axisN_tdata``.
+       step in the same cycle, and the output stages' votes drive ``m_axisN_tdata``.
      - The throughput tests pass with the same cycle timing. ``make synth`` of commit 835f8a2
        had these votes, the release check, the waiting commits and the stop on receive-side
        causes, and no failing endpoint without wire delay (+4.092 ns on the unpacker's worst
        path, a macro read into the check-bit decode). The unpacker has not been laid out since.
    * - The block is still large. The hold buffer's 1,156-bit output queue, the unpacker's
-       egress store (4,176 bits), staging (1,920 bits), write queue (1,623 bits) and beat FIFO
+       output FIFO rings (4,736 bits) and output stages (3,120 flops in three copies), staging (1,920 bits), write queue (1,623 bits) and beat FIFO
        (1,024 bits), the sequencer's output buffer (2,088 bits) and the retry buffer's read ring
        and write buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read
        stage) are the arrays over 1,000 bits not named in the plan (``make synth``, flop

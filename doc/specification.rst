@@ -887,7 +887,7 @@ receive state and hold buffer disagree              fatal
 fourth escalation without a flit freed              fatal
 transmit window ``N - A`` above 64                  fatal, also counted once as a protocol error
 parity error on a packer beat at the CRC input      fatal, the flit and its retry slot get a wrong CRC
-uncorrectable row in the receive message buffer     fatal, the row and its class's output held until ``rst_n``
+uncorrectable row in the receive buffer or FIFO     fatal, the row and its class's output held until ``rst_n``
 unpacker data or word write fails its parity        fatal, see `Unpacker data parity`_
 uncorrectable beat read from the hold buffer RAM    release stopped, fatal through the receive state check
 released flit fails the release check               fatal, nothing of the flit or later flits delivered, counted
@@ -911,7 +911,7 @@ record, ``MALFORMED`` for every other decoding error, the two credit causes abov
 and stored slots no longer agree, ``REPLAY_STUCK`` for the escalation limit of the transmitter
 rules, ``TRANSMIT_STATE`` when ``N - A`` exceeds 64 or a packer beat fails its parity check at
 the CRC input (`Single upsets`_), and ``RECEIVE_STATE`` also when the receive message buffer
-reads a row that it cannot correct, a beat is lost in the hold buffer RAM, a released flit
+reads a row that it cannot correct or an output FIFO row cannot be corrected, a beat is lost in the hold buffer RAM, a released flit
 fails the release check, a parser directory or plan fails its parity (`Single upsets`_) or the
 unpacker's data fails its parity (`Unpacker data parity`_). Like the other causes, the last two are
 kept until the session ends. A fatal error while a restart is pending or while disabled does not
@@ -1313,7 +1313,7 @@ the same way although the data was good.
 The rest of the unpacker's control state is voted in the same way, because an upset there would
 corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with the
 wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the write
-queue and the four output FIFOs, the parser's stage flags and the class left open, the walker's
+queue and the four output FIFOs (with their stage valid flags), the parser's stage flags and the class left open, the walker's
 beat, segment and position counters and its output register, the read in flight from the receive
 buffer, the flag that drops commits after a write fails its parity, and the unpacker's pending
 session end, stop flag and fatal causes. Of its control registers only the read arbiter's last
@@ -1421,8 +1421,9 @@ On the receive side the hold buffer RAM and the receive message buffer RAM keep 
 the release or the class. The flops that carry a flit from the receiver's CRC check to the
 unpacker are covered by a second CRC check at the unpacker's input, and the parser's directory
 and plans carry parity (see `Release check`_). After that check the unpacker's data and the
-fields of its word writes carry parity up to the RAM, and the rows carry it again from the
-decode to the ports (see `Unpacker data parity`_). These cases, and the control registers whose upset still needs ``rst_n`` or a
+fields of its word writes carry parity up to the RAM (see `Unpacker data parity`_), and the
+output FIFO rows carry check bits from the decode to an output stage that is voted (see `Output
+FIFOs`_). These cases, and the control registers whose upset still needs ``rst_n`` or a
 restart, are listed in the known issues.
 
 Check bits in the RAMs
@@ -1691,9 +1692,9 @@ Retry buffer
 Receive message buffer
    The data RAM is ``um_ram_2p_ecc`` with ``READ_STAGE = 1``, so the macros' words are registered
    as read, with their check bits, and the decode follows that register. The metadata slice has a
-   register of its own in the same cycle. The decode, the parity of the decoded rows (see
-   `Unpacker data parity`_) and the poison of each row then go straight into the output FIFO rows
-   that the read lands in. No path runs from a macro's output through a decode. We moved the
+   register of its own in the same cycle. The decode, the check bits of the decoded rows and the
+   poison of each row (see `Output FIFOs`_) then go straight into the output FIFO rows that the
+   read lands in. No path runs from a macro's output through a decode. We moved the
    register ahead of the decode because the unpacker's layout on its 2,700 um die missed setup
    by 2.56 ns after global route in ``make pnr`` on the paths from the data macros through the
    decode into the register that followed it. The macro's read access (5.42 ns at the slow
@@ -1716,9 +1717,10 @@ Receive message buffer
    points at one of the 60 zero bits cannot come from a single upset, so it also poisons the
    row. A corrected single error is used without any report.
 
-   A poisoned row is written into its output FIFO with every parity bit inverted and is never
-   offered, so the class's output stops in front of it. The unpacker raises ``RECEIVE_STATE`` in the
-   cycle after the row lands and in every cycle in which a poisoned row is at the head of a FIFO. As
+   A poisoned row is written into its output FIFO with the poison pattern on its check bits and is
+   never offered, so the class's output stops in front of it. The unpacker raises
+   ``RECEIVE_STATE`` in the cycle after the row lands and in every cycle in which a row that
+   cannot be corrected is at the head of a FIFO. As
    for any receive-side fatal error, decoding stops and the open messages are dropped. Rows of the
    same message that already left cannot be recalled, and the message never shows its last beat. A
    restart does not release the row, because the port has no way to end the partial message, and
@@ -1814,8 +1816,8 @@ The check covers the FEC decoder's flit buffer, corrections and result registers
 checker's beat stream, the hold buffer's RAM, read stage, output queue, tail register and slot
 choice, and the release port. It does not cover:
 
-* the unpacker's flops after the check, which carry parity instead (see `Unpacker data
-  parity`_ and the parser's parity below),
+* the unpacker's flops after the check, which carry parity or check bits instead (see `Unpacker
+  data parity`_, `Output FIFOs`_ and the parser's parity below),
 * the FEC bytes 250 to 255, which the unpacker does not use.
 
 The beat count, flit count, stage flags, judged number and failed flag of the check and the
@@ -1859,47 +1861,125 @@ nor any other whose last word is written after it is offered.
 
 On the read side the buffer's read stage holds the RAM's words as read, covered by their check
 bits, so a single upset there is corrected by the decode that follows, and one upset on top of a
-single error in the RAM poisons the row. The parity is formed again from the decoded data and
-metadata in the landing cycle and written with the row into the output FIFO, so no flop after the
-decode goes without it. The uncorrectable flag is not kept in a flop of its own. A row that lands
-poisoned gets all 17 of its parity bits (16 for the data and one for the metadata) inverted in the
-output FIFO, so it fails the check like a row with an upset, and one more upset still leaves 16
-bits failing. Every FIFO slot is checked on its own in every cycle and the head's result is
-selected, which keeps the parity trees off the head pointer's path to the port. A class offers its
-head row only when the row passes. A failing row at the head raises ``RECEIVE_STATE`` for as long
-as it is there and holds its class until ``rst_n``, as a poisoned row does (see `Check bits in the
-three buffers`_). If a row fails while it is offered and the sink holds ``tready`` low, ``tvalid``
-falls before the handshake (:doc:`interface`, Message outputs).
+single error in the RAM poisons the row. From the decode on, the rows carry check bits instead of
+parity (see `Output FIFOs`_).
 
 =======================================  =========================================  ================
-Flops                                    Parity                                     Checked
+Flops                                    Protection                                 Checked
 =======================================  =========================================  ================
-beat FIFO, carried bytes, walker window  one bit per 16-bit group                   at the RAM write
-router staging rows                      two bits per dword                         at the RAM write
-write queue                              data groups, one bit over the fields       at the RAM write
+beat FIFO, carried bytes, walker window  one parity bit per 16-bit group            at the RAM write
+router staging rows                      two parity bits per dword                  at the RAM write
+write queue                              data groups, one parity bit over the       at the RAM write
+                                         fields
 read stage ahead of the decode           check bits of the RAM words (SECDED)       at the decode
-output FIFO rows                         data groups and metadata, poison inverted  at the port
+output FIFO rows                         SECDED per 64-bit group, (8,4) code over   at the move into
+                                         the metadata                               the stage
+output stage                             three copies and a vote                    in every cycle
 =======================================  =========================================  ================
 
 An upset of a parity bit cannot be told from one of its data, so it stops the unpacker as well
-(a false stop). On the write side that loses the messages not yet committed, and in the output
-FIFO it holds the class until ``rst_n``. Two upsets in one group are not seen.
+(a false stop) and loses the messages not yet committed. Two upsets in one group are not seen.
 
-The parity adds 567 flops to the unpacker (beat FIFO 64, carried bytes 1, window 16, staging 128,
-write queue 99, the fault flag's vote 3, output FIFOs 256 net of the 16 poison bits). These are the
-figures counted with Yosys after ``proc`` and ``memory_map`` before the read stage moved ahead of
-the decode, less the 22 that the read stage then had. The read stage now holds the RAM's words and
-check bits and adds no parity. By the estimate of `Check bits in the RAMs`_, the path from the read
-stage to an output FIFO row is the decode (corrected data about 3.7 ns after the stage's
-clock-to-output, the uncorrectable flag about 1.1 ns later), the OR of a row's four group flags and
-its metadata flag (one level), the buffer that spreads the poison to the 17 parity bits and the XOR
-that inverts them (about 0.7 ns), and the FIFO row's load select (about 0.3 ns), so about 6.5 ns of
-the 12.5 ns period without wires. The data parity (four XOR levels, about 1.4 ns after the
-corrected data) is ready at about the same time as the poison. The port path is about 3.7 ns from
-the clock to ``m_axisN_tvalid`` (five levels of XOR2 over each group and its parity bit, two levels
-of OR over the 17 results, the 4:1 select by the voted head and the port gate), within the 7.5 ns
-that the 5.0 ns output delay leaves. The write check has the same trees over the 33 parity bits of
-the queue head and gates the RAM's write enable and the commit.
+The parity adds 311 flops to the unpacker (beat FIFO 64, carried bytes 1, window 16, staging 128,
+write queue 99, the fault flag's vote 3). These are the figures counted with Yosys after ``proc``
+and ``memory_map``. The write check has five levels of XOR2 over each group and its parity bit and
+two levels of OR over the 33 results of the queue head, and it gates the RAM's write enable and
+the commit.
+
+Output FIFOs
+~~~~~~~~~~~~
+
+Each class has its own output FIFO (``um_output_fifo``) of four rows: a ring of four slots and an
+output stage in front of it. The ring and the stage together never hold more than four rows,
+because the read arbiter's room check counts both. The stage holds the row that the class offers,
+in three copies behind a vote, and ``m_axisN_tvalid``, ``tdata``, ``tkeep`` and ``tlast`` come
+from the vote and the voted stage valid flag without any check in between. Row ``r`` of a class
+always sits in slot ``r mod 4`` of the ring, because the read pointer counts every row pushed
+since reset, so each slot takes its data from one half of the RAM word only.
+
+A row in the ring carries the code of the RAMs, 8 check bits per 64-bit group (`Check bits in the
+RAMs`_), and its 4 metadata bits carry an (8,4) extended Hamming code whose columns are 0x7, 0xB,
+0xD and 0xE for ``dwords`` bits 0 to 2 and ``last``. Both are formed from the decoded data and
+metadata in the landing cycle, so no flop after the decode goes without them. A row is 296 bits.
+
+Rows move one at a time. The stage takes a new row when it is empty or its row is taken in the
+same cycle. It takes the ring head, corrected by its decode, or, when the ring is empty, the first
+row that lands in that cycle. A landing row is always written into its slot, so no slot's load
+depends on ``tready``, and a row that goes straight on into the stage is skipped by the head. A row
+is therefore offered in the cycle after it lands, as before the stage was added, and the unit test
+``throughput`` (``make test``) still takes 1.0 beat per cycle with no stall at every message size.
+The head, the count of rows in the ring and the stage valid flag sit in one vote register per
+class.
+
+For example, with the ring empty and the stage holding row 40 while the sink holds ``tready``
+low, rows 41 and 42 land in slots 1 and 2, and the ring counts two. When row 40 is taken, the
+stage takes row 41 from slot 1 through the decode, and the head moves to slot 2. Had bit 77 of
+row 41 flipped while it waited, the decode would correct it on that move, and nothing would show at
+the port.
+
+A single upset in an output FIFO changes nothing at the port:
+
+=======================================  ======================================================
+Upset                                    Result
+=======================================  ======================================================
+data, check or metadata bit of a ring    corrected when the row moves into the stage. The bit
+row                                      stays flipped in the ring until then
+one copy of the stage                    outvoted, and the copy takes the vote back at the next
+                                         edge
+one copy of the head, count or stage     outvoted, and the copy takes the vote back at the next
+valid                                    edge
+=======================================  ======================================================
+
+A ring row that its decode cannot correct never moves into the stage, so the class offers the
+rows ahead of it and then stops in front of it. That takes two upsets in one 64-bit group or in the
+metadata of a row while it waits, or a row that lands poisoned from the RAM. A poisoned row has
+the pattern 0x7F added to the check bits of all four of its groups. Its weight is odd and it is no
+column of the code, so the group stays uncorrectable after one more upset in it. The unpacker
+raises ``RECEIVE_STATE`` in every cycle in which such a row is at the head of its ring. As for a
+poisoned row (see `Check bits in the three buffers`_), the rows of the message that already left
+cannot be recalled, so the row stays until ``rst_n`` and ``RECEIVE_STATE`` is raised again after
+every restart.
+
+A restart leaves the output FIFOs as they are, because their rows are whole messages of the old
+session, which are still delivered after it (:doc:`interface`, Requests that meet). A single upset
+leaves nothing behind for the next session. A flipped ring bit leaves with its correction, and a
+flipped copy is reloaded from the vote at the next edge. Only a stopped class keeps its rows
+across a restart.
+
+The ring rows are not scrubbed in place. A row waits in the ring only while the row ahead of it is
+not taken, as it waited in the RAM before, which does not write a corrected word back either.
+Writing the corrected head back would put a third input on all 1,184 ring flops of a class and an
+encoder behind the head's decode, and it would still leave the rows behind the head unscrubbed.
+
+The output FIFOs have 7,928 flops, 1,982 per class (ring 4 x 296, stage 3 x 260, head, count and
+stage valid 3 x 6), against 4,492 for the four FIFOs with parity (4 x 277 per row and 3 x 5 for
+the head and count). By the estimate of `Check bits in the RAMs`_ the paths are:
+
+================================================  ==============================================
+Path                                              Estimate at the slow corner, without wires
+================================================  ==============================================
+stage to ``m_axisN_tdata``, ``tlast`` and         the vote (one AND-OR level, about 0.4 ns), and
+``tvalid``                                        for ``tvalid`` the port gate
+ring head to the stage                            the 4:1 select by the voted head (about
+                                                  0.6 ns), the decode (corrected data about
+                                                  3.7 ns), the select against the landing row
+                                                  and the stage's load select (about 0.6 ns), so
+                                                  about 4.9 ns
+ring head to the head, count and stage valid      as above to the uncorrectable flag (about
+                                                  1.1 ns after the data) and its OR over five
+                                                  code words, so about 6.1 ns
+read stage to a ring row                          the RAM decode (3.7 ns), the encoder of the new
+                                                  check bits (five levels of XOR2, about 1.75 ns),
+                                                  the poison XOR and the slot's load select
+                                                  (about 0.7 ns), so about 6.2 ns
+``m_axisN_tready`` to the stage's load select     the port gate, the pop and the buffer tree
+                                                  that spreads the load to 780 flops (about
+                                                  1.2 ns), after the 5.0 ns input delay
+================================================  ==============================================
+
+The stage's copies take the corrected head row through the decode, so an upset of a ring head row
+that lands late in the cycle in which the row moves can reach the stage before its correction
+does (see the known issues).
 
 Latencies
 ---------

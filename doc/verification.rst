@@ -909,17 +909,32 @@ test_ram_upset.py             one bit flipped in each of 20 committed rows of th
                               it. On a copy without the correction the first case fails, and on
                               one that offers poisoned rows the other two fail
 test_data_parity.py           one data, field or metadata bit and one parity bit flipped under
-                              traffic in each of the unpacker's beat FIFO, window, staging rows,
-                              write queue and output FIFO: ``RECEIVE_STATE`` alone rises and
-                              every beat delivered before and after matches the model's stream.
-                              One data, check, metadata or metadata check bit flipped in the read
-                              stage ahead of the decode: streams whole, no fatal error. One bit
-                              flipped there on top of a single RAM error in the same group: the
-                              row is poisoned and the class delivers exactly the rows before it.
-                              The write-side cases fail on a copy without the write check, and
-                              the output FIFO ones on a copy without the output check. The four
-                              read stage flips fail when two bits of one group are flipped
-                              instead of one, so the flips land
+                              traffic in each of the unpacker's beat FIFO, window, staging rows
+                              and write queue: ``RECEIVE_STATE`` alone rises and every beat
+                              delivered before and after matches the model's stream. One data,
+                              check, metadata or metadata check bit flipped in the read stage
+                              ahead of the decode or in the head row of an output FIFO ring:
+                              streams whole, no fatal error. One bit flipped in the read stage
+                              on top of a single RAM error in the same group: the row is
+                              poisoned and the class delivers exactly the rows before it, also
+                              with one more check bit flipped in each group of the poisoned row
+                              in the ring. The write-side cases fail on a copy without the write
+                              check, and the two poisoned-row cases on a copy that lands rows
+                              without the poison pattern. The four read stage flips fail when
+                              two bits of one group are flipped instead of one, so the flips
+                              land
+test_output_upset.py          with both of the unpacker's bound checkers on, one bit flipped at a
+                              time under traffic in every field of every ring slot of the output
+                              FIFOs, in each copy of the stage's data and metadata and in each
+                              copy of the head, count and stage valid, at least three times
+                              each: streams whole, no fatal error, no offer changed or withdrawn.
+                              Two bits flipped in one code word (data, check bits, metadata or
+                              its check bits) of a waiting ring row, at each slot:
+                              ``RECEIVE_STATE`` rises, the class delivers exactly the rows before
+                              it and stays stopped after a session end. The single-upset case
+                              fails on a copy whose stage takes the head row uncorrected and on
+                              one whose votes pass copy 0 alone, and the double cases on a copy
+                              that moves uncorrectable rows
 test_release_check.py         one bit flipped at the unpacker's input in each beat, the header,
                               link control, CRC field, record count or directory of a flit that
                               ends messages: ``RECEIVE_STATE`` rises, nothing of that flit or a

@@ -53,8 +53,9 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   carries parity from the packer's ingress to the CRC input, and a replay carries the CRC of the
   first transmission. On the receive side the unpacker checks the CRC, sequence number and beat
   marks of every released flit again and lets no message of it leave before the check passes.
-  From there its data carries parity per 16-bit group into the receive message buffer, and again
-  from the buffer's decode to the message ports. The received link control is voted from the CRC
+  From there its data carries parity per 16-bit group into the receive message buffer. The output
+  FIFOs keep SECDED check bits, correct a row as it moves to the port, and offer it from a stage
+  in three copies. The received link control is voted from the CRC
   check to the replay controller and credit manager. A detected upset that cannot be corrected
   ends in a fatal cause instead of a delivered error, and the released flits that a receive-side
   stop drops are counted in `RECEIVE_DISCARDED`. The upsets that are not yet covered are listed
@@ -65,8 +66,7 @@ pnr`, and at this version's constraints ten of the eleven units pass every check
 results). The unpacker does not yet, because none of its runs at these constraints has finished. A release also
 has no known data corruption or hang, and two single upsets are shown to lose messages without a
 count, in the top-level cases `upsets_held_mark_slot_after_ack` and
-`upsets_stop_after_pass_walker_behind`, which are kept as expected failures. A single upset in a
-row of the unpacker's output FIFOs also stops its class until `rst_n`. The known issues list
+`upsets_stop_after_pass_walker_behind`, which are kept as expected failures. The known issues list
 these and the other upsets that are still not covered. The later work named for the block (x8
 width, standby with a retained retry buffer, release before the CRC with poison marking and
 independent message-port clocks) is not built. The plan for the message-port clocks is in
@@ -188,10 +188,10 @@ Other checks, each from its own target:
 | `make mutants` | in the latest `.ci/run` on commit 42ad4a5: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 7 rows at a time, in 104 s, peak 2.9 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | on commit 5911073, whose models are this version's, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
-| `make synth` | on commit 3f0809b, whose design files are this version's: 456,931 cells (193,756 of them synthesis buffers), 47,483 flops and 10.10 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.812 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 27 min beside layouts |
+| `make synth` | on commit 3f0809b, whose design files are this version's but for the unpacker's output FIFOs: 456,931 cells (193,756 of them synthesis buffers), 47,483 flops and 10.10 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.812 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 27 min beside layouts |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 3f0809b), flattened by Yosys and simulated in Verilator: 6,851 cycles, 11 min 15 s (6 to flatten, 5 to build, under 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker does not pass on this version. Its run on commit 31f6dce, whose unpacker files are this version's, had -0.10 ns after global route at one endpoint and left 121,531 violations after its first detailed-routing pass, and it was stopped by hand for an RTL change that was then taken out again, so it is not an attempt. The unit now takes the dense units' cell padding, and no run with it has finished (known issues) |
-| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 3f0809b), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 360,411 cells, 47.9% utilization, 27 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.845 ns at 4 endpoints, all of them `m_axisN_tvalid` from the unpacker's output FIFO parity check, and hold fails at 593 endpoints at the slow corner and 37,585 at the fast corner (up to -0.694 ns), since the flow repairs hold only after the clock tree (known issues) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker does not pass on this version. Its run on commit 31f6dce, whose unpacker files were this version's but for the output FIFOs, had -0.10 ns after global route at one endpoint and left 121,531 violations after its first detailed-routing pass, and it was stopped by hand for an RTL change that was then taken out again, so it is not an attempt. The unit now takes the dense units' cell padding, and no run with it has finished (known issues) |
+| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 3f0809b), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 360,411 cells, 47.9% utilization, 27 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.845 ns at 4 endpoints, all of them `m_axisN_tvalid` from the unpacker's former output FIFO parity check (this version takes `tvalid` from a voted flop and has not been placed), and hold fails at 593 endpoints at the slow corner and 37,585 at the fast corner (up to -0.694 ns), since the flow repairs hold only after the clock tree (known issues) |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
 every port delay from the clock's arrival at one of the unit's own registers once the clock tree
@@ -213,4 +213,4 @@ violations and no unrouted net.
 | `um_replay` | 181,221 | 2200 x 1500 | +0.243 / +4.673 | +0.090 / +0.059 | passes. Laid out at this version's constraints on commit 31f6dce, whose retry buffer files are those of this version (26,163 violations after the first pass, 0 after the twelfth, then rounds after antenna repair; 1 h 57 min wall beside other layouts and tests, peak 2.58 GB) |
 | `um_msg_packer` | 443,058 | 2269 x 2269 at 30% | +0.589 / +1.687 | +0.520 / +0.186 | passes. Laid out on c405984, whose packer files are those of this version (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB). Its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
 | `um_fec_decoder` | 192,532 | 1492 x 1492 at 30% with cell padding | +0.677 / +1.937 | +0.509 / +0.179 | passes. Laid out at this version's constraints on commit 31f6dce, whose FEC decoder files are those of this version (20,571 violations after the first pass, 0 after the seventh, then rounds after antenna repair; 1 h 42 min wall beside other layouts and tests, peak 3.66 GB) |
-| `um_msg_unpacker` | | 2700 x 2700, now with cell padding | -0.10 after global route | | not laid out on this version. The run on commit 31f6dce, whose unpacker files are those of this version, had -0.103 ns after global route at one endpoint (the output FIFO's parity check into `egress.tvalid[0]`), and its first detailed-routing pass took 50 min and left 121,531 violations (50,603 Metal2 shorts and 44,106 Metal2 spacing among them) while global route had used 25% of Metal2 with no overflow. It was stopped by hand and is not an attempt. The unit now takes the dense units' cell padding |
+| `um_msg_unpacker` | | 2700 x 2700, now with cell padding | -0.10 after global route | | not laid out on this version. The run on commit 31f6dce, whose unpacker files were those of this version but for the output FIFOs, had -0.103 ns after global route at one endpoint (the former output FIFO parity check into `egress.tvalid[0]`), and its first detailed-routing pass took 50 min and left 121,531 violations (50,603 Metal2 shorts and 44,106 Metal2 spacing among them) while global route had used 25% of Metal2 with no overflow. It was stopped by hand and is not an attempt. The unit now takes the dense units' cell padding |
