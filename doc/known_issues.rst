@@ -666,12 +666,6 @@ Checks
        specification.
      - The window is a few cycles, and no seed of the suite hits it. The lanes cannot show a
        go-back that sent no flit, so the test would need the retrain's cycle to allow it.
-   * - After a quiet link-up the lane monitor keeps its link-up label, so a later replay-timer
-       go-back is labelled a link-up go-back (seen in ``flits_sent_across_retrains``, A->B from
-       711). The counts are not affected, but a check of a timer go-back against the replay
-       timer does not see such a go-back, so one that came too early would pass there.
-     - The label is cleared only when the monitor sees a go-back start, and a quiet link-up
-       shows none.
    * - No test raises a fatal error while the link is disabled, and none combines a failed
        release check with flits held behind a gap that is never filled.
      - The first rests on reading the link manager. The second follows the count of

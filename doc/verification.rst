@@ -123,13 +123,36 @@ the transmitter's PHY inputs (the earliest that a replay was seen to follow at x
 is counted when its NAK arrives, whether or not any of its flits leave before ACKs free them. A
 replayed flit inside the running go-back belongs to it, one with a selective NAK delivered since
 it last left is a selective replay, and one of ``A`` with neither is a go-back of the replay
-timer or of a link-up (checked against the timer where a test sets ``replay_timeout``). A NAK of
+timer or of a link-up. A NAK of
 ``A`` that the transmitter ignored as recently replayed leaves the monitor a request, so a
 selective replay of ``A`` that the next replay continues is taken as the start of a go-back
-instead. Any other replay fails the test. ``dv/tests/top/test_monitor.py`` drives this
+instead. Any other replay fails the test.
+
+The monitor takes a side to have left up when a block shows it or when a control flit follows
+its idle or payload flits, and to have come up at its next idle or payload flit. A go-back from
+``A`` counts as the link-up's only until the first new flit after the link-up. If that new flit
+comes first, the link-up was quiet (the go-back freed everything or sent flushed flits, which
+show as new numbers), and a later go-back from ``A`` without a NAK must be the replay timer's.
+Where a test sets ``replay_timeout``, such a go-back must leave at least the time-out less 16
+cycles after the timer's last restart as the monitor bounds it from below (an ACK that freed
+flits, 16 cycles after the flit that carried it reached the transmitter, a go-back's first flit,
+or a flit time before the first flit after a link-up). When the side leaves up with flits
+outstanding, the monitor also decides whether a timer go-back may have started just before and
+been cleared before its first flit left. The timer may have expired if the next flit boundary
+after the side's last flit comes at least the time-out less 16 cycles after that lower bound.
+Its go-back would have shown unless the last flit began less than the time-out, 16 cycles and a
+flit time after the timer's latest possible restart, which also counts the first flit left
+outstanding after none were. ``quiet_link_ups`` and ``timer_before_retrain`` count the two
+cases.
+
+``dv/tests/top/test_monitor.py`` drives this
 classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
-during a go-back and NAKs that meet a timer go-back. It also drives the deframer and the monitor
-with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
+during a go-back and NAKs that meet a timer go-back. It hands whole flits to the monitor at x4
+for the link-up rules: a replay of ``A`` 300 cycles after a quiet link-up must fail and one
+after the time-out must be a timer go-back, a link-up go-back needs no timer, a link-up may be
+seen from control flits alone, and of retrains at, before and well after the timer's expiry and
+with nothing outstanding, only the first may hide a go-back. It also drives the deframer and the
+monitor with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
 cut by every lane going idle and by a lane outside the allowed set, filler cut short, a cut
 that the next block shows to be illegal or that no block follows, and a slot cut in its first
 cycle, which is kept as an expected failure.

@@ -21,6 +21,9 @@ MAX_SKEW = 16
 # explains is still accepted.
 REACTION = 16
 REACTION_EARLIEST = 8
+# A go-back's first flit leaves within this many cycles plus one flit time after the go-back starts
+# (the retry buffer reads its first word, then the next flit boundary comes)
+GOBACK_START = 16
 
 STATE_CHECK = 3
 STATE_UP = 4
@@ -182,6 +185,8 @@ class LaneMonitor:
             "goback_flits": 0,
             "unexplained_replays": 0,
             "cut_short": 0,
+            "quiet_link_ups": 0,
+            "timer_before_retrain": 0,
         }
         self.payload_times = []
         self.events = []
@@ -218,8 +223,16 @@ class LaneMonitor:
         self.requests = set()
         self.goback_start = None
         self.goback_next = None
+        # replay timer restarts as bounds for the timer checks: `timer_restart` at or before the
+        # transmitter's restart, shifted to the lanes as a flit leaving then would be, and
+        # `timer_latest` at or after it
         self.timer_restart = None
+        self.timer_latest = None
         self.linked_up = False
+        # first word and width of the first and of the latest idle or payload flit since the side
+        # last came up, None while it is not up
+        self.up_since = None
+        self.last_up_flit = None
         self.last_selective = None
         # first failed copy of each payload flit not yet released, as the receiver's PHY saw it
         self.failed_at = {}
@@ -370,6 +383,10 @@ class LaneMonitor:
             counts["corrected_bytes"] += len(judged.corrected_positions)
         kind = parsed.flit_type
         if kind == TYPE_CONTROL:
+            # control flits come only in check, so a side that was up has left up, even one whose
+            # blocks never showed it
+            if self.up_since is not None:
+                self._leave_up()
             counts["control"] += 1
             if parsed.seq or parsed.records or parsed.link_control.encode() or any(parsed.payload_dwords):
                 self.fail("control flit with non-zero fields")
@@ -378,6 +395,9 @@ class LaneMonitor:
             self.fail(f"reserved flit type {kind}")
             return
         self.up_seen = True
+        if self.up_since is None:
+            self._link_up(cycles[0], len(cycles))
+        self.last_up_flit = (cycles[0], len(cycles))
         self._retire_acks(cycles[0] + LANE_LATENCY)
         control = parsed.link_control
         if control.kind == 0:
@@ -426,6 +446,13 @@ class LaneMonitor:
         body = clean[0:2] + clean[6:242]
         self._retire_acks(sent + LANE_LATENCY)
         if seq == self.next_seq:
+            if self.linked_up:
+                # no go-back shows after this link-up, and none can start before the next one
+                self.linked_up = False
+                self.counts["quiet_link_ups"] += 1
+            if self.tx_acked == self.next_seq:
+                # the replay timer starts with the first flit outstanding
+                self._restart_timer(sent, later_only=True)
             self.counts["new_payload"] += 1
             self.payload_times.append(arrival)
             self.sent_payload[seq] = body
@@ -525,7 +552,9 @@ class LaneMonitor:
         self.goback_start = seq
         self.goback_next = seq if seq != self.next_seq else None
         self.requests = {number for number in self.requests if not at_or_after(number, seq)}
-        self.timer_restart = when
+        # the go-back at link-up restarted the timer at the link-up
+        if cause != "link-up":
+            self._restart_timer(when)
         self.linked_up = False
         self.trace_note(f"go-back from {seq} ({cause})")
 
@@ -549,7 +578,7 @@ class LaneMonitor:
             elif kind == KIND_ACK:
                 if distance < window:
                     self._free_to(seq_add(seq, 1))
-                    self.timer_restart = when
+                    self._restart_timer(when)
             elif kind == KIND_NAK:
                 if distance < window and not self._in_goback_range(seq):
                     self.requests.add(seq)
@@ -563,13 +592,49 @@ class LaneMonitor:
         running = self.goback_next
         return running is not None and seq_diff(seq, running) < seq_diff(self.next_seq, running)
 
+    def _restart_timer(self, when, later_only=False):
+        # link control is taken in late, so a restart can be older than the last one kept
+        if not later_only:
+            self.timer_restart = when if self.timer_restart is None else max(self.timer_restart, when)
+        self.timer_latest = when if self.timer_latest is None else max(self.timer_latest, when)
+
+    def _link_up(self, first_word, words_per_flit):
+        """The first idle or payload flit after training. The go-back at link-up restarts the replay
+        timer within a flit time before this flit leaves."""
+        self.up_since = first_word
+        self.timer_restart = first_word - words_per_flit
+        self.timer_latest = first_word
+
+    def _timer_may_have_expired(self):
+        """Whether a replay-timer go-back may have started before the side left up and been cleared by
+        the retrain before its first flit left. The side left up after its last flit began and before
+        the next flit boundary. A go-back started earlier would have shown its first flit. The link
+        control that reached the transmitter before that boundary is taken in first."""
+        if self.last_up_flit is None or self.replay_timeout is None or self.timer_restart is None:
+            return False
+        first_word, words_per_flit = self.last_up_flit
+        boundary = first_word + words_per_flit
+        self._take_link_control(boundary)
+        if self.tx_acked == self.next_seq:
+            return False
+        earliest = self.timer_restart + self.replay_timeout - REACTION
+        latest = self.timer_latest + self.replay_timeout + GOBACK_START + words_per_flit
+        return earliest <= boundary and first_word < latest
+
     def _leave_up(self):
-        """A retrain or session end clears the go-back and the selective queue, and the transmitter
-        goes back from A at the next link-up."""
+        """A retrain or session end clears the go-back, the selective queue and the replay timer, and
+        the transmitter goes back from A at the next link-up."""
+        if self._timer_may_have_expired():
+            self.counts["timer_before_retrain"] += 1
+            self.trace_note("left up where a replay-timer go-back may have started unseen")
         self.goback_next = None
         self.goback_start = None
         self.requests = set()
         self.linked_up = True
+        self.up_since = None
+        self.last_up_flit = None
+        self.timer_restart = None
+        self.timer_latest = None
 
     def _trace_flit(self, what, parsed, good):
         if self.trace is None:

@@ -6,8 +6,8 @@ import random
 import modelpath  # noqa: F401
 import pytest
 from channel import REACTION, Direction, LaneMonitor
-from model import flit, lanes
-from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_PAYLOAD, LinkControl
+from model import flit, framing, lanes
+from model.flit import KIND_ACK, KIND_GOBACK, KIND_NAK, TYPE_CONTROL, TYPE_IDLE, TYPE_PAYLOAD, LinkControl
 
 STATE_LOCK = 1
 STATE_EXCHANGE = 2
@@ -364,3 +364,160 @@ def test_stale_nak_of_a_before_a_timer_goback():
     assert replay(monitor, 11, 2108) == "goback-flit"
     assert (monitor.counts["goback_replays"], monitor.counts["selective_replays"]) == (1, 1)
     assert not monitor.errors
+
+
+# Link-ups and the replay timer, with whole flits handed to the monitor at x4
+
+WORDS_X4 = 8
+TIMEOUT = 1024
+
+
+def payload_flit(seq, ack):
+    """Payload flit `seq` carrying one 2-dword class 0 message and the ACK of `ack`."""
+    records = [framing.start(0), framing.position(1, 0), framing.PAD]
+    payload = framing.place_directory(records, [seq, ack])
+    return flit.build_flit(seq, TYPE_PAYLOAD, LinkControl(KIND_ACK, ack), payload, len(records))
+
+
+class Sender:
+    """A transmitter's flits and blocks as the monitor takes them, one flit time apart."""
+
+    def __init__(self):
+        self.monitor = LaneMonitor("A->B", Direction("A->B", random.Random(1)), logging.getLogger("test_monitor"))
+        self.monitor.replay_timeout = TIMEOUT
+        self.cycle = 100
+        self.block(STATE_UP)
+
+    def block(self, state):
+        self.monitor._block(0, lanes.AlignBlock(lane=0, state=state, session=1))
+
+    def send(self, clean):
+        self.monitor._flit(clean, ALL_LANES, list(range(self.cycle, self.cycle + WORDS_X4)))
+        self.cycle += WORDS_X4
+
+    def new(self, count):
+        for _ in range(count):
+            self.send(payload_flit(self.monitor.next_seq, 0))
+
+    def idle(self):
+        self.send(flit.build_flit(self.monitor.next_seq, TYPE_IDLE, LinkControl(KIND_ACK, 0)))
+
+    def replay(self, seq):
+        self.send(payload_flit(seq, 0))
+        return self.monitor.last_classified
+
+    def wait(self, cycles):
+        self.cycle += cycles
+
+    def retrain(self, far_expected):
+        """Leaves up, trains through check and comes up with the far end's expected number."""
+        self.block(STATE_RETRAIN)
+        self.monitor.far_expected(far_expected, self.cycle)
+        self.wait(4 * lanes.BLOCK_PERIOD)
+        for _ in range(4):
+            self.send(control_flit())
+        self.block(STATE_CHECK)
+        self.block(STATE_UP)
+
+
+@pytest.fixture
+def sender(monkeypatch):
+    """A Sender whose monitor keeps how it classed each replay."""
+    original = LaneMonitor._classify_replay
+
+    def classify(monitor, seq, sent):
+        monitor.last_classified = original(monitor, seq, sent)
+        return monitor.last_classified
+
+    monkeypatch.setattr(LaneMonitor, "_classify_replay", classify)
+    return Sender()
+
+
+def quiet_link_up(sender):
+    """Flits 0 to 9 leave, 0 to 4 are acknowledged, and a retrain follows. The far end expects 10,
+    so the go-back at link-up frees 5 to 9 and sends nothing, and flit 10 leaves new."""
+    sender.new(10)
+    deliver(sender.monitor, KIND_ACK, 4, sender.cycle)
+    sender.idle()
+    sender.retrain(far_expected=10)
+    sender.idle()
+    sender.new(6)
+
+
+def test_quiet_link_up_clears_the_link_up_label(sender):
+    # a replay of A well before the timer can expire after the link-up explains nothing
+    quiet_link_up(sender)
+    sender.wait(300)
+    assert sender.replay(10) == "unexplained"
+    assert sender.monitor.errors
+    assert sender.monitor.counts["quiet_link_ups"] == 1
+
+
+def test_timer_goback_after_a_quiet_link_up(sender):
+    quiet_link_up(sender)
+    monitor = sender.monitor
+    sender.wait(TIMEOUT + 64)
+    assert sender.replay(10) == "goback-timer"
+    assert sender.replay(11) == "goback-flit"
+    assert monitor.counts["goback_replays"] == 1
+    assert not monitor.errors
+
+
+def test_goback_at_link_up_needs_no_timer(sender):
+    # the far end expects 7, so the go-back at link-up sends 7 to 9
+    sender.new(10)
+    sender.retrain(far_expected=7)
+    sender.idle()
+    assert [sender.replay(seq) for seq in (7, 8, 9)] == ["goback-link-up", "goback-flit", "goback-flit"]
+    sender.new(2)
+    assert monitor_counts(sender, "quiet_link_ups", "goback_replays") == (0, 1)
+    assert not sender.monitor.errors
+
+
+def test_link_up_seen_from_control_flits_alone(sender):
+    # the side leaves up and comes back with no block showing it in between
+    sender.new(10)
+    sender.monitor.far_expected(7, sender.cycle)
+    sender.wait(4 * lanes.BLOCK_PERIOD)
+    for _ in range(4):
+        sender.send(control_flit())
+    sender.idle()
+    assert sender.replay(7) == "goback-link-up"
+    assert not sender.monitor.errors
+
+
+def monitor_counts(sender, *names):
+    return tuple(sender.monitor.counts[name] for name in names)
+
+
+def timer_then_retrain(sender, up_for):
+    """Flits 0 to 9 leave and flit 4 is the last acknowledged. The side stays up with idle flits
+    until `up_for` cycles after the ACK reached the transmitter, and then retrains."""
+    sender.new(10)
+    deliver(sender.monitor, KIND_ACK, 4, sender.cycle)
+    acked = sender.cycle + REACTION
+    while sender.cycle + WORDS_X4 <= acked + up_for:
+        sender.idle()
+    sender.retrain(far_expected=5)
+    return sender.monitor.counts["timer_before_retrain"]
+
+
+def test_retrain_as_the_timer_expires_may_hide_a_goback(sender):
+    assert timer_then_retrain(sender, TIMEOUT) == 1
+
+
+def test_retrain_before_the_timer_expires_hides_none(sender):
+    assert timer_then_retrain(sender, TIMEOUT - 2 * REACTION - WORDS_X4) == 0
+
+
+def test_timer_that_would_have_shown_its_goback_hides_none(sender):
+    assert timer_then_retrain(sender, TIMEOUT + 4 * REACTION + 2 * WORDS_X4) == 0
+
+
+def test_retrain_with_nothing_outstanding_hides_none(sender):
+    sender.new(10)
+    deliver(sender.monitor, KIND_ACK, 9, sender.cycle)
+    for _ in range(TIMEOUT // WORDS_X4):
+        sender.idle()
+    sender.retrain(far_expected=10)
+    assert sender.monitor.counts["timer_before_retrain"] == 0
