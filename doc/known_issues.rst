@@ -659,13 +659,12 @@ Checks
        its vote. The other 14 cases of that test fail on such copies.
      - The flip lands where the wrong tag decides no verdict in that run. The case needs its flip
        timed to a verdict of the tagged flit.
-   * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` allows one
-       hidden go-back per quiet link-up after a retrain and no other. A replay-timer go-back that
-       a retrain clears before its first flit leaves is counted by the transmitter and shows
-       nothing on the lanes, so the check would fail on it although the design follows the
-       specification.
-     - The window is a few cycles, and no seed of the suite hits it. The lanes cannot show a
-       go-back that sent no flit, so the test would need the retrain's cycle to allow it.
+   * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` cannot
+       tell whether a quiet link-up or a retrain near the replay timer's expiry hid a go-back, so
+       it allows one for each and would pass a transmitter that counted none there.
+     - The lanes show neither a flit flushed by a retrain nor a go-back that sent no flit. The
+       allowance is the one that the specification's rules leave open, as :doc:`verification`
+       gives it for ``test_lane_loss_credits.py``.
    * - No test raises a fatal error while the link is disabled, and none combines a failed
        release check with flits held behind a gap that is never filled.
      - The first rests on reading the link manager. The second follows the count of

@@ -1374,10 +1374,13 @@ alternately to A and B, each write 200 to 4,000 cycles after the previous link-u
 It reads the counters on a quiet link before the first write and after the last link-up, and each
 side's ``FLITS_SENT`` must grow by the new flit numbers on its lanes, as must the far
 ``FLITS_RECEIVED``, with every stream delivered once and in order and the link back at x4.
-``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the number of quiet
-link-ups after a retrain, those at which the first payload flit carries a new number. A go-back at
-link-up that starts at a flit flushed before it ever left is counted as a go-back, but the lanes
-show its flits as new ones.
+Every test of the file sets the lane monitors' ``replay_timeout`` to the reset value of
+``REPLAY_TIMER.REPLAY`` (1,024 cycles), so each timer go-back is checked against the timer.
+``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the monitor's count of
+quiet link-ups and of retrains at which a timer go-back may have been cleared before its first
+flit left (see the lane monitor above). A go-back at link-up that starts at a flit flushed before
+it ever left is counted as a go-back, but the lanes show its flits as new ones, and a timer
+go-back cleared by a retrain shows nothing.
 
 Not verified yet
 ----------------

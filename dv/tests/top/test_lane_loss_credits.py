@@ -24,7 +24,7 @@ from env import (  # noqa: E402
     TestFailure,
 )
 from model import framing  # noqa: E402
-from model.flit import TYPE_CONTROL, TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
+from model.flit import TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
 from test_events import (  # noqa: E402
     CTRL_RESTART,
     DEFAULT_DEGRADE_THRESHOLD,
@@ -229,61 +229,47 @@ async def lane_counts(side, base):
     return [await side.read(base + 4 * lane) for lane in range(4)]
 
 
-class LinkUps:
-    """Link-ups of each transmitter as its lanes show them, the first idle or payload flit after its
-    control flits. A link-up after a retrain is quiet when the first payload flit after it carries
-    a new number, so the lanes show no go-back there."""
-
-    def __init__(self, env):
-        self.names = [env.mon_ab.name, env.mon_ba.name]
-        self.training = dict.fromkeys(self.names, False)
-        self.waiting = dict.fromkeys(self.names, False)
-        self.quiet = dict.fromkeys(self.names, 0)
-        for monitor in (env.mon_ab, env.mon_ba):
-            monitor.policies.append(self)
-
-    def __call__(self, monitor, info):
-        parsed = info["parsed"]
-        name = monitor.name
-        if parsed.flit_type == TYPE_CONTROL:
-            self.training[name] = True
-            return
-        if parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
-            return
-        if self.training[name]:
-            self.training[name] = False
-            # the first link-up of a session has nothing numbered to go back to
-            if monitor.up_seen:
-                self.waiting[name] = True
-        if parsed.flit_type == TYPE_PAYLOAD and self.waiting[name]:
-            self.waiting[name] = False
-            if parsed.seq == monitor.next_seq:
-                self.quiet[name] += 1
+# REPLAY_TIMER.REPLAY at reset
+REPLAY_TIMEOUT = 1024
 
 
-def check_sent_counts(env, side, mine, far, carried, gobacks, quiet):
+def follow_replay_timers(env):
+    """Both lane monitors check timer go-backs against the replay timer, and count the link-ups and
+    retrains that can hide a go-back from the lanes."""
+    for monitor in (env.mon_ab, env.mon_ba):
+        monitor.replay_timeout = REPLAY_TIMEOUT
+
+
+def hidden_gobacks_allowed(monitor):
+    return monitor.counts["quiet_link_ups"] + monitor.counts["timer_before_retrain"]
+
+
+def check_sent_counts(env, side, mine, far, carried, gobacks, allowed):
     """FLITS_SENT and the far FLITS_RECEIVED against the new flits that `side` carried on its lanes,
-    and REPLAYS_GOBACK against the go-backs the lanes show, given the quiet link-ups among them."""
+    and REPLAYS_GOBACK against the go-backs the lanes show, given the go-backs that the lanes may not
+    show."""
     if mine["FLITS_SENT"] != carried:
         env.fail(f"{side.name} FLITS_SENT reads {mine['FLITS_SENT']}, its lanes carried {carried} new flits")
     if far["FLITS_RECEIVED"] != carried:
         env.fail(
-            f"{side.peer.name} FLITS_RECEIVED reads {far['FLITS_RECEIVED']}, {side.name} carried {carried} new flits"
+            f"{side.name} FLITS_RECEIVED reads {far['FLITS_RECEIVED']}, {side.name} carried {carried} new flits"
         )
 
-    # A retrain can flush a numbered flit before it leaves. The go-back at link-up then starts from
-    # the far end's expected number and counts in REPLAYS_GOBACK, although its flits show on the
-    # lanes as new numbers. So we allow one go-back more than the lanes show for each quiet link-up
-    # after a retrain, and none anywhere else.
+    # Two go-backs count in REPLAYS_GOBACK without showing on the lanes. A retrain can flush a
+    # numbered flit before it leaves, and the go-back at link-up then starts from the far end's
+    # expected number while its flits show as new numbers (a quiet link-up). And a replay-timer
+    # go-back that starts a few cycles before a retrain is cleared before its first flit leaves.
+    # The lane monitor counts the quiet link-ups and the retrains that came where the timer may
+    # have expired unseen, and we allow one hidden go-back for each.
     hidden = mine["REPLAYS_GOBACK"] - gobacks
-    if not 0 <= hidden <= quiet:
+    if not 0 <= hidden <= allowed:
         env.fail(
             f"{side.name} REPLAYS_GOBACK reads {mine['REPLAYS_GOBACK']}, its lanes showed {gobacks} go-backs and "
-            f"{quiet} quiet link-ups after a retrain"
+            f"allow {allowed} more (quiet link-ups and retrains as the replay timer may have expired)"
         )
 
 
-async def check_statistics(env, link_ups, retrains, block_errors, events=()):
+async def check_statistics(env, retrains, block_errors, events=()):
     """Registers of both sides against the lanes once the link is quiet. `block_errors` maps the side
     names to LANE_BLOCK_ERRORS0-3, and `events` names the counters and interrupt causes that the
     test's own faults may set."""
@@ -301,7 +287,7 @@ async def check_statistics(env, link_ups, retrains, block_errors, events=()):
             if values[name] != seen:
                 env.fail(f"{side.name} {name} reads {values[name]}, {monitor.name} carried {seen}")
         check_sent_counts(env, side, mine, far, monitor.counts["new_payload"], monitor.counts["goback_replays"],
-                          link_ups.quiet[monitor.name])
+                          hidden_gobacks_allowed(monitor))
         quiet = ("DUPLICATES", "HOLD_OVERFLOWS", "ESCALATIONS", "PROTOCOL_ERRORS", "INGRESS_DROPS", "INGRESS_ABORTS",
                  "RETRY_DISCARDED", "DEGRADES", "SESSION_ENDS")
         for name in quiet:
@@ -393,7 +379,7 @@ async def lane_loss_every_class(dut):
     counts, and LIMITS.LOCK_MISS block errors on each receive lane that the far end idles at x2."""
     env = await start_pair(dut, seed=SEED + 900, max_cycles=300_000)
     ledger = CreditLedger(env)
-    link_ups = LinkUps(env)
+    follow_replay_timers(env)
     await wait_quiet(env, ledger, "at link-up", settle=200)
     await full_credit_probe(env, ledger, "x4 before the loss")
 
@@ -408,7 +394,6 @@ async def lane_loss_every_class(dut):
     check_streams(env)
     await check_statistics(
         env,
-        link_ups,
         retrains=1,
         block_errors={"A": [0, 0, LANE_MISS_LIMIT, LANE_MISS_LIMIT], "B": [LANE_MISS_LIMIT, 0, 0, 0]},
     )
@@ -424,7 +409,7 @@ async def lane_loss_return_widen(dut):
     counts two retrains."""
     env = await start_pair(dut, seed=SEED + 901, max_cycles=300_000)
     ledger = CreditLedger(env)
-    link_ups = LinkUps(env)
+    follow_replay_timers(env)
     feeders = [Feeder(env, env.a), Feeder(env, env.b)]
     await lose_lane_under_traffic(env, 1)
     state = await env.a.status()
@@ -450,7 +435,6 @@ async def lane_loss_return_widen(dut):
     check_streams(env)
     await check_statistics(
         env,
-        link_ups,
         retrains=2,
         block_errors={"A": [0, 0, LANE_MISS_LIMIT, LANE_MISS_LIMIT], "B": [LANE_MISS_LIMIT, 0, 0, 0]},
     )
@@ -577,7 +561,7 @@ async def retrain_mid_goback(dut):
     must agree with the lanes as in lane_loss_every_class, with one retrain each."""
     env = await start_pair(dut, seed=SEED + 904, max_cycles=300_000)
     ledger = CreditLedger(env)
-    link_ups = LinkUps(env)
+    follow_replay_timers(env)
     corrupter = FlitCorrupter(seq=60, times=2)
     base = env.mon_ab.counts["goback_flits"]
     started = []
@@ -602,7 +586,6 @@ async def retrain_mid_goback(dut):
     check_streams(env)
     await check_statistics(
         env,
-        link_ups,
         retrains=1,
         block_errors={"A": [0] * 4, "B": [0] * 4},
         events=("DUPLICATES", "HOLD_OVERFLOWS", "HOLD_OVERFLOW"),
@@ -623,9 +606,9 @@ async def stop_and_drain(env, feeders):
     await env.cycles(1_000)
 
 
-def lane_counts_now(env, link_ups):
+def lane_counts_now(env):
     return {
-        monitor.name: (monitor.counts["new_payload"], monitor.counts["goback_replays"], link_ups.quiet[monitor.name])
+        monitor.name: (monitor.counts["new_payload"], monitor.counts["goback_replays"], hidden_gobacks_allowed(monitor))
         for monitor in (env.mon_ab, env.mon_ba)
     }
 
@@ -640,13 +623,13 @@ async def flits_sent_across_retrains(dut):
     FLITS_RECEIVED by the same. REPLAYS_GOBACK is held to the lanes as in lane_loss_every_class, and
     every message is delivered once and in order."""
     env = await start_pair(dut, seed=SEED + 905, max_cycles=400_000)
-    link_ups = LinkUps(env)
+    follow_replay_timers(env)
     rng = random.Random(SEED + 905)
     feeders = [Feeder(env, env.a), Feeder(env, env.b)]
     await run_until_new_flits(env, 100, 20_000)
     await stop_and_drain(env, feeders)
     before = {side.name: await side.counters() for side in (env.a, env.b)}
-    lanes_before = lane_counts_now(env, link_ups)
+    lanes_before = lane_counts_now(env)
 
     feeders = [Feeder(env, env.a), Feeder(env, env.b)]
     for index in range(RETRAIN_WRITES):
@@ -660,7 +643,7 @@ async def flits_sent_across_retrains(dut):
     await run_until_new_flits(env, 100, 20_000)
     await stop_and_drain(env, feeders)
     after = {side.name: await side.counters() for side in (env.a, env.b)}
-    lanes_after = lane_counts_now(env, link_ups)
+    lanes_after = lane_counts_now(env)
     await check_lanes(env, "after the retrains", [0, 1, 2, 3], [0, 1, 2, 3], 0b1111, 0b1111)
 
     check_streams(env)
@@ -668,14 +651,14 @@ async def flits_sent_across_retrains(dut):
         name: {counter: after[name][counter] - before[name][counter] for counter in after[name]} for name in after
     }
     for side, monitor in ((env.a, env.mon_ab), (env.b, env.mon_ba)):
-        carried, gobacks, quiet = (now - then for now, then in zip(lanes_after[monitor.name], lanes_before[monitor.name]))
+        carried, gobacks, allowed = (now - then for now, then in zip(lanes_after[monitor.name], lanes_before[monitor.name]))
         mine = grown[side.name]
         env.log.info(
             f"{side.name} across the retrains: FLITS_SENT +{mine['FLITS_SENT']}, REPLAYS_GOBACK "
             f"+{mine['REPLAYS_GOBACK']}; {monitor.name} carried {carried} new flits and {gobacks} go-backs, "
-            f"{quiet} quiet link-ups"
+            f"and allows {allowed} go-backs that the lanes do not show"
         )
-        check_sent_counts(env, side, mine, grown[side.peer.name], carried, gobacks, quiet)
+        check_sent_counts(env, side, mine, grown[side.peer.name], carried, gobacks, allowed)
         if mine["RETRAINS"] != RETRAIN_WRITES:
             env.fail(f"{side.name} RETRAINS grew by {mine['RETRAINS']}, expected {RETRAIN_WRITES}")
     dut._log.info(env.summary())
