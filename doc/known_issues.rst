@@ -665,11 +665,6 @@ Checks
      - The lanes show neither a flit flushed by a retrain nor a go-back that sent no flit. The
        allowance is the one that the specification's rules leave open, as :doc:`verification`
        gives it for ``test_lane_loss_credits.py``.
-   * - No test raises a fatal error while the link is disabled, and none combines a failed
-       release check with flits held behind a gap that is never filled.
-     - The first rests on reading the link manager. The second follows the count of
-       ``corners_hold_ram_loss_restart``, where the held flits are not counted, and of
-       ``corners_hold_output_upset_restart``, where every released flit is.
    * - The ``test_trace.py`` run checks the sequencer's link-control register only for the
        credit counters. Against the trace from before that register, 46 of its 12,546 cycles
        differ: word 0 and word 7 of 22 flits, each carrying the grant counter of one cycle

@@ -1382,6 +1382,25 @@ flit left (see the lane monitor above). A go-back at link-up that starts at a fl
 it ever left is counted as a go-back, but the lanes show its flits as new ones, and a timer
 go-back cleared by a retrain shows nothing.
 
+``test_fatal_cases.py`` raises receive-side fatal causes where no other test does.
+``fatal_while_disabled`` holds B's class 1 output not ready while both sides send on every class,
+clears ``CTRL.ENABLE`` on B once every flit is acknowledged, and then sets a held mark of B half
+a window above ``E``. B must stay disabled, ``FATAL_CAUSE`` must read ``RECEIVE_STATE``, no
+interrupt cause may be set and ``irq`` must stay low with only the ``FATAL`` cause enabled, and
+``RECEIVE_DISCARDED`` must read 0. The class 1 messages, whole in the receive buffer before the
+stop, must be delivered once the output is ready, and setting ``ENABLE`` again must bring the link
+back with ``FATAL_CAUSE`` clear, one session end each, nothing discarded and new traffic intact.
+``fatal_release_check_open_gap`` loses A->B flit ``S`` once and ``S + 4`` on every copy and flips
+a bit of the CRC field that B's release check keeps from ``S + 1`` as it is released after the
+replay of ``S``, with the helper of ``test_upsets.py``. B must fail with ``RECEIVE_STATE`` and its
+``FATAL`` cause, deliver every message that ends before ``S + 1`` and none after, and count the 3
+released flits in ``RECEIVE_DISCARDED`` but not those held behind ``S + 4`` (7 at the test's
+seed). After ``CTRL.RESTART`` on both sides, A's ``RETRY_DISCARDED`` must equal the flits from
+the last ACK that reached A, the held ones among them. B takes no ACK once it has failed, so its
+``RETRY_DISCARDED`` must lie between its flits whose ACK never reached its PHY inputs and those
+whose ACK had not reached them a grace time before the flip. The messages lost must be exactly
+those that end in ``S + 1`` or later, and the new session's traffic must arrive intact.
+
 Not verified yet
 ----------------
 
