@@ -619,24 +619,12 @@ Checks
        its vote. The other 14 cases of that test fail on such copies.
      - The flip lands where the wrong tag decides no verdict in that run. The case needs its flip
        timed to a verdict of the tagged flit.
-   * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` allows one
-       hidden go-back per quiet link-up after a retrain and no other. A replay-timer go-back that
-       a retrain clears before its first flit leaves is counted by the transmitter and shows
-       nothing on the lanes, so the check would fail on it although the design follows the
-       specification.
-     - The window is a few cycles, and no seed of the suite hits it. The lanes cannot show a
-       go-back that sent no flit, so the test would need the retrain's cycle to allow it.
-   * - After a quiet link-up the lane monitor keeps its link-up label, so a later replay-timer
-       go-back is labelled a link-up go-back (seen in ``flits_sent_across_retrains``, A->B from
-       711). The counts are not affected, but a check of a timer go-back against the replay
-       timer does not see such a go-back, so one that came too early would pass there.
-     - The label is cleared only when the monitor sees a go-back start, and a quiet link-up
-       shows none.
-   * - No test raises a fatal error while the link is disabled, and none combines a failed
-       release check with flits held behind a gap that is never filled.
-     - The first rests on reading the link manager. The second follows the count of
-       ``corners_hold_ram_loss_restart``, where the held flits are not counted, and of
-       ``corners_hold_output_upset_restart``, where every released flit is.
+   * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` cannot
+       tell whether a quiet link-up or a retrain near the replay timer's expiry hid a go-back, so
+       it allows one for each and would pass a transmitter that counted none there.
+     - The lanes show neither a flit flushed by a retrain nor a go-back that sent no flit. The
+       allowance is the one that the specification's rules leave open, as :doc:`verification`
+       gives it for ``test_lane_loss_credits.py``.
    * - The ``test_trace.py`` run checks the sequencer's link-control register only for the
        credit counters. Against the trace from before that register, 46 of its 12,546 cycles
        differ: word 0 and word 7 of 22 flits, each carrying the grant counter of one cycle

@@ -123,13 +123,36 @@ the transmitter's PHY inputs (the earliest that a replay was seen to follow at x
 is counted when its NAK arrives, whether or not any of its flits leave before ACKs free them. A
 replayed flit inside the running go-back belongs to it, one with a selective NAK delivered since
 it last left is a selective replay, and one of ``A`` with neither is a go-back of the replay
-timer or of a link-up (checked against the timer where a test sets ``replay_timeout``). A NAK of
+timer or of a link-up. A NAK of
 ``A`` that the transmitter ignored as recently replayed leaves the monitor a request, so a
 selective replay of ``A`` that the next replay continues is taken as the start of a go-back
-instead. Any other replay fails the test. ``dv/tests/top/test_monitor.py`` drives this
+instead. Any other replay fails the test.
+
+The monitor takes a side to have left up when a block shows it or when a control flit follows
+its idle or payload flits, and to have come up at its next idle or payload flit. A go-back from
+``A`` counts as the link-up's only until the first new flit after the link-up. If that new flit
+comes first, the link-up was quiet (the go-back freed everything or sent flushed flits, which
+show as new numbers), and a later go-back from ``A`` without a NAK must be the replay timer's.
+Where a test sets ``replay_timeout``, such a go-back must leave at least the time-out less 16
+cycles after the timer's last restart as the monitor bounds it from below (an ACK that freed
+flits, 16 cycles after the flit that carried it reached the transmitter, a go-back's first flit,
+or a flit time before the first flit after a link-up). When the side leaves up with flits
+outstanding, the monitor also decides whether a timer go-back may have started just before and
+been cleared before its first flit left. The timer may have expired if the next flit boundary
+after the side's last flit comes at least the time-out less 16 cycles after that lower bound.
+Its go-back would have shown unless the last flit began less than the time-out, 16 cycles and a
+flit time after the timer's latest possible restart, which also counts the first flit left
+outstanding after none were. ``quiet_link_ups`` and ``timer_before_retrain`` count the two
+cases.
+
+``dv/tests/top/test_monitor.py`` drives this
 classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
-during a go-back and NAKs that meet a timer go-back. It also drives the deframer and the monitor
-with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
+during a go-back and NAKs that meet a timer go-back. It hands whole flits to the monitor at x4
+for the link-up rules: a replay of ``A`` 300 cycles after a quiet link-up must fail and one
+after the time-out must be a timer go-back, a link-up go-back needs no timer, a link-up may be
+seen from control flits alone, and of retrains at, before and well after the timer's expiry and
+with nothing outstanding, only the first may hide a go-back. It also drives the deframer and the
+monitor with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
 cut by every lane going idle and by a lane outside the allowed set, filler cut short, a cut
 that the next block shows to be illegal or that no block follows, and a slot cut in its first
 cycle, which is kept as an expected failure.
@@ -1374,10 +1397,32 @@ alternately to A and B, each write 200 to 4,000 cycles after the previous link-u
 It reads the counters on a quiet link before the first write and after the last link-up, and each
 side's ``FLITS_SENT`` must grow by the new flit numbers on its lanes, as must the far
 ``FLITS_RECEIVED``, with every stream delivered once and in order and the link back at x4.
-``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the number of quiet
-link-ups after a retrain, those at which the first payload flit carries a new number. A go-back at
-link-up that starts at a flit flushed before it ever left is counted as a go-back, but the lanes
-show its flits as new ones.
+Every test of the file sets the lane monitors' ``replay_timeout`` to the reset value of
+``REPLAY_TIMER.REPLAY`` (1,024 cycles), so each timer go-back is checked against the timer.
+``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the monitor's count of
+quiet link-ups and of retrains at which a timer go-back may have been cleared before its first
+flit left (see the lane monitor above). A go-back at link-up that starts at a flit flushed before
+it ever left is counted as a go-back, but the lanes show its flits as new ones, and a timer
+go-back cleared by a retrain shows nothing.
+
+``test_fatal_cases.py`` raises receive-side fatal causes where no other test does.
+``fatal_while_disabled`` holds B's class 1 output not ready while both sides send on every class,
+clears ``CTRL.ENABLE`` on B once every flit is acknowledged, and then sets a held mark of B half
+a window above ``E``. B must stay disabled, ``FATAL_CAUSE`` must read ``RECEIVE_STATE``, no
+interrupt cause may be set and ``irq`` must stay low with only the ``FATAL`` cause enabled, and
+``RECEIVE_DISCARDED`` must read 0. The class 1 messages, whole in the receive buffer before the
+stop, must be delivered once the output is ready, and setting ``ENABLE`` again must bring the link
+back with ``FATAL_CAUSE`` clear, one session end each, nothing discarded and new traffic intact.
+``fatal_release_check_open_gap`` loses A->B flit ``S`` once and ``S + 4`` on every copy and flips
+a bit of the CRC field that B's release check keeps from ``S + 1`` as it is released after the
+replay of ``S``, with the helper of ``test_upsets.py``. B must fail with ``RECEIVE_STATE`` and its
+``FATAL`` cause, deliver every message that ends before ``S + 1`` and none after, and count the 3
+released flits in ``RECEIVE_DISCARDED`` but not those held behind ``S + 4`` (7 at the test's
+seed). After ``CTRL.RESTART`` on both sides, A's ``RETRY_DISCARDED`` must equal the flits from
+the last ACK that reached A, the held ones among them. B takes no ACK once it has failed, so its
+``RETRY_DISCARDED`` must lie between its flits whose ACK never reached its PHY inputs and those
+whose ACK had not reached them a grace time before the flip. The messages lost must be exactly
+those that end in ``S + 1`` or later, and the new session's traffic must arrive intact.
 
 Not verified yet
 ----------------
