@@ -237,7 +237,8 @@ on the design.
      - high
      - The receive checker compares its window and held flits with the hold buffer every cycle
        and raises the fatal cause ``RECEIVE_STATE``.
-     - ``test_rx_state_upset``
+     - ``test_rx_state_upset``, top ``sweeps_held_mark_x4``, ``sweeps_held_mark_x2`` and
+       ``sweeps_held_mark_x1`` for a held mark set above ``E`` (known issues)
    * - 28
      - The APB read data, ``pslverr`` and ``pready`` ran combinationally from ``apb_paddr`` to the
        output ports, which leaves 2.5 ns between the port budgets. The registers unit's layout
@@ -734,7 +735,7 @@ on the design.
        case counts the flipped flit and the four behind it, ``release_clean_random`` counts
        none), ``test_unpacker`` (``lost_tail_fatal_restart`` and ``lost_tail_session_end``
        count the cut flit once), top ``corners_hold_output_upset_restart`` against the receiver
-       model and ``corners_hold_ram_loss_restart``
+       model, ``corners_hold_ram_loss_restart`` and ``sweeps_stop_after_pass`` (known issues)
    * - 65
      - The hold buffer keeps the record count and directory of every slot in flops beside its
        store, 32 slots of 124 bits (3,968 bits, two thirds of the unit's 5,922 flops). The plan

@@ -143,8 +143,14 @@ computed from (row 67). These remain.
        flit 15 passes, while the walker is on its beat 5, and the three messages that end in
        beats 5 to 7 are neither delivered nor counted. With 8-byte messages on all four classes
        the walker keeps up, and ``upsets_stop_after_pass`` delivers every message of the passed
-       flit. The count follows the release check's verdicts, and an exact count would also have
-       to follow the walker's end of each flit. For a release check failure the count is exact,
+       flit. ``sweeps_stop_after_pass`` repeats the stop in one simulation. With the stop in the
+       cycle after the pass it loses messages for 16- to 56-byte messages on class 0 and for 32-
+       and 64-byte messages on all classes, and none for 8-byte messages or 64-byte messages on
+       class 0. With 16-byte messages on class 0 it loses them with the stop up to five cycles
+       after the pass and not six or seven. ``RECEIVE_DISCARDED`` followed the rule of the
+       specification in all 22 stops, and the strict mark accepts only the loss. The count
+       follows the release check's verdicts, and an exact count would also have to follow the
+       walker's end of each flit. For a release check failure the count is exact,
        because the walker has finished every passed flit before the next verdict.
 
        A fix was run on a copy of this version and is ready for the next RTL change. The
@@ -320,7 +326,11 @@ computed from (row 67). These remain.
        reaches beat 0 through the offer register and the sequencer's own link-control register,
        so both take three cycles from the upset, and the last slot start in FLITS mode meets the
        first ACK of the moved ``E``. That is one slot phase in 8 at x4, and by reading the RTL
-       one in 16 at x2 and 32 at x1. ``upsets_held_mark_slot_before_ack`` puts the slot start
+       one in 16 at x2 and 32 at x1. ``sweeps_held_mark_x4``, ``sweeps_held_mark_x2`` and
+       ``sweeps_held_mark_x1`` put the upset at each phase, every phase at x4 and some at x2 and x1
+       in the short run, and only phase 3 frees a flit, at every width. One run of all 16 phases
+       at x2 gave the same. Their strict marks accept only that loss.
+       ``upsets_held_mark_slot_before_ack`` puts the slot start
        one cycle after the upset, where it carries the old ACK, and nothing is lost. Outside CI
        the case was run with B released 0 to 11 cycles after A. Slot starts one and two cycles
        after the upset carried the old ACK, one three cycles after carried the ACK of the

@@ -502,6 +502,40 @@ B must count one CRC error, A must replay the flit, and both streams must arrive
 fatal cause. Every restart of both sides in this file also checks that no beat leaves a hold
 buffer between its session end and its unpacker's restart.
 
+``dv/tests/top/test_upset_sweeps.py`` runs two of these upsets many times in one simulation, with
+a new session for each. ``sweeps_held_mark_x4``, ``sweeps_held_mark_x2`` and
+``sweeps_held_mark_x1`` set the held mark of ``E + 1`` as ``upsets_held_mark_slot_after_ack``
+does, at each phase of B's next slot start after the upset, from 1 to the slot length (8, 16 or
+32 cycles). The x4 case takes every phase. The short run takes phases 1 to 8, 12 and 16 at x2
+and 1 to 5, 8, 16, 24 and 32 at x1, because every phase costs a session, and
+``UM_TOP_LENGTH=long`` takes them all. The narrow widths are set with ``CTRL.LANES``. Each side's
+slots are fixed by its block counter, which runs from its ``rst_n``, and the block period is one
+cycle longer than a whole number of slots, so one alignment of the two sides gives two phases.
+The test learns in which cycles of the block period B judges A's flits and B's sequencer takes a
+first beat, predicts the phase of every judged flit from them and checks each prediction against
+the slot start it then sees. Another phase of the same alignment is reached through
+``CTRL.RESTART`` of both sides, and another alignment through ``rst_n`` of B alone, released in
+the cycle that gives the most phases still to run. Every upset must raise ``RECEIVE_STATE``, stop
+B's hold buffer at ``E + 1`` and leave A freeing no flit that B has not released, every restart
+must keep the hold buffers quiet between session end and unpacker restart, and a last session
+must carry traffic both ways intact. At every width phase 3 frees the missing flit and no other
+phase run does, and the three cases are kept as expected failures for that loss alone
+(:doc:`known_issues`).
+
+``sweeps_stop_after_pass`` stops B's unpacker as ``upsets_stop_after_pass`` does, 22 times in one
+simulation with ``CTRL.RESTART`` of both sides between the stops. The stop comes in the cycle
+after a flit passes its release check for 8- to 64-byte messages on class 0 (every 8 bytes) and
+on all classes (8, 16, 32 and 64 bytes), and 0, 2 and 4 cycles after it for 8-byte messages and
+0 and 2 to 7 cycles after it for 16-byte messages on class 0. ``UM_TOP_LENGTH=long`` takes every
+4 bytes. The test records the cycles in which each released flit's beat 0 and beat 7 are taken
+and the unpacker's first stopped cycle. ``RECEIVE_DISCARDED`` must grow by the released flits
+whose verdict, two cycles after beat 7, did not come before the first stopped cycle
+(:doc:`specification`, Flits lost to a receive-side stop). One flit more is accepted when the
+flit that passed last did so within five cycles of the stop, because the fix for the walker's
+loss counts that flit as well. Every message that ends before the first counted flit must be
+delivered, and A must free no flit that B has not released. The case is kept as an expected
+failure for the messages it loses alone (:doc:`known_issues`).
+
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below and at 1 from a run of
 seeds 1 to 4, both marked as expected to fail for the selective share alone, so that every other
