@@ -53,7 +53,7 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
    * - The unpacker's data parity sees one upset per 16-bit group. Two upsets in one group of
        the beat FIFO, window, staging rows or write queue, or two in the fields of one word
        write, reach a message port unseen.
-     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 567 (see
+     - Parity detects odd counts only. A group of 16 bits keeps the extra flops at 311 (see
        :doc:`specification`, Unpacker data parity).
    * - An upset of one of the unpacker's parity bits in the write path is a false stop. It
        raises ``RECEIVE_STATE`` and drops every commit after it, so the messages not yet
@@ -61,12 +61,17 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        ``test_data_parity`` shows the stop for a parity bit in each stage.
      - Parity cannot tell which bit flipped, so it cannot correct.
    * - The output stage takes the corrected head row of its ring through the decode. An upset of
-       that row that lands in the last 2.7 ns or so before the edge at which the row moves can
+       that row that lands in the last 3.3 ns or so before the edge at which the row moves can
        reach the stage on the data path before the correction does, and all three copies then
        take the flipped bit, which the port delivers. By the Liberty estimate of the
        specification, a data bit passes the 4:1 select and the correcting XOR in about 1.0 ns,
-       and its correction follows about 2.7 ns later. An upset of the read stage in the landing
-       cycle reaches the new check bits of the ring row in the same way.
+       and its correction follows about 3.3 ns later. When the ring is empty the stage takes the
+       landing row straight from the RAM decode, which is the path of every row while the sink
+       takes a beat in every cycle, so an upset of a data or metadata bit in the RAM's read stage
+       that lands about 1 to 4.3 ns before the landing edge goes into all three copies
+       uncorrected and the port delivers it, ``tlast`` and ``tkeep`` included. An upset of the
+       read stage in the landing cycle reaches the new check bits of a ring row in the same way,
+       and is then corrected when the row moves.
      - By reading the RTL, not tested, since the simulation flips bits between edges. Like the
        write queue's window below, it exists only if an upset can land at any time within the
        cycle, and only for a row in the cycle in which it moves. A stage whose copies each took

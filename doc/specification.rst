@@ -1951,6 +1951,11 @@ one copy of the head, count or stage     outvoted, and the copy takes the vote b
 valid                                    edge
 =======================================  ======================================================
 
+The table holds for an upset that lands between the edges. One that lands within a few
+nanoseconds of the edge at which a row moves can reach the stage ahead of its correction, both
+from the ring head and from the RAM's read stage when the ring is empty (:doc:`known_issues`,
+Upsets).
+
 A ring row that its decode cannot correct never moves into the stage, so the class offers the
 rows ahead of it and then stops in front of it. That takes two upsets in one 64-bit group or in the
 metadata of a row while it waits, or a row that lands poisoned from the RAM. A poisoned row has
