@@ -115,9 +115,10 @@ output after some of its beats were taken. That message never shows ``TLAST``, a
 reset every output starts with a whole message, so a sink that is not reset with the block must
 drop the beats of a message that is open at the reset.
 
-A row that the receive buffer cannot correct (two upsets in one 64-bit group of its RAM or of
-its output FIFO row, or in the row's metadata) is never presented. Its output stops in front of that row, so the message
-that holds it never shows ``TLAST``, although its earlier beats may already have been taken.
+A row that the receive buffer or its output FIFO cannot correct (two upsets in one 64-bit group
+of the row, in the RAM or in the FIFO, or two in the row's metadata) is never presented. Its
+output stops in front of that row, so the message that holds it never shows ``TLAST``, although
+its earlier beats may already have been taken.
 ``FATAL_CAUSE.RECEIVE_STATE`` is set, and it is set again after every restart, because that
 output stays stopped until ``rst_n``. The other outputs go on as after any receive-side fatal
 error.

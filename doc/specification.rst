@@ -1720,7 +1720,7 @@ Receive message buffer
    by 2.56 ns after global route in ``make pnr`` on the paths from the data macros through the
    decode into the register that followed it. The macro's read access (5.42 ns at the slow
    corner) and the wires across the die left too little of the period for the decode and the
-   parity.
+   logic behind it.
 
    A read lands in the output FIFO two cycles after its grant, as before the move. Both steps of a
    read in flight are voted, and the room check of the read arbiter counts the rows of both, so the
@@ -1927,8 +1927,8 @@ Rows move one at a time. The stage takes a new row when it is empty or its row i
 same cycle. It takes the ring head, corrected by its decode, or, when the ring is empty, the first
 row that lands in that cycle. A landing row is always written into its slot, so no slot's load
 depends on ``tready``, and a row that goes straight on into the stage is skipped by the head. A row
-is therefore offered in the cycle after it lands, as before the stage was added, and the unit test
-``throughput`` (``make test``) still takes 1.0 beat per cycle with no stall at every message size.
+is therefore offered in the cycle after it lands, and the unit test ``throughput`` (``make test``)
+takes 1.0 beat per cycle with no stall at every message size.
 The head, the count of rows in the ring and the stage valid flag sit in one vote register per
 class.
 
@@ -1978,8 +1978,9 @@ Writing the corrected head back would put a third input on all 1,184 ring flops 
 encoder behind the head's decode, and it would still leave the rows behind the head unscrubbed.
 
 The output FIFOs have 7,928 flops, 1,982 per class (ring 4 x 296, stage 3 x 260, head, count and
-stage valid 3 x 6), against 4,492 for the four FIFOs with parity (4 x 277 per row and 3 x 5 for
-the head and count). By the estimate of `Check bits in the RAMs`_ the paths are:
+stage valid 3 x 6). The parity-checked FIFOs they replace had 4,492, 1,123 per class (four rows of
+277 bits and 3 x 5 for the head and count). By the estimate of `Check bits in the RAMs`_ the paths
+are:
 
 ================================================  ==============================================
 Path                                              Estimate at the slow corner, without wires
@@ -2002,10 +2003,6 @@ read stage to a ring row                          the RAM decode (3.7 ns), the e
                                                   that spreads the load to 780 flops (about
                                                   1.2 ns), after the 5.0 ns input delay
 ================================================  ==============================================
-
-The stage's copies take the corrected head row through the decode, so an upset of a ring head row
-that lands late in the cycle in which the row moves can reach the stage before its correction
-does (see the known issues).
 
 Latencies
 ---------
