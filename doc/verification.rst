@@ -545,9 +545,7 @@ the slot start it then sees. Another phase of the same alignment is reached thro
 the cycle that gives the most phases still to run. Every upset must raise ``RECEIVE_STATE``, stop
 B's hold buffer at ``E + 1`` and leave A freeing no flit that B has not released, every restart
 must keep the hold buffers quiet between session end and unpacker restart, and a last session
-must carry traffic both ways intact. At every width phase 3 frees the missing flit and no other
-phase run does, and the three cases are kept as expected failures for that loss alone
-(:doc:`known_issues`).
+must carry traffic both ways intact.
 
 ``sweeps_stop_after_pass`` stops B's unpacker as ``upsets_stop_after_pass`` does, 22 times in one
 simulation with ``CTRL.RESTART`` of both sides between the stops. The stop comes in the cycle
@@ -558,10 +556,9 @@ on all classes (8, 16, 32 and 64 bytes), and 0, 2 and 4 cycles after it for 8-by
 and the unpacker's first stopped cycle. ``RECEIVE_DISCARDED`` must grow by the released flits
 whose verdict, two cycles after beat 7, did not come before the first stopped cycle
 (:doc:`specification`, Flits lost to a receive-side stop). One flit more is accepted when the
-flit that passed last did so within five cycles of the stop, because the fix for the walker's
-loss counts that flit as well. Every message that ends before the first counted flit must be
-delivered, and A must free no flit that B has not released. The case is kept as an expected
-failure for the messages it loses alone (:doc:`known_issues`).
+flit that passed last did so within five cycles of the stop, because the unpacker also counts a
+passed flit that the walker still holds. Every message that ends before the first counted flit
+must be delivered, and A must free no flit that B has not released.
 
 ``dv/tests/top/test_seeds.py`` keeps top-level cases that failed at a seed other than their own,
 each at its ``UM_TOP_SEED``: ``pair_ber_1e4`` at 1005 from the sweep below and at 1 from a run of
@@ -650,6 +647,64 @@ cycles after a block on A's lanes, in steps of 8 (17 pytest cases, ``UM_RESTART_
 each restart both sides must be up with a confirmed session within the 25,000 cycles of
 :doc:`interface` (PHY), counted from the write, at x1 on lane maps that agree, with A sending on
 lane 1 or 2. The traffic after each restart must arrive intact.
+
+``test_lane_loss_credits.py`` follows the credit flow on the lanes. A ledger takes each
+receiver's grants from the cumulative counters in its idle and payload flits, and the rows that
+its far transmitter uses from the messages in the far end's new payload flits, each message
+taking a row at its first dword and at every eighth dword after it. No transmitter may use a row
+before its far receiver has sent the grant for it, no receiver may have more than 128 rows of a
+class granted and unused, and once the link is quiet every class must have 128 rows granted and
+unused, less the rows of a partly used unit. With every sink of both sides held, each class is
+then offered more 64-byte messages than its grant allows, and the lanes must carry exactly the
+messages that the 16-row start rule allows, counting the one unit that the four rows of the far
+output FIFO can free. In ``lane_loss_every_class`` A->B lane 1 loses receive valid and signal
+detect at x4 with every class of both sides busy. The link must come back at x2 (A->B on lanes
+2-3, B->A on lanes 0-1) with nothing lost or repeated, and the registers must agree with the
+lanes: one retrain each, ``FLITS_SENT`` and the far ``FLITS_RECEIVED`` equal to the new flits on
+the lanes, the replay and NAK counts, ``LIMITS.LOCK_MISS`` block errors on each receive lane that
+the far end idles and none elsewhere, no corrected byte and an empty ``OCCUPANCY``.
+``lane_loss_return_widen`` brings the lane back while the link runs at x2, and ``CTRL.RETRAIN``
+on A under traffic must bring the link back at x4 with two retrains each.
+``credits_one_class_held`` holds B's class 1 sink at x4 while A keeps every class busy. Class 1
+must stop on the lanes with fewer than 16 rows of grant left, and each other class must deliver
+at least the bytes it delivered in an equal window with all four busy.
+``degrade_mark_kept_across_retrain`` has B mark lane 1 by corrected bytes. After the errors stop,
+``CTRL.RETRAIN`` must bring the link back at x2 with the mark kept, and ``CTRL.RESTART`` on B,
+with the traffic delivered, must clear it and bring the link back at x4. ``retrain_mid_goback``
+loses A->B flit 60 and its selective replay under load at x4 and writes ``CTRL.RETRAIN`` to B once
+eight flits of the go-back that follows have left A. Nothing may be lost or repeated, and the
+ledger and the statistics are checked as in ``lane_loss_every_class``.
+``flits_sent_across_retrains`` writes ``CTRL.RETRAIN`` twelve times under traffic on every class,
+alternately to A and B, each write 200 to 4,000 cycles after the previous link-up (fixed seed).
+It reads the counters on a quiet link before the first write and after the last link-up, and each
+side's ``FLITS_SENT`` must grow by the new flit numbers on its lanes, as must the far
+``FLITS_RECEIVED``, with every stream delivered once and in order and the link back at x4.
+Every test of the file sets the lane monitors' ``replay_timeout`` to the reset value of
+``REPLAY_TIMER.REPLAY`` (1,024 cycles), so each timer go-back is checked against the timer.
+``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the monitor's count of
+quiet link-ups and of retrains at which a timer go-back may have been cleared before its first
+flit left (see the lane monitor above). A go-back at link-up that starts at a flit flushed before
+it ever left is counted as a go-back, but the lanes show its flits as new ones, and a timer
+go-back cleared by a retrain shows nothing.
+
+``test_fatal_cases.py`` raises receive-side fatal causes where no other test does.
+``fatal_while_disabled`` holds B's class 1 output not ready while both sides send on every class,
+clears ``CTRL.ENABLE`` on B once every flit is acknowledged, and then sets a held mark of B half
+a window above ``E``. B must stay disabled, ``FATAL_CAUSE`` must read ``RECEIVE_STATE``, no
+interrupt cause may be set and ``irq`` must stay low with only the ``FATAL`` cause enabled, and
+``RECEIVE_DISCARDED`` must read 0. The class 1 messages, whole in the receive buffer before the
+stop, must be delivered once the output is ready, and setting ``ENABLE`` again must bring the link
+back with ``FATAL_CAUSE`` clear, one session end each, nothing discarded and new traffic intact.
+``fatal_release_check_open_gap`` loses A->B flit ``S`` once and ``S + 4`` on every copy and flips
+a bit of the CRC field that B's release check keeps from ``S + 1`` as it is released after the
+replay of ``S``, with the helper of ``test_upsets.py``. B must fail with ``RECEIVE_STATE`` and its
+``FATAL`` cause, deliver every message that ends before ``S + 1`` and none after, and count the 3
+released flits in ``RECEIVE_DISCARDED`` but not those held behind ``S + 4`` (7 at the test's
+seed). After ``CTRL.RESTART`` on both sides, A's ``RETRY_DISCARDED`` must equal the flits from
+the last ACK that reached A, the held ones among them. B takes no ACK once it has failed, so its
+``RETRY_DISCARDED`` must lie between its flits whose ACK never reached its PHY inputs and those
+whose ACK had not reached them a grace time before the flip. The messages lost must be exactly
+those that end in ``S + 1`` or later, and the new session's traffic must arrive intact.
 
 Escalation margin
 ~~~~~~~~~~~~~~~~~
@@ -833,7 +888,8 @@ width cases of ``test_command_upset`` and ``test_sequencer[command_copies_flippe
 whose vote of those copies gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
 of registers that keep one copy, so it has no such faulty copy. The ``retrain_flipped`` cases of
 ``test_command_upset`` do the same for the sequencer's ``retrain`` flop. The top-level
-upset cases are in ``dv/tests/top/test_upsets.py`` (`Top-level tests`_).
+upset cases are in ``dv/tests/top/test_upsets.py`` and ``dv/tests/top/test_upset_sweeps.py``
+(`Top-level tests`_).
 
 ============================  ===================================================================
 Test                          What is checked
@@ -1399,64 +1455,6 @@ reset check that ``make synth`` runs on the same netlist. The target fails on a 
 or PDK file, a cell without a Liberty function, a standard cell left after flattening, any
 Verilator warning on the testbench and a failing test. Two faults planted in copies of the
 flat netlist (an inverted CRC flop input and an inverted gate on an output data bit) made it fail.
-
-``test_lane_loss_credits.py`` follows the credit flow on the lanes. A ledger takes each
-receiver's grants from the cumulative counters in its idle and payload flits, and the rows that
-its far transmitter uses from the messages in the far end's new payload flits, each message
-taking a row at its first dword and at every eighth dword after it. No transmitter may use a row
-before its far receiver has sent the grant for it, no receiver may have more than 128 rows of a
-class granted and unused, and once the link is quiet every class must have 128 rows granted and
-unused, less the rows of a partly used unit. With every sink of both sides held, each class is
-then offered more 64-byte messages than its grant allows, and the lanes must carry exactly the
-messages that the 16-row start rule allows, counting the one unit that the four rows of the far
-output FIFO can free. In ``lane_loss_every_class`` A->B lane 1 loses receive valid and signal
-detect at x4 with every class of both sides busy. The link must come back at x2 (A->B on lanes
-2-3, B->A on lanes 0-1) with nothing lost or repeated, and the registers must agree with the
-lanes: one retrain each, ``FLITS_SENT`` and the far ``FLITS_RECEIVED`` equal to the new flits on
-the lanes, the replay and NAK counts, ``LIMITS.LOCK_MISS`` block errors on each receive lane that
-the far end idles and none elsewhere, no corrected byte and an empty ``OCCUPANCY``.
-``lane_loss_return_widen`` brings the lane back while the link runs at x2, and ``CTRL.RETRAIN``
-on A under traffic must bring the link back at x4 with two retrains each.
-``credits_one_class_held`` holds B's class 1 sink at x4 while A keeps every class busy. Class 1
-must stop on the lanes with fewer than 16 rows of grant left, and each other class must deliver
-at least the bytes it delivered in an equal window with all four busy.
-``degrade_mark_kept_across_retrain`` has B mark lane 1 by corrected bytes. After the errors stop,
-``CTRL.RETRAIN`` must bring the link back at x2 with the mark kept, and ``CTRL.RESTART`` on B,
-with the traffic delivered, must clear it and bring the link back at x4. ``retrain_mid_goback``
-loses A->B flit 60 and its selective replay under load at x4 and writes ``CTRL.RETRAIN`` to B once
-eight flits of the go-back that follows have left A. Nothing may be lost or repeated, and the
-ledger and the statistics are checked as in ``lane_loss_every_class``.
-``flits_sent_across_retrains`` writes ``CTRL.RETRAIN`` twelve times under traffic on every class,
-alternately to A and B, each write 200 to 4,000 cycles after the previous link-up (fixed seed).
-It reads the counters on a quiet link before the first write and after the last link-up, and each
-side's ``FLITS_SENT`` must grow by the new flit numbers on its lanes, as must the far
-``FLITS_RECEIVED``, with every stream delivered once and in order and the link back at x4.
-Every test of the file sets the lane monitors' ``replay_timeout`` to the reset value of
-``REPLAY_TIMER.REPLAY`` (1,024 cycles), so each timer go-back is checked against the timer.
-``REPLAYS_GOBACK`` may exceed the go-backs that the lanes show by at most the monitor's count of
-quiet link-ups and of retrains at which a timer go-back may have been cleared before its first
-flit left (see the lane monitor above). A go-back at link-up that starts at a flit flushed before
-it ever left is counted as a go-back, but the lanes show its flits as new ones, and a timer
-go-back cleared by a retrain shows nothing.
-
-``test_fatal_cases.py`` raises receive-side fatal causes where no other test does.
-``fatal_while_disabled`` holds B's class 1 output not ready while both sides send on every class,
-clears ``CTRL.ENABLE`` on B once every flit is acknowledged, and then sets a held mark of B half
-a window above ``E``. B must stay disabled, ``FATAL_CAUSE`` must read ``RECEIVE_STATE``, no
-interrupt cause may be set and ``irq`` must stay low with only the ``FATAL`` cause enabled, and
-``RECEIVE_DISCARDED`` must read 0. The class 1 messages, whole in the receive buffer before the
-stop, must be delivered once the output is ready, and setting ``ENABLE`` again must bring the link
-back with ``FATAL_CAUSE`` clear, one session end each, nothing discarded and new traffic intact.
-``fatal_release_check_open_gap`` loses A->B flit ``S`` once and ``S + 4`` on every copy and flips
-a bit of the CRC field that B's release check keeps from ``S + 1`` as it is released after the
-replay of ``S``, with the helper of ``test_upsets.py``. B must fail with ``RECEIVE_STATE`` and its
-``FATAL`` cause, deliver every message that ends before ``S + 1`` and none after, and count the 3
-released flits in ``RECEIVE_DISCARDED`` but not those held behind ``S + 4`` (7 at the test's
-seed). After ``CTRL.RESTART`` on both sides, A's ``RETRY_DISCARDED`` must equal the flits from
-the last ACK that reached A, the held ones among them. B takes no ACK once it has failed, so its
-``RETRY_DISCARDED`` must lie between its flits whose ACK never reached its PHY inputs and those
-whose ACK had not reached them a grace time before the flip. The messages lost must be exactly
-those that end in ``S + 1`` or later, and the new session's traffic must arrive intact.
 
 Not verified yet
 ----------------
