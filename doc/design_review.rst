@@ -239,7 +239,7 @@ known issue in :doc:`known_issues` is not yet shown to hold on the design.
      - The receive checker compares its window and held flits with the hold buffer every cycle
        and raises the fatal cause ``RECEIVE_STATE``.
      - ``test_rx_state_upset``, top ``sweeps_held_mark_x4``, ``sweeps_held_mark_x2`` and
-       ``sweeps_held_mark_x1`` for a held mark set above ``E`` (known issues)
+       ``sweeps_held_mark_x1`` for a held mark set above ``E`` (row 80)
    * - 28
      - The APB read data, ``pslverr`` and ``pready`` ran combinationally from ``apb_paddr`` to the
        output ports, which leaves 2.5 ns between the port budgets. The registers unit's layout
@@ -739,7 +739,7 @@ known issue in :doc:`known_issues` is not yet shown to hold on the design.
        case counts the flipped flit and the four behind it, ``release_clean_random`` counts
        none), ``test_unpacker`` (``lost_tail_fatal_restart`` and ``lost_tail_session_end``
        count the cut flit once), top ``corners_hold_output_upset_restart`` against the receiver
-       model, ``corners_hold_ram_loss_restart`` and ``sweeps_stop_after_pass`` (known issues)
+       model, ``corners_hold_ram_loss_restart`` and ``sweeps_stop_after_pass``
    * - 65
      - The hold buffer keeps the record count and directory of every slot in flops beside its
        store, 32 slots of 124 bits (3,968 bits, two thirds of the unit's 5,922 flops). The plan
@@ -919,8 +919,9 @@ known issue in :doc:`known_issues` is not yet shown to hold on the design.
        events flop, and nothing on the walker's paths. The stop still drops from the cycle after
        the cause, so the count can exceed the loss by one flit (:doc:`specification`, Flits lost
        to a receive-side stop).
-     - top ``upsets_stop_after_pass_walker_behind`` (2 flits counted from flit 15) and
-       ``upsets_stop_after_pass`` (4 from flit 15), ``test_unpacker``
+     - top ``upsets_stop_after_pass_walker_behind`` (2 flits counted from flit 15),
+       ``upsets_stop_after_pass`` (4 from flit 15) and ``sweeps_stop_after_pass`` (22 stops 0 to
+       7 cycles after a pass), ``test_unpacker``
        (``stop_after_pass_walker_behind``, which fails on the design before the fix, and
        ``stop_after_pass_walker_done``), the unpacker checker's assertions that the walker is
        never two flits off the judge tag (it fires on a copy whose walker keeps its tag across a
@@ -938,8 +939,9 @@ known issue in :doc:`known_issues` is not yet shown to hold on the design.
        the offer registers get no load multiplexer. The bound checker asserts that every flit
        up to a new ACK offer is released, stored or being written.
      - top ``upsets_held_mark_slot_after_ack`` and ``upsets_held_mark_slot_before_ack``,
-       ``test_rx_state_upset`` (``held_mark_at_judge`` at x4, x2 and x1, which fails on the
-       previous design)
+       ``sweeps_held_mark_x4``, ``sweeps_held_mark_x2`` and ``sweeps_held_mark_x1`` (the upset at
+       each slot phase), ``test_rx_state_upset`` (``held_mark_at_judge`` at x4, x2 and x1, which
+       fails on the previous design)
 
 Independent message-port clocks
 -------------------------------

@@ -77,7 +77,8 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        cycle, and only for a row in the cycle in which it moves. A stage whose copies each took
        a separately corrected row would need three decodes per class.
    * - The head of the hold buffer's output queue and the head of the unpacker's write queue
-       pass their data from one check to the next within a cycle, as the port check above does.
+       pass their data from one check to the next within a cycle, as the output stage's head row
+       above does.
        The walker forms the parity of each 16-bit group from the released beat through four XOR
        levels, in the cycle in which the release check's first CRC stage takes the beat through
        up to six. The write queue's head drives the RAM's data, address and mask and the commit
@@ -88,9 +89,9 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        check bits, or writes a good word to a wrong address or takes a wrong committed end, and
        the message port delivers wrong data.
      - By reading the RTL and by logic depth, not timed and not tested, because the simulation
-       flips bits between edges. Like the port window, it exists only if an upset can land at
-       any time within the cycle. A voted register does not have it, because one copy cannot
-       change the vote's output.
+       flips bits between edges. Like the output stage's window above, it exists only if an upset
+       can land at any time within the cycle. A voted register does not have it, because one copy
+       cannot change the vote's output.
    * - The release check's count of released flits relies on the hold buffer releasing nothing
        between its own restart at the session end and the unpacker's restart a few cycles
        later. The hold buffer is empty then and the link must train again, so nothing can come,
@@ -150,9 +151,10 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        number compare have not been laid out. By logic depth they add about five XOR levels
        after the plan is built and about eight between the plan FIFO head and the walker's
        ``plan_valid``, which runs beside the longer segment compares of the walker.
-     - ``make synth`` of commit 22553ec had them and no failing endpoint without wire delay, and
-       the unpacker's files other than its output FIFOs have not changed since. The unpacker's
-       layout has not reached its end (Figures and physical design).
+     - ``make synth`` of commit 3f0809b had them and no failing endpoint without wire delay. Of
+       the parser, the release check and the walker, only the walker has changed since, by the
+       output of its oldest flit tag. The unpacker's layout has not reached its end (Figures and
+       physical design).
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -226,7 +228,7 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        the top-level case ``failures_message_buffer_double_upset`` shows the return to failed
        after each of two restarts and the recovery after ``rst_n``. ``test_output_upset`` shows
        the same stop for two upsets in one code word of a ring row at each slot. A single upset
-       no longer stops a class.
+       does not stop a class.
      - The message ports have no poison or abort mark that would end the partial message, and
        rows of a new session would be appended to it at the sink. We stop the class instead, so
        no wrong data leaves it, which ``test_ram_upset`` and ``test_output_upset`` show.
@@ -293,7 +295,9 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        ``upsets_held_mark_slot_before_ack`` set the mark of ``E + 1`` as flit ``E`` is judged, with
        B's next slot start three and one cycles later. Both flits carry the ACK of ``E - 1``, and A
        frees nothing that B did not release. The unit case ``held_mark_at_judge`` checks the offer
-       in every cycle at x4, x2 and x1, so every slot phase is covered.
+       in every cycle at x4, x2 and x1, so every slot phase is covered, and the top-level sweeps
+       ``sweeps_held_mark_x4``, ``_x2`` and ``_x1`` require the same of every phase that they
+       reach (:doc:`verification`, Top-level tests).
    * - Two upsets in one 64-bit group of a retry slot, or three that the decode miscorrects, are
        replayed as read and rejected at the far end on every replay, so the link fails with
        ``REPLAY_STUCK`` about four retrain periods later and software must restart it. The flits
@@ -505,10 +509,13 @@ Figures and physical design
        and a8a4dff and judged again by the sign-off check at this version's constraints (``make
        pnr UM_PNR_CHECK_ONLY=1``), the packer on c405984 judged the same way, the hold buffer
        (39fe2d0) and link manager (1319855), and the retry buffer and FEC decoder (31f6dce) and
-       sequencer (3f0809b) laid out at these constraints, each on files of that unit that are the
-       same as this version's. The unpacker has no finished layout at these constraints. The packer's slack after
-       global route, +0.232 ns, misses the aim of +1.0 ns that its timing changes were made for.
-       The figures are in the README's layout table.
+       sequencer (3f0809b) laid out at these constraints. Each of these units' files is the same
+       as this version's, except the receive checker's. It has since taken the kept offer of link
+       control after a receive state fault, which adds a select on the ACK leg of its choice, and
+       no ``make synth`` or layout has run on it since. The unpacker has no finished layout at
+       these constraints. The packer's slack after global route, +0.232 ns, misses the aim of
+       +1.0 ns that its timing changes were made for. The figures are in the README's layout
+       table.
      - The port delays of the earlier constraints started at the ideal clock edge, so an input
        path was timed as if its neighbour's flop had no clock tree in front of it. The units laid
        out before the change were judged again at these constraints, and the hold buffer, retry
@@ -516,7 +523,8 @@ Figures and physical design
        The dense units take cell padding, which cut the first detailed-routing pass of the packer
        from 103,971 to 38,903 violations and of the FEC decoder from 53,555 to 20,571.
    * - The unpacker has no layout at this version's constraints. Its run on commit 31f6dce,
-       whose unpacker files were this version's but for the output FIFOs, had -0.103 ns after
+       whose unpacker files were this version's but for the output FIFOs and the count of a
+       passed flit that the walker still holds, had -0.103 ns after
        global route at one endpoint, the output FIFO's former parity check into
        ``egress.tvalid[0]``. Its first
        detailed-routing pass took 50 minutes and left 121,531 violations, 50,603 Metal2 shorts
@@ -531,7 +539,8 @@ Figures and physical design
        The output stage now takes ``tvalid`` from its voted valid flag, so no check is on that
        path (specification, Output FIFOs).
    * - The whole instance of commit 3f0809b, whose design files are this version's but for the
-       unpacker's output FIFOs, placed by
+       unpacker's output FIFOs and its count of a passed flit that the walker still holds, and the
+       receive checker's kept offer, placed by
        ``make pnr UM_PNR_UNITS=um_link`` through global placement only (die 5200 x 3800 um,
        360,411 cells, 47.9% utilization, 27 minutes), fails setup at the slow corner by up to
        -0.845 ns at 4 endpoints, every one an ``m_axisN_tvalid`` from the unpacker's output FIFO
@@ -576,11 +585,13 @@ Figures and physical design
        causes, and no failing endpoint without wire delay (+4.092 ns on the unpacker's worst
        path, a macro read into the check-bit decode). The unpacker has not been laid out since.
    * - The block is still large. The hold buffer's 1,156-bit output queue, the unpacker's
-       output FIFO rings (4,736 bits) and output stages (3,120 flops in three copies), staging (1,920 bits), write queue (1,623 bits) and beat FIFO
-       (1,024 bits), the sequencer's output buffer (2,088 bits) and the retry buffer's read ring
-       and write buffer (2,048 and 1,024 bits, the ring now four words deep for the RAM's read
-       stage) are the arrays over 1,000 bits not named in the plan (``make synth``, flop
-       arrays). The retry buffer's register for a last word waiting for its CRC adds 512 bits.
+       output FIFO rings (4,736 bits) and output stages (3,120 flops in three copies), staging
+       (1,920 bits), write queue (1,623 bits) and beat FIFO (1,024 bits), the sequencer's output
+       buffer (2,088 bits) and the retry buffer's read ring and write buffer (2,048 and 1,024
+       bits, the ring now four words deep for the RAM's read stage) are the arrays over 1,000
+       bits not named in the plan (``make synth``, flop arrays, and for the output FIFOs, which
+       no ``make synth`` has had, a count from the RTL). The retry buffer's register for a last
+       word waiting for its CRC adds 512 bits.
        The hold buffer's slot directory and record counts (3,968 bits) are gone, because a flit
        read from the store now has its beat 7 read first into a 256-bit tail register, a flit
        still being written takes its directory from a 120-bit copy of the write port's, and the
@@ -592,8 +603,8 @@ Figures and physical design
        read_slang -D UM_SRAM_MACROS --ignore-assertions --allow-toplevel-iface-ports um_pkg.sv
        lib/um_secded_pkg.sv if/um_hold_if.sv if/um_release_if.sv if/um_link_status_if.sv
        lib/um_ram_2p.sv -F hold/um_hold_buffer.f --top um_hold_buffer; synth -top
-       um_hold_buffer -flatten; stat"``). The unpacker's data parity grows its four arrays by 256, 128, 99 and 64 bits
-       (counted with Yosys, not ``make synth``). ``make synth`` of commit 22553ec, which has this change, gives the hold buffer 10,752 cells and
+       um_hold_buffer -flatten; stat"``). The unpacker's data parity grows its staging, write
+       queue and beat FIFO by 128, 99 and 64 bits (counted with Yosys, not ``make synth``). ``make synth`` of commit 22553ec, which has this change, gives the hold buffer 10,752 cells and
        2,033 flops against 32,185 and 6,156 on commit 835f8a2.
      - Each of the others needs a change of timing and its proofs or tests, which did not fit
        in this version. We read the retry buffer and the sequencer for this and changed
@@ -621,7 +632,9 @@ Checks
      - Reason
    * - ``test_state_upset`` (``upset_judge_tag``) passes on a copy of the design whose vote
        gives only the flipped copy, so it does not show that the release check's judge tag needs
-       its vote. The other 14 cases of that test fail on such copies.
+       its vote. The other 14 cases of that test failed on such copies. Two of them
+       (``upset_egress_head`` and ``upset_egress_count``) now flip the output FIFOs' own vote
+       register and have not been run on such a copy since.
      - The flip lands where the wrong tag decides no verdict in that run. The case needs its flip
        timed to a verdict of the tagged flit.
    * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` cannot
