@@ -127,7 +127,7 @@ async def new_session_traffic(env, after_restart):
 async def held_mark_at_judge(dut, release_b, slot_start):
     """B accepts A's payload flits in order. In the cycle in which B judges flit E, an upset sets
     B's held mark of E + 1, which is still on its way, so E moves over it. B must fail with
-    RECEIVE_STATE before a flit leaves with the ACK of E + 1, because A would free that flit and B
+    RECEIVE_STATE and no flit may leave with the ACK of E + 1, because A would free that flit and B
     never stores it. B is released `release_b` cycles after A, which puts B's next slot start
     `slot_start` cycles after the upset."""
     env = Env(dut, mode="pair", seed=SEED + 40)
@@ -214,7 +214,8 @@ async def held_mark_at_judge(dut, release_b, slot_start):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def upsets_held_mark_slot_after_ack(dut):
-    """B's slot starts three cycles after the upset, the first cycle that offers the ACK of E + 1."""
+    """B's slot starts three cycles after the upset, the first that would carry the ACK of E + 1
+    without the kept offer."""
     await held_mark_at_judge(dut, release_b=3, slot_start=3)
 
 
