@@ -505,15 +505,13 @@ Figures and physical design
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
    * - ``make pnr`` at this version's constraints passes for ten of the eleven units: the lane
-       units, registers, aligner and receive checker on layouts made on commits c405984, 8d40415
-       and a8a4dff and judged again by the sign-off check at this version's constraints (``make
-       pnr UM_PNR_CHECK_ONLY=1``), the packer on c405984 judged the same way, the hold buffer
-       (39fe2d0) and link manager (1319855), and the retry buffer and FEC decoder (31f6dce) and
-       sequencer (3f0809b) laid out at these constraints. Each of these units' files is the same
-       as this version's, except the receive checker's. It has since taken the kept offer of link
-       control after a receive state fault, which adds a select on the ACK leg of its choice, and
-       no ``make synth`` or layout has run on it since. The unpacker has no finished layout at
-       these constraints. The packer's slack after global route, +0.232 ns, misses the aim of
+       units, registers and aligner on layouts made on commits c405984 and 8d40415 and judged
+       again by the sign-off check at this version's constraints (``make pnr
+       UM_PNR_CHECK_ONLY=1``), the packer on c405984 judged the same way, the hold buffer
+       (39fe2d0) and link manager (1319855), the retry buffer and FEC decoder (31f6dce), the
+       sequencer (3f0809b) and the receive checker (ec07162) laid out at these constraints. Each
+       of these units' files is the same as this version's. The unpacker has no finished layout
+       at these constraints. The packer's slack after global route, +0.232 ns, misses the aim of
        +1.0 ns that its timing changes were made for. The figures are in the README's layout
        table.
      - The port delays of the earlier constraints started at the ideal clock edge, so an input
@@ -522,22 +520,25 @@ Figures and physical design
        buffer, FEC decoder and sequencer were laid out again. Routing is what takes the time.
        The dense units take cell padding, which cut the first detailed-routing pass of the packer
        from 103,971 to 38,903 violations and of the FEC decoder from 53,555 to 20,571.
-   * - The unpacker has no layout at this version's constraints. Its run on commit 31f6dce,
-       whose unpacker files were this version's but for the output FIFOs and the count of a
-       passed flit that the walker still holds, had -0.103 ns after
-       global route at one endpoint, the output FIFO's former parity check into
-       ``egress.tvalid[0]``. Its first
-       detailed-routing pass took 50 minutes and left 121,531 violations, 50,603 Metal2 shorts
-       and 44,106 Metal2 spacing among them, while global route had used 25% of Metal2 with no
-       overflow. It was stopped by hand, so it is not an attempt.
-     - The violations are the pin-access pattern that cell padding cleared in the other dense
-       units, so the unpacker now takes the same padding and routing layer share. No run with it
-       has finished. A register copy of each class's head row with a parity check of its own did
-       not shorten the ``tvalid`` path, because the copy's check reached the copy's own load
-       through ``tvalid``, the pop and the slot select into about 1,100 flops. In a
-       whole-instance placement of such a copy, 276 endpoints failed there by up to -0.93 ns.
-       The output stage now takes ``tvalid`` from its voted valid flag, so no check is on that
-       path (specification, Output FIFOs).
+   * - The unpacker has no layout at this version's constraints. Three runs were made in the
+       last round, and none is an attempt. On commit b4a9f20, with the dense units' cell padding
+       and half of every routing layer, global route ended each round of 30 congestion
+       iterations with about 1,900 overflows and restarted after dropping a clock net's
+       non-default rule, three rounds alike. On commit a76ed90, with half of Metal2 only, global
+       route ended with no overflow, and the repair after it left -0.70 ns at
+       ``egress.tvalid[3]``, through the output FIFO's former parity check. The run on this
+       version's files did not finish before this version was made.
+     - The overflows of the first run lay along the macro channels and over the two columns, 694
+       of 894 horizontal at the step-15 report, so the derating of the layers above Metal2 was
+       cut (``syn/fastroute_unpacker.tcl``). The earlier run on commit 31f6dce, without
+       derating or padding, had no overflow but left 121,531 violations after its first
+       detailed-routing pass, mostly Metal2 shorts and spacing, which is the pin-access pattern
+       that padding and the Metal2 derating cleared in the other dense units. The
+       ``tvalid`` path of the second run is gone in this version, whose output stage takes
+       ``tvalid`` from its voted valid flag (specification, Output FIFOs). A register copy of
+       each class's head row with a parity check of its own, tried before, did not shorten that
+       path, because the copy's check reached the copy's own load through ``tvalid``, the pop
+       and the slot select into about 1,100 flops.
    * - The whole instance of commit 3f0809b, whose design files are this version's but for the
        unpacker's output FIFOs and its count of a passed flit that the walker still holds, and the
        receive checker's kept offer, placed by
@@ -584,14 +585,13 @@ Figures and physical design
        had these votes, the release check, the waiting commits and the stop on receive-side
        causes, and no failing endpoint without wire delay (+4.092 ns on the unpacker's worst
        path, a macro read into the check-bit decode). The unpacker has not been laid out since.
-   * - The block is still large. The hold buffer's 1,156-bit output queue, the unpacker's
-       output FIFO rings (4,736 bits) and output stages (3,120 flops in three copies), staging
-       (1,920 bits), write queue (1,623 bits) and beat FIFO (1,024 bits), the sequencer's output
-       buffer (2,088 bits) and the retry buffer's read ring and write buffer (2,048 and 1,024
-       bits, the ring now four words deep for the RAM's read stage) are the arrays over 1,000
-       bits not named in the plan (``make synth``, flop arrays, and for the output FIFOs, which
-       no ``make synth`` has had, a count from the RTL). The retry buffer's register for a last
-       word waiting for its CRC adds 512 bits.
+   * - The block is still large. The hold buffer's 1,032-bit output queue, the unpacker's
+       staging (2,040 bits), write queue (1,722 bits), four output FIFO rings (1,184 bits each)
+       and beat FIFO (1,088 bits), the sequencer's output buffer (2,080 bits) and the retry
+       buffer's read ring and write buffer (2,048 and 1,024 bits, the ring four words deep for
+       the RAM's read stage) are the arrays over 1,000 bits not named in the plan (``make
+       synth`` of commit bf00b02, flop arrays). The output stages add 3,120 flops in three
+       copies. The retry buffer's register for a last word waiting for its CRC adds 512 bits.
        The hold buffer's slot directory and record counts (3,968 bits) are gone, because a flit
        read from the store now has its beat 7 read first into a 256-bit tail register, a flit
        still being written takes its directory from a 120-bit copy of the write port's, and the

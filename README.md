@@ -61,13 +61,14 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   stop drops are counted in `RECEIVE_DISCARDED`. The upsets that are not yet covered are listed
   in the known issues.
 
-This is version 0.9, and release 1.0 is not made, for two reasons. A release must pass `make
-pnr`, and at this version's constraints ten of the eleven units pass every check (see Measured
-results). The unpacker does not yet, because none of its runs at these constraints has finished. A release also
-has no known data corruption or hang, and two single upsets are shown to lose messages without a
-count, in the top-level cases `upsets_held_mark_slot_after_ack` and
-`upsets_stop_after_pass_walker_behind`, which are kept as expected failures. The known issues list
-these and the other upsets that are still not covered. The later work named for the block (x8
+This is version 0.9, and release 1.0 is not made. A release must pass `make pnr`, and at this
+version's constraints ten of the eleven units pass every check (see Measured results). The
+unpacker does not yet. Its output FIFOs now carry check bits and offer from a voted stage, which
+takes the parity check off `m_axisN_tvalid`, and this version of the unit has not been laid out.
+A release also has no known data corruption or hang. No single upset is now shown by a test to
+lose messages without a count or to stop a class until `rst_n`, but the known issues list the
+upsets that are still not covered, among them windows of a few nanoseconds before a clock edge
+in which an upset can reach a message port, found by reading the RTL. The later work named for the block (x8
 width, standby with a retained retry buffer, release before the CRC with poison marking and
 independent message-port clocks) is not built. The plan for the message-port clocks is in
 the document Independent message-port clocks.
@@ -188,9 +189,9 @@ Other checks, each from its own target:
 | `make mutants` | in the latest `.ci/run` on commit 42ad4a5: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 7 rows at a time, in 104 s, peak 2.9 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | on commit 5911073, whose models are this version's, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
-| `make synth` | on commit 3f0809b, whose design files are this version's but for the unpacker's output FIFOs: 456,931 cells (193,756 of them synthesis buffers), 47,483 flops and 10.10 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.812 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 27 min beside layouts |
-| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 3f0809b), flattened by Yosys and simulated in Verilator: 6,851 cycles, 11 min 15 s (6 to flatten, 5 to build, under 1 to simulate) |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker does not pass on this version. Its run on commit 31f6dce, whose unpacker files were this version's but for the output FIFOs, had -0.10 ns after global route at one endpoint and left 121,531 violations after its first detailed-routing pass, and it was stopped by hand for an RTL change that was then taken out again, so it is not an attempt. The unit now takes the dense units' cell padding, and no run with it has finished (known issues) |
+| `make synth` | on commit bf00b02, whose design files are this version's: 498,466 cells (214,867 of them synthesis buffers), 50,920 flops and 10.57 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.831 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 24 min 35 s beside layouts and tests. The unpacker's worst path, +5.373 ns, now runs from `m_axis3_tready` into its output stage's state |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit bf00b02), flattened by Yosys and simulated in Verilator: 6,851 cycles, 10 min 13 s beside layouts and tests |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker has no finished layout on this version, and none of its runs so far is an attempt (layout table and known issues) |
 | `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 3f0809b), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 360,411 cells, 47.9% utilization, 27 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.845 ns at 4 endpoints, all of them `m_axisN_tvalid` from the unpacker's former output FIFO parity check (this version takes `tvalid` from a voted flop and has not been placed), and hold fails at 593 endpoints at the slow corner and 37,585 at the fast corner (up to -0.694 ns), since the flow repairs hold only after the clock tree (known issues) |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
@@ -208,9 +209,9 @@ violations and no unrouted net.
 | `um_hold_buffer` | 143,120 | 2000 x 1400 | +0.136 / +4.871 | +0.008 / +0.161 | passes. Laid out at this version's constraints on commit 39fe2d0, whose hold buffer files are those of this version (10,475 router violations after the first pass, 0 after the ninth, then rounds after antenna repair; 1 h 59 min wall beside other layouts and tests, peak 1.87 GB). Its layout on c405984 fails this version's check by -0.382 ns at 3 endpoints, on input paths into the check-bit macro |
 | `um_rx_aligner` | 157,056 | 1367 x 1367 at 30% | +0.431 / +4.612 | +0.469 / +0.173 | passes. Laid out on 8d40415 (2 h 14 min) |
 | `um_sequencer` | 67,928 | 944 x 944 | +0.560 / +1.651 | +0.556 / +0.193 | passes. Laid out at this version's constraints on commit 3f0809b, whose sequencer files are those of this version (17,872 violations after the first pass, 0 after the sixth, then rounds after antenna repair; 1 h 23 min wall beside other layouts and tests, peak 1.65 GB) |
-| `um_rx_checker` | 152,685 | 1269 x 1269 at 30% | +0.088 / +1.938 | +0.516 / +0.174 | passes. Laid out on a8a4dff (2 h 15 min) |
+| `um_rx_checker` | 152,724 | 1271 x 1271 at 30% | +0.712 / +2.159 | +0.454 / +0.166 | passes. Laid out at this version's constraints on commit ec07162, whose receive checker files are those of this version (19,290 violations after the first pass, 0 after the fifth; 59 min wall beside other layouts and tests, peak 2.47 GB) |
 | `um_link_manager` | 11,134 | 389 x 389 | +2.387 / +2.394 | +0.513 / +0.178 | passes. Laid out at this version's constraints on commit 1319855, whose link manager files are those of this version (25 min, peak 0.68 GB) |
 | `um_replay` | 181,221 | 2200 x 1500 | +0.243 / +4.673 | +0.090 / +0.059 | passes. Laid out at this version's constraints on commit 31f6dce, whose retry buffer files are those of this version (26,163 violations after the first pass, 0 after the twelfth, then rounds after antenna repair; 1 h 57 min wall beside other layouts and tests, peak 2.58 GB) |
 | `um_msg_packer` | 443,058 | 2269 x 2269 at 30% | +0.589 / +1.687 | +0.520 / +0.186 | passes. Laid out on c405984, whose packer files are those of this version (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB). Its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
 | `um_fec_decoder` | 192,532 | 1492 x 1492 at 30% with cell padding | +0.677 / +1.937 | +0.509 / +0.179 | passes. Laid out at this version's constraints on commit 31f6dce, whose FEC decoder files are those of this version (20,571 violations after the first pass, 0 after the seventh, then rounds after antenna repair; 1 h 42 min wall beside other layouts and tests, peak 3.66 GB) |
-| `um_msg_unpacker` | | 2700 x 2700, now with cell padding | -0.10 after global route | | not laid out on this version. The run on commit 31f6dce, whose unpacker files were those of this version but for the output FIFOs, had -0.103 ns after global route at one endpoint (the former output FIFO parity check into `egress.tvalid[0]`), and its first detailed-routing pass took 50 min and left 121,531 violations (50,603 Metal2 shorts and 44,106 Metal2 spacing among them) while global route had used 25% of Metal2 with no overflow. It was stopped by hand and is not an attempt. The unit now takes the dense units' cell padding |
+| `um_msg_unpacker` | | 2700 x 2700 with cell padding | | | not laid out on this version. On commit b4a9f20, with half of every routing layer, global route ended each round of 30 congestion iterations with about 1,900 overflows along the macro channels and over the columns, and restarted after dropping a clock net's non-default rule, three times alike. That run was stopped by hand once the cause was read from its reports, so it is not an attempt, and only Metal2 keeps half its tracks now. On commit a76ed90, whose output FIFOs still had the parity check, global route then ended with no overflow in 9 min, but the repair after it left -0.70 ns at `egress.tvalid[3]` through that check. It was stopped in its first detailed-routing pass, which had 9,140 violations at 30%, to give its cores to a run on this version, so it is not an attempt either. The run on this version was still in global route when this version was made and did not finish |
