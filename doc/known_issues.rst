@@ -699,7 +699,7 @@ Checks
        seed 1005), and one case can take very different times in two runs (``test_pause`` took
        352 s and 494 s). A third run, on commit 64ddb3a beside layouts for its first 18 minutes,
        passed in 2,300 s, past the half hour. CI's run of commit 422c788 passed in 1,628 s. The
-       latest here, on commit 42ad4a5 with seven workers and nothing else running, passed in
+       latest quiet run here, on commit 42ad4a5 with seven workers and nothing else running, passed in
        1,776 s, of which the test step took 1,439 s, and its longest tests were
        ``bringup_far_lanes_narrower`` (378 s) and ``flits_sent_across_retrains`` (252 s). Run
        alone on their built coverage testbenches, beside a layout, ``test_pause`` took 64 s,
@@ -709,7 +709,9 @@ Checks
        ``bringup_far_lanes_narrower`` took 401 s and ``flits_sent_across_retrains`` 321 s that
        way. The builds are therefore on the step's critical path. Starting the longest cases
        first was tried on a branch and not taken, because it makes every worker wait for the
-       first build and was not timed on a whole run.
+       first build and was not timed on a whole run. A run on commit 12cfbb6, with 27 more items
+       and five workers beside layouts and synthesis, took 3,451 s, 3,081 s of them in the test
+       step, so this version's suite has not been timed on a quiet machine.
      - The two runs on the quiet machine are inside the half hour that CI aims at, so no case
        was shortened. The step cannot end before its longest case, and a top-level case waits for
        its testbench, which compiles one at a time with the other top-level testbenches to keep

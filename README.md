@@ -120,12 +120,16 @@ memory (`JOBS`), and `make mutants` runs as many rows at a time as the cores and
 machine that is shared.
 
 CI is meant to finish within half an hour. CI's own run of the commit that landed before this
-version (31f6dce) passed in 1,106 s. The latest `.ci/run` here, on commit 42ad4a5, the last commit
-of this version to change anything but documents, passed in 1,776 s (29 min 36 s) on a clean clone
-with an empty `HOME`, with `JOBS=7` and `MUTANT_JOBS=7` and no other job on the machine. Its test
-step took 1,439 s (585 passed and 7 expected failures), formal 111 s and mutants 104 s, and its
-longest tests took 252 to 378 s (`flits_sent_across_retrains` and `bringup_far_lanes_narrower`). The test step takes most of a run and ends in a tail of long
-top-level tests (known issues). The table below is of two earlier runs on commit 4dc2bd1, one
+version (b4a9f20) passed in 1,420 s. The latest `.ci/run` here, on commit 12cfbb6, whose design
+and test files are this version's, passed in 3,451 s (57 min 31 s) on a clean clone with an empty
+`HOME`, with `JOBS=5` and `MUTANT_JOBS=5` beside two to three layouts, a synthesis run, the gate
+run and the whole-instance placement, so it is not a quiet-machine figure. Its test step took
+3,081 s (612 passed and 5 expected failures), formal 109 s and mutants 151 s, and its longest
+tests took 413 to 871 s (`flits_sent_across_retrains`, `pair_ber_1e4` and
+`bringup_far_lanes_narrower`). Against the quiet run on commit 42ad4a5 (1,776 s, 1,439 s for 592
+items with `JOBS=7`), this version adds 27 items, among them the four upset sweeps of 160 to 210
+s. The test step takes most of a run and ends in a tail of long top-level tests (known
+issues). The table below is of two earlier runs on commit 4dc2bd1, one
 after the other, each on a clean clone with an empty `HOME` and every other job on the machine
 paused, which passed in 27 min 21 s and 24 min 31 s. Each step's time runs from its start to the
 start of the next.
@@ -182,11 +186,11 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 42ad4a5, in the latest `.ci/run` above, 585 pytest items pass and 7 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 7 workers and its longest tests took 252 to 378 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
+| `make test` | on commit 12cfbb6, in the latest `.ci/run` above, 612 pytest items pass and 5 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 5 workers beside layouts and its longest tests took 413 to 871 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the latest `.ci/run` on commit 42ad4a5: 99.5% of RTL lines (803 of 807) and 98.0% of branches (1039 of 1060) after the listed exclusions, all 49 cover points hit, 311 unit runs and 174 top-level runs merged |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 42ad4a5 it took 111 s (78 s of proofs with two jobs, then the twins), and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 17 replay and 10 hold unit tests |
-| `make mutants` | in the latest `.ci/run` on commit 42ad4a5: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 7 rows at a time, in 104 s, peak 2.9 GB over all rows |
+| `make coverage` | in the latest `.ci/run` on commit 12cfbb6: 99.5% of RTL lines (803 of 807) and 98.0% of branches (1049 of 1070) after the listed exclusions, all 49 cover points hit, 322 unit runs and 180 top-level runs merged |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 12cfbb6 it took 109 s (75 s of proofs with two jobs, then the twins), and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 17 replay and 10 hold unit tests |
+| `make mutants` | in the latest `.ci/run` on commit 12cfbb6: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 5 rows at a time, in 151 s, peak 2.2 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | on commit 5911073, whose models are this version's, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
 | `make synth` | on commit bf00b02, whose design files are this version's: 498,466 cells (214,867 of them synthesis buffers), 50,920 flops and 10.57 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.831 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 24 min 35 s beside layouts and tests. The unpacker's worst path, +5.373 ns, now runs from `m_axis3_tready` into its output stage's state |
