@@ -539,21 +539,23 @@ Figures and physical design
        each class's head row with a parity check of its own, tried before, did not shorten that
        path, because the copy's check reached the copy's own load through ``tvalid``, the pop
        and the slot select into about 1,100 flops.
-   * - The whole instance of commit 3f0809b, whose design files are this version's but for the
-       unpacker's output FIFOs and its count of a passed flit that the walker still holds, and the
-       receive checker's kept offer, placed by
+   * - The whole instance of commit bf00b02, whose design files are this version's, placed by
        ``make pnr UM_PNR_UNITS=um_link`` through global placement only (die 5200 x 3800 um,
-       360,411 cells, 47.9% utilization, 27 minutes), fails setup at the slow corner by up to
-       -0.845 ns at 4 endpoints, every one an ``m_axisN_tvalid`` from the unpacker's output FIFO
-       parity check, whose flops and parity tree are placed far from the port. Hold fails at 593
-       endpoints at the slow corner and 37,585 at the fast corner, up to -0.694 ns at the retry
-       buffer's macro data inputs, since the flow repairs hold only after the clock tree and the
-       ideal clock carries 0.25 ns of hold uncertainty.
-     - No other unit fails setup in the whole-instance placement. The 176 endpoints from the
-       unpacker's write queue pointer copies into the committed ends that failed in the placement
-       of commit 39fe2d0 pass in this one. The output FIFOs of this version have no check between
-       their flops and ``m_axisN_tvalid`` and have not been placed. Clock tree, detailed placement
-       and routing of the whole instance are not run.
+       386,449 cells, 49.7% utilization, 29 minutes), fails setup at the slow corner by up to
+       -1.762 ns at 489 endpoints, all in the unpacker. 477 are the router's staging rows, whose
+       worst path runs from the walker's output register through a ``nor4_1`` that drives a
+       buffer chain of 4.5 ns, and 12 are the credit manager's rows. Hold fails at 622 endpoints
+       at the slow corner and 38,078 at the fast corner, up to -0.678 ns at the retry buffer's
+       macro data inputs, since the flow repairs hold only after the clock tree and the ideal
+       clock carries 0.25 ns of hold uncertainty.
+     - Placement alone resizes little, and the weak gate on a wide load is what the repair after
+       the clock tree and global route of a unit layout would size up. The walker and router
+       are not changed in this version, and the placement of commit 3f0809b had no failing path
+       there, so the unpacker's larger output FIFOs moved its cells apart. The four
+       ``m_axisN_tvalid`` outputs, which failed there by up to -0.845 ns through the former
+       parity check, pass in this placement with +1.91 to +2.66 ns, read from it with OpenSTA.
+       No other unit fails setup. Clock tree, detailed placement and routing of the whole
+       instance are not run.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.

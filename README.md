@@ -196,7 +196,7 @@ Other checks, each from its own target:
 | `make synth` | on commit bf00b02, whose design files are this version's: 498,466 cells (214,867 of them synthesis buffers), 50,920 flops and 10.57 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.831 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 24 min 35 s beside layouts and tests. The unpacker's worst path, +5.373 ns, now runs from `m_axis3_tready` into its output stage's state |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit bf00b02), flattened by Yosys and simulated in Verilator: 6,851 cycles, 10 min 13 s beside layouts and tests |
 | `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker has no finished layout on this version, and none of its runs so far is an attempt (layout table and known issues) |
-| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 3f0809b), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 360,411 cells, 47.9% utilization, 27 min beside layouts. With the ideal clock and placement parasitics, setup fails at the slow corner by up to -0.845 ns at 4 endpoints, all of them `m_axisN_tvalid` from the unpacker's former output FIFO parity check (this version takes `tvalid` from a voted flop and has not been placed), and hold fails at 593 endpoints at the slow corner and 37,585 at the fast corner (up to -0.694 ns), since the flow repairs hold only after the clock tree (known issues) |
+| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit bf00b02), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 386,449 cells, 49.7% utilization, 29 min beside layouts (`PLACE FAIL`). With the ideal clock and placement parasitics, setup fails at the slow corner by up to -1.762 ns at 489 endpoints, all in the unpacker: 477 in the router's staging rows, behind a single `nor4_1` from the walker's output register that drives a 4.5 ns buffer chain, and 12 in the credit manager's rows. The four `m_axisN_tvalid` outputs, which failed by up to -0.845 ns in the placement of commit 3f0809b, now pass with +1.91 to +2.66 ns (read from the same placement with OpenSTA). Hold fails at 622 endpoints at the slow corner and 38,078 at the fast corner (up to -0.678 ns), since the flow repairs hold only after the clock tree (known issues) |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
 every port delay from the clock's arrival at one of the unit's own registers once the clock tree
