@@ -551,7 +551,8 @@ Figures and physical design
      - Placement alone resizes little, and the weak gate on a wide load is what the repair after
        the clock tree and global route of a unit layout would size up. The walker and router
        are not changed in this version, and the placement of commit 3f0809b had no failing path
-       there, so the unpacker's larger output FIFOs moved its cells apart. The four
+       there. The unpacker's larger output FIFOs are the likely cause, which has not been
+       examined in the placement. The four
        ``m_axisN_tvalid`` outputs, which failed there by up to -0.845 ns through the former
        parity check, pass in this placement with +1.91 to +2.66 ns, read from it with OpenSTA.
        No other unit fails setup. Clock tree, detailed placement and routing of the whole
