@@ -1,8 +1,9 @@
-// Assertions across the units of one link, bound into um_link
+// Assertions across the units of one link and on its ports, bound into um_link
 module um_link_checker
   import um_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
     input logic replay_rst_n,
     input logic sequencer_rst_n,
     input logic manager_rst_n,
@@ -25,7 +26,17 @@ module um_link_checker
     input logic beat_last,
     input logic buffer_flush,
     input logic discard,
-    input logic slot_sending
+    input logic slot_sending,
+
+    // Message inputs and APB
+    input logic [NUM_CLASSES-1:0] s_tvalid,
+    input logic [NUM_CLASSES-1:0] s_tready,
+    input logic [NUM_CLASSES-1:0][BEAT_WIDTH-1:0] s_tdata,
+    input logic [NUM_CLASSES-1:0][KEEP_WIDTH-1:0] s_tkeep,
+    input logic [NUM_CLASSES-1:0] s_tlast,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pready
 );
 
   // The specification's bound on the wait, from the first limit of a wait to the pulse
@@ -199,10 +210,56 @@ module um_link_checker
   assert property (@(posedge clk) disable iff (!checking || session_end)
       escalated && limit_state == LIMIT_STARTED && beat_take |-> slot_sending);
 
+  // Port handshakes
+  // A master that shares rst_n can drop its transfer in the cycle at whose closing edge rst_n is
+  // low, and it is in reset in the cycle after. No transfer is held across either edge. These
+  // rules are judged here because the units see rst_n two cycles late.
+  logic port_reset_seen;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic port_checking;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rst_n_q;
+
+  um_reset_seen u_port_reset_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(port_reset_seen),
+      .checking(port_checking)
+  );
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    logic [BEAT_WIDTH+KEEP_WIDTH:0] offered;
+    logic [BEAT_WIDTH+KEEP_WIDTH:0] offered_q;
+
+    assign offered = {s_tdata[c], s_tkeep[c], s_tlast[c]};
+
+    always_ff @(posedge clk) begin
+      offered_q <= offered;
+    end
+
+    source_stable :
+    assert property (@(posedge clk) disable iff (!port_reset_seen)
+        rst_n && s_tvalid[c] && !s_tready[c] |=> !rst_n || s_tvalid[c] && offered == offered_q)
+    else $error("class %0d source changed a beat that was not taken", c);
+  end
+
+  enable_after_setup :
+  assume property (@(posedge clk) disable iff (!port_reset_seen)
+      rst_n && apb_psel && !apb_penable |=> !rst_n || apb_psel && apb_penable);
+
+  ready_in_access_only :
+  assert property (@(posedge clk) disable iff (!port_reset_seen)
+      apb_pready && rst_n && rst_n_q |-> apb_psel && apb_penable);
+
 endmodule
 
 bind um_link um_link_checker u_link_checker (
     .clk,
+    .rst_n,
     .replay_rst_n(unit_rst_n[RESET_REPLAY]),
     .sequencer_rst_n(unit_rst_n[RESET_SEQUENCER]),
     .manager_rst_n(unit_rst_n[RESET_LINK_MANAGER]),
@@ -219,5 +276,13 @@ bind um_link um_link_checker u_link_checker (
     .beat_last(tx_beat.last),
     .buffer_flush(u_sequencer.u_merge.flush),
     .discard(u_sequencer.u_select.discard),
-    .slot_sending(u_tx_lanes.slot_sending)
+    .slot_sending(u_tx_lanes.slot_sending),
+    .s_tvalid({s_axis3_tvalid, s_axis2_tvalid, s_axis1_tvalid, s_axis0_tvalid}),
+    .s_tready({s_axis3_tready, s_axis2_tready, s_axis1_tready, s_axis0_tready}),
+    .s_tdata({s_axis3_tdata, s_axis2_tdata, s_axis1_tdata, s_axis0_tdata}),
+    .s_tkeep({s_axis3_tkeep, s_axis2_tkeep, s_axis1_tkeep, s_axis0_tkeep}),
+    .s_tlast({s_axis3_tlast, s_axis2_tlast, s_axis1_tlast, s_axis0_tlast}),
+    .apb_psel,
+    .apb_penable,
+    .apb_pready
 );

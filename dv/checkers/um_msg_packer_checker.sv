@@ -3,26 +3,23 @@ module um_msg_packer_checker
   import um_pkg::*;
   import um_packer_pkg::*;
 (
-    input logic                                                                clk,
-    input logic                                                                rst_n,
-    input logic                                                                session_end,
-    input logic       [       NUM_CLASSES-1:0]                                 s_tvalid,
-    input logic       [       NUM_CLASSES-1:0]                                 s_tready,
-    input logic       [       NUM_CLASSES-1:0][BEAT_WIDTH-1:0]                 s_tdata,
-    input logic       [       NUM_CLASSES-1:0][KEEP_WIDTH-1:0]                 s_tkeep,
-    input logic       [       NUM_CLASSES-1:0]                                 s_tlast,
-    input logic       [       NUM_CLASSES-1:0]                                 row_consume,
-    input logic       [       NUM_CLASSES-1:0][           1:0]                 entry_valid,
-    input beat_info_t [       NUM_CLASSES-1:0][           1:0]                 entry_info,
-    input logic       [       NUM_CLASSES-1:0][           1:0][BEAT_WIDTH-1:0] entry_data,
-    input logic       [       NUM_CLASSES-1:0][           1:0]                 pop_count,
-    input plan_t                                                               plan,
-    input logic       [RECORD_COUNT_WIDTH-1:0]                                 records_now,
-    input logic       [                   2:0]                                 records_added,
-    input logic                                                                flit_valid,
-    input logic                                                                flit_ready,
-    input logic       [        BEAT_WIDTH-1:0]                                 flit_data,
-    input logic                                                                flit_last
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     session_end,
+    input logic       [       NUM_CLASSES-1:0]                      s_tvalid,
+    input logic       [       NUM_CLASSES-1:0]                      s_tready,
+    input logic       [       NUM_CLASSES-1:0]                      row_consume,
+    input logic       [       NUM_CLASSES-1:0][1:0]                 entry_valid,
+    input beat_info_t [       NUM_CLASSES-1:0][1:0]                 entry_info,
+    input logic       [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data,
+    input logic       [       NUM_CLASSES-1:0][1:0]                 pop_count,
+    input plan_t                                                    plan,
+    input logic       [RECORD_COUNT_WIDTH-1:0]                      records_now,
+    input logic       [                   2:0]                      records_added,
+    input logic                                                     flit_valid,
+    input logic                                                     flit_ready,
+    input logic       [        BEAT_WIDTH-1:0]                      flit_data,
+    input logic                                                     flit_last
 );
 
   logic                        mid_flit_q;
@@ -49,33 +46,8 @@ module um_msg_packer_checker
       .checking(checking)
   );
 
-  // Source hold
-  // um_link gates tvalid with its port gate, which closes a cycle before this unit enters reset,
-  // so a held beat can vanish here in the last cycle before the reset. Each cycle is therefore
-  // judged at the edge after it, and not at all when the unit is in reset by then.
-  logic [NUM_CLASSES-1:0]                 waiting_q;
-  logic [NUM_CLASSES-1:0]                 dropped_q;
-  logic [NUM_CLASSES-1:0][BEAT_WIDTH-1:0] data_q;
-  logic [NUM_CLASSES-1:0][KEEP_WIDTH-1:0] keep_q;
-  logic [NUM_CLASSES-1:0]                 last_q;
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      dropped_q[c] <= checking && waiting_q[c] && !(s_tvalid[c] && s_tdata[c] == data_q[c] &&
-          s_tkeep[c] == keep_q[c] && s_tlast[c] == last_q[c]);
-    end
-    waiting_q <= checking ? s_tvalid & ~s_tready : '0;
-    data_q    <= s_tdata;
-    keep_q    <= s_tkeep;
-    last_q    <= s_tlast;
-  end
-
+  // Source hold is judged at the ports, by um_link_checker
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    // Sources follow the AXI4-Stream rules
-    source_stable :
-    assert property (@(posedge clk) disable iff (!checking) !dropped_q[c])
-    else $error("class %0d source changed a beat that was not taken", c);
-
     skid_head_stable :
     assert property (@(posedge clk) disable iff (!checking || session_end)
         entry_valid[c][0] && pop_count[c] == 2'd0 |=> entry_valid[c][0]
@@ -157,9 +129,6 @@ bind um_msg_packer um_msg_packer_checker u_um_msg_packer_checker (
     .session_end  (link.session_end),
     .s_tvalid     (ingress.tvalid),
     .s_tready     (ingress.tready),
-    .s_tdata      (ingress.tdata),
-    .s_tkeep      (ingress.tkeep),
-    .s_tlast      (ingress.tlast),
     .row_consume  (credit.row_consume),
     .entry_valid,
     .entry_info,

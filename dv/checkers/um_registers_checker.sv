@@ -38,9 +38,8 @@ module um_registers_checker
   );
 
   // APB protocol
-  ready_in_access_only :
-  assert property (@(posedge clk) disable iff (!reset_seen)
-      apb_pready |-> apb_psel && apb_penable && rst_n);
+  // The master's own rules, and pready against its access phase, are judged at the ports by
+  // um_link_checker.
   wait_in_first_access_cycle :
   assert property (@(posedge clk) disable iff (!checking) apb_psel && !apb_penable |=> !apb_pready);
   ready_after_wait :
@@ -51,9 +50,6 @@ module um_registers_checker
   read_data_quiet :
   assert property (@(posedge clk) disable iff (!reset_seen)
       !(apb_pready && !apb_pwrite) |-> apb_prdata == '0);
-  enable_after_setup :
-  assume property (@(posedge clk) disable iff (!checking)
-      apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
   // Closed ports
   // An access decoded in the last open cycle still completes.

@@ -1615,6 +1615,171 @@ async def corners_beat_held_long_reset(dut):
     await beats_held_across_reset(dut, 6)
 
 
+# A master reset with the block
+
+
+def waiting_classes(side):
+    """Classes of `side` whose source offers a beat that is not taken in this cycle."""
+    return [
+        index
+        for index, source in enumerate(side.sources)
+        if int(source.bus.tvalid.value) and not int(source.bus.tready.value)
+    ]
+
+
+async def wait_all_waiting(env, side, run, limit):
+    """Return in the last cycle of a run of `run` cycles in which every class of `side` has a beat
+    waiting, sampled after the falling edge."""
+    count = 0
+    for _ in range(limit):
+        await FallingEdge(env.dut.clk)
+        await ReadOnly()
+        count = count + 1 if len(waiting_classes(side)) == 4 else 0
+        if count == run:
+            return
+    raise TestFailure(f"setup: no run of {run} cycles with a beat waiting on every class of {side.name}")
+
+
+async def sources_dropped_at_reset(dut, low_cycles, session):
+    """Every class of A offers a beat that is not taken, because the link has no session yet or,
+    with a session, because B's outputs are held and the class has run out of credit. A's sources
+    share its rst_n, so they drop tvalid in cycle 0 (the cycle at whose closing edge rst_n is low)
+    and stay idle until the ports open in cycle k + 3, when they offer their messages again. No
+    bound assertion may fire, and every message that A offers after the reset is delivered once
+    and in order."""
+    if session:
+        env = await start_pair(dut, seed=SEED + 61 + low_cycles, max_cycles=100_000)
+        env.a.gaps_allowed = env.b.gaps_allowed = 1
+        for sink in env.b.sinks:
+            sink.pause = True
+        await env.traffic(env.a, 24, sizes=(256,))
+        await wait_all_waiting(env, env.a, 64, 20_000)
+    else:
+        env = Env(dut, mode="pair", seed=SEED + 65 + low_cycles)
+        await env.start(max_cycles=80_000)
+        await env.cycles(200)
+        if (await env.a.status())["confirmed"]:
+            raise TestFailure("setup: A has a confirmed session 200 cycles after its reset")
+        await env.traffic(env.a, 3, sizes=(96,))
+        await wait_all_waiting(env, env.a, 8, 100)
+    side = env.a
+    dut._log.info(f"every class of A has a beat waiting in cycle {env.cycle}, the cycle before rst_n falls")
+
+    # Cycle 0
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 0
+    env.in_reset[side.name] = True
+    for source in side.sources:
+        source.pause = True
+    await ReadOnly()
+    offered = [index for index in range(4) if int(side.sources[index].bus.tvalid.value)]
+    if offered:
+        raise TestFailure(f"setup: s_axis{offered}_tvalid of A still high in cycle 0")
+    for _ in range(low_cycles):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    side.rst_n.value = 1
+    env.in_reset[side.name] = False
+    after_reset = marks(side)
+
+    # The sources drive again from the edge that starts cycle k + 3
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    for source in side.sources:
+        source.pause = False
+    for sink in env.b.sinks:
+        sink.pause = False
+    dut._log.info(f"rst_n of A low for {low_cycles} cycles, {side.flushed} offered messages dropped by the sources")
+
+    await env.wait_up_both(limit=40_000)
+    await env.traffic(env.a, 2)
+    await env.traffic(env.b, 2)
+    await env.drain(limit=60_000)
+    env.check_tail_delivered(env.a, after_reset, "after A's reset")
+    dut._log.info(f"lost A->B {env.a.skipped}, B->A {env.b.skipped}; {env.summary()}")
+    env.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_source_reset_one_cycle(dut):
+    """Sources reset with A by a one-cycle pulse while the link trains."""
+    await sources_dropped_at_reset(dut, 1, session=False)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def corners_source_reset_three_cycles(dut):
+    """Sources reset with A by a pulse of three cycles while the link trains."""
+    await sources_dropped_at_reset(dut, 3, session=False)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def corners_source_reset_no_credit_one_cycle(dut):
+    """Sources reset with A by a one-cycle pulse in a session, every class out of credit."""
+    await sources_dropped_at_reset(dut, 1, session=True)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def corners_source_reset_no_credit_three_cycles(dut):
+    """Sources reset with A by a pulse of three cycles in a session, every class out of credit."""
+    await sources_dropped_at_reset(dut, 3, session=True)
+
+
+async def apb_master_reset(env, side, setup_at, access_at, drop_at):
+    """A write of TRAIN_TIMEOUT by a master that shares rst_n of `side`, which is low in cycle 0
+    alone: setup phase from cycle `setup_at`, access phase from `access_at` (None for none) and the
+    bus dropped in cycle `drop_at`. Returns the cycles with apb_pready high."""
+    dut = env.dut
+    bus = side.apb.bus
+    ready = []
+    for cycle in range(setup_at, 2):
+        await FallingEdge(dut.clk)
+        if cycle == setup_at:
+            await apb_setup(bus, REG_TRAIN_TIMEOUT, TRAIN_TIMEOUT_CHANGED)
+        if cycle == access_at:
+            bus.penable.value = 1
+        if cycle == drop_at:
+            bus.psel.value = 0
+            bus.penable.value = 0
+            bus.pwrite.value = 0
+            bus.pstrb.value = 0
+        side.rst_n.value = int(cycle != 0)
+        env.in_reset[side.name] = cycle == 0
+        await ReadOnly()
+        if int(bus.pready.value):
+            ready.append(cycle)
+        await RisingEdge(dut.clk)
+    return ready
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def corners_apb_master_reset(dut):
+    """An APB master that shares rst_n of B drops its transfer as a one-cycle pulse of rst_n begins:
+    a setup phase in cycle 0 dropped in cycle 1, a setup phase in cycle -1 dropped in cycle 0, and
+    transfers whose first access cycle is cycle 0 or cycle -1, dropped in the next cycle while
+    apb_pready is high. No bound assertion may fire, apb_pready is high only in the cycle after a
+    first access cycle, and TRAIN_TIMEOUT reads its reset value after each pulse."""
+    env = Env(dut, mode="pair", seed=SEED + 69)
+    await env.start(max_cycles=20_000)
+    await env.cycles(40)
+    side = env.b
+    cases = [
+        ("setup phase in cycle 0", 0, None, 1, []),
+        ("setup phase in cycle -1", -1, None, 0, []),
+        ("first access cycle 0", -1, 0, 1, [1]),
+        ("first access cycle -1", -2, -1, 0, [0]),
+    ]
+    for label, setup_at, access_at, drop_at, expected in cases:
+        ready = await apb_master_reset(env, side, setup_at, access_at, drop_at)
+        dut._log.info(f"{label}: apb_pready high in cycles {ready}")
+        if ready != expected:
+            env.fail(f"{label}: apb_pready high in cycles {ready}, expected {expected}")
+        await env.cycles(RESET_DELAY + 4)
+        timeout = await side.read(REG_TRAIN_TIMEOUT)
+        if timeout != TRAIN_TIMEOUT_RESET:
+            env.fail(f"{label}: TRAIN_TIMEOUT reads {timeout:#x} after the pulse, expected {TRAIN_TIMEOUT_RESET:#x}")
+    env.check()
+
+
 # A beat lost in the hold buffer RAM
 
 HOLD_SLOTS = 32
@@ -1925,6 +2090,11 @@ CORNER_TESTS = [
     "corners_apb_write_at_reset",
     "corners_beat_held_one_cycle_reset",
     "corners_beat_held_long_reset",
+    "corners_source_reset_one_cycle",
+    "corners_source_reset_three_cycles",
+    "corners_source_reset_no_credit_one_cycle",
+    "corners_source_reset_no_credit_three_cycles",
+    "corners_apb_master_reset",
     "corners_hold_ram_loss_restart",
     "corners_retry_ram_upset",
     "corners_hold_output_upset_restart",
