@@ -27,9 +27,10 @@ issue of acknowledged flits lost after a release check failure, rows 65 and 66 b
 of the block's size, row 67 by the known issue of the link control after the receiver's CRC
 check, row 68 by a top-level case of a go-back under load, rows 69 to 75 by top-level cases
 of legal input that the design or its checkers mishandled, rows 76 to 78 as their rows say, row
-79 by the known issue of a passed flit lost behind the walker and row 80 by the known issue of a
-held mark set above ``E``. They are kept here in the same form. A row whose test is listed as a
-known issue in :doc:`known_issues` is not yet shown to hold on the design.
+79 by the known issue of a passed flit lost behind the walker, row 80 by the known issue of a
+held mark set above ``E`` and row 81 by the known issue of a source reset with the block. They
+are kept here in the same form. A row whose test is listed as a known issue in
+:doc:`known_issues` is not yet shown to hold on the design.
 
 .. list-table::
    :header-rows: 1
@@ -942,6 +943,24 @@ known issue in :doc:`known_issues` is not yet shown to hold on the design.
        ``sweeps_held_mark_x4``, ``sweeps_held_mark_x2`` and ``sweeps_held_mark_x1`` (the upset at
        each slot phase), ``test_rx_state_upset`` (``held_mark_at_judge`` at x4, x2 and x1, which
        fails on the previous design)
+   * - 81
+     - A source that shares ``rst_n`` with the block drops ``tvalid`` in the cycle at whose
+       closing edge ``rst_n`` is low, as the AXI4-Stream rules allow, while its beat waits for a
+       session or for credit. The packer checker's ``source_stable`` fired at the end of the next
+       cycle for every class with a beat waiting, because the packer enters its reset a cycle
+       later still. An APB master reset the same way, dropping a setup phase or an access that
+       ``apb_pready`` answers, tripped the registers checker's ``enable_after_setup`` and
+       ``ready_in_access_only``.
+     - low
+     - These rules are judged at the block's ports by ``um_link_checker``, against ``rst_n``
+       itself, and no transfer is held across an edge at which ``rst_n`` is low, neither in the
+       cycle that this edge ends nor in the next. This replaces the fix of row 73. The design is
+       unchanged.
+     - top ``corners_source_reset_one_cycle`` and ``corners_source_reset_three_cycles`` (no
+       session), ``corners_source_reset_no_credit_one_cycle`` and
+       ``corners_source_reset_no_credit_three_cycles`` (every class out of credit) and
+       ``corners_apb_master_reset``, which all fail on the earlier checkers, and
+       ``corners_beat_held_one_cycle_reset``, ``corners_beat_held_long_reset``
 
 Independent message-port clocks
 -------------------------------

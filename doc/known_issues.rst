@@ -672,15 +672,6 @@ Checks
      - Found while writing ``test_upset_sweeps.py``, which keeps fewer messages waiting at the
        narrow widths to stay clear of it. No case of the suite meets it. The monitor would have
        to let the timer restart during a go-back.
-   * - ``um_msg_packer_checker`` (``source_stable``) fired when both sides of the pair were reset
-       at x2 with B released two cycles after A, while A's class 0 source held a beat that had
-       not been taken. The testbench's AXI4-Stream source drops ``tvalid`` at the edge on which
-       ``rst_n`` falls, which the AXI4-Stream rules allow, and the packer enters its reset some
-       cycles later through the reset tree.
-     - Found while writing ``test_upset_sweeps.py``, which resets B alone to avoid it. Whether
-       the checker must also hold off from the block's own ``rst_n``, or the port gate must close
-       with it, has not been worked out. No case of the suite resets a side whose source holds a
-       beat in that way.
    * - ``um_link_checker`` takes the flit whose escalation margin it asserts from the replay
        controller's own count (``escalation_now``).
      - The count is checked against the unit model by the replay unit tests, so a wrong count

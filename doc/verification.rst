@@ -16,6 +16,15 @@ back to back. One of them, ``um_link_checker``, spans units and is bound into ``
 runs in the top-level builds only (`Escalation margin`_). ``make test`` runs all the tests in
 parallel with pytest (`Test runs`_).
 
+``um_link_checker`` also holds the masters at the block's ports to their handshake. A message
+source must keep a beat that was not taken, unchanged, an APB setup phase must be followed by its
+access phase, and ``apb_pready`` may be high only in an access phase. A master that shares
+``rst_n`` with the block can drop its transfer in the cycle at whose closing edge ``rst_n`` is
+low, and it is in reset in the cycle after, so no transfer is held across such an edge. These
+rules are judged against ``rst_n`` itself, which also arms them, because the units see it two
+cycles late. The unit testbenches of the packer and the registers drive their unit directly, and
+their own drivers are not checked against these rules.
+
 Verilator can clock the design at 0 ps before the testbench's first write lands, so a checker
 gated by ``rst_n`` alone could judge random state. Each checker therefore instantiates
 ``um_reset_seen``, which arms the checker once its unit's reset has been low at two rising edges
@@ -401,8 +410,11 @@ offered in the first cycle after it, APB writes around a ``rst_n`` pulse (one de
 completes before the reset, one held from the next cycle completes once after it), a one-beat
 message held on every class of A while the link trains, across ``rst_n`` low for one cycle and
 for six (no bound assertion may fire, and each beat is taken once, after the reset, and delivered
-once), a beat lost
-in the hold buffer RAM, a bit flipped in a retry slot before the replay of its lost flit, and a
+once), sources that share ``rst_n`` of A and drop a waiting beat on every class as a pulse of one
+or three cycles begins, while the link trains and in a session whose classes have run out of
+credit (no bound assertion may fire, and every message offered after the reset is delivered once
+and in order), an APB master of B that drops a setup phase or an answered access as a one-cycle
+pulse begins, a beat lost in the hold buffer RAM, a bit flipped in a retry slot before the replay of its lost flit, and a
 bit flipped in the hold buffer's output queue. The two hold buffer cases compare
 ``RECEIVE_DISCARDED`` with the flits lost by the receiver model and the scoreboard (1 for the
 cut flit in the first, the flits from the flipped one to the receiver model's ``E`` in the
@@ -864,12 +876,15 @@ the tests below.
      - ``pair_reset_under_traffic``, ``corners_first_cycle_every_port``,
        ``corners_restart_first_cycle``, ``corners_apb_write_at_reset``,
        ``meets_one_cycle_reset_first_cycle``, ``corners_beat_held_one_cycle_reset``,
-       ``corners_beat_held_long_reset``
+       ``corners_beat_held_long_reset``, ``corners_source_reset_one_cycle``,
+       ``corners_source_reset_three_cycles``, ``corners_source_reset_no_credit_one_cycle``,
+       ``corners_source_reset_no_credit_three_cycles``, ``corners_apb_master_reset``
      - ``rst_n`` is the block's only reset. B is reset with an APB read and a class 0 message in
        the first cycle after it, and A with a message on every class and an APB write, for eight
        cycles and for one. A holds a one-beat message on every class across ``rst_n`` of one
-       and six cycles while its link trains. ``CTRL.RESTART`` is tried with a class 3 message
-       and a read of ``CTRL``
+       and six cycles while its link trains. A's sources, reset with A, drop a waiting beat on
+       every class as ``rst_n`` falls, and B's APB master drops its transfer.
+       ``CTRL.RESTART`` is tried with a class 3 message and a read of ``CTRL``
 
 Upset tests
 ~~~~~~~~~~~
