@@ -85,7 +85,7 @@ We therefore claim the target from 60 MHz, for traffic in which no class has mor
 given above. At 60 MHz the message takes 16 cycles with plain synchronizers, and 17.5 on average
 even with every change late, within the 17.7 that the link needs. At 40 MHz it takes 19 to 20 cycles,
 which puts 512-byte traffic below 90%. A deeper FIFO would keep 40 MHz (12 entries give 16 cycles in
-the same count), but 16 entries of 262 bits, the next size that suits Gray pointers, come to 4,192
+the same count), but 16 entries of 279 bits, the next size that suits Gray pointers, come to 4,464
 bits, over the 4,096-bit limit for flop arrays, and a FIFO in two-port macros needs nine macros per
 port. A slower port still works, with nothing lost, but it is not measured against the target. A port
 faster than 80 MHz gains nothing, because the packer takes at most one beat per core cycle from a
@@ -100,42 +100,78 @@ Where the crossings sit
    s_axisN --> [ingress FIFO] --> packer port register, checks, 3-beat queue --> arbiter
    (port clock)              (clk)
 
-   receive message buffer RAM --> [egress FIFO, 2 banks] --> output register --> m_axisN
-   (clk)                                               (port clock)
+   receive message buffer RAM --> read stage, decode, new check bits --> [egress FIFO, 2 banks]
+   (clk)
+       --> correction --> output register, 3 copies and a vote --> m_axisN
+                                                             (port clock)
 
 The ingress FIFO sits in front of the packer's port register, and the packer sees its read side as an
 AXI4-Stream source. The packer's checks, its credit gate (16 rows to start a message, one row per kept
 beat), its drop and abort rules and its drain at a session end do not change. Credit is consumed
-when the packer takes a beat out of the FIFO, so the FIFO lies outside the credit loop.
+when the packer takes a beat out of the FIFO, so the FIFO lies outside the credit loop. The port side
+forms the data parity of each beat, so the parity that the sequencer checks at its CRC input covers
+the FIFO as well.
 
-The egress FIFO replaces the four-row output FIFO of each class in the receive message buffer, and a
-row is still freed, with its credit returned, when it is read out of the RAM. A word read brings one or
-two rows, so the egress FIFO has a bank for even and a bank for odd rows, each with its own pointers,
-and no pointer ever moves more than one step in a cycle. The port side reads the banks in turn into an
-output register. Every ``m_axisN_*`` output comes from a flop except ``tvalid``, which is also gated
-with ``m_axisN_rst_n`` (see `Resets`_). Replacing the output FIFO instead of adding a FIFO behind it
-saves four rows of flops per port.
+The egress FIFO replaces the output FIFO of each class (``um_output_fifo``, :doc:`specification`,
+Output FIFOs). The read side of the receive message buffer stays as it is. It fetches up to two
+committed rows of a class per cycle, registers the RAM words as read and lands the rows two cycles
+later, decoded and with new check bits. A row is still freed, with its credit returned, when it is
+read out of the RAM. A word read brings one or two rows, so the egress FIFO has a bank for even and a
+bank for odd rows, each with its own pointers, and no pointer ever moves more than one step in a
+cycle. The port side takes the rows in order, and so from the banks in turn, corrects each on its way
+into an output register that is kept in three copies like today's output stage, and drives every
+``m_axisN_*`` output from the vote of those copies. ``tkeep`` is decoded from the voted dword count as
+today, and ``tvalid`` comes from a voted flag gated with ``m_axisN_rst_n`` (see `Resets`_). Replacing
+the output FIFO instead of adding a FIFO behind it saves its ring of four rows (1,184 flops) per port.
 
 The crossing FIFO
 -----------------
 
-The FIFO is the usual one with Gray-coded pointers. Each pointer crosses through a two-flop
-``um_sync``, the storage is written on the writer's clock and read through a multiplexer on the
-reader's. Both sides see the other's pointer late, so the writer can find the FIFO full while it has
-room and the reader can find it empty while it holds data, but never the opposite. Overflow and
-underflow are impossible by construction, the proofs below show it, and nothing counts them.
+Each crossing is built from two library modules. ``um_async_fifo`` is the usual FIFO with Gray-coded
+pointers. Its storage is written on the writer's clock and read through a multiplexer on the
+reader's. Each side keeps its pointer in three copies, every copy crosses through its own ``um_sync``,
+and the three are voted after the synchronizers as in ``um_vote_reg``. A copy that an upset flips is
+outvoted and takes the vote back at the next edge, so one upset of a pointer or synchronizer flop
+cannot move, lose or duplicate an entry. The vote of three Gray values that lie at most two steps apart
+is one of them, so the vote also gives a value that the pointer held. Both sides see the other's
+pointer late, so the writer can find the FIFO full while it has room and the reader can find it empty
+while it holds data, but never the opposite. Overflow and underflow are impossible by construction,
+the proofs below show it, and nothing counts them. The FIFO has no reset. Each side zeroes its own
+pointer copies through its zero input (``write_zero``, ``read_zero``), moving no entry in that cycle,
+and its crossing flops may hold any value at power-on. The write side also gives its free entries
+(``write_free``), counted against the read pointer as it sees it.
 
-========================  =====  ==================================================  ====  ==========
-FIFO                      Depth  Entry                                               Bits  Array bits
-========================  =====  ==================================================  ====  ==========
-ingress                   8      TDATA 256, TKEEP code 4, TLAST 1, reset marker 1    262   2,096
-egress, each of 2 banks   4      row data 256, last 1, dword count 3                 260   1,040
-========================  =====  ==================================================  ====  ==========
+``um_port_flush`` holds the phases of the `Flush protocol`_ for one port and tells each side when to
+zero its state and when it may move data. It is a module of its own so that the egress crossing's two
+banks, its drop count and its stop flag share one flush.
+
+==================  =====  ==========================================================================
+Output              Side   Asserted
+==================  =====  ==========================================================================
+``core_pending``    core   while ``S`` is set or ``R != G`` (the flush bit of ``PORT_STATUS``)
+``core_zero``       core   when the core side sees ``D = R`` with ``S`` clear and ``R != G``. It zeroes
+                           its pointers and counts and drops the contents (step 3)
+``core_run``        core   while ``S`` is clear and ``G = R``. Only then does the core side move data or
+                           use a crossed value
+``port_zero``       port   in every flush cycle of the port side. It stops data and zeroes its
+                           pointers, drop count and stop flag (step 2)
+``port_run``        port   while the port side sees ``G = D = R`` with ``S`` clear and its port reset is
+                           high (step 4)
+==================  =====  ==========================================================================
+
+========================  =====  ======================================================  ====  ==========
+FIFO                      Depth  Entry                                                   Bits  Array bits
+========================  =====  ======================================================  ====  ==========
+ingress                   8      TDATA 256, TKEEP code 4, TLAST 1, reset marker 1,       279   2,232
+                                 data parity 16, parity over code, TLAST and marker 1
+egress, each of 2 banks   4      row data 256 with 32 check bits, dword count 3 and      296   1,184
+                                 last 1 with 4 check bits
+========================  =====  ======================================================  ====  ==========
 
 A write, two stages into the other domain, the read and two stages back take about 8 cycles at equal
 clocks, so a depth of 8 keeps one beat per cycle going and also meets the long-message condition from
 60 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
-neither FIFO carries it. The largest writable array is 2,096 bits, below 4,096, so every FIFO is
+neither FIFO carries it. The largest writable array is 2,232 bits, below 4,096, so every FIFO is
 built of flops. The smallest two-port macro of the PDK (``RM_IHPSG13_2P_64x32``) would need nine per
 ingress port and leave 56 of its 64 words unused.
 
@@ -151,24 +187,114 @@ Code   TKEEP at the port                               Mask given to the packer
 
 The packer's decisions depend only on whether TKEEP is all ones, whether it is a run of whole dwords
 and of how many, and whether fewer than 8 bytes are kept, so the code keeps every drop and abort
-decision and saves 28 flops per entry. On the egress side TKEEP is rebuilt from the dword count before
-the output register, as today.
+decision and saves 28 flops per entry.
+
+The port side forms the parity of each 16-bit group of TDATA (``beat_parity()``) as it writes the
+entry, and the packer's port register takes these 16 bits from the FIFO with the beat instead of
+forming them from the port. The sequencer checks them at its CRC input as today, so an upset of a
+stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers the
+TKEEP code, TLAST and the marker. The core side checks it as the entry leaves the FIFO, and a failure
+raises ``TRANSMIT_STATE`` in the same way, because a flipped code or TLAST would frame the message
+wrongly. How these control bits are grouped is left to the ingress crossing's design, and the figures
+here assume one bit.
+
+Egress rows and their check bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row keeps the code it has in today's output FIFO from the decode on the core side to the output
+register on the port side. The core side lands each row with 8 check bits per 64-bit group and the
+(8,4) code over its 4 metadata bits, both formed from the decoded row in the landing cycle, and with
+the poison pattern on the check bits of all four groups when the RAM could not correct it
+(:doc:`specification`, Output FIFOs). It writes the row into its bank as it is, so every flop from the
+decode to the output register is covered by check bits.
+
+The port side reads each bank's head through a syndrome register of 36 bits, the four group syndromes
+and the metadata syndrome of that row. It is loaded in every port cycle, in a flush and a port reset
+too, and has no reset. A row moves into the output register when its bank shows it (``read_empty``
+low), the output register is free or its beat is taken, the syndrome computed from the entry in this
+cycle equals the registered one, and the registered syndrome is correctable. The row is corrected by
+the registered syndrome as it enters the three copies, together with a clear TUSER bit. Equal
+syndromes give the same correction, so this is today's decode split into a syndrome stage and a
+locate stage. A syndrome that changed since the last edge, through an upset of the entry or of the
+register, holds the move for one port cycle, after which the register agrees again. As in today's
+stage, the output register loads whenever it is free, and the check decides only whether the row
+counts as moved.
+
+We split the decode because the port side must close at 6.25 ns. Today's path from the ring head
+through the decode into the stage's valid flag is estimated at about 6.1 ns at the slow corner
+without wires (:doc:`specification`, Output FIFOs), and the bank select would add about 0.3 ns. By
+the same estimates the longest port-side path is now the equality check: the 4:1 select by the voted
+read pointer (0.6 ns), the syndrome (five levels of XOR2 and the XOR with the stored check bits,
+about 2.1 ns), the five compares and their OR (about 1.4 ns) and the next read pointer and valid flag
+(about 0.6 ns), so about 4.7 ns. The correction from the register to the output register takes about
+2.8 ns, and the register's own load about 2.7 ns. The register adds no cycle. A row becomes visible
+when its write pointer step reaches the second synchronizer stage, which is at least one port period
+after it was written (`Constraints`_), so its syndrome is in the register by then and the row moves
+at the next edge, as it would with the decode in one cycle.
+
+A single upset on the egress path changes nothing at the port:
+
+==============================================  ==================================================
+Upset                                           Result
+==============================================  ==================================================
+data, check or metadata bit of a bank entry     corrected as the row enters the output register.
+                                                In the port cycle before the move it holds the
+                                                move for one cycle
+syndrome register                               the move waits one port cycle for the register to
+                                                agree again
+one copy of the output register (data,          outvoted, and the copy takes the vote back at the
+metadata or TUSER)                              next edge
+one copy of a pointer, ``R``, ``G``, ``S``,     outvoted after the synchronizers, and the copy
+``D``, the drop count, the stop flag or a       takes the vote back at the next edge
+port flag, or a synchronizer flop of one copy
+==============================================  ==================================================
+
+The table holds for an upset that lands between the edges. As in today's output stage
+(:doc:`known_issues`, Upsets), an upset of the head row that lands in the last 2.8 ns or so before
+the edge at which it moves can reach the output register through the select and the correcting XOR
+(about 1.9 ns) before the equality check has held the move, and all three copies take it. Every row
+now passes a bank, so today's second window, from the RAM's read stage straight into the stage when
+the ring is empty, is gone.
+
+A head row whose registered syndrome cannot be corrected never moves, so the port offers the rows
+ahead of it and then stops with ``tvalid`` low. That takes two upsets in one 64-bit group or in the
+metadata of a row while it waits, or a row that landed poisoned. Once such a row is the next to move,
+its bank shows it, the port side runs and the current syndrome equals the registered one, the port
+side sets its stop flag. The flag sits in the port state's vote register and is cleared only by
+``port_zero``, and the equality keeps an upset of the syndrome register or a slot not yet written
+from setting it. Each copy of the
+flag crosses through its own ``um_sync``, and the core side votes them and raises ``RECEIVE_STATE`` in
+every cycle in which the flag is set and ``core_run`` is high. This takes the place of today's report
+of an uncorrectable ring head. It comes a few core cycles after the row reaches the head, which
+delivers nothing wrong, because the port has stopped. A poisoned row still raises ``RECEIVE_STATE`` on
+the core side when it lands, as today. The class stays stopped until ``rst_n`` and raises
+``RECEIVE_STATE`` again after every restart, because a restart leaves the crossing alone. The drop after
+a port reset reads rows through the same check, so it also stops in front of such a row, whose TLAST
+cannot be trusted. ``rst_n`` then flushes the row with the rest of the bank and clears the flag. If
+the sink had the message open, the port closes it with the TUSER beat (`Core reset`_), where today
+the message never shows TLAST.
+
+Flops
+~~~~~
 
 ==============================================================================  ============
-Item                                                                            Flops
+Item, per class                                                                 Flops
 ==============================================================================  ============
-ingress storage                                                                 2,096
-ingress pointers, synchronizers, flush phases and port state                    about 65
-egress storage, two banks                                                       2,080
-egress output register (TDATA, TKEEP, TLAST, TUSER, valid)                      291
-egress pointers, synchronizers, flush phases, port state and drop count         about 90
-output FIFO of the class that the egress FIFO replaces                          -1,045
-whole block, with ``PORT_STATUS`` and the new counter                            about 14,340
+ingress storage (8 x 279)                                                       2,232
+ingress pointers, synchronizers, flush phases and port flags, in three copies   about 165
+egress storage, two banks (8 x 296)                                             2,368
+egress output register, three copies of TDATA, dword count, TLAST and TUSER     783
+egress syndrome registers, one per bank                                         72
+egress pointers, synchronizers, flush phases, drop count, stop flag and port     about 240
+state, in three copies
+output FIFO that the egress crossing replaces (ring 1,184, stage 780, head,     -1,982
+count and valid 18)
+whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 15,600
 ==============================================================================  ============
 
-That is about 31% more flops than the 46,016 of the last full netlist (:doc:`known_issues`,
-Figures and physical design). Merging the ingress FIFO with the packer's 3-beat queue would save about 800 flops per port,
-but it changes the packer and is left for later.
+That is about 31% more flops than the 50,920 of the latest ``make synth`` of the whole design
+(README, Measured results). Merging the ingress FIFO with the packer's 3-beat queue would save about
+800 flops per port, but it changes the packer and is left for later.
 
 Latency
 ~~~~~~~
@@ -209,16 +335,24 @@ Reset alone             At the ports                                     Lost   
                         cycle after it is ordinary when the reset cut    cut, if any                   ``EGRESS_DROP``, at the
                         no message                                                                     reset, unless a core reset
                                                                                                        had already cut it
-``rst_n``               every port closed within four port cycles        everything the block held,    at the far end, as today.
-                        until its flush is done. A cut input message     as today                      ``EGRESS_DROPS`` and cause
-                        is drained to TLAST, and a cut output message                                  11 are cleared
-                        is closed with TUSER
+``rst_n``               every port closed from the fifth edge of its     everything the block held,    at the far end, as today.
+                        clock after the units enter reset until its      as today                      ``EGRESS_DROPS`` and cause
+                        flush is done. A cut input message is drained                                  11 are cleared
+                        to TLAST, and a cut output message is closed
+                        with TUSER
 ======================  ===============================================  ============================  ==========================
 
-Both ``s_axisN_tready`` and ``m_axisN_tvalid`` are flops gated with their port reset input, so
-neither is high in the first cycle of a port reset. The flops
-themselves are computed in every cycle, during a port reset too, so the first cycle after a reset can
-be ordinary.
+``s_axisN_tready`` and ``m_axisN_tvalid`` come from voted flags of the port side gated with their port
+reset input, so neither is high in the first cycle of a port reset. The handshake inputs
+``s_axisN_tvalid`` and ``m_axisN_tready`` are gated with the same input, as the block's port gate does
+for ``rst_n`` in this release, so the port side never takes a transfer that the other side does not
+see. The flags are computed in every cycle, during a port reset too, so the first cycle after a reset
+can be ordinary.
+
+The message ports leave the block's port gate (``ports_open`` of the reset tree, :doc:`specification`,
+Clock and reset), because it is a flop on ``clk`` and cannot gate a port clock's handshake without a
+crossing of its own. A core reset closes them through their crossings instead (`Core reset`_). The APB
+port and ``irq`` keep the gate and the interface's Reset table.
 
 Port resets
 ~~~~~~~~~~~
@@ -240,12 +374,14 @@ While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a
 a message open (the sink took a beat without TLAST and has not been reset since). A port reset clears
 it, and if it was set, the port side was running (it saw ``G = D = R``) and no closing beat was owed,
 the reset counts one dropped message at once and starts a drop. The drop discards the beat in the output
-register and then every beat read from the FIFO, until it has discarded one with TLAST. If the sink had
-no message open, nothing is dropped and the first cycle after the reset offers the next message. The
-rows of a dropped message were freed as they left the RAM, so credit is not affected. The count crosses
-to the core as a 3-bit Gray counter. It cannot alias, because each counted message takes a port at least
-two of its own cycles (a reset and a taken beat), so the counter moves at most once per core cycle even
-at 160 MHz.
+register and then every row read from the banks through the check of `Egress rows and their check
+bits`_, until it has discarded one with TLAST. If the sink had no message open, nothing is dropped and
+the first cycle after the reset offers the beat that the output register holds, the first of the next
+message. The rows of a dropped message were freed as they left the RAM, so credit is not affected.
+The count is a 3-bit Gray counter kept in three copies, each crossing to the core through its own
+``um_sync`` and voted there. It cannot alias, because each counted message takes a port at least two of
+its own cycles (a reset and a taken beat), so the counter moves at most once per core cycle even at
+160 MHz.
 
 Take an 8-beat message on ``m_axis1`` of which the sink has taken beats 0 to 2. A one-cycle port reset
 counts the message and starts the drop, which discards beats 3 and 4 from the FIFO. If ``rst_n`` now
@@ -258,11 +394,18 @@ Core reset
 ~~~~~~~~~~
 
 ``rst_n`` resets every core unit as today and flushes every port FIFO. The port logic itself is not
-reset. Count the edges of a port's clock from the first ``clk`` edge at which ``rst_n`` is low. The
-flush request reaches the port's logic by the fourth of them (5 ns of path, a first synchronizer stage
-that may resolve late, and the second stage), so the port takes or offers no new beat at the fifth
-edge or later. No synchronous logic can close a port sooner, because ``rst_n`` is asynchronous to the
-port clock. The specification will state this bound, and the checkers test exactly it.
+reset. The crossings' core sides take their reset from the reset tree like every unit, because
+``rst_n`` arrives with the full port input delay and drives only the tree's first flop. They therefore
+enter reset two cycles after ``rst_n``, at the third ``clk`` edge at which it is low, and ``S`` is set
+from that edge (:doc:`specification`, Clock and reset). Count the edges of a port's clock from that
+``clk`` edge. The flush request reaches the port's logic by the fourth of them (5 ns of path, a first
+synchronizer stage that may resolve late, and the second stage), so the port takes or offers no new
+beat at the fifth edge or later. No synchronous logic can close a port sooner, because the core reset
+is asynchronous to the port clock. A message port can therefore still take or offer a beat up to two
+core cycles and four port cycles after the first ``clk`` edge at which ``rst_n`` is low (75 ns with a
+port at 80 MHz), where the APB port closes after one core cycle. A beat taken then is lost with the
+flush like any transfer before the reset. The specification will state this bound, and the checkers
+test exactly it.
 
 An ingress port keeps ``tready`` low from then until the flush is done and a session is confirmed.
 Beats it took before it closed are dropped with the FIFO. If its source was in the middle of a message,
@@ -272,18 +415,20 @@ wait for a session. A port reset ends it, because the source has then forgotten 
 source's first new message is never discarded.
 
 An egress port keeps a beat that it already offers until the sink takes it, as AXI4-Stream requires,
-and offers nothing else until the flush is done. The flush clears the output register unless its beat
-is being offered. If the sink is then in the middle of a message, the port sends one closing beat with
-TLAST and TUSER set, TKEEP all ones and zero data, and the sink must discard a message whose last beat
+and offers nothing else until the flush is done. The flush clears the output register's valid flag
+unless its beat is being offered, and the data copies keep voting. If the sink is then in the middle
+of a message, the port loads one closing beat into the three copies, with TLAST and TUSER set, a dword
+count of zero (so TKEEP is all ones) and zero data, and the sink must discard a message whose last beat
 has TUSER set. This is why ``m_axisN_tuser`` is added. Without it a sink that was not reset would join
 the head of the cut message to the next one. A port reset while the closing beat is owed or offered
 cancels it and counts nothing, because the message was already lost to the core reset. The flush also
 ends a drop in progress, as in the example above.
 
-The port zeroes its drop count with its pointers in every flush cycle, and the core side holds its own
-copy at zero and ignores the count while a flush is pending. Without this a port that had dropped two
-messages (count ``011``) would be seen against a core copy that ``rst_n`` had cleared, and two drops
-would be counted that never happened after the reset.
+The port zeroes its drop count and its stop flag with its pointers in every flush cycle, and the core
+side holds its own copy of the count at zero and ignores the count and the flag while a flush is
+pending. Without this a port that had dropped two messages (count ``011``) would be seen against a
+core copy that ``rst_n`` had cleared, and two drops would be counted that never happened after the
+reset.
 
 Flush protocol
 ~~~~~~~~~~~~~~
@@ -291,24 +436,31 @@ Flush protocol
 A flush uses a request phase ``R``, a grant phase ``G`` and a start flag ``S`` in the core domain and a
 done phase ``D`` in the port domain. The phases are 2-bit Gray values (``00``, ``01``, ``11``, ``10``)
 and move only one step at a time, so each crossing sees a value that was held. ``S`` is set by every
-core cycle with ``rst_n`` low. A flush is pending while ``S`` is set or ``R != G``.
+core cycle in which the crossing's core side is in reset, which follows ``rst_n`` two cycles late
+(`Core reset`_). A flush is pending while ``S`` is set or ``R != G``. ``R``, ``G``, ``S`` and ``D`` are
+each kept in three copies in ``um_port_flush``, every copy crosses through its own ``um_sync``, and the
+copies are voted after it, so one upset of a phase, of ``S`` or of a synchronizer flop neither starts
+nor ends a flush.
 
 1. While ``S`` is set, ``R`` takes one Gray step in every cycle in which it equals ``G`` or the ``D``
-   that the core side sees. ``S`` clears in the first cycle after ``rst_n`` rises in which ``R``
-   differs from both. A reset while a flush is pending therefore starts a new flush only if the port
-   side had already answered the old one.
+   that the core side sees. ``S`` clears in the first cycle after the core side's reset ends in which
+   ``R`` differs from both. A reset while a flush is pending therefore starts a new flush only if the
+   port side had already answered the old one.
 2. ``S`` crosses to the port side. While the port side sees ``S``, or sees ``R != D``, it stops moving
-   data and zeroes its pointers and drop count in every cycle. From the cycle after it first zeroed
-   them, and while it does not see ``S``, ``D`` takes one Gray step per cycle until it equals ``R``.
+   data and zeroes its pointers, drop count and stop flag in every cycle (``port_zero``). From the
+   cycle after it first zeroed them, and while it does not see ``S``, ``D`` takes one Gray step per
+   cycle until it equals ``R``.
 3. The core side sees ``D = R`` with ``S`` clear, zeroes its pointers and its copy of the drop count,
-   and drops the contents. One cycle later it sets ``G = R``, and it moves data again from the next
-   cycle.
-4. The port side moves data again once it sees ``G = D = R`` and ``S`` clear.
+   and drops the contents (``core_zero``). One cycle later it sets ``G = R``, and it moves data again
+   from the next cycle (``core_run``).
+4. The port side moves data again once it sees ``G = D = R`` and ``S`` clear (``port_run``).
 
 Every signal that crosses is a flop output, and a phase changes at least one cycle after the pointers
 it vouches for have settled, so with the delay rule under `Constraints`_ a side that sees the new phase
 also sees the settled pointers. ``S`` holds the port side off while ``R`` is still stepping, because a
-step can pass through ``G``.
+step can pass through ``G``. Outside flush cycles every Gray pointer, phase and drop count changes by
+at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
+which is safe because nothing uses a crossed pointer, count or flag while a flush is pending.
 
 At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
 rises. Two rules put the crossing in order:
@@ -317,10 +469,20 @@ rises. Two rules put the crossing in order:
   that the port held and not with the power-on value of a synchronizer. ``R`` then differs from the
   port's ``D``, and the core side waits for the port side however late its clock starts. Later core
   resets may be one cycle long.
-* A port reset is low from the first edge of its clock for at least three of its cycles. The crossing
-  logic holds during the reset, so the port side first acts on values that its synchronizers took from
-  the core side. Those show a flush pending, so ``tready`` and ``tvalid`` stay low, and the flush
-  clears the output register's power-on contents before they can be offered.
+* A port reset is low from the first edge of its clock for at least three of its cycles, and, if its
+  clock has an edge before the units leave reset, also through the fourth edge of its clock after the
+  third ``clk`` edge at which ``rst_n`` is low. The crossing logic holds during the reset, so the port
+  side first acts on values that its synchronizers took from the core side after ``S`` was set. Those
+  show a flush pending, so ``tready`` and ``tvalid`` stay low, and the flush clears the output
+  register's power-on contents before they can be offered.
+
+``S`` itself holds any value until the crossing's core side sees its reset, at the third ``clk`` edge
+at which ``rst_n`` is low. Three cycles of a port at 160 MHz take 18.75 ns, less than the two core
+cycles before that edge, so without the second condition the port side could act on power-on values
+of ``S``, ``R``, ``G`` and ``D`` that happen to show no flush, and offer or take beats on power-on
+pointers. The model below starts with ``S`` set before the port side's first sample, which is what
+the condition makes true. A port clock that first ticks after the units have left reset needs only
+the three cycles, and the model's late-clock runs cover it.
 
 If a port clock stops, the flush of that port waits and the other ports are not affected.
 
@@ -328,17 +490,18 @@ The protocol is checked in Murphi by ``make model`` (``model/port_flush.m``), in
 the port clock running during the power-on reset and again with it free to start at any time after.
 The model has one FIFO of depth 2, up to three core resets at any time, any power-on values in the
 crossing flops, and synchronizers that deliver the other side's register values in order but may skip
-any of them. A pointer or drop count that jumps is seen as noise until its next value. The egress runs
-also let a port reset cut one message while the port runs. The model checks that no side writes a full
-entry or reads an empty one, that a running side never uses a pointer or drop count that is noise,
-that the core side never counts a drop the port side did not make and loses none while both run, and
-that both sides can always run again. It leaves out data values, the marker, the drop and the closing
-beat, the second egress bank, and what a port reset does besides holding the crossing at clock start
-and counting a cut message. A value that changes is delivered whole, and a zeroed pointer ahead of the
-phase that vouches for it, so the one-step rule for phases and the cycle between a pointer and its
-phase rest on the RTL, the checkers and the crossing audit, not on the model. All four runs pass in
-``make model``, with the figures below (states, and seconds of search reported by rumur, on a loaded
-8-core machine):
+any of them. A pointer or drop count that jumps is seen as noise until its next value. It has one copy
+of each value, so the three copies and their votes rest on the RTL, its upset tests and the checkers.
+The egress runs also let a port reset cut one message while the port runs. The model checks that no
+side writes a full entry or reads an empty one, that a running side never uses a pointer or drop count
+that is noise, that the core side never counts a drop the port side did not make and loses none while
+both run, and that both sides can always run again. It leaves out data values, the marker, the drop
+and the closing beat, the second egress bank, and what a port reset does besides holding the crossing
+at clock start and counting a cut message. A value that changes is delivered whole, and a zeroed
+pointer ahead of the phase that vouches for it, so the one-step rule for phases and the cycle between
+a pointer and its phase rest on the RTL, the checkers and the crossing audit, not on the model. All
+four runs pass in ``make model``, with the figures below (states, and seconds of search reported by
+rumur, on a loaded 8-core machine):
 
 ==========================  ==============  ===========  ========
 Run                         Port clock      States       Time
@@ -382,31 +545,40 @@ Port                   Dir    Width    Meaning
 =====================  =====  =======  =================================================================
 
 Every other ``s_axisN_*`` and ``m_axisN_*`` signal becomes synchronous to its port clock, and these
-rules of the inputs change:
+rules of the interface change:
 
-* At power-on ``rst_n`` is low for at least three ``clk`` cycles, and each port reset is low from the
-  first edge of its port clock for at least three of its cycles. A port clock may start before or
-  after ``rst_n`` rises.
+* At power-on ``rst_n`` is low for at least three ``clk`` cycles. Each port reset is low from the
+  first edge of its port clock for at least three of its cycles and, if its clock has an edge before
+  the units leave reset, through the fourth edge of its clock after the third ``clk`` edge at which
+  ``rst_n`` is low (`Flush protocol`_). A port clock may start before or after ``rst_n`` rises.
+* The message ports no longer follow the Reset table of the interface. A core reset closes a message
+  port from the fifth edge of its clock after the units enter reset (`Core reset`_), and its own port
+  reset closes it at once.
+* A message that ``rst_n`` cuts at an output after some of its beats were taken ends with the closing
+  beat, where today it never shows TLAST and the sink must drop it on its own. This includes a message
+  whose class had stopped in front of a row that could not be corrected.
 * ``tready`` follows a session end or confirmation up to four port cycles late.
 * ``tready`` no longer depends on credit. It is low when the FIFO is full, which happens once the FIFO
   holds eight beats that the packer could not take.
 * A message still in the FIFO when a session ends never reached the packer, so it is sent in the next
   session. A message offered between a ``CTRL.RESTART`` write and the session end is therefore either
-  discarded and counted in ``INGRESS_DROPS`` or sent in the new session, never both.
+  discarded and counted in ``INGRESS_DROPS`` or sent in the new session, never both, which changes
+  that row of the interface's requests that meet.
 
 =======  =============  ======  =====================================================================
 Offset   Register       Access  Fields
 =======  =============  ======  =====================================================================
 0x03C    PORT_STATUS    RO      3:0 IN_FLUSH, 7:4 OUT_FLUSH (flush of that port pending), 11:8
                                 IN_RESET, 15:12 OUT_RESET (port reset low, through a synchronizer)
-0x0C0    EGRESS_DROPS   RC      messages dropped at an output because its port was reset while the
+0x0C4    EGRESS_DROPS   RC      messages dropped at an output because its port was reset while the
                                 message was partly delivered (32 bits, saturating)
 =======  =============  ======  =====================================================================
 
-Interrupt cause 11, ``EGRESS_DROP``, is set when ``EGRESS_DROPS`` counts. ``PORT_STATUS`` reads
-``0x000000FF`` in the first cycle after ``rst_n`` rises when no port is in reset, and each flush bit
-clears when its flush is done. A port reset shorter than about three core cycles may not show in
-``IN_RESET`` or ``OUT_RESET``.
+``EGRESS_DROPS`` follows ``RECEIVE_DISCARDED`` at 0x0C0. Interrupt cause 11, ``EGRESS_DROP``, is set
+when ``EGRESS_DROPS`` counts. ``PORT_STATUS`` reads ``0x000000FF`` in the first ordinary cycle after a
+core reset (cycle ``k + 3`` of the interface's Reset table) when no port is in reset, because no flush
+can be done by then, and each flush bit clears when its flush is done. A port reset shorter than about
+three core cycles may not show in ``IN_RESET`` or ``OUT_RESET``.
 
 What changes
 ------------
@@ -414,24 +586,51 @@ What changes
 ========================================  ==================================================================
 Place                                     Change
 ========================================  ==================================================================
-``rtl/lib/um_async_fifo.sv`` (new)        Gray pointers through ``um_sync``, flop storage, the phase flush,
-                                          one write and one read clock
-``rtl/ports/um_ingress_crossing.sv``      TKEEP code, reset marker, source drain after a flush, session
-(new)                                     level, and on the core side the mask and the abort beat
-``rtl/ports/um_egress_crossing.sv``       two banks, output register, drop after a port reset, closing beat
-(new)                                     and drop count
-``um_rx_message_buffer``                  output FIFOs removed. It writes the banks of the four egress
-                                          crossings through a new interface and reads their free space
-``um_link``                               new clock, reset and TUSER ports and the eight crossings
+``rtl/lib/um_async_fifo.sv`` (new)        Gray pointers in three copies per side, each through its own
+                                          ``um_sync`` and voted after it, flop storage, zero inputs in place
+                                          of a reset, the writer's free count, one write and one read clock.
+                                          It has no flush of its own
+``rtl/lib/um_port_flush.sv`` (new)        ``R``, ``G``, ``S`` and ``D`` in three copies, each through its own
+                                          ``um_sync`` and voted after it, and the outputs of the table in
+                                          `The crossing FIFO`_
+``rtl/ports/um_ingress_crossing.sv``      one ``um_port_flush`` and one ``um_async_fifo`` of 8 x 279 bits,
+(new)                                     TKEEP code, data parity formed on the port side, reset marker,
+                                          source drain after a flush, session level, and on the core side
+                                          the mask, the check of the control parity and the abort beat
+``rtl/ports/um_egress_crossing.sv``       one ``um_port_flush`` shared by two ``um_async_fifo`` banks of
+(new)                                     4 x 296 bits, the drop count and the stop flag, the syndrome
+                                          registers and the correction, the output register in three
+                                          copies, the drop after a port reset and the closing beat
+``um_rx_message_buffer``                  ``um_output_fifo`` removed. It lands rows with their check bits in
+                                          the banks of the four egress crossings through a new interface,
+                                          requests a class only while its crossing's core side runs and
+                                          its banks' free counts leave room for the rows in flight, and
+                                          reports a row that cannot be corrected from a poisoned landing
+                                          and from a crossing's stop flag
+``um_output_fifo`` and its checker        removed. The checker's assertions (rows in order, a beat held
+                                          until taken, valid only from a move, no uncorrectable row moved,
+                                          the stop held) move to the egress crossing's checker
+``um_msg_unpacker``                       its egress port becomes the bank interface, and the gating of
+                                          ``tvalid`` and ``tready`` with its reset moves into the crossings
+``um_packer_ingress``                     the port register takes the data parity with the beat instead of
+                                          forming it
+``um_link``                               new clock, reset and TUSER ports and the eight crossings. The
+                                          message ports leave ``ports_open``, and the reset tree gets one
+                                          more unit reset, for the crossings' core sides
 ``um_registers``                          ``PORT_STATUS``, ``EGRESS_DROPS`` and interrupt cause 11
-``um_sync``                               a random extra cycle per bit in simulation
+``sw/um_link_regs.h``                     the two registers, their fields and cause 11
+``um_sync``                               a random extra cycle per bit in simulation under
+                                          ``UM_SYNC_RANDOM_DELAY``. The crossings tie its ``rst_n`` high
 ``syn/constraint.sdc``, ``syn/sta.tcl``   port clocks, clock groups, crossing delays, the input delay of the
                                           port resets and the crossing audit
 ``dv``, ``formal``                        port clocks and resets in the testbenches, checkers, model rules,
-                                          a crossing testbench and its proofs
+                                          a crossing testbench with upset cases, and its proofs
+``doc``                                   the interface's ports, Reset, registers and requests that meet,
+                                          and the specification's Clock and reset and Output FIFOs
 ========================================  ==================================================================
 
-The packer, the sequencer and everything behind them keep their RTL.
+The sequencer and everything behind it keep their RTL, and so does the packer apart from its port
+register.
 
 Constraints
 -----------
@@ -469,9 +668,12 @@ of the fastest clock. The bits of one Gray pointer must reach the other domain w
 of each other, or the destination could combine bits of two steps into a value the pointer never held.
 OpenSTA has no ``set_bus_skew``, so we bound the delay of each bit, which bounds the skew. The same
 bound makes the phase rule work, because a phase is launched at least one source cycle after the
-pointers it vouches for. A path from FIFO storage to the reader gets one period of the reader's clock,
-because the reader uses an entry at least one of its periods after the pointer step reaches the second
-stage.
+pointers it vouches for. The bound applies to each copy of a value on its own, and the vote after the
+second stages gives a held value whichever copies are a step ahead. A path from FIFO storage to the
+reader gets one period of the reader's clock, because the reader uses an entry at least one of its
+periods after the pointer step reaches the second stage. On the egress port side the readers are the
+syndrome registers, the output register and, through the equality check, the read pointers and the
+port state, and the longest of these paths is the 4.7 ns estimated above.
 
 The OpenSTA of this flow drops a ``set_max_delay`` between the clocks of a plain ``-asynchronous``
 group. On a two-flop netlist run through ``sta`` the path reported as unconstrained, and with
@@ -487,8 +689,9 @@ several clocks (its multiclock mode through Yosys's ``clk2fflogic``, not yet tri
 OpenSTA's paths between clocks, rumur, and simulation. The crossings are checked four ways:
 
 1. Structure, reviewed against the RTL. Every signal that crosses is a flop output into the first
-   stage of a ``um_sync`` (a Gray pointer, the drop count, a phase or ``S``), and FIFO storage is
-   read only through the reader's own pointer.
+   stage of a ``um_sync`` (one copy of a Gray pointer, the drop count, a phase, ``S``, the stop flag or
+   a port flag), every vote sits after the second stages, and FIFO storage is read only through the
+   reader's own pointer.
 2. A crossing audit in ``syn/sta.tcl``. For each ordered pair of clocks, ``report_checks`` lists the
    endpoints of the paths between them. The run fails on an endpoint that is not a first stage inside
    a crossing or a flop fed from FIFO storage, and on a path to a first stage with a cell other than a
@@ -503,14 +706,18 @@ the proofs cover.
 Verification
 ------------
 
-SymbiYosys proves the crossing at depth 4 (two banks of two for egress) and 2 data bits, with both
+SymbiYosys proves ``um_async_fifo`` with ``um_port_flush`` at depth 4 (two banks of two for egress) and
+2 data bits, with both
 clocks and the core reset free, each port clock free to start late with its port reset held for its
 first three cycles, and a synchronizer whose first stage may take a changed input one cycle late. It
 proves that no full entry is written and no empty one read, judged against the true occupancy, that a
 tracked entry is read exactly once, in order and with its data, unless a flush drops it, that a running
 side only uses pointer and drop count values the other side held, that no data moves while a flush is
 pending, and, as a bounded proof whose depth the run states, that both sides run again after the core
-reset ends when each clock keeps ticking. A combinational proof shows that the TKEEP code gives the
+reset ends when each clock keeps ticking. The same safety properties are proved again with one copy
+of one pointer, phase, ``S`` or drop count, or one of its synchronizer flops, free to take any value
+in one cycle, which is the single-upset rule of the crossings. A combinational proof shows that the
+TKEEP code gives the
 packer the same four results as the original TKEEP for every 32-bit value. Each property has a
 concurrent SVA twin in Verilator.
 
@@ -550,16 +757,33 @@ stopped clocks                  an input and an output in mid-message, a core   
                                 reset while a clock is stopped, a port clock     resumes when its clock returns
                                 that first starts after ``rst_n`` rises
 power-on                        from unknown values, ``rst_n`` held three core   every control output known
-                                cycles, each port reset held three cycles from   (gate-level check), no beat taken
-                                its clock's first edge, port clocks starting     or offered before the first flush
-                                before and after ``rst_n`` rises                 is done
+                                cycles, each port reset held by the power-on     (gate-level check), no beat taken
+                                rule (three cycles from its clock's first edge   or offered before the first flush
+                                and through the fourth edge after the units      is done
+                                enter reset), port clocks at 160 and 40 MHz
+                                starting with ``clk``, and starting after
+                                ``rst_n`` rises
+upsets                          40, 80 and 160 MHz, on the crossing testbench    one upset: streams intact and
+                                and in the top-level upset runs. One copy of     nothing seen at the port. Two
+                                each pointer, phase, ``S``, drop count, stop     upsets in a group: the port stops
+                                flag and port flag flipped in mid-traffic, at    in front of the row,
+                                every flush step and during a port reset. A      ``RECEIVE_STATE`` after every
+                                data, check and metadata bit of a bank entry,    restart, and after ``rst_n`` the
+                                while it waits and in the port cycle before      closing TUSER beat and every
+                                its move, a syndrome register bit, a copy of     class intact
+                                the output register and of TUSER. Two bits of
+                                one group, and a poisoned row
 ==============================  ===============================================  =====================================
 
 The checkers assert that no port completes a handshake while its reset is low, that from the fifth
-port clock edge after the first ``clk`` edge with ``rst_n`` low until the flush is done no input
+port clock edge after the third ``clk`` edge with ``rst_n`` low until the flush is done no input
 handshake happens and no output beat is offered but the one already held, that ``tvalid`` and data
-hold until taken across every reset but the port's own, and that each Gray pointer, phase and drop
-count changes by at most one bit per cycle of its own clock.
+hold until taken across every reset but the port's own, that the three copies of every crossing value
+agree at every edge when no upset is planted, and that each Gray pointer, phase and drop count changes
+by at most one bit per cycle of its own clock outside flush cycles. The egress crossing's checker also
+takes over the assertions of today's output FIFO checker: rows leave the banks in order, the output
+register holds its beat until taken, its valid flag rises only from a move, a row whose registered
+syndrome cannot be corrected never moves, and a stopped port stays stopped until the flush.
 
 The reference model and scoreboard need time stamps in picoseconds, because a cycle no longer means the
 same on every port. They also need the rules of this page. An input port reset aborts exactly the
@@ -570,7 +794,8 @@ and only a message cut by a core reset, whose sink was not reset since, may end 
 accepted around a session end is delivered in the next session or counted as a drop, never both.
 Throughput is measured in time, as delivered message bytes over 20.48 Gb/s times the window. Coverage
 points are added for every flush step, the marker meeting an open and a closed message, the output drop,
-the closing beat, and a full and an empty FIFO at every ratio.
+the closing beat, a move held by a changed syndrome, the stop, and a full and an empty FIFO at every
+ratio.
 
 Cases to check
 --------------
@@ -627,6 +852,44 @@ from the rules above.
     the ``D`` it saw, so it waits. The port reset holds the port's crossing logic for its first three
     cycles, after which the port side sees ``R != D``, clears the output register that was never offered,
     zeroes its pointers and answers. The port starts with an empty FIFO and no closing beat.
+18. At power-on ``m_axis2_clk`` runs at 160 MHz from the same instant as ``clk``, and its port reset is
+    held for three of its cycles only (18.75 ns). The units enter reset at the third ``clk`` edge, up
+    to 37.5 ns in, so the port side would act on power-on values of ``S``, ``R``, ``G`` and ``D``. If
+    those show no flush, it offers the output register's power-on contents. The power-on rule holds
+    the port reset through the fourth port edge after that ``clk`` edge, so the port side first sees
+    ``S`` set.
+19. The sink of ``m_axis1`` holds ``tready`` low with row 40, the first beat of a 3-row message, in the
+    output register, and rows 41 and 42 wait at the heads of banks 1 and 0. Bit 77 of row 41 flips.
+    Bank 1's syndrome register takes the syndrome of the flip at the next port edge, and when row 40
+    is taken, row 41 moves with bit 77 corrected and nothing shows at the port. Had the bit flipped in
+    the port cycle before row 40 was taken, the syndrome computed in that cycle would differ from the
+    registered one, and row 41 would move one port cycle later, corrected in the same way.
+20. As in case 19, and a second bit of the same 64-bit group of row 41 flips. The port offers row 40
+    and, once it is taken, keeps ``tvalid`` low in front of row 41. Its stop flag reaches the core a
+    few core cycles later, ``RECEIVE_STATE`` is raised and the link fails, and it is raised again after
+    every restart while the other classes deliver their committed messages. At ``rst_n`` the flush
+    drops rows 41 and 42 and clears the flag, and because the sink took row 40 without TLAST, the port
+    sends the closing beat with TUSER.
+21. A port reset of ``m_axis1`` while the port is stopped as in case 20. The reset counts the message
+    in ``EGRESS_DROPS`` and starts the drop, which finds the output register empty and stops in front
+    of row 41, whose TLAST cannot be trusted. ``RECEIVE_STATE`` stays, ``rst_n`` ends the drop with the
+    flush, and no closing beat follows, because the sink was reset.
+22. One copy of ``m_axis3``'s output register flips bit 5 of TDATA while the sink holds ``tready`` low,
+    and in a later cycle one copy of its valid flag falls. The vote keeps the beat and ``tvalid`` as
+    they were, and each copy takes the vote back at the next edge. One copy of TUSER set on an
+    ordinary beat is outvoted in the same way, so the sink never sees a TUSER beat it would discard.
+23. ``rst_n`` falls while the banks of ``m_axis2`` hold rows 10 to 13 and the output register offers
+    row 9 to a sink that holds ``tready`` low. During the flush a bit of row 12 flips, one copy of bank
+    0's read pointer flips and one copy of the stop flag sets. Row 12 goes with the flush and is never
+    decoded for a move. The pointer and flag copies are zeroed in every flush cycle with the others,
+    and the core side ignores the flag until ``core_run``. Row 9 stays offered until the sink takes it,
+    and the port then sends the closing beat if row 9 had no TLAST.
+24. ``m_axis0_rst_n`` is low for ten port cycles while the output register holds the first beat of the
+    next message and the sink had no message open. One copy of that beat flips in the fifth cycle of
+    the reset, and one bit of the next row flips in its bank. The copies load from the vote in every
+    cycle, also in a port reset, so the beat is offered unchanged in the first cycle after the reset,
+    and the next row is corrected when it moves. A second flip in that row's group stops the port
+    only after the reset, because the port side holds during it.
 
 Order of the later work
 -----------------------
