@@ -947,7 +947,9 @@ Independent message-port clocks
 -------------------------------
 
 The plan for independent message-port clocks (:doc:`port_clocks`) was reviewed in the same way
-before any of it was built. The tests named below are planned, not written.
+before any of it was built. The tests named below are planned, not written. Rows P8 to P16 come from
+a second review, of the plan as revised for this release's output FIFOs, reset tree and figures.
+Each of them changed the plan, as its fix says.
 
 .. list-table::
    :header-rows: 1
@@ -1007,6 +1009,114 @@ before any of it was built. The tests named below are planned, not written.
      - low
      - Each message is counted at most once.
      - planned: resets-that-overlap run
+   * - P8
+     - An output port reset during a flush lets the tail of a message out as a whole message. The
+       sink of ``m_axis1`` has taken row 40 of a 2-row message and holds ``tready`` low with row
+       41 (TLAST) offered. ``rst_n`` falls, and the flush keeps row 41 because it is offered. Before
+       the flush is done, ``m_axis1_rst_n`` is low for two cycles and the sink forgets row 40. The
+       port side is not running, so the reset counts nothing and starts no drop, and its crossing
+       logic holds. In the first cycle after the reset the held valid flag offers row 41, the
+       flush keeps it because it is now offered, and the sink takes it as a one-row message.
+     - high
+     - A port reset ends the duty to hold an offered beat. In every cycle of a port reset in which
+       the port side sees a flush pending, it clears the output register's valid flag and a
+       closing beat owed, and counts nothing. The flags behind ``tready`` and ``tvalid`` are
+       computed low in such cycles. Plan changed in Resets, Port resets and Core reset, and case 25
+       added.
+     - planned: ``m_axis_core_reset_then_port_reset_held_last`` in the resets-that-overlap run,
+       and the checker's assertion that a port whose reset ends during a flush takes and offers
+       nothing until the flush is done
+   * - P9
+     - An input port reset during a flush leaves the drain owed to the core reset, which then
+       discards the source's first new message uncounted. ``s_axis2`` has taken beats 0 to 2 of an
+       8-beat message when ``rst_n`` falls. During the flush ``s_axis2_rst_n`` is low for four
+       cycles and the source starts a new message. The plan cleared nothing on an input port reset
+       and ended only a drain already running, so the drain starts when the flush is done and
+       discards the new message up to its TLAST. No counter sees it.
+     - high
+     - An input port reset clears the source's open flag, and with it a drain owed or running.
+       Plan changed in Resets, Port resets and Core reset, and case 26 added.
+     - planned: ``s_axis_core_reset_then_port_reset_during_flush`` in the resets-that-overlap run
+   * - P10
+     - At power-on, a valid flag held through the port reset, as the plan's hold rule reads, is
+       high with the output register's power-on contents in the first cycle after the reset, and
+       because the beat is then offered, the flush keeps it for the sink. Computing
+       the flags during the reset instead leaves no margin. After three cycles of a late port
+       clock the last reset cycle reads the second synchronizer stage, which the simulation and
+       proof models of ``um_sync`` (first stage one cycle late) can leave at its power-on value.
+     - medium
+     - The flags are computed low in every reset cycle that sees a flush pending (as for P8), and
+       a port reset at power-on lasts at least four cycles of its clock. Plan changed in Flush
+       protocol, Ports and registers, the formal set-up and cases 17 and 18.
+     - planned: power-on run with ``m_axis_power_on_valid_set`` (valid flag and data forced to
+       ones at power-on), late and early port clocks, ``UM_SYNC_RANDOM_DELAY`` on
+   * - P11
+     - Under the plan's own synchronizer model (a changed input taken one destination cycle late,
+       used in simulation and in the proofs), a port slower than ``clk`` can see ``G`` before the
+       zeroed write pointer it vouches for. ``m_axis3`` at 40 MHz, core write pointer 3 in bank 0
+       before the flush. The core zeroes the pointer, sets ``G`` one core cycle (12.5 ns) later,
+       and the pointer's first stage takes its change one port cycle (25 ns) late. The port sees
+       ``G = D = R`` with the old pointer and moves three rows of the old session. The proof's
+       no-empty-read property fails.
+     - medium
+     - The port side runs from the second cycle in which it sees ``G = D = R`` and ``S`` clear,
+       which covers one late cycle. Real synchronizers need no more than the plan had. Plan
+       changed in The crossing FIFO (``port_run``), Flush protocol step 4, and case 27 added.
+     - planned: ``m_axis_flush_slow_port_banks_full`` at 40 MHz with ``UM_SYNC_RANDOM_DELAY``, the
+       crossing proof with the late first stage at a port clock slower than ``clk``
+   * - P12
+     - The share rule (79% of 68-byte traffic on one class from 80 MHz) counts only the packer's
+       limit. The egress banks hold 8 rows, and a slot is reused only after the port's read step
+       has crossed to the core, the RAM has been read and the row landed two cycles later, and
+       the write step has crossed back. Stepping that loop edge by edge for one class gives 0.89
+       rows per core cycle at 80 MHz in the worst phase and 0.74 on average with every change
+       late, where 79% needs 1.0. The class's receive RAM fills and credit holds the far end back.
+     - medium
+     - The plan states the output side's rows per core cycle and claims the lower share of the
+       two sides (51% at 60 MHz, 58% at 80, 63% at 100, 73% at 160 MHz). Banks of 8 rows would
+       keep 79% at 2,368 flops per class. Plan changed in Throughput at x4.
+     - planned: ``ratios_output_share`` (class 0 at the output table's share at 80 MHz)
+   * - P13
+     - The 4-bit TKEEP code must be formed on the port side from ``s_axisN_tkeep`` after its 2.5 ns
+       input delay, through a count of kept bytes. A prototype of the write side synthesized with
+       the flow's ABC script on the slow-corner library misses 6.25 ns by 0.63 ns without wires.
+     - medium
+     - The ingress FIFO carries TKEEP as it is (307-bit entries, 2,456 bits per FIFO, 896 flops
+       more in all) and the packer checks it as today. The same prototype then meets 6.25 ns with
+       1.6 ns to spare. Plan changed in The crossing FIFO, Port resets (abort beat), Flops, What
+       changes and Verification.
+     - ``make synth`` at 160 MHz port clocks, and the layout of ``um_port_crossings`` (P14)
+   * - P14
+     - No run times the crossings' port side with wires. ``make pnr`` lays out the eleven units
+       one by one, and the crossings sit directly in ``um_link``. The port paths are also the
+       tight ones. In this release's whole-instance placement the output stage's flops reached
+       ``m_axisN_tvalid`` in 4.5 to 5.2 ns, against the 3.4 ns that a 160 MHz port leaves after
+       its 40% output delay and the clock uncertainty. The plan's SDC also gave the port clocks
+       no uncertainty.
+     - medium
+     - The eight crossings sit in ``um_port_crossings``, a unit of its own for synthesis and
+       ``make pnr``, with the port side placed at its pins, and the port clocks take the
+       uncertainty of ``clk``. Plan changed in Constraints and What changes.
+     - planned: ``make pnr UM_PNR_UNITS=um_port_crossings`` at 160 MHz port clocks
+   * - P15
+     - ``PORT_STATUS`` read in cycle ``k + 3`` after a core reset reads zero, not the
+       ``0x000000FF`` the plan states, because the registers' input stage is reset to zero in
+       cycle ``k + 2``. Software that waits for the flushes sees them done.
+     - low
+     - The stage's eight flush bits reset to one, and the register's reset value is
+       ``0x000000FF``. Plan changed in Ports and registers.
+     - planned: ``port_status_after_short_reset`` in the core-reset-alone run
+   * - P16
+     - The plan counted the core reset's closing bound, and the checkers' window, from "the third
+       ``clk`` edge at which ``rst_n`` is low", which does not exist for the one- and two-cycle
+       core resets that the plan allows after power-on. A checker written to that wording has no
+       start for them, so the one-cycle resets at 160 MHz go unchecked against the bound.
+     - low
+     - The bound is counted from the reset edge, the second ``clk`` edge after the first one at
+       which ``rst_n`` is low, whatever the reset's length. Plan changed in Core reset, the
+       Resets table, the power-on rule, Ports and registers and Verification.
+     - planned: one-cycle resets at 160 MHz in the resets-that-overlap run, with the checker
+       counting from the reset edge
 
 Check bits in the RAMs
 ----------------------

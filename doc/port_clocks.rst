@@ -52,9 +52,10 @@ Message bytes  Beats per message  Beats per core cycle that each port carries
 A port at ``f`` MHz carries up to ``r = f/80`` beats per core cycle. A class that has a share ``s``
 of the message bytes needs ``28.8 s ceil(L/32) / L`` beats per core cycle, which is ``1.27 s`` at 68
 bytes. Uneven traffic therefore needs faster ports. A mix of 40/20/20/20 at 68 bytes puts 0.508 beats
-per core cycle on class 0, more than the 0.5 that a port carries at 40 MHz. At 60 MHz a class can
-have up to 59% of the bytes at 68 bytes, and from 80 MHz up to 79%, because the packer takes at most
-one beat per core cycle from a class.
+per core cycle on class 0, more than the 0.5 that a port carries at 40 MHz. At an input port of
+60 MHz a class can have up to 59% of the bytes at 68 bytes, and from 80 MHz up to 79%, because the
+packer takes at most one beat per core cycle from a class. An output port carries less, because its
+crossing has a round trip of its own (see below).
 
 Long messages add a condition of their own, set by the round trip of the crossing. The packer works on
 one message of a class at a time and fills flits at about 29 bytes per core cycle, so it wants the 16
@@ -81,16 +82,42 @@ Port clock  Two-stage synchronizers   Every change one cycle late
 80 MHz      16                        16
 ==========  ========================  =============================
 
-We therefore claim the target from 60 MHz, for traffic in which no class has more than the share
-given above. At 60 MHz the message takes 16 cycles with plain synchronizers, and 17.5 on average
-even with every change late, within the 17.7 that the link needs. At 40 MHz it takes 19 to 20 cycles,
-which puts 512-byte traffic below 90%. A deeper FIFO would keep 40 MHz (12 entries give 16 cycles in
-the same count), but 16 entries of 279 bits, the next size that suits Gray pointers, come to 4,464
-bits, over the 4,096-bit limit for flop arrays, and a FIFO in two-port macros needs nine macros per
-port. A slower port still works, with nothing lost, but it is not measured against the target. A port
-faster than 80 MHz gains nothing, because the packer takes at most one beat per core cycle from a
-class, as today. The upper limit of 160 MHz comes from timing alone. The port-side logic must close at
-6.25 ns at the slow corner, and ``make synth`` and ``make pnr`` time it there.
+The output side has no such condition for a single message, because the receive RAM holds whole
+messages ahead of it, but it limits the rows per core cycle that one class gets. A bank slot is
+written again only after the port has moved its row, that step has crossed to the core side, the
+core side has read the RAM for the next row and landed it two cycles later, and that step has crossed
+back to the port. The two banks hold 8 rows, so a class gets at most 8 rows per round trip. We
+stepped the egress crossing in the same way with a second script that is not kept either. It models
+the read request's room check for the rows in flight, the two-cycle landing and the synchronizers,
+for one class whose rows are all committed, over 64 phases and with 0.1 and 0.4 core cycles of
+path into the first stage. The table gives rows per core cycle, the worst phase with plain
+synchronizers and the mean with every change late, and the share of a class at 68 bytes that the
+lower of the two carries (divided by 1.27).
+
+==========  ======================  ===========================  ===================
+Port clock  Plain, worst phase      Every change late, mean      Share at 68 bytes
+==========  ======================  ===========================  ===================
+60 MHz      0.75                    0.65                         51%
+80 MHz      0.89                    0.74                         58%
+100 MHz     1.00                    0.80                         63%
+160 MHz     1.14                    0.93                         73%
+==========  ======================  ===========================  ===================
+
+Banks of 8 rows each would carry 1.0 rows per core cycle at 80 MHz even with every change late and
+give back the 79%, at 2,368 more flops per class. We keep banks of 4 rows.
+
+We therefore claim the target from 60 MHz, for traffic in which no class has more than the share of
+this table at its output port (which also keeps it within the input ports' shares above). At 60 MHz
+the message takes 16 cycles with plain synchronizers, and 17.5 on average even with every change
+late, within the 17.7 that the link needs. At 40 MHz it takes 19 to 20 cycles, which puts 512-byte
+traffic below 90%. A deeper FIFO would keep 40 MHz (12 entries give 16 cycles in the same count),
+but 16 entries of 307 bits, the next size that suits Gray pointers, come to 4,912 bits, over the
+4,096-bit limit for flop arrays, and a FIFO in two-port macros needs ten macros per port. A slower
+port still works, with nothing lost, but it is not measured against the target. An input port faster
+than 80 MHz gains nothing, because the packer takes at most one beat per core cycle from a class, as
+today, while an output port gains up to 160 MHz from its shorter round trip. The upper limit of
+160 MHz comes from timing alone. The port-side logic must close at 6.25 ns at the slow corner, and
+``make synth`` and the layout of the crossings (`Constraints`_) time it there.
 
 Where the crossings sit
 -----------------------
@@ -155,15 +182,15 @@ Output              Side   Asserted
                            use a crossed value
 ``port_zero``       port   in every flush cycle of the port side. It stops data and zeroes its
                            pointers, drop count and stop flag (step 2)
-``port_run``        port   while the port side sees ``G = D = R`` with ``S`` clear and its port reset is
-                           high (step 4)
+``port_run``        port   from the second cycle in which the port side sees ``G = D = R`` with ``S``
+                           clear, while its port reset is high (step 4)
 ==================  =====  ==========================================================================
 
 ========================  =====  ======================================================  ====  ==========
 FIFO                      Depth  Entry                                                   Bits  Array bits
 ========================  =====  ======================================================  ====  ==========
-ingress                   8      TDATA 256, TKEEP code 4, TLAST 1, reset marker 1,       279   2,232
-                                 data parity 16, parity over code, TLAST and marker 1
+ingress                   8      TDATA 256, TKEEP 32, TLAST 1, reset marker 1, data      307   2,456
+                                 parity 16, parity over TKEEP, TLAST and marker 1
 egress, each of 2 banks   4      row data 256 with 32 check bits, dword count 3 and      296   1,184
                                  last 1 with 4 check bits
 ========================  =====  ======================================================  ====  ==========
@@ -171,30 +198,27 @@ egress, each of 2 banks   4      row data 256 with 32 check bits, dword count 3 
 A write, two stages into the other domain, the read and two stages back take about 8 cycles at equal
 clocks, so a depth of 8 keeps one beat per cycle going and also meets the long-message condition from
 60 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
-neither FIFO carries it. The largest writable array is 2,232 bits, below 4,096, so every FIFO is
-built of flops. The smallest two-port macro of the PDK (``RM_IHPSG13_2P_64x32``) would need nine per
+neither FIFO carries it. The largest writable array is 2,456 bits, below 4,096, so every FIFO is
+built of flops. The smallest two-port macro of the PDK (``RM_IHPSG13_2P_64x32``) would need ten per
 ingress port and leave 56 of its 64 words unused.
 
-The ingress FIFO carries TKEEP as a 4-bit code, and the core side turns it back into a mask:
-
-=====  ==============================================  ================================
-Code   TKEEP at the port                               Mask given to the packer
-=====  ==============================================  ================================
-0-7    a run of 1 to 8 whole dwords from byte 0        the same mask
-8      any other value with at least 8 bytes kept      ``0xFFFFFFFE``
-9      any other value with fewer than 8 bytes kept    ``0x00000002``
-=====  ==============================================  ================================
-
-The packer's decisions depend only on whether TKEEP is all ones, whether it is a run of whole dwords
-and of how many, and whether fewer than 8 bytes are kept, so the code keeps every drop and abort
-decision and saves 28 flops per entry.
+The ingress FIFO carries TKEEP as the port gave it, and the packer's port register takes it from the
+FIFO and checks it as today. A 4-bit code of TKEEP (the run of whole dwords, or another value with
+at least or with fewer than 8 bytes kept) would keep every drop and abort decision and save 28 flops
+per entry, but the port side would have to form it from ``s_axisN_tkeep`` in the cycle of the write,
+after the input delay. The count of kept bytes behind the code does not fit there at 160 MHz. A
+prototype of the write side (TKEEP code, parities, entry select and the voted write pointer),
+synthesized with Yosys and the flow's ABC script on the slow-corner library and timed in OpenSTA
+with the port budget and 0.35 ns of clock uncertainty, without wires, missed 6.25 ns by 0.63 ns from
+``s_axisN_tkeep`` through the count into the entries. With TKEEP stored as it is, the same prototype
+met it with 1.6 ns to spare. The prototype was a one-off check and is not kept.
 
 The port side forms the parity of each 16-bit group of TDATA (``beat_parity()``) as it writes the
 entry, and the packer's port register takes these 16 bits from the FIFO with the beat instead of
 forming them from the port. The sequencer checks them at its CRC input as today, so an upset of a
-stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers the
-TKEEP code, TLAST and the marker. The core side checks it as the entry leaves the FIFO, and a failure
-raises ``TRANSMIT_STATE`` in the same way, because a flipped code or TLAST would frame the message
+stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers
+TKEEP, TLAST and the marker. The core side checks it as the entry leaves the FIFO, and a failure
+raises ``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or TLAST would frame the message
 wrongly. How these control bits are grouped is left to the ingress crossing's design, and the figures
 here assume one bit.
 
@@ -280,7 +304,7 @@ Flops
 ==============================================================================  ============
 Item, per class                                                                 Flops
 ==============================================================================  ============
-ingress storage (8 x 279)                                                       2,232
+ingress storage (8 x 307)                                                       2,456
 ingress pointers, synchronizers, flush phases and port flags, in three copies   about 165
 egress storage, two banks (8 x 296)                                             2,368
 egress output register, three copies of TDATA, dword count, TLAST and TUSER     783
@@ -289,10 +313,10 @@ egress pointers, synchronizers, flush phases, drop count, stop flag and port    
 state, in three copies
 output FIFO that the egress crossing replaces (ring 1,184, stage 780, head,     -1,982
 count and valid 18)
-whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 15,600
+whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 16,500
 ==============================================================================  ============
 
-That is about 31% more flops than the 50,920 of the latest ``make synth`` of the whole design
+That is about 32% more flops than the 50,920 of the latest ``make synth`` of the whole design
 (README, Measured results). Merging the ingress FIFO with the packer's 3-beat queue would save about
 800 flops per port, but it changes the packer and is left for later.
 
@@ -319,10 +343,12 @@ first beat of a message and expects the sink to have forgotten a message it had 
 
 We keep one rule. Only a core reset flushes a FIFO, and a port reset never moves a pointer that the
 other side reads. While a port reset is low, the port side's crossing logic holds (it moves no data,
-zeroes nothing and leaves ``D`` alone), and the port acts in band once the reset ends. A port reset
-loses exactly the message it cut, and the reference model can predict the loss from the port's own
-handshakes. A message is counted at most once, in ``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far
-end after a core reset, never in two of them.
+zeroes nothing and leaves ``D`` alone), and the port acts in band once the reset ends. Only the port
+side's view of its neighbour changes during the reset. The reset clears the flag that the source or
+sink has a message open, and while a flush is pending it also clears the output register's valid
+flag (`Port resets`_). A port reset loses exactly the message it cut, and the reference model can
+predict the loss from the port's own handshakes. A message is counted at most once, in
+``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far end after a core reset, never in two of them.
 
 ======================  ===============================================  ============================  ==========================
 Reset alone             At the ports                                     Lost                          Counted
@@ -336,18 +362,19 @@ Reset alone             At the ports                                     Lost   
                         no message                                                                     reset, unless a core reset
                                                                                                        had already cut it
 ``rst_n``               every port closed from the fifth edge of its     everything the block held,    at the far end, as today.
-                        clock after the units enter reset until its      as today                      ``EGRESS_DROPS`` and cause
-                        flush is done. A cut input message is drained                                  11 are cleared
-                        to TLAST, and a cut output message is closed
-                        with TUSER
+                        clock after the reset edge until its flush is    as today                      ``EGRESS_DROPS`` and cause
+                        done. A cut input message is drained to TLAST,                                 11 are cleared
+                        and a cut output message is closed with TUSER
 ======================  ===============================================  ============================  ==========================
 
-``s_axisN_tready`` and ``m_axisN_tvalid`` come from voted flags of the port side gated with their port
-reset input, so neither is high in the first cycle of a port reset. The handshake inputs
-``s_axisN_tvalid`` and ``m_axisN_tready`` are gated with the same input, as the block's port gate does
-for ``rst_n`` in this release, so the port side never takes a transfer that the other side does not
-see. The flags are computed in every cycle, during a port reset too, so the first cycle after a reset
-can be ordinary.
+``s_axisN_tready`` and ``m_axisN_tvalid`` come from voted flags of the port side gated with their
+port reset input, so neither is high in the first cycle of a port reset. The handshake inputs
+``s_axisN_tvalid`` and ``m_axisN_tready`` are gated with the same input, as the block's port gate
+does for ``rst_n`` in this release, so the port side never takes a transfer that the other side does
+not see. The flags are computed in every cycle, during a port reset too, so the first cycle after a
+reset can be ordinary. In a cycle of the reset in which the port side sees a flush pending they are
+computed low, so a port whose reset ends during a flush neither takes nor offers a beat until the
+flush is done.
 
 The message ports leave the block's port gate (``ports_open`` of the reset tree, :doc:`specification`,
 Clock and reset), because it is a flop on ``clk`` and cannot gate a port clock's handshake without a
@@ -359,29 +386,37 @@ Port resets
 
 While ``s_axisN_rst_n`` is low, ``s_axisN_tready`` is low and the FIFO keeps its pointers and
 contents. The port side keeps a flag that its source has a message open (the last beat taken had no
-TLAST). If it was set when the reset came, the port side writes one entry with the reset marker set in
-the first cycle after the reset in which the FIFO has room, before it takes any beat. The core side
-hands every beat ahead of the marker to the packer. If the last beat handed over had no TLAST, the core
-side hands over an abort beat in place of the marker, with TLAST set, TKEEP code 8 and zero data.
-Otherwise the marker is dropped. The packer treats the abort beat by its existing rules. If the
-message is open, the beat is a last beat whose TKEEP is not a run of whole dwords, so the packer aborts
-the message and counts it. If the packer is already discarding the message, because it aborted it for
-a TKEEP or length violation or because a session ended, the beat only ends the discard and nothing
-more is counted. A marker still owed when a flush starts is forgotten, because the flush closes every
-message.
+TLAST). If it was set when the reset came, the port side writes one entry with the reset marker set
+in the first cycle after the reset in which the FIFO has room, before it takes any beat. The reset
+clears the flag, because the source has forgotten the message, and with it a drain owed after a core
+reset (`Core reset`_). The core side hands every beat ahead of the marker to the packer. If the last
+beat handed over had no TLAST, the core side hands over an abort beat in place of the marker, with
+TLAST set, TKEEP ``0xFFFFFFFE`` and zero data. Otherwise the marker is dropped. The packer treats
+the abort beat by its existing rules. If the message is open, the beat is a last beat whose TKEEP is
+not a run of whole dwords, so the packer aborts the message and counts it. If the packer is already
+discarding the message, because it aborted it for a TKEEP or length violation or because a session
+ended, the beat only ends the discard and nothing more is counted. A marker still owed when a flush
+starts is forgotten, because the flush closes every message.
 
-While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a flag that its sink has
-a message open (the sink took a beat without TLAST and has not been reset since). A port reset clears
-it, and if it was set, the port side was running (it saw ``G = D = R``) and no closing beat was owed,
-the reset counts one dropped message at once and starts a drop. The drop discards the beat in the output
-register and then every row read from the banks through the check of `Egress rows and their check
-bits`_, until it has discarded one with TLAST. If the sink had no message open, nothing is dropped and
-the first cycle after the reset offers the beat that the output register holds, the first of the next
-message. The rows of a dropped message were freed as they left the RAM, so credit is not affected.
-The count is a 3-bit Gray counter kept in three copies, each crossing to the core through its own
-``um_sync`` and voted there. It cannot alias, because each counted message takes a port at least two of
-its own cycles (a reset and a taken beat), so the counter moves at most once per core cycle even at
-160 MHz.
+While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a flag that its sink
+has a message open (the sink took a beat without TLAST and has not been reset since). A port reset
+clears it, and if it was set, the port side was running (it saw ``G = D = R``) and no closing beat
+was owed, the reset counts one dropped message at once and starts a drop. The drop discards the beat
+in the output register and then every row read from the banks through the check of `Egress rows and
+their check bits`_, until it has discarded one with TLAST. If the sink had no message open, nothing
+is dropped and the first cycle after the reset offers the beat that the output register holds, the
+first of the next message. The rows of a dropped message were freed as they left the RAM, so credit
+is not affected. The count is a 3-bit Gray counter kept in three copies, each crossing to the core
+through its own ``um_sync`` and voted there. It cannot alias, because each counted message takes a
+port at least two of its own cycles (a reset and a taken beat), so the counter moves at most once
+per core cycle even at 160 MHz.
+
+A port reset while a flush is pending counts nothing and starts no drop, because the port side is
+not running. In every cycle of the reset in which the port side sees the flush pending, it clears
+the output register's valid flag and a closing beat owed. The core reset has already lost whatever
+the register holds, and a beat held for the sink belongs to a message that the sink has now
+forgotten. Offered after the reset, it would give a sink that had taken the head of a message its
+tail as a whole message (case 25).
 
 Take an 8-beat message on ``m_axis1`` of which the sink has taken beats 0 to 2. A one-cycle port reset
 counts the message and starts the drop, which discards beats 3 and 4 from the FIFO. If ``rst_n`` now
@@ -395,34 +430,37 @@ Core reset
 
 ``rst_n`` resets every core unit as today and flushes every port FIFO. The port logic itself is not
 reset. The crossings' core sides take their reset from the reset tree like every unit, because
-``rst_n`` arrives with the full port input delay and drives only the tree's first flop. They therefore
-enter reset two cycles after ``rst_n``, at the third ``clk`` edge at which it is low, and ``S`` is set
-from that edge (:doc:`specification`, Clock and reset). Count the edges of a port's clock from that
-``clk`` edge. The flush request reaches the port's logic by the fourth of them (5 ns of path, a first
-synchronizer stage that may resolve late, and the second stage), so the port takes or offers no new
-beat at the fifth edge or later. No synchronous logic can close a port sooner, because the core reset
-is asynchronous to the port clock. A message port can therefore still take or offer a beat up to two
-core cycles and four port cycles after the first ``clk`` edge at which ``rst_n`` is low (75 ns with a
-port at 80 MHz), where the APB port closes after one core cycle. A beat taken then is lost with the
-flush like any transfer before the reset. The specification will state this bound, and the checkers
-test exactly it.
+``rst_n`` arrives with the full port input delay and drives only the tree's first flop. They
+therefore enter reset two cycles after ``rst_n`` and take their reset values at the second ``clk``
+edge after the first one at which ``rst_n`` is low, whatever the length of the reset
+(:doc:`specification`, Clock and reset). We call it the reset edge. It is the third edge at which
+``rst_n`` is low when the reset lasts three cycles or more. ``S`` is set from the reset edge, and
+the edges of a port's clock are counted from it. The flush request reaches the port's logic by the
+fourth of them (5 ns of path, a first synchronizer stage that may resolve late, and the second
+stage), so the port takes or offers no new beat at the fifth edge or later. No synchronous logic can
+close a port sooner, because the core reset is asynchronous to the port clock. A message port can
+therefore still take or offer a beat up to two core cycles and four port cycles after the first
+``clk`` edge at which ``rst_n`` is low (75 ns with a port at 80 MHz), where the APB port closes
+after one core cycle. A beat taken then is lost with the flush like any transfer before the reset.
+The specification will state this bound, and the checkers test exactly it.
 
 An ingress port keeps ``tready`` low from then until the flush is done and a session is confirmed.
 Beats it took before it closed are dropped with the FIFO. If its source was in the middle of a message,
 the port side then takes and discards the source's beats up to TLAST, as the packer does at a session
 end, so the next message starts clean. This drain starts as soon as the flush is done and does not
-wait for a session. A port reset ends it, because the source has then forgotten the message, so the
-source's first new message is never discarded.
+wait for a session. A port reset ends it, and one during the flush cancels it before it starts,
+because the source has then forgotten the message (`Port resets`_). The source's first new message
+is therefore never discarded.
 
 An egress port keeps a beat that it already offers until the sink takes it, as AXI4-Stream requires,
-and offers nothing else until the flush is done. The flush clears the output register's valid flag
-unless its beat is being offered, and the data copies keep voting. If the sink is then in the middle
-of a message, the port loads one closing beat into the three copies, with TLAST and TUSER set, a dword
-count of zero (so TKEEP is all ones) and zero data, and the sink must discard a message whose last beat
-has TUSER set. This is why ``m_axisN_tuser`` is added. Without it a sink that was not reset would join
-the head of the cut message to the next one. A port reset while the closing beat is owed or offered
-cancels it and counts nothing, because the message was already lost to the core reset. The flush also
-ends a drop in progress, as in the example above.
+or until its own port reset, and offers nothing else until the flush is done. The flush clears the
+output register's valid flag unless its beat is being offered, and the data copies keep voting. If
+the sink is then in the middle of a message, the port loads one closing beat into the three copies,
+with TLAST and TUSER set, a dword count of zero (so TKEEP is all ones) and zero data, and the sink
+must discard a message whose last beat has TUSER set. This is why ``m_axisN_tuser`` is added.
+Without it a sink that was not reset would join the head of the cut message to the next one. A port
+reset while the closing beat is owed or offered cancels it and counts nothing, because the message
+was already lost to the core reset. The flush also ends a drop in progress, as in the example above.
 
 The port zeroes its drop count and its stop flag with its pointers in every flush cycle, and the core
 side holds its own copy of the count at zero and ignores the count and the flag while a flush is
@@ -453,13 +491,20 @@ nor ends a flush.
 3. The core side sees ``D = R`` with ``S`` clear, zeroes its pointers and its copy of the drop count,
    and drops the contents (``core_zero``). One cycle later it sets ``G = R``, and it moves data again
    from the next cycle (``core_run``).
-4. The port side moves data again once it sees ``G = D = R`` and ``S`` clear (``port_run``).
+4. The port side moves data again from the second cycle in which it sees ``G = D = R`` and ``S``
+   clear (``port_run``).
 
-Every signal that crosses is a flop output, and a phase changes at least one cycle after the pointers
-it vouches for have settled, so with the delay rule under `Constraints`_ a side that sees the new phase
-also sees the settled pointers. ``S`` holds the port side off while ``R`` is still stepping, because a
-step can pass through ``G``. Outside flush cycles every Gray pointer, phase and drop count changes by
-at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
+Every signal that crosses is a flop output, and a phase changes at least one cycle after the
+pointers it vouches for have settled, so with the delay rule under `Constraints`_ a side that sees
+the new phase also sees the settled pointers. The simulation and proof models of ``um_sync`` may
+take any changed input one cycle late, which a real first stage does only for an input that changes
+at its edge. In those models a port slower than ``clk`` can see ``G``, launched one core cycle after
+the core side zeroed its write pointers, one port cycle before it sees the zeroed pointers, and a
+port side that ran at once would move rows of its banks from before the flush. Hence the second
+cycle in step 4. The core side uses no crossed value until two cycles after it sees ``D = R``, which
+covers its own late cycle. ``S`` holds the port side off while ``R`` is still stepping, because a
+step can pass through ``G``. Outside flush cycles every Gray pointer, phase and drop count changes
+by at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
 which is safe because nothing uses a crossed pointer, count or flag while a flush is pending.
 
 At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
@@ -469,20 +514,28 @@ rises. Two rules put the crossing in order:
   that the port held and not with the power-on value of a synchronizer. ``R`` then differs from the
   port's ``D``, and the core side waits for the port side however late its clock starts. Later core
   resets may be one cycle long.
-* A port reset is low from the first edge of its clock for at least three of its cycles, and, if its
+* A port reset is low from the first edge of its clock for at least four of its cycles, and, if its
   clock has an edge before the units leave reset, also through the fourth edge of its clock after the
-  third ``clk`` edge at which ``rst_n`` is low. The crossing logic holds during the reset, so the port
-  side first acts on values that its synchronizers took from the core side after ``S`` was set. Those
-  show a flush pending, so ``tready`` and ``tvalid`` stay low, and the flush clears the output
-  register's power-on contents before they can be offered.
+  reset edge. The crossing logic holds during the reset, and the flags behind ``tready`` and
+  ``tvalid`` are computed in its last cycle from values that the synchronizers took from the core side
+  after ``S`` was set. Those show a flush pending, so the flags are low in the first cycle after the
+  reset (`Resets`_), and the flush clears the output register's power-on contents before they can be
+  offered.
 
-``S`` itself holds any value until the crossing's core side sees its reset, at the third ``clk`` edge
-at which ``rst_n`` is low. Three cycles of a port at 160 MHz take 18.75 ns, less than the two core
-cycles before that edge, so without the second condition the port side could act on power-on values
-of ``S``, ``R``, ``G`` and ``D`` that happen to show no flush, and offer or take beats on power-on
-pointers. The model below starts with ``S`` set before the port side's first sample, which is what
-the condition makes true. A port clock that first ticks after the units have left reset needs only
-the three cycles, and the model's late-clock runs cover it.
+The flags must be computed low during the reset, not held. A valid flag held from power-on would be
+high in the first cycle after the reset, with the register's power-on contents, and a beat offered
+in that cycle counts as being offered, so the flush would keep it for the sink. The fourth cycle
+covers the models of ``um_sync`` in simulation and in the proofs, whose first stage may keep its
+power-on value one cycle when it takes its first value late. After three cycles the second stage
+could then still hold a power-on value in the reset's last cycle.
+
+``S`` itself holds any value until the crossing's core side sees its reset, at the reset edge. Four
+cycles of a port at 160 MHz take 25 ns, while the reset edge can come 37.5 ns after both clocks
+start, so without the second condition the port side could act on power-on values of ``S``, ``R``, ``G`` and ``D`` that
+happen to show no flush, and offer or take beats on power-on pointers. The model below starts with
+``S`` set before the port side's first sample, which is what the condition makes true. A port clock
+that first ticks after the units have left reset needs only the four cycles, and the model's
+late-clock runs cover it with three, because the model's synchronizers take no late first sample.
 
 If a port clock stops, the flush of that port waits and the other ports are not affected.
 
@@ -548,12 +601,13 @@ Every other ``s_axisN_*`` and ``m_axisN_*`` signal becomes synchronous to its po
 rules of the interface change:
 
 * At power-on ``rst_n`` is low for at least three ``clk`` cycles. Each port reset is low from the
-  first edge of its port clock for at least three of its cycles and, if its clock has an edge before
-  the units leave reset, through the fourth edge of its clock after the third ``clk`` edge at which
-  ``rst_n`` is low (`Flush protocol`_). A port clock may start before or after ``rst_n`` rises.
+  first edge of its port clock for at least four of its cycles and, if its clock has an edge before
+  the units leave reset, through the fourth edge of its clock after the reset edge, the third ``clk``
+  edge at which ``rst_n`` is low (`Flush protocol`_). A port clock may start before or after ``rst_n``
+  rises.
 * The message ports no longer follow the Reset table of the interface. A core reset closes a message
-  port from the fifth edge of its clock after the units enter reset (`Core reset`_), and its own port
-  reset closes it at once.
+  port from the fifth edge of its clock after the reset edge, the second ``clk`` edge after the first
+  one at which ``rst_n`` is low (`Core reset`_), and its own port reset closes it at once.
 * A message that ``rst_n`` cuts at an output after some of its beats were taken ends with the closing
   beat, where today it never shows TLAST and the sink must drop it on its own. This includes a message
   whose class had stopped in front of a row that could not be corrected.
@@ -575,10 +629,13 @@ Offset   Register       Access  Fields
 =======  =============  ======  =====================================================================
 
 ``EGRESS_DROPS`` follows ``RECEIVE_DISCARDED`` at 0x0C0. Interrupt cause 11, ``EGRESS_DROP``, is set
-when ``EGRESS_DROPS`` counts. ``PORT_STATUS`` reads ``0x000000FF`` in the first ordinary cycle after a
-core reset (cycle ``k + 3`` of the interface's Reset table) when no port is in reset, because no flush
-can be done by then, and each flush bit clears when its flush is done. A port reset shorter than about
-three core cycles may not show in ``IN_RESET`` or ``OUT_RESET``.
+when ``EGRESS_DROPS`` counts. ``PORT_STATUS`` reads ``0x000000FF`` in the first ordinary cycle after
+a core reset (cycle ``k + 3`` of the interface's Reset table) when no port is in reset, because no
+flush can be done by then, and each flush bit clears when its flush is done. The registers take
+their status through an input stage that is reset to zero, which would read as no flush pending in
+that cycle, so the stage's eight flush bits are reset to one and the register's reset value is
+``0x000000FF``. A port reset shorter than about three core cycles may not show in ``IN_RESET`` or
+``OUT_RESET``.
 
 What changes
 ------------
@@ -593,10 +650,10 @@ Place                                     Change
 ``rtl/lib/um_port_flush.sv`` (new)        ``R``, ``G``, ``S`` and ``D`` in three copies, each through its own
                                           ``um_sync`` and voted after it, and the outputs of the table in
                                           `The crossing FIFO`_
-``rtl/ports/um_ingress_crossing.sv``      one ``um_port_flush`` and one ``um_async_fifo`` of 8 x 279 bits,
-(new)                                     TKEEP code, data parity formed on the port side, reset marker,
-                                          source drain after a flush, session level, and on the core side
-                                          the mask, the check of the control parity and the abort beat
+``rtl/ports/um_ingress_crossing.sv``      one ``um_port_flush`` and one ``um_async_fifo`` of 8 x 307 bits,
+(new)                                     data parity formed on the port side, reset marker, source drain
+                                          after a flush, session level, and on the core side the check of
+                                          the control parity and the abort beat
 ``rtl/ports/um_egress_crossing.sv``       one ``um_port_flush`` shared by two ``um_async_fifo`` banks of
 (new)                                     4 x 296 bits, the drop count and the stop flag, the syndrome
                                           registers and the correction, the output register in three
@@ -614,15 +671,19 @@ Place                                     Change
                                           ``tvalid`` and ``tready`` with its reset moves into the crossings
 ``um_packer_ingress``                     the port register takes the data parity with the beat instead of
                                           forming it
-``um_link``                               new clock, reset and TUSER ports and the eight crossings. The
+``rtl/ports/um_port_crossings.sv``        the eight crossings in one module, so that ``make pnr`` lays
+(new)                                     them out as a unit (`Constraints`_)
+``um_link``                               new clock, reset and TUSER ports and ``um_port_crossings``. The
                                           message ports leave ``ports_open``, and the reset tree gets one
                                           more unit reset, for the crossings' core sides
 ``um_registers``                          ``PORT_STATUS``, ``EGRESS_DROPS`` and interrupt cause 11
 ``sw/um_link_regs.h``                     the two registers, their fields and cause 11
 ``um_sync``                               a random extra cycle per bit in simulation under
                                           ``UM_SYNC_RANDOM_DELAY``. The crossings tie its ``rst_n`` high
-``syn/constraint.sdc``, ``syn/sta.tcl``   port clocks, clock groups, crossing delays, the input delay of the
-                                          port resets and the crossing audit
+``syn/constraint.sdc``, ``syn/sta.tcl``   port clocks with their uncertainty, clock groups, crossing delays,
+                                          the input delay of the port resets and the crossing audit
+``syn/config.mk``                         ``um_port_crossings`` among the units that synthesis keeps and
+                                          ``make pnr`` lays out
 ``dv``, ``formal``                        port clocks and resets in the testbenches, checkers, model rules,
                                           a crossing testbench with upset cases, and its proofs
 ``doc``                                   the interface's ports, Reset, registers and requests that meet,
@@ -640,6 +701,8 @@ Constraints
    set port_period 6.25
    foreach port {s_axis0 s_axis1 s_axis2 s_axis3 m_axis0 m_axis1 m_axis2 m_axis3} {
      create_clock -name ${port}_clk -period $port_period [get_ports ${port}_clk]
+     set_clock_uncertainty -setup [expr {$clock_jitter + $expected_skew}] [get_clocks ${port}_clk]
+     set_clock_uncertainty -hold $expected_skew [get_clocks ${port}_clk]
    }
    set_clock_groups -asynchronous -allow_paths -group clk \
      -group s_axis0_clk -group s_axis1_clk -group s_axis2_clk -group s_axis3_clk \
@@ -659,9 +722,18 @@ clock, with one exception. A port reset input gets 20% of the period instead of 
 reaches ``tvalid`` or ``tready`` through one AND gate and an AXI4-Stream reset comes from a reset flop
 on the neighbour's side. That leaves 40% of the period for the gate and its wires, 2.5 ns at 160 MHz,
 the same time that ``rst_n`` had to reach ``s_axisN_tready`` at 80 MHz before the block's own port
-gate became a flop. ``make synth`` and ``make
-pnr`` time this path at 160 MHz, and a failure there is fixed in the RTL or the floorplan, not by a
-lower port clock.
+gate became a flop. ``make synth`` and the layout of ``um_port_crossings`` time this path at 160 MHz,
+and a failure there is fixed in the RTL or the floorplan, not by a lower port clock. Each port clock
+takes the uncertainty of ``clk`` until its tree is built, because nothing better is known of it.
+
+``make pnr`` lays the design out unit by unit (README), so logic placed directly in ``um_link`` would
+be timed with wires by no run. The crossings therefore sit in ``um_port_crossings``, which is laid out
+as a unit of its own with the message ports on its pins, and the port paths at 160 MHz are signed off
+there. They are tight. In the whole-instance placement of this release (README, Measured results) the
+output stage's flops reached ``m_axisN_tvalid`` in 4.5 to 5.2 ns, while a 160 MHz port leaves 3.4 ns
+after its 40% output delay and the clock uncertainty. The port side of each crossing, and above all
+its output register, must therefore be placed at its port's pins, in the unit and later in the whole
+instance.
 
 Every signal into a first synchronizer stage gets a maximum delay of 5.0 ns, below the 6.25 ns period
 of the fastest clock. The bits of one Gray pointer must reach the other domain within one source period
@@ -709,17 +781,15 @@ Verification
 SymbiYosys proves ``um_async_fifo`` with ``um_port_flush`` at depth 4 (two banks of two for egress) and
 2 data bits, with both
 clocks and the core reset free, each port clock free to start late with its port reset held for its
-first three cycles, and a synchronizer whose first stage may take a changed input one cycle late. It
+first four cycles, and a synchronizer whose first stage may take a changed input one cycle late. It
 proves that no full entry is written and no empty one read, judged against the true occupancy, that a
 tracked entry is read exactly once, in order and with its data, unless a flush drops it, that a running
 side only uses pointer and drop count values the other side held, that no data moves while a flush is
 pending, and, as a bounded proof whose depth the run states, that both sides run again after the core
 reset ends when each clock keeps ticking. The same safety properties are proved again with one copy
 of one pointer, phase, ``S`` or drop count, or one of its synchronizer flops, free to take any value
-in one cycle, which is the single-upset rule of the crossings. A combinational proof shows that the
-TKEEP code gives the
-packer the same four results as the original TKEEP for every 32-bit value. Each property has a
-concurrent SVA twin in Verilator.
+in one cycle, which is the single-upset rule of the crossings. Each property has a concurrent SVA
+twin in Verilator.
 
 The crossing gets its own unit testbench, and the top-level testbench gets eight port clocks and resets
 per instance. cocotb's ``Clock`` has a fixed period, so the port clocks are driven by a coroutine that
@@ -731,8 +801,11 @@ Run                             Port clocks                                     
 ==============================  ===============================================  =====================================
 ratios                          all ports at 40, 60, 80 (with a phase offset),   streams intact. Throughput at 64 to
                                 80 plus 100 ppm, 100 and 160 MHz                 512 bytes against 90% at 60, 80
-                                                                                 and 160 MHz, and at 68 bytes with
-                                                                                 a 40/20/20/20 mix at 60 MHz
+                                                                                 and 160 MHz, at 68 bytes with a
+                                                                                 40/20/20/20 mix at 60 MHz, and at
+                                                                                 68 bytes with class 0 at the
+                                                                                 output table's share at 80 MHz
+                                                                                 (``ratios_output_share``)
 random ratios                   each port from 40 to 160 MHz, drawn per seed,    streams intact
                                 with 2% jitter per half period
 slow ports                      20 and 40 MHz                                    streams intact, throughput
@@ -743,26 +816,34 @@ each port reset alone           all eight, idle and at every beat position of   
                                 after the reset, and a sink holding ``tready``
                                 high through its reset
 core reset alone                ports in mid-message both ways, a sink holding   drain, closing TUSER beat,
-                                ``tready`` low, ``EGRESS_DROPS`` nonzero         ``PORT_STATUS``, ``EGRESS_DROPS``
-                                before it, an APB access in the first cycle      zero and cause 11 clear after it
-                                after the reset
+                                ``tready`` low, ``EGRESS_DROPS`` nonzero         ``PORT_STATUS`` (``0x000000FF`` in
+                                before it, an APB access in the first cycle      cycle ``k + 3``), ``EGRESS_DROPS``
+                                after the reset, a one-cycle reset with          zero and cause 11 clear after it
+                                ``PORT_STATUS`` read in cycle ``k + 3``
+                                (``port_status_after_short_reset``)
 resets that overlap             a port reset during a flush, two core resets     every model counterexample as a
                                 one cycle apart, one-cycle resets at 160 MHz,    directed test. No TUSER beat after
                                 ``m_axis_port_reset_then_core_reset``,           a port reset, the next message
                                 ``s_axis_core_reset_then_port_reset_before_      whole, each message counted at
-                                drain``, a port reset while the closing beat     most once
-                                is offered, a port reset of a message already
-                                aborted
+                                drain``, a port reset while the closing beat     most once. Nothing offered or
+                                is offered, a port reset of a message already    taken between a port reset during
+                                aborted, ``m_axis_core_reset_then_port_reset_    a flush and the end of the flush,
+                                held_last`` and ``s_axis_core_reset_then_port_   and the checkers' closing bound
+                                reset_during_flush`` (cases 25 and 26), and      counted from the reset edge
+                                ``m_axis_flush_slow_port_banks_full`` at 40
+                                MHz with ``UM_SYNC_RANDOM_DELAY`` (case 27)
 stopped clocks                  an input and an output in mid-message, a core    other classes flow, the port
                                 reset while a clock is stopped, a port clock     resumes when its clock returns
                                 that first starts after ``rst_n`` rises
 power-on                        from unknown values, ``rst_n`` held three core   every control output known
                                 cycles, each port reset held by the power-on     (gate-level check), no beat taken
-                                rule (three cycles from its clock's first edge   or offered before the first flush
-                                and through the fourth edge after the units      is done
-                                enter reset), port clocks at 160 and 40 MHz
-                                starting with ``clk``, and starting after
-                                ``rst_n`` rises
+                                rule (four cycles from its clock's first edge    or offered before the first flush
+                                and through the fourth edge after the reset      is done
+                                edge), port clocks at 160 and 40 MHz starting
+                                with ``clk``, and starting after ``rst_n``
+                                rises, with the output register's valid flag
+                                and data forced to ones at power-on
+                                (``m_axis_power_on_valid_set``)
 upsets                          40, 80 and 160 MHz, on the crossing testbench    one upset: streams intact and
                                 and in the top-level upset runs. One copy of     nothing seen at the port. Two
                                 each pointer, phase, ``S``, drop count, stop     upsets in a group: the port stops
@@ -776,12 +857,13 @@ upsets                          40, 80 and 160 MHz, on the crossing testbench   
 ==============================  ===============================================  =====================================
 
 The checkers assert that no port completes a handshake while its reset is low, that from the fifth
-port clock edge after the third ``clk`` edge with ``rst_n`` low until the flush is done no input
-handshake happens and no output beat is offered but the one already held, that ``tvalid`` and data
-hold until taken across every reset but the port's own, that the three copies of every crossing value
-agree at every edge when no upset is planted, and that each Gray pointer, phase and drop count changes
-by at most one bit per cycle of its own clock outside flush cycles. The egress crossing's checker also
-takes over the assertions of today's output FIFO checker: rows leave the banks in order, the output
+port clock edge after the reset edge (`Core reset`_) until the flush is done no input handshake
+happens and no output beat is offered but the one already held, that a port whose reset ends during
+a flush takes and offers nothing until the flush is done, that ``tvalid`` and data hold until taken
+across every reset but the port's own, that the three copies of every crossing value agree at every
+edge when no upset is planted, and that each Gray pointer, phase and drop count changes by at most
+one bit per cycle of its own clock outside flush cycles. The egress crossing's checker also takes
+over the assertions of today's output FIFO checker: rows leave the banks in order, the output
 register holds its beat until taken, its valid flag rises only from a move, a row whose registered
 syndrome cannot be corrected never moves, and a stopped port stays stopped until the flush.
 
@@ -849,11 +931,11 @@ from the rules above.
     zeroes the count in the flush and the core side ignores it until ``G = R``, so ``EGRESS_DROPS`` reads
     zero and cause 11 stays clear after the reset.
 17. At power-on ``m_axis0_clk`` starts 1 us after ``rst_n`` rises. The core side stepped ``R`` away from
-    the ``D`` it saw, so it waits. The port reset holds the port's crossing logic for its first three
-    cycles, after which the port side sees ``R != D``, clears the output register that was never offered,
-    zeroes its pointers and answers. The port starts with an empty FIFO and no closing beat.
+    the ``D`` it saw, so it waits. The port reset holds the port's crossing logic for its first four
+    cycles. In the last of them the port side sees ``R != D`` and computes the valid flag low, so the
+    output register's power-on contents are never offered. It then zeroes its pointers and answers. The port starts with an empty FIFO and no closing beat.
 18. At power-on ``m_axis2_clk`` runs at 160 MHz from the same instant as ``clk``, and its port reset is
-    held for three of its cycles only (18.75 ns). The units enter reset at the third ``clk`` edge, up
+    held for four of its cycles only (25 ns). The reset edge is the third ``clk`` edge, up
     to 37.5 ns in, so the port side would act on power-on values of ``S``, ``R``, ``G`` and ``D``. If
     those show no flush, it offers the output register's power-on contents. The power-on rule holds
     the port reset through the fourth port edge after that ``clk`` edge, so the port side first sees
@@ -890,6 +972,22 @@ from the rules above.
     cycle, also in a port reset, so the beat is offered unchanged in the first cycle after the reset,
     and the next row is corrected when it moves. A second flip in that row's group stops the port
     only after the reset, because the port side holds during it.
+25. The sink of ``m_axis1`` has taken row 40 of a 2-row message, and row 41, with TLAST, is offered
+    while the sink holds ``tready`` low. ``rst_n`` falls, and the flush keeps row 41 because it is
+    offered. Before the flush is done ``m_axis1_rst_n`` is low for two port cycles. The port side does
+    not run, so the reset counts nothing and starts no drop, and in its cycles it clears the valid
+    flag. Nothing is offered until the flush is done, and row 41 is never taken as a message of its
+    own (``m_axis_core_reset_then_port_reset_held_last``).
+26. ``s_axis2`` at 40 MHz has taken beats 0 to 2 of an 8-beat message when ``rst_n`` falls. During the
+    flush ``s_axis2_rst_n`` is low for four port cycles, and the source then offers a new 4-beat
+    message. The port reset cleared the source's flag, so no drain follows the flush, and the new
+    message is taken once a session is confirmed and delivered
+    (``s_axis_core_reset_then_port_reset_during_flush``).
+27. ``m_axis3`` at 40 MHz has rows in bank 0, with the core side's write pointer three steps ahead of
+    zero, when ``rst_n`` falls. The core side zeroes the pointer and sets ``G`` one core cycle later,
+    and under ``UM_SYNC_RANDOM_DELAY`` the port side sees ``G`` one port cycle before the zeroed
+    pointer. It runs only from the second cycle in which it sees ``G = D = R``, so it never moves the
+    old rows (``m_axis_flush_slow_port_banks_full``).
 
 Order of the later work
 -----------------------
