@@ -189,6 +189,7 @@ else ifeq ($(UM_UNIT),um_msg_unpacker)
   # columns, and each round of its congestion iterations ended there. Only
   # Metal2 keeps the dense units' share.
   export FASTROUTE_TCL = $(SYN_DIR)/fastroute_unpacker.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/global_route_unpacker.tcl
   # Before placement the wire-load model puts the nets that fan out to all
   # nineteen macros at -38 ns, and the floorplan's setup repair, which may not
   # buffer, ran over 900 passes without gain. We only remove the synthesis
