@@ -34,6 +34,8 @@ module um_msg_packer
   logic       [       NUM_CLASSES-1:0]                             abort_event;
   logic       [       NUM_CLASSES-1:0]                             message_taken;
   logic       [       NUM_CLASSES-1:0]                             message_cancelled;
+  logic       [       NUM_CLASSES-1:0]                             framing_fault;
+  logic                                                            ingress_fault;
   plan_t                                                           plan;
   logic       [                   1:0]                             buffer_full;
   logic                                                            present_buffer;
@@ -72,9 +74,12 @@ module um_msg_packer
         .drop_event       (drop_event[c]),
         .abort_event      (abort_event[c]),
         .message_taken    (message_taken[c]),
-        .message_cancelled(message_cancelled[c])
+        .message_cancelled(message_cancelled[c]),
+        .framing_fault    (framing_fault[c])
     );
   end
+
+  assign ingress_fault = |framing_fault;
 
   um_packer_arbiter u_arbiter (
       .clk,
@@ -95,6 +100,7 @@ module um_msg_packer
       .rst_n,
       .flush,
       .plan,
+      .ingress_fault,
       .entry_data,
       .entry_parity,
       .buffer_full,

@@ -7,7 +7,8 @@
 // have been taken, which the arbiter's write limit guarantees. Parity bits move
 // with the dwords and records and go out with every beat, so the sequencer can
 // check the image it feeds to the CRC. The plan carries parity of its own, and a
-// plan that fails it spoils the parity of every later beat.
+// plan that fails it, or a failed framing check at an ingress, spoils the parity
+// of every later beat.
 module um_packer_flit_buffer
   import um_pkg::*;
   import um_packer_pkg::*;
@@ -16,6 +17,7 @@ module um_packer_flit_buffer
     input  logic                                                       rst_n,
     input  logic                                                       flush,
     input  plan_t                                                      plan,
+    input  logic                                                       ingress_fault,
     input  logic  [       NUM_CLASSES-1:0][1:0][       BEAT_WIDTH-1:0] entry_data,
     input  logic  [       NUM_CLASSES-1:0][1:0][BEAT_PARITY_WIDTH-1:0] entry_parity,
     // State to the arbiter
@@ -76,7 +78,7 @@ module um_packer_flit_buffer
   logic plan_valid;
   logic [PLAN_PARITY_WIDTH-1:0] plan_parity_q;
   logic plan_fault;
-  logic plan_fault_q;
+  logic spoil_q;
   logic [BEAT_WIDTH-1:0] first_data_q;
   logic [BEAT_WIDTH-1:0] second_data_q;
   logic [BEAT_PARITY_WIDTH-1:0] first_parity_q;
@@ -120,6 +122,7 @@ module um_packer_flit_buffer
   logic [1:0][FLIT_BYTES-1:0][7:0] image;
   logic [1:0][FLIT_GROUPS-1:0] image_parity;
   logic [BEAT_PARITY_WIDTH-1:0] sent_parity;
+  logic out_complete;
   logic take;
 
   // Capture
@@ -173,14 +176,21 @@ module um_packer_flit_buffer
   // Plan check
   // A plan that fails its parity has already placed dwords or records with good parity, maybe
   // in the buffer being sent. We flip group 0 of every beat from then on until the flush, so
-  // the sequencer fails each flit that can hold them and raises TRANSMIT_STATE.
+  // the sequencer fails each flit that can hold them and raises TRANSMIT_STATE. An ingress
+  // fault sets the flag by the edge that captures the first plan made from its beat, and it
+  // wins over the flush, because a port register checked in that cycle can misframe the next
+  // session.
   assign plan_fault = plan_valid & (plan_parity(plan_q) != plan_parity_q);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      plan_fault_q <= 1'b0;
+    if (!rst_n) begin
+      spoil_q <= 1'b0;
+    end else if (ingress_fault) begin
+      spoil_q <= 1'b1;
+    end else if (flush) begin
+      spoil_q <= 1'b0;
     end else if (plan_fault) begin
-      plan_fault_q <= 1'b1;
+      spoil_q <= 1'b1;
     end
   end
 
@@ -244,13 +254,17 @@ module um_packer_flit_buffer
   end
 
   // Output
+  // Once spoiled, beats are offered whether or not a flit is complete, because the sequencer
+  // raises TRANSMIT_STATE only on a beat that it takes, and a faulty plan can leave a flit
+  // unfinished. Only a complete flit takes its message ends off the count of messages held.
+  assign out_complete       = complete_q[out_buffer_q];
   assign take               = out_valid & out_ready;
-  assign out_valid          = complete_q[out_buffer_q];
+  assign out_valid          = out_complete | spoil_q;
   assign out_last           = out_beat_q == BEAT_INDEX_WIDTH'(BEATS_PER_FLIT - 1);
   assign buffer_full        = complete_q;
   assign present_buffer     = out_buffer_q;
   assign present_beat       = out_beat_q;
-  assign flit_taken         = take & out_last;
+  assign flit_taken         = out_ready & out_complete & out_last;
   assign taken_message_ends = ends_q[out_buffer_q];
 
   // Send state
@@ -415,6 +429,6 @@ module um_packer_flit_buffer
     assign sent_parity[s*SLICE_GROUPS+:SLICE_GROUPS] = slice_parity[slice_buffer[s]];
   end
 
-  assign out_parity = sent_parity ^ BEAT_PARITY_WIDTH'(plan_fault_q);
+  assign out_parity = sent_parity ^ BEAT_PARITY_WIDTH'(spoil_q);
 
 endmodule

@@ -2,8 +2,9 @@
 // A taken beat goes straight from the port into a free data slot, with its TKEEP and TLAST in the
 // port register, and is checked from there in the next cycle. The check annotates it with its
 // dword count and whether it closes its message (by TLAST or by an abort), so the arbiter never
-// looks at TKEEP. A first beat needs 16 rows of credit, one row is consumed per beat kept, and
-// beats of a dropped or aborted message are discarded up to TLAST.
+// looks at TKEEP, and the port register and skid entries keep parity over these fields. A first
+// beat needs 16 rows of credit, one row is consumed per beat kept, and beats of a dropped or
+// aborted message are discarded up to TLAST.
 module um_packer_ingress
   import um_pkg::*;
   import um_packer_pkg::*;
@@ -31,7 +32,8 @@ module um_packer_ingress
     output logic                                                    drop_event,
     output logic                                                    abort_event,
     output logic                                                    message_taken,
-    output logic                                                    message_cancelled
+    output logic                                                    message_cancelled,
+    output logic                                                    framing_fault
 );
 
   localparam int unsigned BEAT_COUNT_WIDTH = $clog2(MAX_MESSAGE_BEATS);
@@ -40,13 +42,29 @@ module um_packer_ingress
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned SLOT_WIDTH = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned KEEP_HALF = KEEP_WIDTH / 2;
+  localparam int unsigned PORT_PARITY_WIDTH = 3;
 
   typedef struct packed {
     logic [QUEUE_DEPTH-1:0]                 valid;
     beat_info_t [QUEUE_DEPTH-1:0]           info;
     logic [QUEUE_DEPTH-1:0][SLOT_WIDTH-1:0] slot;
+    logic [QUEUE_DEPTH-1:0]                 parity;
     logic [QUEUE_COUNT_WIDTH-1:0]           count;
   } queue_t;
+
+  // Port register parity: one bit per half of TKEEP, and one over TLAST, the slot and the
+  // session-end flag
+  function automatic logic [PORT_PARITY_WIDTH-1:0] port_parity(
+      input logic [KEEP_WIDTH-1:0] keep, input logic last, input logic [SLOT_WIDTH-1:0] slot,
+      input logic in_flush);
+    return {^{last, slot, in_flush}, ^keep[KEEP_WIDTH-1:KEEP_HALF], ^keep[KEEP_HALF-1:0]};
+  endfunction
+
+  // Skid entry parity over the beat's framing and its slot
+  function automatic logic info_parity(input beat_info_t info, input logic [SLOT_WIDTH-1:0] slot);
+    return ^{info, slot};
+  endfunction
 
   // Port register
   logic                                                      beat_valid_q;
@@ -54,6 +72,7 @@ module um_packer_ingress
   logic                                                      beat_last_q;
   logic       [       SLOT_WIDTH-1:0]                        beat_slot_q;
   logic                                                      beat_in_flush_q;
+  logic       [PORT_PARITY_WIDTH-1:0]                        port_parity_q;
   logic       [      QUEUE_DEPTH-1:0][       BEAT_WIDTH-1:0] slot_data_q;
   logic       [      QUEUE_DEPTH-1:0][BEAT_PARITY_WIDTH-1:0] slot_parity_q;
 
@@ -61,6 +80,7 @@ module um_packer_ingress
   logic       [      QUEUE_DEPTH-1:0]                        queue_valid_q;
   beat_info_t [      QUEUE_DEPTH-1:0]                        queue_info_q;
   logic       [      QUEUE_DEPTH-1:0][       SLOT_WIDTH-1:0] queue_slot_q;
+  logic       [      QUEUE_DEPTH-1:0]                        queue_parity_q;
   logic       [QUEUE_COUNT_WIDTH-1:0]                        queue_count_q;
 
   // Message state
@@ -85,6 +105,7 @@ module um_packer_ingress
   logic                                                      push;
   logic                                                      push_kept;
   beat_info_t                                                push_info;
+  logic                                                      push_parity;
   logic                                                      in_message_d;
   logic                                                      draining_d;
   logic       [ BEAT_COUNT_WIDTH-1:0]                        beat_count_d;
@@ -92,6 +113,10 @@ module um_packer_ingress
   queue_t                                                    queue_next;
   logic       [                  2:0]                        rows_enough;
   logic                                                      rows_ok;
+  logic                                                      port_fault;
+  logic                                                      queue_fault;
+  logic       [      QUEUE_DEPTH-1:0]                        counted;
+  logic       [      QUEUE_DEPTH-1:0]                        entry_intact;
 
   // Slots held by the queue and the port register
   always_comb begin
@@ -130,6 +155,7 @@ module um_packer_ingress
     beat_last_q     <= s_tlast;
     beat_slot_q     <= free_slot;
     beat_in_flush_q <= flush;
+    port_parity_q   <= port_parity(s_tkeep, s_tlast, free_slot, flush);
     for (int unsigned s = 0; s < QUEUE_DEPTH; s++) begin
       if (take && slot_free && free_slot == SLOT_WIDTH'(s)) begin
         slot_data_q[s]   <= s_tdata;
@@ -138,15 +164,24 @@ module um_packer_ingress
     end
   end
 
+  // A flipped valid would insert or lose a beat
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_beat_valid (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (take),
+      .q   (beat_valid_q)
+  );
+
+  // An upset here only admits a first beat without the credit check, or holds a later beat for
+  // it, so this flag keeps one copy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid_q  <= 1'b0;
       source_open_q <= 1'b0;
-    end else begin
-      beat_valid_q <= take;
-      if (take) begin
-        source_open_q <= ~s_tlast;
-      end
+    end else if (take) begin
+      source_open_q <= ~s_tlast;
     end
   end
 
@@ -230,22 +265,25 @@ module um_packer_ingress
     end
   end
 
-  assign push_kept = push & ~ending;
+  assign push_kept   = push & ~ending;
+  assign push_parity = info_parity(push_info, beat_slot_q);
 
   // Skid queue
   // The next queue is built for every pop count, so the arbiter's pop count, which comes late in
   // the cycle, only selects one of them.
   always_comb begin
     for (int unsigned p = 0; p < 4; p++) begin
-      popped[p].count = queue_count_q - QUEUE_COUNT_WIDTH'(p);
-      popped[p].valid = '0;
-      popped[p].info  = queue_info_q;
-      popped[p].slot  = queue_slot_q;
+      popped[p].count  = queue_count_q - QUEUE_COUNT_WIDTH'(p);
+      popped[p].valid  = '0;
+      popped[p].info   = queue_info_q;
+      popped[p].slot   = queue_slot_q;
+      popped[p].parity = queue_parity_q;
     end
     for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
       for (int unsigned s = e; s < QUEUE_DEPTH; s++) begin
-        popped[s-e].info[e] = queue_info_q[s];
-        popped[s-e].slot[e] = queue_slot_q[s];
+        popped[s-e].info[e]   = queue_info_q[s];
+        popped[s-e].slot[e]   = queue_slot_q[s];
+        popped[s-e].parity[e] = queue_parity_q[s];
       end
     end
     for (int unsigned p = 0; p < 4; p++) begin
@@ -253,9 +291,10 @@ module um_packer_ingress
         popped[p].valid[e] = QUEUE_COUNT_WIDTH'(e) < popped[p].count;
       end
       if (push_kept) begin
-        popped[p].valid[popped[p].count] = 1'b1;
-        popped[p].info[popped[p].count]  = push_info;
-        popped[p].slot[popped[p].count]  = beat_slot_q;
+        popped[p].valid[popped[p].count]  = 1'b1;
+        popped[p].info[popped[p].count]   = push_info;
+        popped[p].slot[popped[p].count]   = beat_slot_q;
+        popped[p].parity[popped[p].count] = push_parity;
       end
       popped[p].count = popped[p].count + QUEUE_COUNT_WIDTH'(push_kept);
     end
@@ -264,8 +303,9 @@ module um_packer_ingress
   assign queue_next = popped[pop_count];
 
   always_ff @(posedge clk) begin
-    queue_info_q <= queue_next.info;
-    queue_slot_q <= queue_next.slot;
+    queue_info_q   <= queue_next.info;
+    queue_slot_q   <= queue_next.slot;
+    queue_parity_q <= queue_next.parity;
   end
 
   always_ff @(posedge clk) begin
@@ -277,6 +317,26 @@ module um_packer_ingress
       queue_count_q <= queue_next.count;
     end
   end
+
+  // Framing checks
+  // A beat whose framing or slot is wrong would be placed with good data parity, so the port
+  // register is checked while it holds a beat, and every valid entry in every cycle. The valid
+  // flags must also match the count. A check that fails in a session-end cycle still counts for
+  // the port register, whose beat decides whether the next session starts by draining.
+  always_comb begin
+    port_fault = beat_valid_q &&
+        port_parity(beat_keep_q, beat_last_q, beat_slot_q, beat_in_flush_q) != port_parity_q;
+    queue_fault = 1'b0;
+    for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+      counted[e] = QUEUE_COUNT_WIDTH'(e) < queue_count_q;
+      entry_intact[e] = info_parity(queue_info_q[e], queue_slot_q[e]) == queue_parity_q[e];
+      if (queue_valid_q[e] != counted[e] || (queue_valid_q[e] && !entry_intact[e])) begin
+        queue_fault = 1'b1;
+      end
+    end
+  end
+
+  assign framing_fault = port_fault | (queue_fault & ~flush);
 
   for (genvar e = 0; e < 2; e++) begin : g_entry
     assign entry_valid[e]  = queue_valid_q[e];
@@ -294,17 +354,38 @@ module um_packer_ingress
 
   assign rows_ok = rows_enough[2'(consume_q)+2'(beat_valid_q)];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_message_q <= 1'b0;
-      draining_q   <= 1'b0;
-      beat_count_q <= '0;
-    end else begin
-      in_message_q <= in_message_d;
-      draining_q   <= draining_d;
-      beat_count_q <= beat_count_d;
-    end
-  end
+  // Message state
+  // A flipped flag or count drains a good message, passes the rest of a dropped one as a new
+  // message, or aborts a good one, so each is voted.
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_in_message (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (in_message_d),
+      .q   (in_message_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(1)
+  ) u_draining (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (draining_d),
+      .q   (draining_q)
+  );
+
+  um_vote_reg #(
+      .WIDTH(BEAT_COUNT_WIDTH)
+  ) u_beat_count (
+      .clk,
+      .rst_n,
+      .load(1'b1),
+      .d   (beat_count_d),
+      .q   (beat_count_q)
+  );
 
   // A flipped consume would move the transmit credit by a row for the rest of the session
   um_vote_reg #(
