@@ -13,6 +13,7 @@ module um_msg_packer_checker
     input beat_info_t [       NUM_CLASSES-1:0][1:0]                 entry_info,
     input logic       [       NUM_CLASSES-1:0][1:0][BEAT_WIDTH-1:0] entry_data,
     input logic       [       NUM_CLASSES-1:0][1:0]                 pop_count,
+    input logic                                                     ingress_fault,
     input plan_t                                                    plan,
     input logic       [RECORD_COUNT_WIDTH-1:0]                      records_now,
     input logic       [                   2:0]                      records_added,
@@ -79,6 +80,11 @@ module um_msg_packer_checker
     else $error("class %0d ready in reset", c);
   end
 
+  // The parity of the port registers and skid entries, and the skid counts, fail only on an upset
+  ingress_framing_intact :
+  assert property (@(posedge clk) disable iff (!checking) !ingress_fault)
+  else $error("an ingress failed its framing check");
+
   // Flit handshake
   flit_held :
   assert property (@(posedge clk) disable iff (!checking || session_end)
@@ -134,6 +140,7 @@ bind um_msg_packer um_msg_packer_checker u_um_msg_packer_checker (
     .entry_info,
     .entry_data,
     .pop_count,
+    .ingress_fault,
     .plan,
     .records_now  (u_arbiter.records_q),
     .records_added(u_arbiter.record_count),
