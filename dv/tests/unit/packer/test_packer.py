@@ -114,6 +114,11 @@ class Harness:
         self.previous_flit = None
         self.flits_started = 0
         self.dword_log = []
+        # With spoil_allowed, a beat whose group 0 parity is flipped is taken as spoiled, every
+        # later beat must be spoiled too, and a flit with a spoiled beat is not decoded
+        self.spoil_allowed = False
+        self.spoiled_at = None
+        self.flit_spoiled = False
 
     async def start(self, reset_cycles=3):
         # A later run in the same test reuses the clock and resets the packer again
@@ -150,6 +155,7 @@ class Harness:
     def on_reset(self):
         # Everything in the packer and in the decoder is lost
         self.beats = []
+        self.flit_spoiled = False
         self.previous_flit = None
         self.decoder.session_end()
 
@@ -219,12 +225,24 @@ class Harness:
             assert flit_valid, "flit valid dropped before beat 7"
         self.previous_flit = None
         if flit_valid and live:
-            assert int(dut.flit_parity.value) == group_parity(flit_data), \
-                f"flit parity does not match the beat, cycle {self.cycle}"
+            parity_error = int(dut.flit_parity.value) ^ group_parity(flit_data)
+            if self.spoil_allowed:
+                if self.spoiled_at is None and parity_error == 1:
+                    self.spoiled_at = self.cycle
+                spoiled = self.spoiled_at is not None
+                assert parity_error == int(spoiled), \
+                    f"beat parity off by 0x{parity_error:x}, cycle {self.cycle}"
+            else:
+                spoiled = False
+                assert parity_error == 0, f"flit parity does not match the beat, cycle {self.cycle}"
             if ready:
                 assert flit_last == (len(self.beats) == 7), "last is not on beat 7"
                 self.beats.append(flit_data)
-                if flit_last:
+                self.flit_spoiled |= spoiled
+                if flit_last and self.flit_spoiled:
+                    self.beats = []
+                    self.flit_spoiled = False
+                elif flit_last:
                     flit = b"".join(b.to_bytes(32, "little") for b in self.beats)
                     self.beats = []
                     before = self.decoder.data_dwords
