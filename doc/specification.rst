@@ -1331,6 +1331,28 @@ flit buffer sends until the session ends. The sequencer then spoils every later 
 raises ``TRANSMIT_STATE`` as above. An upset of the flag or of a plan parity bit fails the link in
 the same way although the data was good.
 
+The arbiter plans from the framing that each ingress takes from ``TKEEP`` and ``TLAST``, so an
+upset there misplaces good data under good parity. A flipped last flag ends a message early and
+delivers its tail as a message of its own, a flipped dword count changes a message's length, a
+flipped aborted flag drops a good message or delivers an aborted one, and a flipped slot number
+sends another beat's data. The port register therefore keeps three parity bits, one over each half
+of ``TKEEP`` and one over ``TLAST``, the slot and the session-end flag, and they are checked while
+it holds a beat. Each skid entry keeps one parity bit over its last and aborted flags, dword count
+and slot, checked in every cycle while the entry is valid, and the valid flags must match the entry
+count. We check these registers rather than vote them because a vote would sit on the paths from
+the skid heads into the arbiter's plan, which are among the packer's longest. A failed check sets
+the flag of a failing plan by the edge that captures the first plan made from the beat, so an upset
+there, or of one of these parity bits, fails the link as an upset of the plan register does. The
+check sets the flag in a session-end cycle too, because the beat checked then decides whether the
+next session starts by draining. Once the flag is set, the flit buffer offers beats whether or not
+a flit is complete, because the sequencer raises ``TRANSMIT_STATE`` only on a beat that it takes. A
+plan whose close flag is cleared, for example, would otherwise leave the last flit of a burst
+unsent with no fatal error. The ingress's beat valid flag, in-message and draining flags and beat
+count last longer and are voted. The flag of a message left open at the port (``source_open_q``)
+keeps one copy. By reading the RTL (no test flips it), an upset there only lets a first beat in
+without its 16-row credit check, which the far end's ``BEYOND_CREDIT`` check catches if the rows
+run out, or holds a later beat for that check.
+
 The rest of the unpacker's control state is voted in the same way, because an upset there would
 corrupt a delivered message, drop messages without a fatal cause, or pair every later flit with the
 wrong directory. This covers the pointers and counts of the beat FIFO, the plan FIFO, the write

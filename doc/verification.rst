@@ -1013,7 +1013,19 @@ test_packer_upset.py          one copy of each class's row consume flipped under
                               voted framing register of the arbiter and the flit buffer flipped
                               24 times under traffic, and the forced class flipped while it
                               forces class 0 after the other classes stopped: every beat's
-                              parity holds and every stream decodes whole
+                              parity holds and every stream decodes whole. The same for one copy
+                              of each voted ingress register (beat valid, in-message, draining,
+                              beat count) flipped 24 times in cycles where one flop would
+                              misframe a message. One bit of a checked framing field flipped
+                              once (a skid entry's last, aborted, dword count bits 0 and 3 and
+                              slot, the entry count, the port register's ``TKEEP``, ``TLAST``,
+                              slot and session-end flag, and the plan's close flag on the last
+                              flit of the run): every beat is spoiled from at most two cycles
+                              after the upset, and the flits before it decode into each class's
+                              first messages, intact. On the design without the ingress checks
+                              the ten ingress cases deliver a corrupted, aborted, misframed or
+                              overlong message, and without the offer of a spoiled buffer the
+                              close case loses the last flit's messages with no spoiled beat
 test_state_upset.py           one copy of each other vote register of the unpacker (FIFO
                               pointers, parser and walker state, the read in flight, session and
                               fatal flags) flipped under traffic, in a cycle where it is in use:
