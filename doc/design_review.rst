@@ -28,7 +28,8 @@ of the block's size, row 67 by the known issue of the link control after the rec
 check, row 68 by a top-level case of a go-back under load, rows 69 to 75 by top-level cases
 of legal input that the design or its checkers mishandled, rows 76 to 78 as their rows say, row
 79 by the known issue of a passed flit lost behind the walker, row 80 by the known issue of a
-held mark set above ``E`` and row 81 by the known issue of a source reset with the block. They
+held mark set above ``E``, row 81 by the known issue of a source reset with the block and row
+82 by a reading of the packer's ingress for single upsets. They
 are kept here in the same form. A row whose test is listed as a known issue in
 :doc:`known_issues` is not yet shown to hold on the design.
 
@@ -961,6 +962,28 @@ are kept here in the same form. A row whose test is listed as a known issue in
        ``corners_source_reset_no_credit_three_cycles`` (every class out of credit) and
        ``corners_apb_master_reset``, which all fail on the earlier checkers, and
        ``corners_beat_held_one_cycle_reset``, ``corners_beat_held_long_reset``
+   * - 82
+     - The packer's port register kept TKEEP and TLAST of the beat just taken, and each skid entry
+       its framing (last, aborted, dword count) and slot, in one flop each and without parity.
+       The data parity is formed at the port and the records' parity from the arbiter's plan, so
+       an upset there was never seen. A flipped last split a message in two, a flipped dword
+       count changed its length and a flipped aborted flag dropped a good message, all with a
+       good CRC. The message state (in message, draining, beat count) and the port register's
+       valid bit kept one copy too. A plan whose close bit flipped on the last flit of a burst
+       left that flit unsent, and no fatal cause followed because no spoiled beat was offered.
+     - high
+     - The port register and the skid entries carry parity over their framing fields and
+       slots, checked in every cycle, and the entries' valid flags are checked against their
+       count. A failed check sets the flit buffer's spoil flag, which flips group 0 of every
+       later beat, so the sequencer raises ``TRANSMIT_STATE``. Once spoiled, the flit buffer
+       offers its beats whether or not a flit is complete. The message state and the port
+       register's valid bit are voted.
+     - ``test_packer_upset`` (``skid_last_flipped``, ``skid_dwords_flipped``,
+       ``skid_dwords_cleared_flipped``, ``skid_aborted_flipped``, ``skid_slot_flipped``,
+       ``skid_count_flipped``, ``port_keep_flipped``, ``port_last_flipped``,
+       ``port_slot_flipped``, ``port_session_end_flipped`` and ``plan_close_at_end_flipped``,
+       which all fail on the earlier packer, and ``beat_valid_copy_flipped``,
+       ``in_message_copy_flipped``, ``draining_copy_flipped`` and ``beat_count_copy_flipped``)
 
 Independent message-port clocks
 -------------------------------

@@ -326,6 +326,18 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        seen, and nor are upsets of two copies of one voted packer register in one cycle.
      - The plan may have written into either buffer, so we spoil everything that leaves after
        it. The link fails with ``TRANSMIT_STATE`` anyway.
+   * - The framing parity of the packer's port register and skid entries only detects. An upset
+       of a framing field, a slot or one of these parity bits spoils every later packer beat
+       and fails the link with ``TRANSMIT_STATE``, also when the data was good, and the flits
+       not yet acknowledged are lost. After the spoil flag is set the packer sends flits that
+       are only partly written, which take sequence numbers before the far end rejects them;
+       this was run in the packer's unit tests only, not at the top level. ``source_open_q``
+       keeps one copy, and by reading the RTL its upset lets a first beat in without its 16-row
+       credit check, which the far end's ``BEYOND_CREDIT`` catches, or holds a later beat until
+       16 rows are free.
+     - The fields live a few cycles, and a vote on the skid heads would sit on the paths into
+       the arbiter's plan. Two flipped bits in one parity group, or two copies of one voted
+       register in one cycle, are not seen.
    * - Three cases of ``test_packer_upset`` also pass on a copy of the design whose vote acts
        as a plain flop: ``segment_start_copy_flipped``, ``force_copy_flipped`` and
        ``force_class_copy_flipped``. The other 11 voted packer cases, the taken report case of
