@@ -1,7 +1,11 @@
 // Two-flop synchronizer for independent asynchronous bits
 module um_sync #(
     parameter int unsigned WIDTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    // The input is a Gray-coded value. Only the simulation's random delay reads it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit GRAY_CODED = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -12,13 +16,61 @@ module um_sync #(
   // Each bit is synchronized on its own, so a multi-bit bus that changes in
   // several bits at once may be seen in a mix of old and new bits for a cycle.
   logic [WIDTH-1:0] first_stage;
+  logic [WIDTH-1:0] first_stage_next;
+
+`ifdef UM_SYNC_RANDOM_DELAY
+
+  // Random extra cycle
+  // A changed bit may stay out of the first stage for one more cycle, as if the flop had resolved
+  // to the old value, so that no test relies on the exact latency. A Gray-coded value is held back
+  // only when it changed in exactly one bit. Holding one bit of a value that moved several steps
+  // since the last edge would make up a value that was never held, which the crossing's maximum
+  // delay rules out in silicon.
+  logic [WIDTH-1:0] draw;
+  logic [WIDTH-1:0] changed;
+  logic [WIDTH-1:0] late;
+  logic [WIDTH-1:0] held;
+
+`ifdef UM_FORMAL
+  // Left undriven on purpose: the proof flow makes an undriven net a free value in every step
+  (* anyseq *) logic [WIDTH-1:0] free_draw;
+  assign draw = free_draw;
+`else
+  always_ff @(posedge clk) begin
+    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      draw[bit_index] <= 1'($urandom);
+    end
+  end
+`endif
+
+  assign changed = async_in ^ first_stage;
+
+  if (GRAY_CODED) begin : g_gray_coded
+    assign late = ($onehot(changed) && held == '0) ? changed & draw : '0;
+  end else begin : g_independent
+    assign late = changed & draw & ~held;
+  end
+
+  assign first_stage_next = async_in ^ late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= late;
+    end
+  end
+
+`else
+  assign first_stage_next = async_in;
+`endif
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_stage <= RESET_VALUE;
       sync_out    <= RESET_VALUE;
     end else begin
-      first_stage <= async_in;
+      first_stage <= first_stage_next;
       sync_out    <= first_stage;
     end
   end
