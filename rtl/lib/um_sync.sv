@@ -46,7 +46,10 @@ module um_sync #(
   assign changed = async_in ^ first_stage;
 
   if (GRAY_CODED) begin : g_gray_coded
-    assign late = ($onehot(changed) && held == '0) ? changed & draw : '0;
+    logic single_change;
+
+    assign single_change = changed != '0 && (changed & (changed - WIDTH'(1))) == '0;
+    assign late = (single_change && held == '0) ? changed & draw : '0;
   end else begin : g_independent
     assign late = changed & draw & ~held;
   end

@@ -1,0 +1,3 @@
+um_sync.sv
+um_async_fifo.sv
+um_async_fifo_formal.sv
