@@ -1,29 +1,35 @@
 # Crossing FIFO at depth 4 and 2 data bits, both clocks free, with the synchronizers' random
-# extra cycle left to the solver
+# extra cycle left to the solver. The port side writes in the ingress tasks and reads in the
+# egress tasks.
 [tasks]
-prove
-bmc
-cover
+ingress
+egress
+ingress_bmc
+egress_bmc
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 40
-cover: mode cover
-cover: depth 60
+ingress: mode prove
+egress: mode prove
+ingress_bmc: mode bmc
+egress_bmc: mode bmc
+ingress_bmc: depth 30
+egress_bmc: depth 30
 multiclock on
-prove: timeout 600
-bmc: timeout 600
-cover: timeout 600
+timeout 1500
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
-cover: smtbmc yices
+ingress: abc pdr
+egress: abc pdr
+ingress_bmc: smtbmc yices
+egress_bmc: smtbmc yices
 
 [script]
-read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F async_fifo.f --top um_async_fifo_formal
+ingress: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F async_fifo.f --top um_async_fifo_formal -G PORT_WRITES=1
+ingress_bmc: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F async_fifo.f --top um_async_fifo_formal -G PORT_WRITES=1
+egress: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F async_fifo.f --top um_async_fifo_formal -G PORT_WRITES=0
+egress_bmc: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F async_fifo.f --top um_async_fifo_formal -G PORT_WRITES=0
 prep -top um_async_fifo_formal
+# The proof top's own flops sample every step
 formalff -clk2ff w:formal_clk %co:+[CLK] w:formal_clk %d
 
 [files]

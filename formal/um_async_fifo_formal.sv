@@ -2,6 +2,8 @@
 module um_async_fifo_formal #(
     parameter int unsigned WIDTH = 2,
     parameter int unsigned DEPTH = 4,
+    // The port side writes (ingress) or reads (egress)
+    parameter bit PORT_WRITES = 1'b1,
     localparam int unsigned COUNT_WIDTH = $clog2(DEPTH) + 1
 ) (
     // The flops on this clock become flops of the proof's own step (formalff -clk2ff in the
@@ -16,15 +18,14 @@ module um_async_fifo_formal #(
     input logic             read_zero,
     input logic             read_enable,
 
-    // The port side writes (ingress) or reads (egress), fixed for the whole run
-    input logic port_writes,
     // A core reset, on the core side's clock
     input logic flush_request,
     // Write that the data ghost follows
     input logic track_choice
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
+    POWER_ON,
     RUN,
     DRAIN,
     PORT_ZEROED,
@@ -58,17 +59,16 @@ module um_async_fifo_formal #(
   );
 
   // Previous step
-  logic                   first_step = 1'b1;
-  logic                   write_clk_past;
-  logic                   read_clk_past;
-  logic                   write_zero_past;
-  logic                   write_enable_past;
-  logic [      WIDTH-1:0] write_data_past;
-  logic                   read_zero_past;
-  logic                   read_enable_past;
-  logic [      WIDTH-1:0] read_data_past;
-  logic                   flush_request_past;
-  logic                   port_writes_past;
+  logic             first_step = 1'b1;
+  logic             write_clk_past;
+  logic             read_clk_past;
+  logic             write_zero_past;
+  logic             write_enable_past;
+  logic [WIDTH-1:0] write_data_past;
+  logic             read_zero_past;
+  logic             read_enable_past;
+  logic [WIDTH-1:0] read_data_past;
+  logic             flush_request_past;
 
   always_ff @(posedge formal_clk) begin
     first_step         <= 1'b0;
@@ -81,7 +81,6 @@ module um_async_fifo_formal #(
     read_enable_past   <= read_enable;
     read_data_past     <= read_data;
     flush_request_past <= flush_request;
-    port_writes_past   <= port_writes;
   end
 
   // Events of this step
@@ -111,32 +110,35 @@ module um_async_fifo_formal #(
   assign read_move = read_edge && read_enable_past && !read_zero_past;
   assign read_zeroed = read_edge && read_zero_past;
 
-  assign port_edge = port_writes ? write_edge : read_edge;
-  assign core_edge = port_writes ? read_edge : write_edge;
-  assign port_move = port_writes ? write_move : read_move;
-  assign port_zeroed = port_writes ? write_zeroed : read_zeroed;
-  assign core_move = port_writes ? read_move : write_move;
-  assign core_zeroed = port_writes ? read_zeroed : write_zeroed;
+  assign port_edge = PORT_WRITES ? write_edge : read_edge;
+  assign core_edge = PORT_WRITES ? read_edge : write_edge;
+  assign port_move = PORT_WRITES ? write_move : read_move;
+  assign port_zeroed = PORT_WRITES ? write_zeroed : read_zeroed;
+  assign core_move = PORT_WRITES ? read_move : write_move;
+  assign core_zeroed = PORT_WRITES ? read_zeroed : write_zeroed;
   assign core_request = core_edge && flush_request_past;
-  assign port_enable = port_writes ? write_enable : read_enable;
-  assign port_zero = port_writes ? write_zero : read_zero;
-  assign core_enable = port_writes ? read_enable : write_enable;
-  assign core_zero = port_writes ? read_zero : write_zero;
+  assign port_enable = PORT_WRITES ? write_enable : read_enable;
+  assign port_zero = PORT_WRITES ? write_zero : read_zero;
+  assign core_enable = PORT_WRITES ? read_enable : write_enable;
+  assign core_zero = PORT_WRITES ? read_zero : write_zero;
 
   // Flush order
-  // At power-on a flush is pending. The core side stops at once when a flush starts, and the port
-  // side may go on until it first zeroes. The core side zeroes after its clock has seen the port's
+  // At power-on a flush is pending and neither side moves. The core side stops at once when a
+  // flush starts, and the port side may go on until it first zeroes. The core side zeroes after its clock has seen the port's
   // zeroed pointer settle, and the port side runs again once its clock has seen the core's.
-  flush_state_t       flush_state = DRAIN;
+  flush_state_t       flush_state = POWER_ON;
   flush_state_t       flush_state_now;
   logic         [1:0] core_edges = 2'd0;
   logic         [1:0] core_edges_now;
   logic         [1:0] port_edges = 2'd0;
   logic         [1:0] port_edges_now;
+  logic               port_first_zero;
   logic               port_change;
   logic               port_resumes;
 
-  assign port_change = port_move || (port_zeroed && flush_state == DRAIN);
+  // The first zero of a flush drops the contents, and later ones find the pointer at zero
+  assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
+  assign port_change = port_move || port_first_zero;
   assign port_resumes = port_edge && port_edges_now == SETTLED;
 
   always_comb begin
@@ -162,7 +164,7 @@ module um_async_fifo_formal #(
           flush_state_now = DRAIN;
         end
       end
-      DRAIN: begin
+      POWER_ON, DRAIN: begin
         if (port_zeroed) begin
           flush_state_now = PORT_ZEROED;
         end
@@ -195,8 +197,6 @@ module um_async_fifo_formal #(
   always_comb begin
     if (first_step) begin
       assume (!write_clk && !read_clk);
-    end else begin
-      assume (port_writes == port_writes_past);
     end
     if (!write_edge && !first_step) begin
       assume (write_zero == write_zero_past);
@@ -221,8 +221,8 @@ module um_async_fifo_formal #(
 
   // True occupancy
   // It is known from the core side's zero until the port side next zeroes.
-  logic                   known = 1'b0;
-  logic                   known_now;
+  logic                 known = 1'b0;
+  logic                 known_now;
   logic [COUNT_WIDTH:0] occupancy = '0;
   logic [COUNT_WIDTH:0] occupancy_now;
 
@@ -232,7 +232,7 @@ module um_async_fifo_formal #(
     if (core_zeroed) begin
       known_now = 1'b1;
       occupancy_now = '0;
-    end else if (port_zeroed && flush_state == DRAIN) begin
+    end else if (port_first_zero) begin
       known_now = 1'b0;
     end
   end
@@ -244,18 +244,18 @@ module um_async_fifo_formal #(
 
   // Data ghost
   // One write is followed, with the number of entries ahead of it, until it is read or dropped.
-  logic                     tracking = 1'b0;
-  logic                     tracking_now;
-  logic [  COUNT_WIDTH:0] ahead = '0;
-  logic [  COUNT_WIDTH:0] ahead_now;
-  logic [      WIDTH-1:0] tracked_data = '0;
-  logic [      WIDTH-1:0] tracked_data_now;
+  logic                 tracking = 1'b0;
+  logic                 tracking_now;
+  logic [COUNT_WIDTH:0] ahead = '0;
+  logic [COUNT_WIDTH:0] ahead_now;
+  logic [    WIDTH-1:0] tracked_data = '0;
+  logic [    WIDTH-1:0] tracked_data_now;
 
   always_comb begin
     tracking_now = tracking;
     ahead_now = ahead;
     tracked_data_now = tracked_data;
-    if (core_zeroed || (port_zeroed && flush_state == DRAIN)) begin
+    if (core_zeroed || port_first_zero) begin
       tracking_now = 1'b0;
     end else begin
       if (tracking && read_move) begin

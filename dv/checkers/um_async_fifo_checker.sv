@@ -4,23 +4,23 @@ module um_async_fifo_checker #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned COUNT_WIDTH = $clog2(DEPTH) + 1
 ) (
-    input logic                   write_clk,
-    input logic                   write_zero,
-    input logic                   write_enable,
-    input logic [      WIDTH-1:0] write_data,
-    input logic                   write_full,
-    input logic [COUNT_WIDTH-1:0] write_free,
-    input logic                   read_clk,
-    input logic                   read_zero,
-    input logic                   read_enable,
-    input logic                   read_empty,
-    input logic [      WIDTH-1:0] read_data,
-    input logic [COUNT_WIDTH-1:0] write_copy  [3],
-    input logic [COUNT_WIDTH-1:0] read_copy   [3],
-    input logic [COUNT_WIDTH-1:0] write_gray,
-    input logic [COUNT_WIDTH-1:0] read_gray,
-    input logic [COUNT_WIDTH-1:0] write_binary,
-    input logic [COUNT_WIDTH-1:0] read_binary
+    input logic                                    write_clk,
+    input logic                                    write_zero,
+    input logic                                    write_enable,
+    input logic [      WIDTH-1:0]                  write_data,
+    input logic                                    write_full,
+    input logic [COUNT_WIDTH-1:0]                  write_free,
+    input logic                                    read_clk,
+    input logic                                    read_zero,
+    input logic                                    read_enable,
+    input logic                                    read_empty,
+    input logic [      WIDTH-1:0]                  read_data,
+    input logic [            2:0][COUNT_WIDTH-1:0] write_copy,
+    input logic [            2:0][COUNT_WIDTH-1:0] read_copy,
+    input logic [COUNT_WIDTH-1:0]                  write_gray,
+    input logic [COUNT_WIDTH-1:0]                  read_gray,
+    input logic [COUNT_WIDTH-1:0]                  write_binary,
+    input logic [COUNT_WIDTH-1:0]                  read_binary
 );
 
   localparam int unsigned RING = 2 * DEPTH;
@@ -32,6 +32,12 @@ module um_async_fifo_checker #(
   initial begin
     upsets_injected = $test$plusargs("um_async_fifo_upsets");
   end
+
+  // Edges at 0 ps are not counted, because Verilator can clock this checker at its first settle
+  // and not the FIFO (see um_reset_seen)
+  function automatic logic counted_edge();
+    return $realtime > 0.0;
+  endfunction
 
   // Ghost of each side
   // A side is fresh from its zero until it next moves, so its zero then changes nothing. A zero
@@ -63,7 +69,7 @@ module um_async_fifo_checker #(
   assign read_move  = read_enable && !read_zero;
 
   always_ff @(posedge write_clk) begin
-    if (write_zero) begin
+    if (counted_edge() && write_zero) begin
       if (!write_fresh) begin
         write_epoch  <= $realtime;
         write_paired <= read_fresh;
@@ -71,7 +77,7 @@ module um_async_fifo_checker #(
       write_started <= 1'b1;
       write_fresh   <= 1'b1;
       write_serial  <= 0;
-    end else if (write_enable) begin
+    end else if (counted_edge() && write_enable) begin
       write_fresh                <= 1'b0;
       written[write_serial%RING] <= write_data;
       write_serial               <= write_serial + 1;
@@ -79,7 +85,7 @@ module um_async_fifo_checker #(
   end
 
   always_ff @(posedge read_clk) begin
-    if (read_zero) begin
+    if (counted_edge() && read_zero) begin
       if (!read_fresh) begin
         read_epoch  <= $realtime;
         read_paired <= write_fresh;
@@ -87,7 +93,7 @@ module um_async_fifo_checker #(
       read_started <= 1'b1;
       read_fresh   <= 1'b1;
       read_serial  <= 0;
-    end else if (read_enable) begin
+    end else if (counted_edge() && read_enable) begin
       read_fresh  <= 1'b0;
       read_serial <= read_serial + 1;
     end
@@ -109,13 +115,13 @@ module um_async_fifo_checker #(
 
   // User rules
   a_write_not_full :
-  assert property (@(posedge write_clk) write_enable |-> !write_full);
+  assert property (@(posedge write_clk) disable iff (!counted_edge()) write_enable |-> !write_full);
   a_write_zero_alone :
-  assert property (@(posedge write_clk) write_zero |-> !write_enable);
+  assert property (@(posedge write_clk) disable iff (!counted_edge()) write_zero |-> !write_enable);
   a_read_not_empty :
-  assert property (@(posedge read_clk) read_enable |-> !read_empty);
+  assert property (@(posedge read_clk) disable iff (!counted_edge()) read_enable |-> !read_empty);
   a_read_zero_alone :
-  assert property (@(posedge read_clk) read_zero |-> !read_enable);
+  assert property (@(posedge read_clk) disable iff (!counted_edge()) read_zero |-> !read_enable);
 
   // True occupancy
   // The first three are the twins of the proof's properties. A side's full, free and empty

@@ -26,6 +26,8 @@ module um_async_fifo #(
   // A full FIFO's write pointer is the read pointer with its two top Gray bits inverted
   localparam logic [COUNT_WIDTH-1:0] FULL_FLIP = COUNT_WIDTH'(3) << (COUNT_WIDTH - 2);
 
+  // The copies are packed arrays, because synthesis would take unpacked ones for memories and
+  // could no longer keep the copies apart
   typedef logic [COUNT_WIDTH-1:0] pointer_t;
 
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
@@ -49,24 +51,24 @@ module um_async_fifo #(
     return binary;
   endfunction
 
-  pointer_t             write_copy       [COPIES];
-  pointer_t             write_gray;
-  pointer_t             write_binary;
-  pointer_t             write_next;
-  pointer_t             read_seen_copy   [COPIES];
-  pointer_t             read_seen_gray;
-  pointer_t             read_seen_binary;
-  logic                 write_step;
+  pointer_t [COPIES-1:0] write_copy;
+  pointer_t              write_gray;
+  pointer_t              write_binary;
+  pointer_t              write_next;
+  pointer_t [COPIES-1:0] read_seen_copy;
+  pointer_t              read_seen_gray;
+  pointer_t              read_seen_binary;
+  logic                  write_step;
 
-  pointer_t             read_copy        [COPIES];
-  pointer_t             read_gray;
-  pointer_t             read_binary;
-  pointer_t             read_next;
-  pointer_t             write_seen_copy  [COPIES];
-  pointer_t             write_seen_gray;
-  logic                 read_step;
+  pointer_t [COPIES-1:0] read_copy;
+  pointer_t              read_gray;
+  pointer_t              read_binary;
+  pointer_t              read_next;
+  pointer_t [COPIES-1:0] write_seen_copy;
+  pointer_t              write_seen_gray;
+  logic                  read_step;
 
-  logic     [WIDTH-1:0] storage          [ DEPTH];
+  logic     [ WIDTH-1:0] storage          [DEPTH];
 
   // Write side
   assign write_gray = majority(write_copy[0], write_copy[1], write_copy[2]);
@@ -86,13 +88,6 @@ module um_async_fifo #(
 
   assign write_full = write_gray == (read_seen_gray ^ FULL_FLIP);
   assign write_free = COUNT_WIDTH'(DEPTH) + read_seen_binary - write_binary;
-
-  // Every copy takes the vote back in every cycle, so an upset is gone after one edge
-  always_ff @(posedge write_clk) begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      write_copy[copy] <= write_next;
-    end
-  end
 
   always_ff @(posedge write_clk) begin
     if (write_step) begin
@@ -118,15 +113,19 @@ module um_async_fifo #(
   assign read_empty = read_gray == write_seen_gray;
   assign read_data  = storage[read_binary[ADDRESS_WIDTH-1:0]];
 
-  always_ff @(posedge read_clk) begin
-    for (int copy = 0; copy < COPIES; copy++) begin
+  // Pointer copies and crossings
+  // Every copy takes the vote back in every cycle, so an upset is gone after one edge. Each copy
+  // has its own process, so that synthesis can keep the copies apart, and goes straight from its
+  // flop into its own synchronizer, which is never reset.
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    always_ff @(posedge write_clk) begin
+      write_copy[copy] <= write_next;
+    end
+
+    always_ff @(posedge read_clk) begin
       read_copy[copy] <= read_next;
     end
-  end
 
-  // Crossings
-  // Each copy goes straight from its flop into its own synchronizer, which is never reset.
-  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     um_sync #(
         .WIDTH(COUNT_WIDTH),
         .GRAY_CODED(1'b1)

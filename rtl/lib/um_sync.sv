@@ -29,7 +29,6 @@ module um_sync #(
   logic [WIDTH-1:0] draw;
   logic [WIDTH-1:0] changed;
   logic [WIDTH-1:0] late;
-  logic [WIDTH-1:0] held;
 
 `ifdef UM_FORMAL
   // Left undriven on purpose: the proof flow makes an undriven net a free value in every step
@@ -44,23 +43,34 @@ module um_sync #(
 `endif
 
   assign changed = async_in ^ first_stage;
-
-  if (GRAY_CODED) begin : g_gray_coded
-    logic single_change;
-
-    assign single_change = changed != '0 && (changed & (changed - WIDTH'(1))) == '0;
-    assign late = (single_change && held == '0) ? changed & draw : '0;
-  end else begin : g_independent
-    assign late = changed & draw & ~held;
-  end
-
   assign first_stage_next = async_in ^ late;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-    end else begin
-      held <= late;
+  if (GRAY_CODED) begin : g_gray_coded
+    // At most one bit is held, so one flag covers the value
+    logic single_change;
+    logic value_held;
+
+    assign single_change = changed != '0 && (changed & (changed - WIDTH'(1))) == '0;
+    assign late = (single_change && !value_held) ? changed & draw : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        value_held <= 1'b0;
+      end else begin
+        value_held <= late != '0;
+      end
+    end
+  end else begin : g_independent
+    logic [WIDTH-1:0] held;
+
+    assign late = changed & draw & ~held;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held <= '0;
+      end else begin
+        held <= late;
+      end
     end
   end
 

@@ -178,7 +178,8 @@ async def run_crossing(dut, seed, port_writes, port_period_ps, upset_count=0):
     crossing = Crossing(port_writes)
     port_clock = dut.write_clk if port_writes else dut.read_clk
     core_clock = dut.read_clk if port_writes else dut.write_clk
-    for signal in (dut.write_zero, dut.write_enable, dut.read_zero, dut.read_enable):
+    for signal in (dut.write_clk, dut.read_clk, dut.write_zero, dut.write_enable, dut.read_zero,
+                   dut.read_enable):
         signal.value = 0
     dut.write_data.value = 0
     # The tests share one simulation, so the inputs settle before the clocks start again
