@@ -10,6 +10,10 @@ FILELIST ?= rtl/um_link.f
 # Library wrappers that no unit instantiates yet are linted from their own list
 LIB_FILELIST := rtl/um_ram_ecc.f
 LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
+# The crossing FIFO, linted at the ingress and egress bank shapes, with and without the
+# synchronizers' random delay of the simulation build
+ASYNC_FIFO_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_async_fifo.sv
+ASYNC_FIFO_SHAPES := "8 278" "4 261"
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -66,7 +70,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -90,6 +94,16 @@ lint:
 	    $(SLANG_LINT) -q $$(printf -- '-G %s ' $$params) $(addprefix -D ,$(SYNTH_DEFINES)) \
 	      -F $(LIB_FILELIST) $(addprefix -v ,$(SRAM_MODELS)) --top $$top; \
 	  done; \
+	done
+	@echo "lint: crossing FIFO, depth 8 by 278 bits and depth 4 by 261 bits"
+	for shape in $(ASYNC_FIFO_SHAPES); do \
+	  set -- $$shape; \
+	  $(VERILATOR_LINT) -GDEPTH=$$1 -GWIDTH=$$2 $(ASYNC_FIFO_SOURCES) --top-module um_async_fifo; \
+	  $(VERILATOR_LINT) -GDEPTH=$$1 -GWIDTH=$$2 +define+UM_SYNC_RANDOM_DELAY $(ASYNC_FIFO_SOURCES) \
+	    --top-module um_async_fifo; \
+	  $(SLANG_LINT) -q -G DEPTH=$$1 -G WIDTH=$$2 $(ASYNC_FIFO_SOURCES) --top um_async_fifo; \
+	  $(SLANG_LINT) -q -G DEPTH=$$1 -G WIDTH=$$2 -D UM_SYNC_RANDOM_DELAY $(ASYNC_FIFO_SOURCES) \
+	    --top um_async_fifo; \
 	done
 	@echo "lint: clean"
 

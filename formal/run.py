@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the SymbiYosys tasks of the replay and hold proofs and prints one line per property."""
+"""Runs the SymbiYosys tasks of the replay, hold and crossing FIFO proofs and prints one line per property."""
 
 import argparse
 import csv
@@ -28,6 +28,10 @@ TASKS = [
     ("hold", "cover"),
     ("replay", "progress"),
     ("replay", "control"),
+    ("async_fifo", "ingress_cover"),
+    ("async_fifo", "egress_cover"),
+    ("async_fifo", "ingress"),
+    ("async_fifo", "egress"),
 ]
 
 # The whole step, proofs and twins, must end within this many seconds

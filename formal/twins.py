@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the simulation twins of the formal properties in the replay and hold unit tests."""
+"""Runs the simulation twins of the formal properties in the replay, hold and crossing FIFO unit tests."""
 
 import argparse
 import sys
@@ -73,6 +73,16 @@ UNITS = {
         ],
         "plusargs": ["+seq_bits=4", "+hold_flits=4", "+flit_beats=2"],
     },
+    "async_fifo": {
+        "toplevel": "um_async_fifo",
+        "test_module": "test_async_fifo",
+        "test_dir": UNIT_TESTS / "lib",
+        "parameters": {"WIDTH": 2, "DEPTH": 4},
+        "defines": {"UM_SYNC_RANDOM_DELAY": 1},
+        "rtl": ["lib/um_sync.sv", "lib/um_async_fifo.sv"],
+        "sources": ["dv/checkers/um_async_fifo_checker.sv"],
+        "plusargs": [],
+    },
 }
 
 
@@ -83,6 +93,12 @@ def testcases(unit):
         import test_replay
 
         return list(test_replay.SMALL_TESTS)
+    # The crossing FIFO's twins are in its bound checker, and its cases without upsets run in one
+    # simulator run
+    if unit == "async_fifo":
+        import test_async_fifo
+
+        return [list(test_async_fifo.CLEAN_CASES)]
     return [None]
 
 
@@ -102,6 +118,7 @@ def run_unit(unit, build_root):
         sources=sources,
         hdl_toplevel=spec["toplevel"],
         parameters=spec["parameters"],
+        defines=spec.get("defines", {}),
         build_args=BUILD_ARGS,
         build_dir=build_dir,
         timescale=("1ns", "1ps"),

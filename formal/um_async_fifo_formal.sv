@@ -59,16 +59,17 @@ module um_async_fifo_formal #(
   );
 
   // Previous step
-  logic             first_step = 1'b1;
-  logic             write_clk_past;
-  logic             read_clk_past;
-  logic             write_zero_past;
-  logic             write_enable_past;
-  logic [WIDTH-1:0] write_data_past;
-  logic             read_zero_past;
-  logic             read_enable_past;
-  logic [WIDTH-1:0] read_data_past;
-  logic             flush_request_past;
+  logic                   first_step = 1'b1;
+  logic                   write_clk_past;
+  logic                   read_clk_past;
+  logic                   write_zero_past;
+  logic                   write_enable_past;
+  logic [      WIDTH-1:0] write_data_past;
+  logic                   read_zero_past;
+  logic                   read_enable_past;
+  logic [      WIDTH-1:0] read_data_past;
+  logic [COUNT_WIDTH-1:0] write_free_past;
+  logic                   flush_request_past;
 
   always_ff @(posedge formal_clk) begin
     first_step         <= 1'b0;
@@ -80,6 +81,7 @@ module um_async_fifo_formal #(
     read_zero_past     <= read_zero;
     read_enable_past   <= read_enable;
     read_data_past     <= read_data;
+    write_free_past    <= write_free;
     flush_request_past <= flush_request;
   end
 
@@ -122,10 +124,39 @@ module um_async_fifo_formal #(
   assign core_enable = PORT_WRITES ? read_enable : write_enable;
   assign core_zero = PORT_WRITES ? read_zero : write_zero;
 
+  // First edges
+  // A side's first edge loads every pointer copy with their vote, which changes the copies but
+  // not the vote.
+  logic write_ticked = 1'b0;
+  logic write_ticked_now;
+  logic read_ticked = 1'b0;
+  logic read_ticked_now;
+  logic port_first_edge;
+  logic core_first_edge;
+
+  assign write_ticked_now = write_ticked || write_edge;
+  assign read_ticked_now  = read_ticked || read_edge;
+
+  always_ff @(posedge formal_clk) begin
+    write_ticked <= write_ticked_now;
+    read_ticked  <= read_ticked_now;
+  end
+
+  logic port_ticked;
+  logic core_ticked;
+
+  assign port_ticked = PORT_WRITES ? write_ticked_now : read_ticked_now;
+  assign core_ticked = PORT_WRITES ? read_ticked_now : write_ticked_now;
+  assign port_first_edge = PORT_WRITES ? write_edge && !write_ticked : read_edge && !read_ticked;
+  assign core_first_edge = PORT_WRITES ? read_edge && !read_ticked : write_edge && !write_ticked;
+
   // Flush order
-  // At power-on a flush is pending and neither side moves. The core side stops at once when a
-  // flush starts, and the port side may go on until it first zeroes. The core side zeroes after its clock has seen the port's
-  // zeroed pointer settle, and the port side runs again once its clock has seen the core's.
+  // At power-on a flush is pending and neither side moves. A flush starts with a core reset,
+  // which stops the core side at once. The port side may go on until it first zeroes. The core
+  // side zeroes once its clock has had three edges since the port's pointer last changed, which
+  // the flush's phases guarantee and which settles every synchronizer of that pointer. The port
+  // side runs again after three edges of its own clock since the core's zero, and the core side
+  // moves only after that.
   flush_state_t       flush_state = POWER_ON;
   flush_state_t       flush_state_now;
   logic         [1:0] core_edges = 2'd0;
@@ -138,8 +169,8 @@ module um_async_fifo_formal #(
 
   // The first zero of a flush drops the contents, and later ones find the pointer at zero
   assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
-  assign port_change = port_move || port_first_zero;
-  assign port_resumes = port_edge && port_edges_now == SETTLED;
+  assign port_change = port_move || port_first_zero || port_first_edge;
+  assign port_resumes = flush_state == CORE_ZEROED && port_edge && port_edges_now == SETTLED;
 
   always_comb begin
     core_edges_now = core_edges;
@@ -149,7 +180,7 @@ module um_async_fifo_formal #(
       core_edges_now = core_edges + 2'd1;
     end
     port_edges_now = port_edges;
-    if (core_zeroed || core_move) begin
+    if (core_zeroed || core_move || core_first_edge) begin
       port_edges_now = 2'd0;
     end else if (port_edge && port_edges != SETTLED) begin
       port_edges_now = port_edges + 2'd1;
@@ -194,6 +225,9 @@ module um_async_fifo_formal #(
   end
 
   // Environment
+  // Inputs change only at an edge of their own clock, as flop outputs would. No side writes a full
+  // FIFO, reads an empty one or moves while it zeroes. The rest is the flush order above. Both
+  // clocks start low, and each may stop or run at any rate.
   always_comb begin
     if (first_step) begin
       assume (!write_clk && !read_clk);
@@ -279,21 +313,282 @@ module um_async_fifo_formal #(
     tracked_data <= tracked_data_now;
   end
 
-  // Properties
-  // Each has a concurrent twin in the FIFO's bound checker.
+  // Lemmas
+  // They make the properties inductive. The FIFO's own state is read by hierarchical names.
+  typedef logic [COUNT_WIDTH-1:0] pointer_t;
+
+  function automatic pointer_t to_binary(input pointer_t gray);
+    pointer_t binary;
+    for (int bit_index = 0; bit_index < COUNT_WIDTH; bit_index++) begin
+      binary[bit_index] = ^(gray >> bit_index);
+    end
+    return binary;
+  endfunction
+
+  pointer_t write_copy   [3];
+  pointer_t read_copy    [3];
+  pointer_t write_first  [3];
+  pointer_t write_second [3];
+  logic     write_held   [3];
+  pointer_t read_first   [3];
+  pointer_t read_second  [3];
+  logic     read_held    [3];
+  pointer_t write_binary;
+  pointer_t read_binary;
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_copy
+    assign write_copy[copy] = u_dut.write_copy[copy];
+    assign read_copy[copy] = u_dut.read_copy[copy];
+    assign write_first[copy] = u_dut.g_copy[copy].u_write_sync.first_stage;
+    assign write_second[copy] = u_dut.g_copy[copy].u_write_sync.sync_out;
+    assign write_held[copy] = u_dut.g_copy[copy].u_write_sync.g_gray_coded.value_held;
+    assign read_first[copy] = u_dut.g_copy[copy].u_read_sync.first_stage;
+    assign read_second[copy] = u_dut.g_copy[copy].u_read_sync.sync_out;
+    assign read_held[copy] = u_dut.g_copy[copy].u_read_sync.g_gray_coded.value_held;
+  end
+
+  assign write_binary = to_binary(u_dut.write_gray);
+  assign read_binary  = to_binary(u_dut.read_gray);
+
+  // Views that hold values of the pointer since its last zero
+  // The views of the port's pointer on the core side are good from the core's zero, which waits
+  // for them to settle, and those of the core's pointer on the port side from the port's resume.
+  logic port_views_good = 1'b0;
+  logic port_views_good_now;
+  logic core_views_good = 1'b0;
+  logic core_views_good_now;
+  logic write_views_good;
+  logic read_views_good;
+
+  assign port_views_good_now = (port_views_good && !port_first_zero) || core_zeroed;
+  assign core_views_good_now = (core_views_good && !core_zeroed && !port_first_zero) || port_resumes;
+  assign write_views_good = PORT_WRITES ? port_views_good_now : core_views_good_now;
+  assign read_views_good = PORT_WRITES ? core_views_good_now : port_views_good_now;
+
+  always_ff @(posedge formal_clk) begin
+    port_views_good <= port_views_good_now;
+    core_views_good <= core_views_good_now;
+  end
+
+  // Distances behind the write pointer, and behind the read pointer
+  // They are taken modulo the pointer range and then compared as whole numbers.
+  function automatic int unsigned behind(input pointer_t ahead_binary, input pointer_t gray);
+    pointer_t distance;
+    distance = ahead_binary - to_binary(gray);
+    return int'(distance);
+  endfunction
+
+  int unsigned pointer_occupancy;
+  int unsigned write_seen_behind;
+  int unsigned read_seen_behind;
+
+  assign pointer_occupancy = behind(write_binary, u_dut.read_gray);
+  assign write_seen_behind = behind(write_binary, u_dut.write_seen_gray);
+  assign read_seen_behind  = behind(read_binary, u_dut.read_seen_gray);
+
+  pointer_t port_pointer;
+  pointer_t core_pointer;
+  pointer_t port_first   [3];
+  pointer_t port_second  [3];
+  logic     port_held    [3];
+  pointer_t core_first   [3];
+  pointer_t core_second  [3];
+  logic     core_held    [3];
+
+  assign port_pointer = PORT_WRITES ? u_dut.write_gray : u_dut.read_gray;
+  assign core_pointer = PORT_WRITES ? u_dut.read_gray : u_dut.write_gray;
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_role
+    assign port_first[copy]  = PORT_WRITES ? write_first[copy] : read_first[copy];
+    assign port_second[copy] = PORT_WRITES ? write_second[copy] : read_second[copy];
+    assign port_held[copy]   = PORT_WRITES ? write_held[copy] : read_held[copy];
+    assign core_first[copy]  = PORT_WRITES ? read_first[copy] : write_first[copy];
+    assign core_second[copy] = PORT_WRITES ? read_second[copy] : write_second[copy];
+    assign core_held[copy]   = PORT_WRITES ? read_held[copy] : write_held[copy];
+  end
+
+  always_comb begin
+    // The first step is the initial one
+    if (first_step) begin
+      l_initial_state :
+      assert (flush_state == POWER_ON && !known && !tracking && !write_ticked && !read_ticked);
+      l_initial_counts :
+      assert (core_edges == 2'd0 && port_edges == 2'd0 && !port_views_good && !core_views_good);
+    end
+    if (!first_step) begin
+      // Each side's copies agree from its first edge
+      if (write_ticked_now) begin
+        l_write_copies_agree :
+        assert (write_copy[0] == write_copy[1] && write_copy[1] == write_copy[2]);
+      end
+      if (read_ticked_now) begin
+        l_read_copies_agree : assert (read_copy[0] == read_copy[1] && read_copy[1] == read_copy[2]);
+      end
+
+      // Ghost states that go together
+      l_state_known : assert (flush_state_now <= CORE_ZEROED);
+      l_known_views : assert (known_now == port_views_good_now);
+      if (flush_state_now == RUN || flush_state_now == DRAIN) begin
+        l_running_views : assert (known_now && core_views_good_now);
+      end else begin
+        l_stopped_views : assert (!core_views_good_now && !tracking_now);
+      end
+      if (flush_state_now == POWER_ON) begin
+        l_power_on_unknown : assert (!known_now);
+      end else begin
+        l_port_ticked : assert (port_ticked);
+      end
+      if (known_now) begin
+        l_core_ticked : assert (core_ticked);
+      end
+      if (flush_state_now == CORE_ZEROED) begin
+        l_core_zeroed : assert (known_now && occupancy_now == '0 && core_pointer == '0);
+      end
+      if (flush_state_now == PORT_ZEROED || flush_state_now == CORE_ZEROED) begin
+        l_port_zeroed : assert (port_pointer == '0);
+      end
+
+      // Pointers against the ghost
+      if (known_now) begin
+        l_occupancy : assert (int'(occupancy_now) == pointer_occupancy);
+        l_occupancy_range : assert (pointer_occupancy <= DEPTH);
+      end
+      if (known_now && write_views_good) begin
+        l_write_view_range : assert (write_seen_behind <= pointer_occupancy);
+      end
+      if (known_now && read_views_good) begin
+        l_read_view_room : assert (read_seen_behind + pointer_occupancy <= DEPTH);
+      end
+      if (tracking_now) begin
+        l_tracked_known : assert (known_now);
+        l_tracked_ahead : assert (ahead_now < occupancy_now);
+      end
+    end
+  end
+
+  for (genvar copy = 0; copy < 3; copy++) begin : g_lemma
+    always_comb begin
+      if (!first_step) begin
+        // Settling after the other side's last change
+        if (port_ticked && core_edges_now != 2'd0) begin
+          l_port_first_settling : assert (port_first[copy] == port_pointer || port_held[copy]);
+        end
+        if (port_ticked && core_edges_now >= 2'd2) begin
+          l_port_first_settled : assert (port_first[copy] == port_pointer);
+        end
+        if (port_ticked && core_edges_now == SETTLED) begin
+          l_port_second_settled : assert (port_second[copy] == port_pointer);
+        end
+        if (core_ticked && port_edges_now != 2'd0) begin
+          l_core_first_settling : assert (core_first[copy] == core_pointer || core_held[copy]);
+        end
+        if (core_ticked && port_edges_now >= 2'd2) begin
+          l_core_first_settled : assert (core_first[copy] == core_pointer);
+        end
+        if (core_ticked && port_edges_now == SETTLED) begin
+          l_core_second_settled : assert (core_second[copy] == core_pointer);
+        end
+
+        // Views of the write pointer on the read side lie between the read and the write
+        // pointer, and a copy may lag the vote by one step
+        if (known_now && write_views_good) begin
+          l_write_stages_ordered :
+          assert (behind(
+              write_binary, write_first[copy]
+          ) <= behind(
+              write_binary, write_second[copy]
+          ));
+          l_write_second_lag :
+          assert (behind(write_binary, write_second[copy]) <= write_seen_behind + 1);
+          l_write_second_lead :
+          assert (write_seen_behind <= behind(write_binary, write_second[copy]) + 1);
+        end
+
+        // Views of the read pointer on the write side lie behind the read pointer, no further
+        // than the write side's room allows
+        if (known_now && read_views_good) begin
+          l_read_stages_ordered :
+          assert (behind(read_binary, read_first[copy]) <= behind(read_binary, read_second[copy]));
+          l_read_second_lag :
+          assert (behind(read_binary, read_second[copy]) <= read_seen_behind + 1);
+          l_read_second_lead :
+          assert (read_seen_behind <= behind(read_binary, read_second[copy]) + 1);
+        end
+      end
+    end
+
+    // The first stages of all copies are within one step of each other
+    for (genvar other = 0; other < 3; other++) begin : g_other
+      always_comb begin
+        if (!first_step && known_now && write_views_good) begin
+          l_write_firsts_close :
+          assert (behind(
+              write_binary, write_first[copy]
+          ) <= behind(
+              write_binary, write_first[other]
+          ) + 1);
+        end
+        if (!first_step && known_now && read_views_good) begin
+          l_read_firsts_close :
+          assert (behind(
+              read_binary, read_first[copy]
+          ) <= behind(
+              read_binary, read_first[other]
+          ) + 1);
+        end
+      end
+    end
+  end
+
+  // The followed entry sits in its slot
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+    always_comb begin
+      if (!first_step && tracking_now
+          && pointer_t'(slot) == ((read_binary + pointer_t'(ahead_now)) & pointer_t'(DEPTH - 1)))
+          begin
+        l_tracked_slot : assert (u_dut.storage[slot] == tracked_data_now);
+      end
+    end
+  end
+
+  // Reachability
+  // Reads since the FIFO last became known, to see the pointers wrap
+  logic [3:0] reads_known = '0;
+  logic       late_seen = 1'b0;
+
+  always_ff @(posedge formal_clk) begin
+    if (core_zeroed) begin
+      reads_known <= '0;
+    end else if (read_move && known && reads_known != '1) begin
+      reads_known <= reads_known + 1'b1;
+    end
+    late_seen <= late_seen || (known && (write_held[0] || read_held[0]));
+  end
+
   always_comb begin
     if (!first_step) begin
-      // a_write_room
+      c_full : cover (known && write_full && flush_state == RUN);
+      c_tracked_read : cover (read_move && tracking && ahead == '0);
+      c_tracked_read_late :
+      cover (read_move && tracking && ahead == '0 && reads_known >= 4'd4 && late_seen);
+      c_wrap : cover (read_move && known && reads_known == 4'd10);
+      c_second_flush : cover (core_zeroed && reads_known != '0);
+    end
+  end
+
+  // Properties
+  // Each has a concurrent twin of the same name in the FIFO's bound checker.
+  always_comb begin
+    if (!first_step) begin
       if (write_move && known) begin
-        assert (occupancy < (COUNT_WIDTH + 1)'(DEPTH));
+        a_write_room : assert (occupancy < (COUNT_WIDTH + 1)'(DEPTH));
+        a_free_not_promised : assert (int'(write_free_past) + int'(occupancy) <= DEPTH);
       end
-      // a_read_filled
       if (read_move && known) begin
-        assert (occupancy != '0);
+        a_read_filled : assert (occupancy != '0);
       end
-      // a_read_data
       if (read_move && tracking && ahead == '0) begin
-        assert (read_data_past == tracked_data);
+        a_read_data : assert (read_data_past == tracked_data);
       end
     end
   end

@@ -2,7 +2,7 @@
 module um_sync #(
     parameter int unsigned WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0,
-    // The input is a Gray-coded value. Only the simulation's random delay reads it.
+    // The input is a Gray-coded count that steps up. Only the simulation's random delay reads it.
     /* verilator lint_off UNUSEDPARAM */
     parameter bit GRAY_CODED = 1'b0
     /* verilator lint_on UNUSEDPARAM */
@@ -22,10 +22,10 @@ module um_sync #(
 
   // Random extra cycle
   // A changed bit may stay out of the first stage for one more cycle, as if the flop had resolved
-  // to the old value, so that no test relies on the exact latency. A Gray-coded value is held back
-  // only when it changed in exactly one bit. Holding one bit of a value that moved several steps
-  // since the last edge would make up a value that was never held, which the crossing's maximum
-  // delay rules out in silicon.
+  // to the old value, so that no test relies on the exact latency. A Gray-coded count is held back
+  // only when it moved exactly one step since the last edge. Holding one bit of a count that moved
+  // several steps would make up a value that was never held, which the crossing's maximum delay
+  // rules out in silicon.
   logic [WIDTH-1:0] draw;
   logic [WIDTH-1:0] changed;
   logic [WIDTH-1:0] late;
@@ -47,11 +47,20 @@ module um_sync #(
 
   if (GRAY_CODED) begin : g_gray_coded
     // At most one bit is held, so one flag covers the value
-    logic single_change;
-    logic value_held;
+    logic [WIDTH-1:0] input_binary;
+    logic [WIDTH-1:0] stage_binary;
+    logic             one_step;
+    logic             value_held;
 
-    assign single_change = changed != '0 && (changed & (changed - WIDTH'(1))) == '0;
-    assign late = (single_change && !value_held) ? changed & draw : '0;
+    always_comb begin
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        input_binary[bit_index] = ^(async_in >> bit_index);
+        stage_binary[bit_index] = ^(first_stage >> bit_index);
+      end
+    end
+
+    assign one_step = input_binary == stage_binary + WIDTH'(1);
+    assign late = (one_step && !value_held) ? changed & draw : '0;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -9,6 +9,8 @@ from cocotb.triggers import FallingEdge, Timer
 from cocotb_run import run
 
 SEED = 2603
+# Sizes of the unit test. The proof twins run the same cases at the proof's sizes, so the
+# cases read the sizes from the FIFO.
 WIDTH = 40
 DEPTH = 8
 COPIES = 3
@@ -73,7 +75,7 @@ def offer_write(dut, crossing, rng):
     if int(dut.write_full.value):
         crossing.full_seen += 1
         return False
-    data = rng.getrandbits(WIDTH)
+    data = rng.getrandbits(int(dut.WIDTH.value))
     dut.write_data.value = data
     crossing.write(data)
     return True
@@ -161,7 +163,7 @@ async def upsets(dut, rng, count):
     for _ in range(count):
         await Timer(rng.randrange(200, 400) * 1000, unit="ps")
         copy = rng.randrange(COPIES)
-        bit = 1 << rng.randrange(DEPTH.bit_length())
+        bit = 1 << rng.randrange(int(dut.DEPTH.value).bit_length())
         choice = rng.randrange(4)
         if choice == 0:
             handle = dut.write_copy[copy]
