@@ -189,7 +189,7 @@ module um_async_fifo_formal #(
 
   always_comb begin
     flush_state_now = flush_state;
-    unique case (flush_state)
+    case (flush_state)
       RUN: begin
         if (core_request) begin
           flush_state_now = DRAIN;

@@ -124,11 +124,15 @@ module um_async_fifo_checker #(
   assert property (@(posedge read_clk) disable iff (!counted_edge()) read_zero |-> !read_enable);
 
   // True occupancy
-  // The first three are the twins of the proof's properties. A side's full, free and empty
-  // outputs are judged only when it moves, because while a flush settles they may show a pointer
-  // of the other side from before its zero.
+  // A side's full, free and empty outputs are judged only when it moves, because while a flush
+  // settles they may show a pointer of the other side from before its zero. The four properties
+  // of the proof carry the same names, and the proof follows one entry where a_read_data checks
+  // every read.
   a_write_room :
   assert property (@(posedge write_clk) known && write_move |-> occupancy < DEPTH);
+  a_free_not_promised :
+  assert property (@(posedge write_clk) known && write_move |->
+      write_free <= COUNT_WIDTH'(DEPTH - occupancy));
   a_read_filled :
   assert property (@(posedge read_clk) known && read_move |-> occupancy != 0);
   a_read_data :
@@ -138,9 +142,6 @@ module um_async_fifo_checker #(
   a_pointers_match :
   assert property (@(posedge write_clk) known |->
       write_binary - read_binary == COUNT_WIDTH'(occupancy));
-  a_free_not_promised :
-  assert property (@(posedge write_clk) known && write_move |->
-      write_free <= COUNT_WIDTH'(DEPTH - occupancy));
 
   // Gray steps
   // Each pointer changes by at most one bit per edge, except in the edge after its zero.

@@ -1,8 +1,8 @@
 // Asynchronous FIFO with flop storage between a write clock and a read clock. Each side keeps its
-// Gray pointer in three copies that reload from their majority every cycle, and each copy crosses
-// to the other side through its own synchronizer and is voted there, so one upset in a pointer
-// or synchronizer flop is outvoted. Nothing here is reset. Each side zeroes its own pointer on
-// its zero input, and the port flush keeps the far side from using a pointer until it has settled.
+// Gray pointer in three copies that reload from their vote every cycle, and each copy crosses
+// through its own synchronizer and is voted on the far side, so one upset in a pointer or
+// synchronizer flop is outvoted. Nothing is reset. Each side zeroes its own pointer on its zero
+// input, and the port flush keeps the far side from using a pointer before it has settled.
 module um_async_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 8,
@@ -26,8 +26,6 @@ module um_async_fifo #(
   // A full FIFO's write pointer is the read pointer with its two top Gray bits inverted
   localparam logic [COUNT_WIDTH-1:0] FULL_FLIP = COUNT_WIDTH'(3) << (COUNT_WIDTH - 2);
 
-  // The copies are packed arrays, because synthesis would take unpacked ones for memories and
-  // could no longer keep the copies apart
   typedef logic [COUNT_WIDTH-1:0] pointer_t;
 
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
@@ -51,6 +49,8 @@ module um_async_fifo #(
     return binary;
   endfunction
 
+  // The copies are packed arrays, because synthesis takes unpacked ones for memories. It also
+  // merges equal flops, so make synth must mark the copies keep, as it does those of um_vote_reg.
   pointer_t [COPIES-1:0] write_copy;
   pointer_t              write_gray;
   pointer_t              write_binary;
@@ -115,8 +115,8 @@ module um_async_fifo #(
 
   // Pointer copies and crossings
   // Every copy takes the vote back in every cycle, so an upset is gone after one edge. Each copy
-  // has its own process, so that synthesis can keep the copies apart, and goes straight from its
-  // flop into its own synchronizer, which is never reset.
+  // has its own process and goes straight from its flop into its own synchronizer, which is never
+  // reset.
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     always_ff @(posedge write_clk) begin
       write_copy[copy] <= write_next;
