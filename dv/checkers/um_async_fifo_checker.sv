@@ -57,6 +57,8 @@ module um_async_fifo_checker #(
   logic                    read_paired = 1'b0;
   realtime                 read_epoch = 0.0;
   int unsigned             read_serial = 0;
+  // Reads judged against the true occupancy, which a test can check to see that the checks ran
+  int unsigned             checked_reads = 0;
   /* verilator lint_on PROCASSINIT */
 
   logic                    known;
@@ -96,6 +98,9 @@ module um_async_fifo_checker #(
     end else if (counted_edge() && read_enable) begin
       read_fresh  <= 1'b0;
       read_serial <= read_serial + 1;
+      if (known) begin
+        checked_reads <= checked_reads + 1;
+      end
     end
   end
 
@@ -106,6 +111,9 @@ module um_async_fifo_checker #(
         known = write_paired;
       end else if (read_epoch > write_epoch) begin
         known = read_paired;
+      end else begin
+        // Both sides zeroed in the same instant, so both pointers are zero
+        known = 1'b1;
       end
     end
   end

@@ -55,13 +55,15 @@ def activity(rng, cycle, current):
     return current
 
 
-async def clock(signal, period_ps, rng):
+async def clock(signals, period_ps, rng):
     # Every half period is drawn again, 2% around the nominal
     half = period_ps // 2
     while True:
-        signal.value = 1
+        for signal in signals:
+            signal.value = 1
         await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
-        signal.value = 0
+        for signal in signals:
+            signal.value = 0
         await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
 
 
@@ -175,7 +177,7 @@ async def upsets(dut, rng, count):
         handle.value = int(handle.value) ^ bit
 
 
-async def run_crossing(dut, seed, port_writes, port_period_ps, upset_count=0):
+async def run_crossing(dut, seed, port_writes, port_period_ps, upset_count=0, tied=False):
     rng = random.Random(seed)
     crossing = Crossing(port_writes)
     port_clock = dut.write_clk if port_writes else dut.read_clk
@@ -186,10 +188,15 @@ async def run_crossing(dut, seed, port_writes, port_period_ps, upset_count=0):
     dut.write_data.value = 0
     # The tests share one simulation, so the inputs settle before the clocks start again
     await Timer(1, unit="ns")
-    cocotb.start_soon(clock(core_clock, CORE_PERIOD_PS, random.Random(seed + 1)))
-    cocotb.start_soon(clock(port_clock, port_period_ps, random.Random(seed + 2)))
+    if tied:
+        # One clock drives both sides, which the FIFO must still take as asynchronous
+        cocotb.start_soon(clock([core_clock, port_clock], CORE_PERIOD_PS, random.Random(seed + 1)))
+    else:
+        cocotb.start_soon(clock([core_clock], CORE_PERIOD_PS, random.Random(seed + 1)))
+        cocotb.start_soon(clock([port_clock], port_period_ps, random.Random(seed + 2)))
     if upset_count:
         cocotb.start_soon(upsets(dut, random.Random(seed + 3), upset_count))
+    checked_before = int(dut.u_checker.checked_reads.value)
     port_cycles = 3000 * CORE_PERIOD_PS // port_period_ps
     port = cocotb.start_soon(port_side(dut, crossing, random.Random(seed + 4), port_cycles))
     await core_side(dut, crossing, random.Random(seed + 5), 3000)
@@ -197,6 +204,9 @@ async def run_crossing(dut, seed, port_writes, port_period_ps, upset_count=0):
     assert crossing.flushes >= 3, f"only {crossing.flushes} flushes"
     assert crossing.reads > 500, f"only {crossing.reads} reads"
     assert crossing.full_seen > 0, "the FIFO was never full"
+    # The checker judged most reads against the true occupancy
+    checked = int(dut.u_checker.checked_reads.value) - checked_before
+    assert checked > crossing.reads // 2, f"checker judged {checked} of {crossing.reads} reads"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -220,6 +230,11 @@ async def egress_near_core(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def egress_tied_clocks(dut):
+    await run_crossing(dut, SEED + 60, port_writes=False, port_period_ps=CORE_PERIOD_PS, tied=True)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def upsets_ingress(dut):
     await run_crossing(dut, SEED + 40, port_writes=True, port_period_ps=6250, upset_count=80)
 
@@ -233,7 +248,13 @@ RTL = ["lib/um_sync.sv", "lib/um_async_fifo.sv"]
 CHECKER = ["dv/checkers/um_async_fifo_checker.sv"]
 PARAMETERS = {"WIDTH": WIDTH, "DEPTH": DEPTH}
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
-CLEAN_CASES = ["ingress_fast_port", "ingress_slow_port", "egress_fast_port", "egress_near_core"]
+CLEAN_CASES = [
+    "ingress_fast_port",
+    "ingress_slow_port",
+    "egress_fast_port",
+    "egress_near_core",
+    "egress_tied_clocks",
+]
 UPSET_CASES = ["upsets_ingress", "upsets_egress"]
 
 
