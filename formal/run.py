@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the SymbiYosys tasks of the replay, hold and crossing FIFO proofs and prints one line per property."""
+"""Runs the SymbiYosys tasks of the replay, hold and crossing FIFO proofs, one line per property."""
 
 import argparse
 import csv

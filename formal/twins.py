@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the simulation twins of the formal properties in the replay, hold and crossing FIFO unit tests."""
+"""Runs the simulation twins of the formal properties in the replay, hold and crossing FIFO tests."""
 
 import argparse
 import sys

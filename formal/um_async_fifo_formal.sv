@@ -1,4 +1,4 @@
-// Proof top for the crossing FIFO with both clocks free and the flush reduced to the order of zeroes
+// Proof top of the crossing FIFO with both clocks free and the flush reduced to the order of zeroes
 module um_async_fifo_formal #(
     parameter int unsigned WIDTH = 2,
     parameter int unsigned DEPTH = 4,
@@ -361,7 +361,8 @@ module um_async_fifo_formal #(
   logic read_views_good;
 
   assign port_views_good_now = (port_views_good && !port_first_zero) || core_zeroed;
-  assign core_views_good_now = (core_views_good && !core_zeroed && !port_first_zero) || port_resumes;
+  assign core_views_good_now = (core_views_good && !core_zeroed && !port_first_zero)
+      || port_resumes;
   assign write_views_good = PORT_WRITES ? port_views_good_now : core_views_good_now;
   assign read_views_good = PORT_WRITES ? core_views_good_now : port_views_good_now;
 

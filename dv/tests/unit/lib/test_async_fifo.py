@@ -1,4 +1,4 @@
-"""Smoke test of the crossing FIFO: random clocks, flushes in the order of the port flush, upsets."""
+"""Smoke test of the crossing FIFO: random clocks, flushes in the port flush's order, upsets."""
 
 import random
 from collections import deque
