@@ -13,7 +13,7 @@ LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
 # The crossing FIFO, linted at the ingress and egress bank shapes, with and without the
 # synchronizers' random delay of the simulation build
 ASYNC_FIFO_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_async_fifo.sv
-ASYNC_FIFO_SHAPES := "8 278" "4 261"
+ASYNC_FIFO_SHAPES := "8 307" "4 296"
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -95,7 +95,7 @@ lint:
 	      -F $(LIB_FILELIST) $(addprefix -v ,$(SRAM_MODELS)) --top $$top; \
 	  done; \
 	done
-	@echo "lint: crossing FIFO, depth 8 by 278 bits and depth 4 by 261 bits"
+	@echo "lint: crossing FIFO, depth 8 by 307 bits and depth 4 by 296 bits"
 	for shape in $(ASYNC_FIFO_SHAPES); do \
 	  set -- $$shape; \
 	  $(VERILATOR_LINT) -GDEPTH=$$1 -GWIDTH=$$2 $(ASYNC_FIFO_SOURCES) --top-module um_async_fifo; \

@@ -153,10 +153,12 @@ module um_async_fifo_formal #(
   // Flush order
   // At power-on a flush is pending and neither side moves. A flush starts with a core reset,
   // which stops the core side at once. The port side may go on until it first zeroes. The core
-  // side zeroes once its clock has had three edges since the port's pointer last changed, which
-  // the flush's phases guarantee and which settles every synchronizer of that pointer. The port
-  // side runs again after three edges of its own clock since the core's zero, and the core side
-  // moves only after that.
+  // side's zero that ends the flush comes once its clock has had three edges since the port's
+  // pointer last changed, which the flush's phases guarantee and which settles every
+  // synchronizer of that pointer. The port side runs again after three edges of its own clock
+  // since the core's zero, and the core side moves only after that. The core side may also zero
+  // earlier, at any time outside a run and its drain, as power-on values of the phases can make
+  // it do. Such a zero ends nothing.
   flush_state_t       flush_state = POWER_ON;
   flush_state_t       flush_state_now;
   logic         [1:0] core_edges = 2'd0;
@@ -166,11 +168,14 @@ module um_async_fifo_formal #(
   logic               port_first_zero;
   logic               port_change;
   logic               port_resumes;
+  logic               core_final_zero;
 
   // The first zero of a flush drops the contents, and later ones find the pointer at zero
   assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
   assign port_change = port_move || port_first_zero || port_first_edge;
   assign port_resumes = flush_state == CORE_ZEROED && port_edge && port_edges_now == SETTLED;
+  assign core_final_zero = core_zeroed && core_edges == SETTLED
+      && (flush_state == PORT_ZEROED || flush_state == CORE_ZEROED);
 
   always_comb begin
     core_edges_now = core_edges;
@@ -201,7 +206,7 @@ module um_async_fifo_formal #(
         end
       end
       PORT_ZEROED: begin
-        if (core_zeroed && !core_request) begin
+        if (core_final_zero && !core_request) begin
           flush_state_now = CORE_ZEROED;
         end
       end
@@ -249,12 +254,11 @@ module um_async_fifo_formal #(
     assume (!core_enable || flush_state_now == RUN);
     assume (!port_enable || flush_state_now == RUN || flush_state_now == DRAIN);
     assume (!port_zero || flush_state_now != RUN);
-    assume (!core_zero || ((flush_state_now == PORT_ZEROED || flush_state_now == CORE_ZEROED)
-        && core_edges_now == SETTLED));
+    assume (!core_zero || (flush_state_now != RUN && flush_state_now != DRAIN));
   end
 
   // True occupancy
-  // It is known from the core side's zero until the port side next zeroes.
+  // It is known from the core side's zero that ends a flush until the port side next zeroes.
   logic                 known = 1'b0;
   logic                 known_now;
   logic [COUNT_WIDTH:0] occupancy = '0;
@@ -263,7 +267,7 @@ module um_async_fifo_formal #(
   always_comb begin
     known_now = known;
     occupancy_now = occupancy + (COUNT_WIDTH + 1)'(write_move) - (COUNT_WIDTH + 1)'(read_move);
-    if (core_zeroed) begin
+    if (core_final_zero) begin
       known_now = 1'b1;
       occupancy_now = '0;
     end else if (port_first_zero) begin
@@ -360,7 +364,7 @@ module um_async_fifo_formal #(
   logic write_views_good;
   logic read_views_good;
 
-  assign port_views_good_now = (port_views_good && !port_first_zero) || core_zeroed;
+  assign port_views_good_now = (port_views_good && !port_first_zero) || core_final_zero;
   assign core_views_good_now = (core_views_good && !core_zeroed && !port_first_zero)
       || port_resumes;
   assign write_views_good = PORT_WRITES ? port_views_good_now : core_views_good_now;
@@ -447,6 +451,9 @@ module um_async_fifo_formal #(
       end
       if (flush_state_now == PORT_ZEROED || flush_state_now == CORE_ZEROED) begin
         l_port_zeroed : assert (port_pointer == '0);
+        if (known_now) begin
+          l_zeroed_empty : assert (occupancy_now == '0 && core_pointer == '0);
+        end
       end
 
       // Pointers against the ghost
@@ -556,6 +563,7 @@ module um_async_fifo_formal #(
   // Reads since the FIFO last became known, to see the pointers wrap
   logic [3:0] reads_known = '0;
   logic       late_seen = 1'b0;
+  logic       early_zero_seen = 1'b0;
 
   always_ff @(posedge formal_clk) begin
     if (core_zeroed) begin
@@ -564,6 +572,7 @@ module um_async_fifo_formal #(
       reads_known <= reads_known + 1'b1;
     end
     late_seen <= late_seen || (known && (write_held[0] || read_held[0]));
+    early_zero_seen <= early_zero_seen || (core_zeroed && !core_final_zero);
   end
 
   always_comb begin
@@ -573,7 +582,9 @@ module um_async_fifo_formal #(
       c_tracked_read_late :
       cover (read_move && tracking && ahead == '0 && reads_known >= 4'd4 && late_seen);
       c_wrap : cover (read_move && known && reads_known == 4'd10);
-      c_second_flush : cover (core_zeroed && reads_known != '0);
+      c_second_flush : cover (core_final_zero && reads_known != '0);
+      c_tracked_read_after_early_zero :
+      cover (read_move && tracking && ahead == '0 && early_zero_seen);
     end
   end
 

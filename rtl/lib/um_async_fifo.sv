@@ -1,8 +1,12 @@
 // Asynchronous FIFO with flop storage between a write clock and a read clock. Each side keeps its
 // Gray pointer in three copies that reload from their vote every cycle, and each copy crosses
 // through its own synchronizer and is voted on the far side, so one upset in a pointer or
-// synchronizer flop is outvoted. Nothing is reset. Each side zeroes its own pointer on its zero
-// input, and the port flush keeps the far side from using a pointer before it has settled.
+// synchronizer flop is outvoted. Nothing is reset, and each side zeroes its own pointer on its
+// zero input instead.
+//
+// The two zero inputs may come in either order and more than once. From the first zero of a
+// flush neither side may move until both have zeroed and each zeroed pointer has crossed to the
+// other side, after which the FIFO is empty. The port flush's phases keep this order.
 module um_async_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 8,
@@ -59,6 +63,7 @@ module um_async_fifo #(
   pointer_t              read_seen_gray;
   pointer_t              read_seen_binary;
   logic                  write_step;
+  logic                  write_slot;
 
   pointer_t [COPIES-1:0] read_copy;
   pointer_t              read_gray;
@@ -89,8 +94,12 @@ module um_async_fifo #(
   assign write_full = write_gray == (read_seen_gray ^ FULL_FLIP);
   assign write_free = COUNT_WIDTH'(DEPTH) + read_seen_binary - write_binary;
 
+  // The slot at the write pointer takes write_data in every cycle with room, so only the pointer
+  // step waits for write_enable. That slot is not readable until the pointer steps past it.
+  assign write_slot = !write_full && !write_zero;
+
   always_ff @(posedge write_clk) begin
-    if (write_step) begin
+    if (write_slot) begin
       storage[write_binary[ADDRESS_WIDTH-1:0]] <= write_data;
     end
   end

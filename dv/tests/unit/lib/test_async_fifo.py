@@ -144,6 +144,11 @@ async def core_side(dut, crossing, rng, cycles):
             crossing.state = "core_zeroed"
             crossing.port_edges_since_core_zero = 0
             crossing.flushes += 1
+        if crossing.state == "power_on" and rng.random() < 0.3:
+            # Power-on values of the flush's phases can zero the core side before the port
+            # side, and the flush's own zero of the core side still follows the port side's
+            zero.value = 1
+            continue
         if crossing.state == "port_zeroed" and crossing.core_edges_since_port_zero >= SETTLE_EDGES:
             assert not crossing.expected
             zero.value = 1
