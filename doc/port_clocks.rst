@@ -794,7 +794,7 @@ twin in Verilator.
 The crossing gets its own unit testbench, and the top-level testbench gets eight port clocks and resets
 per instance. cocotb's ``Clock`` has a fixed period, so the port clocks are driven by a coroutine that
 draws every half period. Under a simulation define ``um_sync`` holds a changed input one extra cycle at
-random per bit, so no test relies on the exact synchronizer latency.
+random (`Random synchronizer delay`_), so no test relies on the exact synchronizer latency.
 
 ==============================  ===============================================  =====================================
 Run                             Port clocks                                      Checks
@@ -878,6 +878,64 @@ Throughput is measured in time, as delivered message bytes over 20.48 Gb/s times
 points are added for every flush step, the marker meeting an open and a closed message, the output drop,
 the closing beat, a move held by a changed syndrome, the stop, and a full and an empty FIFO at every
 ratio.
+
+Random synchronizer delay
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under ``UM_SYNC_RANDOM_DELAY`` the first stage of ``um_sync`` may keep its old value for one more
+cycle after its input changed, as a first stage that resolves late would. Independent bits are held
+each at random. A Gray value (``GRAY_CODED`` set, as in ``um_async_fifo``) is held back only when it
+moved exactly one step since the first stage last took it. Only one bit then differs, so the whole
+value is one cycle late. Nothing is held two cycles in a row. After a move of two or more steps,
+which a source faster than the destination can make between two destination edges, the value is
+taken on time. Holding back one bit of such a move would make up a value that the source never held.
+A 3-bit pointer that moves from ``001`` to ``110`` in three steps and has its lowest bit held shows
+``111``, one step ahead of the pointer, and a reader would take an entry that is not written. In
+silicon the maximum delay into the first stages (`Constraints`_) keeps the bits of one value within
+one source period, so a late first stage sees one of two neighbouring values. The proofs use the
+same model, with the hold left to the solver in every cycle.
+
+Proof of the crossing FIFO
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` proves ``um_async_fifo`` alone at depth 4 and 2 data bits, with both clocks free,
+the delay model above, and the port side writing (``async_fifo`` task ``ingress``) or reading
+(``egress``). The flush is reduced to the order of the two zero inputs, and the proof assumes that
+order:
+
+* At power-on neither side moves until the first flush is done.
+* A core reset stops the core side at once. The port side may go on until its first zero.
+* The core side's zero that ends a flush comes at least three core edges after the port side's
+  pointer last changed. The port side runs again three of its own edges after that zero, and the
+  core side moves only once the port side runs. Three edges cover the two stages and one late cycle
+  of the first.
+* The core side may also zero at any other time outside a run and outside the port side's drain
+  before its first zero, because power-on values of the phases can assert ``core_zero``. Such a
+  zero ends no flush.
+
+Under these assumptions, k-induction at depth 1 with 35 lemmas proves in both directions that no
+full entry is written and no empty one read against the true occupancy, that ``write_free`` never
+promises more room than there is, and that a followed entry is read once, in order and with its
+data, unless a flush drops it. The last property also covers the storage write. The slot at the
+write pointer takes ``write_data`` in every cycle with room, whatever ``write_enable`` is, so that
+``write_enable``, which on the ingress side comes late from the port's handshake, drives only the
+pointer step. A copy of the FIFO that also wrote the slot while full fails. The bounded task finds a
+followed entry overwritten at step 23, and the property's twin fires in the smoke test.
+
+That the phases of ``um_port_flush`` give the order above is left to the flush's Murphi model and
+its own tests. The core side's final zero ahead of the port side's first zero is not proved, because
+the flush never makes that order. The FIFO's checker accepts zeros in either order and judges the
+occupancy once both sides have zeroed with no move between them. The proof with one pointer copy or
+synchronizer flop free for a cycle is not built yet. Two runs on the loaded 8-core machine took:
+
+=====================  ===========================================  =============
+Task                   Result                                       Time
+=====================  ===========================================  =============
+``ingress``            4 properties and 78 lemma instances proved   7 s and 8 s
+``egress``             4 properties and 78 lemma instances proved   7 s and 7 s
+``ingress_cover``      6 covers reached within 44 steps             26 s and 22 s
+``egress_cover``       6 covers reached within 44 steps             24 s and 24 s
+=====================  ===========================================  =============
 
 Cases to check
 --------------
