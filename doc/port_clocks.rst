@@ -931,11 +931,15 @@ synchronizer flop free for a cycle is not built yet. Two runs on the loaded 8-co
 =====================  ===========================================  =============
 Task                   Result                                       Time
 =====================  ===========================================  =============
-``ingress``            4 properties and 78 lemma instances proved   7 s and 8 s
-``egress``             4 properties and 78 lemma instances proved   7 s and 7 s
-``ingress_cover``      6 covers reached within 44 steps             26 s and 22 s
-``egress_cover``       6 covers reached within 44 steps             24 s and 24 s
+``ingress``            4 properties and 78 lemma instances proved   6 s and 6 s
+``egress``             4 properties and 78 lemma instances proved   8 s and 7 s
+``ingress_cover``      6 covers reached within 44 steps             20 s and 23 s
+``egress_cover``       6 covers reached within 44 steps             20 s and 20 s
 =====================  ===========================================  =============
+
+The bounded tasks (``ingress_bmc`` and ``egress_bmc``, 40 steps from power-on) are not part of
+``make formal`` and are run by hand on copies with a planted fault. On the FIFO as it is they found
+no failure, in 84 s and 74 s.
 
 Cases to check
 --------------

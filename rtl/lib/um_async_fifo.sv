@@ -94,9 +94,10 @@ module um_async_fifo #(
   assign write_full = write_gray == (read_seen_gray ^ FULL_FLIP);
   assign write_free = COUNT_WIDTH'(DEPTH) + read_seen_binary - write_binary;
 
-  // The slot at the write pointer takes write_data in every cycle with room, so only the pointer
-  // step waits for write_enable. That slot is not readable until the pointer steps past it.
-  assign write_slot = !write_full && !write_zero;
+  // The slot at the write pointer takes write_data in every cycle with room, so that write_enable
+  // and write_zero, which can come late from a port, drive only the pointer. The slot is not
+  // readable until the pointer steps past it, and a zero drops the contents anyway.
+  assign write_slot = !write_full;
 
   always_ff @(posedge write_clk) begin
     if (write_slot) begin
