@@ -516,16 +516,17 @@ Figures and physical design
        reset values after the first edge of a reset. A copy of the lane units with a reset value
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
-   * - ``make pnr`` at this version's constraints passes for ten of the eleven units: the lane
+   * - ``make pnr`` at this version's constraints passes for nine of the eleven units: the lane
        units, registers and aligner on layouts made on commits c405984 and 8d40415 and judged
        again by the sign-off check at this version's constraints (``make pnr
-       UM_PNR_CHECK_ONLY=1``), the packer on c405984 judged the same way, the hold buffer
-       (39fe2d0) and link manager (1319855), the retry buffer and FEC decoder (31f6dce), the
-       sequencer (3f0809b) and the receive checker (ec07162) laid out at these constraints. Each
-       of these units' files is the same as this version's. The unpacker has no finished layout
-       at these constraints. The packer's slack after global route, +0.232 ns, misses the aim of
-       +1.0 ns that its timing changes were made for. The figures are in the README's layout
-       table.
+       UM_PNR_CHECK_ONLY=1``), the hold buffer (39fe2d0) and link manager (1319855), the retry
+       buffer and FEC decoder (31f6dce), the sequencer (3f0809b) and the receive checker
+       (ec07162) laid out at these constraints. Each of these units' files is the same as this
+       version's. The unpacker has no finished layout at these constraints. The packer's layout
+       on c405984, judged the same way, passed, but this version's packer adds the framing
+       parity and votes of :doc:`design_review` row 82 and has not been laid out. That layout's
+       slack after global route, +0.232 ns, missed the aim of +1.0 ns that the packer's timing
+       changes were made for. The figures are in the README's layout table.
      - The port delays of the earlier constraints started at the ideal clock edge, so an input
        path was timed as if its neighbour's flop had no clock tree in front of it. The units laid
        out before the change were judged again at these constraints, and the hold buffer, retry
@@ -538,11 +539,23 @@ Figures and physical design
        iterations with about 1,900 overflows and restarted after dropping a clock net's
        non-default rule, three rounds alike. On commit a76ed90, with half of Metal2 only, global
        route ended with no overflow, and the repair after it left -0.70 ns at
-       ``egress.tvalid[3]``, through the output FIFO's former parity check. The run on this
-       version's files did not finish before this version was made.
+       ``egress.tvalid[3]``, through the output FIFO's former parity check. The run on the
+       unpacker files of this version (commit df55795) ended the 30 congestion iterations of
+       its global route with about 110 horizontal overflows, dropped a clock net's non-default
+       rule and started again, as the earlier run on these files had done. It was stopped by
+       hand once its reports gave the cause. Just before global routing Metal3 and Metal5 now
+       give back most of their derated tracks (``syn/global_route_unpacker.tcl``), while the
+       floorplan keeps the adjustments that placement used. On commit f5711ac, continued from
+       that run's clock tree, global route ended its iterations with 12 overflows and went on
+       to the repair after it, but the run had not reached detailed routing when this version
+       was made, so none of these runs is an attempt either.
      - The overflows of the first run lay along the macro channels and over the two columns, 694
        of 894 horizontal at the step-15 report, so the derating of the layers above Metal2 was
-       cut (``syn/fastroute_unpacker.tcl``). The earlier run on commit 31f6dce, without
+       cut (``syn/fastroute_unpacker.tcl``). With that setting the last 15 iterations on this
+       version's files kept about 110 horizontal overflows of one or two tracks, in six
+       clusters of about 300 um along the macro channels. With the tracks given back before
+       global route, the 12 left (final congestion report) lay at the left and right edges of the
+       right macro column, near its bottom and near its top. The earlier run on commit 31f6dce, without
        derating or padding, had no overflow but left 121,531 violations after its first
        detailed-routing pass, mostly Metal2 shorts and spacing, which is the pin-access pattern
        that padding and the Metal2 derating cleared in the other dense units. The
@@ -575,7 +588,8 @@ Figures and physical design
      - The gate comes from a flop and costs one gate on each of these input paths. ``make
        synth`` of commit 835f8a2 had the gate and no failing endpoint without wire delay, and
        the whole-instance placement of that netlist has no failing path from these ports.
-   * - The unpacker's output FIFOs have not been through ``make synth`` or ``make pnr``. They add
+   * - The unpacker's output FIFOs have been through ``make synth`` (commit bf00b02) but not
+       through ``make pnr``. They add
        3,436 flops and about 15,800 cells to the unpacker, whose standard cells grow by 22%
        (0.28 mm2), and ``m_axisN_tready`` now reaches the load of the 780 stage flops of its
        class.
@@ -717,7 +731,9 @@ Checks
        first was tried on a branch and not taken, because it makes every worker wait for the
        first build and was not timed on a whole run. A run on commit 12cfbb6, with 27 more items
        and five workers beside layouts and synthesis, took 3,451 s, 3,081 s of them in the test
-       step, so this version's suite has not been timed on a quiet machine.
+       step, and one on commit d836954, with 22 items more again, five workers, an empty ccache
+       and a layout on six threads beside it, took 4,355 s, 3,702 s of them in the test step.
+       This version's suite has not been timed on a quiet machine.
      - The two runs on the quiet machine are inside the half hour that CI aims at, so no case
        was shortened. The step cannot end before its longest case, and a top-level case waits for
        its testbench, which compiles one at a time with the other top-level testbenches to keep
@@ -960,5 +976,9 @@ Features not built yet
 The later work named in the requirements is not built: x8 width, standby with a retained retry
 buffer, the low-latency mode that releases bytes before the CRC with poison marking, and
 independent message-port clocks. The plan for independent message-port clocks is written
-(:doc:`port_clocks`) and was reviewed (:doc:`design_review`, rows P1 to P7), and none of it is
-built.
+(:doc:`port_clocks`) and was reviewed twice (:doc:`design_review`, rows P1 to P16). Of it only the
+crossing FIFO is built, as a library module that no unit instantiates yet
+(``rtl/lib/um_async_fifo.sv``), with its checker, its smoke test (``test_async_fifo``), its
+proofs in ``make formal`` and the random synchronizer delay of simulation builds in ``um_sync``.
+The flush module, the two crossings, the new ports and registers, the constraints and the
+top-level tests are not built.

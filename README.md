@@ -62,9 +62,11 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   in the known issues.
 
 This is version 0.9, and release 1.0 is not made. A release must pass `make pnr`, and at this
-version's constraints ten of the eleven units pass every check (see Measured results). The
-unpacker does not yet. Its output FIFOs now carry check bits and offer from a voted stage, which
-takes the parity check off `m_axisN_tvalid`, and this version of the unit has not been laid out.
+version's constraints nine of the eleven units pass every check (see Measured results). The
+unpacker's output FIFOs carry check bits and offer from a voted stage, and this version of the
+unit has no finished layout. The packer's port register and skid entries now carry parity over
+their framing and its message state is voted, because one upset there could split, shorten or
+drop a message with a good CRC, and the packer has not been laid out since.
 A release also has no known data corruption or hang. No single upset is now shown by a test to
 lose messages without a count or to stop a class until `rst_n`, but the known issues list the
 upsets that are still not covered, among them windows of a few nanoseconds before a clock edge
@@ -84,7 +86,7 @@ Umangite-LL interface, and the open items are in the Known issues, all in `doc/`
 | `dv/` | reference model, testbenches, bound assertion checkers, unit and top-level tests, mutants |
 | `doc/` | specification, interface, design review, protocol model, test plan, known issues, port clocks plan |
 | `model/` | Murphi models of the ACK/NAK and link-up protocol and of the planned port FIFO flush |
-| `formal/` | SymbiYosys proofs of the replay controller and hold buffer, and the miter of mutant M001 |
+| `formal/` | SymbiYosys proofs of the replay controller, hold buffer and crossing FIFO, and the miter of mutant M001 |
 | `syn/` | lint waivers, elaboration check, synthesis, layout and gate-level set-up |
 | `sw/` | register header |
 
@@ -120,15 +122,15 @@ memory (`JOBS`), and `make mutants` runs as many rows at a time as the cores and
 machine that is shared.
 
 CI is meant to finish within half an hour. CI's own run of the commit that landed before this
-version (b4a9f20) passed in 1,420 s. The latest `.ci/run` here, on commit 12cfbb6, whose design
-and test files are this version's, passed in 3,451 s (57 min 31 s) on a clean clone with an empty
-`HOME`, with `JOBS=5` and `MUTANT_JOBS=5` beside two to three layouts, a synthesis run, the gate
-run and the whole-instance placement, so it is not a quiet-machine figure. Its test step took
-3,081 s (612 passed and 5 expected failures), formal 109 s and mutants 151 s, and its longest
-tests took 413 to 871 s (`flits_sent_across_retrains`, `pair_ber_1e4` and
-`bringup_far_lanes_narrower`). Against the quiet run on commit 42ad4a5 (1,776 s, 1,439 s for 592
-items with `JOBS=7`), this version adds 27 items, among them the four upset sweeps of 160 to 210
-s. The test step takes most of a run and ends in a tail of long top-level tests (known
+version (df55795) passed in 1,649 s. The latest `.ci/run` here, on commit d836954, whose design
+and test files are this version's, passed in 4,355 s (72 min 35 s) on a clean clone with an empty
+`HOME` and an empty ccache, with `JOBS=5` and `MUTANT_JOBS=5` beside a layout on six threads and
+other builds, so it is not a quiet-machine figure. Its test step took 3,702 s (634 passed and 5
+expected failures), formal 230 s and mutants 254 s, and its longest tests took 378 to 719 s
+(`pair_ber_1e4` and its kept seeds, `flits_sent_across_retrains` and
+`bringup_far_lanes_narrower`). Against the run on commit 12cfbb6 (612 items), this version adds
+22 items, among them 15 packer upset cases, five reset cases at the ports and the crossing
+FIFO's smoke test, and four formal tasks of about 30 s. The test step takes most of a run and ends in a tail of long top-level tests (known
 issues). The table below is of two earlier runs on commit 4dc2bd1, one
 after the other, each on a clean clone with an empty `HOME` and every other job on the machine
 paused, which passed in 27 min 21 s and 24 min 31 s. Each step's time runs from its start to the
@@ -186,16 +188,16 @@ Other checks, each from its own target:
 
 | Target | Result |
 |---|---|
-| `make test` | on commit 12cfbb6, in the latest `.ci/run` above, 612 pytest items pass and 5 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 5 workers beside layouts and its longest tests took 413 to 871 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
+| `make test` | on commit d836954, in the latest `.ci/run` above, 634 pytest items pass and 5 are kept as expected failures, each mark strict and accepting only its own listed failure (known issues). The suite holds unit tests of all eleven units and the library with their upset cases, the top-level simulations (the pair started from random reset-tree state on 20 seeds among them, the pause time-out rule, the trace run, bursts at every width, the register and control meets of the interface and single upsets of the receive side) and the reference model checks. The suite runs once, on the coverage builds. In that run it had 5 workers beside a layout and its longest tests took 378 to 719 s (above), and in the two quiet runs on commit 4dc2bd1 it had 8 workers and its longest tests were top-level cases of 220 to 494 s (`param_single_forged_block`, `bringup_late_far_lock`, `test_pause`, `pair_ber_1e4` and its kept seed 1005). After the timing changes of this version in the packer, sequencer and hold buffer, the outputs of the `test_trace.py` run were identical to those before them over its 12,546 cycles, and so they were after the unpacker's read stage moved ahead of the decode, where `pair_throughput` also gave the same figures |
 | `make lint`, `make elab` | clean on the simulation and synthesis builds. Yosys elaborates the whole design with its 37 SRAM macros and finds no latch, loop, undriven or multiply driven net |
-| `make coverage` | in the latest `.ci/run` on commit 12cfbb6: 99.5% of RTL lines (803 of 807) and 98.0% of branches (1049 of 1070) after the listed exclusions, all 49 cover points hit, 322 unit runs and 180 top-level runs merged |
-| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. In the latest `.ci/run` on commit 12cfbb6 it took 109 s (75 s of proofs with two jobs, then the twins), and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 17 replay and 10 hold unit tests |
-| `make mutants` | in the latest `.ci/run` on commit 12cfbb6: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 5 rows at a time, in 151 s, peak 2.2 GB over all rows |
+| `make coverage` | in the latest `.ci/run` on commit d836954: 99.5% of RTL lines (809 of 813) and 98.0% of branches (1047 of 1068) after the listed exclusions, all 49 cover points hit, 339 unit runs and 185 top-level runs merged |
+| `make formal` | replay controller, retry buffer and hold buffer at 4-bit numbers and 4-flit buffers: the safety properties, the go-back start bound (3 cycles) and the replayed data (every bit) proved unbounded by k-induction with lemmas, each with a simulation twin except the hold buffer's lemmas. The crossing FIFO's pointer rules and data order are proved the same way at depth 4, for the ingress and egress shapes, with covers and a simulation twin for each property. In the latest `.ci/run` on commit d836954 it took 230 s (178 s of proofs with two jobs, then the twins), and on commit 12cfbb6, before the crossing FIFO, 109 s, and in the two `.ci/run` runs on commit 4dc2bd1, with two jobs, 232 s and 192 s. Its tasks took 99 and 95 s (whole-unit data proof, limit 330 s), 91 s in both (retry buffer data), 52 and 36 s (hold buffer bounded run), 28 and 18 s (replay covers), 25 and 19 s (hold buffer proof), 20 and 13 s (hold buffer covers), 12 and 8 s (go-back start bound) and 11 and 7 s (replay control). The twins then passed in 17 replay and 10 hold unit tests |
+| `make mutants` | in the latest `.ci/run` on commit d836954: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 5 rows at a time, in 254 s, peak 2.3 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | on commit 5911073, whose models are this version's, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
-| `make synth` | on commit bf00b02, whose design files are this version's: 498,466 cells (214,867 of them synthesis buffers), 50,920 flops and 10.57 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.831 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 24 min 35 s beside layouts and tests. The unpacker's worst path, +5.373 ns, now runs from `m_axis3_tready` into its output stage's state |
+| `make synth` | on commit bf00b02, whose design files are this version's except the packer's framing parity and votes (80 flops, not synthesized with the whole design): 498,466 cells (214,867 of them synthesis buffers), 50,920 flops and 10.57 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.831 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 24 min 35 s beside layouts and tests. The unpacker's worst path, +5.373 ns, now runs from `m_axis3_tready` into its output stage's state |
 | `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit bf00b02), flattened by Yosys and simulated in Verilator: 6,851 cycles, 10 min 13 s beside layouts and tests |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check (rows below). The unpacker has no finished layout on this version, and none of its runs so far is an attempt (layout table and known issues) |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints nine of the eleven units pass every check (rows below). The unpacker has no finished layout on this version, and none of its runs so far is an attempt, and the packer's layout predates its framing parity (layout table and known issues) |
 | `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit bf00b02), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 386,449 cells, 49.7% utilization, 29 min beside layouts (`PLACE FAIL`). With the ideal clock and placement parasitics, setup fails at the slow corner by up to -1.762 ns at 489 endpoints, all in the unpacker: 477 in the router's staging rows, behind a single `nor4_1` from the walker's output register that drives a 4.5 ns buffer chain, and 12 in the credit manager's rows. The four `m_axisN_tvalid` outputs, which failed by up to -0.845 ns in the placement of commit 3f0809b, now pass with +1.91 to +2.66 ns (read from the same placement with OpenSTA). Hold fails at 622 endpoints at the slow corner and 38,078 at the fast corner (up to -0.678 ns), since the flow repairs hold only after the clock tree (known issues) |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
@@ -216,6 +218,6 @@ violations and no unrouted net.
 | `um_rx_checker` | 152,724 | 1271 x 1271 at 30% | +0.712 / +2.159 | +0.454 / +0.166 | passes. Laid out at this version's constraints on commit ec07162, whose receive checker files are those of this version (19,290 violations after the first pass, 0 after the fifth; 59 min wall beside other layouts and tests, peak 2.47 GB) |
 | `um_link_manager` | 11,134 | 389 x 389 | +2.387 / +2.394 | +0.513 / +0.178 | passes. Laid out at this version's constraints on commit 1319855, whose link manager files are those of this version (25 min, peak 0.68 GB) |
 | `um_replay` | 181,221 | 2200 x 1500 | +0.243 / +4.673 | +0.090 / +0.059 | passes. Laid out at this version's constraints on commit 31f6dce, whose retry buffer files are those of this version (26,163 violations after the first pass, 0 after the twelfth, then rounds after antenna repair; 1 h 57 min wall beside other layouts and tests, peak 2.58 GB) |
-| `um_msg_packer` | 443,058 | 2269 x 2269 at 30% | +0.589 / +1.687 | +0.520 / +0.186 | passes. Laid out on c405984, whose packer files are those of this version (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB). Its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
+| `um_msg_packer` | | 2269 x 2269 at 30% | | | not laid out on this version, whose packer adds framing parity and votes (80 flops). Its layout on c405984 passed with 443,058 instances, setup +0.589 / +1.687 ns and hold +0.520 / +0.186 ns (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB), and its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
 | `um_fec_decoder` | 192,532 | 1492 x 1492 at 30% with cell padding | +0.677 / +1.937 | +0.509 / +0.179 | passes. Laid out at this version's constraints on commit 31f6dce, whose FEC decoder files are those of this version (20,571 violations after the first pass, 0 after the seventh, then rounds after antenna repair; 1 h 42 min wall beside other layouts and tests, peak 3.66 GB) |
-| `um_msg_unpacker` | | 2700 x 2700 with cell padding | | | not laid out on this version. On commit b4a9f20, with half of every routing layer, global route ended each round of 30 congestion iterations with about 1,900 overflows along the macro channels and over the columns, and restarted after dropping a clock net's non-default rule, three times alike. That run was stopped by hand once the cause was read from its reports, so it is not an attempt, and only Metal2 keeps half its tracks now. On commit a76ed90, whose output FIFOs still had the parity check, global route then ended with no overflow in 9 min, but the repair after it left -0.70 ns at `egress.tvalid[3]` through that check. It was stopped in its first detailed-routing pass, which had 9,140 violations at 30%, to give its cores to a run on this version, so it is not an attempt either. The run on this version was still in global route when this version was made and did not finish |
+| `um_msg_unpacker` | | 2700 x 2700 with cell padding | | | not laid out on this version, and none of its runs is an attempt (known issues, Figures and physical design). On commit b4a9f20, with half of every routing layer, global route ended each round of 30 congestion iterations with about 1,900 overflows and was stopped by hand once the cause was read. On commit a76ed90 global route ended with no overflow, but the repair after it left -0.70 ns at `egress.tvalid[3]` through the output FIFO's former parity check, a path this version no longer has, and it was stopped in its first detailed-routing pass. A run on commit e536a49 and one on df55795, both with this version's unpacker files, ended their congestion iterations with about 110 horizontal overflows along the macro channels and restarted after dropping a clock net's non-default rule, and the second was stopped by hand once its reports gave the cause. On commit f5711ac, which gives Metal3 and Metal5 most of their tracks back just before global route, that run continued from its clock tree, and global route ended with 12 overflows and went on to its repair, but it had not reached detailed routing when this version was made |
