@@ -190,6 +190,11 @@ else ifeq ($(UM_UNIT),um_msg_unpacker)
   # Metal2 keeps the dense units' share.
   export FASTROUTE_TCL = $(SYN_DIR)/fastroute_unpacker.tcl
   export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/global_route_unpacker.tcl
+  # The incremental global routes after the repair steps allow no overflow.
+  # The last overflows were still falling when 30 congestion iterations
+  # ended (20, 17, 12), so the unpacker gets 60.
+  export GLOBAL_ROUTE_ARGS = -congestion_iterations 60 -congestion_report_iter_step 5 \
+    -allow_congestion -verbose
   # Before placement the wire-load model puts the nets that fan out to all
   # nineteen macros at -38 ns, and the floorplan's setup repair, which may not
   # buffer, ran over 900 passes without gain. We only remove the synthesis
