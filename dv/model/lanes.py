@@ -208,7 +208,11 @@ class Deframer:
     ('flit', clean, errors, lanes) with the error pattern in flit byte order.
     A slot that carried more than filler and whose lanes stop delivering
     before its last word comes back as ('cut', lanes, words, words_per_flit,
-    stopped, header), with the lanes that stopped and the 16-bit header.
+    stopped, header, since), with the words that every slot lane delivered,
+    the lanes that stopped, the 16-bit header (None when a lane that carries
+    it stopped at the first word) and the cycles since the slot's first word.
+    A slot whose lanes are partly switched off in its first cycle is collected
+    on the lanes that go on, and it is reported as cut when that slot ends.
     """
 
     def __init__(self, miss_limit=4):
@@ -217,6 +221,8 @@ class Deframer:
         self.collect = None
         self.errors = None
         self.active = None
+        self.delivering = None
+        self.lost = ()
         self.first_index = None
         self.words_per_flit = None
         self.lanes_before = ()
@@ -243,45 +249,66 @@ class Deframer:
         if self.collect is not None:
             self._continue(data, events)
         else:
-            self._start(data, events)
+            self._start(data, idle_mask, events)
         self.lanes_before = tuple(lane for lane in range(4) if not idle_mask >> lane & 1)
         return events
 
-    def _start(self, data, events):
+    def _start(self, data, idle_mask, events):
         active = self.lanes_before
         width = len(active)
-        if width not in (1, 2, 4) or any(lane not in data for lane in active):
+        if width not in (1, 2, 4):
             return
-        index = data[active[0]][0]
+
+        # A slot lane switched off in the slot's first cycle leaves the rest on the others. A lane that
+        # is on but delivers no word (not locked here) starts no slot.
+        delivering = tuple(lane for lane in active if lane in data)
+        lost = tuple(lane for lane in active if lane not in data)
+        if not delivering or any(not idle_mask >> lane & 1 for lane in lost):
+            return
+        index = data[delivering[0]][0]
         words_per_flit = FLIT_BYTES // (8 * width)
-        if index % words_per_flit or any(data[lane][0] != index for lane in active):
+        if index % words_per_flit or any(data[lane][0] != index for lane in delivering):
             return
+
         self.collect = [[] for _ in active]
         self.errors = [[] for _ in active]
         self.active = active
+        self.delivering = delivering
+        self.lost = lost
         self.first_index = index
         self.words_per_flit = words_per_flit
         self._append(data, events)
 
     def _continue(self, data, events):
-        index = self.first_index + len(self.collect[0])
-        stopped = tuple(lane for lane in self.active if lane not in data or data[lane][0] != index)
+        index = self.first_index + self._collected()
+        stopped = tuple(lane for lane in self.delivering if lane not in data or data[lane][0] != index)
         if not stopped:
             self._append(data, events)
             return
 
         # lanes of the slot stopped short: report it unless it was filler
-        if any(any(words) for words in self.collect):
-            events.append(
-                ("cut", self.active, len(self.collect[0]), self.words_per_flit, stopped, self.header())
-            )
+        self._report_cut(self.lost + stopped, self._collected(), events)
         self.collect = None
+
+    def _collected(self):
+        return len(self.collect[self.active.index(self.delivering[0])])
+
+    def _report_cut(self, stopped, since, events):
+        if any(any(words) for words in self.collect):
+            words = 0 if self.lost else len(self.collect[0])
+            stopped = tuple(lane for lane in self.active if lane in stopped)
+            events.append(("cut", self.active, words, self.words_per_flit, stopped, self.header(), since))
 
     def _append(self, data, events):
         for slot, lane in enumerate(self.active):
-            self.collect[slot].append(data[lane][1])
-            self.errors[slot].append(data[lane][2])
-        if len(self.collect[0]) < self.words_per_flit:
+            if lane in self.delivering:
+                self.collect[slot].append(data[lane][1])
+                self.errors[slot].append(data[lane][2])
+        if self._collected() < self.words_per_flit:
+            return
+        if self.lost:
+            self._report_cut(self.lost, self.words_per_flit - 1, events)
+            self.collect = None
             return
         clean = unstripe(self.collect)
         pattern = unstripe(self.errors)
@@ -293,10 +320,14 @@ class Deframer:
             events.append(("filler",))
 
     def header(self):
-        """The 16-bit header of the slot being collected, from its first word on each lane."""
+        """The 16-bit header of the slot being collected, from its first word on each lane, or None when
+        a lane that carries a header byte delivered no word."""
         width = len(self.collect)
         value = 0
         for byte in (0, 1):
+            words = self.collect[byte % width]
+            if not words:
+                return None
             lane_byte = byte // width
-            value |= (self.collect[byte % width][lane_byte // 8] >> (8 * (lane_byte % 8)) & 0xFF) << (8 * byte)
+            value |= (words[lane_byte // 8] >> (8 * (lane_byte % 8)) & 0xFF) << (8 * byte)
         return value

@@ -280,23 +280,25 @@ class LaneMonitor:
                 )
         self.cuts_unconfirmed = []
 
-    def _cut(self, active, words, words_per_flit, stopped, header, idle):
+    def _cut(self, active, words, words_per_flit, stopped, header, since, idle):
         """A slot whose lanes stopped before its last word. A lane switched off goes idle at once, even
         within a flit, and that happens to a lane of the slot only as the side leaves check or up: every
         lane on disabling or reset, or the lanes outside the allowed set on entering lock, retrain or
-        failed. A slot lane that is still on must carry the slot to its end."""
+        failed. That can be the slot's first cycle, since the slot starts on the lanes of the cycle
+        before. A slot lane that is still on must carry the slot to its end."""
         self.counts["cut_short"] += 1
         cut = {
-            "cycle": self.cycle - words,
+            "cycle": self.cycle - since,
             "lanes": active,
             "words": words,
             "words_per_flit": words_per_flit,
             "stopped": stopped,
-            "seq": header & 0x3FF,
-            "type": header >> 10 & 3,
+            "seq": None if header is None else header & 0x3FF,
+            "type": None if header is None else header >> 10 & 3,
         }
         self.cut_flits.append(cut)
-        what = f"slot on lanes {list(active)} from cycle {cut['cycle']} (header seq {cut['seq']} type {cut['type']})"
+        shown = "header lost" if header is None else f"header seq {cut['seq']} type {cut['type']}"
+        what = f"slot on lanes {list(active)} from cycle {cut['cycle']} ({shown})"
         self.log.info(f"{self.name}: {what} cut short after {words} of {words_per_flit} words, lanes {list(stopped)} off")
         if cut["type"] == TYPE_PAYLOAD:
             self.recent.append((self.cycle + LANE_LATENCY, "cut", cut["seq"], False))

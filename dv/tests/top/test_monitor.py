@@ -125,8 +125,8 @@ def test_flit_cut_by_lanes_switched_off():
     stream.on = ()
     stream.run(20, sink)
     assert kinds(events) == ["cut"]
-    _, slot_lanes, words, words_per_flit, stopped, header = events[-1]
-    assert (slot_lanes, words, words_per_flit, stopped) == ((0, 1), 5, 16, (0, 1))
+    _, slot_lanes, words, words_per_flit, stopped, header, since = events[-1]
+    assert (slot_lanes, words, words_per_flit, stopped, since) == ((0, 1), 5, 16, (0, 1), 5)
     assert header == flit.flit_header(40, TYPE_PAYLOAD, 0)
 
     # a retrain whose allowed lanes leave out lane 0 of the slot
@@ -213,26 +213,74 @@ def test_monitor_fails_a_cut_without_a_block_after_it():
     assert monitor.errors
 
 
-@pytest.mark.xfail(
-    raises=FirstWordCutUnreported,
-    strict=True,
-    reason="a slot that loses a lane in its first cycle is neither collected nor reported (known issues)",
-)
-def test_monitor_counts_a_flit_cut_at_its_first_word():
-    # the slot starts on lanes 0 and 1 in the first cycle of lock, when lane 0 leaves the allowed set
+def cut_at_first_word(state):
+    """A control flit at x2 on lanes 0 and 1 whose lane 0 leaves the allowed set in the slot's first
+    cycle, as lanes 1 to 3 enter `state`. Returns the monitor and the cycle of the slot's first word."""
     monitor, sink = monitor_on_lanes()
     stream = locked_stream(sink, (0, 1))
     stream.to_slot_start(2, sink)
     stream.send(control_flit(), (0, 1))
+    sink(*stream.step())
     stream.on = (1, 2, 3)
-    stream.state = STATE_LOCK
+    stream.state = state
+    first_word = monitor.cycle + 1
     stream.run(lanes.BLOCK_PERIOD, sink)
     monitor.finish_cuts()
+    return monitor, first_word
+
+
+def test_monitor_counts_a_flit_cut_at_its_first_word():
+    monitor, first_word = cut_at_first_word(STATE_LOCK)
     assert not monitor.errors
     if monitor.counts["cut_short"] == 0:
         raise FirstWordCutUnreported("half a control flit left on lane 1 and the monitor counts no cut slot")
     assert monitor.counts["cut_short"] == 1
-    assert monitor.cut_flits[0]["lanes"] == (0, 1) and monitor.cut_flits[0]["stopped"] == (0,)
+    cut = monitor.cut_flits[0]
+    assert (cut["lanes"], cut["stopped"], cut["words"], cut["cycle"]) == ((0, 1), (0,), 0, first_word)
+    assert cut["seq"] is None
+
+
+def test_monitor_fails_a_first_word_cut_while_the_link_stays_up():
+    monitor, _ = cut_at_first_word(STATE_UP)
+    assert monitor.counts["cut_short"] == 1
+    assert any("next block shows state 4" in error for error in monitor.errors)
+
+
+def test_first_word_cut_at_x4_keeps_the_header():
+    # lanes 2 and 3 leave as lock begins, and slots 0 and 1 still carry both header bytes
+    deframer, events, sink = deframer_events()
+    stream = locked_stream(sink, ALL_LANES)
+    stream.to_slot_start(4, sink)
+    events.clear()
+    stream.send(flit.build_flit(300, TYPE_PAYLOAD, LinkControl(KIND_ACK, 299), list(range(59)), 0), ALL_LANES)
+    sink(*stream.step())
+    stream.on = (0, 1)
+    stream.run(20, sink)
+    assert kinds(events) == ["cut"]
+    _, slot_lanes, words, words_per_flit, stopped, header, since = events[-1]
+    assert (slot_lanes, words, words_per_flit, stopped, since) == (ALL_LANES, 0, 8, (2, 3), 7)
+    assert header == flit.flit_header(300, TYPE_PAYLOAD, 0)
+
+
+def test_first_word_cut_of_filler_is_not_reported():
+    deframer, events, sink = deframer_events()
+    stream = locked_stream(sink, (0, 1))
+    stream.to_slot_start(2, sink)
+    sink(*stream.step())
+    stream.on = (1,)
+    stream.run(40, sink)
+    assert not kinds(events)
+
+
+def test_lane_on_but_not_locked_starts_no_slot():
+    # lane 1 is switched on again before the slot and has no lock here, so the slot is not taken
+    deframer, events, sink = deframer_events()
+    stream = locked_stream(sink, (0,))
+    stream.on = (0, 1)
+    stream.to_slot_start(2, sink)
+    stream.send(control_flit(), (0, 1))
+    stream.run(40, sink)
+    assert not kinds(events)
 
 
 def monitor_with_outstanding(count):
