@@ -36,6 +36,18 @@ def piece_waiting(unpacker):
     return int(unpacker.u_walker.out_valid.value) == 1
 
 
+def committing_judged_flit(unpacker):
+    """A commit of the flit being judged is written ahead of its verdict while the judge tag is odd. The
+    flip of the tag's low bit then takes it one flit back, and without the vote the commit would look
+    one flit ahead of the judge and be dropped."""
+    buffer = unpacker.u_buffer
+    return (
+        int(buffer.commit_write.value) == 1
+        and int(buffer.write_flits_ahead.value) == 0
+        and int(unpacker.u_release_check.judge_tag.value) & 1 == 1
+    )
+
+
 # Vote register, class, copy, bit, and the cycle to flip in. Bits count from the last field of
 # each packed struct.
 UPSETS = {
@@ -52,7 +64,7 @@ UPSETS = {
     "session_pending": ("u_control", 0, 1, 7, None),
     "stopped": ("u_control", 0, 2, 0, None),
     "fatal_cause": ("u_control", 0, 0, 1, None),
-    "judge_tag": ("u_release_check.u_control", 0, 1, 1, None),
+    "judge_tag": ("u_release_check.u_control", 0, 1, 1, committing_judged_flit),
     "pending_commit": ("u_buffer.g_pointer[{c}].u_pending", 1, 2, 8, None),
 }
 
