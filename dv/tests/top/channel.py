@@ -24,6 +24,10 @@ REACTION_EARLIEST = 8
 # A go-back's first flit leaves within this many cycles plus one flit time after the go-back starts
 # (the retry buffer reads its first word, then the next flit boundary comes)
 GOBACK_START = 16
+# REPLAY_TIMER.REPLAY at reset. Only the timer starts a go-back from A while a go-back runs, so such
+# a go-back is judged against this value where a test leaves replay_timeout unset. A test that sets a
+# longer timer and leaves replay_timeout unset gets a looser check there.
+REPLAY_TIMEOUT_AT_RESET = 1024
 
 STATE_CHECK = 3
 STATE_UP = 4
@@ -519,9 +523,16 @@ class LaneMonitor:
         return "unexplained"
 
     def _goback_without_nak(self, seq, sent):
-        """'timer' or 'link-up' when a go-back from A may start at `sent` without a go-back NAK."""
-        if self.goback_next is not None or seq != self.tx_acked:
+        """'timer' or 'link-up' when a go-back from A may start at `sent` without a go-back NAK. The
+        replay timer runs on through a go-back, which restarts it when it starts, so a go-back that
+        outlasts the timer is followed by a go-back from A before it ends."""
+        if seq != self.tx_acked:
             return None
+        if self.goback_next is not None:
+            timeout = REPLAY_TIMEOUT_AT_RESET if self.replay_timeout is None else self.replay_timeout
+            if self.timer_restart is None or sent - self.timer_restart < timeout - REACTION:
+                return None
+            return "timer"
         if self.linked_up:
             return "link-up"
         if self.replay_timeout is not None and self.timer_restart is not None:

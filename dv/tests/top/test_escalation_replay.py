@@ -17,7 +17,7 @@ from channel import LANE_LATENCY, forge_link_control  # noqa: E402
 from env import REG_CTRL, REG_LIMITS, REG_REPLAY_TIMER, Env, TestFailure  # noqa: E402
 from model import fec  # noqa: E402
 from model.flit import KIND_ACK, KIND_NAK, TYPE_IDLE, TYPE_PAYLOAD  # noqa: E402
-from model.replay import seq_add, seq_diff  # noqa: E402
+from model.replay import at_or_after, seq_add, seq_diff  # noqa: E402
 from test_top import SEED  # noqa: E402
 
 ESCALATE = int(os.environ.get("UM_ESCALATE", "3"))
@@ -36,6 +36,12 @@ NAK_SPACING = {4: 240, 2: 360, 1: 480}[WIDTH]
 # from a NAK's last word at A's PHY inputs to the replay's first word on A's lanes
 REPLAY_WINDOW = {4: 120, 2: 150, 1: 180}[WIDTH]
 RETRAIN_WAIT = 4_000
+# REPLAY_TIMER.REPLAY at reset. With B's ACKs held a few flits into A's traffic, about 40 flits are
+# outstanding at x1 when it runs out, so a go-back from A takes longer than the timer.
+REPLAY_TIMER_RESET = 0x400
+HELD_AHEAD = 4
+HELD_MESSAGES = 16
+OUTLAST_WAIT = 12_000
 
 
 class SetupError(TestFailure):
@@ -69,6 +75,27 @@ class Forger:
             self.naks.append(cycle + 1 + LANE_LATENCY)
             return
         forge_link_control(monitor, info, KIND_ACK, seq_add(self.oldest, -1))
+
+
+class AckHolder:
+    """Lets B's ACKs reach A up to `held - 1`, and from then on rewrites the link control of every B->A
+    idle and payload flit into an ACK of `held - 1`, so A frees nothing from `held` on."""
+
+    def __init__(self, held):
+        self.last = seq_add(held, -1)
+        self.active = True
+        self.holding = False
+
+    def __call__(self, monitor, info):
+        parsed = info["parsed"]
+        if not self.active or parsed.flit_type not in (TYPE_IDLE, TYPE_PAYLOAD):
+            return
+        control = parsed.link_control
+        if not self.holding and control.kind == KIND_ACK and not at_or_after(control.seq, self.last):
+            return
+        self.holding = True
+        if control.kind != KIND_ACK or control.seq != self.last:
+            forge_link_control(monitor, info, KIND_ACK, self.last)
 
 
 class OldestWatch:
@@ -298,6 +325,58 @@ async def escalation_timer_goback(dut):
     env.check()
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def timer_goback_outlasting_the_timer(dut):
+    """B's ACKs stop a few flits into A's traffic at x1, so about 40 flits are outstanding when A's
+    replay timer runs out, and the go-back from A takes longer than the timer's 1,024 cycles. The timer
+    then starts a go-back from A while the one before still runs, until the replay count reaches
+    LIMITS.ESCALATE and A retrains. The lane monitor takes each for a timer go-back, and the replay
+    counters match the lanes."""
+    env = await start_pair(dut, SEED + 331 + ESCALATE, REPLAY_TIMER_RESET)
+    monitor = env.mon_ab
+    held = seq_add(monitor.next_seq, HELD_AHEAD)
+    holder = AckHolder(held)
+    env.mon_ba.policies.append(holder)
+    watch = OldestWatch(monitor, held)
+    causes = goback_causes(monitor)
+    restarts = []
+    start_goback = monitor._start_goback
+
+    def recorded(seq, when, cause):
+        running = monitor.goback_next
+        if running is not None:
+            restarts.append((seq, when, cause, seq_diff(running, seq), seq_diff(monitor.next_seq, seq)))
+        start_goback(seq, when, cause)
+
+    monitor._start_goback = recorded
+    before = await env.a.counters()
+    wire_before = wire_counts(monitor, causes)
+
+    await env.traffic(env.a, HELD_MESSAGES, sizes=(512,))
+    start = env.cycle
+    while watch.retrain_cycle is None:
+        if env.cycle - start > OUTLAST_WAIT:
+            raise TestFailure(f"A's blocks show no retrain within {OUTLAST_WAIT} cycles of the traffic")
+        await env.cycles(16)
+    wire_after = wire_counts(monitor, causes)
+    after = await finish(env, holder)
+
+    timer = [(seq, when) for seq, when, cause in causes if cause == "timer"]
+    dut._log.info(
+        f"x{WIDTH}, LIMITS.ESCALATE {ESCALATE}, ACKs held at {held}: go-backs from the timer {timer}, of which "
+        f"these started while a go-back ran (number, cycle, cause, flits sent, flits outstanding) {restarts}, "
+        f"first retrain block {watch.retrain_cycle}, at most {monitor.counts['max_outstanding']} outstanding"
+    )
+    dut._log.info(f"A counters before {before}")
+    dut._log.info(f"A counters in the retrain {after}")
+    if not any(cause == "timer" for _, _, cause, _, _ in restarts):
+        env.fail("no timer go-back from A started while an earlier go-back still had flits to send")
+    if any(seq != held for seq, _ in timer):
+        env.fail(f"timer go-backs not from {held}: {timer}")
+    check_counters(env, before, after, wire_before, wire_after)
+    env.check()
+
+
 # pytest entry points
 
 ESCALATION_TESTS = ["escalation_selective_replay", "escalation_timer_goback"]
@@ -312,3 +391,10 @@ def test_escalation_replay(testcase, width, escalate):
 
     run_top("top_pair", "um_pair_tb", PAIR_SOURCES, testcase,
             {"UM_ESCALATE": str(escalate), "UM_ESCALATE_WIDTH": str(width)}, test_module="test_escalation_replay")
+
+
+def test_timer_goback_outlasting_the_timer():
+    from test_top import PAIR_SOURCES, run_top
+
+    run_top("top_pair", "um_pair_tb", PAIR_SOURCES, "timer_goback_outlasting_the_timer",
+            {"UM_ESCALATE": "3", "UM_ESCALATE_WIDTH": "1"}, test_module="test_escalation_replay")

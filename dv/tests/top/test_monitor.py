@@ -383,6 +383,70 @@ def test_timer_goback_only_after_the_replay_timer():
     assert monitor.errors
 
 
+def goback_at_x1(monitor, start, first, count):
+    """Flits `first` to `first + count - 1` of a running go-back, one x1 flit time apart from `start`.
+    Returns the first word of the next flit."""
+    sent = start
+    for seq in range(first, first + count):
+        assert replay(monitor, seq, sent) == "goback-flit"
+        sent += 32
+    return sent
+
+
+def test_timer_goback_restarts_a_goback_that_outlasts_it():
+    # x1 with 40 outstanding: the go-back from 10 needs 40 flit times, and the timer runs out after 32
+    for timeout in (1024, None):
+        monitor = monitor_with_outstanding(50)
+        monitor.replay_timeout = timeout
+        deliver(monitor, KIND_ACK, 9, 1000)
+        start = 1000 + REACTION + 1100
+        assert replay(monitor, 10, start) == "goback-timer"
+        sent = goback_at_x1(monitor, start + 32, 11, 31)
+        assert sent == start + 1024
+        assert replay(monitor, 10, sent + 4) == "goback-timer"
+        goback_at_x1(monitor, sent + 36, 11, 39)
+        assert monitor.counts["goback_replays"] == 2
+        assert monitor.goback_next is None
+        assert not monitor.errors
+
+
+def test_goback_nak_then_timer_goback_while_it_runs():
+    monitor = monitor_with_outstanding(50)
+    monitor.replay_timeout = 1024
+    deliver(monitor, KIND_GOBACK, 10, 1000)
+    start = 1000 + REACTION + 8
+    assert replay(monitor, 10, start) == "goback-flit"
+    sent = goback_at_x1(monitor, start + 32, 11, 32)
+    assert replay(monitor, 10, sent + 4) == "goback-timer"
+    assert monitor.counts["goback_replays"] == 2
+    assert not monitor.errors
+
+
+def test_goback_from_a_during_a_goback_needs_the_timer():
+    for timeout in (1024, None):
+        monitor = monitor_with_outstanding(50)
+        monitor.replay_timeout = timeout
+        deliver(monitor, KIND_ACK, 9, 1000)
+        start = 1000 + REACTION + 1100
+        assert replay(monitor, 10, start) == "goback-timer"
+        sent = goback_at_x1(monitor, start + 32, 11, 20)
+        assert replay(monitor, 10, sent) == "unexplained"
+        assert monitor.errors
+
+
+def test_ack_during_a_goback_restarts_the_timer():
+    # the ACK of 14 frees flits and restarts the timer, so 15 cannot go back 1,024 cycles after the start
+    monitor = monitor_with_outstanding(50)
+    monitor.replay_timeout = 1024
+    deliver(monitor, KIND_ACK, 9, 1000)
+    start = 1000 + REACTION + 1100
+    assert replay(monitor, 10, start) == "goback-timer"
+    deliver(monitor, KIND_ACK, 14, start + 300)
+    sent = goback_at_x1(monitor, start + 32, 11, 32)
+    assert replay(monitor, 15, sent + 4) == "unexplained"
+    assert monitor.errors
+
+
 def test_replay_outside_any_goback_without_nak_fails():
     monitor = monitor_with_outstanding(30)
     deliver(monitor, KIND_ACK, 9, 1000)

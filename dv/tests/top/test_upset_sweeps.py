@@ -50,9 +50,7 @@ LANES_SHIFT = 4
 # about two round trips
 SETTLE_AFTER_FAIL = 300
 # Message bytes per class kept waiting at A's sources, enough to keep its flits back to back at x4
-# while a sweep waits for its cycle. The narrow widths keep less, so that N - A stays low and the
-# go-back that A's replay timer starts after B fails ends before the timer runs out again. The
-# lane monitor does not accept a timer go-back that restarts one still running.
+# while a sweep waits for its cycle. The narrow widths send slower and keep less in proportion.
 BACKLOG_BYTES = 1_024
 RESET_CYCLES = 8
 
