@@ -659,13 +659,6 @@ Checks
 
    * - Item
      - Reason
-   * - ``test_state_upset`` (``upset_judge_tag``) passes on a copy of the design whose vote
-       gives only the flipped copy, so it does not show that the release check's judge tag needs
-       its vote. The other 14 cases of that test failed on such copies. Two of them
-       (``upset_egress_head`` and ``upset_egress_count``) now flip the output FIFOs' own vote
-       register and have not been run on such a copy since.
-     - The flip lands where the wrong tag decides no verdict in that run. The case needs its flip
-       timed to a verdict of the tagged flit.
    * - The check of ``REPLAYS_GOBACK`` against the lanes in ``test_lane_loss_credits`` cannot
        tell whether a quiet link-up or a retrain near the replay timer's expiry hid a go-back, so
        it allows one for each and would pass a transmitter that counted none there.
@@ -681,23 +674,23 @@ Checks
      - The ACK and NAK side of the change rests on the receive checker's and sequencer's unit
        tests (with the new ``choice_to_offer`` and ``link_ctrl_to_beat0``), the bound checker's
        report spacing and the two-instance tests, which all pass.
-   * - The lane monitor does not see a slot that loses a lane in its first cycle. A slot starts
-       on the lanes that were on in the cycle before, and a lane of the slot can be switched off
-       in that very cycle (the first cycle of lock or retrain after ``CTRL.LANES`` was narrowed
-       while up). The rest of the flit leaves on the other lanes, and the deframer neither
-       collects it nor reports it as cut short. Such a cut while the link stays up is not failed
-       either.
-     - ``test_monitor_counts_a_flit_cut_at_its_first_word`` shows it with a control flit at x2
-       whose lane 0 leaves the allowed set as lock begins. Its strict expected-failure mark
-       accepts only ``FirstWordCutUnreported``. The deframer would have to start such a slot on
-       the lanes that still deliver words and report it.
-   * - The lane monitor reports a replay-timer go-back that starts while an earlier go-back is
-       still running as a replay that no NAK explains. The transmitter rules allow it. It was
-       seen at x1 with 37 flits outstanding after the far side failed, where a go-back takes
-       longer than the replay timer of 1,024 cycles.
-     - Found while writing ``test_upset_sweeps.py``, which keeps fewer messages waiting at the
-       narrow widths to stay clear of it. No case of the suite meets it. The monitor would have
-       to let the timer restart during a go-back.
+   * - A slot that loses a lane in its first cycle is reported as cut without its number and
+       type when that lane carried a header byte (slot 0 at x2, slot 0 or 1 at x4). The checks
+       that look for cut copies of one flit by its number (``OldestWatch`` in
+       ``test_escalation_replay`` and flit 30 in ``events_replay_escalation``) do not see such
+       a copy.
+     - The lost lane sent none of the flit's words. The monitor could match the words that did
+       arrive against the flits it has seen, which it does not do.
+   * - Where a test leaves the lane monitor's ``replay_timeout`` unset, a go-back from ``A``
+       without a NAK is taken for the replay timer's at any time while no go-back runs, and
+       while one runs it is judged against the reset value of 1,024 cycles. Two cases of
+       ``test_corners`` (``corners_noise_lane_degrade`` and
+       ``corners_cex6_slot_rewritten_during_replay``) raise ``REPLAY_TIMER.REPLAY`` to 8,000
+       and 4,096 cycles and leave ``replay_timeout`` unset, so a timer that ran out early would
+       pass there.
+     - Only ``pair_ber_1e4``, the ``make perf`` case, ``test_escalation_replay`` and
+       ``test_lane_loss_credits`` set it. Setting it everywhere needs every top-level test run
+       again with it.
    * - ``um_link_checker`` takes the flit whose escalation margin it asserts from the replay
        controller's own count (``escalation_now``).
      - The count is checked against the unit model by the replay unit tests, so a wrong count

@@ -119,8 +119,9 @@ It fails the test when a lane of the slot stops while still on, or when the firs
 cut that left some lanes on, read from the raw words of any lane that is on, shows check or up, or
 when no block follows such a cut before the end of the test. A side reaches check only on two far
 blocks received after it entered lock, so a block sent within a block period of a legal cut shows
-lock, exchange, retrain or failed. A slot that loses a lane in its first cycle is not seen at
-all (:doc:`known_issues`).
+lock, exchange, retrain or failed. A slot that loses a lane in its first cycle is collected on
+the lanes that still deliver words and reported as cut when it ends, without its number and type
+when a lost lane carried a header byte.
 
 The monitor's ``acked`` (``A`` as the ACKs that reached the transmitter leave it, a grace time
 after their arrival) moves on idle flits as well as payload flits, so it stays current on an idle
@@ -132,7 +133,11 @@ the transmitter's PHY inputs (the earliest that a replay was seen to follow at x
 is counted when its NAK arrives, whether or not any of its flits leave before ACKs free them. A
 replayed flit inside the running go-back belongs to it, one with a selective NAK delivered since
 it last left is a selective replay, and one of ``A`` with neither is a go-back of the replay
-timer or of a link-up. A NAK of
+timer or of a link-up. The timer runs on through a go-back, so a go-back that takes longer than
+the timer is followed by a timer go-back from ``A`` before it ends. The monitor takes such a
+replay of ``A`` for one when it leaves at least the time-out less 16 cycles after the timer's
+last restart (see below), with the reset value of 1,024 cycles where a test does not set
+``replay_timeout``. A NAK of
 ``A`` that the transmitter ignored as recently replayed leaves the monitor a request, so a
 selective replay of ``A`` that the next replay continues is taken as the start of a go-back
 instead. Any other replay fails the test.
@@ -156,15 +161,17 @@ cases.
 
 ``dv/tests/top/test_monitor.py`` drives this
 classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
-during a go-back and NAKs that meet a timer go-back. It hands whole flits to the monitor at x4
+during a go-back, NAKs that meet a timer go-back, and timer go-backs at x1 that start during a
+go-back from the timer or from a NAK, too early, or after an ACK that restarted the timer. It hands whole flits to the monitor at x4
 for the link-up rules: a replay of ``A`` 300 cycles after a quiet link-up must fail and one
 after the time-out must be a timer go-back, a link-up go-back needs no timer, a link-up may be
 seen from control flits alone, and of retrains at, before and well after the timer's expiry and
 with nothing outstanding, only the first may hide a go-back. It also drives the deframer and the
 monitor with lane words built from the model: a flit at x2 and at x1 that goes on across a retrain, flits
 cut by every lane going idle and by a lane outside the allowed set, filler cut short, a cut
-that the next block shows to be illegal or that no block follows, and a slot cut in its first
-cycle, which is kept as an expected failure.
+that the next block shows to be illegal or that no block follows, and slots cut in their first
+cycle at x2 and x4, also while the link stays up, filler cut there, and a lane that is on but
+not locked, which starts no slot.
 
 Note that the unit testbenches carry their own models (``*_model.py`` beside each test) rather
 than importing ``dv/model``. They were also written from the specification, but they are not the
@@ -650,6 +657,15 @@ A's first block that shows retrain, and ``REPLAYS_SELECTIVE``, ``REPLAYS_GOBACK`
 ``REPLAY_TIMEOUTS``, read during the retrain, must equal the replays seen on the lanes. The
 copies are taken from the lane monitor's whole flits and from the slots it reports cut short, and
 a copy cut short fails.
+
+``timer_goback_outlasting_the_timer`` runs at x1 with limit 3 and ``REPLAY_TIMER.REPLAY`` at its
+reset value of 1,024 cycles. B's ACKs reach A until they acknowledge the fourth flit of A's
+traffic, and from then on they are rewritten into ACKs of that flit. When A's timer runs out,
+37 flits are outstanding at the test's seed, and a go-back from the oldest needs 37 flit times, so
+the timer goes back from the oldest again after 32 of them, and once more, which escalates. At
+least one timer go-back must start while another runs, every timer go-back must start from the
+oldest flit, the replay counters read in the retrain must match the lanes (3 go-backs and 3
+time-outs at the test's seed), and A must count one escalation.
 
 ``test_restart_lane_masks.py`` runs the two ends with different ``CTRL.LANES``. The link comes up
 at x4, B's ``CTRL.LANES`` is set to 0x6 and A is restarted. A's lanes 0 and 3 are still locked
