@@ -162,8 +162,8 @@ cases.
 ``dv/tests/top/test_monitor.py`` drives this
 classification by hand, with go-backs moved by ACKs before their first flit, a second go-back NAK
 during a go-back, NAKs that meet a timer go-back, and timer go-backs at x1 that start during a
-go-back from the timer or from a NAK, too early, or after an ACK that restarted the timer. It hands whole flits to the monitor at x4
-for the link-up rules: a replay of ``A`` 300 cycles after a quiet link-up must fail and one
+go-back from the timer or from a NAK, too early, or after an ACK that restarted the timer. It
+hands whole flits to the monitor at x4 for the link-up rules: a replay of ``A`` 300 cycles after a quiet link-up must fail and one
 after the time-out must be a timer go-back, a link-up go-back needs no timer, a link-up may be
 seen from control flits alone, and of retrains at, before and well after the timer's expiry and
 with nothing outstanding, only the first may hide a go-back. It also drives the deframer and the
@@ -916,9 +916,14 @@ cases of ``test_packer_upset`` (listed in :doc:`known_issues`) failed on it. The
 reach the framing check behind the vote, so they pass on that copy. ``response_upsets`` failed
 at its first case on a copy whose response vote gives copy 0 alone, and so did the mode and
 width cases of ``test_command_upset`` and ``test_sequencer[command_copies_flipped]`` on a copy
-whose vote of those copies gives copy 0 alone. ``test_mode_upset`` checks the cost of an upset
-of registers that keep one copy, so it has no such faulty copy. The ``retrain_flipped`` cases of
-``test_command_upset`` do the same for the sequencer's ``retrain`` flop. The top-level
+whose vote of those copies gives copy 0 alone. ``upset_judge_tag``, ``upset_egress_head`` and
+``upset_egress_count`` of ``test_state_upset`` fail on a copy whose vote registers give the
+flipped copy alone. The judge tag is flipped as a commit of the flit being judged is written
+while the tag is odd, so that without the vote the tag goes one flit back and the commit is
+dropped. A tag one flit ahead only commits early, which no verdict of that test can show.
+``test_mode_upset`` checks the cost of an upset of registers that keep one copy, so it has no
+such faulty copy. The ``retrain_flipped`` cases of ``test_command_upset`` do the same for the
+sequencer's ``retrain`` flop. The top-level
 upset cases are in ``dv/tests/top/test_upsets.py`` and ``dv/tests/top/test_upset_sweeps.py``
 (`Top-level tests`_).
 
