@@ -681,6 +681,13 @@ Checks
        a copy.
      - The lost lane sent none of the flit's words. The monitor could match the words that did
        arrive against the flits it has seen, which it does not do.
+   * - The lane monitor does not see half of a slot sent on lanes 0 and 1 when lane 0 left
+       the allowed set one cycle before the slot's first word. Lane 1 carries its half of the
+       flit and the monitor counts no cut slot.
+     - ``test_monitor_counts_a_flit_cut_before_its_first_word`` keeps this stimulus as a strict
+       expected failure that accepts only ``FirstWordCutUnreported``. A slot starts on the lanes
+       that were on in the cycle before it, so the transmitter is not expected to send such a
+       slot, but the monitor does not flag words outside every slot and would not catch one.
    * - Where a test leaves the lane monitor's ``replay_timeout`` unset, a go-back from ``A``
        without a NAK is taken for the replay timer's at any time while no go-back runs, and
        while one runs it is judged against the reset value of 1,024 cycles. Two cases of

@@ -240,6 +240,30 @@ def test_monitor_counts_a_flit_cut_at_its_first_word():
     assert cut["seq"] is None
 
 
+@pytest.mark.xfail(
+    raises=FirstWordCutUnreported,
+    strict=True,
+    reason="half a slot sent on a lane that left the allowed set before the slot began is not seen "
+    "(known issues)",
+)
+def test_monitor_counts_a_flit_cut_before_its_first_word():
+    # the stimulus of the first version of the case above: lane 0 leaves the allowed set before
+    # the slot's first word, while the slot is sent on lanes 0 and 1
+    monitor, sink = monitor_on_lanes()
+    stream = locked_stream(sink, (0, 1))
+    stream.to_slot_start(2, sink)
+    stream.send(control_flit(), (0, 1))
+    stream.on = (1, 2, 3)
+    stream.state = STATE_LOCK
+    stream.run(lanes.BLOCK_PERIOD, sink)
+    monitor.finish_cuts()
+    assert not monitor.errors
+    if monitor.counts["cut_short"] == 0:
+        raise FirstWordCutUnreported("half a control flit left on lane 1 and the monitor counts no cut slot")
+    assert monitor.counts["cut_short"] == 1
+    assert monitor.cut_flits[0]["lanes"] == (0, 1) and monitor.cut_flits[0]["stopped"] == (0,)
+
+
 def test_monitor_fails_a_first_word_cut_while_the_link_stays_up():
     monitor, _ = cut_at_first_word(STATE_UP)
     assert monitor.counts["cut_short"] == 1
