@@ -381,9 +381,9 @@ are kept here in the same form. A row whose test is listed as a known issue in
        flags). The length and dirty marks are derived from the voted row position, and the walker
        counts the 8 beats of a flit instead of keeping a last mark with each beat. The control
        fields inside plan and write queue entries keep one copy (:doc:`known_issues`).
-     - ``test_state_upset`` (15 cases, of which 14 fail on a copy with plain registers.
-       ``upset_judge_tag`` passes on that copy, so it does not show the need for the release
-       check's vote), ``test_unpacker``, ``test_credit_upset``. The derived length and dirty
+     - ``test_state_upset`` (15 cases, each of which fails on a copy whose vote gives only the
+       flipped copy; ``upset_judge_tag`` flips the tag as a commit of the judged flit is
+       written), ``test_unpacker``, ``test_credit_upset``. The derived length and dirty
        marks were compared with the old registers in every cycle of ``test_unpacker`` on a copy.
        The last mark and length cases were read from the RTL and not injected. ``make synth`` ran
        on it with no failing endpoint without wire delay. No layout has been run on it
