@@ -1,0 +1,2 @@
+um_sync.sv
+um_port_flush.sv
