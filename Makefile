@@ -14,6 +14,8 @@ LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
 # synchronizers' random delay of the simulation build
 ASYNC_FIFO_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_async_fifo.sv
 ASYNC_FIFO_SHAPES := "8 307" "4 296"
+# The port flush, which no unit instantiates yet, linted as its own top in both builds
+PORT_FLUSH_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_port_flush.sv
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -70,7 +72,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -105,6 +107,11 @@ lint:
 	  $(SLANG_LINT) -q -G DEPTH=$$1 -G WIDTH=$$2 -D UM_SYNC_RANDOM_DELAY $(ASYNC_FIFO_SOURCES) \
 	    --top um_async_fifo; \
 	done
+	@echo "lint: port flush, with and without the synchronizers' random delay"
+	$(VERILATOR_LINT) $(PORT_FLUSH_SOURCES) --top-module um_port_flush
+	$(VERILATOR_LINT) +define+UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top-module um_port_flush
+	$(SLANG_LINT) -q $(PORT_FLUSH_SOURCES) --top um_port_flush
+	$(SLANG_LINT) -q -D UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top um_port_flush
 	@echo "lint: clean"
 
 test:
