@@ -1,0 +1,704 @@
+"""Ingress crossing in front of the packer's port register: smoke runs and the plan's cases."""
+
+import random
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from cocotb_run import run
+
+SEED = 3107
+CORE_PERIOD_PS = 12500
+PORT_PERIODS_PS = {40: 25000, 80: 12500, 160: 6250}
+BEAT_BITS = 256
+KEEP_BITS = 32
+FULL_KEEP = (1 << KEEP_BITS) - 1
+ABORT_KEEP = FULL_KEEP - 1
+ROWS_PLENTY = 255
+# The port may take a beat at its first four edges after a core reset edge or a session fall
+OPEN_EDGES = 4
+WATCHDOG_US = 1000
+
+
+def beat_parity(data):
+    parity = 0
+    for group in range(BEAT_BITS // 16):
+        parity |= (bin((data >> (16 * group)) & 0xFFFF).count("1") & 1) << group
+    return parity
+
+
+def dword_keep(dwords):
+    return (1 << (4 * dwords)) - 1
+
+
+class Beat:
+    def __init__(self, data, keep, last):
+        self.data = data
+        self.keep = keep
+        self.last = last
+
+    def __repr__(self):
+        return f"Beat({self.data & 0xFFFF:#06x}.., keep {self.keep:#010x}, last {int(self.last)})"
+
+
+ABORT_BEAT = Beat(0, ABORT_KEEP, True)
+
+
+def make_message(rng, beats, tail_dwords=None, bad_middle=None):
+    """A message of whole dwords: full middle beats and a prefix of dwords on the last one."""
+    if tail_dwords is None:
+        tail_dwords = rng.randint(2 if beats == 1 else 1, 8)
+    message = []
+    for index in range(beats):
+        last = index == beats - 1
+        keep = dword_keep(tail_dwords) if last else FULL_KEEP
+        if index == bad_middle:
+            keep = 0x00FF_FFFF
+        message.append(Beat(rng.getrandbits(BEAT_BITS), keep, last))
+    return message
+
+
+class Scoreboard:
+    """Beats the packer must be offered, from the port's handshakes and the plan's reset rules."""
+
+    def __init__(self, log):
+        self.log = log
+        self.expected = deque()
+        self.source_open = False
+        self.lost = False
+        self.flushing = False
+        self.taken = 0
+        self.delivered = 0
+        self.aborts = 0
+        self.drained = 0
+
+    def take(self, beat):
+        self.taken += 1
+        if self.flushing:
+            # Taken before the port closed, so the flush drops it, and a message left open is
+            # drained after the flush
+            self.source_open = not beat.last
+            self.lost = self.source_open
+        elif self.lost:
+            self.drained += 1
+            if beat.last:
+                self.source_open = False
+                self.lost = False
+        else:
+            self.expected.append(beat)
+            self.source_open = not beat.last
+
+    def port_reset(self):
+        if self.source_open and not self.lost and not self.flushing:
+            self.expected.append(ABORT_BEAT)
+            self.aborts += 1
+        self.source_open = False
+        self.lost = False
+
+    def core_reset(self):
+        self.expected.clear()
+        self.flushing = True
+        if self.source_open:
+            self.lost = True
+
+    def flush_done(self):
+        self.flushing = False
+
+    def deliver(self, data, keep, last, parity):
+        assert self.expected, f"beat offered with nothing expected: data {data:#x}"
+        wanted = self.expected.popleft()
+        assert (data, keep, last) == (wanted.data, wanted.keep, wanted.last), (
+            f"beat {self.delivered}: got data {data & 0xFFFF:#06x}.., keep {keep:#010x}, "
+            f"last {last}, expected {wanted}")
+        assert parity == beat_parity(data), f"beat {self.delivered}: parity {parity:#06x}"
+        self.delivered += 1
+
+
+class Source:
+    """AXI4-Stream source that offers queued messages with random gaps."""
+
+    def __init__(self, rng, gap=0.3):
+        self.rng = rng
+        self.gap = gap
+        self.messages = deque()
+        self.message = None
+        self.index = 0
+        self.valid = False
+        self.sent_messages = 0
+
+    def beat(self):
+        return self.message[self.index]
+
+    def next_beat(self):
+        if self.valid:
+            return
+        if self.message is None and self.messages:
+            self.message = self.messages.popleft()
+            self.index = 0
+        if self.message is not None and self.rng.random() >= self.gap:
+            self.valid = True
+
+    def accepted(self):
+        self.valid = False
+        self.index += 1
+        if self.index == len(self.message):
+            self.message = None
+            self.sent_messages += 1
+
+    def reset(self):
+        # The source forgets a message it had started, and keeps one it had not
+        self.valid = False
+        if self.message is not None and self.index > 0:
+            self.message = None
+
+    def idle(self):
+        return self.message is None and not self.messages and not self.valid
+
+
+class Bench:
+    def __init__(self, dut, port_mhz, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.port_period = PORT_PERIODS_PS[port_mhz]
+        self.score = Scoreboard(dut._log)
+        self.source = Source(random.Random(seed + 1))
+        self.pop_chance = 0.8
+        self.rows = ROWS_PLENTY
+        self.session = 1
+        self.session_end = 0
+        self.port_reset_trigger = None
+        self.core_reset_trigger = None
+        self.port_reset_left = 0
+        self.core_reset_left = 0
+        self.power_on = True
+        self.port_edges = 0
+        self.session_fall_edge = None
+        self.session_before = 0
+        self.last_take_edge = None
+        self.popped = []
+        self.events = {"abort": 0, "drop": 0, "taken": 0, "cancelled": 0}
+        self.core_flushes = 0
+        self.pending_seen = False
+        self.takes_after_reset = []
+
+    # Clocks
+    async def clock(self, signal, period_ps, seed):
+        rng = random.Random(seed)
+        half = period_ps // 2
+        while True:
+            signal.value = 1
+            await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
+            signal.value = 0
+            await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
+
+    async def count_port_edges(self):
+        while True:
+            await RisingEdge(self.dut.s_clk)
+            self.port_edges += 1
+
+    async def watch_session(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            now = int(self.dut.session.value)
+            if self.session_before and not now:
+                self.session_fall_edge = self.port_edges
+            if now:
+                self.session_fall_edge = None
+            self.session_before = now
+
+    # Port side
+    async def port_driver(self):
+        dut = self.dut
+        source = self.source
+        while True:
+            await FallingEdge(dut.s_clk)
+            if self.power_on:
+                dut.s_rst_n.value = 0
+                dut.s_tvalid.value = 0
+                continue
+            source.next_beat()
+            if self.port_reset_left == 0 and self.port_reset_trigger is not None:
+                predicate, cycles = self.port_reset_trigger
+                if predicate():
+                    self.port_reset_trigger = None
+                    self.port_reset_left = cycles
+                    self.score.port_reset()
+            if self.port_reset_left:
+                self.port_reset_left -= 1
+                dut.s_rst_n.value = 0
+                if not self.port_reset_left:
+                    source.reset()
+                # A source that keeps tvalid high in its reset must not be taken either
+                dut.s_tvalid.value = int(self.rng.random() < 0.5) if source.valid else 0
+                continue
+            dut.s_rst_n.value = 1
+            if source.valid:
+                beat = source.beat()
+                dut.s_tvalid.value = 1
+                dut.s_tdata.value = beat.data
+                dut.s_tkeep.value = beat.keep
+                dut.s_tlast.value = int(beat.last)
+            else:
+                dut.s_tvalid.value = 0
+                dut.s_tdata.value = self.rng.getrandbits(BEAT_BITS)
+            await Timer(1, unit="ps")
+            if source.valid and int(dut.s_tready.value):
+                # Taken at the coming edge
+                edge = self.port_edges + 1
+                if self.session_fall_edge is not None and not self.score.lost:
+                    assert edge - self.session_fall_edge <= OPEN_EDGES, (
+                        f"beat taken {edge - self.session_fall_edge} port edges after the session fell")
+                self.last_take_edge = edge
+                self.takes_after_reset.append(edge)
+                self.score.take(source.beat())
+                source.accepted()
+
+    # Core side
+    async def core_driver(self):
+        dut = self.dut
+        rst_before = 0
+        while True:
+            await FallingEdge(dut.clk)
+            rst_n = 1
+            if self.power_on:
+                rst_n = 0
+            elif self.core_reset_left:
+                self.core_reset_left -= 1
+                rst_n = 0
+            elif self.core_reset_trigger is not None:
+                predicate, cycles = self.core_reset_trigger
+                if predicate():
+                    self.core_reset_trigger = None
+                    self.core_reset_left = cycles - 1
+                    rst_n = 0
+            if rst_before and not rst_n:
+                # The next edge is the reset edge
+                self.score.core_reset()
+                self.core_flushes += 1
+                self.pending_seen = False
+            rst_before = rst_n
+            dut.rst_n.value = rst_n
+            dut.session.value = self.session
+            dut.session_end.value = self.session_end
+            self.session_end = 0
+            dut.rows_available.value = self.rows
+            dut.pop.value = int(self.rng.random() < self.pop_chance)
+            await Timer(1, unit="ps")
+            if not rst_n:
+                continue
+            pending = int(dut.core_pending.value)
+            if pending:
+                self.pending_seen = True
+            if self.score.flushing and not pending and not self.power_on:
+                self.score.flush_done()
+            assert not int(dut.framing_fault.value), "packer framing fault"
+            if int(dut.core_tvalid.value) and int(dut.core_tready.value):
+                self.score.deliver(int(dut.core_tdata.value), int(dut.core_tkeep.value),
+                                   int(dut.core_tlast.value), int(dut.core_parity.value))
+            if int(dut.pop.value) and int(dut.head_valid.value):
+                self.popped.append((int(dut.head_data.value), int(dut.head_last.value),
+                                    int(dut.head_aborted.value)))
+            self.events["abort"] += int(dut.abort_event.value)
+            self.events["drop"] += int(dut.drop_event.value)
+            self.events["taken"] += int(dut.message_taken.value)
+            self.events["cancelled"] += int(dut.message_cancelled.value)
+
+    async def start(self):
+        dut = self.dut
+        for signal in (dut.clk, dut.s_clk, dut.rst_n, dut.s_rst_n, dut.s_tvalid, dut.session,
+                       dut.session_end, dut.pop):
+            signal.value = 0
+        dut.rows_available.value = self.rows
+        dut.s_tdata.value = 0
+        dut.s_tkeep.value = 0
+        dut.s_tlast.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(self.clock(dut.clk, CORE_PERIOD_PS, self.rng.getrandbits(32)))
+        cocotb.start_soon(self.clock(dut.s_clk, self.port_period, self.rng.getrandbits(32)))
+        cocotb.start_soon(self.count_port_edges())
+        cocotb.start_soon(self.watch_session())
+        cocotb.start_soon(self.port_driver())
+        cocotb.start_soon(self.core_driver())
+        # Power-on: rst_n low for four core cycles, and the port reset held from the first port
+        # edge through the fourth port edge after the reset edge and for a few cycles more
+        self.score.core_reset()
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        for _ in range(6):
+            await FallingEdge(dut.s_clk)
+        self.power_on = False
+        await self.until(lambda: not self.score.flushing, "power-on flush")
+
+    async def until(self, predicate, what, limit_ns=20000):
+        waited = 0
+        while not predicate():
+            await Timer(100, unit="ns")
+            waited += 100
+            assert waited < limit_ns, f"timed out waiting for {what}"
+
+    async def port_cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.s_clk)
+
+    async def settle(self, limit_ns=60000):
+        """Waits until every queued message is sent and every expected beat is offered."""
+        self.session = 1
+        self.rows = ROWS_PLENTY
+        self.pop_chance = 0.8
+        await self.until(lambda: self.source.idle() and not self.score.expected
+                         and not self.score.flushing and self.port_reset_left == 0,
+                         "the expected beats", limit_ns)
+        await self.port_cycles(8)
+        assert not self.score.expected, f"{len(self.score.expected)} beats not offered"
+        # The packer's queue empties too, so that its entries can be compared
+        self.pop_chance = 1.0
+        await self.until(lambda: not int(self.dut.head_valid.value)
+                         and not int(self.dut.core_tvalid.value), "the packer's queue")
+        for _ in range(4):
+            await FallingEdge(self.dut.clk)
+
+
+def one_beat_at_a_time(rng):
+    return Source(rng, gap=0.0)
+
+
+async def random_traffic(bench, cycles, resets=True):
+    rng = bench.rng
+    for _ in range(cycles // 20):
+        while len(bench.source.messages) < 3:
+            bench.source.messages.append(make_message(rng, rng.choice([1, 2, 3, 4, 5, 8, 16])))
+        await bench.port_cycles(20)
+        if resets and rng.random() < 0.15 and bench.port_reset_trigger is None:
+            bench.port_reset_trigger = (lambda: True, rng.choice([1, 2, 4, 7]))
+        if resets and rng.random() < 0.08 and bench.core_reset_trigger is None:
+            bench.core_reset_trigger = (lambda: True, rng.choice([1, 1, 2, 3, 6]))
+        if rng.random() < 0.05:
+            bench.session = 0
+            bench.session_end = 1
+            await bench.port_cycles(rng.randint(5, 30))
+            bench.session = 1
+        bench.pop_chance = rng.choice([0.1, 0.5, 0.9, 1.0])
+
+
+async def smoke(dut, port_mhz, seed, cycles=6000):
+    bench = Bench(dut, port_mhz, seed)
+    await bench.start()
+    await random_traffic(bench, cycles)
+    await bench.settle()
+    score = bench.score
+    dut._log.info(f"{port_mhz} MHz: {score.taken} taken, {score.delivered} offered, "
+                  f"{score.aborts} abort beats, {score.drained} drained, "
+                  f"{bench.core_flushes} core resets, events {bench.events}")
+    assert score.delivered > 200, f"only {score.delivered} beats offered"
+    assert score.aborts > 0, "no port reset cut an open message"
+    assert score.drained > 0, "no drain after a flush"
+    assert bench.events["abort"] >= score.aborts - bench.core_flushes
+    assert int(dut.u_crossing.u_checker.window_edges.value) > 0, "closing bound never judged"
+
+
+# Directed cases, each at 40, 80 and 160 MHz
+
+async def directed_start(dut, port_mhz, seed):
+    bench = Bench(dut, port_mhz, seed)
+    bench.source.gap = 0.0
+    await bench.start()
+    return bench
+
+
+def taken_in_message(source, message, count):
+    return lambda: source.message is message and source.index == count and source.valid
+
+
+async def case_port_reset_cuts_message(dut, port_mhz, seed, cut_at):
+    """Case 1: beats 0 and 1 of a 4-beat message are taken, and the port reset falls while beat
+    2 (cut_at 2) or the TLAST beat (cut_at 3) is offered. Case 2 (cut_at 4): it falls in the
+    cycle after the TLAST beat was taken."""
+    bench = await directed_start(dut, port_mhz, seed)
+    source = bench.source
+    first = make_message(bench.rng, 4)
+    second = make_message(bench.rng, 3)
+    if cut_at == 3:
+        # Beat 2 waits, so that beats 0 and 1 are the ones taken when TLAST is offered
+        source.gap = 0.0
+    source.messages.extend([first, second])
+    if cut_at < 4:
+        if cut_at == 3:
+            bench.port_reset_trigger = (
+                lambda: source.message is first and source.index == 2 and source.valid, 2)
+            # Skip beat 2 by replacing it with the TLAST beat of the same message
+            first[2] = first[3]
+            del first[3]
+        else:
+            bench.port_reset_trigger = (taken_in_message(source, first, cut_at), 2)
+    else:
+        bench.port_reset_trigger = (lambda: source.sent_messages == 1 and source.index == 0
+                                    and bench.last_take_edge == bench.port_edges, 2)
+        source.gap = 0.0
+    await bench.until(lambda: bench.port_reset_trigger is None, "the port reset")
+    await bench.settle()
+    expected_aborts = 0 if cut_at == 4 else 1
+    assert bench.score.aborts == expected_aborts
+    assert bench.events["abort"] == expected_aborts, f"packer events {bench.events}"
+    # The second message reaches the packer whole
+    tail = [entry[0] for entry in bench.popped[-len(second):]]
+    assert tail == [beat.data for beat in second], "second message not delivered whole"
+
+
+async def case_01_reset_with_beat_offered(dut, port_mhz):
+    await case_port_reset_cuts_message(dut, port_mhz, SEED + 100 + port_mhz, cut_at=2)
+
+
+async def case_01_reset_with_tlast_offered(dut, port_mhz):
+    await case_port_reset_cuts_message(dut, port_mhz, SEED + 200 + port_mhz, cut_at=3)
+
+
+async def case_02_reset_after_tlast(dut, port_mhz):
+    await case_port_reset_cuts_message(dut, port_mhz, SEED + 300 + port_mhz, cut_at=4)
+
+
+async def case_03_marker_waits_for_room(dut, port_mhz):
+    """The FIFO is full and the packer waits for credit when the port is reset. The marker waits
+    for room, so tready stays low after the reset until the packer takes a beat."""
+    bench = await directed_start(dut, port_mhz, SEED + 400 + port_mhz)
+    source = bench.source
+    bench.rows = 0
+    first = make_message(bench.rng, 16)
+    second = make_message(bench.rng, 2)
+    source.messages.extend([first, second])
+    # Wait for the FIFO and the port register to fill, with beat 9 offered and not taken
+    await bench.until(lambda: source.message is first and source.index >= 9
+                      and int(dut.s_tready.value) == 0, "a full FIFO")
+    await bench.port_cycles(20)
+    held = source.index
+    bench.port_reset_trigger = (lambda: True, 3)
+    await bench.until(lambda: bench.port_reset_trigger is None and bench.port_reset_left == 0,
+                      "the port reset")
+    takes_before = bench.score.taken
+    await bench.port_cycles(40)
+    assert bench.score.taken == takes_before, "a beat was taken ahead of the marker"
+    assert bench.score.delivered == 0
+    bench.rows = ROWS_PLENTY
+    await bench.settle()
+    assert bench.score.aborts == 1 and bench.events["abort"] == 1, f"events {bench.events}"
+    assert held >= 9, f"only {held} beats held"
+
+
+async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
+    """Case 5: rst_n falls in the middle of a 16-beat message. The port takes at most four more
+    beats, and after the flush it discards the rest of the message up to TLAST. With
+    port_reset "after_flush" (case 15) the port reset ends the drain, and with "during_flush"
+    (case 26) it cancels the drain."""
+    bench = await directed_start(dut, port_mhz, seed)
+    source = bench.source
+    bench.source.gap = 0.2
+    first = make_message(bench.rng, 16)
+    second = make_message(bench.rng, 4)
+    source.messages.extend([first, second])
+    bench.core_reset_trigger = (lambda: source.message is first and source.index >= 3, 3)
+    await bench.until(lambda: bench.core_reset_trigger is None, "the core reset")
+    reset_edge = bench.port_edges
+    if port_reset == "during_flush":
+        await bench.port_cycles(2)
+        bench.port_reset_trigger = (lambda: True, 4)
+    elif port_reset == "after_flush":
+        await bench.until(lambda: not bench.score.flushing, "the flush")
+        await bench.until(lambda: bench.score.drained >= 1, "the drain")
+        bench.port_reset_trigger = (lambda: True, 2)
+    await bench.settle()
+    late = [edge - reset_edge for edge in bench.takes_after_reset if edge > reset_edge]
+    dut._log.info(f"takes after the reset edge at port edges {late[:8]}")
+    assert bench.events["abort"] == 0, f"events {bench.events}"
+    if port_reset is None:
+        assert bench.score.drained > 0, "no beat drained"
+    if port_reset == "during_flush":
+        assert bench.score.drained == 0, "drained after a port reset in the flush"
+    tail = [entry[0] for entry in bench.popped[-len(second):]]
+    assert tail == [beat.data for beat in second], "next message not delivered whole"
+
+
+async def case_05_core_reset_mid_message(dut, port_mhz):
+    await core_reset_mid_message(dut, port_mhz, SEED + 500 + port_mhz)
+
+
+async def case_15_port_reset_ends_drain(dut, port_mhz):
+    await core_reset_mid_message(dut, port_mhz, SEED + 1500 + port_mhz, port_reset="after_flush")
+
+
+async def case_26_port_reset_during_flush(dut, port_mhz):
+    await core_reset_mid_message(dut, port_mhz, SEED + 2600 + port_mhz, port_reset="during_flush")
+
+
+async def case_07_one_cycle_core_reset(dut, port_mhz):
+    """rst_n is low for one core cycle. The flush still runs and the traffic resumes."""
+    bench = await directed_start(dut, port_mhz, SEED + 700 + port_mhz)
+    source = bench.source
+    for _ in range(4):
+        source.messages.append(make_message(bench.rng, 3))
+    bench.core_reset_trigger = (lambda: source.sent_messages >= 1, 1)
+    await bench.until(lambda: bench.core_reset_trigger is None, "the core reset")
+    await bench.until(lambda: bench.pending_seen, "the flush bit")
+    await bench.settle()
+    assert bench.core_flushes == 1
+    assert bench.score.delivered > 0
+
+
+async def case_12_session_end_with_messages_waiting(dut, port_mhz):
+    """A session ends while messages wait in the FIFO. The packer drains only the message it had
+    open, and the others are sent in the next session."""
+    bench = await directed_start(dut, port_mhz, SEED + 1200 + port_mhz)
+    source = bench.source
+    bench.pop_chance = 0.0
+    # Three beats of the first message reach the packer's queue, and the rest waits with the
+    # other messages in the output register and the FIFO
+    first = make_message(bench.rng, 6)
+    waiting = [make_message(bench.rng, 2), make_message(bench.rng, 3)]
+    source.messages.extend([first] + waiting)
+    await bench.until(source.idle, "the messages to be taken")
+    await bench.port_cycles(20)
+    bench.session = 0
+    bench.session_end = 1
+    await bench.port_cycles(30)
+    bench.session = 1
+    await bench.settle()
+    wanted = [beat.data for message in waiting for beat in message]
+    got = [entry[0] for entry in bench.popped[-len(wanted):]]
+    assert got == wanted, "waiting messages not sent in the next session"
+    assert bench.events["abort"] == 0, f"events {bench.events}"
+
+
+async def case_13_marker_during_session_drain(dut, port_mhz):
+    """The packer drains a source at a session end, and a marker follows. The abort beat ends
+    the drain and no abort is counted."""
+    bench = await directed_start(dut, port_mhz, SEED + 1300 + port_mhz)
+    source = bench.source
+    bench.pop_chance = 0.0
+    first = make_message(bench.rng, 20)
+    second = make_message(bench.rng, 2)
+    source.messages.extend([first, second])
+    await bench.until(lambda: source.message is first and source.index >= 6, "the first beats")
+    bench.session = 0
+    bench.session_end = 1
+    await bench.port_cycles(6)
+    bench.port_reset_trigger = (lambda: True, 2)
+    await bench.port_cycles(20)
+    bench.session = 1
+    await bench.settle()
+    assert bench.score.aborts == 1
+    assert bench.events["abort"] == 0, f"events {bench.events}"
+    tail = [entry[0] for entry in bench.popped[-len(second):]]
+    assert tail == [beat.data for beat in second], "next message not delivered whole"
+
+
+async def case_14_port_reset_after_packer_abort(dut, port_mhz):
+    """The packer has aborted a message for a middle beat whose TKEEP is not all ones, and the
+    port is reset before the source's TLAST. The abort beat ends the discard, and nothing more
+    is counted."""
+    bench = await directed_start(dut, port_mhz, SEED + 1400 + port_mhz)
+    source = bench.source
+    first = make_message(bench.rng, 8, bad_middle=2)
+    second = make_message(bench.rng, 3)
+    source.messages.extend([first, second])
+    bench.port_reset_trigger = (taken_in_message(source, first, 5), 2)
+    await bench.until(lambda: bench.port_reset_trigger is None, "the port reset")
+    await bench.settle()
+    assert bench.score.aborts == 1
+    assert bench.events["abort"] == 1, f"events {bench.events}"
+    tail = [entry[0] for entry in bench.popped[-len(second):]]
+    assert tail == [beat.data for beat in second], "next message not delivered whole"
+
+
+# Upsets: one copy at a time, long gone before the next
+
+def upset_targets(dut):
+    crossing = dut.u_crossing
+    targets = []
+    for state in (crossing.u_port_state, crossing.u_core_state):
+        targets += [state.copy0_q, state.copy1_q, state.copy2_q]
+    targets += [crossing.session_copy, crossing.port_reset_copy]
+    for copy in range(3):
+        stage = crossing.g_copy[copy]
+        for sync in (stage.u_session_sync, stage.u_port_reset_sync):
+            targets += [sync.first_stage, sync.sync_out]
+    fifo = crossing.u_fifo
+    targets += [fifo.write_copy, fifo.read_copy]
+    return targets
+
+
+async def upsets(dut, rng, count):
+    targets = upset_targets(dut)
+    for _ in range(count):
+        await Timer(rng.randrange(300, 600) * 1000, unit="ps")
+        handle = rng.choice(targets)
+        width = len(handle)
+        if handle._name in ("session_copy", "port_reset_copy"):
+            bit = 1 << rng.randrange(3)
+        elif handle._name in ("write_copy", "read_copy"):
+            bit = 1 << (rng.randrange(3) * 4 + rng.randrange(4))
+        else:
+            bit = 1 << rng.randrange(width)
+        handle.value = int(handle.value) ^ bit
+
+
+async def copies(dut, port_mhz):
+    bench = Bench(dut, port_mhz, SEED + 9000 + port_mhz)
+    await bench.start()
+    cocotb.start_soon(upsets(dut, random.Random(SEED + 9100 + port_mhz), 60))
+    await random_traffic(bench, 4000)
+    await bench.settle()
+    assert bench.score.delivered > 100
+
+
+def register(case, label):
+    """Registers `case` as one cocotb test per port clock, named <case>_<label>_at_<MHz>."""
+    for port_mhz in PORT_PERIODS_PS:
+        async def test(dut, port_mhz=port_mhz):
+            await case(dut, port_mhz)
+
+        name = f"{case.__name__}_{label}_at_{port_mhz}"
+        test.__name__ = test.__qualname__ = name
+        test.__doc__ = case.__doc__
+        globals()[name] = cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")(test)
+
+
+async def traffic(dut, port_mhz):
+    await smoke(dut, port_mhz, SEED + port_mhz)
+
+
+register(traffic, "smoke")
+for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offered,
+                 case_02_reset_after_tlast, case_03_marker_waits_for_room,
+                 case_05_core_reset_mid_message, case_07_one_cycle_core_reset,
+                 case_12_session_end_with_messages_waiting, case_13_marker_during_session_drain,
+                 case_14_port_reset_after_packer_abort, case_15_port_reset_ends_drain,
+                 case_26_port_reset_during_flush):
+    register(directed, "case")
+register(copies, "upsets")
+
+RTL = ["um_pkg.sv", "packer/um_packer_pkg.sv", "lib/um_sync.sv", "lib/um_vote_reg.sv",
+       "lib/um_async_fifo.sv", "lib/um_port_flush.sv", "ports/um_ingress_crossing.sv",
+       "packer/um_packer_ingress.sv"]
+SOURCES = ["dv/checkers/um_reset_seen.sv", "dv/checkers/um_async_fifo_checker.sv",
+           "dv/checkers/um_ingress_crossing_checker.sv",
+           "dv/tests/unit/ports/um_ingress_crossing_tb.sv"]
+DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
+
+
+def build(testcase, plusargs=()):
+    run(name="ingress_crossing", toplevel="um_ingress_crossing_tb", rtl=RTL, sources=SOURCES,
+        defines=DEFINES, testcase=testcase, shared=True, plusargs=list(plusargs))
+
+
+def test_ingress_crossing_smoke():
+    build([f"smoke_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS])
+
+
+@pytest.mark.parametrize("port_mhz", list(PORT_PERIODS_PS))
+def test_ingress_crossing_cases(port_mhz):
+    build(f"case_at_{port_mhz}")
+
+
+def test_ingress_crossing_upsets():
+    build([f"upsets_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS],
+          plusargs=["+um_ingress_upsets", "+um_async_fifo_upsets"])
