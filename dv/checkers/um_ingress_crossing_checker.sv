@@ -35,6 +35,8 @@ module um_ingress_crossing_checker
     input logic                         marker_load,
     input logic                         write_enable,
     input logic                         write_full,
+    input logic                         entering,
+    input logic                         entry_valid,
     input logic [                  5:0] port_state_copy0,
     input logic [                  5:0] port_state_copy1,
     input logic [                  5:0] port_state_copy2,
@@ -77,6 +79,9 @@ module um_ingress_crossing_checker
   assert property (@(posedge s_clk) disable iff (!counted_edge()) port_pending |-> !ready_next);
   a_write_room :
   assert property (@(posedge s_clk) disable iff (!counted_edge()) write_enable |-> !write_full);
+  a_register_free :
+  assert property (@(posedge s_clk) disable iff (!counted_edge() || port_zero)
+      entering |-> !entry_valid || write_enable);
   a_no_take_with_marker_owed :
   assert property (@(posedge s_clk) disable iff (!counted_edge())
       marker_owed |-> !(s_tvalid && s_tready));
@@ -247,6 +252,8 @@ bind um_ingress_crossing um_ingress_crossing_checker u_checker (
     .marker_load,
     .write_enable,
     .write_full,
+    .entering,
+    .entry_valid(port_state_q.entry_valid),
     .port_state_copy0(u_port_state.copy0_q),
     .port_state_copy1(u_port_state.copy1_q),
     .port_state_copy2(u_port_state.copy2_q),

@@ -31,9 +31,6 @@ module um_ingress_crossing
   localparam int unsigned DEPTH = 8;
   localparam int unsigned COUNT_WIDTH = $clog2(DEPTH) + 1;
   localparam int unsigned COPIES = 3;
-  // An entry may enter the port register only if the FIFO keeps room for it and for the one
-  // the register already holds, counted against the read pointer as the port side sees it
-  localparam int unsigned ROOM_FOR_ONE = 1;
   localparam logic [KEEP_WIDTH-1:0] ABORT_KEEP = {{(KEEP_WIDTH - 1) {1'b1}}, 1'b0};
 
   typedef struct packed {
@@ -79,10 +76,7 @@ module um_ingress_crossing
 
   // FIFO
   logic                          write_enable;
-  // The room flag keeps every write off a full FIFO, and the FIFO's checker asserts it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          write_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        [COUNT_WIDTH-1:0] write_free;
   logic                          read_enable;
   logic                          read_empty;
@@ -99,7 +93,6 @@ module um_ingress_crossing
   logic                          marker_load;
   logic                          entering;
   logic                          entry_free;
-  logic        [COUNT_WIDTH-1:0] entries_held;
   logic        [     COPIES-1:0] session_seen_copy;
   logic                          session_seen;
   logic        [     COPIES-1:0] port_reset_copy;
@@ -180,7 +173,7 @@ module um_ingress_crossing
     end
   end
 
-  assign write_enable = port_state_q.entry_valid & moving;
+  assign write_enable = port_state_q.entry_valid & moving & ~write_full;
   assign entry_free   = ~port_state_q.entry_valid | write_enable;
 
   always_ff @(posedge s_clk) begin
@@ -194,7 +187,6 @@ module um_ingress_crossing
   // after the reset can take a beat. It is low while the port side sees a flush pending.
   assign marker_load = port_state_q.marker_owed & port_state_q.room & moving;
   assign entering = (take & ~port_state_q.draining) | marker_load;
-  assign entries_held = COUNT_WIDTH'(port_state_q.entry_valid) + COUNT_WIDTH'(entering);
 
   always_comb begin
     port_state_d = port_state_q;
@@ -228,7 +220,10 @@ module um_ingress_crossing
       port_state_d.draining = 1'b0;
     end
 
-    port_state_d.room = write_free >= entries_held + COUNT_WIDTH'(ROOM_FOR_ONE);
+    // An entry may enter the register at the next edge if the register will be empty then, or
+    // if the FIFO will have room for the entry it holds. Room only grows while the read pointer
+    // crosses, so the free count of this cycle less this cycle's write is a safe bound.
+    port_state_d.room = ~port_state_d.entry_valid | (write_free > COUNT_WIDTH'(write_enable));
 
     port_state_d.ready = port_run & ~port_pending
         & (port_state_d.draining

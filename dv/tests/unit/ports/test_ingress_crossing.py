@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 import cocotb
+import cocotb.utils
 import pytest
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
@@ -609,6 +610,28 @@ async def case_14_port_reset_after_packer_abort(dut, port_mhz):
     assert tail == [beat.data for beat in second], "next message not delivered whole"
 
 
+async def rate(dut, port_mhz):
+    """Beats per core cycle with a source that never waits and a packer that always pops, for
+    16-beat messages. Reported, no target."""
+    bench = Bench(dut, port_mhz, SEED + 8000 + port_mhz)
+    bench.source.gap = 0.0
+    bench.pop_chance = 1.0
+    await bench.start()
+    bench.pop_chance = 1.0
+    for _ in range(40):
+        bench.source.messages.append(make_message(bench.rng, 16, tail_dwords=8))
+    await bench.until(lambda: bench.score.delivered >= 32, "the first messages")
+    start_time = cocotb.utils.get_sim_time("ps")
+    start_beats = bench.score.delivered
+    await bench.until(lambda: bench.score.delivered >= start_beats + 320, "the window", 100000)
+    cycles = (cocotb.utils.get_sim_time("ps") - start_time) / CORE_PERIOD_PS
+    per_core_cycle = 320 / cycles
+    dut._log.info(f"{port_mhz} MHz port: {per_core_cycle:.3f} beats per core cycle, "
+                  f"{per_core_cycle * bench.port_period / CORE_PERIOD_PS:.3f} per port cycle")
+    bench.source.messages.clear()
+    await bench.settle(200000)
+
+
 # Upsets: one copy at a time, long gone before the next
 
 def upset_targets(dut):
@@ -666,6 +689,42 @@ async def traffic(dut, port_mhz):
     await smoke(dut, port_mhz, SEED + port_mhz)
 
 
+CONTROL_PARITY_BIT = 272
+
+
+async def control_parity(dut, port_mhz):
+    """A flipped control parity bit of the entry waiting in the port register, and of the beat
+    in the output register, each raise core_fault, and the beats themselves still pass."""
+    bench = await directed_start(dut, port_mhz, SEED + 9500 + port_mhz)
+    bench.rows = 0
+    faults = []
+
+    async def count_faults():
+        while True:
+            await FallingEdge(dut.clk)
+            faults.append(int(dut.core_fault.value))
+
+    cocotb.start_soon(count_faults())
+    bench.source.messages.append(make_message(bench.rng, 16))
+    crossing = dut.u_crossing
+    await bench.until(lambda: int(crossing.write_full.value)
+                      and int(crossing.port_state_q.value) & 0b1000, "a full FIFO")
+    await bench.port_cycles(4)
+    assert not any(faults), "fault without an upset"
+    for handle in (crossing.port_entry_q, crossing.beat_q):
+        handle.value = int(handle.value) ^ (1 << CONTROL_PARITY_BIT)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert faults[-1], "no fault from the output register"
+    crossing.beat_q.value = int(crossing.beat_q.value) ^ (1 << CONTROL_PARITY_BIT)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert not faults[-1], "fault after the output register was restored"
+    held = len(faults)
+    await bench.settle()
+    assert sum(faults[held:]) >= 1, "no fault from the port register's entry"
+
+
 register(traffic, "smoke")
 for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offered,
                  case_02_reset_after_tlast, case_03_marker_waits_for_room,
@@ -675,6 +734,8 @@ for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offer
                  case_26_port_reset_during_flush):
     register(directed, "case")
 register(copies, "upsets")
+register(control_parity, "upsets")
+register(rate, "rate")
 
 RTL = ["um_pkg.sv", "packer/um_packer_pkg.sv", "lib/um_sync.sv", "lib/um_vote_reg.sv",
        "lib/um_async_fifo.sv", "lib/um_port_flush.sv", "ports/um_ingress_crossing.sv",
@@ -702,3 +763,7 @@ def test_ingress_crossing_cases(port_mhz):
 def test_ingress_crossing_upsets():
     build([f"upsets_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS],
           plusargs=["+um_ingress_upsets", "+um_async_fifo_upsets"])
+
+
+def test_ingress_crossing_rate():
+    build([f"rate_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS])
