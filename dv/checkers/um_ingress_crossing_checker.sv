@@ -12,14 +12,11 @@ module um_ingress_crossing_checker
     input logic [       KEEP_WIDTH-1:0] core_tkeep,
     input logic                         core_tlast,
     input logic [BEAT_PARITY_WIDTH-1:0] core_parity,
-    input logic                         core_zero,
     input logic                         read_enable,
+    input logic                         head_ready,
     input logic                         head_marker,
-    input logic                         beat_load,
     input logic                         message_open,
-    input logic [                  1:0] core_state_copy0,
-    input logic [                  1:0] core_state_copy1,
-    input logic [                  1:0] core_state_copy2,
+    input logic [                  2:0] message_open_copy,
     input logic [                  2:0] session_copy,
     input logic                         s_clk,
     input logic                         s_rst_n,
@@ -114,16 +111,16 @@ module um_ingress_crossing_checker
   // Abort beat
   a_marker_abort_beat :
   assert property (@(posedge clk) disable iff (!checking)
-      read_enable && head_marker && message_open |=> core_tvalid && core_tlast
+      head_ready && head_marker && message_open |-> core_tvalid && core_tlast
       && core_tkeep == ABORT_KEEP && core_tdata == '0 && core_parity == '0);
   a_marker_dropped :
   assert property (@(posedge clk) disable iff (!checking)
-      read_enable && head_marker && !message_open |-> !beat_load);
+      head_ready && head_marker && !message_open |-> !core_tvalid && read_enable);
 
   // Packer handshake
   a_beat_held :
   assert property (@(posedge clk) disable iff (!checking)
-      core_tvalid && !core_tready && !core_zero |=> core_tvalid && $stable(
+      core_tvalid && !core_tready |=> !rst_n || core_tvalid && $stable(
       core_tdata
   ) && $stable(
       core_tkeep
@@ -144,9 +141,9 @@ module um_ingress_crossing_checker
   a_port_state_copies_agree :
   assert property (@(posedge s_clk) disable iff (port_started < 2 || upsets_injected)
       port_state_copy0 == port_state_copy1 && port_state_copy1 == port_state_copy2);
-  a_core_state_copies_agree :
+  a_message_open_copies_agree :
   assert property (@(posedge clk) disable iff (!checking || upsets_injected)
-      core_state_copy0 == core_state_copy1 && core_state_copy1 == core_state_copy2);
+      message_open_copy == '0 || message_open_copy == '1);
   a_session_copies_agree :
   assert property (@(posedge clk) disable iff (!checking || upsets_injected)
       session_copy == '0 || session_copy == '1);
@@ -229,14 +226,11 @@ bind um_ingress_crossing um_ingress_crossing_checker u_checker (
     .core_tkeep,
     .core_tlast,
     .core_parity,
-    .core_zero,
     .read_enable,
+    .head_ready,
     .head_marker(head.marker),
-    .beat_load,
-    .message_open(core_state_q.message_open),
-    .core_state_copy0(u_core_state.copy0_q),
-    .core_state_copy1(u_core_state.copy1_q),
-    .core_state_copy2(u_core_state.copy2_q),
+    .message_open(message_open_q),
+    .message_open_copy({u_message_open.copy2_q, u_message_open.copy1_q, u_message_open.copy0_q}),
     .session_copy,
     .s_clk,
     .s_rst_n,

@@ -1,9 +1,10 @@
 // Crossing of one s_axisN port from its own clock to the core clock. The port side takes beats
 // into a port register with their data and control parity, writes them into an 8-entry
 // asynchronous FIFO, and writes a reset marker when a port reset cuts an open message. The core
-// side offers the FIFO's head to the packer from an output register, turns a marker that follows
-// an open message into an abort beat, and checks the control parity. A core reset flushes the
-// FIFO through um_port_flush, after which the port side drains a cut message up to its TLAST.
+// side offers the FIFO's head straight to the packer's port register, offers a marker that
+// follows an open message as the abort beat and drops any other, and checks the control parity.
+// A core reset flushes the FIFO through um_port_flush, after which the port side drains a cut
+// message up to its TLAST.
 module um_ingress_crossing
   import um_pkg::*;
 (
@@ -53,10 +54,6 @@ module um_ingress_crossing
     logic draining;
   } port_state_t;
 
-  typedef struct packed {
-    logic beat_valid;
-    logic message_open;
-  } core_state_t;
 
   function automatic logic control_parity(input logic [KEEP_WIDTH-1:0] keep, input logic last,
                                           input logic marker);
@@ -98,15 +95,10 @@ module um_ingress_crossing
   logic        [     COPIES-1:0] port_reset_copy;
 
   // Core side
-  core_state_t                   core_state_q;
-  core_state_t                   core_state_d;
-  entry_t                        beat_q;
-  entry_t                        abort_entry;
+  logic                          message_open_q;
+  logic                          message_open_d;
   logic                          head_ready;
-  logic                          beat_free;
-  logic                          beat_load;
   logic                          head_bad;
-  logic                          beat_bad;
   logic                          fault_q;
   logic        [     COPIES-1:0] session_copy;
   logic        [     COPIES-1:0] port_reset_seen_copy;
@@ -147,14 +139,15 @@ module um_ingress_crossing
   assign moving = s_rst_n & port_run & ~port_zero;
 
   // Port register
-  // The register holds one entry on its way into the FIFO, so that the data parity is formed
-  // from s_tdata alone in the cycle of the handshake. It reloads in every cycle in which it is
-  // free, and s_tvalid drives only its valid flag.
+  // The register holds one entry on its way into the FIFO, so that the port's inputs reach a
+  // single register at the pins and the data parity is formed from s_tdata alone. It reloads in
+  // every cycle in which it is free, and s_tvalid drives only its valid flag. The marker is
+  // written as the abort beat it may become, so the core side only decides whether to offer it.
   assign marker_entry = '{
           marker: 1'b1,
-          last: 1'b0,
-          keep: '0,
-          control_parity: control_parity('0, 1'b0, 1'b1),
+          last: 1'b1,
+          keep: ABORT_KEEP,
+          control_parity: control_parity(ABORT_KEEP, 1'b1, 1'b1),
           data_parity: '0,
           data: '0
       };
@@ -274,73 +267,50 @@ module um_ingress_crossing
   assign core_port_reset = ~majority(port_reset_seen_copy);
 
   // Core side
-  // A marker behind a message the packer has open becomes the abort beat, and any other marker
-  // is dropped. The output register keeps the FIFO's read multiplexer off the packer's paths.
-  assign abort_entry = '{
-          marker: 1'b0,
-          last: 1'b1,
-          keep: ABORT_KEEP,
-          control_parity: control_parity(ABORT_KEEP, 1'b1, 1'b0),
-          data_parity: '0,
-          data: '0
-      };
-
-  assign beat_free = ~core_state_q.beat_valid | core_tready;
+  // A marker behind a message the packer has open is offered as the abort beat, and any other
+  // marker is dropped
   assign head_ready = core_run & ~read_empty;
-  assign read_enable = head_ready & (beat_free | (head.marker & ~core_state_q.message_open));
-  assign beat_load = read_enable & (~head.marker | core_state_q.message_open);
-
-  always_ff @(posedge clk) begin
-    if (beat_load) begin
-      beat_q <= head.marker ? abort_entry : head;
-    end
-  end
+  assign core_tvalid = head_ready & (~head.marker | message_open_q);
+  assign read_enable = (core_tvalid & core_tready) | (head_ready & head.marker & ~message_open_q);
 
   always_comb begin
-    core_state_d = core_state_q;
+    message_open_d = message_open_q;
     if (core_zero) begin
-      core_state_d = '0;
-    end else begin
-      core_state_d.beat_valid = beat_load | (core_state_q.beat_valid & ~core_tready);
-      if (beat_load) begin
-        core_state_d.message_open = ~head.marker & ~head.last;
-      end
+      message_open_d = 1'b0;
+    end else if (core_tvalid && core_tready) begin
+      message_open_d = ~head.last;
     end
   end
 
   um_vote_reg #(
-      .WIDTH($bits(core_state_t))
-  ) u_core_state (
+      .WIDTH(1)
+  ) u_message_open (
       .clk,
       .rst_n,
       .load(1'b1),
-      .d   (core_state_d),
-      .q   (core_state_q)
+      .d   (message_open_d),
+      .q   (message_open_q)
   );
 
   // Control parity
-  // Checked as an entry leaves the FIFO, markers included, and in every cycle in which the
-  // output register holds a beat, because the packer forms no parity over TKEEP and TLAST
-  assign head_bad = read_enable & (head.control_parity != control_parity(
+  // Checked in every cycle in which an entry is at the head, markers included, because the
+  // packer forms no parity over TKEEP and TLAST
+  assign head_bad = head_ready & (head.control_parity != control_parity(
       head.keep, head.last, head.marker
-  ));
-  assign beat_bad = core_state_q.beat_valid & (beat_q.control_parity != control_parity(
-      beat_q.keep, beat_q.last, beat_q.marker
   ));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_q <= 1'b0;
     end else begin
-      fault_q <= head_bad | beat_bad;
+      fault_q <= head_bad;
     end
   end
 
   assign core_fault  = fault_q;
-  assign core_tvalid = core_state_q.beat_valid;
-  assign core_tdata  = beat_q.data;
-  assign core_tkeep  = beat_q.keep;
-  assign core_tlast  = beat_q.last;
-  assign core_parity = beat_q.data_parity;
+  assign core_tdata  = head.data;
+  assign core_tkeep  = head.keep;
+  assign core_tlast  = head.last;
+  assign core_parity = head.data_parity;
 
 endmodule

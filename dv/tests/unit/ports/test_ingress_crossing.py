@@ -637,7 +637,7 @@ async def rate(dut, port_mhz):
 def upset_targets(dut):
     crossing = dut.u_crossing
     targets = []
-    for state in (crossing.u_port_state, crossing.u_core_state):
+    for state in (crossing.u_port_state, crossing.u_message_open):
         targets += [state.copy0_q, state.copy1_q, state.copy2_q]
     targets += [crossing.session_copy, crossing.port_reset_copy]
     for copy in range(3):
@@ -693,8 +693,8 @@ CONTROL_PARITY_BIT = 272
 
 
 async def control_parity(dut, port_mhz):
-    """A flipped control parity bit of the entry waiting in the port register, and of the beat
-    in the output register, each raise core_fault, and the beats themselves still pass."""
+    """A flipped control parity bit of the entry waiting in the port register raises core_fault
+    in every cycle in which the entry is at the FIFO's head, and the beat itself still passes."""
     bench = await directed_start(dut, port_mhz, SEED + 9500 + port_mhz)
     bench.rows = 0
     faults = []
@@ -711,16 +711,11 @@ async def control_parity(dut, port_mhz):
                       and int(crossing.port_state_q.value) & 0b1000, "a full FIFO")
     await bench.port_cycles(4)
     assert not any(faults), "fault without an upset"
-    for handle in (crossing.port_entry_q, crossing.beat_q):
-        handle.value = int(handle.value) ^ (1 << CONTROL_PARITY_BIT)
-    await FallingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    assert faults[-1], "no fault from the output register"
-    crossing.beat_q.value = int(crossing.beat_q.value) ^ (1 << CONTROL_PARITY_BIT)
-    await FallingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    assert not faults[-1], "fault after the output register was restored"
+    entry = crossing.port_entry_q
+    entry.value = int(entry.value) ^ (1 << CONTROL_PARITY_BIT)
     held = len(faults)
+    await bench.port_cycles(20)
+    assert not any(faults[held:]), "fault before the entry reached the head"
     await bench.settle()
     assert sum(faults[held:]) >= 1, "no fault from the port register's entry"
 
