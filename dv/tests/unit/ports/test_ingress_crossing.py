@@ -183,6 +183,8 @@ class Bench:
         self.core_flushes = 0
         self.pending_seen = False
         self.takes_after_reset = []
+        self.reset_end_edge = None
+        self.in_reset_cycles = 0
 
     # Clocks
     async def clock(self, signal, period_ps, seed):
@@ -231,6 +233,8 @@ class Bench:
                 dut.s_rst_n.value = 0
                 if not self.port_reset_left:
                     source.reset()
+                    # The coming edge ends the first cycle after the reset
+                    self.reset_end_edge = self.port_edges + 2
                 # A source that keeps tvalid high in its reset must not be taken either
                 dut.s_tvalid.value = int(self.rng.random() < 0.5) if source.valid else 0
                 continue
@@ -290,6 +294,7 @@ class Bench:
             if not rst_n:
                 continue
             pending = int(dut.core_pending.value)
+            self.in_reset_cycles += int(dut.core_port_reset.value)
             if pending:
                 self.pending_seen = True
             if self.score.flushing and not pending and not self.power_on:
@@ -397,6 +402,7 @@ async def smoke(dut, port_mhz, seed, cycles=6000):
     assert score.drained > 0, "no drain after a flush"
     assert bench.events["abort"] >= score.aborts - bench.core_flushes
     assert int(dut.u_crossing.u_checker.window_edges.value) > 0, "closing bound never judged"
+    assert bench.in_reset_cycles > 0, "IN_RESET never seen"
 
 
 # Directed cases, each at 40, 80 and 160 MHz
@@ -440,6 +446,10 @@ async def case_port_reset_cuts_message(dut, port_mhz, seed, cut_at):
     await bench.until(lambda: bench.port_reset_trigger is None, "the port reset")
     await bench.settle()
     expected_aborts = 0 if cut_at == 4 else 1
+    if cut_at == 4:
+        # The source had no message open and offers the next one in the first cycle after the
+        # reset, and with room and a session the port takes it there
+        assert bench.reset_end_edge in bench.takes_after_reset, "first cycle after the reset missed"
     assert bench.score.aborts == expected_aborts
     assert bench.events["abort"] == expected_aborts, f"packer events {bench.events}"
     # The second message reaches the packer whole
