@@ -219,8 +219,72 @@ forming them from the port. The sequencer checks them at its CRC input as today,
 stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers
 TKEEP, TLAST and the marker. The core side checks it as the entry leaves the FIFO, and a failure
 raises ``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or TLAST would frame the message
-wrongly. How these control bits are grouped is left to the ingress crossing's design, and the figures
-here assume one bit.
+wrongly.
+
+The ingress crossing
+~~~~~~~~~~~~~~~~~~~~
+
+We keep the control bits under the one parity bit, so an entry has 307 bits. A 7-bit SEC code over
+them (313 bits) would correct a flipped TKEEP or TLAST, but the 256 data bits beside them only have
+parity, so an upset of a stored beat ends in ``TRANSMIT_STATE`` either way. The parity is a single
+XOR tree that sits beside the data path and never in front of it. The core side checks it in every
+cycle in which an entry is at the head of the FIFO, markers included, and registers the result as
+``core_fault``.
+
+A beat taken at the port goes into a port register first, with its data parity and control parity
+formed from ``s_axisN_tdata``, ``s_axisN_tkeep`` and ``s_axisN_tlast`` in the cycle of the handshake.
+The register is written into the FIFO in the next cycle, or later while the FIFO is full. The port's
+inputs therefore drive one register that can sit at the pins, and the 2,456 storage flops can be
+placed further in. The register holds a ninth beat, so ``tready`` is low once the FIFO and the
+register hold nine beats that the packer could not take, and a beat reaches the packer one port
+cycle later than with the FIFO alone. The ready flag is computed from the free count that the
+port side sees, less the write of this cycle. Room only grows while the read pointer crosses, so
+the bound is safe. In the unit testbench, with ``UM_SYNC_RANDOM_DELAY``, a source that never waits
+and a packer that always takes, the port carried 1.0 beats per port cycle at 40 MHz, 0.98 at
+80 MHz and one beat per core cycle at 160 MHz.
+
+The marker is written as the abort beat it may become (TLAST, TKEEP ``0xFFFFFFFE``, zero data and
+zero parity), so the core side only chooses between offering it and dropping it. A port reset
+during the drain after a flush writes no marker, because the flush has already lost that message.
+A marker is then only written behind a beat of the message it closes, and every flush drops both,
+so the drop of a marker is never reached in the tests and serves as a guard. ``tready`` follows the
+session level up to one core cycle and four port cycles late, because the crossing registers
+``session`` in three copies before they cross, as it must for a value that comes from a vote.
+
+The core side has no output register. The FIFO's head, selected by the voted read pointer, drives
+``core_tdata``, ``core_tkeep``, ``core_tlast`` and ``core_parity`` straight into the packer's port
+register, and ``core_tvalid`` is formed from the head's marker bit and the flag that the packer has a
+message open. These nets stay inside the block, so we time them from flop to flop through the
+packer's port register at 12.5 ns and not against the 40% port budget. A layout of
+``um_port_crossings`` as a unit must give its ``core_*`` pins an internal budget for the same reason.
+
+We estimated both sides with Yosys through the flow's synthesis script and OpenSTA at the slow
+corner, on a wrapper of the crossing and the packer's port register. The run takes the port budget
+and 0.35 ns of clock uncertainty, repairs fanout before placement and has no wires. The flush in
+the run was an earlier version of ``um_port_flush``. The estimate is a one-off check and is not
+kept.
+
+========================================================  ==========  =========  =======
+Worst path                                                Budget      Arrival    Slack
+========================================================  ==========  =========  =======
+``s_axisN_tkeep`` through the control parity into the     6.25 ns     3.80 ns    1.90 ns
+port register (2.5 ns input delay)
+``s_axisN_tdata`` through the data parity into the        6.25 ns     3.42 ns    2.28 ns
+port register
+``s_axisN_rst_n`` (1.25 ns input delay) to ``tready``     40% output  1.45 ns    1.95 ns
+port flush state to the voted ready flag                  6.25 ns     2.61 ns    3.10 ns
+read pointer through the head select into the packer's    12.5 ns     3.44 ns    8.49 ns
+slot parity
+``rows_available`` (5.0 ns input delay) through the       12.5 ns     6.52 ns    5.43 ns
+packer's ready into the read pointer
+FIFO storage into the packer's slots                      12.5 ns     2.38 ns    9.92 ns
+                                                          max delay
+crossing flop into a first synchronizer stage             5.0 ns      0.26 ns    4.53 ns
+                                                          max delay
+========================================================  ==========  =========  =======
+
+Every path between the two clocks ends at a first synchronizer stage or starts at the FIFO
+storage.
 
 Egress rows and their check bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -305,6 +369,7 @@ Flops
 Item, per class                                                                 Flops
 ==============================================================================  ============
 ingress storage (8 x 307)                                                       2,456
+ingress port register (307)                                                     307
 ingress pointers, synchronizers, flush phases and port flags, in three copies   about 165
 egress storage, two banks (8 x 296)                                             2,368
 egress output register, three copies of TDATA, dword count, TLAST and TUSER     783
@@ -313,10 +378,10 @@ egress pointers, synchronizers, flush phases, drop count, stop flag and port    
 state, in three copies
 output FIFO that the egress crossing replaces (ring 1,184, stage 780, head,     -1,982
 count and valid 18)
-whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 16,500
+whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 17,700
 ==============================================================================  ============
 
-That is about 32% more flops than the 50,920 of the latest ``make synth`` of the whole design
+That is about 35% more flops than the 50,920 of the latest ``make synth`` of the whole design
 (README, Measured results). Merging the ingress FIFO with the packer's 3-beat queue would save about
 800 flops per port, but it changes the packer and is left for later.
 
@@ -324,7 +389,7 @@ Latency
 ~~~~~~~
 
 Each direction adds two synchronizer stages, the step that uses the pointer and up to one cycle of
-phase. A beat reaches the packer's port register 3 to 4 core cycles later than today, and a row
+phase. A beat reaches the packer's port register one port cycle and 3 to 4 core cycles later than today, and a row
 reaches ``m_axisN_tvalid`` 3 to 4 port cycles later (up to 100 ns at 40 MHz). No target covers the
 latency from port to port.
 
@@ -611,9 +676,9 @@ rules of the interface change:
 * A message that ``rst_n`` cuts at an output after some of its beats were taken ends with the closing
   beat, where today it never shows TLAST and the sink must drop it on its own. This includes a message
   whose class had stopped in front of a row that could not be corrected.
-* ``tready`` follows a session end or confirmation up to four port cycles late.
-* ``tready`` no longer depends on credit. It is low when the FIFO is full, which happens once the FIFO
-  holds eight beats that the packer could not take.
+* ``tready`` follows a session end or confirmation up to one core cycle and four port cycles late.
+* ``tready`` no longer depends on credit. It is low when the FIFO and the port register in front of
+  it are full, which happens once they hold nine beats that the packer could not take.
 * A message still in the FIFO when a session ends never reached the packer, so it is sent in the next
   session. A message offered between a ``CTRL.RESTART`` write and the session end is therefore either
   discarded and counted in ``INGRESS_DROPS`` or sent in the new session, never both, which changes
@@ -651,9 +716,9 @@ Place                                     Change
                                           ``um_sync`` and voted after it, and the outputs of the table in
                                           `The crossing FIFO`_
 ``rtl/ports/um_ingress_crossing.sv``      one ``um_port_flush`` and one ``um_async_fifo`` of 8 x 307 bits,
-(new)                                     data parity formed on the port side, reset marker, source drain
-                                          after a flush, session level, and on the core side the check of
-                                          the control parity and the abort beat
+(new)                                     a port register with the data parity formed on the port side,
+                                          reset marker, source drain after a flush, session level, and on
+                                          the core side the check of the control parity and the abort beat
 ``rtl/ports/um_egress_crossing.sv``       one ``um_port_flush`` shared by two ``um_async_fifo`` banks of
 (new)                                     4 x 296 bits, the drop count and the stop flag, the syndrome
                                           registers and the correction, the output register in three

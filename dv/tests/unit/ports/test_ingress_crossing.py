@@ -253,8 +253,8 @@ class Bench:
                 # Taken at the coming edge
                 edge = self.port_edges + 1
                 if self.session_fall_edge is not None and not self.score.lost:
-                    assert edge - self.session_fall_edge <= OPEN_EDGES, (
-                        f"beat taken {edge - self.session_fall_edge} port edges after the session fell")
+                    late = edge - self.session_fall_edge
+                    assert late <= OPEN_EDGES, f"beat taken {late} port edges after the session fell"
                 self.last_take_edge = edge
                 self.takes_after_reset.append(edge)
                 self.score.take(source.beat())
