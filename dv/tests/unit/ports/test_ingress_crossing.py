@@ -498,9 +498,9 @@ async def case_03_marker_waits_for_room(dut, port_mhz):
 
 async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
     """Case 5: rst_n falls in the middle of a 16-beat message. The port takes at most four more
-    beats, and after the flush it discards the rest of the message up to TLAST. With
-    port_reset "after_flush" (case 15) the port reset ends the drain, and with "during_flush"
-    (case 26) it cancels the drain."""
+    beats, and after the flush it discards the rest of the message up to TLAST, with no session
+    yet. With port_reset "after_flush" (case 15) the port reset ends the drain, and with
+    "during_flush" (case 26) it cancels the drain. The next message waits for the session."""
     bench = await directed_start(dut, port_mhz, seed)
     source = bench.source
     bench.source.gap = 0.2
@@ -509,6 +509,8 @@ async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
     source.messages.extend([first, second])
     bench.core_reset_trigger = (lambda: source.message is first and source.index >= 3, 3)
     await bench.until(lambda: bench.core_reset_trigger is None, "the core reset")
+    # A core reset ends the session, and the link takes a while to confirm the next one
+    bench.session = 0
     reset_edge = bench.port_edges
     if port_reset == "during_flush":
         await bench.port_cycles(2)
@@ -517,6 +519,12 @@ async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
         await bench.until(lambda: not bench.score.flushing, "the flush")
         await bench.until(lambda: bench.score.drained >= 1, "the drain")
         bench.port_reset_trigger = (lambda: True, 2)
+    await bench.until(lambda: not bench.score.flushing and not bench.score.lost
+                      and bench.port_reset_left == 0 and bench.port_reset_trigger is None,
+                      "the end of the drain")
+    taken = bench.score.taken
+    await bench.port_cycles(40)
+    assert bench.score.taken == taken, "a beat was taken without a session"
     await bench.settle()
     late = [edge - reset_edge for edge in bench.takes_after_reset if edge > reset_edge]
     dut._log.info(f"takes after the reset edge at port edges {late[:8]}")
