@@ -54,7 +54,6 @@ module um_ingress_crossing
     logic draining;
   } port_state_t;
 
-
   function automatic logic control_parity(input logic [KEEP_WIDTH-1:0] keep, input logic last,
                                           input logic marker);
     return ^{keep, last, marker};
@@ -293,8 +292,8 @@ module um_ingress_crossing
   );
 
   // Control parity
-  // Checked in every cycle in which an entry is at the head, markers included, because the
-  // packer forms no parity over TKEEP and TLAST
+  // Checked in every cycle in which an entry is at the head, markers included. The packer's own
+  // parity over TKEEP and TLAST only starts in its port register.
   assign head_bad = head_ready & (head.control_parity != control_parity(
       head.keep, head.last, head.marker
   ));
