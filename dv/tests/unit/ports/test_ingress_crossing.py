@@ -159,8 +159,9 @@ class Source:
 
 
 class Bench:
-    def __init__(self, dut, port_mhz, seed):
+    def __init__(self, dut, port_mhz, seed, tied=False):
         self.dut = dut
+        self.tied = tied
         self.rng = random.Random(seed)
         self.port_period = PORT_PERIODS_PS[port_mhz]
         self.score = Scoreboard(dut._log)
@@ -187,13 +188,16 @@ class Bench:
         self.in_reset_cycles = 0
 
     # Clocks
-    async def clock(self, signal, period_ps, seed):
+    async def clock(self, signals, period_ps, seed):
+        # Every half period is drawn again, 2% around the nominal
         rng = random.Random(seed)
         half = period_ps // 2
         while True:
-            signal.value = 1
+            for signal in signals:
+                signal.value = 1
             await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
-            signal.value = 0
+            for signal in signals:
+                signal.value = 0
             await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
 
     async def count_port_edges(self):
@@ -321,8 +325,13 @@ class Bench:
         dut.s_tkeep.value = 0
         dut.s_tlast.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(self.clock(dut.clk, CORE_PERIOD_PS, self.rng.getrandbits(32)))
-        cocotb.start_soon(self.clock(dut.s_clk, self.port_period, self.rng.getrandbits(32)))
+        if self.tied:
+            # One clock drives both sides, which the crossing must still take as asynchronous
+            cocotb.start_soon(self.clock([dut.clk, dut.s_clk], CORE_PERIOD_PS,
+                                         self.rng.getrandbits(32)))
+        else:
+            cocotb.start_soon(self.clock([dut.clk], CORE_PERIOD_PS, self.rng.getrandbits(32)))
+            cocotb.start_soon(self.clock([dut.s_clk], self.port_period, self.rng.getrandbits(32)))
         cocotb.start_soon(self.count_port_edges())
         cocotb.start_soon(self.watch_session())
         cocotb.start_soon(self.port_driver())
@@ -388,8 +397,8 @@ async def random_traffic(bench, cycles, resets=True):
         bench.pop_chance = rng.choice([0.1, 0.5, 0.9, 1.0])
 
 
-async def smoke(dut, port_mhz, seed, cycles=6000):
-    bench = Bench(dut, port_mhz, seed)
+async def smoke(dut, port_mhz, seed, cycles=6000, tied=False):
+    bench = Bench(dut, port_mhz, seed, tied)
     await bench.start()
     await random_traffic(bench, cycles)
     await bench.settle()
@@ -739,6 +748,13 @@ async def control_parity(dut, port_mhz):
 
 
 register(traffic, "smoke")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tied_clocks_smoke_at_80(dut):
+    """The port clock is the core clock itself."""
+    await smoke(dut, 80, SEED + 80 + 7, tied=True)
+
 for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offered,
                  case_02_reset_after_tlast, case_03_marker_waits_for_room,
                  case_05_core_reset_mid_message, case_07_one_cycle_core_reset,
