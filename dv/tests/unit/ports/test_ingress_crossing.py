@@ -770,7 +770,7 @@ RTL = ["um_pkg.sv", "packer/um_packer_pkg.sv", "lib/um_sync.sv", "lib/um_vote_re
        "lib/um_async_fifo.sv", "lib/um_port_flush.sv", "ports/um_ingress_crossing.sv",
        "packer/um_packer_ingress.sv"]
 SOURCES = ["dv/checkers/um_reset_seen.sv", "dv/checkers/um_async_fifo_checker.sv",
-           "dv/checkers/um_ingress_crossing_checker.sv",
+           "dv/checkers/um_port_flush_checker.sv", "dv/checkers/um_ingress_crossing_checker.sv",
            "dv/tests/unit/ports/um_ingress_crossing_tb.sv"]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
 
