@@ -260,9 +260,8 @@ packer's port register at 12.5 ns and not against the 40% port budget. A layout 
 
 We estimated both sides with Yosys through the flow's synthesis script and OpenSTA at the slow
 corner, on a wrapper of the crossing and the packer's port register. The run takes the port budget
-and 0.35 ns of clock uncertainty, repairs fanout before placement and has no wires. The flush in
-the run was an earlier version of ``um_port_flush``. The estimate is a one-off check and is not
-kept.
+and 0.35 ns of clock uncertainty, keeps every copy of a voted value apart, repairs fanout before
+placement and has no wires. The estimate is a one-off check and is not kept.
 
 ========================================================  ==========  =========  =======
 Worst path                                                Budget      Arrival    Slack
