@@ -175,6 +175,7 @@ class Bench:
         self.port_reset_left = 0
         self.core_reset_left = 0
         self.power_on = True
+        self.core_power_on = True
         self.port_edges = 0
         self.session_fall_edge = None
         self.session_before = 0
@@ -271,7 +272,7 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             rst_n = 1
-            if self.power_on:
+            if self.core_power_on:
                 rst_n = 0
             elif self.core_reset_left:
                 self.core_reset_left -= 1
@@ -301,7 +302,7 @@ class Bench:
             self.in_reset_cycles += int(dut.core_port_reset.value)
             if pending:
                 self.pending_seen = True
-            if self.score.flushing and not pending and not self.power_on:
+            if self.score.flushing and not pending and not self.core_power_on:
                 self.score.flush_done()
             assert not int(dut.framing_fault.value), "packer framing fault"
             if int(dut.core_tvalid.value) and int(dut.core_tready.value):
@@ -315,7 +316,9 @@ class Bench:
             self.events["taken"] += int(dut.message_taken.value)
             self.events["cancelled"] += int(dut.message_cancelled.value)
 
-    async def start(self):
+    async def start(self, late_port_ns=0, ones=False):
+        """Power-on. With late_port_ns the port clock first ticks that long after rst_n rises,
+        and with ones the port side's state and register start at all ones."""
         dut = self.dut
         for signal in (dut.clk, dut.s_clk, dut.rst_n, dut.s_rst_n, dut.s_tvalid, dut.session,
                        dut.session_end, dut.pop):
@@ -325,13 +328,20 @@ class Bench:
         dut.s_tkeep.value = 0
         dut.s_tlast.value = 0
         await Timer(1, unit="ns")
+        if ones:
+            crossing = dut.u_crossing
+            for handle in (crossing.u_port_state.copy0_q, crossing.u_port_state.copy1_q,
+                           crossing.u_port_state.copy2_q, crossing.port_entry_q):
+                handle.value = (1 << len(handle)) - 1
         if self.tied:
             # One clock drives both sides, which the crossing must still take as asynchronous
             cocotb.start_soon(self.clock([dut.clk, dut.s_clk], CORE_PERIOD_PS,
                                          self.rng.getrandbits(32)))
         else:
             cocotb.start_soon(self.clock([dut.clk], CORE_PERIOD_PS, self.rng.getrandbits(32)))
-            cocotb.start_soon(self.clock([dut.s_clk], self.port_period, self.rng.getrandbits(32)))
+            if not late_port_ns:
+                cocotb.start_soon(self.clock([dut.s_clk], self.port_period,
+                                             self.rng.getrandbits(32)))
         cocotb.start_soon(self.count_port_edges())
         cocotb.start_soon(self.watch_session())
         cocotb.start_soon(self.port_driver())
@@ -341,8 +351,14 @@ class Bench:
         self.score.core_reset()
         for _ in range(4):
             await FallingEdge(dut.clk)
+        if late_port_ns:
+            self.core_power_on = False
+            await Timer(late_port_ns, unit="ns")
+            assert int(dut.core_pending.value), "flush done without the port"
+            cocotb.start_soon(self.clock([dut.s_clk], self.port_period, self.rng.getrandbits(32)))
         for _ in range(6):
             await FallingEdge(dut.s_clk)
+        self.core_power_on = False
         self.power_on = False
         await self.until(lambda: not self.score.flushing, "power-on flush")
 
@@ -659,6 +675,17 @@ async def rate(dut, port_mhz):
     await bench.settle(200000)
 
 
+async def late_port_clock(dut, port_mhz):
+    """The port clock first ticks 1 us after rst_n rises, and the port side's state and register
+    start at all ones. The core side waits for the port, nothing is taken or offered before the
+    first flush is done, and traffic then flows."""
+    bench = Bench(dut, port_mhz, SEED + 7700 + port_mhz)
+    await bench.start(late_port_ns=1000, ones=True)
+    await random_traffic(bench, 1000, resets=False)
+    await bench.settle()
+    assert bench.score.delivered > 20
+
+
 # Upsets: one copy at a time, long gone before the next
 
 def upset_targets(dut):
@@ -673,6 +700,13 @@ def upset_targets(dut):
             targets += [sync.first_stage, sync.sync_out]
     fifo = crossing.u_fifo
     targets += [fifo.write_copy, fifo.read_copy]
+    flush = crossing.u_flush
+    targets += [flush.core_copy, flush.port_copy]
+    for copy in range(3):
+        stage = flush.g_copy[copy]
+        for sync in (stage.u_starting_sync, stage.u_request_sync, stage.u_grant_sync,
+                     stage.u_done_sync):
+            targets += [sync.first_stage, sync.sync_out]
     return targets
 
 
@@ -684,8 +718,9 @@ async def upsets(dut, rng, count):
         width = len(handle)
         if handle._name in ("session_copy", "port_reset_copy"):
             bit = 1 << rng.randrange(3)
-        elif handle._name in ("write_copy", "read_copy"):
-            bit = 1 << (rng.randrange(3) * 4 + rng.randrange(4))
+        elif handle._name in ("write_copy", "read_copy", "core_copy", "port_copy"):
+            # One bit of one copy
+            bit = 1 << rng.randrange(width)
         else:
             bit = 1 << rng.randrange(width)
         handle.value = int(handle.value) ^ bit
@@ -765,6 +800,7 @@ for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offer
 register(copies, "upsets")
 register(control_parity, "upsets")
 register(rate, "rate")
+register(late_port_clock, "case")
 
 RTL = ["um_pkg.sv", "packer/um_packer_pkg.sv", "lib/um_sync.sv", "lib/um_vote_reg.sv",
        "lib/um_async_fifo.sv", "lib/um_port_flush.sv", "ports/um_ingress_crossing.sv",
@@ -791,7 +827,7 @@ def test_ingress_crossing_cases(port_mhz):
 
 def test_ingress_crossing_upsets():
     build([f"upsets_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS],
-          plusargs=["+um_ingress_upsets", "+um_async_fifo_upsets"])
+          plusargs=["+um_ingress_upsets", "+um_async_fifo_upsets", "+um_port_flush_upsets"])
 
 
 def test_ingress_crossing_rate():
