@@ -64,8 +64,7 @@ def make_message(rng, beats, tail_dwords=None, bad_middle=None):
 class Scoreboard:
     """Beats the packer must be offered, from the port's handshakes and the plan's reset rules."""
 
-    def __init__(self, log):
-        self.log = log
+    def __init__(self):
         self.expected = deque()
         self.source_open = False
         self.lost = False
@@ -164,7 +163,7 @@ class Bench:
         self.tied = tied
         self.rng = random.Random(seed)
         self.port_period = PORT_PERIODS_PS[port_mhz]
-        self.score = Scoreboard(dut._log)
+        self.score = Scoreboard()
         self.source = Source(random.Random(seed + 1))
         self.pop_chance = 0.8
         self.rows = ROWS_PLENTY
@@ -259,7 +258,7 @@ class Bench:
                 edge = self.port_edges + 1
                 if self.session_fall_edge is not None and not self.score.lost:
                     late = edge - self.session_fall_edge
-                    assert late <= OPEN_EDGES, f"beat taken {late} port edges after the session fell"
+                    assert late <= OPEN_EDGES, f"beat taken {late} port edges after session end"
                 self.last_take_edge = edge
                 self.takes_after_reset.append(edge)
                 self.score.take(source.beat())
@@ -389,10 +388,6 @@ class Bench:
                          and not int(self.dut.core_tvalid.value), "the packer's queue")
         for _ in range(4):
             await FallingEdge(self.dut.clk)
-
-
-def one_beat_at_a_time(rng):
-    return Source(rng, gap=0.0)
 
 
 async def random_traffic(bench, cycles, resets=True):
