@@ -217,8 +217,8 @@ The port side forms the parity of each 16-bit group of TDATA (``beat_parity()``)
 entry, and the packer's port register takes these 16 bits from the FIFO with the beat instead of
 forming them from the port. The sequencer checks them at its CRC input as today, so an upset of a
 stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers
-TKEEP, TLAST and the marker. The core side checks it as the entry leaves the FIFO, and a failure
-raises ``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or TLAST would frame the message
+TKEEP, TLAST and the marker. The core side checks it at the head of the FIFO, and a failure raises
+``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or TLAST would frame the message
 wrongly.
 
 The ingress crossing
@@ -388,9 +388,9 @@ Latency
 ~~~~~~~
 
 Each direction adds two synchronizer stages, the step that uses the pointer and up to one cycle of
-phase. A beat reaches the packer's port register one port cycle and 3 to 4 core cycles later than today, and a row
-reaches ``m_axisN_tvalid`` 3 to 4 port cycles later (up to 100 ns at 40 MHz). No target covers the
-latency from port to port.
+phase. A beat reaches the packer's port register one port cycle and 3 to 4 core cycles later than
+today, and a row reaches ``m_axisN_tvalid`` 3 to 4 port cycles later (up to 100 ns at 40 MHz). No
+target covers the latency from port to port.
 
 The credit loop does not change, because credit is consumed after the ingress FIFO and returned before
 the egress FIFO, and the ACK and NAK round trip does not pass through the message ports. The release
