@@ -36,6 +36,7 @@ module um_egress_crossing_checker
     input logic                                                    moved,
     input logic                                                    drop_read,
     input logic                                                    closing_load,
+    input logic                                                    move_held,
     input logic       [          COPIES-1:0][     STATE_WIDTH-1:0] state_copy,
     input logic       [          COPIES-1:0][    OUTPUT_WIDTH-1:0] output_copy
 );
@@ -157,6 +158,8 @@ module um_egress_crossing_checker
   logic        landed_poisoned    [RING];
   // Rows the checker judged, which a test reads to see that the checks ran
   int unsigned checked_rows = 0;
+  // Port cycles in which a row waited only for its syndrome register to agree
+  int unsigned held_moves = 0;
   /* verilator lint_on PROCASSINIT */
   coded_row_t  head_row;
   egress_row_t head_expected;
@@ -194,6 +197,9 @@ module um_egress_crossing_checker
 
   always_ff @(posedge m_clk) begin
     if (counted_edge()) begin
+      if (move_held) begin
+        held_moves <= held_moves + 1;
+      end
       if (port_zero) begin
         port_zeroed <= 1'b1;
         take_serial <= 0;
@@ -371,6 +377,8 @@ bind um_egress_crossing um_egress_crossing_checker u_checker (
     .moved(u_port.moved),
     .drop_read(u_port.drop_read),
     .closing_load(u_port.closing_load),
+    .move_held(u_port.running && !u_port.stop_set && !u_port.head_checked &&
+               !u_port.bank_empty[u_port.state.bank]),
     .state_copy(u_port.state_copy),
     .output_copy({u_port.u_output.copy2_q, u_port.u_output.copy1_q, u_port.u_output.copy0_q})
 );

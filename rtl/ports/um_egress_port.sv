@@ -200,14 +200,16 @@ module um_egress_port
   always_comb begin
     state_next = state;
     if (!m_rst_n) begin
-      // Port reset: forget the sink's message, count it once if the port ran, and drop the rest
+      // Port reset: forget the sink's message, count it once if the port ran, and drop the rest.
+      // A beat held from before a flush goes with the closing beat owed after it, because the
+      // core reset has lost the rest of its message.
       state_next.open = 1'b0;
       state_next.closing = 1'b0;
       if (drop_start) begin
         state_next.drop_count = gray_step(state.drop_count);
       end
       state_next.dropping = dropping_now;
-      if (port_pending || (state.valid && out.tuser)) begin
+      if (port_pending || state.closing || (state.valid && out.tuser)) begin
         state_next.valid = 1'b0;
       end else if (dropping_now && state.valid) begin
         state_next.valid = 1'b0;

@@ -353,6 +353,7 @@ class Bench:
 
 async def start(dut, seed, period_name, power_on=True):
     bench = Bench(dut, seed, PORT_PERIODS_PS[period_name])
+    bench.period_name = period_name
     dut.rst_n.value = 0
     dut.m_rst_n.value = 0
     dut.m_tready.value = 0
@@ -381,6 +382,7 @@ async def start(dut, seed, period_name, power_on=True):
 async def restart(bench, period_name, rows=400, lengths=(1, 6)):
     """Moves to another port clock and starts a clean session with a core and a port reset."""
     bench.port_period = PORT_PERIODS_PS[period_name]
+    bench.period_name = period_name
     bench.ready_mode = "high"
     bench.stopped_cycles = 0
     bench.port_reset_left = 6
@@ -503,6 +505,29 @@ async def case_core_reset_held_beat(bench):
     assert bench.sb.closing_beats == closing + 1, "no closing beat after the held beat"
 
 
+async def case_port_reset_closing_owed(bench):
+    # After a core reset the sink has a message open and the flush is done. A port reset while
+    # the closing beat is owed behind the held beat, while it is offered, and while a first beat
+    # of the next message is held, counts nothing and leaves no beat of the old session.
+    for variant in ("owed", "offered", "first_beat_held"):
+        await offer_message(bench, 0 if variant == "first_beat_held" else 1, 4)
+        closing = bench.sb.closing_beats
+        await bench.core_reset(3)
+        await bench.wait_run()
+        await bench.port_cycles(5)
+        if variant == "offered":
+            await take(bench, 1)
+            assert int(bench.dut.m_tuser.value) == 1, "no closing beat offered"
+        assert int(bench.dut.m_tvalid.value) == 1
+        await bench.port_reset(2)
+        await bench.port_cycles(2)
+        assert int(bench.dut.m_tvalid.value) == 0, "a beat of the old session offered"
+        await bench.drain()
+        assert bench.drops_seen == 0, "the port reset counted a drop"
+        assert bench.sb.closing_beats == closing
+        await restart(bench, bench.period_name)
+
+
 async def case_drop_count_then_core_reset(bench):
     # Two drops counted, then a one-cycle core reset: nothing more is counted afterwards
     for _ in range(2):
@@ -532,18 +557,31 @@ async def case_clock_stops(bench):
     await bench.drain()
 
 
+async def in_take_cycle(bench):
+    """Returns inside the port cycle at whose end the sink takes the offered beat."""
+    await FallingEdge(bench.dut.m_clk)
+    await Timer(2, unit="ps")
+    bench.take_budget = 1
+    bench.ready_mode = "count"
+    await FallingEdge(bench.dut.m_clk)
+    await Timer(2, unit="ps")
+
+
 async def case_single_upset_waiting(bench):
     # Row 41 waits in bank 1 behind row 40 in the output register, and bit 77 flips. In a
-    # second message the bit flips in the port cycle before row 40 is taken.
+    # second message the bit flips in the port cycle at whose end row 40 is taken, so row 41
+    # moves one cycle late.
     for when in ("waiting", "before_take"):
         first = await offer_message(bench, 0, 3)
+        held = int(bench.dut.u_checker.held_moves.value)
         if when == "waiting":
             bench.flip_row(first + 1, 77)
             await bench.port_cycles(3)
         else:
-            await bench.port_cycles(3)
-            await FallingEdge(bench.dut.m_clk)
+            await in_take_cycle(bench)
             bench.flip_row(first + 1, 77)
+            await bench.port_cycles(2)
+            assert int(bench.dut.u_checker.held_moves.value) > held, "the move was not held"
         bench.ready_mode = "high"
         await bench.wait_until(lambda: bench.sb.taken() >= first + 3, 400, "the message")
     await bench.drain()
@@ -695,14 +733,19 @@ async def case_slow_port_banks_full(bench):
 
 
 async def case_syndrome_and_pointer_upsets(bench):
-    # A syndrome register bit of the waiting row's bank, then one copy of a read pointer
-    for flip in ("syndrome", "pointer", "write_pointer"):
+    # Bits of the waiting row's syndrome register flip in the cycle before its move, into the
+    # column of data bit 0, then one copy of a read pointer and of a write pointer
+    for flip in ("syndrome", "read_pointer", "write_pointer"):
         first = await offer_message(bench, 0, 3)
         dut = bench.dut
+        held = int(dut.u_checker.held_moves.value)
         if flip == "syndrome":
             bank = (first + 1) % 2
-            bench.flip(dut.u_port.syndrome_held, bank * SYNDROME_BITS + 3)
-        elif flip == "pointer":
+            await in_take_cycle(bench)
+            bench.flip(dut.u_port.syndrome_held, *[bank * SYNDROME_BITS + bit for bit in range(3)])
+            await bench.port_cycles(2)
+            assert int(dut.u_checker.held_moves.value) > held, "the move was not held"
+        elif flip == "read_pointer":
             bench.flip(dut.g_bank[1].u_fifo.read_copy, 0)
         else:
             bench.flip(dut.g_bank[0].u_fifo.write_copy, 2 * POINTER_BITS + 1)
@@ -738,6 +781,11 @@ async def m_axis_port_reset_then_core_reset(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_reset_held_beat(dut):
     await each_clock(dut, SEED + 12, case_core_reset_held_beat)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def port_reset_closing_owed(dut):
+    await each_clock(dut, SEED + 17, case_port_reset_closing_owed)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -816,6 +864,7 @@ CLEAN_CASES = [
     "port_reset_mid_message",
     "m_axis_port_reset_then_core_reset",
     "core_reset_held_beat",
+    "port_reset_closing_owed",
     "drop_count_then_core_reset",
     "port_clock_stops",
     "m_axis_core_reset_then_port_reset_held_last",
