@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from cocotb_run import run
 
@@ -853,6 +853,78 @@ async def poisoned_row(dut):
     await each_clock(dut, SEED + 28, case_poisoned_row)
 
 
+# Power-on: the crossing's reset arrives at the third core edge, as from the reset tree, and the
+# output register starts valid and full of ones (m_axis_power_on_valid_set)
+async def power_on(dut, period_name, late, seed):
+    bench = Bench(dut, seed, PORT_PERIODS_PS[period_name])
+    bench.period_name = period_name
+    bench.port_clock_on = not late
+    dut.rst_n.value = 1
+    dut.m_rst_n.value = 0
+    dut.m_tready.value = 1
+    dut.bank_write.value = 0
+    dut.bank_row.value = 0
+    dut.clk.value = 0
+    dut.m_clk.value = 0
+    await Timer(1, unit="ns")
+    state = int(dut.u_port.state_copy.value)
+    for copy in range(COPIES):
+        state |= 1 << (copy * STATE_BITS + STATE_VALID)
+    dut.u_port.state_copy.value = state
+    for copy in range(COPIES):
+        getattr(dut.u_port.u_output, f"copy{copy}_q").value = (1 << OUT_TUSER) - 1
+    cocotb.start_soon(bench.core_clock())
+    cocotb.start_soon(bench.port_clock())
+    bench.port_reset_left = 1 << 30
+    cocotb.start_soon(bench.port_side())
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    bench.core_reset_left = 2
+    cocotb.start_soon(bench.core_side())
+    if late:
+        await bench.core_cycles(3)
+        await Timer(1, unit="us")
+        bench.port_clock_on = True
+        await bench.port_cycles(4)
+    else:
+        # Through the fourth port edge after the reset edge, and four port cycles at least
+        await RisingEdge(dut.clk)
+        await bench.port_cycles(4)
+    bench.port_reset_left = 0
+    bench.new_epoch()
+    await bench.wait_run()
+    bench.land_limit = 120
+    await bench.drain()
+    assert bench.sb.closing_beats == 0, "closing beat after power-on"
+    assert bench.sb.delivered >= 100
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_late_port_clock_40(dut):
+    await power_on(dut, "40", True, SEED + 30)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_late_port_clock_160(dut):
+    await power_on(dut, "160", True, SEED + 31)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_port_clock_with_core_160(dut):
+    await power_on(dut, "160", False, SEED + 32)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_port_clock_with_core_80(dut):
+    await power_on(dut, "80", False, SEED + 33)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_port_clock_with_core_40(dut):
+    await power_on(dut, "40", False, SEED + 34)
+
+
 RTL = ["ports/um_egress.f"]
 CHECKERS = ["dv/checkers/um_reset_seen.sv", "dv/checkers/um_egress_crossing_checker.sv"]
 FIFO_CHECKER = ["dv/checkers/um_async_fifo_checker.sv"]
@@ -869,6 +941,11 @@ CLEAN_CASES = [
     "port_clock_stops",
     "m_axis_core_reset_then_port_reset_held_last",
     "m_axis_flush_slow_port_banks_full",
+    "power_on_late_port_clock_40",
+    "power_on_late_port_clock_160",
+    "power_on_port_clock_with_core_160",
+    "power_on_port_clock_with_core_80",
+    "power_on_port_clock_with_core_40",
 ]
 UPSET_CASES = [
     "upset_bank_bit",
