@@ -14,6 +14,10 @@ LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
 # synchronizers' random delay of the simulation build
 ASYNC_FIFO_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_async_fifo.sv
 ASYNC_FIFO_SHAPES := "8 307" "4 296"
+# The egress crossing, which no unit instantiates yet, from its own list. Alone it uses only part
+# of the shared packages, so unused parameters are not reported for it.
+EGRESS_FILELIST := rtl/ports/um_egress.f
+EGRESS_TOP := um_egress_crossing
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -70,7 +74,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(EGRESS_FILELIST) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -105,6 +109,12 @@ lint:
 	  $(SLANG_LINT) -q -G DEPTH=$$1 -G WIDTH=$$2 -D UM_SYNC_RANDOM_DELAY $(ASYNC_FIFO_SOURCES) \
 	    --top um_async_fifo; \
 	done
+	@echo "lint: egress crossing, with and without the synchronizers' random delay"
+	for defines in "" "UM_SYNC_RANDOM_DELAY"; do \
+	  $(VERILATOR_LINT) -Wno-UNUSEDPARAM $${defines:+"+define+$$defines"} -F $(EGRESS_FILELIST) \
+	    --top-module $(EGRESS_TOP); \
+	  $(SLANG_LINT) -q $${defines:+-D "$$defines"} -F $(EGRESS_FILELIST) --top $(EGRESS_TOP); \
+	done
 	@echo "lint: clean"
 
 test:
@@ -130,6 +140,12 @@ elab:
 	  UM_ELAB_DIR=$(BUILD)/elab timeout 600 yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl \
 	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/elab.log | head -20 >&2; exit 1; }
 	@grep '^ELAB PASS' $(BUILD)/elab/elab.log
+	@$(call require_files,$(EGRESS_FILELIST))
+	mkdir -p $(BUILD)/elab/egress
+	TMPDIR=/tmp UM_FILELIST=$(EGRESS_FILELIST) UM_TOP=$(EGRESS_TOP) UM_SRAM_VERILOG=$(SRAM_VERILOG) \
+	  UM_ELAB_DIR=$(BUILD)/elab/egress timeout 600 yosys -q -l $(BUILD)/elab/egress/elab.log \
+	  -c syn/elab.tcl || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/egress/elab.log | head -20 >&2; exit 1; }
+	@grep '^ELAB PASS' $(BUILD)/elab/egress/elab.log
 
 # Long bit error rate run outside CI, its report in build/perf/report.txt
 perf:
