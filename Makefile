@@ -60,7 +60,7 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean
+.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing
 
 # The suite runs once, on the coverage builds: its verdicts are the test step's, and the
 # coverage step reports the counts it left
@@ -195,6 +195,18 @@ synth:
 	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc $(SRAM_MODELS))
 	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
 	  UM_SYN_REUSE=$(SYN_REUSE) bash syn/run_synth.sh
+
+# Outside CI: synthesis-only timing of the egress crossing, its report in build/egress_timing/sta.txt
+egress-timing:
+	@$(call require_tools,yosys sta)
+	@$(call require_files,$(EGRESS_FILELIST) syn/egress_timing.tcl syn/egress_sta.tcl)
+	mkdir -p $(BUILD)/egress_timing
+	TMPDIR=/tmp UM_EGRESS_FILELIST=$(EGRESS_FILELIST) UM_TIMING_DIR=$(BUILD)/egress_timing \
+	  FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} timeout 1800 yosys -q -l $(BUILD)/egress_timing/yosys.log \
+	  -c syn/egress_timing.tcl
+	UM_TIMING_DIR=$(BUILD)/egress_timing FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} \
+	  timeout 600 sta -no_splash -exit syn/egress_sta.tcl > $(BUILD)/egress_timing/sta.txt
+	grep -E '^(====|Startpoint|Endpoint|worst)|slack \(|\((MET|VIOLATED)\)' $(BUILD)/egress_timing/sta.txt
 
 .PHONY: gate
 gate:
