@@ -603,6 +603,8 @@ async def case_double_upset_stop(bench, port_reset_too=False):
         assert bench.drops_seen == bench.sb.expected_drops
         assert bench.state_bit(STATE_STOP), "the port reset cleared the stop"
         await bench.core_cycles(20)
+    # A syndrome register upset while stopped leaves the stop in place
+    bench.flip(bench.dut.u_port.syndrome_held, ((first + 1) % 2) * SYNDROME_BITS + 9)
     stopped = bench.stopped_cycles
     await bench.core_cycles(20)
     assert bench.stopped_cycles == stopped + 20, "core_stopped did not stay high"
