@@ -1,9 +1,8 @@
 // Port side of an egress crossing.
-// Rows are taken from the two banks in turn. Each bank's head goes through a syndrome register,
-// and a row moves only when the syndrome of this cycle equals the registered one and that one is
-// correctable, corrected by the registered syndrome on its way into an output register of three
-// copies. The port state holds the valid flag, the sink's open message, the closing beat owed
-// after a flush, the drop after a port reset, the stop flag and the Gray drop count.
+// We take rows from the two banks in turn and keep a syndrome register on each bank's head. A row
+// moves only when this cycle's syndrome equals the registered one and that one is correctable,
+// and the registered syndrome corrects it on its way into the three output register copies. The
+// voted port state also carries the drop after a port reset, the closing beat and the stop.
 module um_egress_port
   import um_pkg::*;
   import um_unpack_pkg::*;
@@ -230,10 +229,7 @@ module um_egress_port
       if (running && state.closing && free) begin
         state_next.closing = 1'b0;
       end
-      if (state.dropping && state.valid) begin
-        state_next.valid = 1'b0;
-        state_next.dropping = !out.row.meta.last;
-      end else if (drop_read && corrected[state.bank].meta.last) begin
+      if (drop_read && corrected[state.bank].meta.last) begin
         state_next.dropping = 1'b0;
       end
       state_next.bank = state.bank ^ (moved || drop_read);
