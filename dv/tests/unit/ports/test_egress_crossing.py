@@ -928,7 +928,11 @@ async def power_on_port_clock_with_core_40(dut):
 
 
 RTL = ["ports/um_egress.f"]
-CHECKERS = ["dv/checkers/um_reset_seen.sv", "dv/checkers/um_egress_crossing_checker.sv"]
+CHECKERS = [
+    "dv/checkers/um_reset_seen.sv",
+    "dv/checkers/um_port_flush_checker.sv",
+    "dv/checkers/um_egress_crossing_checker.sv",
+]
 FIFO_CHECKER = ["dv/checkers/um_async_fifo_checker.sv"]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
 CLEAN_CASES = [
