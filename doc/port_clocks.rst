@@ -256,6 +256,29 @@ when its write pointer step reaches the second synchronizer stage, which is at l
 after it was written (`Constraints`_), so its syndrome is in the register by then and the row moves
 at the next edge, as it would with the decode in one cycle.
 
+A synthesis-only estimate of the egress crossing as built agrees with these figures (``make
+egress-timing``, outside CI). Yosys maps the crossing with the flow's speed script onto the
+slow-corner library, and OpenSTA times it without wires, with 0.35 ns of clock uncertainty and the
+port budget. The port side is timed at 6.25 ns and the core side at 12.5 ns.
+
+=============================================================  =======  ==========
+Path                                                           Arrival  Slack
+=============================================================  =======  ==========
+read pointer copy, bank select, syndrome and equality check    4.69 ns  0.95 ns
+into the read pointers and port state
+port state or syndrome register into the output register       3.54 ns  2.15 ns
+(select and correction)
+bank head into a syndrome register                             3.00 ns  2.66 ns
+output register to ``m_axisN_tkeep`` (40% output budget)       1.62 ns  1.78 ns
+``m_axisN_rst_n`` to ``m_axisN_tvalid`` (20% input budget)     1.95 ns  1.45 ns
+``m_axisN_tready`` into the output register (40% input         3.86 ns  1.83 ns
+budget)
+core side, register to register                                2.47 ns  9.48 ns
+=============================================================  =======  ==========
+
+Wires are left out, so the output paths in particular are far shorter than in a layout, and the
+layout of ``um_port_crossings`` stays the sign-off for them.
+
 A single upset on the egress path changes nothing at the port:
 
 ==============================================  ==================================================
@@ -286,7 +309,8 @@ metadata of a row while it waits, or a row that landed poisoned. Once such a row
 its bank shows it, the port side runs and the current syndrome equals the registered one, the port
 side sets its stop flag. The flag sits in the port state's vote register and is cleared only by
 ``port_zero``, and the equality keeps an upset of the syndrome register or a slot not yet written
-from setting it. Each copy of the
+from setting it. The flag is set while the beat ahead of the row may still be offered, so
+``RECEIVE_STATE`` can come before the sink takes that beat. Each copy of the
 flag crosses through its own ``um_sync``, and the core side votes them and raises ``RECEIVE_STATE`` in
 every cycle in which the flag is set and ``core_run`` is high. This takes the place of today's report
 of an uncorrectable ring head. It comes a few core cycles after the row reaches the head, which
@@ -417,6 +441,18 @@ the output register's valid flag and a closing beat owed. The core reset has alr
 the register holds, and a beat held for the sink belongs to a message that the sink has now
 forgotten. Offered after the reset, it would give a sink that had taken the head of a message its
 tail as a whole message (case 25).
+
+The same holds after the flush for as long as the closing beat is owed, that is until the sink
+takes the beat held through the flush. A port reset in that time clears the valid flag together
+with the closing beat and counts nothing, because the held beat belongs to a message that the core
+reset cut. Take a 4-beat message on ``m_axis1`` of which the sink has taken beat 0 when ``rst_n``
+falls, with beat 1 held through the flush. If ``m_axis1_rst_n`` goes low before the sink takes
+beat 1 and beat 1 were offered after the reset, it would start a message that no closing beat
+ends, and the next session's first message would be joined to it. A held first beat of the next
+message goes the same way, as does a closing beat already offered.
+
+A drop that a port reset starts discards the beat in the output register in the first cycle of
+the reset and reads rows from the banks only after the reset has ended, one per port cycle.
 
 Take an 8-beat message on ``m_axis1`` of which the sink has taken beats 0 to 2. A one-cycle port reset
 counts the message and starts the drop, which discards beats 3 and 4 from the FIFO. If ``rst_n`` now

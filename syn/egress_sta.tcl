@@ -57,6 +57,9 @@ section "port side, worst path into the output register (correction)"
 report_checks -path_delay max -through [get_pins -of_objects [get_cells -hierarchical \
   *syndrome_held*] -filter "direction == output"] -to [get_cells -hierarchical *u_output*] \
   -format full -digits 2
+section "port side, worst register path into the output register (select and correction)"
+report_checks -path_delay max -from [all_registers -clock m_clk -edge_triggered] \
+  -to [get_cells -hierarchical *u_output*] -format end -digits 2
 section "port side, worst path into the syndrome registers"
 report_checks -path_delay max -to [get_cells -hierarchical *syndrome_held*] -format end -digits 2
 set port_registers [all_registers -clock m_clk -edge_triggered]
