@@ -351,7 +351,7 @@ class Bench:
         return int(self.dut.u_port.state.value) >> bit & 1
 
 
-async def start(dut, seed, period_name, power_on=True):
+async def start(dut, seed, period_name, power_on=True, rows=400):
     bench = Bench(dut, seed, PORT_PERIODS_PS[period_name])
     bench.period_name = period_name
     dut.rst_n.value = 0
@@ -374,7 +374,7 @@ async def start(dut, seed, period_name, power_on=True):
         await bench.port_cycles(6)
         bench.port_reset_left = 0
         cocotb.start_soon(bench.port_side())
-        bench.new_epoch()
+        bench.new_epoch(rows)
         await bench.wait_run()
     return bench
 
@@ -454,6 +454,77 @@ async def traffic_80(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def traffic_160(dut):
     await traffic(dut, "160", SEED + 2)
+
+
+# Traffic with one upset at a time, each gone or corrected before the next
+async def random_upsets(bench, count, stats):
+    dut = bench.dut
+    rng = random.Random(bench.rng.random())
+    flipped_rows = set()
+    for _ in range(count):
+        await Timer(rng.randrange(80, 250) * 1000, unit="ps")
+        await FallingEdge(dut.m_clk)
+        await Timer(rng.randrange(1, 1000), unit="ps")
+        target = rng.choice(["bank", "bank", "syndrome", "output", "state", "pointer", "sync"])
+        copy = rng.randrange(COPIES)
+        if target == "bank":
+            bank = rng.randrange(2)
+            slot = rng.randrange(4)
+            handle = dut.g_bank[bank].u_fifo.storage[slot]
+            value = int(handle.value)
+            data = (value >> ROW_DATA) & ((1 << 256) - 1)
+            bit = rng.randrange(ROW_BITS)
+            # One flip per row, so no group of a row ever holds two
+            tag = data >> TAG_INDEX
+            if tag in flipped_rows:
+                continue
+            flipped_rows.add(tag)
+            handle.value = value ^ (1 << bit)
+        elif target == "syndrome":
+            bench.flip(dut.u_port.syndrome_held, rng.randrange(2 * SYNDROME_BITS))
+        elif target == "output":
+            bench.flip(getattr(dut.u_port.u_output, f"copy{copy}_q"), rng.randrange(OUT_TUSER + 1))
+        elif target == "state":
+            bench.flip(dut.u_port.state_copy, copy * STATE_BITS + rng.randrange(STATE_BITS))
+        elif target == "pointer":
+            fifo = dut.g_bank[rng.randrange(2)].u_fifo
+            handle = fifo.read_copy if rng.random() < 0.5 else fifo.write_copy
+            bench.flip(handle, copy * POINTER_BITS + rng.randrange(POINTER_BITS))
+        else:
+            sync = dut.g_copy[copy].u_drop_count_sync
+            bench.flip(sync.first_stage if rng.random() < 0.5 else sync.sync_out,
+                       rng.randrange(POINTER_BITS))
+        stats[target] = stats.get(target, 0) + 1
+
+
+async def traffic_upsets(dut, period_name, seed):
+    bench = await start(dut, seed, period_name, rows=700)
+    bench.land_limit = 600
+    stats = {}
+    upsets = cocotb.start_soon(random_upsets(bench, 200, stats))
+    for _ in range(6):
+        await bench.port_cycles(bench.rng.randrange(60, 200))
+        await bench.port_reset(bench.rng.randrange(1, 3))
+    await bench.drain()
+    upsets.cancel()
+    dut._log.info(f"upsets {stats}")
+    assert sum(stats.values()) >= 20, f"only {sum(stats.values())} upsets planted"
+    assert bench.stopped_cycles == 0, "a single upset stopped the port"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def traffic_upsets_40(dut):
+    await traffic_upsets(dut, "40", SEED + 40)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def traffic_upsets_80(dut):
+    await traffic_upsets(dut, "80", SEED + 41)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def traffic_upsets_160(dut):
+    await traffic_upsets(dut, "160", SEED + 42)
 
 
 # Directed cases, each at 40, 80 and 160 MHz in one run
@@ -954,6 +1025,9 @@ CLEAN_CASES = [
     "power_on_port_clock_with_core_40",
 ]
 UPSET_CASES = [
+    "traffic_upsets_40",
+    "traffic_upsets_80",
+    "traffic_upsets_160",
     "upset_bank_bit",
     "upset_two_bits_stop",
     "upset_stop_then_port_reset",
