@@ -16,6 +16,10 @@ ASYNC_FIFO_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_async_fifo.sv
 ASYNC_FIFO_SHAPES := "8 307" "4 296"
 # The port flush, which no unit instantiates yet, linted as its own top in both builds
 PORT_FLUSH_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_port_flush.sv
+# The port crossings, which no unit instantiates yet, each from its own list. Alone they use only
+# part of the shared packages, so unused parameters are not reported for them.
+PORT_CROSSINGS := ingress egress
+EGRESS_FILELIST := rtl/ports/um_egress.f
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -58,7 +62,7 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean
+.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing
 
 # The suite runs once, on the coverage builds: its verdicts are the test step's, and the
 # coverage step reports the counts it left
@@ -72,7 +76,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(PORT_CROSSINGS:%=rtl/ports/um_%.f) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -112,6 +116,15 @@ lint:
 	$(VERILATOR_LINT) +define+UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top-module um_port_flush
 	$(SLANG_LINT) -q $(PORT_FLUSH_SOURCES) --top um_port_flush
 	$(SLANG_LINT) -q -D UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top um_port_flush
+	@echo "lint: port crossings, with and without the synchronizers' random delay"
+	for crossing in $(PORT_CROSSINGS); do \
+	  for defines in "" "UM_SYNC_RANDOM_DELAY"; do \
+	    $(VERILATOR_LINT) -Wno-UNUSEDPARAM $${defines:+"+define+$$defines"} \
+	      -F rtl/ports/um_$$crossing.f --top-module um_$${crossing}_crossing || exit 1; \
+	    $(SLANG_LINT) -q $${defines:+-D "$$defines"} -F rtl/ports/um_$$crossing.f \
+	      --top um_$${crossing}_crossing || exit 1; \
+	  done; \
+	done
 	@echo "lint: clean"
 
 test:
@@ -137,6 +150,14 @@ elab:
 	  UM_ELAB_DIR=$(BUILD)/elab timeout 600 yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl \
 	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/elab.log | head -20 >&2; exit 1; }
 	@grep '^ELAB PASS' $(BUILD)/elab/elab.log
+	@for crossing in $(PORT_CROSSINGS); do \
+	  mkdir -p $(BUILD)/elab/$$crossing; \
+	  TMPDIR=/tmp UM_FILELIST=rtl/ports/um_$$crossing.f UM_TOP=um_$${crossing}_crossing \
+	    UM_SRAM_VERILOG=$(SRAM_VERILOG) UM_ELAB_DIR=$(BUILD)/elab/$$crossing timeout 600 \
+	    yosys -q -l $(BUILD)/elab/$$crossing/elab.log -c syn/elab.tcl \
+	    || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/$$crossing/elab.log | head -20 >&2; exit 1; }; \
+	  grep '^ELAB PASS' $(BUILD)/elab/$$crossing/elab.log || exit 1; \
+	done
 
 # Long bit error rate run outside CI, its report in build/perf/report.txt
 perf:
@@ -186,6 +207,18 @@ synth:
 	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc $(SRAM_MODELS))
 	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
 	  UM_SYN_REUSE=$(SYN_REUSE) bash syn/run_synth.sh
+
+# Outside CI: synthesis-only timing of the egress crossing, its report in build/egress_timing/sta.txt
+egress-timing:
+	@$(call require_tools,yosys sta)
+	@$(call require_files,$(EGRESS_FILELIST) syn/egress_timing.tcl syn/egress_sta.tcl)
+	mkdir -p $(BUILD)/egress_timing
+	TMPDIR=/tmp UM_EGRESS_FILELIST=$(EGRESS_FILELIST) UM_TIMING_DIR=$(BUILD)/egress_timing \
+	  FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} timeout 1800 yosys -q -l $(BUILD)/egress_timing/yosys.log \
+	  -c syn/egress_timing.tcl
+	UM_TIMING_DIR=$(BUILD)/egress_timing FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} \
+	  timeout 600 sta -no_splash -exit syn/egress_sta.tcl > $(BUILD)/egress_timing/sta.txt
+	grep -E '^(====|Startpoint|Endpoint|worst)|slack \(|\((MET|VIOLATED)\)' $(BUILD)/egress_timing/sta.txt
 
 .PHONY: gate
 gate:
