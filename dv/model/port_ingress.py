@@ -16,6 +16,9 @@ BEAT_BITS = 256
 CLOSING_EDGE = 5
 # A session end closes a port from this edge of its clock after the core edge that takes it
 SESSION_EDGE = 5
+# The grant that ends a flush passes two synchronizer stages, so the port stays closed through
+# this edge of its clock after the core edge at which the flush bit falls
+GRANT_EDGES = 2
 
 # How long a change takes to cross at most, in cycles of the receiving clock with one more
 # cycle of the sending clock. The port is sure to run this late after a flush (G crosses, and
@@ -115,7 +118,9 @@ class IngressModel:
         self.port_edge_ps = None
         self.port_period_ps = None
         self.edges_since_reset_edge = 0
+        self.edges_since_flush_done = 0
         self.edges_since_session_low = 0
+        self.recent_port_edges = deque(maxlen=8)
         self.port_reset_low = False
         self.source_open = False
         self.marker_due = False
@@ -190,6 +195,8 @@ class IngressModel:
     def _flush_done(self, time_ps):
         self.phase = "open"
         self.flush_done_ps = time_ps
+        # The flush bit is seen one core cycle after it fell, so port edges since then count
+        self.edges_since_flush_done = sum(1 for edge in self.recent_port_edges if edge > time_ps)
         self.draining = self.source_open
         self._note(f"flush done at {time_ps} ps, drain {self.draining}")
 
@@ -224,10 +231,13 @@ class IngressModel:
         if self.port_edge_ps is not None:
             self.port_period_ps = time_ps - self.port_edge_ps
         self.port_edge_ps = time_ps
+        self.recent_port_edges.append(time_ps)
         if self.reset_edge_ps is not None and time_ps > self.reset_edge_ps:
             self.edges_since_reset_edge += 1
         if self.session_low_ps is not None and time_ps > self.session_low_ps:
             self.edges_since_session_low += 1
+        if self.flush_done_ps is not None and time_ps > self.flush_done_ps:
+            self.edges_since_flush_done += 1
 
         if reset_low:
             if tready:
@@ -266,6 +276,8 @@ class IngressModel:
             return "no flush done since power-on"
         if self.phase == "flushing" and self.edges_since_reset_edge >= CLOSING_EDGE:
             return f"port edge {self.edges_since_reset_edge} after the reset edge, flush pending"
+        if self.phase == "open" and self.edges_since_flush_done <= GRANT_EDGES:
+            return f"port edge {self.edges_since_flush_done} after the flush bit fell"
         if (self.phase == "open" and not self.draining and self.session_low_ps is not None
                 and self.edges_since_session_low >= SESSION_EDGE):
             return f"port edge {self.edges_since_session_low} after the session ended"

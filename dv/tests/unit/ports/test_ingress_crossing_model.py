@@ -360,6 +360,9 @@ def model_after_power_on():
         time += CORE_PS
     model.core_edge(time, False, True, True)
     model.core_edge(time + CORE_PS, False, True, False)
+    # Idle port cycles while the grant crosses
+    for edge in range(1, 4):
+        model.port_edge(time + CORE_PS + edge * 6250, False, False)
     return model, time + CORE_PS
 
 
@@ -403,6 +406,17 @@ def test_rule_wrong_beat():
     model.port_edge(port, False, True, True, Beat(5, 0xFFFFFFFF, True))
     with pytest.raises(CrossingError, match="expected"):
         model.core_edge(port + CORE_PS, False, True, False, Beat(6, 0xFFFFFFFF, True))
+
+
+def test_rule_grant_crossing():
+    model, time = model_after_power_on()
+    model.core_edge(time + CORE_PS, True, True, False)
+    model.core_edge(time + 2 * CORE_PS, False, True, True)
+    model.core_edge(time + 3 * CORE_PS, False, True, False)
+    model.core_edge(time + 4 * CORE_PS, False, True, False)
+    with pytest.raises(CrossingError, match="port edge 2 after the flush bit fell"):
+        model.port_edge(time + 3 * CORE_PS + 1, False, False)
+        model.port_edge(time + 4 * CORE_PS + 1, False, True)
 
 
 def test_rule_first_cycle_after_port_reset():

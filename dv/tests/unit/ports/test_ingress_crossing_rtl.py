@@ -192,7 +192,7 @@ class Env:
             await Timer(100, unit="ns")
             waited += 100
             if waited > limit_ns:
-                raise TimeoutError(f"{what} not reached in {limit_ns} ns")
+                raise CrossingError(f"{what} not reached in {limit_ns} ns")
 
     async def run_script(self, script, limit_ns=40000):
         self.script = script
