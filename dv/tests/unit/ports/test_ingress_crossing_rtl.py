@@ -730,15 +730,12 @@ async def power_on_port_clock_after_reset_40(dut):
 
 # pytest side
 
-RTL = [
-    "um_pkg.sv",
-    "lib/um_sync.sv",
-    "lib/um_vote_reg.sv",
-    "lib/um_async_fifo.sv",
-    "lib/um_port_flush.sv",
-    "ports/um_ingress_crossing.sv",
+FILELISTS = ["ports/um_ports.f"]
+CHECKERS = [
+    "dv/checkers/um_reset_seen.sv",
+    "dv/checkers/um_async_fifo_checker.sv",
+    "dv/checkers/um_ingress_crossing_checker.sv",
 ]
-CHECKERS = ["dv/checkers/um_async_fifo_checker.sv"]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
 
 CASES = [
@@ -786,8 +783,8 @@ def case_param(name):
 
 
 @pytest.mark.parametrize("case", [case_param(name) for name in CASES])
-def test_ingress_crossing(case):
+def test_ingress_crossing_alone(case):
     # Every case starts its own simulation, so each begins from power-on values
-    run(name="ingress_crossing", toplevel="um_ingress_crossing", rtl=RTL, sources=CHECKERS,
-        defines=DEFINES, testcase=case, shared=True,
+    run(name="ingress_crossing_alone", toplevel="um_ingress_crossing", filelists=FILELISTS,
+        sources=CHECKERS, defines=DEFINES, testcase=case, shared=True,
         listed=CrossingError if case in LISTED else None)
