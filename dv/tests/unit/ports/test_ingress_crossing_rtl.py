@@ -58,6 +58,10 @@ class Env:
         self.core_edges = 0
         self.port_reset_changes = [(0, 0)]
         self.port_reset_checks = 0
+        # Drive tvalid the other way for a picosecond in every port cycle, to see that tready
+        # does not follow it
+        self.probe_ready = False
+        self.ready_probes = 0
 
     # Clocks and coroutines
 
@@ -155,6 +159,10 @@ class Env:
                 self.port_reset_changes.append((round(get_sim_time(unit="ps")), 0 if reset_low else 1))
             dut.s_rst_n.value = 0 if reset_low else 1
             offer = self.source.cycle(reset_low)
+            if self.probe_ready:
+                dut.s_tvalid.value = int(offer is None)
+                await Timer(1, unit="ps")
+                probed = int(dut.s_tready.value)
             dut.s_tvalid.value = int(offer is not None)
             if offer is not None:
                 dut.s_tdata.value = offer.data
@@ -163,6 +171,10 @@ class Env:
 
             await ReadOnly()
             ready = int(dut.s_tready.value)
+            if self.probe_ready:
+                self.ready_probes += 1
+                if probed != ready:
+                    raise CrossingError(f"tready follows tvalid at {get_sim_time(unit='ps')} ps")
 
             await RisingEdge(dut.s_clk)
             now = round(get_sim_time(unit="ps"))
@@ -260,6 +272,7 @@ def fresh(env):
 
 async def traffic(env, microseconds):
     """Random messages with a sink whose share of ready cycles is drawn again and again."""
+    env.probe_ready = True
     env.source.idle = 0.1
     env.source.lengths = (1, 16)
     await env.start_traffic(quiet=False)
@@ -270,6 +283,7 @@ async def traffic(env, microseconds):
     await env.settle()
     assert env.model.stats.delivered > 200
     assert env.model.stats.fifo_full_seen > 0, "the FIFO was never full"
+    assert env.ready_probes > 500
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
