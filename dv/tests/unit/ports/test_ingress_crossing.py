@@ -4,6 +4,7 @@ import random
 from collections import deque
 
 import cocotb
+import cocotb.utils
 import pytest
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
@@ -158,8 +159,9 @@ class Source:
 
 
 class Bench:
-    def __init__(self, dut, port_mhz, seed):
+    def __init__(self, dut, port_mhz, seed, tied=False):
         self.dut = dut
+        self.tied = tied
         self.rng = random.Random(seed)
         self.port_period = PORT_PERIODS_PS[port_mhz]
         self.score = Scoreboard(dut._log)
@@ -182,15 +184,20 @@ class Bench:
         self.core_flushes = 0
         self.pending_seen = False
         self.takes_after_reset = []
+        self.reset_end_edge = None
+        self.in_reset_cycles = 0
 
     # Clocks
-    async def clock(self, signal, period_ps, seed):
+    async def clock(self, signals, period_ps, seed):
+        # Every half period is drawn again, 2% around the nominal
         rng = random.Random(seed)
         half = period_ps // 2
         while True:
-            signal.value = 1
+            for signal in signals:
+                signal.value = 1
             await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
-            signal.value = 0
+            for signal in signals:
+                signal.value = 0
             await Timer(int(half * rng.uniform(0.98, 1.02)), unit="ps")
 
     async def count_port_edges(self):
@@ -230,6 +237,8 @@ class Bench:
                 dut.s_rst_n.value = 0
                 if not self.port_reset_left:
                     source.reset()
+                    # The coming edge ends the first cycle after the reset
+                    self.reset_end_edge = self.port_edges + 2
                 # A source that keeps tvalid high in its reset must not be taken either
                 dut.s_tvalid.value = int(self.rng.random() < 0.5) if source.valid else 0
                 continue
@@ -248,8 +257,8 @@ class Bench:
                 # Taken at the coming edge
                 edge = self.port_edges + 1
                 if self.session_fall_edge is not None and not self.score.lost:
-                    assert edge - self.session_fall_edge <= OPEN_EDGES, (
-                        f"beat taken {edge - self.session_fall_edge} port edges after the session fell")
+                    late = edge - self.session_fall_edge
+                    assert late <= OPEN_EDGES, f"beat taken {late} port edges after the session fell"
                 self.last_take_edge = edge
                 self.takes_after_reset.append(edge)
                 self.score.take(source.beat())
@@ -289,6 +298,7 @@ class Bench:
             if not rst_n:
                 continue
             pending = int(dut.core_pending.value)
+            self.in_reset_cycles += int(dut.core_port_reset.value)
             if pending:
                 self.pending_seen = True
             if self.score.flushing and not pending and not self.power_on:
@@ -315,8 +325,13 @@ class Bench:
         dut.s_tkeep.value = 0
         dut.s_tlast.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(self.clock(dut.clk, CORE_PERIOD_PS, self.rng.getrandbits(32)))
-        cocotb.start_soon(self.clock(dut.s_clk, self.port_period, self.rng.getrandbits(32)))
+        if self.tied:
+            # One clock drives both sides, which the crossing must still take as asynchronous
+            cocotb.start_soon(self.clock([dut.clk, dut.s_clk], CORE_PERIOD_PS,
+                                         self.rng.getrandbits(32)))
+        else:
+            cocotb.start_soon(self.clock([dut.clk], CORE_PERIOD_PS, self.rng.getrandbits(32)))
+            cocotb.start_soon(self.clock([dut.s_clk], self.port_period, self.rng.getrandbits(32)))
         cocotb.start_soon(self.count_port_edges())
         cocotb.start_soon(self.watch_session())
         cocotb.start_soon(self.port_driver())
@@ -382,8 +397,8 @@ async def random_traffic(bench, cycles, resets=True):
         bench.pop_chance = rng.choice([0.1, 0.5, 0.9, 1.0])
 
 
-async def smoke(dut, port_mhz, seed, cycles=6000):
-    bench = Bench(dut, port_mhz, seed)
+async def smoke(dut, port_mhz, seed, cycles=6000, tied=False):
+    bench = Bench(dut, port_mhz, seed, tied)
     await bench.start()
     await random_traffic(bench, cycles)
     await bench.settle()
@@ -396,6 +411,7 @@ async def smoke(dut, port_mhz, seed, cycles=6000):
     assert score.drained > 0, "no drain after a flush"
     assert bench.events["abort"] >= score.aborts - bench.core_flushes
     assert int(dut.u_crossing.u_checker.window_edges.value) > 0, "closing bound never judged"
+    assert bench.in_reset_cycles > 0, "IN_RESET never seen"
 
 
 # Directed cases, each at 40, 80 and 160 MHz
@@ -439,6 +455,10 @@ async def case_port_reset_cuts_message(dut, port_mhz, seed, cut_at):
     await bench.until(lambda: bench.port_reset_trigger is None, "the port reset")
     await bench.settle()
     expected_aborts = 0 if cut_at == 4 else 1
+    if cut_at == 4:
+        # The source had no message open and offers the next one in the first cycle after the
+        # reset, and with room and a session the port takes it there
+        assert bench.reset_end_edge in bench.takes_after_reset, "first cycle after the reset missed"
     assert bench.score.aborts == expected_aborts
     assert bench.events["abort"] == expected_aborts, f"packer events {bench.events}"
     # The second message reaches the packer whole
@@ -487,9 +507,9 @@ async def case_03_marker_waits_for_room(dut, port_mhz):
 
 async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
     """Case 5: rst_n falls in the middle of a 16-beat message. The port takes at most four more
-    beats, and after the flush it discards the rest of the message up to TLAST. With
-    port_reset "after_flush" (case 15) the port reset ends the drain, and with "during_flush"
-    (case 26) it cancels the drain."""
+    beats, and after the flush it discards the rest of the message up to TLAST, with no session
+    yet. With port_reset "after_flush" (case 15) the port reset ends the drain, and with
+    "during_flush" (case 26) it cancels the drain. The next message waits for the session."""
     bench = await directed_start(dut, port_mhz, seed)
     source = bench.source
     bench.source.gap = 0.2
@@ -498,6 +518,8 @@ async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
     source.messages.extend([first, second])
     bench.core_reset_trigger = (lambda: source.message is first and source.index >= 3, 3)
     await bench.until(lambda: bench.core_reset_trigger is None, "the core reset")
+    # A core reset ends the session, and the link takes a while to confirm the next one
+    bench.session = 0
     reset_edge = bench.port_edges
     if port_reset == "during_flush":
         await bench.port_cycles(2)
@@ -506,6 +528,12 @@ async def core_reset_mid_message(dut, port_mhz, seed, port_reset=None):
         await bench.until(lambda: not bench.score.flushing, "the flush")
         await bench.until(lambda: bench.score.drained >= 1, "the drain")
         bench.port_reset_trigger = (lambda: True, 2)
+    await bench.until(lambda: not bench.score.flushing and not bench.score.lost
+                      and bench.port_reset_left == 0 and bench.port_reset_trigger is None,
+                      "the end of the drain")
+    taken = bench.score.taken
+    await bench.port_cycles(40)
+    assert bench.score.taken == taken, "a beat was taken without a session"
     await bench.settle()
     late = [edge - reset_edge for edge in bench.takes_after_reset if edge > reset_edge]
     dut._log.info(f"takes after the reset edge at port edges {late[:8]}")
@@ -609,12 +637,34 @@ async def case_14_port_reset_after_packer_abort(dut, port_mhz):
     assert tail == [beat.data for beat in second], "next message not delivered whole"
 
 
+async def rate(dut, port_mhz):
+    """Beats per core cycle with a source that never waits and a packer that always pops, for
+    16-beat messages. Reported, no target."""
+    bench = Bench(dut, port_mhz, SEED + 8000 + port_mhz)
+    bench.source.gap = 0.0
+    bench.pop_chance = 1.0
+    await bench.start()
+    bench.pop_chance = 1.0
+    for _ in range(40):
+        bench.source.messages.append(make_message(bench.rng, 16, tail_dwords=8))
+    await bench.until(lambda: bench.score.delivered >= 32, "the first messages")
+    start_time = cocotb.utils.get_sim_time("ps")
+    start_beats = bench.score.delivered
+    await bench.until(lambda: bench.score.delivered >= start_beats + 320, "the window", 100000)
+    cycles = (cocotb.utils.get_sim_time("ps") - start_time) / CORE_PERIOD_PS
+    per_core_cycle = 320 / cycles
+    dut._log.info(f"{port_mhz} MHz port: {per_core_cycle:.3f} beats per core cycle, "
+                  f"{per_core_cycle * bench.port_period / CORE_PERIOD_PS:.3f} per port cycle")
+    bench.source.messages.clear()
+    await bench.settle(200000)
+
+
 # Upsets: one copy at a time, long gone before the next
 
 def upset_targets(dut):
     crossing = dut.u_crossing
     targets = []
-    for state in (crossing.u_port_state, crossing.u_core_state):
+    for state in (crossing.u_port_state, crossing.u_message_open):
         targets += [state.copy0_q, state.copy1_q, state.copy2_q]
     targets += [crossing.session_copy, crossing.port_reset_copy]
     for copy in range(3):
@@ -666,7 +716,45 @@ async def traffic(dut, port_mhz):
     await smoke(dut, port_mhz, SEED + port_mhz)
 
 
+CONTROL_PARITY_BIT = 272
+
+
+async def control_parity(dut, port_mhz):
+    """A flipped control parity bit of the entry waiting in the port register raises core_fault
+    in every cycle in which the entry is at the FIFO's head, and the beat itself still passes."""
+    bench = await directed_start(dut, port_mhz, SEED + 9500 + port_mhz)
+    bench.rows = 0
+    faults = []
+
+    async def count_faults():
+        while True:
+            await FallingEdge(dut.clk)
+            faults.append(int(dut.core_fault.value))
+
+    cocotb.start_soon(count_faults())
+    bench.source.messages.append(make_message(bench.rng, 16))
+    crossing = dut.u_crossing
+    await bench.until(lambda: int(crossing.write_full.value)
+                      and int(crossing.port_state_q.value) & 0b1000, "a full FIFO")
+    await bench.port_cycles(4)
+    assert not any(faults), "fault without an upset"
+    entry = crossing.port_entry_q
+    entry.value = int(entry.value) ^ (1 << CONTROL_PARITY_BIT)
+    held = len(faults)
+    await bench.port_cycles(20)
+    assert not any(faults[held:]), "fault before the entry reached the head"
+    await bench.settle()
+    assert sum(faults[held:]) >= 1, "no fault from the port register's entry"
+
+
 register(traffic, "smoke")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tied_clocks_smoke_at_80(dut):
+    """The port clock is the core clock itself."""
+    await smoke(dut, 80, SEED + 80 + 7, tied=True)
+
 for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offered,
                  case_02_reset_after_tlast, case_03_marker_waits_for_room,
                  case_05_core_reset_mid_message, case_07_one_cycle_core_reset,
@@ -675,6 +763,8 @@ for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offer
                  case_26_port_reset_during_flush):
     register(directed, "case")
 register(copies, "upsets")
+register(control_parity, "upsets")
+register(rate, "rate")
 
 RTL = ["um_pkg.sv", "packer/um_packer_pkg.sv", "lib/um_sync.sv", "lib/um_vote_reg.sv",
        "lib/um_async_fifo.sv", "lib/um_port_flush.sv", "ports/um_ingress_crossing.sv",
@@ -702,3 +792,7 @@ def test_ingress_crossing_cases(port_mhz):
 def test_ingress_crossing_upsets():
     build([f"upsets_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS],
           plusargs=["+um_ingress_upsets", "+um_async_fifo_upsets"])
+
+
+def test_ingress_crossing_rate():
+    build([f"rate_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS])
