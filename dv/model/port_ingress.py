@@ -55,6 +55,11 @@ class CrossingError(AssertionError):
     """The crossing broke a rule of the plan. The message names the rule and the time."""
 
 
+class FifoDepthError(CrossingError):
+    """The port took more beats than the FIFO holds. It is raised by ``finish()``, after every
+    other check of the run, so a run that breaks only this rule still checks the rest."""
+
+
 @dataclass
 class _Item:
     beat: Beat | None  # None for a marker that the core side drops
@@ -99,6 +104,7 @@ class IngressModel:
         self.log = log
         self.stats = Stats()
         self.errors = []
+        self.depth_errors = []
 
         # Core side
         self.phase = "power_on"
@@ -332,13 +338,18 @@ class IngressModel:
             self.epoch.open = not beat.last
             self._skip_markers()
             if len(self.epoch.queue) > self.depth:
-                self._fail(time_ps, f"{len(self.epoch.queue)} beats held, the FIFO has "
-                                    f"{self.depth} entries")
+                self.depth_errors.append(f"{self.name} at {time_ps} ps: {len(self.epoch.queue)} "
+                                         f"beats held, the FIFO has {self.depth} entries")
             if len(self.epoch.queue) == self.depth:
                 self.stats.fifo_full_seen += 1
         self.source_open = not beat.last
 
     # Results
+
+    def finish(self):
+        """Raises what was left for the end of the run."""
+        if self.depth_errors:
+            raise FifoDepthError(f"{self.depth_errors[0]}, {len(self.depth_errors)} times")
 
     def pending_beats(self):
         """Beats that the packer still has to get, in order."""

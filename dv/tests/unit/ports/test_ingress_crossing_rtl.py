@@ -1,5 +1,6 @@
 """Ingress crossing against the ingress model: clock ratios, port and core resets, sessions."""
 
+import functools
 import random
 import sys
 from pathlib import Path
@@ -16,7 +17,14 @@ sys.path.insert(0, str(HERE.parent.parent / "top"))
 import modelpath  # noqa: E402,F401
 from clocks import drive_clock, period_ps  # noqa: E402
 from ingress_bench import FULL_KEEP, Source, index_of, message_of  # noqa: E402
-from model.port_ingress import ABORT_BEAT, Beat, CrossingError, IngressModel, beat_parity  # noqa: E402
+from model.port_ingress import (  # noqa: E402
+    ABORT_BEAT,
+    Beat,
+    CrossingError,
+    FifoDepthError,
+    IngressModel,
+    beat_parity,
+)
 
 from cocotb_run import run  # noqa: E402
 
@@ -29,10 +37,26 @@ WATCHDOG_US = 400
 CLOCK_START_PS = 1000
 
 
+# Environments of the running case, whose models raise their deferred failures at its end
+ENVS = []
+
+
+def crossing_test(body):
+    @functools.wraps(body)
+    async def case(dut):
+        ENVS.clear()
+        await body(dut)
+        for env in ENVS:
+            env.finish()
+
+    return cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")(case)
+
+
 class Env:
     """Clocks, source, sink and the model around one um_ingress_crossing."""
 
     def __init__(self, dut, seed, port_mhz, phase_ps=0, ppm=0.0, jitter=0.0):
+        ENVS.append(self)
         self.dut = dut
         self.rng = random.Random(seed)
         self.port_mhz = port_mhz
@@ -253,6 +277,9 @@ class Env:
         stats = self.model.stats
         self.dut._log.info(f"{stats}, port reset status checked {self.port_reset_checks} times")
 
+    def finish(self):
+        self.model.finish()
+
 
 def messages(beats):
     return [("abort", 0) if beat == ABORT_BEAT else (message_of(beat), index_of(beat)) for beat in beats]
@@ -286,32 +313,32 @@ async def traffic(env, microseconds):
     assert env.ready_probes > 500
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def ratio_40(dut):
     await traffic(Env(dut, SEED, 40), 20)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def ratio_60(dut):
     await traffic(Env(dut, SEED + 1, 60), 20)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def ratio_80_phase_offset(dut):
     await traffic(Env(dut, SEED + 2, 80, phase_ps=4100), 20)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def ratio_80_plus_100_ppm(dut):
     await traffic(Env(dut, SEED + 3, 80, ppm=100), 20)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def ratio_100(dut):
     await traffic(Env(dut, SEED + 4, 100), 20)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def ratio_160(dut):
     await traffic(Env(dut, SEED + 5, 160), 20)
 
@@ -344,22 +371,22 @@ def random_env(dut, seed):
     return Env(dut, seed, rng.uniform(40, 160), phase_ps=rng.randrange(12500), jitter=0.02)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def random_ratio_jitter_resets_0(dut):
     await random_resets(random_env(dut, SEED + 10), 50)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def random_ratio_jitter_resets_1(dut):
     await random_resets(random_env(dut, SEED + 11), 50)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def random_ratio_jitter_resets_2(dut):
     await random_resets(random_env(dut, SEED + 12), 50)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def random_ratio_jitter_resets_3(dut):
     await random_resets(random_env(dut, SEED + 13), 50)
 
@@ -401,17 +428,17 @@ async def port_reset_at_each_beat(env, length=4):
     assert env.model.stats.ordinary_checks >= 2, "first cycles after the resets not judged"
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def port_reset_at_each_beat_40(dut):
     await port_reset_at_each_beat(Env(dut, SEED + 20, 40))
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def port_reset_at_each_beat_160(dut):
     await port_reset_at_each_beat(Env(dut, SEED + 21, 160))
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def port_reset_idle(dut):
     env = Env(dut, SEED + 22, 80, phase_ps=3000)
     await env.start_traffic()
@@ -432,7 +459,7 @@ async def port_reset_idle(dut):
     assert env.model.stats.ordinary_checks == 3
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def port_reset_with_full_fifo_waits_for_room(dut):
     env = Env(dut, SEED + 23, 80)
     await env.start_traffic()
@@ -440,14 +467,16 @@ async def port_reset_with_full_fifo_waits_for_room(dut):
     first = source.queue_message(12)
     env.sink_ready = 0.0
     await env.port_cycles(40)
-    assert len(source.taken_of(first)) == 8, f"took {len(source.taken_of(first))} beats into 8 entries"
+    # The model judges a ninth beat at the end of the run
+    held = len(source.taken_of(first))
+    assert held >= 8, f"took {held} beats with the FIFO free"
     env.port_reset_pulse = 1
     await env.port_cycles(2)
     second = source.queue_message(2)
     await env.port_cycles(20)
-    assert len(source.taken_beats) == 8, "a beat taken while the marker waits for room"
+    assert len(source.taken_beats) == held, "a beat taken while the marker waits for room"
     await env.settle()
-    assert messages(env.delivered) == whole(first, 8) + [("abort", 0)] + whole(second, 2)
+    assert messages(env.delivered) == whole(first, held) + [("abort", 0)] + whole(second, 2)
 
 
 # Core resets
@@ -483,22 +512,22 @@ async def core_reset_mid_message(env, reset_cycles):
     assert stats.drained > 0 and stats.lost_at_port <= 4
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def core_reset_1_cycle_mid_message_drains_source(dut):
     await core_reset_mid_message(Env(dut, SEED + 30, 40), 1)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def core_reset_3_cycles_mid_message_drains_source(dut):
     await core_reset_mid_message(Env(dut, SEED + 31, 40), 3)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def core_reset_3_cycles_mid_message_drains_source_160(dut):
     await core_reset_mid_message(Env(dut, SEED + 32, 160), 3)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def one_cycle_core_reset_at_40mhz(dut):
     env = Env(dut, SEED + 33, 40)
     await env.start_traffic()
@@ -513,7 +542,7 @@ async def one_cycle_core_reset_at_40mhz(dut):
     assert env.model.stats.flushes == 5
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def two_core_resets_one_cycle_apart(dut):
     env = Env(dut, SEED + 34, 40)
     env.source.lengths = (2, 10)
@@ -527,7 +556,7 @@ async def two_core_resets_one_cycle_apart(dut):
     assert env.model.stats.flushes == 2
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def one_cycle_resets_at_160mhz(dut):
     env = Env(dut, SEED + 35, 160, jitter=0.02)
     env.source.lengths = (1, 8)
@@ -544,7 +573,7 @@ async def one_cycle_resets_at_160mhz(dut):
 # Sessions
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def session_end_keeps_waiting_messages(dut):
     env = Env(dut, SEED + 40, 80)
     await env.start_traffic()
@@ -562,7 +591,7 @@ async def session_end_keeps_waiting_messages(dut):
     await env.settle()
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def marker_passes_while_session_is_down(dut):
     env = Env(dut, SEED + 41, 80)
     await env.start_traffic()
@@ -585,7 +614,7 @@ async def marker_passes_while_session_is_down(dut):
     await env.settle()
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def port_reset_after_bad_keep_still_aborts(dut):
     env = Env(dut, SEED + 42, 80)
     await env.start_traffic()
@@ -608,7 +637,7 @@ async def port_reset_after_bad_keep_still_aborts(dut):
 # Resets that overlap
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def s_axis_core_reset_then_port_reset_before_drain(dut):
     env = Env(dut, SEED + 50, 40)
     await env.start_traffic()
@@ -642,7 +671,7 @@ async def s_axis_core_reset_then_port_reset_before_drain(dut):
     assert env.model.stats.aborts == 0
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def s_axis_core_reset_then_port_reset_during_flush(dut):
     env = Env(dut, SEED + 51, 40)
     await env.start_traffic()
@@ -677,7 +706,7 @@ async def s_axis_core_reset_then_port_reset_during_flush(dut):
 # Stopped port clock
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def stopped_port_clock(dut):
     env = Env(dut, SEED + 60, 60)
     await env.start_traffic()
@@ -686,9 +715,11 @@ async def stopped_port_clock(dut):
     await env.wait_for(lambda: len(source.taken_of(first)) >= 5, 2000, "five beats taken")
     env.stop_port_clock()
 
-    # The core side hands over what the FIFO holds and then waits
+    # The core side hands over what the FIFO holds and then waits. A beat taken in the last
+    # port cycle may wait in the port register for the next port edge.
     await env.core_cycles(100)
-    assert messages(env.delivered) == whole(first, len(source.taken_of(first)))
+    taken = len(source.taken_of(first))
+    assert messages(env.delivered) in (whole(first, taken), whole(first, taken - 1))
     env.start_port_clock()
     await env.wait_for(lambda: len(source.taken_of(first)) == 12, 2000, "the message resumed")
     await env.core_cycles(40)
@@ -722,22 +753,22 @@ async def power_on_case(env, port_clock_delay_ps=None):
     assert env.model.stats.delivered > 20
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def power_on_port_clock_with_core_160(dut):
     await power_on_case(Env(dut, SEED + 70, 160))
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def power_on_port_clock_with_core_40(dut):
     await power_on_case(Env(dut, SEED + 71, 40))
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def power_on_port_clock_after_reset_160(dut):
     await power_on_case(Env(dut, SEED + 72, 160), port_clock_delay_ps=1_000_000)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@crossing_test
 async def power_on_port_clock_after_reset_40(dut):
     await power_on_case(Env(dut, SEED + 73, 40), port_clock_delay_ps=1_000_000)
 
@@ -748,6 +779,7 @@ FILELISTS = ["ports/um_ports.f"]
 CHECKERS = [
     "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_async_fifo_checker.sv",
+    "dv/checkers/um_port_flush_checker.sv",
     "dv/checkers/um_ingress_crossing_checker.sv",
 ]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
@@ -785,14 +817,15 @@ CASES = [
     "power_on_port_clock_after_reset_40",
 ]
 
-# Cases that fail because the design breaks a rule of the plan, each with its reason
+# Cases that fail because the design breaks a rule of the plan, each with the failure that the
+# run raises last and its reason
 LISTED = {}
 
 
 def case_param(name):
     if name in LISTED:
-        return pytest.param(name, marks=pytest.mark.xfail(raises=CrossingError, strict=True,
-                                                          reason=LISTED[name]))
+        failure, reason = LISTED[name]
+        return pytest.param(name, marks=pytest.mark.xfail(raises=failure, strict=True, reason=reason))
     return name
 
 
@@ -801,4 +834,4 @@ def test_ingress_crossing_alone(case):
     # Every case starts its own simulation, so each begins from power-on values
     run(name="ingress_crossing_alone", toplevel="um_ingress_crossing", filelists=FILELISTS,
         sources=CHECKERS, defines=DEFINES, testcase=case, shared=True,
-        listed=CrossingError if case in LISTED else None)
+        listed=LISTED[case][0] if case in LISTED else None)
