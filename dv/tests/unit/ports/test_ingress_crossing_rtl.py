@@ -819,7 +819,24 @@ CASES = [
 
 # Cases that fail because the design breaks a rule of the plan, each with the failure that the
 # run raises last and its reason
-LISTED = {}
+NINE_BEATS = (FifoDepthError, "the crossing holds nine beats that the packer could not take (a port "
+              "register in front of the FIFO), where the plan's Ports and registers rule closes "
+              "tready once the FIFO holds eight")
+LISTED = {
+    name: NINE_BEATS
+    for name in (
+        "ratio_40",
+        "ratio_60",
+        "ratio_80_phase_offset",
+        "ratio_80_plus_100_ppm",
+        "ratio_100",
+        "ratio_160",
+        "random_ratio_jitter_resets_0",
+        "random_ratio_jitter_resets_1",
+        "random_ratio_jitter_resets_3",
+        "port_reset_with_full_fifo_waits_for_room",
+    )
+}
 
 
 def case_param(name):
