@@ -52,7 +52,7 @@ ABORT_BEAT = Beat(0, ABORT_KEEP, True)
 
 
 class CrossingError(AssertionError):
-    """The crossing broke a rule of the plan. The message names the rule and the time."""
+    """The crossing broke one of its rules. The message names the rule and the time."""
 
 
 class FifoDepthError(CrossingError):

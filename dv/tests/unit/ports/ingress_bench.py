@@ -96,7 +96,7 @@ class Faults:
 
 
 class BehaviouralCrossing:
-    """Two clocks, the FIFO and the flush as the plan tells them, cycle by cycle.
+    """Two clocks, the FIFO and the flush, cycle by cycle.
 
     A change crosses in two cycles of the receiving clock. The port sees S two port periods
     after the reset edge and so closes by its fourth edge, answers once it has zeroed and the

@@ -49,7 +49,7 @@ def whole(message, length):
     return [(message, index) for index in range(length)]
 
 
-# Directed cases of the plan
+# Directed cases
 
 
 @pytest.mark.parametrize("cut_beat", [2, 3])

@@ -817,11 +817,11 @@ CASES = [
     "power_on_port_clock_after_reset_40",
 ]
 
-# Cases that fail because the design breaks a rule of the plan, each with the failure that the
-# run raises last and its reason
+# Cases that fail because the design breaks a rule, each with the failure that the run raises
+# last and its reason
 NINE_BEATS = (FifoDepthError, "the crossing holds nine beats that the packer could not take (a port "
-              "register in front of the FIFO), where the plan's Ports and registers rule closes "
-              "tready once the FIFO holds eight")
+              "register in front of the FIFO), where Independent message-port clocks, Ports and "
+              "registers, closes tready once the FIFO holds eight")
 LISTED = {
     name: NINE_BEATS
     for name in (
