@@ -37,6 +37,22 @@ WATCHDOG_US = 400
 CLOCK_START_PS = 1000
 
 
+class Tied:
+    """Two clock inputs driven as one, so their edges fall in the same time step."""
+
+    def __init__(self, *signals):
+        self.signals = signals
+
+    @property
+    def value(self):
+        return self.signals[0].value
+
+    @value.setter
+    def value(self, level):
+        for signal in self.signals:
+            signal.value = level
+
+
 # Environments of the running case, whose models raise their deferred failures at its end
 ENVS = []
 
@@ -55,9 +71,10 @@ def crossing_test(body):
 class Env:
     """Clocks, source, sink and the model around one um_ingress_crossing."""
 
-    def __init__(self, dut, seed, port_mhz, phase_ps=0, ppm=0.0, jitter=0.0):
+    def __init__(self, dut, seed, port_mhz, phase_ps=0, ppm=0.0, jitter=0.0, tied=False):
         ENVS.append(self)
         self.dut = dut
+        self.tied = tied
         self.rng = random.Random(seed)
         self.port_mhz = port_mhz
         self.phase_ps = phase_ps
@@ -101,11 +118,12 @@ class Env:
         dut.s_tlast.value = 0
         dut.clk.value = 0
         dut.s_clk.value = 0
-        cocotb.start_soon(drive_clock(dut.clk, CORE_MHZ, CLOCK_START_PS,
+        core_clock = Tied(dut.clk, dut.s_clk) if self.tied else dut.clk
+        cocotb.start_soon(drive_clock(core_clock, CORE_MHZ, CLOCK_START_PS,
                                       rng=random.Random(self.rng.random())))
-        if port_clock_delay_ps is None:
+        if not self.tied and port_clock_delay_ps is None:
             self.start_port_clock()
-        else:
+        elif not self.tied:
             cocotb.start_soon(self._late_port_clock(port_clock_delay_ps))
         cocotb.start_soon(self._core_side())
         cocotb.start_soon(self._port_side())
@@ -331,6 +349,11 @@ async def ratio_80_phase_offset(dut):
 @crossing_test
 async def ratio_80_plus_100_ppm(dut):
     await traffic(Env(dut, SEED + 3, 80, ppm=100), 20)
+
+
+@crossing_test
+async def ratio_80_tied_to_clk(dut):
+    await traffic(Env(dut, SEED + 6, CORE_MHZ, tied=True), 20)
 
 
 @crossing_test
@@ -789,6 +812,7 @@ CASES = [
     "ratio_60",
     "ratio_80_phase_offset",
     "ratio_80_plus_100_ppm",
+    "ratio_80_tied_to_clk",
     "ratio_100",
     "ratio_160",
     "random_ratio_jitter_resets_0",
@@ -829,6 +853,7 @@ LISTED = {
         "ratio_60",
         "ratio_80_phase_offset",
         "ratio_80_plus_100_ppm",
+        "ratio_80_tied_to_clk",
         "ratio_100",
         "ratio_160",
         "random_ratio_jitter_resets_0",
