@@ -119,6 +119,35 @@ def test_port_reset_with_full_fifo_waits_for_room():
     assert messages(bench.delivered) == whole(first, 8) + [("abort", 0)] + whole(first + 1, 2)
 
 
+def test_port_reset_twice_while_marker_waits():
+    bench = started(80)
+    source = bench.source
+    first = source.queue_message(12)
+    bench.sink_ready = 0.0
+
+    def script():
+        for _ in range(40):
+            yield
+        bench.port_reset_low = True
+        yield
+        bench.port_reset_low = False
+        for _ in range(3):
+            yield
+        bench.port_reset_low = True
+        yield
+        yield
+        bench.port_reset_low = False
+        source.queue_message(2)
+        for _ in range(20):
+            yield
+        assert len(source.taken_beats) == 8
+        bench.sink_ready = 1.0
+
+    run_script(bench, script())
+    bench.quiesce()
+    assert messages(bench.delivered) == whole(first, 8) + [("abort", 0)] + whole(first + 1, 2)
+
+
 @pytest.mark.parametrize("reset_cycles", [1, 3])
 def test_core_reset_mid_message_drains_source(reset_cycles):
     bench = started(40)

@@ -502,6 +502,26 @@ async def port_reset_with_full_fifo_waits_for_room(dut):
     assert messages(env.delivered) == whole(first, held) + [("abort", 0)] + whole(second, 2)
 
 
+@crossing_test
+async def port_reset_twice_while_marker_waits(dut):
+    env = Env(dut, SEED + 24, 80)
+    await env.start_traffic()
+    source = env.source
+    first = source.queue_message(12)
+    env.sink_ready = 0.0
+    await env.port_cycles(40)
+    held = len(source.taken_of(first))
+    env.port_reset_pulse = 1
+    await env.port_cycles(4)
+    env.port_reset_pulse = 2
+    await env.port_cycles(4)
+    second = source.queue_message(2)
+    await env.port_cycles(20)
+    assert len(source.taken_beats) == held, "a beat taken while the marker waits for room"
+    await env.settle()
+    assert messages(env.delivered) == whole(first, held) + [("abort", 0)] + whole(second, 2)
+
+
 # Core resets
 
 
@@ -823,6 +843,7 @@ CASES = [
     "port_reset_at_each_beat_160",
     "port_reset_idle",
     "port_reset_with_full_fifo_waits_for_room",
+    "port_reset_twice_while_marker_waits",
     "core_reset_1_cycle_mid_message_drains_source",
     "core_reset_3_cycles_mid_message_drains_source",
     "core_reset_3_cycles_mid_message_drains_source_160",
@@ -860,6 +881,7 @@ LISTED = {
         "random_ratio_jitter_resets_1",
         "random_ratio_jitter_resets_3",
         "port_reset_with_full_fifo_waits_for_room",
+        "port_reset_twice_while_marker_waits",
     )
 }
 
