@@ -338,6 +338,7 @@ class BehaviouralCrossing:
         self.source.stopped = True
         self.sink_ready = 1.0
         self.run(nanoseconds)
+        self.model.finish()
 
 
 def power_on(bench, core_cycles=4, port_cycles=6):
