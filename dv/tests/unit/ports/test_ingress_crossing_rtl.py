@@ -414,6 +414,26 @@ async def random_ratio_jitter_resets_3(dut):
     await random_resets(random_env(dut, SEED + 13), 50)
 
 
+@crossing_test
+async def random_ratio_jitter_resets_4(dut):
+    await random_resets(random_env(dut, SEED + 14), 80)
+
+
+@crossing_test
+async def random_ratio_jitter_resets_5(dut):
+    await random_resets(random_env(dut, SEED + 15), 80)
+
+
+@crossing_test
+async def random_ratio_jitter_resets_6(dut):
+    await random_resets(random_env(dut, SEED + 16), 80)
+
+
+@crossing_test
+async def random_ratio_jitter_resets_7(dut):
+    await random_resets(random_env(dut, SEED + 17), 80)
+
+
 # Port resets alone
 
 
@@ -839,6 +859,10 @@ CASES = [
     "random_ratio_jitter_resets_1",
     "random_ratio_jitter_resets_2",
     "random_ratio_jitter_resets_3",
+    "random_ratio_jitter_resets_4",
+    "random_ratio_jitter_resets_5",
+    "random_ratio_jitter_resets_6",
+    "random_ratio_jitter_resets_7",
     "port_reset_at_each_beat_40",
     "port_reset_at_each_beat_160",
     "port_reset_idle",
@@ -880,6 +904,10 @@ LISTED = {
         "random_ratio_jitter_resets_0",
         "random_ratio_jitter_resets_1",
         "random_ratio_jitter_resets_3",
+        "random_ratio_jitter_resets_4",
+        "random_ratio_jitter_resets_5",
+        "random_ratio_jitter_resets_6",
+        "random_ratio_jitter_resets_7",
         "port_reset_with_full_fifo_waits_for_room",
         "port_reset_twice_while_marker_waits",
     )
