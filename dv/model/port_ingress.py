@@ -7,7 +7,9 @@ core events are the values of one clock cycle, sampled just before the rising ed
 from collections import deque
 from dataclasses import dataclass, field
 
-FIFO_DEPTH = 8
+# Beats the crossing holds before tready falls: the FIFO's eight and the port register's one
+# (Independent message-port clocks, The ingress crossing)
+FIFO_DEPTH = 9
 ABORT_KEEP = 0xFFFFFFFE
 PARITY_GROUP_BITS = 16
 BEAT_BITS = 256

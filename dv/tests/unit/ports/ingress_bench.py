@@ -4,7 +4,7 @@ import random
 from collections import deque
 from dataclasses import dataclass
 
-from model.port_ingress import ABORT_BEAT, Beat, IngressModel
+from model.port_ingress import ABORT_BEAT, FIFO_DEPTH, Beat, IngressModel
 
 FULL_KEEP = 0xFFFFFFFF
 
@@ -109,7 +109,7 @@ class BehaviouralCrossing:
         self.port_period = 1e6 / port_mhz
         self.core_period = 1e6 / core_mhz
         self.jitter = jitter
-        self.depth = 8 + (1 if self.faults.extra_entry else 0)
+        self.depth = FIFO_DEPTH + (1 if self.faults.extra_entry else 0)
         self.model = IngressModel()
         self.source = Source(random.Random(seed + 1))
         self.sink_rng = random.Random(seed + 2)

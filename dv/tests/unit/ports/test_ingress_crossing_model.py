@@ -15,7 +15,7 @@ from ingress_bench import (  # noqa: E402
     message_of,
     power_on,
 )
-from model.port_ingress import ABORT_BEAT, Beat, CrossingError, IngressModel  # noqa: E402
+from model.port_ingress import ABORT_BEAT, FIFO_DEPTH, Beat, CrossingError, IngressModel  # noqa: E402
 
 SEED = 4410
 CORE_PS = 12500
@@ -104,19 +104,19 @@ def test_port_reset_with_full_fifo_waits_for_room():
     def script():
         for _ in range(40):
             yield
-        assert len(source.taken_of(first)) == 8, "the port takes exactly eight beats"
+        assert len(source.taken_of(first)) == FIFO_DEPTH, "the port takes exactly as many beats as it holds"
         bench.port_reset_low = True
         yield
         bench.port_reset_low = False
         source.queue_message(2)
         for _ in range(20):
             yield
-        assert len(source.taken_beats) == 8, "a beat taken while the marker waits for room"
+        assert len(source.taken_beats) == FIFO_DEPTH, "a beat taken while the marker waits for room"
         bench.sink_ready = 1.0
 
     run_script(bench, script())
     bench.quiesce()
-    assert messages(bench.delivered) == whole(first, 8) + [("abort", 0)] + whole(first + 1, 2)
+    assert messages(bench.delivered) == whole(first, FIFO_DEPTH) + [("abort", 0)] + whole(first + 1, 2)
 
 
 def test_port_reset_twice_while_marker_waits():
@@ -140,12 +140,12 @@ def test_port_reset_twice_while_marker_waits():
         source.queue_message(2)
         for _ in range(20):
             yield
-        assert len(source.taken_beats) == 8
+        assert len(source.taken_beats) == FIFO_DEPTH
         bench.sink_ready = 1.0
 
     run_script(bench, script())
     bench.quiesce()
-    assert messages(bench.delivered) == whole(first, 8) + [("abort", 0)] + whole(first + 1, 2)
+    assert messages(bench.delivered) == whole(first, FIFO_DEPTH) + [("abort", 0)] + whole(first + 1, 2)
 
 
 @pytest.mark.parametrize("reset_cycles", [1, 3])

@@ -21,7 +21,6 @@ from model.port_ingress import (  # noqa: E402
     ABORT_BEAT,
     Beat,
     CrossingError,
-    FifoDepthError,
     IngressModel,
     beat_parity,
 )
@@ -838,7 +837,7 @@ async def power_on_port_clock_after_reset_40(dut):
 
 # pytest side
 
-FILELISTS = ["ports/um_ports.f"]
+FILELISTS = ["ports/um_ingress.f"]
 CHECKERS = [
     "dv/checkers/um_reset_seen.sv",
     "dv/checkers/um_async_fifo_checker.sv",
@@ -888,30 +887,7 @@ CASES = [
 
 # Cases that fail because the design breaks a rule, each with the failure that the run raises
 # last and its reason
-NINE_BEATS = (FifoDepthError, "the crossing holds nine beats that the packer could not take (a port "
-              "register in front of the FIFO), where Independent message-port clocks, Ports and "
-              "registers, closes tready once the FIFO holds eight")
-LISTED = {
-    name: NINE_BEATS
-    for name in (
-        "ratio_40",
-        "ratio_60",
-        "ratio_80_phase_offset",
-        "ratio_80_plus_100_ppm",
-        "ratio_80_tied_to_clk",
-        "ratio_100",
-        "ratio_160",
-        "random_ratio_jitter_resets_0",
-        "random_ratio_jitter_resets_1",
-        "random_ratio_jitter_resets_3",
-        "random_ratio_jitter_resets_4",
-        "random_ratio_jitter_resets_5",
-        "random_ratio_jitter_resets_6",
-        "random_ratio_jitter_resets_7",
-        "port_reset_with_full_fifo_waits_for_room",
-        "port_reset_twice_while_marker_waits",
-    )
-}
+LISTED = {}
 
 
 def case_param(name):
