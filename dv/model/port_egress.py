@@ -11,7 +11,7 @@ on only the beat that was held then may be offered.
 """
 
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 ROW_DWORDS = 8
 ROW_BITS = 32 * ROW_DWORDS
@@ -240,7 +240,15 @@ class EgressModel:
     # Expected stream
 
     def _fail(self, text):
-        raise EgressError(f"{self.name} at {self.time} ps: {text}")
+        raise EgressError(f"{self.name} at {self.time} ps: {text} ({self.describe()})")
+
+    def describe(self):
+        flush = "none" if self.flush is None else (
+            f"reset edge {self.flush.reset_edge}, port edges {self.flush.port_edges}, "
+            f"core done {self.flush.core_done}, edges since {self.flush.edges_since_done}")
+        return (f"held {len(self.front)}, closing owed {self.expect_closing}, sink open "
+                f"{self.sink_open}, dropping {self.dropping}, rows waiting {len(self.queue)}, "
+                f"flush: {flush}")
 
     def _next(self):
         """The beat the port may offer next, STOP in front of a row it cannot correct, or
@@ -300,6 +308,15 @@ class EgressModel:
                 self.counts.corrected_rows += 1
             self.queue.append(row.beat)
         self._apply_drop()
+        self._note_stop()
+
+    def row_upset(self, beat, coded):
+        """A row still waiting in its bank now holds `coded`, after an upset in place."""
+        row = decode_row(coded)
+        for index, entry in enumerate(self.queue):
+            if entry == beat:
+                self.queue[index] = STOP if row is None else row.beat
+                break
         self._note_stop()
 
     def core_edge(self, time, rst_n, writes=(), drop=0, stopped=0, run=0):
