@@ -287,6 +287,12 @@ class EgressModel:
         elif not stopped:
             self.stop_since = None
 
+    def _stop_allowed(self):
+        # The flag may also be set while the beat ahead of the row is still offered, because the
+        # row is then the next to move
+        return (self.offered is not None and not self.front and len(self.queue) > 1
+                and self.queue[0] == self.offered and self.queue[1] is STOP)
+
     def _port_state(self):
         """'run', 'flush' or 'either', as the port side may see it now."""
         if self.flush is None:
@@ -399,7 +405,7 @@ class EgressModel:
     def _check_stop(self, time, stopped, run):
         if stopped and not run:
             self._fail("core_stopped high while core_run is low")
-        if stopped and self.stop_since is None:
+        if stopped and self.stop_since is None and not self._stop_allowed():
             self._fail("core_stopped high with no row it cannot correct at the head")
         if (not stopped and run and self.stop_since is not None
                 and time > self.stop_since + self.stop_core_edges * self.core_period

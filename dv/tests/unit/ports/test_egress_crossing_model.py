@@ -359,3 +359,17 @@ def test_drop_pulse_in_flush_rejected():
     bench.core_reset()
     with pytest.raises(EgressError, match="flush is pending"):
         bench.core(drop=1)
+
+
+def test_stop_allowed_while_the_beat_ahead_is_offered():
+    bench = Bench()
+    bench.power_on()
+    rows = message_rows(bench.rng, 24)
+    bench.core_coded([encode_row(rows[0]), encode_row(rows[1], poison=True)])
+    bench.port(rows[0].beat, 0)
+    bench.stopped = 1
+    for _ in range(10):
+        bench.core()
+    bench.port(rows[0].beat, 1)
+    for _ in range(10):
+        bench.core()

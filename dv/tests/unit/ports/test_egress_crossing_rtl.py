@@ -462,28 +462,31 @@ async def poisoned_row_stops_port(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def output_register_copy_flips(dut):
-    """One copy of each voted register flips one bit at a time while the sink holds a beat:
-    the offer does not change and the copies agree again at the next edge."""
+async def voted_copy_flips(dut):
+    """One copy of a voted register flips one bit at a time while the sink holds a beat, which
+    covers a copy of the output register's data, TLAST, TUSER and valid flag and of the port
+    state. The offer does not change and the copies agree again two edges later."""
     bench = await started(dut, SEED + 57, 80)
     registers = vote_registers(dut)
     assert registers, "setup: no voted register found"
     dut._log.info(f"voted registers: {[register._path for register in registers]}")
     flips = 0
-    for _ in range(6):
+    for register in registers:
+        width = len(register.copy0_q)
+        bits = range(width) if width <= 64 else bench.rng.sample(range(width), 24)
         await hold_first_rows(bench, [40], 1)
-        for register in registers:
+        for bit in bits:
             copy = getattr(register, f"copy{bench.rng.randrange(3)}_q")
-            flip(copy, bench.rng.randrange(len(copy)))
+            flip(copy, bit)
             flips += 1
             await bench.port_cycles(2)
             await bench.core_cycles(2)
             values = [int(getattr(register, f"copy{index}_q").value) for index in range(3)]
-            assert values.count(values[0]) == 3, f"{register._path} copies not scrubbed"
+            assert values.count(values[0]) == 3, f"{register._path} bit {bit} not scrubbed"
         bench.ready_force = 1
         await bench.until(bench.settled, 50, "the message delivered")
     await bench.drain()
-    assert flips >= 6
+    dut._log.info(f"{flips} copy flips")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -637,11 +640,10 @@ async def bank_bit_flips_under_traffic(dut):
 
 # pytest entries
 
-RTL = ["lib/um_secded_pkg.sv", "um_pkg.sv", "unpacker/um_unpack_pkg.sv", "lib/um_sync.sv",
-       "lib/um_vote_reg.sv", "lib/um_async_fifo.sv", "lib/um_port_flush.sv",
-       "ports/um_egress_crossing.sv"]
+FILELIST = ["ports/um_egress.f"]
 FIFO_CHECKER = "dv/checkers/um_async_fifo_checker.sv"
 OWN_CHECKERS = ["dv/checkers/um_port_flush_checker.sv", "dv/checkers/um_egress_crossing_checker.sv"]
+UPSET_PLUSARGS = ["+um_async_fifo_upsets", "+um_egress_crossing_upsets"]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
 
 CLEAN = [
@@ -675,7 +677,7 @@ UPSETS = [
     "bank_bit_flip_corrected",
     "bank_double_flip_stops_port",
     "port_reset_while_stopped",
-    "output_register_copy_flips",
+    "voted_copy_flips",
     "core_reset_with_upsets_in_flush",
     "long_port_reset_with_upsets",
     "bank_bit_flips_under_traffic",
@@ -701,7 +703,8 @@ def cases(names):
 
 @pytest.mark.parametrize("testcase", cases(CLEAN))
 def test_egress_crossing(testcase):
-    run(name="egress_crossing", toplevel="um_egress_crossing", rtl=RTL, sources=sources(True),
+    run(name="egress_crossing", toplevel="um_egress_crossing", filelists=FILELIST,
+        sources=sources(True),
         defines=DEFINES, testcase=testcase, shared=True,
         listed=LISTED[testcase][0] if testcase in LISTED else None)
 
@@ -710,7 +713,7 @@ def test_egress_crossing(testcase):
 # flip stored bits or pointer copies build without it
 @pytest.mark.parametrize("testcase", cases(UPSETS))
 def test_egress_crossing_upsets(testcase):
-    run(name="egress_crossing_upsets", toplevel="um_egress_crossing", rtl=RTL,
+    run(name="egress_crossing_upsets", toplevel="um_egress_crossing", filelists=FILELIST,
         sources=sources(False), defines=DEFINES, testcase=testcase, shared=True,
-        plusargs=["+um_async_fifo_upsets"],
+        plusargs=UPSET_PLUSARGS,
         listed=LISTED[testcase][0] if testcase in LISTED else None)
