@@ -451,8 +451,10 @@ class EgressModel:
                 self._cut(time, state)
             self.sink_open = False
             self.message = []
-            if state == "either" and self.front:
-                # A port side still flushing clears the held beat, one that runs offers it
+            if self.front:
+                # The flush keeps a beat offered until the sink takes it or its own port reset,
+                # and a port that runs offers after a reset what its register holds, so a held
+                # beat that no open message needs may go either way
                 self.front_optional = True
         if state == "flush":
             # A beat held for a sink that has now forgotten its message is cleared

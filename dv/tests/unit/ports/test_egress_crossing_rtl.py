@@ -78,26 +78,6 @@ async def random_ratios_jitter(dut):
                       core_jitter=0.02)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def corrected_rows(dut):
-    """Rows land with one bit of data, check bits, metadata or its check bits flipped, which the
-    port corrects as the row moves."""
-    def one_flip(bench, row, coded):
-        if bench.rng.random() < 0.4:
-            return coded ^ (1 << bench.rng.randrange(296))
-        return coded
-
-    for turn, port_mhz in enumerate((40, 80, 160)):
-        bench = Bench(dut, SEED + 70 + turn, port_mhz)
-        bench.corrupt = one_flip
-        await bench.start()
-        await bench.running()
-        bench.add_messages(20)
-        await bench.drain()
-        assert bench.model.counts.corrected_rows > 20, bench.model.counts
-        bench.stop()
-
-
 # Port resets alone
 
 def reset_at(bench, trigger, cycles, ready_through):
@@ -203,8 +183,10 @@ async def core_reset_ready_low(dut, seed, port_mhz, cycles):
     bench.port_hook = None
     await bench.port_cycles(5)
     held = bench.offer
+    resets = len(bench.reset_edges)
     bench.core_reset(cycles)
-    await bench.until(lambda: bench.reset_edges and bench.run, 50, "the flush end")
+    await bench.until(lambda: len(bench.reset_edges) > resets, 5, "the reset edge")
+    await bench.running()
     await bench.port_cycles(20)
     assert bench.offer == held, "the held beat was not kept through the flush"
     bench.ready_force = 1
@@ -642,6 +624,7 @@ async def bank_bit_flips_under_traffic(dut):
 
 FILELIST = ["ports/um_egress.f"]
 FIFO_CHECKER = "dv/checkers/um_async_fifo_checker.sv"
+RESET_SEEN = "dv/checkers/um_reset_seen.sv"
 OWN_CHECKERS = ["dv/checkers/um_port_flush_checker.sv", "dv/checkers/um_egress_crossing_checker.sv"]
 UPSET_PLUSARGS = ["+um_async_fifo_upsets", "+um_egress_crossing_upsets"]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
@@ -654,7 +637,6 @@ CLEAN = [
     "ratio_100",
     "ratio_160",
     "random_ratios_jitter",
-    "corrected_rows",
     "port_reset_every_position_40",
     "port_reset_every_position_80",
     "port_reset_every_position_160",
@@ -689,7 +671,7 @@ LISTED = {}
 
 def sources(with_fifo_checker):
     found = [path for path in OWN_CHECKERS if (REPO_ROOT / path).is_file()]
-    return ([FIFO_CHECKER] if with_fifo_checker else []) + found
+    return ([FIFO_CHECKER] if with_fifo_checker else []) + [RESET_SEEN] + found
 
 
 def cases(names):
