@@ -223,7 +223,10 @@ class Bench:
             port_reset = int(dut.core_port_reset.value)
             await RisingEdge(dut.clk)
             now = get_sim_time("ps")
-            assert run == (not pending), f"core_run {run} with core_pending {pending} at {now} ps"
+            # core_run may also fall with rst_n, one edge before S rises
+            assert not (run and pending), f"core_run and core_pending both high at {now} ps"
+            if rst_n:
+                assert run == (not pending), f"core_run {run} with core_pending {pending} at {now} ps"
             self._check_port_reset_bit(now, port_reset)
             if not rst_n and not self.in_core_reset:
                 self.reset_edges.append(now)
@@ -310,6 +313,14 @@ class Bench:
                 self.taken_in_message = 0 if beat.last else self.taken_in_message + 1
 
     # Waiting
+
+    async def port_falling(self):
+        """Upsets are deposited at a falling edge, where every flop is settled, because a value
+        read at a rising edge may still be the one before it and would be written back stale."""
+        await FallingEdge(self.dut.m_clk)
+
+    async def core_falling(self):
+        await FallingEdge(self.dut.clk)
 
     async def port_cycles(self, count):
         for _ in range(count):
@@ -430,3 +441,44 @@ def flip(handle, *bits):
 
 def vote_registers(dut):
     return find_instances(dut, "copy0_q", "copy1_q", "copy2_q", depth=4)
+
+
+# Copies that sit in plain arrays, not in voted registers: the port state copies, named in the
+# egress checker's bind (u_port.state_copy), and the phase copies of the port flush, found as the
+# instance with core_copy and port_copy as its checker's bind names them
+COPIES = 3
+
+
+def copy_arrays(dut):
+    arrays = []
+    try:
+        arrays.append(dut.u_port.state_copy)
+    except AttributeError:
+        pass
+    for flush in find_instances(dut, "core_copy", "port_copy"):
+        arrays += [flush.core_copy, flush.port_copy]
+    return arrays
+
+
+def copy_values(handle):
+    value = handle.value
+    if isinstance(value, (list, tuple)):
+        return [int(item) for item in value]
+    flat = int(value)
+    width = len(handle) // COPIES
+    return [(flat >> (width * copy)) & ((1 << width) - 1) for copy in range(COPIES)]
+
+
+def copy_width(handle):
+    value = handle.value
+    if isinstance(value, (list, tuple)):
+        return len(handle[0])
+    return len(handle) // COPIES
+
+
+def flip_copy(handle, copy, bit):
+    value = handle.value
+    if isinstance(value, (list, tuple)):
+        flip(handle[copy], bit)
+    else:
+        flip(handle, copy * copy_width(handle) + bit)

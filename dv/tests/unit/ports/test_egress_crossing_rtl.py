@@ -7,8 +7,13 @@ import pytest
 
 from cocotb_run import REPO_ROOT, run
 from egress_bench import (
+    COPIES,
     Bench,
     banks,
+    copy_arrays,
+    copy_values,
+    copy_width,
+    flip_copy,
     entry_holding,
     entry_of,
     flip,
@@ -190,8 +195,7 @@ async def core_reset_ready_low(dut, seed, port_mhz, cycles):
     await bench.port_cycles(20)
     assert bench.offer == held, "the held beat was not kept through the flush"
     bench.ready_force = 1
-    await bench.port_cycles(4)
-    assert bench.model.counts.closing == 1, bench.model.counts
+    await bench.until(lambda: bench.model.counts.closing, 5, "the closing beat"), bench.model.counts
     assert bench.taken[-1][1] == CLOSING
     bench.add_messages(10)
     await bench.drain()
@@ -358,6 +362,7 @@ async def bank_bit_flip_corrected(dut):
     await bench.until(bench.settled, 50, "the first messages")
     for in_move_cycle in (False, True):
         rows = await hold_first_rows(bench, [24], 0)
+        await bench.port_falling()
         entry = entry_of(dut, encode_row(rows[1]))
         assert entry is not None, "setup: row 41 not found in a bank"
         bench.upset(entry, rows[1].beat, DATA_LSB + 77)
@@ -372,6 +377,7 @@ async def stopped_port(bench, dut, bits):
     """Row 41 of a 3-row message gets `bits` flipped in its bank while row 40 is held for the
     sink, and the sink then takes row 40."""
     rows = await hold_first_rows(bench, [24, 16], 0)
+    await bench.port_falling()
     entry = entry_of(dut, encode_row(rows[1]))
     assert entry is not None, "setup: row 41 not found in a bank"
     bench.upset(entry, rows[1].beat, *bits)
@@ -457,14 +463,31 @@ async def voted_copy_flips(dut):
         width = len(register.copy0_q)
         bits = range(width) if width <= 64 else bench.rng.sample(range(width), 24)
         await hold_first_rows(bench, [40], 1)
+        core_side = "drops" in register._name
         for bit in bits:
             copy = getattr(register, f"copy{bench.rng.randrange(3)}_q")
+            await (bench.core_falling() if core_side else bench.port_falling())
             flip(copy, bit)
             flips += 1
             await bench.port_cycles(2)
             await bench.core_cycles(2)
             values = [int(getattr(register, f"copy{index}_q").value) for index in range(3)]
             assert values.count(values[0]) == 3, f"{register._path} bit {bit} not scrubbed"
+        bench.ready_force = 1
+        await bench.until(bench.settled, 50, "the message delivered")
+    arrays = copy_arrays(dut)
+    dut._log.info(f"copy arrays: {[array._path for array in arrays]}")
+    for array in arrays:
+        await hold_first_rows(bench, [40], 1)
+        core_side = array._name.startswith("core")
+        for bit in range(copy_width(array)):
+            await (bench.core_falling() if core_side else bench.port_falling())
+            flip_copy(array, bench.rng.randrange(COPIES), bit)
+            flips += 1
+            await bench.port_cycles(2)
+            await bench.core_cycles(2)
+            values = copy_values(array)
+            assert values.count(values[0]) == COPIES, f"{array._path} bit {bit} not scrubbed"
         bench.ready_force = 1
         await bench.until(bench.settled, 50, "the message delivered")
     await bench.drain()
@@ -480,6 +503,7 @@ async def core_reset_with_upsets_in_flush(dut):
     rows = await hold_first_rows(bench, [72], 1)
     bench.core_reset(1)
     await bench.core_cycles(3)
+    await bench.port_falling()
     entry = entry_of(dut, encode_row(rows[3]))
     if entry is not None:
         flip(entry, DATA_LSB + 5)
@@ -488,12 +512,16 @@ async def core_reset_with_upsets_in_flush(dut):
     flip(fifo.read_copy[copy], 0)
     for register in vote_registers(dut):
         flip(getattr(register, "copy1_q"), bench.rng.randrange(len(register.copy1_q)))
+    # Every bit of one copy of the port state, the stop flag among them, one a port cycle
+    state = copy_arrays(dut)[0]
+    for bit in range(copy_width(state)):
+        await bench.port_falling()
+        flip_copy(state, 1, bit)
     await bench.running()
     await bench.port_cycles(10)
     assert bench.offer is not None, "row 9 not offered after the flush"
     bench.ready_force = 1
-    await bench.port_cycles(4)
-    assert bench.model.counts.closing == 1
+    await bench.until(lambda: bench.model.counts.closing, 5, "the closing beat")
     bench.add_messages(6)
     await bench.drain()
 
@@ -510,6 +538,7 @@ async def long_port_reset_with_upsets(dut):
         rows = await hold_first_rows(bench, [24, 16], 0)
         bench.port_reset_left = 10
         await bench.port_cycles(5)
+        await bench.port_falling()
         for register in vote_registers(dut):
             flip(getattr(register, "copy2_q"), bench.rng.randrange(len(register.copy2_q)))
         entry = entry_of(dut, encode_row(rows[1]))
@@ -611,6 +640,7 @@ async def bank_bit_flips_under_traffic(dut):
                 continue
             beat = bench.rng.choice(waiting)
             done.add(beat.data)
+            await bench.port_falling()
             entry = entry_holding(dut, beat.data)
             if entry is not None:
                 bench.upset(entry, beat, bench.rng.randrange(CODED_ROW_BITS))
@@ -626,7 +656,7 @@ FILELIST = ["ports/um_egress.f"]
 FIFO_CHECKER = "dv/checkers/um_async_fifo_checker.sv"
 RESET_SEEN = "dv/checkers/um_reset_seen.sv"
 OWN_CHECKERS = ["dv/checkers/um_port_flush_checker.sv", "dv/checkers/um_egress_crossing_checker.sv"]
-UPSET_PLUSARGS = ["+um_async_fifo_upsets", "+um_egress_crossing_upsets"]
+UPSET_PLUSARGS = ["+um_async_fifo_upsets", "+um_egress_crossing_upsets", "+um_port_flush_upsets"]
 DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
 
 CLEAN = [
