@@ -115,6 +115,13 @@ class Bench:
         for task in self.tasks:
             task.cancel()
 
+    def stop_port_clock(self):
+        self.tasks[1].cancel()
+
+    def start_port_clock(self):
+        self.port_start_ps = 0
+        self.tasks[1] = cocotb.start_soon(self._port_clock())
+
     async def _port_clock(self):
         if self.port_start_ps:
             await Timer(self.port_start_ps, unit="ps")

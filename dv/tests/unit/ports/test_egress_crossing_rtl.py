@@ -19,6 +19,7 @@ from egress_bench import (
     flip,
     vote_registers,
 )
+from cocotb.triggers import Timer
 from model.port_egress import CLOSING, CODED_ROW_BITS, DATA_LSB, META_LSB, encode_row
 
 SEED = 4104
@@ -81,6 +82,50 @@ async def random_ratios_jitter(dut):
         port_mhz = round(rng.uniform(40.0, 160.0), 3)
         await traffic(dut, SEED + 60 + turn, port_mhz, messages=25, jitter=0.02,
                       core_jitter=0.02)
+
+
+# Rows per core cycle that one class gets with every row committed and the sink always ready,
+# from the output table of the plan's throughput section (every change late, mean)
+ROWS_PER_CORE_CYCLE = {60: 0.65, 80: 0.74, 100: 0.80, 160: 0.93}
+
+
+async def throughput(dut, seed, port_mhz):
+    bench = await started(dut, seed, port_mhz)
+    bench.vary_ready_share = False
+    bench.vary_write_share = False
+    bench.ready_force = 1
+    bench.add_messages(lengths=[128] * 40)
+    await bench.until(lambda: len(bench.taken) >= 16, 20, "the first rows")
+    first_time, first_count = bench.taken[-1][0], len(bench.taken)
+    await bench.until(lambda: len(bench.taken) >= first_count + 200, 100, "200 more rows")
+    rows = len(bench.taken) - first_count
+    cycles = (bench.taken[-1][0] - first_time) / bench.core_ps
+    rate = rows / cycles
+    dut._log.info(f"{port_mhz} MHz: {rate:.3f} rows per core cycle")
+    await bench.drain()
+    assert rate >= ROWS_PER_CORE_CYCLE[port_mhz], (
+        f"{rate:.3f} rows per core cycle at {port_mhz} MHz, below "
+        f"{ROWS_PER_CORE_CYCLE[port_mhz]}")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def throughput_60(dut):
+    await throughput(dut, SEED + 80, 60)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def throughput_80(dut):
+    await throughput(dut, SEED + 81, 80)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def throughput_100(dut):
+    await throughput(dut, SEED + 82, 100)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def throughput_160(dut):
+    await throughput(dut, SEED + 83, 160)
 
 
 # Port resets alone
@@ -327,6 +372,59 @@ async def port_clock_starts_late(dut):
     bench.add_messages(10)
     await bench.drain()
     assert bench.tuser_beats == 0
+
+
+async def power_on_ones(dut, seed, port_mhz, port_start_ps):
+    """Every copy of the output register and of the port state is set to ones just after
+    power-on, so the valid flag is set over a beat of ones. Nothing may be offered before the
+    first flush is done."""
+    bench = Bench(dut, seed, port_mhz, port_phase_ps=0, port_start_ps=port_start_ps)
+    await bench.start()
+    await Timer(1, unit="ns")
+    targets = [getattr(register, f"copy{copy}_q") for register in vote_registers(dut)
+               if "drops" not in register._name for copy in range(COPIES)]
+    try:
+        targets.append(dut.u_port.state_copy)
+    except AttributeError:
+        pass
+    for handle in targets:
+        handle.value = (1 << len(handle)) - 1
+    await bench.running(20)
+    bench.add_messages(10)
+    await bench.drain()
+    assert bench.tuser_beats == 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_valid_set_160(dut):
+    await power_on_ones(dut, SEED + 90, 160, 0)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_valid_set_40_late_clock(dut):
+    await power_on_ones(dut, SEED + 91, 40, 1_037_500)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def port_clock_stops_mid_message(dut):
+    """The port clock stops after the sink took two beats of a message, and a core reset comes
+    while it is stopped: the flush waits and core_run stays low. When the clock returns the
+    flush ends, the message is closed with the closing beat and the next messages are whole."""
+    bench = await started(dut, SEED + 92, 80)
+    bench.vary_ready_share = False
+    bench.ready_force = 1
+    bench.add_messages(lengths=[64, 64])
+    await bench.until(lambda: bench.taken_in_message == 2, 20, "two beats taken")
+    bench.stop_port_clock()
+    await bench.core_cycles(40)
+    bench.core_reset(2)
+    await bench.core_cycles(200)
+    assert not bench.run and bench.pending, "the flush ended with the port clock stopped"
+    bench.start_port_clock()
+    await bench.running(20)
+    await bench.until(lambda: bench.model.counts.closing, 5, "the closing beat")
+    bench.add_messages(6)
+    await bench.drain()
 
 
 async def hold_first_rows(bench, lengths, taken):
@@ -684,6 +782,13 @@ CLEAN = [
     "core_reset_then_port_reset_held_last",
     "flush_slow_port_banks_full",
     "port_reset_after_flush_with_held_beat",
+    "throughput_60",
+    "throughput_80",
+    "throughput_100",
+    "throughput_160",
+    "power_on_valid_set_160",
+    "power_on_valid_set_40_late_clock",
+    "port_clock_stops_mid_message",
 ]
 UPSETS = [
     "bank_bit_flip_corrected",
