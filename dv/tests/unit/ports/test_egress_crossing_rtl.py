@@ -213,6 +213,30 @@ async def port_reset_sink_ready_through_reset(dut):
     await reset_positions(dut, SEED + 13, 100, ready_through=True)
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def drops_back_to_back_160(dut):
+    """At 160 MHz the sink takes the first beat of every 2-row message and is then reset, so the
+    drop count steps as fast as the port allows. Every drop is counted once on the core side."""
+    bench = await started(dut, SEED + 14, 160)
+    bench.vary_ready_share = False
+    bench.ready_force = 1
+    messages = 40
+
+    def cut(b):
+        if b.taken_in_message == 1 and not b.port_reset_left:
+            b.port_reset_left = 1
+
+    bench.port_hook = cut
+    bench.add_messages(lengths=[16] * messages)
+    await bench.until(bench.settled, 100, "every message cut")
+    bench.port_hook = None
+    await bench.core_cycles(30)
+    assert bench.model.counts.drops == messages, bench.model.counts
+    assert bench.drop_pulses == messages, f"{bench.drop_pulses} core_drop pulses"
+    bench.add_messages(4)
+    await bench.drain()
+
+
 # Core resets alone
 
 async def core_reset_ready_low(dut, seed, port_mhz, cycles):
@@ -460,9 +484,12 @@ async def bank_bit_flip_corrected(dut):
     await bench.until(bench.settled, 50, "the first messages")
     for in_move_cycle in (False, True):
         rows = await hold_first_rows(bench, [24], 0)
-        await bench.port_falling()
         entry = entry_of(dut, encode_row(rows[1]))
         assert entry is not None, "setup: row 41 not found in a bank"
+        if in_move_cycle:
+            # The sink takes row 40 at the next rising edge, where row 41 would move
+            bench.ready_force = 1
+        await bench.port_falling()
         bench.upset(entry, rows[1].beat, DATA_LSB + 77)
         if not in_move_cycle:
             await bench.port_cycles(3)
@@ -634,17 +661,19 @@ async def long_port_reset_with_upsets(dut):
     bench = await started(dut, SEED + 59, 80)
     for bits in ((DATA_LSB + 130,), (DATA_LSB + 130, DATA_LSB + 140)):
         rows = await hold_first_rows(bench, [24, 16], 0)
-        bench.port_reset_left = 10
-        await bench.port_cycles(5)
+        state = reset_at(bench, lambda b: True, 10, False)
+        await bench.port_cycles(6)
         await bench.port_falling()
         for register in vote_registers(dut):
             flip(getattr(register, "copy2_q"), bench.rng.randrange(len(register.copy2_q)))
         entry = entry_of(dut, encode_row(rows[1]))
         assert entry is not None, "setup: the next row not found in a bank"
         bench.upset(entry, rows[1].beat, *bits)
-        await bench.port_cycles(8)
-        assert bench.offer is not None and bench.offer == rows[0].beat, \
-            "the held beat is not offered unchanged after the reset"
+        bench.ready_force = 0
+        await bench.until(lambda: state["done"], 5, "the end of the reset")
+        bench.port_hook = None
+        assert state["after"] == rows[0].beat, \
+            "the held beat is not offered unchanged in the first cycle after the reset"
         bench.ready_force = 1
         if len(bits) == 1:
             await bench.until(bench.settled, 50, "the messages delivered")
@@ -769,6 +798,7 @@ CLEAN = [
     "port_reset_every_position_80",
     "port_reset_every_position_160",
     "port_reset_sink_ready_through_reset",
+    "drops_back_to_back_160",
     "core_reset_1_cycle_sink_ready_low",
     "core_reset_3_cycles_sink_ready_low",
     "core_reset_1_cycle_sink_ready_low_40",
