@@ -489,12 +489,17 @@ async def bank_bit_flip_corrected(dut):
         if in_move_cycle:
             # The sink takes row 40 at the next rising edge, where row 41 would move
             bench.ready_force = 1
+        held_before = int(dut.u_checker.held_moves.value)
         await bench.port_falling()
         bench.upset(entry, rows[1].beat, DATA_LSB + 77)
         if not in_move_cycle:
             await bench.port_cycles(3)
         bench.ready_force = 1
         await bench.until(bench.settled, 50, "the message delivered")
+        # The checker counts the cycles in which a changed syndrome held the head
+        if in_move_cycle:
+            held = int(dut.u_checker.held_moves.value) - held_before
+            assert held >= 1, "the flip in the cycle of the move held nothing"
     await bench.drain()
 
 
