@@ -18,6 +18,8 @@ ASYNC_FIFO_SHAPES := "8 307" "4 296"
 # of the shared packages, so unused parameters are not reported for it.
 EGRESS_FILELIST := rtl/ports/um_egress.f
 EGRESS_TOP := um_egress_crossing
+# The port flush, which no unit instantiates yet, linted as its own top in both builds
+PORT_FLUSH_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_port_flush.sv
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -74,7 +76,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(EGRESS_FILELIST) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(EGRESS_FILELIST) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -115,6 +117,11 @@ lint:
 	    --top-module $(EGRESS_TOP); \
 	  $(SLANG_LINT) -q $${defines:+-D "$$defines"} -F $(EGRESS_FILELIST) --top $(EGRESS_TOP); \
 	done
+	@echo "lint: port flush, with and without the synchronizers' random delay"
+	$(VERILATOR_LINT) $(PORT_FLUSH_SOURCES) --top-module um_port_flush
+	$(VERILATOR_LINT) +define+UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top-module um_port_flush
+	$(SLANG_LINT) -q $(PORT_FLUSH_SOURCES) --top um_port_flush
+	$(SLANG_LINT) -q -D UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top um_port_flush
 	@echo "lint: clean"
 
 test:
