@@ -229,7 +229,6 @@ class EgressModel:
         self.in_reset = False
         self.offered = None
         self.port_in_reset = False
-        self.front_optional = False
         self.drop_windows = deque()
         self.counts = Counts()
         self.delivered = []
@@ -452,10 +451,10 @@ class EgressModel:
             self.sink_open = False
             self.message = []
             if self.front:
-                # The flush keeps a beat offered until the sink takes it or its own port reset,
-                # and a port that runs offers after a reset what its register holds, so a held
-                # beat that no open message needs may go either way
-                self.front_optional = True
+                # A beat held through a flush belongs to a message the core reset cut, so a port
+                # reset clears it with the closing beat, also when it would start a message
+                self.front.clear()
+                self.expect_closing = False
         if state == "flush":
             # A beat held for a sink that has now forgotten its message is cleared
             self.front.clear()
@@ -489,11 +488,6 @@ class EgressModel:
         if not valid:
             self.offered = None
             return
-        if self.front_optional:
-            self.front_optional = False
-            if self.front and beat != self.front[0]:
-                self.front.clear()
-                self.expect_closing = False
         wanted = self._next()
         if wanted is False:
             self._fail(f"offered {beat.short()} with nothing to offer")

@@ -373,3 +373,22 @@ def test_stop_allowed_while_the_beat_ahead_is_offered():
     bench.port(rows[0].beat, 1)
     for _ in range(10):
         bench.core()
+
+
+def test_port_reset_after_flush_clears_held_first_beat():
+    bench = Bench()
+    bench.power_on()
+    rows = message_rows(bench.rng, 16)
+    bench.core(rows)
+    bench.idle_port(3)
+    bench.port(rows[0].beat, 0)
+    bench.core_reset()
+    for _ in range(8):
+        bench.port(rows[0].beat, 0)
+    bench.run = 1
+    bench.core()
+    for _ in range(8):
+        bench.port(rows[0].beat, 0)
+    bench.port(rst_n=0)
+    with pytest.raises(EgressError, match="nothing to offer"):
+        bench.port(rows[0].beat, 1)
