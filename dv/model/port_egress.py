@@ -1,14 +1,4 @@
-"""Egress crossing of one message port, seen from its core-side writes and its port handshakes.
-
-The model is fed every core clock edge and every port clock edge in time order, with the values
-that the edge samples, and raises ``EgressError`` as soon as the port does something that the
-rules of the independent message-port clocks do not allow. Times are in picoseconds.
-
-Which port edge first sees a core reset, and when the port side runs again after a flush, depend
-on the synchronizers. The model takes the latest edge that the rules allow for each, so a beat
-taken up to the fourth port edge after the reset edge is accepted in order, and from the fifth
-on only the beat that was held then may be offered.
-"""
+"""Egress crossing of one message port, judged edge by edge from its writes and handshakes."""
 
 from collections import deque
 from dataclasses import dataclass
@@ -34,7 +24,9 @@ DATA_LSB = ROW_CHECK_BITS
 META_CHECK_LSB = DATA_LSB + ROW_BITS
 META_LSB = META_CHECK_LSB + META_CHECK_BITS
 
-# Port edges after the reset edge up to which the port may still take or offer a new beat
+# Which port edge first sees a core reset depends on the synchronizers, so the model takes the
+# latest the rules allow. A beat taken up to the fourth port edge after the reset edge is taken
+# in order, and from the fifth only the beat held then may be offered.
 LAST_OPEN_EDGE = 4
 # Port edges after the core side runs again within which the port side may still be flushing
 RUN_EDGES = 5
@@ -232,9 +224,7 @@ class EgressModel:
         self.drop_windows = deque()
         self.counts = Counts()
         self.delivered = []
-        self.message = []
         self.time = 0
-        self.log = []
 
     # Expected stream
 
@@ -278,7 +268,8 @@ class EgressModel:
         self._note_stop()
 
     def _note_stop(self):
-        stopped = (not self.front and not self.expect_closing and self.queue and self.queue[0] is STOP
+        stopped = (not self.front and not self.expect_closing and self.queue
+                   and self.queue[0] is STOP
                    and (self.flush is None or self.flush.core_done is not None))
         if stopped and self.stop_since is None:
             self.stop_since = self.time
@@ -449,7 +440,6 @@ class EgressModel:
             if self.sink_open:
                 self._cut(time, state)
             self.sink_open = False
-            self.message = []
             if self.front:
                 # A beat held through a flush belongs to a message the core reset cut, so a port
                 # reset clears it with the closing beat, also when it would start a message
@@ -512,12 +502,9 @@ class EgressModel:
             self.counts.closing += 1
         self.counts.taken += 1
         self.delivered.append(beat)
-        self.message.append(beat)
         self.sink_open = not beat.last
-        if beat.last:
-            if not beat.user:
-                self.counts.messages += 1
-            self.message = []
+        if beat.last and not beat.user:
+            self.counts.messages += 1
         self._settle_closing()
 
     # End of a run

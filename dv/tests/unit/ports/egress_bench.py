@@ -233,7 +233,8 @@ class Bench:
             # core_run may also fall with rst_n, one edge before S rises
             assert not (run and pending), f"core_run and core_pending both high at {now} ps"
             if rst_n:
-                assert run == (not pending), f"core_run {run} with core_pending {pending} at {now} ps"
+                assert run == (not pending), \
+                    f"core_run {run} with core_pending {pending} at {now} ps"
             self._check_port_reset_bit(now, port_reset)
             if not rst_n and not self.in_core_reset:
                 self.reset_edges.append(now)
@@ -250,7 +251,8 @@ class Bench:
         # The bit follows m_rst_n through a synchronizer, so only settled levels are judged
         settle = 4 * self.core_ps + 2 * self.port_ps
         if self.port_low_since is not None and now - self.port_low_since > settle:
-            assert bit, f"core_port_reset low at {now} ps with m_rst_n low since {self.port_low_since}"
+            assert bit, \
+                f"core_port_reset low at {now} ps with m_rst_n low since {self.port_low_since}"
         if self.port_low_since is None and now - self.port_high_since > settle:
             assert not bit, f"core_port_reset high at {now} ps with m_rst_n high"
 

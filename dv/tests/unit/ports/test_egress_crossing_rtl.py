@@ -1,4 +1,4 @@
-"""Egress crossing against its reference model: clock ratios, resets, overlapping resets, upsets."""
+"""Egress crossing in simulation, judged by its reference model."""
 
 import random
 
