@@ -855,7 +855,7 @@ def cases(names):
 
 @pytest.mark.parametrize("testcase", cases(CLEAN))
 def test_egress_crossing(testcase):
-    run(name="egress_crossing", toplevel="um_egress_crossing", filelists=FILELIST,
+    run(name="egress_crossing_model", toplevel="um_egress_crossing", filelists=FILELIST,
         sources=sources(True),
         defines=DEFINES, testcase=testcase, shared=True,
         listed=LISTED[testcase][0] if testcase in LISTED else None)
@@ -865,7 +865,7 @@ def test_egress_crossing(testcase):
 # flip stored bits or pointer copies build without it
 @pytest.mark.parametrize("testcase", cases(UPSETS))
 def test_egress_crossing_upsets(testcase):
-    run(name="egress_crossing_upsets", toplevel="um_egress_crossing", filelists=FILELIST,
+    run(name="egress_crossing_model_upsets", toplevel="um_egress_crossing", filelists=FILELIST,
         sources=sources(False), defines=DEFINES, testcase=testcase, shared=True,
         plusargs=UPSET_PLUSARGS,
         listed=LISTED[testcase][0] if testcase in LISTED else None)
