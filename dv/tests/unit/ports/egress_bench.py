@@ -60,6 +60,8 @@ class Bench:
         # Core side
         self.core_cycle = 0
         self.core_reset_left = POWER_ON_CORE_CYCLES
+        # rst_n of the next core cycles, one value a cycle, ahead of core_reset_left
+        self.core_reset_pattern = []
         self.source = deque()
         self.corrupt = None
         self.write_share = 1.0
@@ -194,9 +196,12 @@ class Bench:
             if run_now:
                 assert all(count <= BANK_DEPTH for count in free), f"bank_free {free}"
 
-            rst_n = 0 if self.core_reset_left > 0 else 1
-            if self.core_reset_left > 0:
-                self.core_reset_left -= 1
+            if self.core_reset_pattern:
+                rst_n = self.core_reset_pattern.pop(0)
+            else:
+                rst_n = 0 if self.core_reset_left > 0 else 1
+                if self.core_reset_left > 0:
+                    self.core_reset_left -= 1
             dut.rst_n.value = rst_n
 
             landing = []

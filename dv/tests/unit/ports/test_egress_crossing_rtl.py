@@ -307,6 +307,70 @@ async def core_reset_random_under_traffic(dut):
         bench.stop()
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def two_core_resets_one_cycle_apart(dut):
+    """One-cycle core resets with one cycle between them, with a beat held for the sink, at 160
+    and 40 MHz: one flush, the held beat and the closing beat, then whole messages."""
+    for turn, port_mhz in enumerate((160, 40)):
+        bench = await started(dut, SEED + 24 + turn, port_mhz)
+        await hold_first_rows(bench, [40], 2)
+        bench.core_reset_pattern = [0, 1, 0]
+        await bench.core_cycles(6)
+        await bench.running()
+        bench.ready_force = 1
+        await bench.until(lambda: bench.model.counts.closing, 5, "the closing beat")
+        assert bench.model.counts.flushes == 1, bench.model.counts
+        bench.add_messages(6)
+        await bench.drain()
+        bench.stop()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def core_reset_as_flush_ends(dut):
+    """A second core reset in the cycle after core_run rises, while the port side may still
+    show the first flush's done phase. The flush that follows waits for the port again."""
+    for turn, port_mhz in enumerate((40, 80, 160)):
+        bench = await started(dut, SEED + 26 + turn, port_mhz)
+        await hold_first_rows(bench, [40], 1)
+        rises = len(bench.run_rises)
+        bench.core_reset(1)
+        await bench.until(lambda: len(bench.run_rises) > rises, 20, "the first flush end")
+        bench.core_reset(1)
+        await bench.core_cycles(4)
+        await bench.running()
+        bench.ready_force = 1
+        await bench.until(lambda: bench.model.counts.closing, 5, "the closing beat")
+        bench.add_messages(6)
+        await bench.drain()
+        bench.stop()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def port_reset_while_closing_offered(dut):
+    """The closing beat is offered to a sink that holds tready low, and the port is reset: the
+    beat is cancelled, nothing is counted and the next messages are whole."""
+    bench = await started(dut, SEED + 29, 80)
+    await hold_first_rows(bench, [40], 2)
+    bench.core_reset(1)
+    await bench.core_cycles(3)
+    await bench.running()
+
+    def take_held(b):
+        b.ready_force = 0 if b.offer == CLOSING else 1
+
+    bench.port_hook = take_held
+    await bench.until(lambda: bench.offer == CLOSING, 5, "the closing beat offered")
+    bench.port_hook = None
+    bench.ready_force = 0
+    await bench.port_cycles(4)
+    bench.port_reset_left = 2
+    await bench.port_cycles(4)
+    bench.add_messages(6)
+    await bench.drain()
+    assert bench.model.counts.closing == 0
+    assert bench.drop_pulses == 0
+
+
 # Overlapping resets
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -809,6 +873,9 @@ CLEAN = [
     "core_reset_1_cycle_sink_ready_low_40",
     "core_reset_3_cycles_sink_ready_low_160",
     "core_reset_random_under_traffic",
+    "two_core_resets_one_cycle_apart",
+    "core_reset_as_flush_ends",
+    "port_reset_while_closing_offered",
     "overlapping_resets_random",
     "port_reset_then_core_reset",
     "drop_count_cleared_by_one_cycle_core_reset",
