@@ -496,3 +496,8 @@ def flip_copy(handle, copy, bit):
         flip(handle[copy], bit)
     else:
         flip(handle, copy * copy_width(handle) + bit)
+
+
+def synchronizers(dut):
+    """Every um_sync instance, found by the stage names that the crossing FIFO's test flips."""
+    return find_instances(dut, "first_stage", "sync_out", depth=7)

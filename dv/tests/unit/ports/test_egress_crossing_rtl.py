@@ -14,6 +14,7 @@ from egress_bench import (
     copy_values,
     copy_width,
     flip_copy,
+    synchronizers,
     entry_holding,
     entry_of,
     flip,
@@ -689,6 +690,32 @@ async def voted_copy_flips(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def synchronizer_flips_under_traffic(dut):
+    """One bit of one synchronizer stage flips now and then under random traffic and random
+    port resets. Every value that crosses is kept in three copies, so each flip is outvoted.
+    The synchronizer of the port reset status bit has one copy and is left out."""
+    for turn, port_mhz in enumerate((40, 160)):
+        bench = await started(dut, SEED + 66 + turn, port_mhz)
+        stages = [sync for sync in synchronizers(dut) if "port_reset" not in sync._path]
+        assert stages, "setup: no synchronizer found"
+        dut._log.info(f"{len(stages)} synchronizers")
+        bench.add_messages(30)
+        flips = 0
+        while bench.source or bench.pipeline:
+            await bench.port_cycles(bench.rng.randrange(2, 9))
+            if bench.rng.random() < 0.1:
+                bench.port_reset_left = bench.rng.randrange(1, 4)
+            sync = bench.rng.choice(stages)
+            stage = sync.first_stage if bench.rng.random() < 0.5 else sync.sync_out
+            await bench.core_falling()
+            flip(stage, bench.rng.randrange(len(stage)))
+            flips += 1
+        await bench.drain()
+        bench.stop()
+        assert flips > 20, f"only {flips} flips"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def core_reset_with_upsets_in_flush(dut):
     """Rows 10 to 13 wait in the banks and row 9 is offered to a sink holding tready low when a
     core reset comes. During the flush a bit of row 12, one copy of a read pointer and one copy
@@ -703,7 +730,7 @@ async def core_reset_with_upsets_in_flush(dut):
         flip(entry, DATA_LSB + 5)
     fifo = banks(dut)[0]
     copy = bench.rng.randrange(3)
-    flip(fifo.read_copy[copy], 0)
+    flip_copy(fifo.read_copy, copy, 0)
     for register in vote_registers(dut):
         flip(getattr(register, "copy1_q"), bench.rng.randrange(len(register.copy1_q)))
     # Every bit of one copy of the port state, the stop flag among them, one a port cycle
@@ -897,6 +924,7 @@ UPSETS = [
     "bank_double_flip_stops_port",
     "port_reset_while_stopped",
     "voted_copy_flips",
+    "synchronizer_flips_under_traffic",
     "core_reset_with_upsets_in_flush",
     "long_port_reset_with_upsets",
     "bank_bit_flips_under_traffic",
