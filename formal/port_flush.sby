@@ -4,6 +4,7 @@
 # depth 4 and 2 data bits, with the port side writing or reading.
 [tasks]
 order
+order_bmc
 order_cover
 ingress
 egress
@@ -12,6 +13,8 @@ egress_bmc
 
 [options]
 order: mode prove
+order_bmc: mode bmc
+order_bmc: depth 40
 order_cover: mode cover
 order_cover: depth 60
 ingress: mode prove
@@ -24,6 +27,7 @@ multiclock on
 
 [engines]
 order: abc pdr
+order_bmc: abc bmc3
 order_cover: smtbmc yices
 ingress: abc pdr
 egress: abc pdr
@@ -32,12 +36,14 @@ egress_bmc: abc bmc3
 
 [script]
 order: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_port_flush_order_formal.sv --top um_port_flush_order_formal
+order_bmc: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_port_flush_order_formal.sv --top um_port_flush_order_formal
 order_cover: read_slang -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_port_flush_order_formal.sv --top um_port_flush_order_formal
 ingress: read_slang --no-implicit-memories -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_async_fifo.sv um_port_flush_formal.sv --top um_port_flush_formal -G PORT_WRITES=1
 ingress_bmc: read_slang --no-implicit-memories -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_async_fifo.sv um_port_flush_formal.sv --top um_port_flush_formal -G PORT_WRITES=1
 egress: read_slang --no-implicit-memories -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_async_fifo.sv um_port_flush_formal.sv --top um_port_flush_formal -G PORT_WRITES=0
 egress_bmc: read_slang --no-implicit-memories -D UM_FORMAL -D UM_SYNC_RANDOM_DELAY -F port_flush.f um_async_fifo.sv um_port_flush_formal.sv --top um_port_flush_formal -G PORT_WRITES=0
 order: prep -top um_port_flush_order_formal
+order_bmc: prep -top um_port_flush_order_formal
 order_cover: prep -top um_port_flush_order_formal
 ingress: prep -top um_port_flush_formal
 ingress_bmc: prep -top um_port_flush_formal

@@ -205,6 +205,9 @@ module um_port_flush_formal #(
   always_comb begin
     if (first_step) begin
       assume (!clk && !port_clk);
+    end else begin
+      // A step in which neither clock moves changes nothing, so every step moves one
+      assume (clk != clk_past || port_clk != port_clk_past);
     end
     if (!core_edge && !first_step) begin
       assume (rst_n == rst_n_past);

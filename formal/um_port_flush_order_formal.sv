@@ -52,16 +52,20 @@ module um_port_flush_order_formal (
   assign port_enable = port_run && port_rst_n && port_choice;
 
   // Previous step
-  logic first_step = 1'b1;
-  logic clk_past;
-  logic port_clk_past;
-  logic rst_n_past;
-  logic port_rst_n_past;
-  logic port_choice_past;
-  logic port_enable_past;
-  logic port_zero_past;
-  logic core_zero_past;
-  logic core_run_past;
+  logic       first_step = 1'b1;
+  logic       clk_past;
+  logic       port_clk_past;
+  logic       rst_n_past;
+  logic       port_rst_n_past;
+  logic       port_choice_past;
+  logic       port_enable_past;
+  logic       port_zero_past;
+  logic       core_zero_past;
+  logic       core_run_past;
+  logic [1:0] request_past;
+  logic       starting_past;
+  logic [1:0] grant_past;
+  logic [1:0] done_past;
 
   always_ff @(posedge formal_clk) begin
     first_step       <= 1'b0;
@@ -74,6 +78,10 @@ module um_port_flush_order_formal (
     port_zero_past   <= port_zero;
     core_zero_past   <= core_zero;
     core_run_past    <= core_run;
+    request_past     <= u_flush.core_state.request;
+    starting_past    <= u_flush.core_state.starting;
+    grant_past       <= u_flush.core_state.grant;
+    done_past        <= u_flush.port_state.done;
   end
 
   // Events of this step
@@ -134,6 +142,9 @@ module um_port_flush_order_formal (
   always_comb begin
     if (first_step) begin
       assume (!clk && !port_clk);
+    end else begin
+      // A step in which neither clock moves changes nothing, so every step moves one
+      assume (clk != clk_past || port_clk != port_clk_past);
     end
     if (!core_edge && !first_step) begin
       assume (rst_n == rst_n_past);
@@ -168,6 +179,7 @@ module um_port_flush_order_formal (
   logic               port_change;
   logic               port_resumes;
   logic               core_final_zero;
+  logic               requested = 1'b0;
 
   assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
   assign port_change = port_move || port_first_zero || port_first_edge;
@@ -189,7 +201,8 @@ module um_port_flush_order_formal (
       port_edges_now = port_edges + 2'd1;
     end
     drain_edges_now = drain_edges;
-    if (flush_state == RUN) begin
+    // Port edges are counted from the reset edge, the first core edge in reset with S clear
+    if (core_request && !starting_past) begin
       drain_edges_now = 3'd0;
     end else if (port_edge && drain_edges != 3'd7) begin
       drain_edges_now = drain_edges + 3'd1;
@@ -214,11 +227,13 @@ module um_port_flush_order_formal (
           flush_state_now = CORE_ZEROED;
         end
       end
+      // A core reset before the port side resumes leaves it free to resume, and it then drains
+      // until its first zero. One that zeroes first has not moved.
       CORE_ZEROED: begin
-        if (core_request) begin
-          flush_state_now = port_resumes ? DRAIN : PORT_ZEROED;
+        if (port_zeroed) begin
+          flush_state_now = PORT_ZEROED;
         end else if (port_resumes) begin
-          flush_state_now = RUN;
+          flush_state_now = (requested || core_request) ? DRAIN : RUN;
         end
       end
       default: ;
@@ -230,6 +245,7 @@ module um_port_flush_order_formal (
     core_edges  <= core_edges_now;
     port_edges  <= port_edges_now;
     drain_edges <= drain_edges_now;
+    requested   <= flush_state_now == CORE_ZEROED && (requested || core_request);
   end
 
   // Reachability
@@ -258,12 +274,29 @@ module um_port_flush_order_formal (
     if (!first_step) begin
       a_port_moves_in_run :
       assert (!port_enable || flush_state_now == RUN || flush_state_now == DRAIN);
-      a_port_closed : assert (!port_enable || flush_state_now != DRAIN || drain_edges_now < CLOSING);
+      a_port_closed :
+      assert (!port_enable || flush_state_now != DRAIN || drain_edges_now < CLOSING);
       a_core_moves_after_zero :
       assert (!core_run || flush_state_now == RUN || flush_state_now == CORE_ZEROED);
       a_port_zero_in_flush : assert (!port_zero || flush_state_now != RUN);
       a_core_zero_in_flush :
       assert (!core_zero || (flush_state_now != RUN && flush_state_now != DRAIN));
+      a_core_run_port_zero : assert (!(core_run && port_zero));
+      a_port_run_core_zero : assert (!(port_run && port_rst_n && core_zero));
+      a_port_reset_no_zero : assert (port_rst_n || !port_zero);
+      if (port_move) begin
+        a_port_run_settled : assert (port_edges == SETTLED);
+      end
+      if (port_edge && port_ticked && !port_rst_n_past) begin
+        a_port_reset_done_held : assert (u_flush.port_state.done == done_past);
+      end
+      if (core_edge && core_ticked) begin
+        a_request_one_step : assert ($countones(u_flush.core_state.request ^ request_past) <= 1);
+        a_grant_one_step : assert ($countones(u_flush.core_state.grant ^ grant_past) <= 1);
+      end
+      if (port_edge && port_ticked) begin
+        a_done_one_step : assert ($countones(u_flush.port_state.done ^ done_past) <= 1);
+      end
       if (core_zeroed) begin
         a_core_zero_settled :
         assert (core_edges == SETTLED

@@ -21,6 +21,7 @@ var
   -- Port side of the crossing, never reset by the port's own reset
   done          : phase_t;
   port_zeroed   : boolean;
+  port_agreed   : boolean;
   port_pointer  : pointer_t;
   port_count    : count_t;
   port_view     : core_output_t;
@@ -32,6 +33,7 @@ var
   grant         : phase_t;
   core_reset    : boolean;
   starting      : boolean;
+  answered      : boolean;
   core_zeroed   : boolean;
   core_pointer  : pointer_t;
   core_count    : count_t;
@@ -62,14 +64,20 @@ begin
   return (write + 2 * DEPTH - read) % (2 * DEPTH);
 end;
 
+function port_agrees() : boolean;
+begin
+  return !port_view.starting & port_view.request = done & port_view.grant = done;
+end;
+
+-- The port side runs from its second edge in a row that sees G = D = R with S clear
 function port_running() : boolean;
 begin
-  return !port_view.starting & port_view.request = done & port_view.grant = done & !port_zeroed;
+  return port_agrees() & port_agreed;
 end;
 
 function core_running() : boolean;
 begin
-  return !core_reset & !starting & request = grant & !core_zeroed;
+  return !core_reset & !starting & request = grant;
 end;
 
 -- Synchronizer histories: each side later sees these in order, or skips some
@@ -140,23 +148,16 @@ begin
   end;
 end;
 
--- A flush starts with R one Gray step at a time until it differs from G and from the D that the
--- core side sees, so that no power-on value of D passes for an acknowledge. Stepping goes on past
--- the end of rst_n when R has just stepped onto G.
-procedure step_request();
-begin
-  if request = grant | request = core_view.done then
-    request := next_phase(request);
-  elsif !core_reset then
-    starting := false;
-  end;
-end;
-
+-- A flush starts at the reset edge with R one Gray step away from G. After the reset, while S is
+-- set, R steps away from G and from the D that the core side sees, and S clears in the first
+-- cycle in which R differs from both, so that no power-on value of D passes for an answer.
 procedure core_reset_edge();
 begin
   if core_fresh then fresh_edge := true; end;
   starting := true;
-  step_request();
+  if request = grant then request := next_phase(request); end;
+  answered := false;
+  core_zeroed := false;
   core_count := 0;
   send_core(core_pointer);
 end;
@@ -164,7 +165,8 @@ end;
 -- Power-on: every crossing flop and synchronizer holds any value. The phases are symmetric under
 -- a step of the Gray sequence, so R starts at 0. The port side acts on nothing in its view before
 -- its first sample, so that view starts at one value.
-ruleset done0 : phase_t; zeroed0 : boolean; grant0 : phase_t; done_seen0 : phase_t do
+ruleset done0 : phase_t; zeroed0 : boolean; agreed0 : boolean; grant0 : phase_t;
+  done_seen0 : phase_t do
 startstate
 begin
   done := done0; port_zeroed := zeroed0; port_pointer := NOISE;
@@ -172,6 +174,7 @@ begin
   port_view.request := 0; port_view.grant := 0;
   port_view.starting := false; port_view.pointer := NOISE;
   request := 0; grant := grant0; core_reset := true; starting := true; core_zeroed := false;
+  answered := false; port_agreed := agreed0;
   core_pointer := NOISE; core_count := (INGRESS ? 0 : COUNT_NOISE);
   core_view.done := done_seen0; core_view.pointer := NOISE;
   core_view.count := (INGRESS ? 0 : COUNT_NOISE);
@@ -282,17 +285,19 @@ end;
 
 rule "port edge"
   port_fresh ==>
+var running : boolean;
 begin
-  if port_view.starting then
+  running := port_running();
+  port_agreed := port_agrees();
+  if port_view.starting | port_view.request != done then
     port_zero();
-    port_zeroed := true;
-    if core_reset then port_settled := true; end;
-  elsif port_view.request != done then
-    port_zero();
-    if port_zeroed then done := next_phase(done); end;
+    if core_reset & port_view.starting then port_settled := true; end;
+
+    -- D steps from the edge after the first zero, and not while S is seen
+    if port_zeroed & !port_view.starting then done := next_phase(done); end;
     port_zeroed := true;
   else
-    if port_running() then
+    if running then
       if INGRESS then
         write_entry(port_pointer, port_view.pointer);
       else
@@ -318,26 +323,35 @@ end;
 -- Core clock edge
 rule "core edge"
   !core_reset ==>
+var seen : boolean;
 begin
+  seen := core_view.done = request;
   if starting then
-    step_request();
+    if request = grant | seen then
+      request := next_phase(request);
+    else
+      starting := false;
+    end;
     send_core(core_pointer);
   elsif request != grant then
+    -- The zero comes with the second edge in a row that sees D = R, and G steps one Gray step
+    -- per edge from the edge after it
     core_count := 0;
-    if core_zeroed then
-      grant := request;
-      core_zeroed := false;
-      send_core(core_pointer);
-    elsif core_view.done = request then
+    if seen & answered then
       -- the flush discards whatever the FIFO held
       for s : slot_t do occupied[s] := false; end;
       if core_pointer != 0 then send_core(NOISE); end;
       core_pointer := 0;
+      if core_zeroed then grant := next_phase(grant); end;
       core_zeroed := true;
-      send_core(core_pointer);
+    else
+      core_zeroed := false;
     end;
+    answered := seen;
+    send_core(core_pointer);
   else
     core_zeroed := false;
+    answered := false;
     if INGRESS then
       read_entry(core_pointer, core_view.pointer);
     else

@@ -61,6 +61,8 @@ module um_port_flush_checker (
   logic core_run_past = 1'b0;
   // The port side has moved since its last zero, as at power-on
   logic port_moved = 1'b1;
+  realtime port_zero_time = -1.0;
+  realtime reset_time = -1.0;
   /* verilator lint_on PROCASSINIT */
 
   function automatic int unsigned numbered(input int unsigned edges, input realtime event_time,
@@ -93,6 +95,9 @@ module um_port_flush_checker (
       if (!rst_n && !starting) begin
         reset_edge_time <= $realtime;
       end
+      if (!rst_n) begin
+        reset_time <= $realtime;
+      end
       core_run_past <= core_run;
       if (core_run && !core_run_past) begin
         flushes_done <= flushes_done + 1;
@@ -116,6 +121,9 @@ module um_port_flush_checker (
       end else if (port_zero) begin
         port_moved <= 1'b0;
       end
+      if (port_zero) begin
+        port_zero_time <= $realtime;
+      end
     end
   end
 
@@ -134,6 +142,21 @@ module um_port_flush_checker (
   a_port_run_settled :
   assert property (@(posedge port_clk) disable iff (!counted_edge()) port_moves |->
       port_edge_after_zero >= 4);
+
+  // Each side moves only after the other side's last zero has been followed by its own, and
+  // zeroes only in a flush: the port side after a core reset since the core side's last zero,
+  // the core side once the port side has zeroed since it last moved.
+  a_port_moves_in_run :
+  assert property (@(posedge port_clk) disable iff (!counted_edge()) port_moves |->
+      port_zero_time < 0.0 || core_zero_time > port_zero_time);
+  a_core_moves_after_zero :
+  assert property (@(posedge clk) disable iff (!counted_edge()) core_run |->
+      core_zero_time >= 0.0 && core_zero_time > port_zero_time);
+  a_port_zero_in_flush :
+  assert property (@(posedge port_clk) disable iff (!counted_edge()) port_zero |->
+      core_zero_time < 0.0 || reset_time > core_zero_time);
+  a_core_zero_in_flush :
+  assert property (@(posedge clk) disable iff (!counted_edge()) core_zero |-> !port_moved);
 
   // A core reset closes the port from the fifth port edge after its reset edge
   a_port_closed :

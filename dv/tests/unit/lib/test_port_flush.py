@@ -15,9 +15,9 @@ WATCHDOG_US = 600
 COPIES = 3
 # A flush takes a few crossings each way, and we allow this many cycles of the slower clock
 FLUSH_LIMIT_CYCLES = 60
-# Port cycles that the port reset covers after the reset edge at power-on, and from the first
-# edge of a port clock that starts late. The rule needs three, and we hold one more.
-POWER_ON_PORT_RESET = 4
+# Port edges that the port reset covers after the reset edge at power-on, which are the first
+# edges of a port clock that starts late. The tests hold it for exactly the rule's three.
+POWER_ON_PORT_RESET = 3
 
 
 class PortClock:
@@ -168,10 +168,20 @@ class Bench:
         assert any(row[4] for row in core), f"{label}: core_pending never set"
 
 
+async def power_on_quiet(dut, bench, port_running=True):
+    """Both resets low and every crossing flop drawn again while no clock moves, then the
+    clocks start."""
+    dut.rst_n.value = 0
+    dut.port_rst_n.value = 0
+    await Timer(1, unit="ns")
+    power_on_state(dut, bench.rng)
+    await Timer(1, unit="ns")
+    await bench.start(port_running)
+
+
 async def started(dut, seed, port_mhz, reset_cycles=3):
     bench = Bench(dut, seed, port_mhz)
-    await bench.start()
-    power_on_state(dut, bench.rng)
+    await power_on_quiet(dut, bench)
     await bench.power_on(reset_cycles)
     await bench.wait_running("power-on")
     return bench
@@ -288,8 +298,7 @@ async def stopped_port_clock(dut):
 async def late_port_clock(dut):
     for port_mhz in (40, 160):
         bench = Bench(dut, SEED + 50 + port_mhz, port_mhz)
-        await bench.start(port_running=False)
-        power_on_state(dut, bench.rng)
+        await power_on_quiet(dut, bench, port_running=False)
         await bench.power_on(3)
         await bench.core_cycles(50)
         assert int(dut.core_pending.value) and not int(dut.core_run.value)
@@ -303,9 +312,14 @@ async def late_port_clock(dut):
 
 def power_on_state(dut, rng):
     """Draws every crossing flop again, as a power-on would, for cases after the first. The
-    checker takes the next edge of each side as its first."""
-    dut.u_checker.core_started.value = 0
-    dut.u_checker.port_started.value = 0
+    checker forgets the events before it and takes the next edge of each side as its first."""
+    checker = dut.u_checker
+    checker.core_started.value = 0
+    checker.port_started.value = 0
+    checker.port_moved.value = 1
+    for name in ("port_change_time", "core_zero_time", "reset_edge_time", "port_zero_time",
+                 "reset_time"):
+        getattr(checker, name).value = -1.0
     dut.core_copy.value = rng.getrandbits(len(dut.core_copy))
     dut.port_copy.value = rng.getrandbits(len(dut.port_copy))
     for copy in range(COPIES):
@@ -321,8 +335,7 @@ async def random_resets(dut):
     rng = random.Random(SEED + 60)
     for port_mhz in (40, 80, 160):
         bench = Bench(dut, rng.randrange(1 << 30), port_mhz)
-        await bench.start()
-        power_on_state(dut, bench.rng)
+        await power_on_quiet(dut, bench)
         await bench.power_on(3)
         await bench.wait_running(f"{port_mhz} MHz random, power-on")
         for round_index in range(25):
