@@ -75,6 +75,7 @@ class Bench:
         self.reset_edges = []
         self.run_rises = []
         self.rows_written = 0
+        self.free_seen = [set() for _ in range(BANKS)]
         self.core_hook = None
         self.in_core_reset = False
 
@@ -195,6 +196,8 @@ class Bench:
             free = self._bank_free()
             if run_now:
                 assert all(count <= BANK_DEPTH for count in free), f"bank_free {free}"
+                for bank, count in enumerate(free):
+                    self.free_seen[bank].add(count)
 
             if self.core_reset_pattern:
                 rst_n = self.core_reset_pattern.pop(0)

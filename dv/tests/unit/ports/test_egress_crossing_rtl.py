@@ -39,6 +39,9 @@ async def traffic(dut, seed, port_mhz, messages=40, **options):
     bench.add_messages(messages)
     await bench.drain()
     assert bench.model.counts.messages == messages, bench.model.counts
+    # Both banks were full and empty as the core side saw them
+    for bank, seen in enumerate(bench.free_seen):
+        assert {0, 4} <= seen, f"bank {bank} free counts seen {sorted(seen)}"
     dut._log.info(f"{port_mhz} MHz: {bench.model.counts}")
     bench.stop()
     return bench
