@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Runs the simulation twins of the formal properties in the replay, hold and crossing FIFO tests."""
+"""Runs the simulation twins of the formal properties in the replay, hold, crossing FIFO and port
+flush tests."""
 
 import argparse
 import sys
@@ -83,6 +84,16 @@ UNITS = {
         "sources": ["dv/checkers/um_async_fifo_checker.sv"],
         "plusargs": [],
     },
+    "port_flush": {
+        "toplevel": "um_port_flush",
+        "test_module": "test_port_flush",
+        "test_dir": UNIT_TESTS / "lib",
+        "parameters": {},
+        "defines": {"UM_SYNC_RANDOM_DELAY": 1},
+        "rtl": ["lib/um_sync.sv", "lib/um_port_flush.sv"],
+        "sources": ["dv/checkers/um_port_flush_checker.sv"],
+        "plusargs": [],
+    },
 }
 
 
@@ -93,12 +104,16 @@ def testcases(unit):
         import test_replay
 
         return list(test_replay.SMALL_TESTS)
-    # The crossing FIFO's twins are in its bound checker, and its cases without upsets run in one
-    # simulator run
+    # The crossing FIFO's and the port flush's twins are in their bound checkers, and their cases
+    # without upsets run in one simulator run
     if unit == "async_fifo":
         import test_async_fifo
 
         return [list(test_async_fifo.CLEAN_CASES)]
+    if unit == "port_flush":
+        import test_port_flush
+
+        return [list(test_port_flush.CLEAN_CASES)]
     return [None]
 
 

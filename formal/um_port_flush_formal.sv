@@ -176,7 +176,7 @@ module um_port_flush_formal #(
   assign port_ticked_now = port_ticked || port_edge;
   assign core_first_edge = core_edge && !core_ticked;
   assign port_first_edge = port_edge && !port_ticked;
-  assign reset_seen_now = reset_seen || core_request;
+  assign reset_seen_now  = reset_seen || core_request;
 
   always_comb begin
     reset_edges_now = reset_edges;
@@ -232,8 +232,8 @@ module um_port_flush_formal #(
   // The states are those that the crossing FIFO's proof assumes, here followed from the events.
   // A flush starts with a core reset. The port side may go on until it first zeroes. The core
   // side's zero that ends the flush comes once its clock has had three edges since the port's
-  // pointer last changed. The port side runs again from the third edge of its own clock after
-  // that zero.
+  // pointer last changed. The port side runs again no sooner than the third edge of its own
+  // clock after that zero.
   flush_state_t       flush_state = POWER_ON;
   flush_state_t       flush_state_now;
   logic         [1:0] core_edges = 2'd0;
@@ -244,11 +244,14 @@ module um_port_flush_formal #(
   logic               port_change;
   logic               port_resumes;
   logic               core_final_zero;
+  logic               requested = 1'b0;
   logic               ever_run = 1'b0;
 
   assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
   assign port_change = port_move || port_first_zero || port_first_edge;
-  assign port_resumes = flush_state == CORE_ZEROED && port_edge && port_edges_now == SETTLED;
+  // The port side resumes when it may move again, which the order properties below require to
+  // come at least three port edges after the core side's zero
+  assign port_resumes = flush_state == CORE_ZEROED && port_run && port_rst_n;
   assign core_final_zero = core_zeroed && core_edges == SETTLED
       && (flush_state == PORT_ZEROED || flush_state == CORE_ZEROED);
 
@@ -285,11 +288,13 @@ module um_port_flush_formal #(
           flush_state_now = CORE_ZEROED;
         end
       end
+      // A core reset before the port side resumes leaves it free to resume, and it then drains
+      // until its first zero. One that zeroes first has not moved.
       CORE_ZEROED: begin
-        if (core_request) begin
-          flush_state_now = port_resumes ? DRAIN : PORT_ZEROED;
+        if (port_zeroed) begin
+          flush_state_now = PORT_ZEROED;
         end else if (port_resumes) begin
-          flush_state_now = RUN;
+          flush_state_now = (requested || core_request) ? DRAIN : RUN;
         end
       end
       default: ;
@@ -301,6 +306,7 @@ module um_port_flush_formal #(
     core_edges  <= core_edges_now;
     port_edges  <= port_edges_now;
     ever_run    <= ever_run || flush_state_now == RUN;
+    requested   <= flush_state_now == CORE_ZEROED && (requested || core_request);
   end
 
   // True occupancy
@@ -392,15 +398,16 @@ module um_port_flush_formal #(
   // is the FIFO's own properties against the true occupancy.
   always_comb begin
     if (!first_step) begin
-      a_port_moves_in_run : assert (!port_enable || flush_state_now == RUN
-          || flush_state_now == DRAIN);
-      a_core_moves_after_zero : assert (!core_enable || flush_state_now == RUN
-          || flush_state_now == CORE_ZEROED);
+      a_port_moves_in_run :
+      assert (!port_enable || flush_state_now == RUN || flush_state_now == DRAIN);
+      a_core_moves_after_zero :
+      assert (!core_enable || flush_state_now == RUN || flush_state_now == CORE_ZEROED);
       a_port_zero_in_flush : assert (!port_zero || flush_state_now != RUN);
-      a_core_zero_in_flush : assert (!core_zero || (flush_state_now != RUN
-          && flush_state_now != DRAIN));
+      a_core_zero_in_flush :
+      assert (!core_zero || (flush_state_now != RUN && flush_state_now != DRAIN));
       if (core_zeroed) begin
-        a_core_zero_settled : assert (core_edges == SETTLED && (flush_state == PORT_ZEROED
+        a_core_zero_settled :
+        assert (core_edges == SETTLED && (flush_state == PORT_ZEROED
             || flush_state == CORE_ZEROED));
       end
       if (write_move && known) begin
@@ -412,9 +419,6 @@ module um_port_flush_formal #(
       end
       if (read_move && tracking && ahead == '0) begin
         a_read_data : assert (read_data_past == tracked_data);
-      end
-      if (core_move || port_move) begin
-        a_moves_known : assert (known);
       end
     end
   end

@@ -165,8 +165,8 @@ module um_port_flush_order_formal (
   // The states are those that the crossing FIFO's proof assumes, here followed from the events.
   // A flush starts with a core reset. The port side may go on until it first zeroes. The core
   // side's zero that ends the flush must come once its clock has had three edges since the
-  // port's pointer last changed, and the port side may run again from the third edge of its own
-  // clock after that zero.
+  // port's pointer last changed, and the port side may run again no sooner than the third edge of
+  // its own clock after that zero.
   flush_state_t       flush_state = POWER_ON;
   flush_state_t       flush_state_now;
   logic         [1:0] core_edges = 2'd0;
@@ -183,7 +183,9 @@ module um_port_flush_order_formal (
 
   assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
   assign port_change = port_move || port_first_zero || port_first_edge;
-  assign port_resumes = flush_state == CORE_ZEROED && port_edge && port_edges_now == SETTLED;
+  // The port side resumes when it may move again, which the order properties below require to
+  // come at least three port edges after the core side's zero
+  assign port_resumes = flush_state == CORE_ZEROED && port_run && port_rst_n;
   assign core_final_zero = core_zeroed && core_edges == SETTLED
       && (flush_state == PORT_ZEROED || flush_state == CORE_ZEROED);
 

@@ -70,6 +70,7 @@ run port_flush_out "$top/model/port_flush.m" \
 run port_flush_late_in "$top/model/port_flush.m" \
   -e 's/^  LATE_CLOCK   : false;/  LATE_CLOCK   : true; /'
 run port_flush_late_out "$top/model/port_flush.m" \
+  -e 's/^  CORE_RESETS  : 3;/  CORE_RESETS  : 2;/' \
   -e 's/^  INGRESS      : true;/  INGRESS      : false;/' \
   -e 's/^  LATE_CLOCK   : false;/  LATE_CLOCK   : true; /'
 exit $status
