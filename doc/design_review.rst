@@ -991,7 +991,10 @@ Independent message-port clocks
 The plan for independent message-port clocks (:doc:`port_clocks`) was reviewed in the same way
 before any of it was built. The tests named below are planned, not written. Rows P8 to P16 come from
 a second review, of the plan as revised for this release's output FIFOs, reset tree and figures.
-Each of them changed the plan, as its fix says.
+Each of them changed the plan, as its fix says. Rows P17 to P26 come from a third review, of the
+plan as revised while the crossings were built (the ingress port register, the egress rules for a
+port reset after a flush, the random synchronizer delay and the crossing FIFO proof). Their
+fixes are open.
 
 .. list-table::
    :header-rows: 1
@@ -1159,6 +1162,155 @@ Each of them changed the plan, as its fix says.
        Resets table, the power-on rule, Ports and registers and Verification.
      - planned: one-cycle resets at 160 MHz in the resets-that-overlap run, with the checker
        counting from the reset edge
+   * - P17
+     - A beat waiting in the ingress port register at a port reset is written behind the marker.
+       In case 1 beat 1 is taken at the edge before the reset and sits in the port register,
+       which would write it into the FIFO in the next cycle, but the crossing logic holds during
+       the reset. In the first cycle after the reset the FIFO has room, so Port resets writes the
+       marker there, and beat 1 follows it. The core side hands over beat 0 and the abort beat,
+       and the packer counts the abort. Beat 1 then opens a new message, the source's next
+       message is appended to it, and the far end delivers the two as one message. If the reset
+       cleared the register instead, case 2 would lose its TLAST beat and join that message to
+       the next one. The plan does not say that the register's beat is written ahead of the
+       marker. With a ninth beat in the register, case 3's marker also waits for a second read,
+       not for one.
+     - high
+     - open
+     - planned: ``s_axis_port_reset_beat_in_port_register``, a port reset in the cycle after a
+       beat without TLAST and after a TLAST beat was taken, with the FIFO empty and full, and
+       the next message checked whole
+   * - P18
+     - Neither a flush nor power-on clears the ingress port register, because ``port_zero``
+       zeroes only the pointers, drop count and stop flag. ``s_axis1`` at 80 MHz has a source
+       that offers a beat in every cycle when ``rst_n`` falls. In the cycle in which the port
+       side first sees the flush, ``tready`` still carries the flag computed a cycle earlier, so
+       beat 5 of a 12-beat message is taken into the port register, and data is stopped from
+       then on. After the flush the register writes beat 5 into the emptied FIFO, and the drain
+       discards beats 6 to 11. Beat 5 then heads the source's first message of the new session,
+       and the far end delivers the two joined. Had beat 5 carried TLAST, no drain would follow
+       and the tail beat would be delivered as a message of its own. At power-on the register's
+       valid flag and contents hold any value, the port reset only holds the crossing, and the
+       same write sends them after the first flush. Case 5 ("beats that go with the flush")
+       holds for the FIFO only.
+     - high
+     - open
+     - planned: core reset alone with a source that offers in every cycle at 40, 80 and
+       160 MHz and the next message checked whole, and a power-on run with the ingress port
+       register's valid flag and contents forced to ones
+   * - P19
+     - The nine-beat rule of Ports and registers does not follow from the ready rule as
+       written (the free count the port side sees, less this cycle's write). With it the port
+       register takes a beat only when the FIFO has room for that beat, so the crossing holds
+       nine only while the source offers in every cycle. The packer waits for credit, and the
+       source of ``s_axis0`` at 80 MHz offers beats 0 to 7 back to back and then pauses for one
+       cycle. Beat 7 enters the register while the port sees two entries free, and the flag
+       stays high. In the pause the register writes beat 7, the FIFO is full and the flag is
+       computed as 1 - 1 = 0. From then on the register is empty, the free count is zero and
+       ``tready`` stays low with eight beats held.
+     - medium
+     - open
+     - planned: crossing unit test with the packer stalled and a source that pauses before its
+       ninth beat, counting the beats taken against the nine-beat rule
+   * - P20
+     - The long-message count was not stepped again with the port register. The text still has
+       the FIFO and the 3-beat queue full and 5 beats left to write, where 12 are now held and 4
+       remain. Under the written ready rule the register delays every beat after its first by
+       one port cycle on its way into the FIFO. We stepped the loop edge by edge (two-flop
+       synchronizers, 64 phases, 1.25 ns into the first stage, the packer side as 3 beats taking
+       one per core cycle). Without the register this gives 19 to 21 cycles at 40 MHz, 16 to 17
+       at 50 and 16 at 56 and 60 MHz, and 17.0 on average at 60 MHz with every change late,
+       close to the plan's table. With the register it gives 20 to 22 at 40 MHz, 17 to 18 at 50,
+       16 to 17 at 56 and still 16 at 60 MHz, but 17 to 19 and 18.0 on average at 60 MHz with
+       every change late (17.8 to 18.6 for 0.1 to 5 ns of path), above the 17.7 that the link
+       needs. The claim from 60 MHz then fails in the table's own worst-case column. A flag that
+       also counts an empty register as room gives the figures without the register.
+     - medium
+     - open
+     - planned: the count stepped again with the port register, and the ratios run's 512-byte
+       throughput at 60 MHz with ``UM_SYNC_RANDOM_DELAY`` against 90%
+   * - P21
+     - The latency line counts the first synchronizer stage twice. Today the packer's port
+       register takes a beat at the edge of its handshake. Now the port register takes it there
+       and writes it into the FIFO one port cycle later. The first core edge after that write,
+       at most one core cycle later, loads the first stage, the next edge the second, and the one
+       after that loads the packer's port register straight from the FIFO head. That is one port
+       cycle and just over 2 to 3 core cycles, or 4 with a first stage one cycle late, not 3 to
+       4. The egress line counts in the same way. A row reaches ``m_axisN_tvalid`` 2 to 3 port
+       cycles after it lands (75 ns at 40 MHz plus the path into the first stage), and 100 ns
+       only with a late first stage.
+     - medium
+     - open
+     - planned: both latencies measured in the crossing unit tests at 40, 80 and 160 MHz, with
+       and without ``UM_SYNC_RANDOM_DELAY``
+   * - P22
+     - Flush protocol step 3 can move ``G`` by two Gray steps in one cycle, against the rule that
+       phases move one step at a time. In case 9 the port side has answered a flush (``D = R =
+       01``, ``G = 00``), and the second core reset comes in the cycle in which the core side
+       first sees that ``D``, before it sets ``G``. While ``S`` is set ``R`` equals the ``D``
+       the core side sees, so it steps to ``11``. The port side answers with ``D = 11``, and one
+       cycle after its zero the core side sets ``G = R``, from ``00`` to ``11``. A first stage
+       on the port side can then take ``01`` or ``10``, values that ``G`` never held. Neither
+       equals ``R``, so no run starts early, but the flush's Murphi model delivers phases whole
+       and leaves this rule to the checkers. The checkers do not see it either. ``R``, ``G`` and
+       ``D`` move only in flush cycles, and the one-bit rule is asserted outside flush cycles,
+       so it never checks a phase.
+     - medium
+     - open
+     - planned: a checker assertion that ``R``, ``G`` and ``D`` move at most one Gray step per
+       cycle in every cycle, and case 9 as a directed test with the second reset in the cycle
+       in which the core side first sees the answer
+   * - P23
+     - Proof of the crossing FIFO assumes that the core side moves only once the port side runs,
+       and leaves it to the flush's model that the phases give that order. They do not. By
+       Flush protocol steps 3 and 4 the core side runs from the cycle after it sets ``G = R``,
+       and the port side only from the second cycle in which it sees ``G`` through its two
+       stages. With ``m_axis3`` at 40 MHz the port side runs 75 to 100 ns after ``G`` is set,
+       and in that time the core side can land rows of the new session in both banks. The egress
+       proof never sees a write before its reader runs, so it does not cover the order the
+       design has. We found no fault in that order by hand, because the port side's read
+       pointer stays at zero until it runs.
+     - medium
+     - open
+     - planned: the egress proof with the core side free to write from its own run, before the
+       port side runs
+   * - P24
+     - Two rules decide whether a marker becomes the abort beat. Port resets uses the last beat
+       handed over (no TLAST), and The ingress crossing forms ``core_tvalid`` from the marker
+       bit and the flag that the packer has a message open. They differ while the packer
+       discards. In case 14 the packer has aborted a message on ``s_axis1`` for a middle beat's
+       TKEEP and discards up to TLAST when the port reset cuts it. The last beat handed over had
+       no TLAST, but if a discard does not count as an open message, the marker is dropped, the
+       discard runs on through the source's next message, and that message is lost with no
+       count. Case 13, a marker during a session-end drain, reads the same two ways.
+     - low
+     - open
+     - planned: a port reset of a message already aborted (case 14, resets-that-overlap run) and
+       case 13 as a directed test, each with the source's next message checked delivered
+   * - P25
+     - A marker that a port reset makes owed during a flush is not covered by the rule that a
+       marker owed when a flush starts is forgotten. In case 26 the source flag of ``s_axis2``
+       is set when the flush starts, and its port reset during the flush finds it set, so a
+       marker is owed. Once the flush is done the marker is written into the empty FIFO ahead
+       of the new message, and the core side drops it, because the core reset cleared its
+       record of the last beat. The marker drop that The ingress crossing calls never reached
+       in the tests is therefore reached by case 26, and by every power-on whose source flag
+       starts set. No data is lost, but the plan does not say that this marker is written.
+     - low
+     - open
+     - planned: a coverage point on the marker drop, hit by case 26 and by a power-on run with
+       the source flag forced set
+   * - P26
+     - The plan gives two accounts of the proofs. Verification says SymbiYosys proves
+       ``um_async_fifo`` with ``um_port_flush``, with the clocks, the core reset and late port
+       clocks free, that no data moves while a flush is pending and, as a bounded proof, that
+       both sides run again, and that the safety properties hold again with one copy free for a
+       cycle. Proof of the crossing FIFO says that ``make formal`` proves the FIFO alone with the
+       flush reduced to an assumed order of its zero inputs, that the phases are left to the
+       Murphi model, and that the upset proof is not built. It names no run-again property. A
+       verifier cannot tell which proofs exist or which gaps belong in the known issues.
+     - low
+     - open
+     - ``make formal``'s task list checked against Verification
 
 Check bits in the RAMs
 ----------------------
