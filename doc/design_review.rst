@@ -991,7 +991,7 @@ Independent message-port clocks
 The plan for independent message-port clocks (:doc:`port_clocks`) was reviewed in the same way
 before any of it was built. The tests named below are planned, not written. Rows P8 to P16 come from
 a second review, of the plan as revised for this release's output FIFOs, reset tree and figures.
-Each of them changed the plan, as its fix says. Rows P17 to P26 come from a third review, of the
+Each of them changed the plan, as its fix says. Rows P17 to P28 come from a third review, of the
 plan as revised while the crossings were built (the ingress port register, the egress rules for a
 port reset after a flush, the random synchronizer delay and the crossing FIFO proof). Their
 fixes are open.
@@ -1311,6 +1311,28 @@ fixes are open.
      - low
      - open
      - ``make formal``'s task list checked against Verification
+   * - P27
+     - The marker's control parity bit can be read two ways. The marker is written "with zero
+       data and zero parity", and the core side checks the control parity at the head, markers
+       included. The marker's TKEEP (``0xFFFFFFFE``), TLAST and marker bit hold 33 ones, so with
+       even parity its control bit is one, as the 16 data parity bits of zero data are zero. An
+       entry written with all 17 parity bits at zero fails the head check, and every port reset
+       that cuts a message then raises ``TRANSMIT_STATE``. The plan names neither the parity's
+       sense nor the marker's control bit.
+     - low
+     - open
+     - planned: case 1 with the control parity check on, and ``core_fault`` checked low
+   * - P28
+     - The plan does not say whether the ingress port register's valid flag is voted. The Flops
+       table counts the register as one 307-bit entry, and the upsets run does not list the flag.
+       With one copy, an upset that sets it after the register has written beat 3 of a 5-beat
+       message writes beat 3 again with its own good parities, and the far end delivers a 6-beat
+       message. An upset that clears it loses the beat, and with it the message's TLAST if it
+       was the last beat. Neither parity check can see a repeated or missing beat.
+     - low
+     - open
+     - planned: the port register's valid flag flipped in each direction in the crossing's
+       upsets run, with the streams checked intact
 
 Check bits in the RAMs
 ----------------------
