@@ -19,6 +19,10 @@ PORT_FLUSH_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_port_flush.sv
 # The port crossings, which no unit instantiates yet, each from its own list. Alone they use only
 # part of the shared packages, so unused parameters are not reported for them.
 PORT_CROSSINGS := ingress egress
+# The eight crossings as the unit that make pnr lays out. Alone, its core-side interfaces sit at
+# the top with nothing on their far side, which its own waivers cover.
+PORT_UNIT_FILELIST := rtl/ports/um_port_crossings.f
+PORT_UNIT_WAIVERS := syn/port_crossings_waivers.vlt
 EGRESS_FILELIST := rtl/ports/um_egress.f
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
@@ -76,7 +80,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(PORT_CROSSINGS:%=rtl/ports/um_%.f) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(PORT_CROSSINGS:%=rtl/ports/um_%.f) $(PORT_UNIT_FILELIST) $(PORT_UNIT_WAIVERS) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -125,6 +129,13 @@ lint:
 	      --top um_$${crossing}_crossing || exit 1; \
 	  done; \
 	done
+	@echo "lint: port crossings unit, with and without the synchronizers' random delay"
+	for defines in "" "UM_SYNC_RANDOM_DELAY"; do \
+	  $(VERILATOR_LINT) $(PORT_UNIT_WAIVERS) -Wno-UNUSEDPARAM $${defines:+"+define+$$defines"} \
+	    -F $(PORT_UNIT_FILELIST) --top-module um_port_crossings || exit 1; \
+	  $(SLANG_LINT) -q --allow-toplevel-iface-ports $${defines:+-D "$$defines"} \
+	    -F $(PORT_UNIT_FILELIST) --top um_port_crossings || exit 1; \
+	done
 	@echo "lint: clean"
 
 test:
@@ -158,6 +169,12 @@ elab:
 	    || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/$$crossing/elab.log | head -20 >&2; exit 1; }; \
 	  grep '^ELAB PASS' $(BUILD)/elab/$$crossing/elab.log || exit 1; \
 	done
+	mkdir -p $(BUILD)/elab/port_crossings
+	TMPDIR=/tmp UM_FILELIST=$(PORT_UNIT_FILELIST) UM_TOP=um_port_crossings \
+	  UM_SRAM_VERILOG=$(SRAM_VERILOG) UM_ELAB_DIR=$(BUILD)/elab/port_crossings timeout 600 \
+	  yosys -q -l $(BUILD)/elab/port_crossings/elab.log -c syn/elab.tcl \
+	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/port_crossings/elab.log | head -20 >&2; exit 1; }
+	@grep '^ELAB PASS' $(BUILD)/elab/port_crossings/elab.log
 
 # Long bit error rate run outside CI, its report in build/perf/report.txt
 perf:

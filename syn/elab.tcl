@@ -18,8 +18,10 @@ foreach macro {RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist} 
   yosys read_verilog -lib -DFUNCTIONAL $path
 }
 
-# Checkers are simulation-only, so their assertions are dropped here
-yosys read_slang -D UM_SRAM_MACROS --ignore-assertions -F $filelist --top $top
+# Checkers are simulation-only, so their assertions are dropped here. A unit elaborated alone
+# may have interfaces at its top, whose signals become its ports.
+yosys read_slang -D UM_SRAM_MACROS --ignore-assertions --allow-toplevel-iface-ports \
+  -F $filelist --top $top
 yosys hierarchy -check -top $top
 yosys proc
 yosys flatten

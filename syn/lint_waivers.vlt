@@ -15,3 +15,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_tx_beat_if.sv" -match "*'last'*"
 // Lane numbers per physical lane are kept on the interface for the bound
 // checker and the testbench, which compare them with the reversal decision.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/um_lane_status_if.sv" -match "*'lane_number'*"
+
+// Below another module, the crossings trip VARHIDDEN in Verilator 5.052, which takes a
+// function of an instantiated module for one that hides a function of the same name in
+// the module above it, although each module has its own scope.
+lint_off -rule VARHIDDEN -file "*/lib/um_async_fifo.sv" -match "*'majority'*"
+lint_off -rule VARHIDDEN -file "*/ports/um_egress_port.sv" -match "*'gray_step'*"
