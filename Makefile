@@ -66,7 +66,8 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing
+.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing \
+	port-timing
 
 # The suite runs once, on the coverage builds: its verdicts are the test step's, and the
 # coverage step reports the counts it left
@@ -236,6 +237,27 @@ egress-timing:
 	UM_TIMING_DIR=$(BUILD)/egress_timing FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} \
 	  timeout 600 sta -no_splash -exit syn/egress_sta.tcl > $(BUILD)/egress_timing/sta.txt
 	grep -E '^(====|Startpoint|Endpoint|worst)|slack \(|\((MET|VIOLATED)\)' $(BUILD)/egress_timing/sta.txt
+
+# Outside CI: the port crossings unit through the flow's synthesis, then its slow-corner timing
+# and the crossing audit on that netlist, reported in build/port_timing/sta.txt
+PORT_TIMING_DIR := $(BUILD)/port_timing
+PORT_NETLIST := $(PORT_TIMING_DIR)/results/ihp-sg13g2/um_port_crossings/base/1_2_yosys.v
+port-timing:
+	@$(call require_tools,yosys openroad sta)
+	@$(call require_files,$(PORT_UNIT_FILELIST) syn/config.mk syn/port_clocks.sdc syn/port_audit.tcl)
+	mkdir -p $(PORT_TIMING_DIR)
+	TMPDIR=/tmp timeout 5400 make -f $${FLOW_HOME:-/opt/orfs/flow}/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PORT_TIMING_DIR) \
+	  UM_FILELIST=$(CURDIR)/$(PORT_UNIT_FILELIST) UM_UNIT=um_port_crossings PDK_ROOT=$(PDK_ROOT) \
+	  synth > $(PORT_TIMING_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PORT_TIMING_DIR)/flow.log >&2; echo "ERROR: flow synthesis failed" >&2; exit 1; }
+	UM_NETLIST=$(PORT_NETLIST) UM_SDC=syn/port_clocks.sdc UM_AUDIT_DIR=$(PORT_TIMING_DIR) \
+	  UM_SLOW_LIB=$${FLOW_HOME:-/opt/orfs/flow}/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	  timeout 1800 sta -no_splash -exit syn/port_audit.tcl > $(PORT_TIMING_DIR)/sta.txt 2>&1 \
+	  || { tail -30 $(PORT_TIMING_DIR)/sta.txt >&2; echo "ERROR: timing run failed" >&2; exit 1; }
+	sed -n '/^==== worst slack per capturing clock/,/^$$/p' $(PORT_TIMING_DIR)/sta.txt
+	grep -E '^(AUDIT|clock pairs)' $(PORT_TIMING_DIR)/sta.txt
+	grep -q '^AUDIT PASS' $(PORT_TIMING_DIR)/sta.txt
 
 .PHONY: gate
 gate:

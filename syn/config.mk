@@ -34,6 +34,10 @@ export SYNTH_ARGS = -noabc
 UM_UNITS = um_msg_packer um_sequencer um_tx_lanes um_rx_aligner um_fec_decoder \
   um_rx_checker um_replay um_hold_buffer um_msg_unpacker um_link_manager um_registers
 UM_UNIT ?=
+# The message-port crossings run on clk and eight port clocks, which their own SDC adds
+ifeq ($(UM_UNIT),um_port_crossings)
+  export SDC_FILE = $(SYN_DIR)/port_clocks.sdc
+endif
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/canonicalize.tcl
 export SYNTH_HIERARCHICAL = 1
 ifeq ($(UM_UNIT),)
@@ -226,6 +230,13 @@ else ifeq ($(UM_UNIT),)
   # The whole instance is not routed, so placement skips the routability
   # passes, which re-run the placement from a snapshot several times.
   export GPL_ROUTABILITY_DRIVEN = 0
+else ifeq ($(UM_UNIT),um_port_crossings)
+  # About 6,000 pins, 2,350 of them on the message ports, need all four edges. Each port's
+  # pins form one group, inputs on the bottom and outputs on the top edge in port order.
+  export CORE_UTILIZATION = 40
+  export CORE_ASPECT_RATIO = 1
+  export PLACE_PINS_ARGS =
+  export IO_CONSTRAINTS = $(SYN_DIR)/port_pins.tcl
 else ifneq ($(filter $(UM_UNIT),um_rx_aligner um_msg_packer um_rx_checker um_fec_decoder),)
   # The first attempt at 40% left 27,760 violations after the first detailed
   # routing pass of the aligner, so it gets a larger die, and so do the three

@@ -2,14 +2,25 @@
 
 set ::um_syn_dir [file dirname [file normalize [info script]]]
 
+# The SDC of this design, read again once the ports are referenced. The flow
+# names it in SDC_FILE, and make pnr does so for the checks after the flow.
+if {[info exists ::env(SDC_FILE)] && $::env(SDC_FILE) ne ""} {
+  set ::um_sdc_file $::env(SDC_FILE)
+} else {
+  set ::um_sdc_file [file join $::um_syn_dir constraint.sdc]
+}
+
 # Clock uncertainty
 # The propagated clock carries the tree's own skew, so setup keeps only the
 # PHY clock's 0.10 ns of cycle-to-cycle jitter. Hold keeps 0.05 ns for
 # variation of the tree's branch delays within one corner, which the slow and
-# fast corners do not model.
+# fast corners do not model. The message-port clocks of um_port_crossings take
+# the same values, because nothing better is known of them.
 proc um_set_tree_uncertainty {} {
-  set_clock_uncertainty -setup 0.10 [get_clocks clk]
-  set_clock_uncertainty -hold 0.05 [get_clocks clk]
+  foreach clock [all_clocks] {
+    set_clock_uncertainty -setup 0.10 $clock
+    set_clock_uncertainty -hold 0.05 $clock
+  }
 }
 
 # Port reference
@@ -17,11 +28,13 @@ proc um_set_tree_uncertainty {} {
 # design's own, so with an ideal edge at the ports a tree of 2 to 3 ns makes
 # every input look early and every output late. We time the ports from the
 # arrival at one of our own register clock pins instead, the one nearest the
-# mean arrival, in each corner and each check.
-proc um_reference_ports {} {
+# mean arrival, in each corner and each check. A design with several clocks
+# (um_port_crossings) gets one such pin per clock, and each port is timed from
+# the pin of its own clock. The mean of clk is returned.
+proc um_reference_pin {pins} {
   set arrivals {}
   set sum 0.0
-  foreach pin [all_registers -clock_pins] {
+  foreach pin $pins {
     set arrival [get_property $pin arrival_max_rise]
     if {[string is double -strict $arrival]} {
       lappend arrivals [list $pin $arrival]
@@ -35,14 +48,38 @@ proc um_reference_ports {} {
   set nearest [lindex [lsort -real -index 1 [lmap entry $arrivals {
     list [lindex $entry 0] [expr {abs([lindex $entry 1] - $mean)}]
   }]] 0]
+  return [list [lindex $nearest 0] $mean [llength $arrivals]]
+}
 
-  set ::um_port_reference_pin [lindex $nearest 0]
-  source [file join $::um_syn_dir constraint.sdc]
-  set_propagated_clock [get_clocks clk]
+proc um_reference_ports {} {
+  set clocks [all_clocks]
+  set ::um_port_reference_pins [dict create]
+  set clk_mean {}
+  foreach clock $clocks {
+    set name [get_name $clock]
+    if {[llength $clocks] == 1} {
+      set pins [all_registers -clock_pins]
+    } else {
+      set pins [all_registers -clock_pins -clock $clock]
+    }
+    lassign [um_reference_pin $pins] pin mean count
+    dict set ::um_port_reference_pins $name $pin
+    if {$name eq "clk"} {
+      set ::um_port_reference_pin $pin
+      set clk_mean $mean
+    }
+    set label [expr {[llength $clocks] == 1 ? "port reference" : "port reference of $name"}]
+    puts [format "%s %s, mean register clock arrival %.3f ns over %d pins" \
+      $label [get_full_name $pin] $mean $count]
+  }
+  if {$clk_mean eq ""} {
+    error "no clock named clk"
+  }
+
+  source $::um_sdc_file
+  set_propagated_clock [all_clocks]
   um_set_tree_uncertainty
-  puts [format "port reference %s, mean register clock arrival %.3f ns over %d pins" \
-    [get_full_name $::um_port_reference_pin] $mean [llength $arrivals]]
-  return $mean
+  return $clk_mean
 }
 
 um_set_tree_uncertainty

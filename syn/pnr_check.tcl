@@ -42,6 +42,14 @@ if {$placed} {
   puts $report "Layout of [$block getName] at 12.5 ns, propagated clock with the uncertainty of cts_constraints.tcl"
   puts $report [format "ports timed from %s (mean register clock arrival %.3f ns)" \
     [get_full_name $::um_port_reference_pin] $port_latency]
+  # The message-port clocks of um_port_crossings, each port timed from a pin of its own clock
+  foreach clock [lsort [dict keys $::um_port_reference_pins]] {
+    if {$clock ne "clk"} {
+      puts $report [format "%s at %.2f ns, its ports timed from %s" $clock \
+        [get_property [get_clocks $clock] period] \
+        [get_full_name [dict get $::um_port_reference_pins $clock]]]
+    }
+  }
 }
 set failures 0
 

@@ -87,11 +87,19 @@ if [ "$units" = um_link ]; then
   exit
 fi
 
+# The SDC that config.mk gives a unit, read again by the checks once its ports are referenced
+unit_sdc() {
+  make -s --no-print-directory -f "$root/syn/config.mk" \
+    --eval 'um_print_sdc: ; @echo $(SDC_FILE)' UM_FILELIST="$filelist" UM_UNIT="$1" um_print_sdc
+}
+
 # One unit from floorplan to final report, then its checks
 lay_out_unit() {
   local unit=$1
   local work=$build/$unit
   local dirs=ihp-sg13g2/$unit/base
+  local sdc_file
+  sdc_file=$(unit_sdc "$unit") || sdc_file=
   mkdir -p "$work"
   rm -f "$work/pnr_report.txt"
   if [ "${UM_PNR_CHECK_ONLY:-0}" = 1 ]; then
@@ -108,7 +116,9 @@ lay_out_unit() {
   fi
   if [ -f "$work/pnr_report.txt" ]; then
     :
-  elif ! UM_RESULTS=$work/results/$dirs UM_DRC_REPORT=$work/reports/$dirs/5_route_drc.rpt \
+  elif [ ! -f "$sdc_file" ]; then
+    echo "PNR FAIL $unit: no SDC file from config.mk" >"$work/pnr_report.txt"
+  elif ! SDC_FILE=$sdc_file UM_RESULTS=$work/results/$dirs UM_DRC_REPORT=$work/reports/$dirs/5_route_drc.rpt \
     UM_ROUTE_LOG=$work/logs/$dirs/5_2_route.log UM_SDC=$work/results/$dirs/6_final.sdc \
     UM_SLOW_LIBS=$slow_libs UM_FAST_LIBS=$fast_libs UM_PNR_REPORT=$work/pnr_report.txt \
     UM_UNIT=$unit timeout 1800 openroad -no_splash -exit "$root/syn/pnr_check.tcl" \
@@ -120,7 +130,7 @@ lay_out_unit() {
     | sed 's/^[[:space:]]*/pnr: '"$unit"' /' || true
   tail -1 "$work/pnr_report.txt"
 }
-export -f lay_out_unit
+export -f lay_out_unit unit_sdc
 export build root flow_home filelist slow_libs fast_libs
 
 echo $units | tr ' ' '\n' | xargs -P "$jobs" -I{} bash -c 'lay_out_unit {}'
