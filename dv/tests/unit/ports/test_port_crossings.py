@@ -17,9 +17,9 @@ SEED = 2624
 WATCHDOG_US = 400
 PORTS = 4
 CORE_PERIOD_PS = 12500
-# Every port at a clock of its own, from 40 to 160 MHz
+# Every port at a clock of its own, from 40 to 160 MHz, no two alike
 INPUT_PERIODS_PS = [25000, 16000, 10000, 6250]
-OUTPUT_PERIODS_PS = [6250, 10000, 16000, 25000]
+OUTPUT_PERIODS_PS = [6500, 9000, 14000, 20000]
 
 BEAT_BITS = 256
 KEEP_BITS = 32
@@ -280,6 +280,9 @@ async def eight_clocks_and_core_reset(dut):
     assert bench.stops == 0, "a port stopped with no upset"
     for port in range(PORTS):
         assert len(bench.ingress_seen[port]) > 6 and len(bench.egress_seen[port]) > 6
+    dut._log.info("beats in %s, beats out %s",
+                  [len(beats) for beats in bench.ingress_seen],
+                  [len(beats) for beats in bench.egress_seen])
 
 
 RTL = ["ports/um_port_crossings.f"]
