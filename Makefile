@@ -243,7 +243,7 @@ egress-timing:
 PORT_TIMING_DIR := $(BUILD)/port_timing
 PORT_NETLIST := $(PORT_TIMING_DIR)/results/ihp-sg13g2/um_port_crossings/base/1_2_yosys.v
 port-timing:
-	@$(call require_tools,yosys openroad sta)
+	@$(call require_tools,yosys openroad)
 	@$(call require_files,$(PORT_UNIT_FILELIST) syn/config.mk syn/port_clocks.sdc syn/port_audit.tcl)
 	mkdir -p $(PORT_TIMING_DIR)
 	TMPDIR=/tmp timeout 5400 make -f $${FLOW_HOME:-/opt/orfs/flow}/Makefile \
@@ -251,9 +251,12 @@ port-timing:
 	  UM_FILELIST=$(CURDIR)/$(PORT_UNIT_FILELIST) UM_UNIT=um_port_crossings PDK_ROOT=$(PDK_ROOT) \
 	  synth > $(PORT_TIMING_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PORT_TIMING_DIR)/flow.log >&2; echo "ERROR: flow synthesis failed" >&2; exit 1; }
+	platform=$${FLOW_HOME:-/opt/orfs/flow}/platforms/ihp-sg13g2; \
 	UM_NETLIST=$(PORT_NETLIST) UM_SDC=syn/port_clocks.sdc UM_AUDIT_DIR=$(PORT_TIMING_DIR) \
-	  UM_SLOW_LIB=$${FLOW_HOME:-/opt/orfs/flow}/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
-	  timeout 1800 sta -no_splash -exit syn/port_audit.tcl > $(PORT_TIMING_DIR)/sta.txt 2>&1 \
+	  UM_LEF="$$platform/lef/sg13g2_tech.lef $$platform/lef/sg13g2_stdcell.lef" \
+	  UM_SLOW_LIB=$$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	  timeout 1800 openroad -no_splash -threads 2 -exit syn/port_audit.tcl \
+	  > $(PORT_TIMING_DIR)/sta.txt 2>&1 \
 	  || { tail -30 $(PORT_TIMING_DIR)/sta.txt >&2; echo "ERROR: timing run failed" >&2; exit 1; }
 	sed -n '/^==== worst slack per capturing clock/,/^$$/p' $(PORT_TIMING_DIR)/sta.txt
 	grep -E '^(AUDIT|clock pairs)' $(PORT_TIMING_DIR)/sta.txt
