@@ -19,6 +19,10 @@ PORT_FLUSH_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_port_flush.sv
 # The port crossings, which no unit instantiates yet, each from its own list. Alone they use only
 # part of the shared packages, so unused parameters are not reported for them.
 PORT_CROSSINGS := ingress egress
+# The eight crossings as the unit that make pnr lays out. Alone, its core-side interfaces sit at
+# the top with nothing on their far side, which its own waivers cover.
+PORT_UNIT_FILELIST := rtl/ports/um_port_crossings.f
+PORT_UNIT_WAIVERS := syn/port_crossings_waivers.vlt
 EGRESS_FILELIST := rtl/ports/um_egress.f
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
@@ -62,7 +66,8 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing
+.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing \
+	port-timing
 
 # The suite runs once, on the coverage builds: its verdicts are the test step's, and the
 # coverage step reports the counts it left
@@ -76,7 +81,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(PORT_CROSSINGS:%=rtl/ports/um_%.f) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(PORT_CROSSINGS:%=rtl/ports/um_%.f) $(PORT_UNIT_FILELIST) $(PORT_UNIT_WAIVERS) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -125,6 +130,13 @@ lint:
 	      --top um_$${crossing}_crossing || exit 1; \
 	  done; \
 	done
+	@echo "lint: port crossings unit, with and without the synchronizers' random delay"
+	for defines in "" "UM_SYNC_RANDOM_DELAY"; do \
+	  $(VERILATOR_LINT) $(PORT_UNIT_WAIVERS) -Wno-UNUSEDPARAM $${defines:+"+define+$$defines"} \
+	    -F $(PORT_UNIT_FILELIST) --top-module um_port_crossings || exit 1; \
+	  $(SLANG_LINT) -q --allow-toplevel-iface-ports $${defines:+-D "$$defines"} \
+	    -F $(PORT_UNIT_FILELIST) --top um_port_crossings || exit 1; \
+	done
 	@echo "lint: clean"
 
 test:
@@ -158,6 +170,12 @@ elab:
 	    || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/$$crossing/elab.log | head -20 >&2; exit 1; }; \
 	  grep '^ELAB PASS' $(BUILD)/elab/$$crossing/elab.log || exit 1; \
 	done
+	mkdir -p $(BUILD)/elab/port_crossings
+	TMPDIR=/tmp UM_FILELIST=$(PORT_UNIT_FILELIST) UM_TOP=um_port_crossings \
+	  UM_SRAM_VERILOG=$(SRAM_VERILOG) UM_ELAB_DIR=$(BUILD)/elab/port_crossings timeout 600 \
+	  yosys -q -l $(BUILD)/elab/port_crossings/elab.log -c syn/elab.tcl \
+	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/port_crossings/elab.log | head -20 >&2; exit 1; }
+	@grep '^ELAB PASS' $(BUILD)/elab/port_crossings/elab.log
 
 # Long bit error rate run outside CI, its report in build/perf/report.txt
 perf:
@@ -219,6 +237,30 @@ egress-timing:
 	UM_TIMING_DIR=$(BUILD)/egress_timing FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} \
 	  timeout 600 sta -no_splash -exit syn/egress_sta.tcl > $(BUILD)/egress_timing/sta.txt
 	grep -E '^(====|Startpoint|Endpoint|worst)|slack \(|\((MET|VIOLATED)\)' $(BUILD)/egress_timing/sta.txt
+
+# Outside CI: the port crossings unit through the flow's synthesis, then its slow-corner timing
+# and the crossing audit on that netlist, reported in build/port_timing/sta.txt
+PORT_TIMING_DIR := $(BUILD)/port_timing
+PORT_NETLIST := $(PORT_TIMING_DIR)/results/ihp-sg13g2/um_port_crossings/base/1_2_yosys.v
+port-timing:
+	@$(call require_tools,yosys openroad)
+	@$(call require_files,$(PORT_UNIT_FILELIST) syn/config.mk syn/port_clocks.sdc syn/port_audit.tcl)
+	mkdir -p $(PORT_TIMING_DIR)
+	TMPDIR=/tmp timeout 5400 make -f $${FLOW_HOME:-/opt/orfs/flow}/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PORT_TIMING_DIR) \
+	  UM_FILELIST=$(CURDIR)/$(PORT_UNIT_FILELIST) UM_UNIT=um_port_crossings PDK_ROOT=$(PDK_ROOT) \
+	  synth > $(PORT_TIMING_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PORT_TIMING_DIR)/flow.log >&2; echo "ERROR: flow synthesis failed" >&2; exit 1; }
+	platform=$${FLOW_HOME:-/opt/orfs/flow}/platforms/ihp-sg13g2; \
+	UM_NETLIST=$(PORT_NETLIST) UM_SDC=syn/port_clocks.sdc UM_AUDIT_DIR=$(PORT_TIMING_DIR) \
+	  UM_LEF="$$platform/lef/sg13g2_tech.lef $$platform/lef/sg13g2_stdcell.lef" \
+	  UM_SLOW_LIB=$$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	  timeout 1800 openroad -no_splash -threads 2 -exit syn/port_audit.tcl \
+	  > $(PORT_TIMING_DIR)/sta.txt 2>&1 \
+	  || { tail -30 $(PORT_TIMING_DIR)/sta.txt >&2; echo "ERROR: timing run failed" >&2; exit 1; }
+	sed -n '/^==== worst slack per capturing clock/,/^$$/p' $(PORT_TIMING_DIR)/sta.txt
+	grep -E '^(AUDIT|clock pairs)' $(PORT_TIMING_DIR)/sta.txt
+	grep -q '^AUDIT PASS' $(PORT_TIMING_DIR)/sta.txt
 
 .PHONY: gate
 gate:
