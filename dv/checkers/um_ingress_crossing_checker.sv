@@ -15,6 +15,8 @@ module um_ingress_crossing_checker
     input logic                         read_enable,
     input logic                         head_ready,
     input logic                         head_marker,
+    input logic                         head_control_parity,
+    input logic [BEAT_PARITY_WIDTH-1:0] head_data_parity,
     input logic                         message_open,
     input logic [                  2:0] message_open_copy,
     input logic [                  2:0] session_copy,
@@ -117,6 +119,18 @@ module um_ingress_crossing_checker
   assert property (@(posedge clk) disable iff (!checking)
       head_ready && head_marker && !message_open |-> !core_tvalid && read_enable);
 
+  // A marker follows a beat of the message it closes, and every flush forgets a marker owed, so
+  // the drop above is a guard that only an upset can reach
+  a_marker_never_dropped :
+  assert property (@(posedge clk) disable iff (!checking || upsets_injected)
+      head_ready && head_marker |-> message_open);
+
+  // The marker's control parity is one, because TKEEP 0xFFFFFFFE, TLAST and the marker bit hold
+  // an odd number of ones, and its data parity is zero
+  a_marker_parity :
+  assert property (@(posedge clk) disable iff (!checking || upsets_injected)
+      head_ready && head_marker |-> head_control_parity && head_data_parity == '0);
+
   // Packer handshake
   a_beat_held :
   assert property (@(posedge clk) disable iff (!checking)
@@ -208,8 +222,6 @@ module um_ingress_crossing_checker
   // Corners
   c_marker_abort :
   cover property (@(posedge clk) read_enable && head_marker && message_open);
-  c_marker_dropped :
-  cover property (@(posedge clk) read_enable && head_marker && !message_open);
   c_drain :
   cover property (@(posedge s_clk) draining && s_tvalid && s_tready);
 
@@ -229,6 +241,8 @@ bind um_ingress_crossing um_ingress_crossing_checker u_checker (
     .read_enable,
     .head_ready,
     .head_marker(head.marker),
+    .head_control_parity(head.control_parity),
+    .head_data_parity(head.data_parity),
     .message_open(message_open_q),
     .message_open_copy({u_message_open.copy2_q, u_message_open.copy1_q, u_message_open.copy0_q}),
     .session_copy,

@@ -21,6 +21,9 @@ ROWS_PLENTY = 255
 # The port may take a beat at its first four edges after a core reset edge or a session fall
 OPEN_EDGES = 4
 WATCHDOG_US = 1000
+# Valid flag of the port register in the voted port state
+ENTRY_VALID_BIT = 1 << 3
+MARKER_OWED_BIT = 1 << 1
 
 
 def beat_parity(data):
@@ -127,6 +130,8 @@ class Source:
         self.index = 0
         self.valid = False
         self.sent_messages = 0
+        # Port cycles to wait before offering a beat, by its index in the message
+        self.pauses = {}
 
     def beat(self):
         return self.message[self.index]
@@ -137,6 +142,9 @@ class Source:
         if self.message is None and self.messages:
             self.message = self.messages.popleft()
             self.index = 0
+        if self.message is not None and self.pauses.get(self.index, 0):
+            self.pauses[self.index] -= 1
+            return
         if self.message is not None and self.rng.random() >= self.gap:
             self.valid = True
 
@@ -162,7 +170,7 @@ class Bench:
         self.dut = dut
         self.tied = tied
         self.rng = random.Random(seed)
-        self.port_period = PORT_PERIODS_PS[port_mhz]
+        self.port_period = PORT_PERIODS_PS.get(port_mhz, round(1e6 / port_mhz))
         self.score = Scoreboard()
         self.source = Source(random.Random(seed + 1))
         self.pop_chance = 0.8
@@ -180,10 +188,13 @@ class Bench:
         self.session_before = 0
         self.last_take_edge = None
         self.popped = []
+        self.pop_cycles = []
+        self.core_cycle = 0
         self.events = {"abort": 0, "drop": 0, "taken": 0, "cancelled": 0}
         self.core_flushes = 0
         self.pending_seen = False
         self.takes_after_reset = []
+        self.delivered_at_take = []
         self.reset_end_edge = None
         self.in_reset_cycles = 0
 
@@ -261,6 +272,7 @@ class Bench:
                     assert late <= OPEN_EDGES, f"beat taken {late} port edges after session end"
                 self.last_take_edge = edge
                 self.takes_after_reset.append(edge)
+                self.delivered_at_take.append(self.score.delivered)
                 self.score.take(source.beat())
                 source.accepted()
 
@@ -270,6 +282,7 @@ class Bench:
         rst_before = 0
         while True:
             await FallingEdge(dut.clk)
+            self.core_cycle += 1
             rst_n = 1
             if self.core_power_on:
                 rst_n = 0
@@ -310,6 +323,7 @@ class Bench:
             if int(dut.pop.value) and int(dut.head_valid.value):
                 self.popped.append((int(dut.head_data.value), int(dut.head_last.value),
                                     int(dut.head_aborted.value)))
+                self.pop_cycles.append(self.core_cycle)
             self.events["abort"] += int(dut.abort_event.value)
             self.events["drop"] += int(dut.drop_event.value)
             self.events["taken"] += int(dut.message_taken.value)
@@ -648,6 +662,230 @@ async def case_14_port_reset_after_packer_abort(dut, port_mhz):
     assert tail == [beat.data for beat in second], "next message not delivered whole"
 
 
+async def register_at_port_reset(dut, port_mhz, seed, cut_open, full):
+    """A port reset in the cycle after a beat was taken, so the beat waits in the port register
+    through the reset. Without TLAST (cut_open) the register's beat reaches the packer ahead of
+    the abort beat, and with TLAST the message is delivered. With the FIFO full (full) the
+    register holds a ninth beat, which needs one read to move, and a marker behind it a second
+    one, so tready stays low until the packer has taken that many beats."""
+    bench = await directed_start(dut, port_mhz, seed)
+    source = bench.source
+    crossing = dut.u_crossing
+    beats = (12 if cut_open else 9) if full else 4
+    first = make_message(bench.rng, beats)
+    second = make_message(bench.rng, 3)
+    seen = {}
+
+    def register_full():
+        seen["entry_valid"] = int(crossing.port_state_q.value) & ENTRY_VALID_BIT
+        return True
+
+    if full:
+        bench.rows = 0
+        source.messages.append(first)
+        await bench.until(lambda: not int(dut.s_tready.value) and int(crossing.write_full.value)
+                          and int(crossing.port_state_q.value) & ENTRY_VALID_BIT, "a full FIFO")
+        await bench.port_cycles(10)
+        assert bench.score.taken == 9, f"{bench.score.taken} beats held"
+        bench.port_reset_trigger = (register_full, 2)
+    else:
+        source.messages.append(first)
+        def after_take():
+            if cut_open and not (source.message is first and source.index == 2):
+                return False
+            if not cut_open and source.sent_messages != 1:
+                return False
+            return bench.last_take_edge == bench.port_edges and register_full()
+
+        bench.port_reset_trigger = (after_take, 2)
+    await bench.until(lambda: bench.port_reset_trigger is None and bench.port_reset_left == 0,
+                      "the port reset")
+    assert seen["entry_valid"], "the port register was empty at the reset"
+    takes = len(bench.takes_after_reset)
+    delivered = bench.score.delivered
+    source.messages.append(second)
+    bench.rows = ROWS_PLENTY
+    await bench.settle()
+    if full:
+        reads = bench.delivered_at_take[takes] - delivered
+        wanted = 2 if cut_open else 1
+        assert reads >= wanted, f"beat taken after {reads} reads, the reset held {beats} beats"
+    aborts = int(cut_open)
+    assert bench.score.aborts == aborts and bench.events["abort"] == aborts, f"{bench.events}"
+    data = [entry[0] for entry in bench.popped]
+    if cut_open:
+        held = bench.score.taken - len(second)
+        assert data[:held] == [beat.data for beat in first[:held]], "held beats out of order"
+        assert bench.popped[held][2], "no abort beat behind the held beats"
+    else:
+        assert data[:beats] == [beat.data for beat in first], "message not delivered whole"
+    assert data[-len(second):] == [beat.data for beat in second], "next message not whole"
+
+
+async def case_17_open_beat_in_register(dut, port_mhz):
+    await register_at_port_reset(dut, port_mhz, SEED + 1700 + port_mhz, True, False)
+
+
+async def case_17_last_beat_in_register(dut, port_mhz):
+    await register_at_port_reset(dut, port_mhz, SEED + 1710 + port_mhz, False, False)
+
+
+async def case_17_open_beat_in_register_fifo_full(dut, port_mhz):
+    await register_at_port_reset(dut, port_mhz, SEED + 1720 + port_mhz, True, True)
+
+
+async def case_17_last_beat_in_register_fifo_full(dut, port_mhz):
+    await register_at_port_reset(dut, port_mhz, SEED + 1730 + port_mhz, False, True)
+
+
+async def count_zero_takes(dut, counts):
+    """Counts beats taken in a cycle in which the port side zeroes its state."""
+    crossing = dut.u_crossing
+    while True:
+        await FallingEdge(dut.s_clk)
+        await Timer(2, unit="ps")
+        if int(dut.s_tvalid.value) and int(dut.s_tready.value) and int(crossing.port_zero.value):
+            counts["zero_takes"] += 1
+
+
+async def case_18_core_reset_source_never_waits(dut, port_mhz):
+    """rst_n falls while the source offers a beat in every cycle. The beat taken in the first
+    cycle in which the port side sees the flush goes with the flush, with or without TLAST, and
+    the first message after each flush reaches the packer whole."""
+    bench = await directed_start(dut, port_mhz, SEED + 1800 + port_mhz)
+    source = bench.source
+    counts = {"zero_takes": 0}
+    cocotb.start_soon(count_zero_takes(dut, counts))
+    for round_index in range(8):
+        beats = 16 if round_index % 2 == 0 else bench.rng.randint(1, 3)
+        while len(source.messages) < 6:
+            source.messages.append(make_message(bench.rng, beats))
+        cut = bench.score.taken + bench.rng.randint(1, 12)
+        flushes = bench.core_flushes
+        bench.core_reset_trigger = (lambda cut=cut: bench.score.taken >= cut, 3)
+        await bench.until(lambda: bench.core_flushes > flushes, "the core reset")
+        await bench.until(lambda: not bench.score.flushing, "the flush")
+        await bench.port_cycles(bench.rng.randint(20, 60))
+    source.messages.clear()
+    after = make_message(bench.rng, 4)
+    source.messages.append(after)
+    await bench.settle()
+    dut._log.info(f"{counts['zero_takes']} beats taken in a cycle of port_zero")
+    assert counts["zero_takes"] >= 1, f"only {counts['zero_takes']} beats taken in a zero cycle"
+    tail = [entry[0] for entry in bench.popped[-len(after):]]
+    assert tail == [beat.data for beat in after], "next message not delivered whole"
+    assert bench.events["abort"] == 0, f"events {bench.events}"
+
+
+async def case_18_power_on_register_ones(dut, port_mhz):
+    """The port side's state and port register start at all ones, valid flag and marker bit
+    included, with the port clock running from power-on. Nothing is offered before the first
+    flush is done, and no marker is written or dropped."""
+    bench = Bench(dut, port_mhz, SEED + 1850 + port_mhz)
+    await bench.start(ones=True)
+    assert bench.score.delivered == 0
+    await random_traffic(bench, 600, resets=False)
+    await bench.settle()
+    assert bench.score.delivered > 20
+    assert bench.score.aborts == 0 and bench.events["abort"] == 0, f"events {bench.events}"
+
+
+async def case_19_ninth_beat_after_pause(dut, port_mhz):
+    """The packer waits for credit and the source pauses before one of beats 6 to 9. The port
+    register still counts as room while it is empty, so the crossing ends up holding nine beats
+    whatever the pause."""
+    bench = await directed_start(dut, port_mhz, SEED + 1900 + port_mhz)
+    source = bench.source
+    for index in (6, 7, 8, 9):
+        for pause in (1, 2, 3):
+            taken = bench.score.taken
+            bench.rows = 0
+            source.pauses = {index: pause}
+            source.messages.append(make_message(bench.rng, 12))
+            await bench.until(lambda: source.message is not None and source.index >= 8
+                              and not int(dut.s_tready.value), "the crossing full")
+            await bench.port_cycles(40)
+            held = bench.score.taken - taken
+            assert held == 9, f"{held} beats held with a pause of {pause} before beat {index}"
+            bench.rows = ROWS_PLENTY
+            await bench.settle()
+
+
+async def case_25_port_reset_before_flush_seen(dut, port_mhz):
+    """A port reset that starts with the core reset, before the port side sees the flush, and
+    lasts until the flush is pending there, while the source has a message open. The reset owes
+    a marker, the first flush cycle after it forgets the marker, and none is written."""
+    bench = await directed_start(dut, port_mhz, SEED + 2500 + port_mhz)
+    source = bench.source
+    crossing = dut.u_crossing
+    seen = {"owed": 0, "loads": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.s_clk)
+            await Timer(2, unit="ps")
+            seen["owed"] += bool(int(crossing.port_state_q.value) & MARKER_OWED_BIT)
+            seen["loads"] += int(crossing.marker_load.value)
+
+    first = make_message(bench.rng, 16)
+    second = make_message(bench.rng, 4)
+    source.messages.extend([first, second])
+    cocotb.start_soon(watch())
+
+    def cut():
+        if source.message is first and source.index >= 3:
+            bench.port_reset_trigger = (lambda: True, 12)
+            return True
+        return False
+
+    bench.core_reset_trigger = (cut, 1)
+    await bench.until(lambda: bench.core_reset_trigger is None, "the core reset")
+    await bench.settle()
+    assert seen["owed"] > 0, "the port reset owed no marker"
+    assert seen["loads"] == 0, "a marker was written"
+    tail = [entry[0] for entry in bench.popped[-len(second):]]
+    assert tail == [beat.data for beat in second], "next message not delivered whole"
+    assert bench.events["abort"] == 0, f"events {bench.events}"
+
+
+async def latency(dut, port_mhz):
+    """Single beats through an idle crossing. Each is handed to the packer one port cycle and two
+    to three core cycles after its handshake at the port, or four with a late first stage."""
+    bench = Bench(dut, port_mhz, SEED + 2100 + port_mhz)
+    bench.source.gap = 0.0
+    bench.pop_chance = 1.0
+    await bench.start()
+    bench.pop_chance = 1.0
+    taken = {}
+    handed = {}
+
+    async def stamp(clock, valid, ready, data, times):
+        while True:
+            await FallingEdge(clock)
+            await Timer(2, unit="ps")
+            beat = int(data.value) if int(valid.value) and int(ready.value) else None
+            await RisingEdge(clock)
+            if beat is not None:
+                times[beat] = cocotb.utils.get_sim_time("ps")
+
+    cocotb.start_soon(stamp(dut.s_clk, dut.s_tvalid, dut.s_tready, dut.s_tdata, taken))
+    cocotb.start_soon(stamp(dut.clk, dut.core_tvalid, dut.core_tready, dut.core_tdata, handed))
+    late = "um_plain" not in cocotb.plusargs
+    for _ in range(40):
+        message = make_message(bench.rng, 1)
+        bench.source.messages.append(message)
+        await bench.until(lambda: message[0].data in handed, "the beat handed over")
+        await bench.port_cycles(bench.rng.randint(1, 4))
+    # Edges drift by up to 2% of the interval with the clocks' jitter
+    lowest = (bench.port_period + 2 * CORE_PERIOD_PS) * 0.97
+    highest = (bench.port_period + (4 if late else 3) * CORE_PERIOD_PS) * 1.03
+    spans = [handed[data] - taken[data] for data in handed]
+    dut._log.info(f"{port_mhz} MHz port: {min(spans) / 1000:.2f} to {max(spans) / 1000:.2f} ns "
+                  f"from the port to the packer, bounds {lowest / 1000:.2f} to "
+                  f"{highest / 1000:.2f} ns")
+    assert lowest < min(spans) and max(spans) < highest
+
+
 async def rate(dut, port_mhz):
     """Beats per core cycle with a source that never waits and a packer that always pops, for
     16-beat messages. Reported, no target."""
@@ -668,6 +906,53 @@ async def rate(dut, port_mhz):
                   f"{per_core_cycle * bench.port_period / CORE_PERIOD_PS:.3f} per port cycle")
     bench.source.messages.clear()
     await bench.settle(200000)
+
+
+# Core cycles from the first to the sixteenth beat of a waiting 512-byte message, fewest with
+# plain synchronizers and most with every change one cycle late, from Throughput at x4
+LONG_MESSAGE_CYCLES = {40: (21, 26), 50: (18, 22), 60: (16, 20), 68: (16, 18), 80: (16, 17)}
+
+
+async def long_message(dut, port_mhz, messages=24):
+    """A 16-beat message waits with the packer's queue, the FIFO and the port register full, and
+    the packer then pops one beat per core cycle. Returns the core cycles from its first to its
+    sixteenth beat, one count per message."""
+    bench = Bench(dut, port_mhz, SEED + 8800 + port_mhz)
+    bench.source.gap = 0.0
+    await bench.start()
+    crossing = dut.u_crossing
+    counts = []
+    for _ in range(messages):
+        bench.pop_chance = 0.0
+        message = make_message(bench.rng, 16, tail_dwords=8)
+        bench.source.messages.append(message)
+        await bench.until(lambda: int(dut.u_packer_ingress.queue_count_q.value) == 3
+                          and int(crossing.write_full.value)
+                          and int(crossing.port_state_q.value) & ENTRY_VALID_BIT
+                          and not int(dut.s_tready.value), "the crossing full")
+        await bench.port_cycles(bench.rng.randint(4, 12))
+        bench.pop_chance = 1.0
+        await bench.until(lambda: any(entry[0] == message[-1].data for entry in bench.popped),
+                          "the message popped")
+        data = [entry[0] for entry in bench.popped]
+        first = data.index(message[0].data)
+        assert data[first:first + 16] == [beat.data for beat in message]
+        counts.append(bench.pop_cycles[first + 15] - bench.pop_cycles[first] + 1)
+    mean = sum(counts) / len(counts)
+    dut._log.info(f"{port_mhz} MHz port: 16 beats in {min(counts)} to {max(counts)} core cycles, "
+                  f"mean {mean:.2f}, over {len(counts)} messages")
+    fewest, most = LONG_MESSAGE_CYCLES[port_mhz]
+    assert fewest <= min(counts) and max(counts) <= most, f"counts {counts}"
+
+
+for long_mhz in LONG_MESSAGE_CYCLES:
+    async def long_test(dut, port_mhz=long_mhz):
+        await long_message(dut, port_mhz)
+
+    long_test.__name__ = long_test.__qualname__ = f"long_message_at_{long_mhz}"
+    long_test.__doc__ = long_message.__doc__
+    globals()[long_test.__name__] = cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")(
+        long_test)
 
 
 async def late_port_clock(dut, port_mhz):
@@ -730,6 +1015,31 @@ async def copies(dut, port_mhz):
     assert bench.score.delivered > 100
 
 
+async def port_register_valid_flipped(dut, port_mhz):
+    """One copy of the port register's valid flag flipped either way in mid-traffic, while the
+    register holds a beat and while it is empty. The vote keeps the flag, so no beat is written
+    twice or lost."""
+    bench = Bench(dut, port_mhz, SEED + 2800 + port_mhz)
+    await bench.start()
+    rng = random.Random(SEED + 2810 + port_mhz)
+    state = dut.u_crossing.u_port_state
+    copies = [state.copy0_q, state.copy1_q, state.copy2_q]
+    flips = {"set": 0, "clear": 0}
+    traffic_task = cocotb.start_soon(random_traffic(bench, 1600, resets=False))
+    for _ in range(60):
+        await bench.port_cycles(rng.randint(3, 20))
+        await Timer(bench.port_period // 4, unit="ps")
+        held = int(dut.u_crossing.port_state_q.value) & ENTRY_VALID_BIT
+        copy = rng.choice(copies)
+        copy.value = int(copy.value) ^ ENTRY_VALID_BIT
+        flips["clear" if held else "set"] += 1
+    await traffic_task
+    await bench.settle()
+    dut._log.info(f"valid flag copies flipped {flips}")
+    assert flips["set"] >= 5 and flips["clear"] >= 5, f"flips {flips}"
+    assert bench.score.delivered > 50
+
+
 def register(case, label):
     """Registers `case` as one cocotb test per port clock, named <case>_<label>_at_<MHz>."""
     for port_mhz in PORT_PERIODS_PS:
@@ -790,10 +1100,16 @@ for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offer
                  case_05_core_reset_mid_message, case_07_one_cycle_core_reset,
                  case_12_session_end_with_messages_waiting, case_13_marker_during_session_drain,
                  case_14_port_reset_after_packer_abort, case_15_port_reset_ends_drain,
-                 case_26_port_reset_during_flush):
+                 case_26_port_reset_during_flush, case_17_open_beat_in_register,
+                 case_17_last_beat_in_register, case_17_open_beat_in_register_fifo_full,
+                 case_17_last_beat_in_register_fifo_full, case_18_core_reset_source_never_waits,
+                 case_18_power_on_register_ones, case_19_ninth_beat_after_pause,
+                 case_25_port_reset_before_flush_seen):
     register(directed, "case")
 register(copies, "upsets")
 register(control_parity, "upsets")
+register(port_register_valid_flipped, "upsets")
+register(latency, "delay")
 register(rate, "rate")
 register(late_port_clock, "case")
 
@@ -827,3 +1143,17 @@ def test_ingress_crossing_upsets():
 
 def test_ingress_crossing_rate():
     build([f"rate_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS])
+
+
+def test_ingress_crossing_delay():
+    build([f"delay_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS])
+
+
+def test_ingress_crossing_delay_plain():
+    run(name="ingress_crossing_plain", toplevel="um_ingress_crossing_tb", rtl=RTL,
+        sources=SOURCES, testcase=[f"delay_at_{port_mhz}" for port_mhz in PORT_PERIODS_PS],
+        shared=True, plusargs=["+um_plain"])
+
+
+def test_ingress_crossing_long_message():
+    build([f"long_message_at_{port_mhz}" for port_mhz in LONG_MESSAGE_CYCLES])

@@ -19,6 +19,7 @@ from clocks import drive_clock, period_ps  # noqa: E402
 from ingress_bench import FULL_KEEP, Source, index_of, message_of  # noqa: E402
 from model.port_ingress import (  # noqa: E402
     ABORT_BEAT,
+    FIFO_DEPTH,
     Beat,
     CrossingError,
     IngressModel,
@@ -541,6 +542,46 @@ async def port_reset_twice_while_marker_waits(dut):
     assert messages(env.delivered) == whole(first, held) + [("abort", 0)] + whole(second, 2)
 
 
+async def ninth_beat_after_source_pause(env):
+    """The sink holds tready low and the source pauses after its eighth beat. The port still
+    holds the full nine beats once the source offers again."""
+    await env.start_traffic()
+    source = env.source
+    env.sink_ready = 0.0
+    for pause in (1, 2, 3):
+        mark = fresh(env)
+        before = len(source.taken_beats)
+        first = source.queue_message(8)
+        second = first + 1
+
+        def script(pause=pause):
+            while len(source.taken_of(first)) < 8:
+                yield
+            for _ in range(pause):
+                yield
+            source.queue_message(6)
+
+        env.script = script()
+        await env.wait_for(lambda: env.script is None, 4000, "the second message")
+        await env.port_cycles(40)
+        held = len(source.taken_beats) - before
+        assert held == FIFO_DEPTH, f"{held} beats held after a pause of {pause} cycles"
+        env.sink_ready = 1.0
+        await env.settle()
+        assert messages(env.delivered[mark:]) == whole(first, 8) + whole(second, 6)
+        env.sink_ready = 0.0
+
+
+@crossing_test
+async def ninth_beat_after_source_pause_80(dut):
+    await ninth_beat_after_source_pause(Env(dut, SEED + 25, 80))
+
+
+@crossing_test
+async def ninth_beat_after_source_pause_160(dut):
+    await ninth_beat_after_source_pause(Env(dut, SEED + 26, 160))
+
+
 # Core resets
 
 
@@ -867,6 +908,8 @@ CASES = [
     "port_reset_idle",
     "port_reset_with_full_fifo_waits_for_room",
     "port_reset_twice_while_marker_waits",
+    "ninth_beat_after_source_pause_80",
+    "ninth_beat_after_source_pause_160",
     "core_reset_1_cycle_mid_message_drains_source",
     "core_reset_3_cycles_mid_message_drains_source",
     "core_reset_3_cycles_mid_message_drains_source_160",
