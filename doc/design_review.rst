@@ -989,12 +989,12 @@ Independent message-port clocks
 -------------------------------
 
 The plan for independent message-port clocks (:doc:`port_clocks`) was reviewed in the same way
-before any of it was built. The tests named below are planned, not written. Rows P8 to P16 come from
+before any of it was built. A test named as planned is not written yet. Rows P8 to P16 come from
 a second review, of the plan as revised for this release's output FIFOs, reset tree and figures.
 Each of them changed the plan, as its fix says. Rows P17 to P28 come from a third review, of the
 plan as revised while the crossings were built (the ingress port register, the egress rules for a
 port reset after a flush, the random synchronizer delay and the crossing FIFO proof). Their
-fixes are open.
+fixes are open unless the row gives one.
 
 .. list-table::
    :header-rows: 1
@@ -1175,10 +1175,17 @@ fixes are open.
        marker. With a ninth beat in the register, case 3's marker also waits for a second read,
        not for one.
      - high
-     - open
-     - planned: ``s_axis_port_reset_beat_in_port_register``, a port reset in the cycle after a
-       beat without TLAST and after a TLAST beat was taken, with the FIFO empty and full, and
-       the next message checked whole
+     - The design was right and the plan was silent. The crossing logic holds during a port
+       reset, so a beat taken at the edge before it stays in the port register and is written into
+       the FIFO first, and the marker enters the register as that beat leaves it. With a ninth beat
+       held the marker needs two reads before ``tready`` rises. Plan changed in Port resets, The
+       ingress crossing and cases 1 to 3.
+     - ``test_ingress_crossing`` ``case_17_open_beat_in_register``,
+       ``case_17_last_beat_in_register``, ``case_17_open_beat_in_register_fifo_full`` and
+       ``case_17_last_beat_in_register_fifo_full`` at 40, 80 and 160 MHz (the register's valid flag
+       checked set at the reset, the order of the beats and the abort beat, the reads before the
+       first take, and the next message whole), ``case_01`` to ``case_03``,
+       ``test_ingress_crossing_rtl`` ``port_reset_at_each_beat_40`` and ``_160``
    * - P18
      - Neither a flush nor power-on clears the ingress port register, because ``port_zero``
        zeroes only the pointers, drop count and stop flag. ``s_axis1`` at 80 MHz has a source
@@ -1193,10 +1200,16 @@ fixes are open.
        same write sends them after the first flush. Case 5 ("beats that go with the flush")
        holds for the FIFO only.
      - high
-     - open
-     - planned: core reset alone with a source that offers in every cycle at 40, 80 and
-       160 MHz and the next message checked whole, and a power-on run with the ingress port
-       register's valid flag and contents forced to ones
+     - The design was right and the plan was silent. ``port_zero`` also clears the port
+       register's valid flag and a marker owed and sets the drain flag from the source flag, so a
+       beat taken in the first flush cycle goes with the flush and its message is drained. At
+       power-on the first cycle after the port reset is a flush cycle, so the register's power-on
+       contents never reach the FIFO. Plan changed in The crossing FIFO (``port_zero``), The ingress
+       crossing, case 5, and case 29 added.
+     - ``test_ingress_crossing`` ``case_18_core_reset_source_never_waits`` at 40, 80 and 160 MHz
+       (eight core resets with a source that never waits, a take in a ``port_zero`` cycle seen, the
+       next message whole), ``case_18_power_on_register_ones`` (register and port flags forced to
+       ones, port clock running from power-on) and ``late_port_clock``
    * - P19
      - The nine-beat rule of Ports and registers does not follow from the ready rule as
        written (the free count the port side sees, less this cycle's write). With it the port
@@ -1208,9 +1221,14 @@ fixes are open.
        computed as 1 - 1 = 0. From then on the register is empty, the free count is zero and
        ``tready`` stays low with eight beats held.
      - medium
-     - open
-     - planned: crossing unit test with the packer stalled and a source that pauses before its
-       ninth beat, counting the beats taken against the nine-beat rule
+     - The design was right and the plan's words were not. The ready rule also counts a register
+       that will be empty at the next edge as room, so the crossing holds nine beats whatever the
+       source's pauses. Plan changed in The ingress crossing and Ports and registers, and case 28
+       added.
+     - ``test_ingress_crossing`` ``case_19_ninth_beat_after_pause`` (pauses of 1 to 3 cycles before
+       beats 6 to 9, at 40, 80 and 160 MHz) and ``test_ingress_crossing_rtl``
+       ``ninth_beat_after_source_pause_80`` and ``_160``. On a copy with the rule as the plan
+       worded it, all three hold eight beats and fail.
    * - P20
      - The long-message count was not stepped again with the port register. The text still has
        the FIFO and the 3-beat queue full and 5 beats left to write, where 12 are now held and 4
@@ -1225,9 +1243,20 @@ fixes are open.
        needs. The claim from 60 MHz then fails in the table's own worst-case column. A flag that
        also counts an empty register as room gives the figures without the register.
      - medium
-     - open
-     - planned: the count stepped again with the port register, and the ratios run's 512-byte
-       throughput at 60 MHz with ``UM_SYNC_RANDOM_DELAY`` against 90%
+     - Plan only. The register already counts as room when empty, and stepping the RTL's rules
+       gives the same counts with and without it. Stepped again with 1.25 ns of path and 64
+       phases, a 512-byte message takes 21 to 23 cycles at 40 MHz, 16 to 17 at 60 MHz with plain
+       synchronizers and 18 to 20 (mean 19.0) at 60 MHz with every change late, so the claim from
+       60 MHz does not hold for messages of 385 to 512 bytes. With every change late the mean is
+       17.7 at 68 MHz, and every phase is within 17.7 from 74 MHz. With 5 ns of path the mean
+       needs 74 MHz. The target is now claimed from 68 MHz, and from 60 MHz up to 384 bytes. No
+       mend fits the fixed port list and the flop limit, because ``tready`` must come from a voted
+       flag and a 16-entry FIFO exceeds 4,096 bits. The plan's earlier table was also below what
+       the same script gives without the register. Plan changed in Throughput at x4, The crossing
+       FIFO and Verification (ratios).
+     - ``test_ingress_crossing_long_message`` (``long_message`` at 40, 50, 60, 68 and 80 MHz, 24
+       messages each under ``UM_SYNC_RANDOM_DELAY``, every count within the table's range). Planned:
+       the ratios run's throughput at 60 and 68 MHz
    * - P21
      - The latency line counts the first synchronizer stage twice. Today the packer's port
        register takes a beat at the edge of its handshake. Now the port register takes it there
@@ -1239,9 +1268,12 @@ fixes are open.
        cycles after it lands (75 ns at 40 MHz plus the path into the first stage), and 100 ns
        only with a late first stage.
      - medium
-     - open
-     - planned: both latencies measured in the crossing unit tests at 40, 80 and 160 MHz, with
-       and without ``UM_SYNC_RANDOM_DELAY``
+     - Plan only. Both latency lines now count one port cycle and just over 2 to 3 core cycles
+       (4 with a late first stage) for a beat, and just over 2 to 3 port cycles (4 with a late
+       first stage) for a row. Plan changed in Latency.
+     - ``test_ingress_crossing_delay`` and ``test_ingress_crossing_delay_plain`` (``latency`` at 40,
+       80 and 160 MHz, with and without ``UM_SYNC_RANDOM_DELAY``). Planned: the egress latency in
+       the egress crossing's unit test
    * - P22
      - Flush protocol step 3 can move ``G`` by two Gray steps in one cycle, against the rule that
        phases move one step at a time. In case 9 the port side has answered a flush (``D = R =
@@ -1283,9 +1315,14 @@ fixes are open.
        discard runs on through the source's next message, and that message is lost with no
        count. Case 13, a marker during a session-end drain, reads the same two ways.
      - low
-     - open
-     - planned: a port reset of a message already aborted (case 14, resets-that-overlap run) and
-       case 13 as a directed test, each with the source's next message checked delivered
+     - The design was right and the plan's second rule was worded wrongly. ``core_tvalid`` uses the
+       core side's own flag that the last beat handed over had no TLAST, which is the rule of Port
+       resets, so a marker behind a discard is offered and ends it. Plan changed in The ingress
+       crossing.
+     - ``test_ingress_crossing`` ``case_13_marker_during_session_drain`` and
+       ``case_14_port_reset_after_packer_abort`` (next message delivered whole),
+       ``test_ingress_crossing_rtl`` ``marker_passes_while_session_is_down`` and
+       ``port_reset_after_bad_keep_still_aborts``
    * - P25
      - A marker that a port reset makes owed during a flush is not covered by the rule that a
        marker owed when a flush starts is forgotten. In case 26 the source flag of ``s_axis2``
@@ -1296,9 +1333,14 @@ fixes are open.
        in the tests is therefore reached by case 26, and by every power-on whose source flag
        starts set. No data is lost, but the plan does not say that this marker is written.
      - low
-     - open
-     - planned: a coverage point on the marker drop, hit by case 26 and by a power-on run with
-       the source flag forced set
+     - The design was right and the plan was silent. Every flush cycle clears a marker owed, and
+       a port reset once the port side has seen the flush owes none, because the flush cycle set
+       the drain flag. No marker is written after a flush, and the drop stays a guard that only an
+       upset reaches, now asserted. Plan changed in Port resets, The ingress crossing, Verification
+       and case 26.
+     - ``test_ingress_crossing`` ``case_25_port_reset_before_flush_seen`` (the marker owed, none
+       written), ``case_26_port_reset_during_flush`` and ``case_18_power_on_register_ones``, and the
+       checker's ``a_marker_never_dropped`` in every ingress run
    * - P26
      - The plan gives two accounts of the proofs. Verification says SymbiYosys proves
        ``um_async_fifo`` with ``um_port_flush``, with the clocks, the core reset and late port
@@ -1320,8 +1362,12 @@ fixes are open.
        that cuts a message then raises ``TRANSMIT_STATE``. The plan names neither the parity's
        sense nor the marker's control bit.
      - low
-     - open
-     - planned: case 1 with the control parity check on, and ``core_fault`` checked low
+     - The design was right and the plan was silent. Both parities are even, and the marker's
+       control parity bit is one with zero data parity. Plan changed in The crossing FIFO and The
+       ingress crossing.
+     - The checker's ``a_marker_parity`` and ``a_no_fault`` in every ingress run, among them
+       ``test_ingress_crossing`` ``case_01``, and ``test_ingress_crossing_rtl``
+       ``port_reset_at_each_beat_40`` and ``_160``, which also fail on ``core_fault``
    * - P28
      - The plan does not say whether the ingress port register's valid flag is voted. The Flops
        table counts the register as one 307-bit entry, and the upsets run does not list the flag.
@@ -1330,9 +1376,10 @@ fixes are open.
        message. An upset that clears it loses the beat, and with it the message's TLAST if it
        was the last beat. Neither parity check can see a repeated or missing beat.
      - low
-     - open
-     - planned: the port register's valid flag flipped in each direction in the crossing's
-       upsets run, with the streams checked intact
+     - The design was right and the plan was silent. The valid flag sits with the port flags in
+       the voted port state. Plan changed in The ingress crossing, Flops and Verification (upsets).
+     - ``test_ingress_crossing_upsets`` ``port_register_valid_flipped`` (one copy set and cleared
+       60 times at 40, 80 and 160 MHz, streams checked) and ``copies``
 
 Check bits in the RAMs
 ----------------------

@@ -59,28 +59,41 @@ crossing has a round trip of its own (see below).
 
 Long messages add a condition of their own, set by the round trip of the crossing. The packer works on
 one message of a class at a time and fills flits at about 29 bytes per core cycle, so it wants the 16
-beats of a 512-byte message within 17.7 core cycles. When it turns to the class, the FIFO (8 beats) and
-its ingress queue (3 beats) are full. The port can write the other 5 beats only after the packer's
-first reads have crossed to it through two synchronizer stages, and each of them then crosses back
-through two more before the packer can take it. Until the last beat arrives the flit buffer waits, and
-the packer does not pause the message unless the source has been dry for ``LIMITS.PAUSE_TIMEOUT`` (16
+beats of a 512-byte message within 17.7 core cycles. When it turns to the class, its 3-beat queue, the
+FIFO (8 beats) and the port register (1 beat) hold 12 beats, and 4 are still at the port. The port
+takes each of them only after one of the packer's reads has crossed to it through two synchronizer
+stages, the beat then waits a port cycle in the port register, and its write crosses back through two
+more stages before the packer can take it. Until the last beat arrives the flit buffer waits, and the
+packer does not pause the message unless the source has been dry for ``LIMITS.PAUSE_TIMEOUT`` (16
 cycles), so every cycle of waiting is idle time on the link.
 
 We counted the core cycles from the packer's first to its sixteenth beat of such a message with a
-short script that steps both clocks edge by edge. It models the two-flop synchronizers, the FIFO, the
-packer's port register and its 3-beat queue as in the RTL, and sweeps the port clock's phase in 64
+short script that steps both clocks edge by edge. It models the two-flop synchronizers with 1.25 ns
+of path into the first stage, the FIFO, the port register with its ready rule, and the packer's port
+register and 3-beat queue with its ready rule, as in the RTL, and sweeps the port clock's phase in 64
 steps. The script is a one-off check and is not kept. The right-hand column holds every pointer change
 one extra cycle, the worst case of the random extra cycle that ``um_sync`` adds in simulation.
 
-==========  ========================  =============================
-Port clock  Two-stage synchronizers   Every change one cycle late
-==========  ========================  =============================
-40 MHz      19 to 20 (mean 19.5)      22 to 23 (mean 22.5)
-50 MHz      16 to 18 (mean 16.9)      19 to 20 (mean 19.5)
-56 MHz      16                        18 to 19 (mean 18.3)
-60 MHz      16                        17 to 18 (mean 17.5)
-80 MHz      16                        16
-==========  ========================  =============================
+==========  ========================  =============================  ==========================
+Port clock  Two-stage synchronizers   Every change one cycle late    Unit test, random delay
+==========  ========================  =============================  ==========================
+40 MHz      21 to 23 (mean 21.7)      24 to 26 (mean 24.7)           21 to 24 (mean 22.2)
+50 MHz      18 to 19 (mean 18.6)      20 to 22 (mean 21.3)           18 to 21 (mean 19.8)
+56 MHz      17 to 18 (mean 17.4)      19 to 21 (mean 19.8)
+60 MHz      16 to 17 (mean 16.6)      18 to 20 (mean 19.0)           16 to 19 (mean 17.5)
+64 MHz      16 to 17 (mean 16.2)      18 to 19 (mean 18.4)
+68 MHz      16                        17 to 18 (mean 17.7)           16 to 18 (mean 16.8)
+74 MHz      16                        16 to 17 (mean 16.9)
+80 MHz      16                        16 to 17 (mean 16.2)           16
+==========  ========================  =============================  ==========================
+
+The last column comes from ``long_message`` in the crossing's unit test, which builds the same start
+24 times under ``UM_SYNC_RANDOM_DELAY`` and checks every count against the range of the other two
+columns. The register costs no cycle here. Without it the same script gives the same counts, because
+the beat it holds is written at once when the first read crosses. A longer path into the first stage
+adds up to about half a cycle (with 5 ns, the most that `Constraints`_ allow, every change late gives
+a mean of 19.6 at 60 MHz and 17.5 at 74 MHz). Messages of 12 beats or fewer are held whole when the
+packer turns to the class, so only messages of 385 to 512 bytes wait for the port.
 
 The output side has no such condition for a single message, because the receive RAM holds whole
 messages ahead of it, but it limits the rows per core cycle that one class gets. A bank slot is
@@ -106,18 +119,23 @@ Port clock  Plain, worst phase      Every change late, mean      Share at 68 byt
 Banks of 8 rows each would carry 1.0 rows per core cycle at 80 MHz even with every change late and
 give back the 79%, at 2,368 more flops per class. We keep banks of 4 rows.
 
-We therefore claim the target from 60 MHz, for traffic in which no class has more than the share of
-this table at its output port (which also keeps it within the input ports' shares above). At 60 MHz
-the message takes 16 cycles with plain synchronizers, and 17.5 on average even with every change
-late, within the 17.7 that the link needs. At 40 MHz it takes 19 to 20 cycles, which puts 512-byte
-traffic below 90%. A deeper FIFO would keep 40 MHz (12 entries give 16 cycles in the same count),
-but 16 entries of 307 bits, the next size that suits Gray pointers, come to 4,912 bits, over the
-4,096-bit limit for flop arrays, and a FIFO in two-port macros needs ten macros per port. A slower
-port still works, with nothing lost, but it is not measured against the target. An input port faster
-than 80 MHz gains nothing, because the packer takes at most one beat per core cycle from a class, as
-today, while an output port gains up to 160 MHz from its shorter round trip. The upper limit of
-160 MHz comes from timing alone. The port-side logic must close at 6.25 ns at the slow corner, and
-``make synth`` and the layout of the crossings (`Constraints`_) time it there.
+With synchronizers that take each change in time, which a real first stage does except for a change
+at its edge, a 512-byte message takes 16 to 17 cycles at 60 MHz, within the 17.7 that the link
+needs. With every change one cycle late it takes 18 to 20 (19.0 on average), so the claim from 60
+MHz no longer holds for long messages. The lowest port clock at which the message takes 17.7 cycles
+or fewer on average with every change late is 68 MHz, and from 74 MHz it does so in every phase. We
+therefore claim the target from 68 MHz at an input port, and from 60 MHz for messages of up to 384
+bytes, always for traffic in which no class has more than the share of the table above at its output
+port (which also keeps it within the input ports' shares above). At 40 MHz a 512-byte message takes
+21 to 23 cycles, which puts such traffic below 90%. A deeper FIFO would keep 40 MHz (with 12 entries
+the FIFO, the register and the queue hold the whole message), but 16 entries of 307 bits, the next
+size that suits Gray pointers, come to 4,912 bits, over the 4,096-bit limit for flop arrays, and a
+FIFO in two-port macros needs ten macros per port. A slower port still works, with nothing lost, but
+it is not measured against the target. An input port faster than 80 MHz gains nothing, because the
+packer takes at most one beat per core cycle from a class, as today, while an output port gains up
+to 160 MHz from its shorter round trip. The upper limit of 160 MHz comes from timing alone. The
+port-side logic must close at 6.25 ns at the slow corner, and ``make synth`` and the layout of the
+crossings (`Constraints`_) time it there.
 
 Where the crossings sit
 -----------------------
@@ -181,7 +199,8 @@ Output              Side   Asserted
 ``core_run``        core   while ``S`` is clear and ``G = R``. Only then does the core side move data or
                            use a crossed value
 ``port_zero``       port   in every flush cycle of the port side. It stops data and zeroes its
-                           pointers, drop count and stop flag (step 2)
+                           pointers, drop count and stop flag (step 2), and on the ingress side the
+                           port register's valid flag and a marker owed
 ``port_run``        port   from the second cycle in which the port side sees ``G = D = R`` with ``S``
                            clear, while its port reset is high (step 4)
 ==================  =====  ==========================================================================
@@ -197,7 +216,7 @@ egress, each of 2 banks   4      row data 256 with 32 check bits, dword count 3 
 
 A write, two stages into the other domain, the read and two stages back take about 8 cycles at equal
 clocks, so a depth of 8 keeps one beat per cycle going and also meets the long-message condition from
-60 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
+68 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
 neither FIFO carries it. The largest writable array is 2,456 bits, below 4,096, so every FIFO is
 built of flops. The smallest two-port macro of the PDK (``RM_IHPSG13_2P_64x32``) would need ten per
 ingress port and leave 56 of its 64 words unused.
@@ -217,9 +236,10 @@ The port side forms the parity of each 16-bit group of TDATA (``beat_parity()``)
 entry, and the packer's port register takes these 16 bits from the FIFO with the beat instead of
 forming them from the port. The sequencer checks them at its CRC input as today, so an upset of a
 stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers
-TKEEP, TLAST and the marker. The core side checks it at the head of the FIFO, and a failure raises
-``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or TLAST would frame the message
-wrongly.
+TKEEP, TLAST and the marker. Both parities are even, like the packer's, so a parity bit is one when
+the bits it covers hold an odd number of ones. The core side checks the control parity at the head
+of the FIFO, and a failure raises ``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or
+TLAST would frame the message wrongly.
 
 The ingress crossing
 ~~~~~~~~~~~~~~~~~~~~
@@ -235,28 +255,61 @@ A beat taken at the port goes into a port register first, with its data parity a
 formed from ``s_axisN_tdata``, ``s_axisN_tkeep`` and ``s_axisN_tlast`` in the cycle of the handshake.
 The register is written into the FIFO in the next cycle, or later while the FIFO is full. The port's
 inputs therefore drive one register that can sit at the pins, and the 2,456 storage flops can be
-placed further in. The register holds a ninth beat, so ``tready`` is low once the FIFO and the
-register hold nine beats that the packer could not take, and a beat reaches the packer one port
-cycle later than with the FIFO alone. The ready flag is computed from the free count that the
-port side sees, less the write of this cycle. Room only grows while the read pointer crosses, so
-the bound is safe. In the unit testbench, with ``UM_SYNC_RANDOM_DELAY``, a source that never waits
-and a packer that always takes, the port carried 1.0 beats per port cycle at 40 MHz, 0.98 at
-80 MHz and one beat per core cycle at 160 MHz.
+placed further in. A beat reaches the packer one port cycle later than with the FIFO alone.
+
+The register holds a ninth beat. An empty register always counts as room, and a full one only
+if the FIFO has room for its beat, so the ready flag for the next cycle is high when the register
+will be empty then (it is empty now, or its beat is written in this cycle and no beat is taken), or
+when the free count that the port side sees is larger than this cycle's write. Room only grows while
+the read pointer crosses, so the bound is safe. ``tready`` is therefore low only once the FIFO and
+the register hold nine beats that the packer could not take, however the source paces its beats.
+Take a packer that waits for credit and a source that offers beats 0 to 7 back to back and then
+pauses for a cycle. In the pause the register writes beat 7, which fills the FIFO, and is empty
+after it, so the flag stays high and beat 8 waits in the register. Counting the register only
+through the free count would leave ``tready`` low with eight beats held. In the unit testbench, with
+``UM_SYNC_RANDOM_DELAY``, a source that never waits and a packer that always takes, the port carried
+1.0 beats per port cycle at 40 MHz, 0.98 at 80 MHz and one beat per core cycle at 160 MHz.
+
+The register's valid flag sits with the port flags (ready, room, source open, marker owed and drain)
+in one register of three copies with a vote, which takes the vote back at every edge. A valid flag
+that one upset could set would write the register's beat a second time, and one that it could clear
+would lose the beat, and neither parity check sees a repeated or a missing beat. The register's 307
+data bits have a single copy, because their parities cover them.
+
+In every flush cycle (``port_zero``) the port side clears the register's valid flag and a marker
+owed, together with its pointers, and sets the drain flag from the source flag. The ready flag of a
+flush cycle is computed low, but the one in force during the first flush cycle was computed a cycle
+earlier, so the port can still take a beat in that cycle. The beat enters the register and is cleared
+with it, so it goes with the flush like the beats in the FIFO, and if it had no TLAST the drain
+after the flush discards the rest of its message. At power-on the register and the port flags hold
+any value and the port reset holds them, and by the power-on rule (`Flush protocol`_) the first
+cycle after the reset is a flush cycle, so nothing of them reaches the FIFO.
 
 The marker is written as the abort beat it may become (TLAST, TKEEP ``0xFFFFFFFE``, zero data and
-zero parity), so the core side only chooses between offering it and dropping it. A port reset
-during the drain after a flush writes no marker, because the flush has already lost that message.
-A marker is then only written behind a beat of the message it closes, and every flush drops both,
-so the drop of a marker is never reached in the tests and serves as a guard. ``tready`` follows the
+zero data parity), so the core side only chooses between offering it and dropping it. TKEEP, TLAST
+and the marker bit hold 33 ones, so the marker's control parity bit is one, and the head check
+passes it like a beat. The marker goes through the port register like a beat (`Port resets`_). A
+port reset during the drain after a flush owes no marker, because the flush has already lost that
+message, and neither does one during a flush once the port side has seen it, because the first flush
+cycle set the drain flag. A marker that a port reset owes before the port side sees the flush is
+cleared by the first flush cycle after the reset, or, if the reset ends before the port side sees
+the flush, written into the FIFO and dropped with it. A marker is therefore only written behind a
+beat of the message it closes, and it reaches the head only after that beat has been handed over, so
+the core side offers every marker as the abort beat. The drop is a guard that only an upset can
+reach, and the crossing's checker asserts that it is never taken otherwise. ``tready`` follows the
 session level up to one core cycle and four port cycles late, because the crossing registers
 ``session`` in three copies before they cross, as it must for a value that comes from a vote.
 
 The core side has no output register. The FIFO's head, selected by the voted read pointer, drives
 ``core_tdata``, ``core_tkeep``, ``core_tlast`` and ``core_parity`` straight into the packer's port
-register, and ``core_tvalid`` is formed from the head's marker bit and the flag that the packer has a
-message open. These nets stay inside the block, so we time them from flop to flop through the
-packer's port register at 12.5 ns and not against the 40% port budget. A layout of
-``um_port_crossings`` as a unit must give its ``core_*`` pins an internal budget for the same reason.
+register. ``core_tvalid`` is formed from the head's marker bit and a flag of the core side that the
+last beat handed over had no TLAST, kept in three copies with a vote and cleared by ``core_zero``.
+This is the rule of `Port resets`_, and it does not look at the packer's state. A marker behind a
+message that the packer is discarding, because it aborted the message for its TKEEP or length or
+because a session ended, is still offered as the abort beat and ends the discard (cases 13 and 14).
+These nets stay inside the block, so we time them from flop to flop through the packer's port
+register at 12.5 ns and not against the 40% port budget. A layout of ``um_port_crossings`` as a unit
+must give its ``core_*`` pins an internal budget for the same reason.
 
 We estimated both sides with Yosys through the flow's synthesis script and OpenSTA at the slow
 corner, on a wrapper of the crossing and the packer's port register. The run takes the port budget
@@ -393,7 +446,8 @@ Item, per class                                                                 
 ==============================================================================  ============
 ingress storage (8 x 307)                                                       2,456
 ingress port register (307)                                                     307
-ingress pointers, synchronizers, flush phases and port flags, in three copies   about 165
+ingress pointers, synchronizers, flush phases, port flags and the port          about 165
+register's valid flag, in three copies
 egress storage, two banks (8 x 296)                                             2,368
 egress output register, three copies of TDATA, dword count, TLAST and TUSER     783
 egress syndrome registers, one per bank                                         72
@@ -412,9 +466,31 @@ Latency
 ~~~~~~~
 
 Each direction adds two synchronizer stages, the step that uses the pointer and up to one cycle of
-phase. A beat reaches the packer's port register one port cycle and 3 to 4 core cycles later than
-today, and a row reaches ``m_axisN_tvalid`` 3 to 4 port cycles later (up to 100 ns at 40 MHz). No
-target covers the latency from port to port.
+phase. Today the packer's port register takes a beat at the edge of its handshake. Now the port
+register takes it there and writes it into the FIFO one port cycle later. The first core edge after
+that write, at most one core cycle later, loads the first synchronizer stage, the next edge loads the
+second, and the edge after that loads the packer's port register from the FIFO's head. A beat
+therefore reaches the packer's port register one port cycle and just over 2 to 3 core cycles later
+than today, plus the path into the first stage, and up to 4 core cycles with a first stage that takes
+the write a cycle late. The egress crossing counts in the same way in port cycles. Today a landed row
+can be offered from its landing edge. Now the row is offered from the second port edge after the
+one that loads its write into the first stage, so ``m_axisN_tvalid`` rises just over 2 to 3
+port cycles after the row lands (50 to 75 ns at 40 MHz, plus the path), and up to 4 (100 ns) with a
+late first stage. No target covers the latency from port to port.
+
+``latency`` in the ingress crossing's unit test measures single beats through an idle crossing, from
+the handshake at the port to the edge at which the packer's port register takes the beat, with and
+without ``UM_SYNC_RANDOM_DELAY``. The simulation has no path into the first stage.
+
+==========  ========================  ==================  ========================
+Port clock  Bound, plain (late)       Measured, plain     Measured, random delay
+==========  ========================  ==================  ========================
+40 MHz      50 to 62.5 (75) ns        50.5 to 53.8 ns     50.2 to 74.3 ns
+80 MHz      37.5 to 50 (62.5) ns      37.5 to 49.9 ns     38.0 to 62.4 ns
+160 MHz     31.3 to 43.8 (56.3) ns    32.8 to 42.9 ns     32.8 to 55.4 ns
+==========  ========================  ==================  ========================
+
+The egress latency is not measured yet.
 
 The credit loop does not change, because credit is consumed after the ingress FIFO and returned before
 the egress FIFO, and the ACK and NAK round trip does not pass through the message ports. The release
@@ -473,18 +549,33 @@ Port resets
 ~~~~~~~~~~~
 
 While ``s_axisN_rst_n`` is low, ``s_axisN_tready`` is low and the FIFO keeps its pointers and
-contents. The port side keeps a flag that its source has a message open (the last beat taken had no
-TLAST). If it was set when the reset came, the port side writes one entry with the reset marker set
-in the first cycle after the reset in which the FIFO has room, before it takes any beat. The reset
-clears the flag, because the source has forgotten the message, and with it a drain owed after a core
-reset (`Core reset`_). The core side hands every beat ahead of the marker to the packer. If the last
-beat handed over had no TLAST, the core side hands over an abort beat in place of the marker, with
-TLAST set, TKEEP ``0xFFFFFFFE`` and zero data. Otherwise the marker is dropped. The packer treats
-the abort beat by its existing rules. If the message is open, the beat is a last beat whose TKEEP is
-not a run of whole dwords, so the packer aborts the message and counts it. If the packer is already
-discarding the message, because it aborted it for a TKEEP or length violation or because a session
-ended, the beat only ends the discard and nothing more is counted. A marker still owed when a flush
-starts is forgotten, because the flush closes every message.
+contents. The port register keeps its beat too, because the crossing logic holds. The port side keeps
+a flag that its source has a message open (the last beat taken had no TLAST). If it was set when the
+reset came, a reset marker is owed, and the port side takes no beat until the marker has entered the
+port register. The reset clears the flag, because the source has forgotten the message, and with it
+a drain owed after a core reset (`Core reset`_).
+
+The marker goes through the port register like a beat. A beat taken in the cycle before the reset is
+still in the register when the reset ends, and it is written into the FIFO first, so the marker
+follows every beat taken. The marker enters the register in the first cycle after the reset in which
+the register will be free at the next edge, which is at once when the register is empty or the FIFO
+has room for its beat. Take case 1, where beat 1 was taken at the edge before the reset. In the first
+cycle after the reset beat 1 is written into the FIFO and the marker enters the register, and the
+marker is written a cycle later. With a full FIFO and a ninth beat in the register (case 3), the
+packer must take one beat before the register's beat moves and the marker enters the register, and
+a second before the marker moves and ``tready`` can rise. Clearing the register at a port reset
+instead would lose a TLAST beat taken just before it (case 2) and join the message to the next one.
+
+The core side hands every beat ahead of the marker to the packer. If the last beat handed over had
+no TLAST, the core side hands over an abort beat in place of the marker, with TLAST set, TKEEP
+``0xFFFFFFFE`` and zero data. Otherwise the marker is dropped, which only an upset can bring about
+(`The ingress crossing`_). The packer treats the abort beat by its existing rules. If the message is
+open, the beat is a last beat whose TKEEP is not a run of whole dwords, so the packer aborts the
+message and counts it. If the packer is already discarding the message, because it aborted it for a
+TKEEP or length violation or because a session ended, the beat only ends the discard and nothing
+more is counted. A marker owed is forgotten in every flush cycle, because the flush closes every
+message, and that includes a marker owed to a port reset that started before the port side saw the
+flush.
 
 While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a flag that its sink
 has a message open (the sink took a beat without TLAST and has not been reset since). A port reset
@@ -713,7 +804,8 @@ rules of the interface change:
   whose class had stopped in front of a row that could not be corrected.
 * ``tready`` follows a session end or confirmation up to one core cycle and four port cycles late.
 * ``tready`` no longer depends on credit. It is low when the FIFO and the port register in front of
-  it are full, which happens once they hold nine beats that the packer could not take.
+  it are full, which happens once they hold nine beats that the packer could not take, whatever the
+  pauses of the source.
 * A message still in the FIFO when a session ends never reached the packer, so it is sent in the next
   session. A message offered between a ``CTRL.RESTART`` write and the session end is therefore either
   discarded and counted in ``INGRESS_DROPS`` or sent in the new session, never both, which changes
@@ -899,9 +991,10 @@ random (`Random synchronizer delay`_), so no test relies on the exact synchroniz
 ==============================  ===============================================  =====================================
 Run                             Port clocks                                      Checks
 ==============================  ===============================================  =====================================
-ratios                          all ports at 40, 60, 80 (with a phase offset),   streams intact. Throughput at 64 to
-                                80 plus 100 ppm, 100 and 160 MHz                 512 bytes against 90% at 60, 80
-                                                                                 and 160 MHz, at 68 bytes with a
+ratios                          all ports at 40, 60, 68, 80 (with a phase        streams intact. Throughput at 64 to
+                                offset), 80 plus 100 ppm, 100 and 160 MHz        512 bytes against 90% at 68, 80
+                                                                                 and 160 MHz and at 64 to 384 bytes
+                                                                                 at 60 MHz, at 68 bytes with a
                                                                                  40/20/20/20 mix at 60 MHz, and at
                                                                                  68 bytes with class 0 at the
                                                                                  output table's share at 80 MHz
@@ -947,11 +1040,12 @@ power-on                        from unknown values, ``rst_n`` held three core  
 upsets                          40, 80 and 160 MHz, on the crossing testbench    one upset: streams intact and
                                 and in the top-level upset runs. One copy of     nothing seen at the port. Two
                                 each pointer, phase, ``S``, drop count, stop     upsets in a group: the port stops
-                                flag and port flag flipped in mid-traffic, at    in front of the row,
-                                every flush step and during a port reset. A      ``RECEIVE_STATE`` after every
-                                data, check and metadata bit of a bank entry,    restart, and after ``rst_n`` the
-                                while it waits and in the port cycle before      closing TUSER beat and every
-                                its move, a syndrome register bit, a copy of     class intact
+                                flag, port flag and ingress port register's      in front of the row,
+                                valid flag flipped in mid-traffic, at every      ``RECEIVE_STATE`` after every
+                                flush step and during a port reset. A            restart, and after ``rst_n`` the
+                                data, check and metadata bit of a bank entry,    closing TUSER beat and every
+                                while it waits and in the port cycle before      class intact
+                                its move, a syndrome register bit, a copy of
                                 the output register and of TUSER. Two bits of
                                 one group, and a poisoned row
 ==============================  ===============================================  =====================================
@@ -975,9 +1069,9 @@ closed, and clears ``EGRESS_DROPS``. The sink model discards a message whose las
 and only a message cut by a core reset, whose sink was not reset since, may end that way. A message
 accepted around a session end is delivered in the next session or counted as a drop, never both.
 Throughput is measured in time, as delivered message bytes over 20.48 Gb/s times the window. Coverage
-points are added for every flush step, the marker meeting an open and a closed message, the output drop,
-the closing beat, a move held by a changed syndrome, the stop, and a full and an empty FIFO at every
-ratio.
+points are added for every flush step, the marker meeting an open message, the output drop, the
+closing beat, a move held by a changed syndrome, the stop, and a full and an empty FIFO at every
+ratio. A marker meeting a closed message is asserted never to happen without an upset.
 
 Random synchronizer delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1048,21 +1142,25 @@ These are the cases we worked through while writing the plan, each with the outc
 from the rules above.
 
 1. A 4-beat message on ``s_axis2`` at 40 MHz. Beats 0 and 1 are taken, and the port reset falls in the
-   cycle in which beat 2 (or the TLAST beat) is offered, so it is not taken. The marker follows beat 1,
-   the packer gets beats 0 and 1 and the abort beat, the far end drops the message and
-   ``INGRESS_ABORTS`` counts one. The source's next message is delivered.
+   cycle in which beat 2 (or the TLAST beat) is offered, so it is not taken. Beat 1, taken at the
+   edge before the reset, waits in the port register through the reset and is written into the FIFO
+   ahead of the marker. The packer gets beats 0 and 1 and the abort beat, the far end drops the
+   message and ``INGRESS_ABORTS`` counts one. The source's next message is delivered.
 2. The port reset falls in the cycle after the TLAST beat was taken. The source had no message open,
-   so no marker is written, and the message is delivered.
+   so no marker is written, the TLAST beat is written from the port register after the reset, and
+   the message is delivered.
 3. The ingress FIFO is full and the packer waits for credit when the port is reset. The marker waits
-   for room, so ``tready`` stays low after the reset until the packer takes a beat.
+   for room, so ``tready`` stays low after the reset until the packer takes a beat, or two beats when
+   the port register held a ninth.
 4. An 8-beat message on ``m_axis1`` with 3 beats taken when the port is reset, or with its TLAST beat
    offered and not taken. The message is counted once, at the reset, the rest is dropped wherever it
    is, and the next message is offered whole. If ``rst_n`` falls before the rest has arrived, the flush
    ends the drop, the sink gets no closing beat and the next session's first message is offered whole
    (``m_axis_port_reset_then_core_reset``).
 5. ``rst_n`` falls while ``s_axis1`` at 40 MHz is in the middle of a 16-beat message. The port takes
-   at most four more beats, which go with the flush, and after the flush it discards the rest of the
-   message up to TLAST.
+   at most four more beats, which go with the flush, the last of them possibly in the first flush
+   cycle, where the port register takes it and is cleared. After the flush the port discards the rest
+   of the message up to TLAST.
 6. ``rst_n`` falls while the sink of ``m_axis3`` holds ``tready`` low with a beat offered. The flush
    completes without the sink, because the beat is in the output register. When the sink takes it, and
    if it had no TLAST, the port offers the closing beat with TUSER set.
@@ -1144,12 +1242,25 @@ from the rules above.
     flush ``s_axis2_rst_n`` is low for four port cycles, and the source then offers a new 4-beat
     message. The port reset cleared the source's flag, so no drain follows the flush, and the new
     message is taken once a session is confirmed and delivered
-    (``s_axis_core_reset_then_port_reset_during_flush``).
+    (``s_axis_core_reset_then_port_reset_during_flush``). No marker is written either. If the port
+    side had seen the flush before the reset, the first flush cycle had set the drain flag, so the
+    reset owes none, and if the reset started earlier, the first flush cycle after it forgets the
+    marker it owes.
 27. ``m_axis3`` at 40 MHz has rows in bank 0, with the core side's write pointer three steps ahead of
     zero, when ``rst_n`` falls. The core side zeroes the pointer and sets ``G`` one core cycle later,
     and under ``UM_SYNC_RANDOM_DELAY`` the port side sees ``G`` one port cycle before the zeroed
     pointer. It runs only from the second cycle in which it sees ``G = D = R``, so it never moves the
     old rows (``m_axis_flush_slow_port_banks_full``).
+28. ``s_axis0`` at 80 MHz has a packer that waits for credit and a source that offers beats 0 to 7
+    back to back and pauses for one cycle before beat 8. The port register writes beat 7 in the pause
+    and is then empty, which counts as room, so the port takes beat 8 into the register and holds nine
+    beats, as it does for a source that never pauses.
+29. ``s_axis1`` at 80 MHz has a source that offers a beat in every cycle when ``rst_n`` falls. In the
+    first cycle in which the port side sees the flush, ``tready`` still carries the flag of the cycle
+    before, so beat 5 of a 12-beat message is taken into the port register. The flush cycle clears the
+    register's valid flag and sets the drain flag, so beat 5 goes with the flush and the drain
+    discards beats 6 to 11. Had beat 5 carried TLAST, it would go with the flush in the same way and no
+    drain would follow.
 
 Order of the later work
 -----------------------
@@ -1184,4 +1295,4 @@ the budgets and the round trip in flits. Lane byte ``j`` of lane ``L`` becomes f
 so three consecutive bytes of a lane still fall into three codewords, but the burst figures and the
 per-lane statistics must be worked out again. Each port then carries twice the beats of the throughput
 table (0.64 per core cycle at 68 bytes), so the lowest port clock for the target roughly doubles from
-60 MHz, and the packer's limit of one beat per core cycle per class must grow with the beat.
+68 MHz, and the packer's limit of one beat per core cycle per class must grow with the beat.
