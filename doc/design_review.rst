@@ -1180,11 +1180,11 @@ fixes are open unless the row gives one.
        the FIFO first, and the marker enters the register as that beat leaves it. With a ninth beat
        held the marker needs two reads before ``tready`` rises. Plan changed in Port resets, The
        ingress crossing and cases 1 to 3.
-     - ``test_ingress_crossing`` ``case_17_open_beat_in_register``,
-       ``case_17_last_beat_in_register``, ``case_17_open_beat_in_register_fifo_full`` and
-       ``case_17_last_beat_in_register_fifo_full`` at 40, 80 and 160 MHz (the register's valid flag
+     - ``test_ingress_crossing`` ``case_01_open_beat_in_register``,
+       ``case_02_last_beat_in_register``, ``case_03_open_beat_in_register_fifo_full`` and
+       ``case_03_last_beat_in_register_fifo_full`` at 40, 80 and 160 MHz (the register's valid flag
        checked set at the reset, the order of the beats and the abort beat, the reads before the
-       first take, and the next message whole), ``case_01`` to ``case_03``,
+       first take, and the next message whole), the earlier ``case_01`` to ``case_03``,
        ``test_ingress_crossing_rtl`` ``port_reset_at_each_beat_40`` and ``_160``
    * - P18
      - Neither a flush nor power-on clears the ingress port register, because ``port_zero``
@@ -1206,9 +1206,9 @@ fixes are open unless the row gives one.
        power-on the first cycle after the port reset is a flush cycle, so the register's power-on
        contents never reach the FIFO. Plan changed in The crossing FIFO (``port_zero``), The ingress
        crossing, case 5, and case 29 added.
-     - ``test_ingress_crossing`` ``case_18_core_reset_source_never_waits`` at 40, 80 and 160 MHz
+     - ``test_ingress_crossing`` ``case_29_core_reset_source_never_waits`` at 40, 80 and 160 MHz
        (eight core resets with a source that never waits, a take in a ``port_zero`` cycle seen, the
-       next message whole), ``case_18_power_on_register_ones`` (register and port flags forced to
+       next message whole), ``power_on_register_ones`` (register and port flags forced to
        ones, port clock running from power-on) and ``late_port_clock``
    * - P19
      - The nine-beat rule of Ports and registers does not follow from the ready rule as
@@ -1225,7 +1225,7 @@ fixes are open unless the row gives one.
        that will be empty at the next edge as room, so the crossing holds nine beats whatever the
        source's pauses. Plan changed in The ingress crossing and Ports and registers, and case 28
        added.
-     - ``test_ingress_crossing`` ``case_19_ninth_beat_after_pause`` (pauses of 1 to 3 cycles before
+     - ``test_ingress_crossing`` ``case_28_ninth_beat_after_pause`` (pauses of 1 to 3 cycles before
        beats 6 to 9, at 40, 80 and 160 MHz) and ``test_ingress_crossing_rtl``
        ``ninth_beat_after_source_pause_80`` and ``_160``. On a copy with the rule as the plan
        worded it, all three hold eight beats and fail.
@@ -1338,8 +1338,8 @@ fixes are open unless the row gives one.
        the drain flag. No marker is written after a flush, and the drop stays a guard that only an
        upset reaches, now asserted. Plan changed in Port resets, The ingress crossing, Verification
        and case 26.
-     - ``test_ingress_crossing`` ``case_25_port_reset_before_flush_seen`` (the marker owed, none
-       written), ``case_26_port_reset_during_flush`` and ``case_18_power_on_register_ones``, and the
+     - ``test_ingress_crossing`` ``case_26_port_reset_before_flush_seen`` (the marker owed, none
+       written), ``case_26_port_reset_during_flush`` and ``power_on_register_ones``, and the
        checker's ``a_marker_never_dropped`` in every ingress run
    * - P26
      - The plan gives two accounts of the proofs. Verification says SymbiYosys proves

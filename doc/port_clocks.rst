@@ -1254,13 +1254,13 @@ from the rules above.
 28. ``s_axis0`` at 80 MHz has a packer that waits for credit and a source that offers beats 0 to 7
     back to back and pauses for one cycle before beat 8. The port register writes beat 7 in the pause
     and is then empty, which counts as room, so the port takes beat 8 into the register and holds nine
-    beats, as it does for a source that never pauses.
+    beats, as it does for a source that never pauses (``case_28_ninth_beat_after_pause``).
 29. ``s_axis1`` at 80 MHz has a source that offers a beat in every cycle when ``rst_n`` falls. In the
     first cycle in which the port side sees the flush, ``tready`` still carries the flag of the cycle
     before, so beat 5 of a 12-beat message is taken into the port register. The flush cycle clears the
     register's valid flag and sets the drain flag, so beat 5 goes with the flush and the drain
     discards beats 6 to 11. Had beat 5 carried TLAST, it would go with the flush in the same way and no
-    drain would follow.
+    drain would follow (``case_29_core_reset_source_never_waits``).
 
 Order of the later work
 -----------------------

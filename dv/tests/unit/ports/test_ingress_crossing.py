@@ -676,7 +676,7 @@ async def register_at_port_reset(dut, port_mhz, seed, cut_open, full):
     second = make_message(bench.rng, 3)
     seen = {}
 
-    def register_full():
+    def note_register():
         seen["entry_valid"] = int(crossing.port_state_q.value) & ENTRY_VALID_BIT
         return True
 
@@ -687,15 +687,16 @@ async def register_at_port_reset(dut, port_mhz, seed, cut_open, full):
                           and int(crossing.port_state_q.value) & ENTRY_VALID_BIT, "a full FIFO")
         await bench.port_cycles(10)
         assert bench.score.taken == 9, f"{bench.score.taken} beats held"
-        bench.port_reset_trigger = (register_full, 2)
+        bench.port_reset_trigger = (note_register, 2)
     else:
         source.messages.append(first)
+
         def after_take():
             if cut_open and not (source.message is first and source.index == 2):
                 return False
             if not cut_open and source.sent_messages != 1:
                 return False
-            return bench.last_take_edge == bench.port_edges and register_full()
+            return bench.last_take_edge == bench.port_edges and note_register()
 
         bench.port_reset_trigger = (after_take, 2)
     await bench.until(lambda: bench.port_reset_trigger is None and bench.port_reset_left == 0,
@@ -722,19 +723,19 @@ async def register_at_port_reset(dut, port_mhz, seed, cut_open, full):
     assert data[-len(second):] == [beat.data for beat in second], "next message not whole"
 
 
-async def case_17_open_beat_in_register(dut, port_mhz):
+async def case_01_open_beat_in_register(dut, port_mhz):
     await register_at_port_reset(dut, port_mhz, SEED + 1700 + port_mhz, True, False)
 
 
-async def case_17_last_beat_in_register(dut, port_mhz):
+async def case_02_last_beat_in_register(dut, port_mhz):
     await register_at_port_reset(dut, port_mhz, SEED + 1710 + port_mhz, False, False)
 
 
-async def case_17_open_beat_in_register_fifo_full(dut, port_mhz):
+async def case_03_open_beat_in_register_fifo_full(dut, port_mhz):
     await register_at_port_reset(dut, port_mhz, SEED + 1720 + port_mhz, True, True)
 
 
-async def case_17_last_beat_in_register_fifo_full(dut, port_mhz):
+async def case_03_last_beat_in_register_fifo_full(dut, port_mhz):
     await register_at_port_reset(dut, port_mhz, SEED + 1730 + port_mhz, False, True)
 
 
@@ -748,7 +749,7 @@ async def count_zero_takes(dut, counts):
             counts["zero_takes"] += 1
 
 
-async def case_18_core_reset_source_never_waits(dut, port_mhz):
+async def case_29_core_reset_source_never_waits(dut, port_mhz):
     """rst_n falls while the source offers a beat in every cycle. The beat taken in the first
     cycle in which the port side sees the flush goes with the flush, with or without TLAST, and
     the first message after each flush reaches the packer whole."""
@@ -777,7 +778,7 @@ async def case_18_core_reset_source_never_waits(dut, port_mhz):
     assert bench.events["abort"] == 0, f"events {bench.events}"
 
 
-async def case_18_power_on_register_ones(dut, port_mhz):
+async def power_on_register_ones(dut, port_mhz):
     """The port side's state and port register start at all ones, valid flag and marker bit
     included, with the port clock running from power-on. Nothing is offered before the first
     flush is done, and no marker is written or dropped."""
@@ -790,7 +791,7 @@ async def case_18_power_on_register_ones(dut, port_mhz):
     assert bench.score.aborts == 0 and bench.events["abort"] == 0, f"events {bench.events}"
 
 
-async def case_19_ninth_beat_after_pause(dut, port_mhz):
+async def case_28_ninth_beat_after_pause(dut, port_mhz):
     """The packer waits for credit and the source pauses before one of beats 6 to 9. The port
     register still counts as room while it is empty, so the crossing ends up holding nine beats
     whatever the pause."""
@@ -811,7 +812,7 @@ async def case_19_ninth_beat_after_pause(dut, port_mhz):
             await bench.settle()
 
 
-async def case_25_port_reset_before_flush_seen(dut, port_mhz):
+async def case_26_port_reset_before_flush_seen(dut, port_mhz):
     """A port reset that starts with the core reset, before the port side sees the flush, and
     lasts until the flush is pending there, while the source has a message open. The reset owes
     a marker, the first flush cycle after it forgets the marker, and none is written."""
@@ -909,14 +910,14 @@ async def rate(dut, port_mhz):
 
 
 # Core cycles from the first to the sixteenth beat of a waiting 512-byte message, fewest with
-# plain synchronizers and most with every change one cycle late, from Throughput at x4
+# plain synchronizers and most with every change one cycle late
 LONG_MESSAGE_CYCLES = {40: (21, 26), 50: (18, 22), 60: (16, 20), 68: (16, 18), 80: (16, 17)}
 
 
 async def long_message(dut, port_mhz, messages=24):
     """A 16-beat message waits with the packer's queue, the FIFO and the port register full, and
-    the packer then pops one beat per core cycle. Returns the core cycles from its first to its
-    sixteenth beat, one count per message."""
+    the packer then pops one beat per core cycle. The core cycles from its first to its sixteenth
+    beat stay within the stepped range for the port clock."""
     bench = Bench(dut, port_mhz, SEED + 8800 + port_mhz)
     bench.source.gap = 0.0
     await bench.start()
@@ -1100,11 +1101,11 @@ for directed in (case_01_reset_with_beat_offered, case_01_reset_with_tlast_offer
                  case_05_core_reset_mid_message, case_07_one_cycle_core_reset,
                  case_12_session_end_with_messages_waiting, case_13_marker_during_session_drain,
                  case_14_port_reset_after_packer_abort, case_15_port_reset_ends_drain,
-                 case_26_port_reset_during_flush, case_17_open_beat_in_register,
-                 case_17_last_beat_in_register, case_17_open_beat_in_register_fifo_full,
-                 case_17_last_beat_in_register_fifo_full, case_18_core_reset_source_never_waits,
-                 case_18_power_on_register_ones, case_19_ninth_beat_after_pause,
-                 case_25_port_reset_before_flush_seen):
+                 case_26_port_reset_during_flush, case_01_open_beat_in_register,
+                 case_02_last_beat_in_register, case_03_open_beat_in_register_fifo_full,
+                 case_03_last_beat_in_register_fifo_full, case_29_core_reset_source_never_waits,
+                 power_on_register_ones, case_28_ninth_beat_after_pause,
+                 case_26_port_reset_before_flush_seen):
     register(directed, "case")
 register(copies, "upsets")
 register(control_parity, "upsets")
