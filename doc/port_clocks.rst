@@ -273,8 +273,8 @@ through the free count would leave ``tready`` low with eight beats held. In the 
 The register's valid flag sits with the port flags (ready, room, source open, marker owed and drain)
 in one register of three copies with a vote, which takes the vote back at every edge. A valid flag
 that one upset could set would write the register's beat a second time, and one that it could clear
-would lose the beat, and neither parity check sees a repeated or a missing beat. The register's 307
-data bits have a single copy, because their parities cover them.
+would lose the beat, and neither parity check sees a repeated or a missing beat. The 307 bits of
+the entry in the register have a single copy, because its parities cover them.
 
 In every flush cycle (``port_zero``) the port side clears the register's valid flag and a marker
 owed, together with its pointers, and sets the drain flag from the source flag. The ready flag of a
