@@ -58,7 +58,8 @@ async def hold_for_one_cycle(handle, value, clock):
 
 class IngressRecord(ingress.Scoreboard):
     """The ingress scoreboard, noting every beat that differs from the one expected instead of
-    stopping the run there. Each note holds the core cycle, the beat and the one expected."""
+    stopping the run there. Each note holds the core cycle, the beat, the one expected and the
+    data parity handed over."""
 
     bench = None
     notes = None
@@ -68,7 +69,7 @@ class IngressRecord(ingress.Scoreboard):
         seen = (data, keep, last)
         if wanted is None or seen != (wanted.data, wanted.keep, wanted.last) \
                 or parity != ingress.beat_parity(data):
-            self.notes.append((self.bench.core_cycle, seen, wanted))
+            self.notes.append((self.bench.core_cycle, seen, wanted, parity))
         self.delivered += 1
 
 
@@ -141,6 +142,33 @@ async def ingress_marker_on_first_beat(dut):
         f"core_fault in core cycle {bench.fault_cycles[0]}, beat 1 handed over in {first_after}"
 
 
+async def ingress_data_bit(dut):
+    """Bit 77 of TDATA flips in the port register while it holds a middle beat. The beat reaches
+    the packer with the parity formed at the port, which the sequencer checks at its CRC input."""
+    bench = await ingress.directed_start(dut, 80, SEED + 4)
+    record(bench)
+    crossing = dut.u_crossing
+    message = ingress.make_message(bench.rng, 4)
+    bench.source.messages.append(message)
+    for _ in range(400):
+        await FallingEdge(dut.s_clk)
+        await Timer(2, unit="ps")
+        entry = int(crossing.port_entry_q.value)
+        held = int(crossing.port_state_q.value) & ingress.ENTRY_VALID_BIT
+        if held and entry & DATA_MASK == message[2].data:
+            crossing.port_entry_q.value = entry ^ (1 << 77)
+            break
+    else:
+        raise AssertionError("setup: beat 2 never waited in the port register")
+    await quiet(bench)
+    assert len(bench.score.notes) == 1, f"notes {bench.score.notes}"
+    _, seen, wanted, parity = bench.score.notes[0]
+    assert seen[0] == wanted.data ^ (1 << 77), "the flipped beat is not beat 2 with bit 77"
+    assert parity == ingress.beat_parity(wanted.data), "the parity was not the one formed at the port"
+    assert parity != ingress.beat_parity(seen[0])
+    assert not bench.fault_cycles, "core_fault for a data bit"
+
+
 async def ingress_fault_flag(dut):
     """The registered fault flips with nothing wrong. core_fault is high for one core cycle, a
     fatal cause without an error, and the traffic after it is intact."""
@@ -179,7 +207,7 @@ async def ingress_stored_tlast(dut):
     bench.rows = ingress.ROWS_PLENTY
     await quiet(bench)
     assert len(bench.score.notes) == 1, f"notes {bench.score.notes}"
-    cycle, seen, _ = bench.score.notes[0]
+    cycle, seen, _, _ = bench.score.notes[0]
     assert seen[2] and seen[0] == message[4].data, "the flipped TLAST did not reach the packer"
     faults = [fault for fault in bench.fault_cycles if flipped_at <= fault <= cycle + 1]
     assert faults, f"no core_fault by cycle {cycle + 1}, faults {bench.fault_cycles}"
@@ -276,8 +304,8 @@ def register(case, label):
 
 
 register(ingress_pointer_synchronizers, "traffic")
-for directed in (ingress_marker_on_first_beat, ingress_fault_flag, ingress_stored_tlast,
-                 ingress_tlast_in_take_cycle, ingress_tlast_in_take_window):
+for directed in (ingress_marker_on_first_beat, ingress_data_bit, ingress_fault_flag,
+                 ingress_stored_tlast, ingress_tlast_in_take_cycle, ingress_tlast_in_take_window):
     globals()[directed.__name__ + "_case"] = cocotb.test(
         timeout_time=WATCHDOG_US, timeout_unit="us", name=directed.__name__)(directed)
 
@@ -457,6 +485,7 @@ DEFINES = {"UM_SYNC_RANDOM_DELAY": 1}
 INGRESS_CASES = [f"ingress_pointer_synchronizers_traffic_at_{port_mhz}"
                  for port_mhz in ingress.PORT_PERIODS_PS] + [
     "ingress_marker_on_first_beat",
+    "ingress_data_bit",
     "ingress_fault_flag",
     "ingress_stored_tlast",
     "ingress_tlast_in_take_cycle",
