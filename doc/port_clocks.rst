@@ -438,6 +438,123 @@ cannot be trusted. ``rst_n`` then flushes the row with the rest of the bank and 
 the sink had the message open, the port closes it with the TUSER beat (`Core reset`_), where today
 the message never shows TLAST.
 
+Upsets in the crossings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We read every flop of ``um_sync``, ``um_async_fifo``, ``um_port_flush``, both crossings and
+``um_egress_port`` for what one upset of it does. Most are kept in three copies that take the vote
+back at every edge, so an upset is outvoted and gone after one edge of its own clock. The few
+single flops are covered by parity or check bits, or only report status. The table gives the flop,
+its copies, the effect of one upset that lands between edges and the cases that flip it. In the
+case names ``N`` stands for a port clock of 40, 80 or 160 MHz.
+
+============================  ======  ============================================  ================================================
+Flop or field                 Copies  One upset                                     Flipped by
+============================  ======  ============================================  ================================================
+FIFO pointer copies           3       outvoted on its own side and, through its     ``upsets_ingress`` and ``upsets_egress`` of the
+                                      own synchronizer, on the other                FIFO, ``copies_upsets_at_N`` (ingress),
+                                                                                    ``traffic_upsets_N`` (egress)
+pointer synchronizer stages   3       outvoted after the second stage for one or    the FIFO's upset cases,
+                                      two reader cycles                             ``ingress_pointer_synchronizers_traffic_at_N``,
+                                                                                    ``egress_other_copies``
+flush core copies             3       ``S``, ``R``, ``G`` and the core side's two   ``upsets_in_run`` and ``upsets_in_flush`` of the
+                                      flags are outvoted, so no flush starts or     flush (``S``, ``R`` and ``G`` only),
+                                      ends                                          ``copies_upsets_at_N``, ``egress_other_copies``
+flush port copies             3       ``D`` and the port side's two flags are       as above
+                                      outvoted, as is every phase synchronizer
+                                      stage
+ingress port register entry   1       a data bit reaches the sequencer with its     ``control_parity_upsets_at_N`` (control parity
+                                      old parity and raises ``TRANSMIT_STATE``. A   bit), ``ingress_data_bit``,
+                                      control bit raises ``core_fault`` at the      ``ingress_marker_on_first_beat``
+                                      FIFO's head. A marker bit set on a first
+                                      beat drops that beat there, with
+                                      ``core_fault`` in the same cycle
+ingress FIFO entry            1       as the port register entry. TLAST of a        ``ingress_stored_tlast``,
+                                      middle beat reaches the packer set, with      ``ingress_tlast_in_take_cycle``
+                                      ``core_fault`` by the next core cycle
+ingress port flags            3       outvoted, the port register's valid flag too  ``copies_upsets_at_N``,
+                                                                                    ``port_register_valid_flipped_upsets_at_N``
+ingress session, reset, open  3       the session, port reset and message open      ``copies_upsets_at_N``
+                                      flags and their synchronizers are outvoted.
+                                      The port reset level only feeds ``IN_RESET``
+ingress ``fault_q``           1       ``core_fault`` for one core cycle with        ``ingress_fault_flag``
+                                      nothing wrong, so the link fails
+egress bank entry             1       corrected as the row moves. In the port       ``upset_bank_bit``, ``upset_in_flush``,
+                                      cycle of a move or a drop read the changed    ``egress_last_in_drop_cycle``,
+                                      syndrome holds it one cycle                   ``traffic_upsets_N``
+egress syndrome register      1       holds the move or drop read one port cycle    ``upset_syndrome_and_pointers``,
+                                      and never sets the stop flag                  ``upset_two_bits_stop``
+egress port state             3       outvoted. The copies of the stop flag and     ``upset_output_copies``, ``upset_in_flush``,
+                                      drop count cross on their own and are voted   ``traffic_upsets_N``
+                                      on the core side
+egress output register        3       outvoted, also during a port reset            ``upset_output_copies``,
+                                                                                    ``upset_in_long_port_reset``
+egress drop count and stop    3       synchronizer stages and the core copy of the  ``traffic_upsets_N`` (drop count stages),
+                                      drop count are outvoted                       ``egress_other_copies``
+egress port reset status      1       the flop or one of its two synchronizer       ``egress_port_reset_status``
+                                      stages makes ``core_port_reset`` show a port
+                                      reset for up to four core cycles, which only
+                                      ``OUT_RESET`` reads
+============================  ======  ============================================  ================================================
+
+The random delay of ``um_sync`` adds flops only under ``UM_SYNC_RANDOM_DELAY`` in simulation, so
+they are not in the table. Two rows end in a fatal cause rather than in nothing. A spurious
+``core_fault`` from ``fault_q`` fails the link although nothing was wrong. A control bit
+of an ingress entry misframes the message that the packer takes, and ``core_fault`` only reports
+it. The packer plans from the beat a cycle later and sends it with good parity, so the fault must
+reach the packer's flag of a failing plan by the edge that captures the first plan made from the
+beat, as the packer's own port register checks do (:doc:`specification`, Single upsets). The
+crossing's unit testbench shows the fault, and no run yet shows the flag. The egress port reset
+status has one copy where the ingress has three, so one upset can show a port reset in
+``PORT_STATUS`` that did not happen.
+
+The table holds for an upset that lands between the edges. An upset late in a cycle can reach a
+register through a short path before a check on a longer path from the same flop has seen it.
+The storage of both FIFOs is written on one clock and read on the other, so such an upset lands
+between a writer's edge and the reader's edge, and the register that takes it may be voted. We
+found four such windows. A zero-delay simulation cannot land an upset between two paths of one
+cycle, so three cases flip the bit in the cycle and hold the check at its settled value for that
+cycle through a forceable net. Each fails and is kept as a strict expected failure. Without the
+held check the same flips are caught (``upset_bank_bit``, ``egress_last_in_drop_cycle`` and
+``ingress_tlast_in_take_cycle``). The two egress cases run without the egress crossing's checker,
+because its row-order assertion would stop the run at the escaped row before the scoreboard names
+it.
+
+================  ============================================  ======================  ================================  ==================================
+Window            Short path                                    Check that misses       Outcome                           Case
+================  ============================================  ======================  ================================  ==================================
+egress move       bank head in the port cycle of its move,      syndrome and equality   a wrong row offered, with no      ``egress_row_bit_in_move_window``
+                  through the select and correcting XOR into    check, about 4.7 ns     fatal cause
+                  the output register, about 1.9 ns
+egress drop read  bank head's TLAST in the cycle of a drop      syndrome and equality   the drop ends early and offers    ``egress_last_in_drop_window``
+                  read, through the select and metadata         check                   the cut message's tail as a
+                  correction into the drop flag                                         message, or goes on past TLAST
+                                                                                        and drops the next message
+                                                                                        uncounted
+ingress take      FIFO head's TKEEP, TLAST or marker in the     control parity into     a message split or joined, or a   ``ingress_tlast_in_take_window``
+                  core cycle of the packer's take, through the  ``fault_q``, not        first beat dropped, with good
+                  head select into the packer's port register   estimated               parity and no fault
+                  (2.38 ns into its slots), the message open
+                  copies and the read pointer copies
+egress syndrome   syndrome register in the port cycle of a      equality check from     none while the equality is the    read, not tested
+                  move, through the correction into the output  the same register       shorter path. Otherwise a row
+                  register (about 2.8 ns) and the correctable   (about 2.0 ns)          moves uncorrected or the class
+                  flag into the stop flag                                               stops with ``RECEIVE_STATE``
+================  ============================================  ======================  ================================  ==================================
+
+The path figures are the synthesis estimates above, without wires, and no run measures the
+difference between two paths, so the width of each window is not known. Pointers, phases, flags
+and drop counts have no such window. A copy that an upset flips in the writer's domain stays wrong
+until the next edge of its own clock, which a reader at 160 MHz samples up to four times from a
+writer at 40 MHz, and its synchronizer carries it two reader cycles more. It is still one copy of
+three. Two good copies are at most one Gray step apart, and the bitwise majority of two such
+values and any third value is one of the two, so the vote always gives a value that was held.
+
+An upset flipped by a test must land at a falling edge of its own clock, before the bench samples
+the handshakes for the coming edge. A flip later in the cycle can complete a handshake that the
+bench has already judged idle, and the scoreboard then reports a lost beat that the port never
+lost. We met this with a pointer synchronizer flipped mid-cycle at 40 MHz.
+
 Flops
 ~~~~~
 
