@@ -470,8 +470,8 @@ ingress port register entry   1       a data bit reaches the sequencer with its 
                                       beat drops that beat there, with
                                       ``core_fault`` in the same cycle
 ingress FIFO entry            1       as the port register entry. TLAST of a        ``ingress_stored_tlast``,
-                                      middle beat reaches the packer set, with      ``ingress_tlast_in_take_cycle``
-                                      ``core_fault`` by the next core cycle
+                                      middle beat reaches the packer set, with      ``ingress_tlast_in_take_cycle``,
+                                      ``core_fault`` by the next core cycle         ``ingress_marker_in_take_cycle``
 ingress port flags            3       outvoted, the port register's valid flag too  ``copies_upsets_at_N``,
                                                                                     ``port_register_valid_flipped_upsets_at_N``
 ingress session, reset, open  3       the session, port reset and message open      ``copies_upsets_at_N``
@@ -513,12 +513,12 @@ register through a short path before a check on a longer path from the same flop
 The storage of both FIFOs is written on one clock and read on the other, so such an upset lands
 between a writer's edge and the reader's edge, and the register that takes it may be voted. We
 found four such windows. A zero-delay simulation cannot land an upset between two paths of one
-cycle, so three cases flip the bit in the cycle and hold the check at its settled value for that
+cycle, so five cases flip the bit in the cycle and hold the check at its settled value for that
 cycle through a forceable net. Each fails and is kept as a strict expected failure. Without the
-held check the same flips are caught (``upset_bank_bit``, ``egress_last_in_drop_cycle`` and
-``ingress_tlast_in_take_cycle``). The two egress cases run without the egress crossing's checker,
-because its row-order assertion would stop the run at the escaped row before the scoreboard names
-it.
+held check the same flips are caught (``upset_bank_bit``, ``egress_last_in_drop_cycle``,
+``ingress_tlast_in_take_cycle`` and ``ingress_marker_in_take_cycle``). The egress cases run without
+the egress crossing's checker, because its row-order assertion would stop the run at the escaped
+row before the scoreboard names it.
 
 ================  ============================================  ======================  ================================  ==================================
 Window            Short path                                    Check that misses       Outcome                           Case
@@ -526,13 +526,13 @@ Window            Short path                                    Check that misse
 egress move       bank head in the port cycle of its move,      syndrome and equality   a wrong row offered, with no      ``egress_row_bit_in_move_window``
                   through the select and correcting XOR into    check, about 4.7 ns     fatal cause
                   the output register, about 1.9 ns
-egress drop read  bank head's TLAST in the cycle of a drop      syndrome and equality   the drop ends early and offers    ``egress_last_in_drop_window``
-                  read, through the select and metadata         check                   the cut message's tail as a
+egress drop read  bank head's TLAST in the cycle of a drop      syndrome and equality   the drop ends early and offers    ``egress_last_in_drop_window``,
+                  read, through the select and metadata         check                   the cut message's tail as a       ``egress_last_row_in_drop_window``
                   correction into the drop flag                                         message, or goes on past TLAST
                                                                                         and drops the next message
                                                                                         uncounted
-ingress take      FIFO head's TKEEP, TLAST or marker in the     control parity into     a message split or joined, or a   ``ingress_tlast_in_take_window``
-                  core cycle of the packer's take, through the  ``fault_q``, not        first beat dropped, with good
+ingress take      FIFO head's TKEEP, TLAST or marker in the     control parity into     a message split or joined, or a   ``ingress_tlast_in_take_window``,
+                  core cycle of the packer's take, through the  ``fault_q``, not        first beat dropped, with good     ``ingress_marker_in_take_window``
                   head select into the packer's port register   estimated               parity and no fault
                   (2.38 ns into its slots), the message open
                   copies and the read pointer copies

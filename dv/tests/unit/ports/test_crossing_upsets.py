@@ -253,6 +253,45 @@ async def ingress_tlast_in_take_window(dut):
     await ingress_tlast_at_take(dut, window=True)
 
 
+async def ingress_marker_at_take(dut, window):
+    """The marker bit of the first beat of a message flips at the head in the core cycle in which
+    the packer would take it. The core side drops the beat as a marker behind a closed message.
+    In the window case the flip lands after the control parity tree has settled."""
+    bench = await ingress.directed_start(dut, 80, SEED + 5)
+    record(bench)
+    crossing = dut.u_crossing
+    message = ingress.make_message(bench.rng, 4)
+    bench.source.messages.append(message)
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+        await Timer(2, unit="ps")
+        taken = int(dut.core_tvalid.value) and int(dut.core_tready.value)
+        if taken and int(dut.core_tdata.value) == message[0].data:
+            entry = storage_slot(crossing, message[0].data)
+            entry.value = int(entry.value) ^ (1 << ENTRY_MARKER)
+            flipped_at = bench.core_cycle
+            if window:
+                await hold_for_one_cycle(crossing.head_bad, 0, dut.clk)
+            break
+    else:
+        raise AssertionError("setup: beat 0 was never taken")
+    await quiet(bench)
+    delivered = [entry[0] for entry in bench.popped]
+    assert delivered == [beat.data for beat in message[1:]], "setup: beat 0 was not dropped"
+    faults = [fault for fault in bench.fault_cycles if flipped_at <= fault <= flipped_at + 1]
+    if not faults:
+        raise EscapedUpset("the first beat of a 4-beat message was dropped as a marker and "
+                           "core_fault stayed low, so the packer sends the other three as a message")
+
+
+async def ingress_marker_in_take_cycle(dut):
+    await ingress_marker_at_take(dut, window=False)
+
+
+async def ingress_marker_in_take_window(dut):
+    await ingress_marker_at_take(dut, window=True)
+
+
 # Ingress flops that no other upset run flips: the synchronizer stages of the FIFO pointers.
 # Each flop flips at a falling edge of its own clock, before the bench samples the handshakes
 # for the coming edge. A flip later in the cycle can complete a handshake that the bench has
@@ -305,7 +344,8 @@ def register(case, label):
 
 register(ingress_pointer_synchronizers, "traffic")
 for directed in (ingress_marker_on_first_beat, ingress_data_bit, ingress_fault_flag,
-                 ingress_stored_tlast, ingress_tlast_in_take_cycle, ingress_tlast_in_take_window):
+                 ingress_stored_tlast, ingress_tlast_in_take_cycle, ingress_tlast_in_take_window,
+                 ingress_marker_in_take_cycle, ingress_marker_in_take_window):
     globals()[directed.__name__ + "_case"] = cocotb.test(
         timeout_time=WATCHDOG_US, timeout_unit="us", name=directed.__name__)(directed)
 
@@ -425,12 +465,13 @@ async def egress_row_bit_in_move_window(dut):
     await bench.drain()
 
 
-async def egress_last_at_drop(dut, window):
-    """A port reset cuts an 8-row message after three beats, and TLAST of the first row that the
-    drop reads after the reset flips in the port cycle of that read. Without the window the
-    changed syndrome holds the read for a cycle and the row is corrected. In the window case the
-    flip lands after the equality check has settled and before the drop flag's next value has,
-    which the case models by holding the check at its settled value for that cycle."""
+async def egress_last_at_drop(dut, window, last_row=False):
+    """A port reset cuts an 8-row message after three beats, and TLAST of a row flips in the port
+    cycle in which the drop reads it, the first row read after the reset or, with last_row, the
+    message's TLAST row. Without the window the changed syndrome holds the read for a cycle and
+    the row is corrected. In the window case the flip lands after the equality check has settled
+    and before the drop flag's next value has, which the case models by holding the check at
+    its settled value for that cycle."""
     bench = await egress_started(dut, SEED + 60, "80", lengths=(1, 8))
     first = await egress.offer_message(bench, 3, 8)
     bench.port_reset_left = 1
@@ -443,7 +484,9 @@ async def egress_last_at_drop(dut, window):
         bank = (int(port.state.value) >> STATE_BANK) & 1
         head = int(dut.g_bank[bank].u_fifo.read_data.value)
         index = (head >> (egress.ROW_DATA + egress.TAG_INDEX)) & 0xFFFF
-        if index >= first + 7:
+        if last_row and index < first + 7:
+            continue
+        if not last_row and index >= first + 7:
             raise AssertionError(f"setup: the drop reached row {index} first")
         bank, slot = bench.slot_of(index)
         bench.flip(dut.g_bank[bank].u_fifo.storage[slot], ROW_LAST)
@@ -464,8 +507,13 @@ async def egress_last_in_drop_window(dut):
     await egress_last_at_drop(dut, window=True)
 
 
+async def egress_last_row_in_drop_window(dut):
+    await egress_last_at_drop(dut, window=True, last_row=True)
+
+
 for directed in (egress_other_copies, egress_port_reset_status, egress_row_bit_in_move_window,
-                 egress_last_in_drop_cycle, egress_last_in_drop_window):
+                 egress_last_in_drop_cycle, egress_last_in_drop_window,
+                 egress_last_row_in_drop_window):
     globals()[directed.__name__ + "_case"] = cocotb.test(
         timeout_time=2 * WATCHDOG_US, timeout_unit="us", name=directed.__name__)(directed)
 
@@ -490,9 +538,12 @@ INGRESS_CASES = [f"ingress_pointer_synchronizers_traffic_at_{port_mhz}"
     "ingress_stored_tlast",
     "ingress_tlast_in_take_cycle",
     "ingress_tlast_in_take_window",
+    "ingress_marker_in_take_cycle",
+    "ingress_marker_in_take_window",
 ]
 EGRESS_CASES = ["egress_other_copies", "egress_port_reset_status", "egress_last_in_drop_cycle"]
-EGRESS_WINDOW_CASES = ["egress_row_bit_in_move_window", "egress_last_in_drop_window"]
+EGRESS_WINDOW_CASES = ["egress_row_bit_in_move_window", "egress_last_in_drop_window",
+                       "egress_last_row_in_drop_window"]
 
 # Cases that fail because one upset gets past the crossing's checks, each with its reason
 LISTED = {
@@ -500,11 +551,19 @@ LISTED = {
         EscapedUpset,
         "the control parity reaches core_fault later than the FIFO head reaches the packer's "
         "port register, which then forms parity of its own over the flipped TLAST"),
+    "ingress_marker_in_take_window": (
+        EscapedUpset,
+        "the marker bit reaches the read pointer copies as a drop sooner than the control "
+        "parity reaches core_fault"),
     "egress_row_bit_in_move_window": (
         EscapedUpset,
         "the bank head reaches the output register through the select and the correction "
         "sooner than through the syndrome and the equality check"),
     "egress_last_in_drop_window": (
+        EscapedUpset,
+        "the head's TLAST reaches the drop flag through the select and the correction sooner "
+        "than through the syndrome and the equality check"),
+    "egress_last_row_in_drop_window": (
         EscapedUpset,
         "the head's TLAST reaches the drop flag through the select and the correction sooner "
         "than through the syndrome and the equality check"),
