@@ -463,11 +463,12 @@ flush core copies             3       ``S``, ``R``, ``G`` and the core side's tw
 flush port copies             3       ``D`` and the port side's two flags are       as above
                                       outvoted, as is every phase synchronizer
                                       stage
-ingress port register entry   1       a data bit reaches the sequencer with its     ``control_parity_upsets_at_N`` (control parity
-                                      old parity and raises ``TRANSMIT_STATE``. A   bit), ``ingress_data_bit``,
-                                      control bit raises ``core_fault`` at the      ``ingress_marker_on_first_beat``
-                                      FIFO's head. A marker bit set on a first
-                                      beat drops that beat there, with
+ingress port register entry   1       a data bit leaves the crossing with its old   ``control_parity_upsets_at_N`` (control parity
+                                      parity in ``core_parity``, but the packer     bit), ``ingress_data_bit``,
+                                      forms parity anew over the flipped data (see  ``ingress_data_bit_at_packer`` (expected
+                                      below). A control bit raises ``core_fault``   failure), ``ingress_marker_on_first_beat``
+                                      at the FIFO's head. A marker bit set on a
+                                      first beat drops that beat there, with
                                       ``core_fault`` in the same cycle
 ingress FIFO entry            1       as the port register entry. TLAST of a        ``ingress_stored_tlast``,
                                       middle beat reaches the packer set, with      ``ingress_tlast_in_take_cycle``,
@@ -498,15 +499,24 @@ egress port reset status      1       the flop or one of its two synchronizer   
 ============================  ======  ============================================  ================================================
 
 The random delay of ``um_sync`` adds flops only under ``UM_SYNC_RANDOM_DELAY`` in simulation, so
-they are not in the table. Several rows end in a fatal cause rather than in nothing, and two of
-them need care. A spurious ``core_fault`` from ``fault_q`` fails the link although nothing was
-wrong. A control bit of an ingress entry misframes the message that the packer takes, or drops a
-first beat, and ``core_fault`` only reports it. The packer forms parity of its own over the bits
-it took and plans from them, so the fault must reach the packer's flag of a failing plan by the
-edge that captures the first plan made from the beat, as the packer's own port register checks do
-(:doc:`specification`, Single upsets). The crossing's unit testbench shows the fault, and no run
-yet shows the flag. The egress port reset status has one copy where the ingress has three, so one
-upset can show a port reset in ``PORT_STATUS`` that did not happen.
+they are not in the table.
+
+One row fails today. The plan has the packer's port register take the data parity from the
+crossing (`What changes`_), but ``um_packer_ingress`` has no input for it yet and still forms the
+parity from ``core_tdata``. A data bit that flips in the ingress port register or FIFO
+therefore reaches the sequencer with parity that matches it, and the far end accepts it with a
+good CRC. ``ingress_data_bit_at_packer`` shows this on the crossing's unit testbench and is kept
+as an expected failure until the packer takes the parity.
+
+Several rows end in a fatal cause rather than in nothing, and two of them need care. A spurious
+``core_fault`` from ``fault_q`` fails the link although nothing was wrong. A control bit of an
+ingress entry misframes the message that the packer takes, or drops a first beat, and ``core_fault``
+only reports it. The packer forms parity of its own over the bits it took and plans from them, so
+the fault must reach the packer's flag of a failing plan by the edge that captures the first plan
+made from the beat, as the packer's own port register checks do (:doc:`specification`, Single
+upsets). The crossing's unit testbench shows the fault, and no run yet shows the flag. The egress
+port reset status has one copy where the ingress has three, so one upset can show a port reset in
+``PORT_STATUS`` that did not happen.
 
 The table holds for an upset that lands between the edges. An upset late in a cycle can reach a
 register through a short path before a check on a longer path from the same flop has seen it.

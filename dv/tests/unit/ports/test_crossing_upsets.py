@@ -169,6 +169,45 @@ async def ingress_data_bit(dut):
     assert not bench.fault_cycles, "core_fault for a data bit"
 
 
+async def ingress_data_bit_at_packer(dut):
+    """As ingress_data_bit, judged at the packer's skid queue. The parity that reaches the
+    sequencer must be the one formed at the port, so that its check catches the flipped bit."""
+    bench = await ingress.directed_start(dut, 80, SEED + 6)
+    crossing = dut.u_crossing
+    message = ingress.make_message(bench.rng, 4)
+    flipped = message[2].data ^ (1 << 77)
+    queued = []
+
+    async def watch_queue():
+        while True:
+            await FallingEdge(dut.clk)
+            await Timer(3, unit="ps")
+            if int(dut.head_valid.value) and int(dut.head_data.value) == flipped:
+                queued.append(int(dut.entry_parity.value) & ((1 << 16) - 1))
+
+    cocotb.start_soon(watch_queue())
+    bench.score.__class__ = IngressRecord
+    bench.score.bench = bench
+    bench.score.notes = []
+    bench.source.messages.append(message)
+    for _ in range(400):
+        await FallingEdge(dut.s_clk)
+        await Timer(2, unit="ps")
+        entry = int(crossing.port_entry_q.value)
+        held = int(crossing.port_state_q.value) & ingress.ENTRY_VALID_BIT
+        if held and entry & DATA_MASK == message[2].data:
+            crossing.port_entry_q.value = entry ^ (1 << 77)
+            break
+    else:
+        raise AssertionError("setup: beat 2 never waited in the port register")
+    await quiet(bench)
+    assert queued, "setup: the flipped beat never reached the head of the packer's queue"
+    if queued[0] != ingress.beat_parity(message[2].data):
+        raise EscapedUpset(f"the packer's queue holds beat 2 with bit 77 flipped and parity "
+                           f"{queued[0]:#06x}, formed from the flipped data, so the sequencer's "
+                           f"check passes it")
+
+
 async def ingress_fault_flag(dut):
     """The registered fault flips with nothing wrong. core_fault is high for one core cycle, a
     fatal cause without an error, and the traffic after it is intact."""
@@ -343,9 +382,10 @@ def register(case, label):
 
 
 register(ingress_pointer_synchronizers, "traffic")
-for directed in (ingress_marker_on_first_beat, ingress_data_bit, ingress_fault_flag,
-                 ingress_stored_tlast, ingress_tlast_in_take_cycle, ingress_tlast_in_take_window,
-                 ingress_marker_in_take_cycle, ingress_marker_in_take_window):
+for directed in (ingress_marker_on_first_beat, ingress_data_bit, ingress_data_bit_at_packer,
+                 ingress_fault_flag, ingress_stored_tlast, ingress_tlast_in_take_cycle,
+                 ingress_tlast_in_take_window, ingress_marker_in_take_cycle,
+                 ingress_marker_in_take_window):
     globals()[directed.__name__ + "_case"] = cocotb.test(
         timeout_time=WATCHDOG_US, timeout_unit="us", name=directed.__name__)(directed)
 
@@ -534,6 +574,7 @@ INGRESS_CASES = [f"ingress_pointer_synchronizers_traffic_at_{port_mhz}"
                  for port_mhz in ingress.PORT_PERIODS_PS] + [
     "ingress_marker_on_first_beat",
     "ingress_data_bit",
+    "ingress_data_bit_at_packer",
     "ingress_fault_flag",
     "ingress_stored_tlast",
     "ingress_tlast_in_take_cycle",
@@ -547,6 +588,10 @@ EGRESS_WINDOW_CASES = ["egress_row_bit_in_move_window", "egress_last_in_drop_win
 
 # Cases that fail because one upset gets past the crossing's checks, each with its reason
 LISTED = {
+    "ingress_data_bit_at_packer": (
+        EscapedUpset,
+        "the packer's port register forms the data parity from core_tdata and has no input for "
+        "core_parity, so the parity formed at the port stops at the packer"),
     "ingress_tlast_in_take_window": (
         EscapedUpset,
         "the control parity reaches core_fault later than the FIFO head reaches the packer's "
