@@ -114,25 +114,30 @@ def popped_last(bench, data):
     raise AssertionError("setup: the beat never reached the packer's queue")
 
 
+async def flip_in_port_register(dut, data, bit):
+    """Flips a bit of the port register's entry while it holds the beat with TDATA `data`, before
+    the entry is written into the FIFO."""
+    crossing = dut.u_crossing
+    for _ in range(400):
+        await FallingEdge(dut.s_clk)
+        await Timer(2, unit="ps")
+        entry = int(crossing.port_entry_q.value)
+        held = int(crossing.port_state_q.value) & ingress.ENTRY_VALID_BIT
+        if held and entry & DATA_MASK == data:
+            crossing.port_entry_q.value = entry ^ (1 << bit)
+            return
+    raise AssertionError("setup: the beat never waited in the port register")
+
+
 async def ingress_marker_on_first_beat(dut):
     """The marker bit of the port register flips while it holds the first beat of a message. The
     core side drops the entry as a marker behind a closed message, and the control parity raises
     core_fault in the same cycle. The beat is lost with a fatal cause."""
     bench = await ingress.directed_start(dut, 80, SEED)
     record(bench)
-    crossing = dut.u_crossing
     message = ingress.make_message(bench.rng, 4)
     bench.source.messages.append(message)
-    for _ in range(400):
-        await FallingEdge(dut.s_clk)
-        await Timer(2, unit="ps")
-        entry = int(crossing.port_entry_q.value)
-        held = int(crossing.port_state_q.value) & ingress.ENTRY_VALID_BIT
-        if held and entry & DATA_MASK == message[0].data:
-            crossing.port_entry_q.value = entry ^ (1 << ENTRY_MARKER)
-            break
-    else:
-        raise AssertionError("setup: the first beat never waited in the port register")
+    await flip_in_port_register(dut, message[0].data, ENTRY_MARKER)
     await quiet(bench)
     delivered = [entry[0] for entry in bench.popped]
     assert delivered == [beat.data for beat in message[1:]], "the dropped beat was not lost alone"
@@ -143,23 +148,13 @@ async def ingress_marker_on_first_beat(dut):
 
 
 async def ingress_data_bit(dut):
-    """Bit 77 of TDATA flips in the port register while it holds a middle beat. The beat reaches
-    the packer with the parity formed at the port, which the sequencer checks at its CRC input."""
+    """Bit 77 of TDATA flips in the port register while it holds a middle beat. The beat leaves
+    the crossing with the parity formed at the port and no core_fault."""
     bench = await ingress.directed_start(dut, 80, SEED + 4)
     record(bench)
-    crossing = dut.u_crossing
     message = ingress.make_message(bench.rng, 4)
     bench.source.messages.append(message)
-    for _ in range(400):
-        await FallingEdge(dut.s_clk)
-        await Timer(2, unit="ps")
-        entry = int(crossing.port_entry_q.value)
-        held = int(crossing.port_state_q.value) & ingress.ENTRY_VALID_BIT
-        if held and entry & DATA_MASK == message[2].data:
-            crossing.port_entry_q.value = entry ^ (1 << 77)
-            break
-    else:
-        raise AssertionError("setup: beat 2 never waited in the port register")
+    await flip_in_port_register(dut, message[2].data, 77)
     await quiet(bench)
     assert len(bench.score.notes) == 1, f"notes {bench.score.notes}"
     _, seen, wanted, parity = bench.score.notes[0]
@@ -173,7 +168,6 @@ async def ingress_data_bit_at_packer(dut):
     """As ingress_data_bit, judged at the packer's skid queue. The parity that reaches the
     sequencer must be the one formed at the port, so that its check catches the flipped bit."""
     bench = await ingress.directed_start(dut, 80, SEED + 6)
-    crossing = dut.u_crossing
     message = ingress.make_message(bench.rng, 4)
     flipped = message[2].data ^ (1 << 77)
     queued = []
@@ -186,20 +180,9 @@ async def ingress_data_bit_at_packer(dut):
                 queued.append(int(dut.entry_parity.value) & ((1 << 16) - 1))
 
     cocotb.start_soon(watch_queue())
-    bench.score.__class__ = IngressRecord
-    bench.score.bench = bench
-    bench.score.notes = []
+    record(bench)
     bench.source.messages.append(message)
-    for _ in range(400):
-        await FallingEdge(dut.s_clk)
-        await Timer(2, unit="ps")
-        entry = int(crossing.port_entry_q.value)
-        held = int(crossing.port_state_q.value) & ingress.ENTRY_VALID_BIT
-        if held and entry & DATA_MASK == message[2].data:
-            crossing.port_entry_q.value = entry ^ (1 << 77)
-            break
-    else:
-        raise AssertionError("setup: beat 2 never waited in the port register")
+    await flip_in_port_register(dut, message[2].data, 77)
     await quiet(bench)
     assert queued, "setup: the flipped beat never reached the head of the packer's queue"
     if queued[0] != ingress.beat_parity(message[2].data):
