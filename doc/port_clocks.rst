@@ -510,13 +510,13 @@ as an expected failure until the packer takes the parity.
 
 Several rows end in a fatal cause rather than in nothing, and two of them need care. A spurious
 ``core_fault`` from ``fault_q`` fails the link although nothing was wrong. A control bit of an
-ingress entry misframes the message that the packer takes, or drops a first beat, and ``core_fault``
-only reports it. The packer forms parity of its own over the bits it took and plans from them, so
-the fault must reach the packer's flag of a failing plan by the edge that captures the first plan
-made from the beat, as the packer's own port register checks do (:doc:`specification`, Single
-upsets). The crossing's unit testbench shows the fault, and no run yet shows the flag. The egress
-port reset status has one copy where the ingress has three, so one upset can show a port reset in
-``PORT_STATUS`` that did not happen.
+ingress entry misframes the message that the packer takes, or drops a first beat, and
+``core_fault`` only reports it. The packer forms parity of its own over the bits it took and plans
+from them, so the fault must reach the packer's flag of a failing plan by the edge that captures
+the first plan made from the beat, as the packer's own port register checks do
+(:doc:`specification`, Single upsets). The crossing's unit testbench shows the fault, and no run
+yet shows the flag. The egress port reset status has one copy where the ingress has three, so one
+upset can show a port reset in ``PORT_STATUS`` that did not happen.
 
 The table holds for an upset that lands between the edges. An upset late in a cycle can reach a
 register through a short path before a check on a longer path from the same flop has seen it.
