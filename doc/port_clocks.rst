@@ -472,7 +472,8 @@ ingress port register entry   1       a data bit leaves the crossing with its ol
                                       ``core_fault`` in the same cycle
 ingress FIFO entry            1       as the port register entry. TLAST of a        ``ingress_stored_tlast``,
                                       middle beat reaches the packer set, with      ``ingress_tlast_in_take_cycle``,
-                                      ``core_fault`` by the next core cycle         ``ingress_marker_in_take_cycle``
+                                      ``core_fault`` by the next core cycle         ``ingress_marker_in_take_cycle``. TKEEP bits are
+                                                                                    read, not flipped
 ingress port flags            3       outvoted, the port register's valid flag too  ``copies_upsets_at_N``,
                                                                                     ``port_register_valid_flipped_upsets_at_N``
 ingress session, reset, open  3       the session, port reset and message open      ``copies_upsets_at_N``
