@@ -473,116 +473,180 @@ Flush protocol
 
 A flush uses a request phase ``R``, a grant phase ``G`` and a start flag ``S`` in the core domain and a
 done phase ``D`` in the port domain. The phases are 2-bit Gray values (``00``, ``01``, ``11``, ``10``)
-and move only one step at a time, so each crossing sees a value that was held. ``S`` is set by every
-core cycle in which the crossing's core side is in reset, which follows ``rst_n`` two cycles late
-(`Core reset`_). A flush is pending while ``S`` is set or ``R != G``. ``R``, ``G``, ``S`` and ``D`` are
-each kept in three copies in ``um_port_flush``, every copy crosses through its own ``um_sync``, and the
-copies are voted after it, so one upset of a phase, of ``S`` or of a synchronizer flop neither starts
-nor ends a flush.
+and move at most one step per cycle of their own clock, so each crossing sees a value that was held.
+``S`` is set by every core cycle in which the crossing's core side is in reset, which follows ``rst_n``
+two cycles late (`Core reset`_). A flush is pending while ``S`` is set or ``R != G``. ``R``, ``G``,
+``S`` and ``D`` are each kept in three copies in ``um_port_flush``, every copy crosses through its own
+``um_sync``, and the copies are voted after it, so one upset of a phase, of ``S`` or of a synchronizer
+flop neither starts nor ends a flush. ``R`` and ``G`` keep their values through a core reset, which
+only sets ``S``, and ``D`` keeps its value through a port reset.
 
-1. While ``S`` is set, ``R`` takes one Gray step in every cycle in which it equals ``G`` or the ``D``
-   that the core side sees. ``S`` clears in the first cycle after the core side's reset ends in which
-   ``R`` differs from both. A reset while a flush is pending therefore starts a new flush only if the
-   port side had already answered the old one.
-2. ``S`` crosses to the port side. While the port side sees ``S``, or sees ``R != D``, it stops moving
-   data and zeroes its pointers, drop count and stop flag in every cycle (``port_zero``). From the
-   cycle after it first zeroed them, and while it does not see ``S``, ``D`` takes one Gray step per
-   cycle until it equals ``R``.
-3. The core side sees ``D = R`` with ``S`` clear, zeroes its pointers and its copy of the drop count,
-   and drops the contents (``core_zero``). One cycle later it sets ``G = R``, and it moves data again
-   from the next cycle (``core_run``).
-4. The port side moves data again from the second cycle in which it sees ``G = D = R`` and ``S``
-   clear (``port_run``).
+1. At the reset edge, and at every later core edge in reset, ``S`` is set and ``R`` takes one Gray step
+   if it equals ``G``. Once the reset has ended, and while ``S`` is set, ``R`` takes one step in every
+   cycle in which it equals ``G`` or the ``D`` that the core side sees, and ``S`` clears in the first
+   cycle in which ``R`` differs from both. A reset while a flush is pending therefore starts a new
+   flush only if the port side had already answered the old one.
+2. While the port side sees ``S``, or sees ``R != D``, it stops moving data and zeroes its pointers,
+   drop count and stop flag in every cycle (``port_zero``). From the cycle after its first zero, and
+   while it does not see ``S``, ``D`` takes one Gray step per cycle until it equals ``R``.
+3. The core side zeroes its pointers and its copy of the drop count and drops the contents
+   (``core_zero``) from the second cycle in a row in which it sees ``D = R`` with ``S`` clear, for as
+   long as ``R != G``. From the cycle after its first zero ``G`` takes one Gray step per cycle until it
+   equals ``R``, and the core side moves data again from that cycle on (``core_run``, which also needs
+   its reset high).
+4. The port side moves data again from the second cycle in a row in which it sees ``G = D = R`` with
+   ``S`` clear (``port_run``). ``port_pending`` is high whenever it does not see that.
 
-Every signal that crosses is a flop output, and a phase changes at least one cycle after the
-pointers it vouches for have settled, so with the delay rule under `Constraints`_ a side that sees
-the new phase also sees the settled pointers. The simulation and proof models of ``um_sync`` may
-take any changed input one cycle late, which a real first stage does only for an input that changes
-at its edge. In those models a port slower than ``clk`` can see ``G``, launched one core cycle after
-the core side zeroed its write pointers, one port cycle before it sees the zeroed pointers, and a
-port side that ran at once would move rows of its banks from before the flush. Hence the second
-cycle in step 4. The core side uses no crossed value until two cycles after it sees ``D = R``, which
-covers its own late cycle. ``S`` holds the port side off while ``R`` is still stepping, because a
-step can pass through ``G``. Outside flush cycles every Gray pointer, phase and drop count changes
-by at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
+Take a one-cycle reset with both clocks at 80 MHz and ``R = G = D = 01``. At the reset edge ``S`` is
+set and ``R`` steps to ``11``, and ``S`` clears at the next edge. The port side sees ``S`` or the new
+``R`` two or three port edges after the reset edge, zeroes, and one cycle later steps ``D`` to ``11``.
+The core side sees that ``D`` two or three core edges later, zeroes from its second view and steps
+``G`` to ``11`` one cycle after that, when it runs again. The port side sees ``G`` two or three port
+edges later and runs from its second view.
+
+The waits and holds in these steps have these reasons:
+
+* Every signal that crosses is a flop output, but a first synchronizer stage can take its input one
+  cycle late. The core side launches ``G`` one cycle after it zeroed its pointers, and a port slower
+  than ``clk`` can still see that ``G`` one port cycle before the zeroed pointers. The second view in
+  step 4 covers it. In the same way the port side launches ``D`` one cycle after its first zero, and
+  a port faster than ``clk`` can show the core side that ``D`` one core cycle before its zeroed
+  pointer, which the second view in step 3 covers. With both views the core side zeroes at the
+  fourth core edge after the port side's pointer last changed or later, and the port side moves at
+  the fourth port edge after the core side's zero or later, which is the order that the crossing
+  FIFO's proof assumes (`Proof of the crossing FIFO`_).
+* The port side acts at once on ``S`` or a new ``R``. It stops in the cycle after its view changes,
+  which keeps the closing bound of `Core reset`_: it moves no data at the fifth port edge after the
+  reset edge or later while the flush is pending. A view in which ``S``, ``R`` and ``G`` disagree for a
+  cycle, because their synchronizers took them one cycle apart, cannot start a run, because a run
+  needs two views in a row.
+* ``S`` holds ``D`` while ``R`` may still be stepping. A step of ``R`` can land on ``G`` for one cycle
+  (``R`` three steps ahead of ``G``, as after three core resets with the port side answering in between),
+  and a port side that ignored ``S`` would step ``D`` to that ``R``, see ``G = D = R`` and run before
+  the core side had zeroed.
+* ``G`` steps one Gray step per cycle instead of jumping to ``R``. A jump of two steps changes both bits
+  at once, which a first stage can take half old and half new. Neither the simulation's random delay
+  nor the proofs' synchronizer produce such a mix, so with single steps every value that the port side
+  can see is one that the models also show. It costs up to two core cycles per flush.
+* ``R`` steps off the ``D`` it sees only after the reset, because during a power-on reset that view can
+  still be a power-on value of the synchronizer. After the reset the view is settled, and ``S`` does
+  not clear until ``R`` differs from it.
+
+A reset that comes while a flush is pending, before the core side has seen the answer, joins that
+flush, and the core side may then zero and run again while a slow port side still sees its ``S`` and
+zeroes. The port side has not moved since its last zero, so these zeros change nothing, and the
+checker and the proof accept a port zero during a core run only in that case.
+
+While its port reset is low the port side's flush logic holds. It zeroes nothing, ``D`` does not move
+and the flag of its first zero is cleared, so that ``D`` moves at least one cycle after the zero that
+follows the reset. ``port_pending`` and ``port_run`` are still computed from what the port side sees,
+and ``port_run`` is not gated with the port reset, because the crossings gate their handshakes with
+the port reset themselves. Outside flush cycles every Gray pointer, phase and drop count changes by
+at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
 which is safe because nothing uses a crossed pointer, count or flag while a flush is pending.
+
+The core side may run again before the port side does. For an ingress FIFO this changes nothing,
+because the core side finds the FIFO empty until the port side writes. For an egress FIFO the core
+side may write rows while the port side still waits for its second view of ``G``, which the port side
+reads only after the zeroed pointer and the writes after it have crossed. The crossing FIFO's proof
+assumes the stricter order, in which the core side moves only once the port side runs, so this case is
+covered by the bounded proof of the flush with the FIFO and by simulation, not by that proof.
 
 At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
 rises. Two rules put the crossing in order:
 
-* ``rst_n`` is low for at least three core cycles, so that its last cycle compares ``R`` with a ``D``
-  that the port held and not with the power-on value of a synchronizer. ``R`` then differs from the
-  port's ``D``, and the core side waits for the port side however late its clock starts. Later core
-  resets may be one cycle long.
-* A port reset is low from the first edge of its clock for at least four of its cycles, and, if its
-  clock has an edge before the units leave reset, also through the fourth edge of its clock after the
-  reset edge. The crossing logic holds during the reset, and the flags behind ``tready`` and
-  ``tvalid`` are computed in its last cycle from values that the synchronizers took from the core side
-  after ``S`` was set. Those show a flush pending, so the flags are low in the first cycle after the
-  reset (`Resets`_), and the flush clears the output register's power-on contents before they can be
-  offered.
+* ``rst_n`` is low for at least three core cycles, so that the first cycle after the crossing's reset
+  compares ``R`` with a ``D`` that the port held and not with the power-on value of a synchronizer.
+  ``R`` then differs from the port's ``D``, and the core side waits for the port side however late its
+  clock starts. Later core resets may be one cycle long.
+* A port reset is low at the first four edges of its clock that follow the reset edge. For a port
+  clock that starts after the units leave reset these are its first four edges. The flush itself needs
+  three, because from the third port edge after the reset edge the port side sees ``S`` set or the
+  stepped ``R`` whatever its synchronizers held at power-on. The fourth is for the crossings, whose
+  flags behind ``tready`` and ``tvalid`` are computed in the reset's last cycle from that view (`Resets`_).
 
-The flags must be computed low during the reset, not held. A valid flag held from power-on would be
-high in the first cycle after the reset, with the register's power-on contents, and a beat offered
-in that cycle counts as being offered, so the flush would keep it for the sink. The fourth cycle
-covers the models of ``um_sync`` in simulation and in the proofs, whose first stage may keep its
-power-on value one cycle when it takes its first value late. After three cycles the second stage
-could then still hold a power-on value in the reset's last cycle.
-
-``S`` itself holds any value until the crossing's core side sees its reset, at the reset edge. Four
-cycles of a port at 160 MHz take 25 ns, while the reset edge can come 37.5 ns after both clocks
-start, so without the second condition the port side could act on power-on values of ``S``, ``R``, ``G`` and ``D`` that
-happen to show no flush, and offer or take beats on power-on pointers. The model below starts with
-``S`` set before the port side's first sample, which is what the condition makes true. A port clock
-that first ticks after the units have left reset needs only the four cycles, and the model's
-late-clock runs cover it with three, because the model's synchronizers take no late first sample.
+The reset edge is counted because ``R`` steps there. ``S`` alone can be missed. A port at 40 MHz may
+have a single edge while ``S`` is set at power-on, and its first stage may take ``S`` late there. In a
+first version ``R`` stepped one cycle after ``S`` was set, and the bounded proof found a port side that
+left its reset three edges after the reset edge with neither ``S`` nor the new ``R`` in view, saw
+``G = D = R`` in power-on values and ran on power-on pointers. The flags must be computed low during
+the reset, not held. A valid flag held from power-on would be high in the first cycle after the reset,
+with the register's power-on contents, and a beat offered in that cycle counts as being offered, so
+the flush would keep it for the sink.
 
 If a port clock stops, the flush of that port waits and the other ports are not affected.
 
+The rules above were settled by proof, model and simulation runs, each against a copy of the module
+with one rule changed. The unit test is ``test_port_flush``, and its checker is bound to every run.
+
+=========================================  ==========================================================
+Rule changed in the copy                   Result
+=========================================  ==========================================================
+``R`` steps one cycle after the reset      bounded proof of the flush fails at step 10: the port side
+edge, as ``S`` is set                      runs on power-on pointers after a port reset of three
+                                           edges. The unit test passes
+the port side ignores ``S``                Murphi model fails after 25,929 states (ingress, port clock
+                                           running): ``R`` steps onto ``G``, ``D`` follows and the
+                                           port side writes against a read pointer the core side has
+                                           not zeroed. The unit test passes
+the core side zeroes on its first view     unit test fails: the core side zeroes at the third core
+of ``D = R``                               edge after the port side's zero (``a_core_zero_settled``)
+the port side runs on its first view of    unit test fails: the port side moves at the third port
+``G = D = R``                              edge after the core side's zero (``a_port_run_settled``)
+``D`` steps in the cycle of its first      unit test fails: the port side zeroes while the core side
+zero                                       runs (``a_core_run_port_zero``)
+``G`` jumps to ``R``                       only the one-step assertion fails (``a_grant_one_step``).
+                                           Kept out for the reason above
+``R`` also steps off ``D`` during the      Murphi model passes (ingress, port clock running,
+reset                                      1,378,690 states) and so does the unit test. Kept out for
+                                           the reason above
+=========================================  ==========================================================
+
+An earlier build of the module had two more rules that this one leaves out. Its port side acted only
+on a view of ``S``, ``R`` and ``G`` that had not changed for three of its cycles, and its ``D`` stepped
+only after two zeroing cycles. The second views above cover what these covered, and the port side
+stops sooner without the first.
+
 The protocol is checked in Murphi by ``make model`` (``model/port_flush.m``), in each direction with
 the port clock running during the power-on reset and again with it free to start at any time after.
-The model has one FIFO of depth 2, up to three core resets at any time, any power-on values in the
-crossing flops, and synchronizers that deliver the other side's register values in order but may skip
-any of them. A pointer or drop count that jumps is seen as noise until its next value. It has one copy
-of each value, so the three copies and their votes rest on the RTL, its upset tests and the checkers.
-The egress runs also let a port reset cut one message while the port runs. The model checks that no
-side writes a full entry or reads an empty one, that a running side never uses a pointer or drop count
-that is noise, that the core side never counts a drop the port side did not make and loses none while
-both run, and that both sides can always run again. It leaves out data values, the marker, the drop
-and the closing beat, the second egress bank, and what a port reset does besides holding the crossing
-at clock start and counting a cut message. A value that changes is delivered whole, and a zeroed
-pointer ahead of the phase that vouches for it, so the one-step rule for phases and the cycle between
-a pointer and its phase rest on the RTL, the checkers and the crossing audit, not on the model. All
-four runs pass in ``make model``, with the figures below (states, and seconds of search reported by
-rumur, on a loaded 8-core machine):
+The model follows the rules as built: ``R`` steps off ``G`` at every reset edge and off ``D`` after the
+reset, the core side zeroes on its second edge that sees ``D = R`` and steps ``G`` one step per edge
+after that, and the port side runs on its second edge that sees ``G = D = R``. It has one FIFO of
+depth 2, up to three core resets at any time (two in ``port_flush_late_out``, which ran 551 s with
+three), any power-on values in the crossing flops, and synchronizers that deliver the other side's
+register values in order but may skip any of them. A pointer or drop count that jumps is seen as noise
+until its next value. It has one copy of each value, so the three copies and their votes rest on the
+RTL, its upset tests and the checker. The egress runs also let a port reset cut one message while the
+port runs. The model checks that no side writes a full entry or reads an empty one, that a running
+side never uses a pointer or drop count that is noise, that the core side never counts a drop the port
+side did not make and loses none while both run, and that both sides can always run again. It leaves
+out data values, the marker, the drop and the closing beat, the second egress bank, and what a port
+reset does besides holding the crossing at clock start and counting a cut message. A value that
+changes is delivered whole, so ``S``, ``R`` and ``G`` are seen together, and a first stage that takes a
+value late is not modelled. The second views, the one-step rule for phases and the cycle between a
+pointer and its phase rest on the proof of the flush, the checker and the crossing audit, not on the
+model. All four runs pass in ``make model``, with the figures below (states, and seconds of search
+reported by rumur, of two runs on a loaded 8-core machine):
 
-==========================  ==============  ===========  ========
+==========================  ==============  ===========  ================
 Run                         Port clock      States       Time
-==========================  ==============  ===========  ========
-``port_flush_in``           running         945,779      22 s
-``port_flush_out``          running         2,601,879    69 s
-``port_flush_late_in``      starts late     2,546,864    72 s
-``port_flush_late_out``     starts late     6,381,260    191 s
-==========================  ==============  ===========  ========
+==========================  ==============  ===========  ================
+``port_flush_in``           running         1,014,500    91 s and 42 s
+``port_flush_out``          running         2,820,578    193 s and 95 s
+``port_flush_late_in``      starts late     2,714,125    158 s and 88 s
+``port_flush_late_out``     starts late     3,087,036    174 s and 98 s
+==========================  ==============  ===========  ================
 
 Earlier drafts failed in earlier versions of the model. In the first, a port reset also started a flush,
 and a port reset during the acknowledge made the core side take a stale acknowledge and drop beats
 written after the flush. In the second, a core reset during the release made the core side take the
 acknowledge of the previous flush, and the port side then zeroed its pointer while the core side read
 it. The phases fix both, because an acknowledge carries the phase of the request it answers. The third,
-with 1-bit phases, fails once the port clock may start after ``rst_n`` rises (the planted 1-bit rule
-below shows it in this model). The port's power-on ``D`` can equal the toggled ``R``, so the core side
-uses the port's power-on pointer, and a port whose synchronizers still hold power-on values can run on
-them. Two more faults turned up while the fix was built. A step of ``R`` that landed on ``G`` let the
-port side run before the core side had zeroed its pointer (hence ``S``), and a port side that stepped
-``D`` towards a power-on view left old values of ``D`` that the core side later took for acknowledges
-(hence the hold during the port reset). Faults planted by hand in copies of the model were caught: ``R``
-stepping only while it equals ``G`` (the 1-bit rule), with the port clock late and also with it running,
-a port side that acts before its first sample, the reset level crossing in place of ``S``, no wait for
-``D = R``, a port side that runs before it sees ``G``, a power-on reset too short to compare ``R`` with
-a ``D`` the port held, a port that keeps its drop count through a flush, and a core side that counts
-drops while a flush is pending. A grant in the cycle of the zeroing and a ``D`` that jumps to ``R`` were
-not caught, for the reason given above. Each counterexample becomes a directed test.
+with 1-bit phases, fails once the port clock may start after ``rst_n`` rises. The port's power-on ``D``
+can equal the toggled ``R``, so the core side uses the port's power-on pointer, and a port whose
+synchronizers still hold power-on values can run on them. A port side that stepped ``D`` towards a
+power-on view left old values of ``D`` that the core side later took for acknowledges, hence the hold
+during the port reset.
 
 Ports and registers
 -------------------
@@ -922,8 +986,9 @@ write pointer takes ``write_data`` in every cycle with room, whatever ``write_en
 pointer step. A copy of the FIFO that also wrote the slot while full fails. The bounded task finds a
 followed entry overwritten at step 23, and the property's twin fires in the smoke test.
 
-That the phases of ``um_port_flush`` give the order above is left to the flush's Murphi model and
-its own tests. The core side's final zero ahead of the port side's first zero is not proved, because
+Whether ``um_port_flush`` gives this order is proved separately, and only bounded, below. It gives it
+with one exception, which is that the core side may move before the port side runs again (`Flush
+protocol`_). The core side's final zero ahead of the port side's first zero is not proved, because
 the flush never makes that order. The FIFO's checker accepts zeros in either order and judges the
 occupancy once both sides have zeroed with no move between them. The proof with one pointer copy or
 synchronizer flop free for a cycle is not built yet. Two runs on the loaded 8-core machine took:
@@ -940,6 +1005,49 @@ Task                   Result                                       Time
 The bounded tasks (``ingress_bmc`` and ``egress_bmc``, 40 steps from power-on) are not part of
 ``make formal`` and are run by hand on copies with a planted fault. On the FIFO as it is they found
 no failure, in 84 s and 74 s.
+
+The flush is proved in ``formal/port_flush.sby`` with the same synchronizer model, both clocks free,
+``rst_n`` and the port reset free after the power-on rules of `Flush protocol`_, and the port side
+moving whenever ``port_run`` and its reset allow it. The order tasks take ``um_port_flush`` alone and
+follow the states of the FIFO's proof (power-on, run, drain, port zeroed, core zeroed) from the
+events, and they assert that the port side moves only in a run or in the drain before its first
+zero, that it moves no data from the fifth port edge after the reset edge while it drains, that the
+core side moves only after its final zero, that neither side zeroes in a run, that the core side's
+zero comes at the fourth core edge after the port side's last change or later and the port side's
+first move at the fourth port edge after the core side's zero or later, that the port reset holds
+``D`` and zeroes nothing, and that every phase moves at most one Gray step per edge. Each property
+has its twin of the same name in the flush's checker. ``order_bmc`` starts from power-on and
+``order_run_bmc`` from a flush that is done and settled on both sides, with the phase value free.
+The ingress and egress tasks run the flush with ``um_async_fifo`` at depth 4 and 2 data bits and
+assert the FIFO's four properties against the true occupancy.
+
+Every task is bounded, and the depths are far below what we want. Each step of the search takes
+about 1.4 times longer than the one before from step 14 on, because every step may move either clock
+and every synchronizer copy may take a changed input late. A step is one move of either clock or
+both, so a clock cycle takes two steps. The reach task from a settled run (``order_run_reach``,
+which fails where the port side first runs again after a flush) found no such run within 23 steps,
+after 8 minutes. The tasks in ``make formal`` therefore cover power-on, the drain and the port
+side's zero and answer, and never a whole flush. A copy of the module in which ``R`` steps one cycle
+after the reset edge fails ``a_port_moves_in_run`` in ``order_bmc`` at step 10. The depths and times
+of two runs each were:
+
+=====================  ==========================================  =====  ==============
+Task                   Properties                                  Depth  Time
+=====================  ==========================================  =====  ==============
+``order_bmc``          14, from power-on                           21     90 s and 104 s
+``order_run_bmc``      14, from a settled run                      21     57 s and 72 s
+``ingress_bmc``        5 of the order and the FIFO's 4, port side  19     24 s and 29 s
+                       writing
+``egress_bmc``         as ``ingress_bmc``, port side reading       19     23 s and 22 s
+=====================  ==========================================  =====  ==============
+
+All four pass at these depths. The twins of the order properties pass in the flush's unit test.
+
+The unbounded proof was tried with ``abc pdr`` on the order task (``order``). It had not converged
+after 26 minutes and is not part of ``make formal``. An unbounded proof needs lemmas that tie each
+synchronizer copy to the phase it carries, as the FIFO's proof does for its pointers, and these are
+not written yet. The whole flush, resets one cycle apart, a reset in the release and the port
+resets are therefore covered by the Murphi model and the unit test, not by a proof.
 
 Cases to check
 --------------

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Runs the SymbiYosys tasks of the replay, hold and crossing FIFO proofs, one line per property."""
+"""Runs the SymbiYosys tasks of the replay, hold, crossing FIFO and port flush proofs, one line per
+property."""
 
 import argparse
 import csv
@@ -32,6 +33,10 @@ TASKS = [
     ("async_fifo", "egress_cover"),
     ("async_fifo", "ingress"),
     ("async_fifo", "egress"),
+    ("port_flush", "order_bmc"),
+    ("port_flush", "order_run_bmc"),
+    ("port_flush", "ingress_bmc"),
+    ("port_flush", "egress_bmc"),
 ]
 
 # The whole step, proofs and twins, must end within this many seconds

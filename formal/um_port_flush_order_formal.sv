@@ -1,5 +1,12 @@
 // Proof top of the port flush alone: the order of zeros and runs that the crossing FIFO needs
-module um_port_flush_order_formal (
+module um_port_flush_order_formal #(
+    // Run by hand with a bounded engine: the step at which this fails is the first at which the
+    // port side runs again after a flush
+    parameter bit REACH = 1'b0,
+    // Start from a flush that is done and settled on both sides instead of from power-on, so
+    // that a bounded run reaches through a whole flush
+    parameter bit FROM_RUN = 1'b0
+) (
     // The flops on this clock become flops of the proof's own step (formalff -clk2ff in the
     // script), so the ghost state below sees every step
     input logic formal_clk,
@@ -102,14 +109,14 @@ module um_port_flush_order_formal (
 
   // Power-on counts
   // Core edges in reset from the first one, and port edges after it
-  logic       core_ticked = 1'b0;
-  logic       port_ticked = 1'b0;
+  logic       core_ticked = FROM_RUN;
+  logic       port_ticked = FROM_RUN;
   logic       port_first_edge;
   logic       core_first_edge;
-  logic       reset_seen = 1'b0;
-  logic [1:0] reset_edges = 2'd0;
+  logic       reset_seen = FROM_RUN;
+  logic [1:0] reset_edges = FROM_RUN ? 2'd3 : 2'd0;
   logic [1:0] reset_edges_now;
-  logic [1:0] port_edges_after_reset = 2'd0;
+  logic [1:0] port_edges_after_reset = FROM_RUN ? 2'd3 : 2'd0;
   logic [1:0] port_edges_after_reset_now;
 
   assign core_first_edge = core_edge && !core_ticked;
@@ -140,6 +147,9 @@ module um_port_flush_order_formal (
   // edges, and the port reset is low at every port edge up to the third one after the first core
   // edge in reset. After that both resets are free.
   always_comb begin
+    if (first_step && FROM_RUN) begin
+      assume (rst_n && port_rst_n);
+    end
     if (first_step) begin
       assume (!clk && !port_clk);
     end else begin
@@ -161,25 +171,57 @@ module um_port_flush_order_formal (
     end
   end
 
+  // Settled start
+  // Every copy holds G = D = R with S clear, every synchronizer stage holds its source, and the
+  // port side has seen agreement for a cycle. The phase value itself is free.
+  if (FROM_RUN) begin : g_from_run
+    logic [1:0] phase;
+
+    assign phase = u_flush.core_state.request;
+
+    for (genvar copy = 0; copy < 3; copy++) begin : g_copy
+      always_comb begin
+        if (first_step) begin
+          assume (u_flush.core_copy[copy] == {1'b0, phase, phase, 2'b00});
+          assume (u_flush.port_copy[copy] == {phase, 2'b01});
+          assume (u_flush.g_copy[copy].u_starting_sync.first_stage == 1'b0);
+          assume (u_flush.g_copy[copy].u_starting_sync.sync_out == 1'b0);
+          assume (u_flush.g_copy[copy].u_starting_sync.g_independent.held == 1'b0);
+          assume (u_flush.g_copy[copy].u_request_sync.first_stage == phase);
+          assume (u_flush.g_copy[copy].u_request_sync.sync_out == phase);
+          assume (!u_flush.g_copy[copy].u_request_sync.g_gray_coded.value_held);
+          assume (u_flush.g_copy[copy].u_grant_sync.first_stage == phase);
+          assume (u_flush.g_copy[copy].u_grant_sync.sync_out == phase);
+          assume (!u_flush.g_copy[copy].u_grant_sync.g_gray_coded.value_held);
+          assume (u_flush.g_copy[copy].u_done_sync.first_stage == phase);
+          assume (u_flush.g_copy[copy].u_done_sync.sync_out == phase);
+          assume (!u_flush.g_copy[copy].u_done_sync.g_gray_coded.value_held);
+        end
+      end
+    end
+  end
+
   // Flush order
   // The states are those that the crossing FIFO's proof assumes, here followed from the events.
   // A flush starts with a core reset. The port side may go on until it first zeroes. The core
   // side's zero that ends the flush must come once its clock has had three edges since the
   // port's pointer last changed, and the port side may run again no sooner than the third edge of
   // its own clock after that zero.
-  flush_state_t       flush_state = POWER_ON;
+  flush_state_t       flush_state = FROM_RUN ? RUN : POWER_ON;
   flush_state_t       flush_state_now;
-  logic         [1:0] core_edges = 2'd0;
+  logic         [1:0] core_edges = FROM_RUN ? SETTLED : 2'd0;
   logic         [1:0] core_edges_now;
-  logic         [1:0] port_edges = 2'd0;
+  logic         [1:0] port_edges = FROM_RUN ? SETTLED : 2'd0;
   logic         [1:0] port_edges_now;
-  logic         [2:0] drain_edges = 3'd0;
+  logic         [2:0] drain_edges = 3'd7;
   logic         [2:0] drain_edges_now;
   logic               port_first_zero;
   logic               port_change;
   logic               port_resumes;
   logic               core_final_zero;
   logic               requested = 1'b0;
+  // The port side has moved since its last zero, as at power-on
+  logic               port_moved = !FROM_RUN;
 
   assign port_first_zero = port_zeroed && (flush_state == DRAIN || flush_state == POWER_ON);
   assign port_change = port_move || port_first_zero || port_first_edge;
@@ -230,11 +272,10 @@ module um_port_flush_order_formal (
         end
       end
       // A core reset before the port side resumes leaves it free to resume, and it then drains
-      // until its first zero. One that zeroes first has not moved.
+      // until its first zero. A zero before it resumes changes nothing, because it has not moved
+      // since its last zero, and a core zero after it ends the new flush.
       CORE_ZEROED: begin
-        if (port_zeroed) begin
-          flush_state_now = PORT_ZEROED;
-        end else if (port_resumes) begin
+        if (port_resumes) begin
           flush_state_now = (requested || core_request) ? DRAIN : RUN;
         end
       end
@@ -244,10 +285,11 @@ module um_port_flush_order_formal (
 
   always_ff @(posedge formal_clk) begin
     flush_state <= flush_state_now;
-    core_edges  <= core_edges_now;
-    port_edges  <= port_edges_now;
+    core_edges <= core_edges_now;
+    port_edges <= port_edges_now;
     drain_edges <= drain_edges_now;
-    requested   <= flush_state_now == CORE_ZEROED && (requested || core_request);
+    port_moved <= port_move || (port_moved && !port_zeroed);
+    requested <= flush_state_now == CORE_ZEROED && (requested || core_request) && !core_final_zero;
   end
 
   // Reachability
@@ -263,6 +305,9 @@ module um_port_flush_order_formal (
     if (!first_step) begin
       c_first_run : cover (flush_state == RUN && runs == 2'd1 && port_enable);
       c_second_run : cover (flush_state == RUN && runs == 2'd2 && port_enable);
+      if (REACH) begin
+        r_first_run : assert (!(flush_state == RUN && runs == 2'd1 && port_enable));
+      end
     end
   end
 
@@ -283,7 +328,9 @@ module um_port_flush_order_formal (
       a_port_zero_in_flush : assert (!port_zero || flush_state_now != RUN);
       a_core_zero_in_flush :
       assert (!core_zero || (flush_state_now != RUN && flush_state_now != DRAIN));
-      a_core_run_port_zero : assert (!(core_run && port_zero));
+      // A zero after the port side's last one changes no pointer, and the port side can still
+      // repeat one while the core side runs, seeing the S of a reset that joined the flush late
+      a_core_run_port_zero : assert (!(core_run && port_zero && port_moved));
       a_port_run_core_zero : assert (!(port_run && port_rst_n && core_zero));
       a_port_reset_no_zero : assert (port_rst_n || !port_zero);
       if (port_move) begin

@@ -128,12 +128,14 @@ module um_port_flush_checker (
   end
 
   // Order of zeros and runs
-  // A side never zeroes while the other runs. The core side zeroes at the fourth core edge after
+  // A side never zeroes while the other runs. The port side may repeat a zero after the core
+  // side runs again, when it still sees the S of a reset that joined a pending flush, which
+  // changes nothing because it has not moved since. The core side zeroes at the fourth core edge after
   // the port side's pointer last changed or later, and the port side moves at the fourth port
   // edge after the core side's zero or later, so each zeroed pointer has crossed before the
   // other side uses it.
   a_core_run_port_zero :
-  assert property (@(posedge clk) disable iff (!counted_edge()) !(core_run && port_zero));
+  assert property (@(posedge clk) disable iff (!counted_edge()) !(core_run && port_zero && port_moved));
   a_port_run_core_zero :
   assert property (@(posedge port_clk) disable iff (!counted_edge()) !(port_moves && core_zero));
   a_core_zero_settled :
