@@ -485,7 +485,7 @@ only sets ``S``, and ``D`` keeps its value through a port reset.
    if it equals ``G``. Once the reset has ended, and while ``S`` is set, ``R`` takes one step in every
    cycle in which it equals ``G`` or the ``D`` that the core side sees, and ``S`` clears in the first
    cycle in which ``R`` differs from both. A reset while a flush is pending therefore starts a new
-   flush only if the port side had already answered the old one.
+   flush only if the core side had already seen the port side's answer to the old one.
 2. While the port side sees ``S``, or sees ``R != D``, it stops moving data and zeroes its pointers,
    drop count and stop flag in every cycle (``port_zero``). From the cycle after its first zero, and
    while it does not see ``S``, ``D`` takes one Gray step per cycle until it equals ``R``.
@@ -521,9 +521,9 @@ The waits and holds in these steps have these reasons:
   cycle, because their synchronizers took them one cycle apart, cannot start a run, because a run
   needs two views in a row.
 * ``S`` holds ``D`` while ``R`` may still be stepping. A step of ``R`` can land on ``G`` for one cycle
-  (``R`` three steps ahead of ``G``, as after three core resets with the port side answering in between),
-  and a port side that ignored ``S`` would step ``D`` to that ``R``, see ``G = D = R`` and run before
-  the core side had zeroed.
+  (``R`` three steps ahead of ``G``, from power-on values or after core resets that each come once
+  the core side has seen the answer to the last), and a port side that ignored ``S`` would step ``D``
+  to that ``R``, see ``G = D = R`` and run before the core side had zeroed.
 * ``G`` steps one Gray step per cycle instead of jumping to ``R``. A jump of two steps changes both bits
   at once, which a first stage can take half old and half new. Neither the simulation's random delay
   nor the proofs' synchronizer produce such a mix, so with single steps every value that the port side
@@ -549,8 +549,9 @@ The core side may run again before the port side does. For an ingress FIFO this 
 because the core side finds the FIFO empty until the port side writes. For an egress FIFO the core
 side may write rows while the port side still waits for its second view of ``G``, which the port side
 reads only after the zeroed pointer and the writes after it have crossed. The crossing FIFO's proof
-assumes the stricter order, in which the core side moves only once the port side runs, so this case is
-covered by the bounded proof of the flush with the FIFO and by simulation, not by that proof.
+and its unit test assume the stricter order, in which the core side moves only once the port side
+runs, and the bounded proofs of the flush with the FIFO below do not reach the end of a flush. This
+case therefore rests on the argument above until the egress crossing's tests run it.
 
 At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
 rises. Two rules put the crossing in order:
@@ -624,8 +625,8 @@ out data values, the marker, the drop and the closing beat, the second egress ba
 reset does besides holding the crossing at clock start and counting a cut message. A value that
 changes is delivered whole, so ``S``, ``R`` and ``G`` are seen together, and a first stage that takes a
 value late is not modelled. The second views, the one-step rule for phases and the cycle between a
-pointer and its phase rest on the proof of the flush, the checker and the crossing audit, not on the
-model. All four runs pass in ``make model``, with the figures below (states, and seconds of search
+pointer and its phase rest on the bounded proof of the flush, the unit test with its checker and the
+crossing audit, not on the model. All four runs pass in ``make model``, with the figures below (states, and seconds of search
 reported by rumur, of two runs on a loaded 8-core machine):
 
 ==========================  ==============  ===========  ================

@@ -146,8 +146,9 @@ module um_port_flush_checker (
       port_edge_after_zero >= 4);
 
   // Each side moves only after the other side's last zero has been followed by its own, and
-  // zeroes only in a flush: the port side after a core reset since the core side's last zero,
-  // the core side once the port side has zeroed since it last moved.
+  // zeroes only in a flush: the port side, when it has moved since its last zero, only after a
+  // core reset since the core side's last zero, and the core side only once the port side has
+  // zeroed since it last moved.
   a_port_moves_in_run :
   assert property (@(posedge port_clk) disable iff (!counted_edge()) port_moves |->
       port_zero_time < 0.0 || core_zero_time > port_zero_time);
@@ -155,7 +156,7 @@ module um_port_flush_checker (
   assert property (@(posedge clk) disable iff (!counted_edge()) core_run |->
       core_zero_time >= 0.0 && core_zero_time > port_zero_time);
   a_port_zero_in_flush :
-  assert property (@(posedge port_clk) disable iff (!counted_edge()) port_zero |->
+  assert property (@(posedge port_clk) disable iff (!counted_edge()) port_zero && port_moved |->
       core_zero_time < 0.0 || reset_time > core_zero_time);
   a_core_zero_in_flush :
   assert property (@(posedge clk) disable iff (!counted_edge()) core_zero |-> !port_moved);

@@ -1,8 +1,9 @@
-// Flush of one message-port crossing. A core reset steps the request phase R away from the grant
-// G and from the done phase D that the port side answers with. The port side zeroes its state and
-// steps D up to R, the core side then zeroes its own and steps G up to R, and each side runs again
-// once it has seen all three phases agree. Every phase and the start flag S is kept in three
-// copies, each copy crosses through its own synchronizer, and the copies are voted after it.
+// A core reset flushes one message-port crossing by stepping the request phase R away from the
+// grant G and from the done phase D that the port side answers with. The port side zeroes its state
+// and steps D up to R, the core side then zeroes its own and runs again once G has stepped up to R,
+// and the port side runs again once it has seen all three phases agree twice. Every phase and the
+// start flag S is kept in three copies, each crossing through its own synchronizer and voted after
+// it.
 module um_port_flush (
     input  logic clk,
     input  logic rst_n,
