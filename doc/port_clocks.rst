@@ -594,8 +594,9 @@ the core side zeroes on its first view     unit test fails: the core side zeroes
 of ``D = R``                               edge after the port side's zero (``a_core_zero_settled``)
 the port side runs on its first view of    unit test fails: the port side moves at the third port
 ``G = D = R``                              edge after the core side's zero (``a_port_run_settled``)
-``D`` steps in the cycle of its first      unit test fails: the port side zeroes while the core side
-zero                                       runs (``a_core_run_port_zero``)
+``D`` steps in the cycle of its first      unit test passes. The core side's second view already
+zero                                       puts its zero at the fourth core edge after the port
+                                           side's zero. Kept as a margin of one port cycle per flush
 ``G`` jumps to ``R``                       only the one-step assertion fails (``a_grant_one_step``).
                                            Kept out for the reason above
 ``R`` also steps off ``D`` during the      Murphi model passes (ingress, port clock running,
@@ -605,8 +606,8 @@ reset                                      1,378,690 states) and so does the uni
 
 An earlier build of the module had two more rules that this one leaves out. Its port side acted only
 on a view of ``S``, ``R`` and ``G`` that had not changed for three of its cycles, and its ``D`` stepped
-only after two zeroing cycles. The second views above cover what these covered, and the port side
-stops sooner without the first.
+only after two zeroing cycles. The second views above cover what these covered, as the copy with
+``D`` stepping at the first zero shows, and the port side stops sooner without the first.
 
 The protocol is checked in Murphi by ``make model`` (``model/port_flush.m``), in each direction with
 the port clock running during the power-on reset and again with it free to start at any time after.

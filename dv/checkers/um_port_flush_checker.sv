@@ -61,6 +61,7 @@ module um_port_flush_checker (
   logic core_run_past = 1'b0;
   // The port side has moved since its last zero, as at power-on
   logic port_moved = 1'b1;
+  // Last port zero that found the pointer moved since the zero before
   realtime port_zero_time = -1.0;
   realtime reset_time = -1.0;
   /* verilator lint_on PROCASSINIT */
@@ -121,7 +122,7 @@ module um_port_flush_checker (
       end else if (port_zero) begin
         port_moved <= 1'b0;
       end
-      if (port_zero) begin
+      if (port_zero && port_moved) begin
         port_zero_time <= $realtime;
       end
     end
@@ -145,7 +146,8 @@ module um_port_flush_checker (
   assert property (@(posedge port_clk) disable iff (!counted_edge()) port_moves |->
       port_edge_after_zero >= 4);
 
-  // Each side moves only after the other side's last zero has been followed by its own, and
+  // Each side moves only after the other side's last zero has been followed by its own, where a
+  // port zero counts only when the port side has moved since the zero before, and each side
   // zeroes only in a flush: the port side, when it has moved since its last zero, only after a
   // core reset since the core side's last zero, and the core side only once the port side has
   // zeroed since it last moved.
