@@ -147,9 +147,8 @@ class Bench:
         raise AssertionError(f"{label}: the flush did not end within {FLUSH_LIMIT_CYCLES} cycles")
 
     def check_flush(self, start, label, zero_episodes=1):
-        """Order of one flush from a running state, as the port clocks plan's protocol states it:
-        the port side zeroes first, the core side zeroes once, and the port side runs again
-        only after the core side's zero."""
+        """Order of one flush from a running state: the port side zeroes first, the core side
+        zeroes in one episode, and the port side runs again only after the core side's zero."""
         core = self.watch.core_since(start)
         port = self.watch.port_since(start)
         port_zeros = [row[0] for row in port if row[2]]
