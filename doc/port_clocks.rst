@@ -523,7 +523,10 @@ The waits and holds in these steps have these reasons:
 * ``S`` holds ``D`` while ``R`` may still be stepping. A step of ``R`` can land on ``G`` for one cycle
   (``R`` three steps ahead of ``G``, from power-on values or after core resets that each come once
   the core side has seen the answer to the last), and a port side that ignored ``S`` would step ``D``
-  to that ``R``, see ``G = D = R`` and run before the core side had zeroed.
+  to that ``R``, see ``G = D = R`` and run before the core side had zeroed. Up to 160 MHz the port
+  side sees that ``R`` for at most three of its cycles, too few for a zero, a step of ``D`` and two
+  views, so the second view of step 4 covers the case too. A port at 320 MHz already runs without
+  ``S``, and we keep ``S`` so that the rule does not depend on the clock ratio.
 * ``G`` steps one Gray step per cycle instead of jumping to ``R``. A jump of two steps changes both bits
   at once, which a first stage can take half old and half new. Neither the simulation's random delay
   nor the proofs' synchronizer produce such a mix, so with single steps every value that the port side
@@ -589,7 +592,9 @@ edge, as ``S`` is set                      runs on power-on pointers after a por
 the port side ignores ``S``                Murphi model fails after 25,929 states (ingress, port clock
                                            running): ``R`` steps onto ``G``, ``D`` follows and the
                                            port side writes against a read pointer the core side has
-                                           not zeroed. The unit test passes
+                                           not zeroed. The unit test fails only with the port at
+                                           320 MHz (``request_through_grant``,
+                                           ``a_port_moves_in_run``)
 the core side zeroes on its first view     unit test fails: the core side zeroes at the third core
 of ``D = R``                               edge after the port side's zero (``a_core_zero_settled``)
 the port side runs on its first view of    unit test fails: the port side moves at the third port

@@ -10,7 +10,7 @@ from cocotb_run import run
 
 SEED = 3107
 CORE_PERIOD_PS = 12500
-PORT_PERIODS_PS = {40: 25000, 80: 12500, 160: 6250}
+PORT_PERIODS_PS = {40: 25000, 80: 12500, 160: 6250, 320: 3125}
 WATCHDOG_US = 600
 COPIES = 3
 # A flush takes a few crossings each way, and we allow this many cycles of the slower clock
@@ -328,6 +328,42 @@ def power_on_state(dut, rng):
                 stage.value = rng.getrandbits(len(stage))
 
 
+# R three Gray steps ahead of G at power-on, with D one step behind R, the state in which the
+# Murphi model finds that a port side ignoring S runs: after a long reset R steps off D onto G and
+# on, and the port side must not take the one cycle of R = G for the end of the flush. The port at
+# 320 MHz lies beyond the port clock range. Within the range the second view of G = D = R alone
+# covers the case, and at four port cycles per core cycle only the S hold does.
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def request_through_grant(dut):
+    for port_mhz in (320, 160, 80):
+        for reset_cycles in (6, 10, 16):
+            bench = Bench(dut, SEED + 90 + port_mhz + reset_cycles, port_mhz)
+            dut.rst_n.value = 0
+            dut.port_rst_n.value = 0
+            await Timer(1, unit="ns")
+            power_on_state(dut, bench.rng)
+            # S set, R = 00, G = 01, and D = 10 with its first zero done
+            set_copies(dut.core_copy, 0b1000100, 7)
+            set_copies(dut.port_copy, 0b1010, 4)
+            for copy in range(COPIES):
+                stages = dut.g_copy[copy]
+                for sync, value in (("u_starting_sync", 1), ("u_request_sync", 0b00),
+                                    ("u_grant_sync", 0b01), ("u_done_sync", 0b10)):
+                    getattr(stages, sync).first_stage.value = value
+                    getattr(stages, sync).sync_out.value = value
+            await Timer(1, unit="ns")
+            await bench.start()
+            await bench.power_on(reset_cycles)
+            await bench.wait_running(f"{port_mhz} MHz, {reset_cycles}-cycle reset, R through G")
+            bench.core_clock.running = False
+            bench.port_clock.running = False
+            await Timer(CORE_PERIOD_PS * 4, unit="ps")
+
+
+def set_copies(handle, value, width):
+    handle.value = sum(value << (copy * width) for copy in range(COPIES))
+
+
 # Random resets of both sides at random times and port clocks, with the checker watching
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
 async def random_resets(dut):
@@ -434,6 +470,7 @@ CLEAN_CASES = [
     "port_reset_in_flush",
     "stopped_port_clock",
     "late_port_clock",
+    "request_through_grant",
     "random_resets",
 ]
 UPSET_CASES = ["upsets_in_run", "upsets_in_flush"]
