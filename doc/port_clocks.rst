@@ -524,9 +524,10 @@ The waits and holds in these steps have these reasons:
   (``R`` three steps ahead of ``G``, from power-on values or after core resets that each come once
   the core side has seen the answer to the last), and a port side that ignored ``S`` would step ``D``
   to that ``R``, see ``G = D = R`` and run before the core side had zeroed. Up to 160 MHz the port
-  side sees that ``R`` for at most three of its cycles, too few for a zero, a step of ``D`` and two
-  views, so the second view of step 4 covers the case too. A port at 320 MHz already runs without
-  ``S``, and we keep ``S`` so that the rule does not depend on the clock ratio.
+  side sees that ``R`` for only two or three of its cycles, in which the step of ``D`` and the two
+  views of step 4 must all fit, and a copy without ``S`` passed the unit test there. At 320 MHz it
+  runs. We have not shown that three cycles are always too few, and we keep ``S`` so that the rule
+  does not rest on the clock ratio.
 * ``G`` steps one Gray step per cycle instead of jumping to ``R``. A jump of two steps changes both bits
   at once, which a first stage can take half old and half new. Neither the simulation's random delay
   nor the proofs' synchronizer produce such a mix, so with single steps every value that the port side
