@@ -994,9 +994,9 @@ write pointer takes ``write_data`` in every cycle with room, whatever ``write_en
 pointer step. A copy of the FIFO that also wrote the slot while full fails. The bounded task finds a
 followed entry overwritten at step 23, and the property's twin fires in the smoke test.
 
-Whether ``um_port_flush`` gives this order is proved separately, and only bounded, below. It gives it
-with one exception, which is that the core side may move before the port side runs again (`Flush
-protocol`_). The core side's final zero ahead of the port side's first zero is not proved, because
+Whether ``um_port_flush`` gives this order is checked separately below, and only by bounded proofs.
+It is meant to give it with one exception, which is that the core side may move before the port side
+runs again (`Flush protocol`_). The core side's final zero ahead of the port side's first zero is not proved, because
 the flush never makes that order. The FIFO's checker accepts zeros in either order and judges the
 occupancy once both sides have zeroed with no move between them. The proof with one pointer copy or
 synchronizer flop free for a cycle is not built yet. Two runs on the loaded 8-core machine took:
@@ -1014,7 +1014,7 @@ The bounded tasks (``ingress_bmc`` and ``egress_bmc``, 40 steps from power-on) a
 ``make formal`` and are run by hand on copies with a planted fault. On the FIFO as it is they found
 no failure, in 84 s and 74 s.
 
-The flush is proved in ``formal/port_flush.sby`` with the same synchronizer model, both clocks free,
+The flush is checked in ``formal/port_flush.sby`` with the same synchronizer model, both clocks free,
 ``rst_n`` and the port reset free after the power-on rules of `Flush protocol`_, and the port side
 moving whenever ``port_run`` and its reset allow it. The order tasks take ``um_port_flush`` alone and
 follow the states of the FIFO's proof (power-on, run, drain, port zeroed, core zeroed) from the
@@ -1025,7 +1025,8 @@ zero comes at the fourth core edge after the port side's last change or later an
 first move at the fourth port edge after the core side's zero or later, that the port reset holds
 ``D`` and zeroes nothing, and that every phase moves at most one Gray step per edge. Each property
 has its twin of the same name in the flush's checker. ``order_bmc`` starts from power-on and
-``order_run_bmc`` from a flush that is done and settled on both sides, with the phase value free.
+``order_run_bmc`` from a flush that is done and settled on both sides, with the phase value free,
+which is the state that every flush of the unit test ends in once both clocks have run a few cycles.
 The ingress and egress tasks run the flush with ``um_async_fifo`` at depth 4 and 2 data bits and
 assert the FIFO's four properties against the true occupancy.
 
