@@ -1026,7 +1026,7 @@ first move at the fourth port edge after the core side's zero or later, that the
 ``D`` and zeroes nothing, and that every phase moves at most one Gray step per edge. Each property
 has its twin of the same name in the flush's checker. ``order_bmc`` starts from power-on and
 ``order_run_bmc`` from a flush that is done and settled on both sides, with the phase value free,
-which is the state that every flush of the unit test ends in once both clocks have run a few cycles.
+which is the state both sides settle in a few cycles after every flush.
 The ingress and egress tasks run the flush with ``um_async_fifo`` at depth 4 and 2 data bits and
 assert the FIFO's four properties against the true occupancy.
 
