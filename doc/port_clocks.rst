@@ -639,10 +639,10 @@ reported by rumur, of two runs on a loaded 8-core machine):
 ==========================  ==============  ===========  ================
 Run                         Port clock      States       Time
 ==========================  ==============  ===========  ================
-``port_flush_in``           running         1,014,500    91 s and 42 s
-``port_flush_out``          running         2,820,578    193 s and 95 s
-``port_flush_late_in``      starts late     2,714,125    158 s and 88 s
-``port_flush_late_out``     starts late     3,087,036    174 s and 98 s
+``port_flush_in``           running         1,014,500    91 s and 40 s
+``port_flush_out``          running         2,820,578    193 s and 123 s
+``port_flush_late_in``      starts late     2,714,125    158 s and 135 s
+``port_flush_late_out``     starts late     3,087,036    174 s and 114 s
 ==========================  ==============  ===========  ================
 
 Earlier drafts failed in earlier versions of the model. In the first, a port reset also started a flush,
