@@ -1034,11 +1034,13 @@ Every task is bounded, and the depths are far below what we want. Each step of t
 about 1.4 times longer than the one before from step 14 on, because every step may move either clock
 and every synchronizer copy may take a changed input late. A step is one move of either clock or
 both, so a clock cycle takes two steps. The reach task from a settled run (``order_run_reach``,
-which fails where the port side first runs again after a flush) found no such run within 23 steps,
-after 8 minutes. The tasks in ``make formal`` therefore cover power-on, the drain and the port
-side's zero and answer, and never a whole flush. A copy of the module in which ``R`` steps one cycle
-after the reset edge fails ``a_port_moves_in_run`` in ``order_bmc`` at step 10. The depths and times
-of two runs each were:
+which fails where the port side first runs again after a flush) fails first at step 25, in 331 s. The
+tasks in ``make formal`` therefore cover power-on, the drain and the port side's zero and answer, and
+never a whole flush. Run by hand, ``order_run_bmc`` at depth 26 passed in 309 s, which covers one
+whole flush from a run in its quickest order of edges, and ``order_bmc`` at depth 25 passed in
+400 s. A copy of the module in which ``R`` steps one cycle after the reset edge fails
+``a_port_moves_in_run`` in ``order_bmc`` at step 10. The depths and times of two runs each in
+``make formal`` were:
 
 =====================  ==========================================  =====  ==============
 Task                   Properties                                  Depth  Time
