@@ -1034,25 +1034,25 @@ Every task is bounded, and the depths are far below what we want. Each step of t
 about 1.4 times longer than the one before from step 14 on, because every step may move either clock
 and every synchronizer copy may take a changed input late. A step is one move of either clock or
 both, so a clock cycle takes two steps. The reach task from a settled run (``order_run_reach``,
-which fails where the port side first runs again after a flush) fails first at step 25, in 331 s. The
-tasks in ``make formal`` therefore cover power-on, the drain and the port side's zero and answer, and
-never a whole flush. Run by hand, ``order_run_bmc`` at depth 26 passed in 309 s, which covers one
-whole flush from a run in its quickest order of edges, and ``order_bmc`` at depth 25 passed in
-400 s. A copy of the module in which ``R`` steps one cycle after the reset edge fails
-``a_port_moves_in_run`` in ``order_bmc`` at step 10. The depths and times of two runs each in
-``make formal`` were:
+which fails where the port side first runs again after a flush) fails first at step 25, in 331 s.
+``order_run_bmc`` at depth 26 therefore covers one whole flush from a run, but only in its quickest
+order of edges, and every slower order, a second flush and a reset in the release lie beyond it.
+``order_bmc`` covers power-on and the start of the first flush, and it passed at depth 25 in 400 s
+when run by hand. A copy of the module in which ``R`` steps one cycle after the reset edge fails
+``a_port_moves_in_run`` in ``order_bmc`` at step 10. The depths and times of two runs each were:
 
 =====================  ==========================================  =====  ==============
 Task                   Properties                                  Depth  Time
 =====================  ==========================================  =====  ==============
 ``order_bmc``          14, from power-on                           21     90 s and 104 s
-``order_run_bmc``      14, from a settled run                      21     57 s and 72 s
+``order_run_bmc``      14, from a settled run                      26     309 s and 141 s
 ``ingress_bmc``        5 of the order and the FIFO's 4, port side  19     24 s and 29 s
                        writing
 ``egress_bmc``         as ``ingress_bmc``, port side reading       19     23 s and 22 s
 =====================  ==========================================  =====  ==============
 
-All four pass at these depths. The twins of the order properties pass in the flush's unit test.
+All four pass at these depths, and the whole formal step of ``make formal`` took 307 s with them.
+The twins of the order properties pass in the flush's unit test.
 
 The unbounded proof was tried with ``abc pdr`` on the order task (``order``). It had not converged
 after 26 minutes and is not part of ``make formal``. An unbounded proof needs lemmas that tie each

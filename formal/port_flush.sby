@@ -19,8 +19,8 @@ order_bmc: mode bmc
 order_bmc: depth 21
 order_bmc: timeout 240
 order_run_bmc: mode bmc
-order_run_bmc: depth 21
-order_run_bmc: timeout 240
+order_run_bmc: depth 26
+order_run_bmc: timeout 600
 order_reach: mode bmc
 order_run_reach: mode bmc
 order_run_reach: depth 60

@@ -21,6 +21,7 @@ REPO = FORMAL.parent
 
 # Longest first, so that the workers finish close together
 TASKS = [
+    ("port_flush", "order_run_bmc"),
     ("replay", "data_unit"),
     ("replay", "data"),
     ("hold", "bmc"),
@@ -34,7 +35,6 @@ TASKS = [
     ("async_fifo", "ingress"),
     ("async_fifo", "egress"),
     ("port_flush", "order_bmc"),
-    ("port_flush", "order_run_bmc"),
     ("port_flush", "ingress_bmc"),
     ("port_flush", "egress_bmc"),
 ]
