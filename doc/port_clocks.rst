@@ -557,8 +557,8 @@ and its unit test assume the stricter order, in which the core side moves only o
 runs, and the bounded proofs of the flush with the FIFO below do not reach the end of a flush. The
 case is covered in simulation only, by ``test_port_flush_fifo``, which drives an egress and an
 ingress FIFO from the flush under random core and port resets at 40, 80 and 160 MHz with the checkers
-of both bound. The egress runs write 69, 32 and 16 rows before the port side runs again, and the
-FIFO's checker judges every read against the true occupancy.
+of both bound. In the egress runs the core side wrote 69, 32 and 16 rows in all while the port side
+had not yet run again, and the FIFO's checker judges every read against the true occupancy.
 
 At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
 rises. Two rules put the crossing in order:
