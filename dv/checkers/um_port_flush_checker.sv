@@ -61,6 +61,7 @@ module um_port_flush_checker (
   logic core_run_past = 1'b0;
   // The port side has moved since its last zero, as at power-on
   logic port_moved = 1'b1;
+  // Last port zero that found the pointer moved since the zero before
   realtime port_zero_time = -1.0;
   realtime reset_time = -1.0;
   /* verilator lint_on PROCASSINIT */
@@ -121,19 +122,21 @@ module um_port_flush_checker (
       end else if (port_zero) begin
         port_moved <= 1'b0;
       end
-      if (port_zero) begin
+      if (port_zero && port_moved) begin
         port_zero_time <= $realtime;
       end
     end
   end
 
   // Order of zeros and runs
-  // A side never zeroes while the other runs. The core side zeroes at the fourth core edge after
+  // A side never zeroes while the other runs. The port side may repeat a zero after the core
+  // side runs again, when it still sees the S of a reset that joined a pending flush, which
+  // changes nothing because it has not moved since. The core side zeroes at the fourth core edge after
   // the port side's pointer last changed or later, and the port side moves at the fourth port
   // edge after the core side's zero or later, so each zeroed pointer has crossed before the
   // other side uses it.
   a_core_run_port_zero :
-  assert property (@(posedge clk) disable iff (!counted_edge()) !(core_run && port_zero));
+  assert property (@(posedge clk) disable iff (!counted_edge()) !(core_run && port_zero && port_moved));
   a_port_run_core_zero :
   assert property (@(posedge port_clk) disable iff (!counted_edge()) !(port_moves && core_zero));
   a_core_zero_settled :
@@ -143,9 +146,11 @@ module um_port_flush_checker (
   assert property (@(posedge port_clk) disable iff (!counted_edge()) port_moves |->
       port_edge_after_zero >= 4);
 
-  // Each side moves only after the other side's last zero has been followed by its own, and
-  // zeroes only in a flush: the port side after a core reset since the core side's last zero,
-  // the core side once the port side has zeroed since it last moved.
+  // Each side moves only after the other side's last zero has been followed by its own, where a
+  // port zero counts only when the port side has moved since the zero before, and each side
+  // zeroes only in a flush: the port side, when it has moved since its last zero, only after a
+  // core reset since the core side's last zero, and the core side only once the port side has
+  // zeroed since it last moved.
   a_port_moves_in_run :
   assert property (@(posedge port_clk) disable iff (!counted_edge()) port_moves |->
       port_zero_time < 0.0 || core_zero_time > port_zero_time);
@@ -153,7 +158,7 @@ module um_port_flush_checker (
   assert property (@(posedge clk) disable iff (!counted_edge()) core_run |->
       core_zero_time >= 0.0 && core_zero_time > port_zero_time);
   a_port_zero_in_flush :
-  assert property (@(posedge port_clk) disable iff (!counted_edge()) port_zero |->
+  assert property (@(posedge port_clk) disable iff (!counted_edge()) port_zero && port_moved |->
       core_zero_time < 0.0 || reset_time > core_zero_time);
   a_core_zero_in_flush :
   assert property (@(posedge clk) disable iff (!counted_edge()) core_zero |-> !port_moved);
