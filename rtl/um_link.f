@@ -29,7 +29,6 @@ lib/um_ram_2p_ecc.sv
 lib/um_sync.sv
 lib/um_reset_tree.sv
 lib/um_vote_reg.sv
-lib/um_port_flush.sv
 packer/um_msg_packer.sv
 packer/um_packer_arbiter.sv
 packer/um_packer_flit_buffer.sv
