@@ -973,12 +973,63 @@ Checks
 Features not built yet
 ----------------------
 
-The later work named in the requirements is not built: x8 width, standby with a retained retry
-buffer, the low-latency mode that releases bytes before the CRC with poison marking, and
-independent message-port clocks. The plan for independent message-port clocks is written
-(:doc:`port_clocks`) and was reviewed twice (:doc:`design_review`, rows P1 to P16). Of it only the
-crossing FIFO is built, as a library module that no unit instantiates yet
-(``rtl/lib/um_async_fifo.sv``), with its checker, its smoke test (``test_async_fifo``), its
-proofs in ``make formal`` and the random synchronizer delay of simulation builds in ``um_sync``.
-The flush module, the two crossings, the new ports and registers, the constraints and the
-top-level tests are not built.
+The later work named in the requirements is not built into the block: x8 width, standby with a
+retained retry buffer, the low-latency mode that releases bytes before the CRC with poison
+marking, and independent message-port clocks. For independent message-port clocks the plan is
+written (:doc:`port_clocks`) and was reviewed three times (:doc:`design_review`, rows P1 to P28),
+and its crossings are built as units that ``um_link`` does not instantiate yet: the crossing FIFO
+(``rtl/lib/um_async_fifo.sv``), the flush (``rtl/lib/um_port_flush.sv``), the ingress and egress
+crossings and ``um_port_crossings``, which holds all eight (``rtl/ports/``). Each has its bound
+checker and unit tests, and the flush and the FIFO have proofs in ``make formal``. The new block
+ports, ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11, the packer's port register taking its parity
+from the crossing, the receive message buffer landing rows in the egress banks, the block's
+constraints and the top-level tests with port clocks are not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - A single upset of a data bit in the ingress port register or FIFO reaches the far end with
+       a good CRC (``test_crossing_upsets``, ``ingress_data_bit_at_packer``, strict expected
+       failure).
+     - The crossing carries the parity formed at the port (``core_parity``), but the packer's port
+       register still forms its own parity from ``core_tdata``. Taking ``core_parity`` is part of
+       the integration.
+   * - An upset that lands late in a cycle, after a check has settled but before a shorter path
+       from the same flop, passes the check in four places: TLAST and the marker bit of the
+       ingress FIFO head in the cycle the packer takes it, the head row of an egress bank in the
+       port cycle of its move, and TLAST of the row that an egress drop reads. Each is a strict
+       expected failure of ``test_crossing_upsets`` (``ingress_tlast_in_take_window``,
+       ``ingress_marker_in_take_window``, ``egress_row_bit_in_move_window``,
+       ``egress_last_in_drop_window`` and ``egress_last_row_in_drop_window``). The same window on
+       the egress syndrome register was read and not tested.
+     - A zero-delay simulation cannot put an upset between two edges, so these tests hold the
+       check's output at its settled value for one cycle. The widths of the windows are not
+       measured, and the path figures are synthesis estimates without wires (:doc:`port_clocks`,
+       Upsets in the crossings).
+   * - The ingress crossing's fault flag is one flop, so one upset raises a false
+       ``TRANSMIT_STATE`` once integrated, and the egress crossing's port reset status is one
+       chain, so one upset shows a false ``OUT_RESET`` for up to four core cycles. Both are
+       tested in ``test_crossing_upsets``.
+     - Neither loses data. Votes on them were not added in this round.
+   * - The flush's cross-clock properties are proved bounded only: 21 steps from power-on, 26 from
+       a settled run (one whole flush in the quickest order of edges), and 19 for the flush with
+       the FIFO, which does not reach the end of a flush. The FIFO's k-induction assumes that the
+       core side moves only once the port side runs again, while the egress core side may write
+       before it. That order is covered by simulation only (``test_port_flush_fifo``).
+     - An unbounded proof needs lemmas that tie each synchronizer copy to its phase. ``abc pdr``
+       had not converged after 26 minutes.
+   * - The throughput target is claimed from input ports of 68 MHz for messages of 385 to 512
+       bytes and from 60 MHz for shorter ones, where the plan first claimed 60 MHz for all sizes.
+     - The packer waits for all 16 beats of a 512-byte message, and the crossing's round trip,
+       stepped edge by edge with every synchronizer change late, brings them in 17.7 core cycles
+       on average only from 68 MHz (:doc:`port_clocks`, Throughput at x4). No top-level run
+       measures it yet.
+   * - ``um_port_crossings`` synthesizes to about 95,500 cells without synthesis buffers and
+       25,676 flops, and has not passed ``make pnr``.
+     - Its first layout was started for this version (README, Measured results).
+   * - ``request_through_grant`` runs its port at 320 MHz, outside the 40 to 160 MHz range, because
+       at 160 MHz and below a flush without ``S`` passed, masked by the second view of the phases.
+     - That the second view always masks the missing ``S`` in range is not shown, so ``S`` stays.

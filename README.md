@@ -72,8 +72,10 @@ lose messages without a count or to stop a class until `rst_n`, but the known is
 upsets that are still not covered, among them windows of a few nanoseconds before a clock edge
 in which an upset can reach a message port, found by reading the RTL. The later work named for the block (x8
 width, standby with a retained retry buffer, release before the CRC with poison marking and
-independent message-port clocks) is not built. The plan for the message-port clocks is in
-the document Independent message-port clocks.
+independent message-port clocks) is not built into the block. For the message-port clocks the
+plan is in the document Independent message-port clocks, and the crossings it describes are
+built and tested as units in `rtl/lib` and `rtl/ports`, which `um_link` does not instantiate yet
+(known issues, Features not built yet).
 
 The design is specified in the Umangite-LL specification, the ports and registers in the
 Umangite-LL interface, and the open items are in the Known issues, all in `doc/`.
@@ -82,11 +84,11 @@ Umangite-LL interface, and the open items are in the Known issues, all in `doc/`
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | the design, one folder per unit, `um_link.f` as the file list of the whole block |
+| `rtl/` | the design, one folder per unit, `um_link.f` as the file list of the whole block, and in `ports/` the message-port crossings that the block does not use yet, with their own file lists |
 | `dv/` | reference model, testbenches, bound assertion checkers, unit and top-level tests, mutants |
 | `doc/` | specification, interface, design review, protocol model, test plan, known issues, port clocks plan |
-| `model/` | Murphi models of the ACK/NAK and link-up protocol and of the planned port FIFO flush |
-| `formal/` | SymbiYosys proofs of the replay controller, hold buffer and crossing FIFO, and the miter of mutant M001 |
+| `model/` | Murphi models of the ACK/NAK and link-up protocol and of the port FIFO flush |
+| `formal/` | SymbiYosys proofs of the replay controller, hold buffer, crossing FIFO and port flush, and the miter of mutant M001 |
 | `syn/` | lint waivers, elaboration check, synthesis, layout and gate-level set-up |
 | `sw/` | register header |
 
@@ -109,6 +111,7 @@ OpenROAD flow with the IHP SG13G2 PDK in `/opt/pdk`. The Python packages are pin
 | `make perf` | the long bit error rate measurement, report in `build/perf/report.txt` (outside CI) |
 | `make gate` | the loopback test on the synthesized netlist in Verilator (outside CI) |
 | `make equiv` | the miter of mutant M001 against the packer arbiter (outside CI) |
+| `make egress-timing`, `make port-timing` | synthesis-only timing of the egress crossing, and of the eight crossings of `um_port_crossings` with the audit of every path between two clocks (outside CI) |
 
 CI runs `bash .ci/run`. It installs whichever of make, coreutils, rumur and ccache are missing with
 apt, and the pinned Python packages with pip, and then runs `make ci`. That runs lint, then the
