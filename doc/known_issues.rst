@@ -1030,6 +1030,10 @@ constraints and the top-level tests with port clocks are not built.
    * - ``um_port_crossings`` synthesizes to about 95,500 cells without synthesis buffers and
        25,676 flops, and has not passed ``make pnr``.
      - Its first layout was started for this version (README, Measured results).
+   * - ``make coverage`` counts the lines and branches of ``um_link`` only, so the crossings'
+       RTL has no coverage figure, and no row of the mutant table lies in it.
+     - The crossings are not part of ``um_link`` yet. Their unit tests run in ``make test`` and
+       their checkers are bound there.
    * - ``request_through_grant`` runs its port at 320 MHz, outside the 40 to 160 MHz range, because
        at 160 MHz and below a flush without ``S`` passed, masked by the second view of the phases.
      - That the second view always masks the missing ``S`` in range is not shown, so ``S`` stays.
