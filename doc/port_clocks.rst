@@ -174,17 +174,18 @@ The crossing FIFO
 
 Each crossing is built from two library modules. ``um_async_fifo`` is the usual FIFO with Gray-coded
 pointers. Its storage is written on the writer's clock and read through a multiplexer on the
-reader's. Each side keeps its pointer in three copies, every copy crosses through its own ``um_sync``,
-and the three are voted after the synchronizers as in ``um_vote_reg``. A copy that an upset flips is
-outvoted and takes the vote back at the next edge, so one upset of a pointer or synchronizer flop
-cannot move, lose or duplicate an entry. The vote of three Gray values that lie at most two steps apart
-is one of them, so the vote also gives a value that the pointer held. Both sides see the other's
-pointer late, so the writer can find the FIFO full while it has room and the reader can find it empty
-while it holds data, but never the opposite. Overflow and underflow are impossible by construction,
-the proofs below show it, and nothing counts them. The FIFO has no reset. Each side zeroes its own
-pointer copies through its zero input (``write_zero``, ``read_zero``), moving no entry in that cycle,
-and its crossing flops may hold any value at power-on. The write side also gives its free entries
-(``write_free``), counted against the read pointer as it sees it.
+reader's. Each side keeps its pointer in three copies, every copy crosses through its own
+``um_sync``, and the three are voted after the synchronizers as in ``um_vote_reg``. A copy that an
+upset flips is outvoted and takes the vote back at the next edge, so one upset of a pointer or
+synchronizer flop cannot move, lose or duplicate an entry. The vote of three Gray values that lie at
+most two steps apart is one of them, so the vote also gives a value that the pointer held. Both
+sides see the other's pointer late, so the writer can find the FIFO full while it has room and the
+reader can find it empty while it holds data, but never the opposite. Overflow and underflow are
+impossible by construction, and nothing counts them. The FIFO's proof shows this for the order of
+zeros that it assumes (`Proof of the crossing FIFO`_). The FIFO has no reset. Each side zeroes its
+own pointer copies through its zero input (``write_zero``, ``read_zero``), moving no entry in that
+cycle, and its crossing flops may hold any value at power-on. The write side also gives its free
+entries (``write_free``), counted against the read pointer as it sees it.
 
 ``um_port_flush`` holds the phases of the `Flush protocol`_ for one port and tells each side when to
 zero its state and when it may move data. It is a module of its own so that the egress crossing's two
@@ -194,15 +195,19 @@ banks, its drop count and its stop flag share one flush.
 Output              Side   Asserted
 ==================  =====  ==========================================================================
 ``core_pending``    core   while ``S`` is set or ``R != G`` (the flush bit of ``PORT_STATUS``)
-``core_zero``       core   when the core side sees ``D = R`` with ``S`` clear and ``R != G``. It zeroes
-                           its pointers and counts and drops the contents (step 3)
-``core_run``        core   while ``S`` is clear and ``G = R``. Only then does the core side move data or
-                           use a crossed value
-``port_zero``       port   in every flush cycle of the port side. It stops data and zeroes its
-                           pointers, drop count and stop flag (step 2), and on the ingress side the
-                           port register's valid flag and a marker owed
-``port_run``        port   from the second cycle in which the port side sees ``G = D = R`` with ``S``
-                           clear, while its port reset is high (step 4)
+``core_zero``       core   from the second cycle in a row in which the core side sees ``D = R``, while
+                           ``S`` is clear, ``R != G`` and its reset is high. It zeroes its pointers
+                           and counts and drops the contents (step 3)
+``core_run``        core   while ``S`` is clear, ``G = R`` and its reset is high. Only then does the
+                           core side move data or use a crossed value
+``port_pending``    port   whenever the port side does not see ``G = D = R`` with ``S`` clear
+``port_zero``       port   in every cycle in which the port side sees ``S`` or ``R != D`` and its port
+                           reset is high. It stops data and zeroes its pointers, drop count and stop
+                           flag (step 2), and on the ingress side the port register's valid flag and
+                           a marker owed
+``port_run``        port   from the second cycle in a row in which the port side sees ``G = D = R``
+                           with ``S`` clear (step 4). It is not gated with the port reset, because
+                           each crossing gates its handshakes with the port reset itself
 ==================  =====  ==========================================================================
 
 ========================  =====  ======================================================  ====  ==========
@@ -634,13 +639,14 @@ reset the source or sink on the other side. The block takes the first beat after
 first beat of a message and expects the sink to have forgotten a message it had partly received.
 
 We keep one rule. Only a core reset flushes a FIFO, and a port reset never moves a pointer that the
-other side reads. While a port reset is low, the port side's crossing logic holds (it moves no data,
-zeroes nothing and leaves ``D`` alone), and the port acts in band once the reset ends. Only the port
-side's view of its neighbour changes during the reset. The reset clears the flag that the source or
-sink has a message open, and while a flush is pending it also clears the output register's valid
-flag (`Port resets`_). A port reset loses exactly the message it cut, and the reference model can
-predict the loss from the port's own handshakes. A message is counted at most once, in
-``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far end after a core reset, never in two of them.
+other side reads. While a port reset is low, the port side moves no data and its flush logic holds
+(it zeroes nothing and leaves ``D`` alone), but its view of the core side goes on, so the port acts
+in band once the reset ends. The reset clears the flag that the source or sink has a message open,
+and while a flush is pending or the closing beat after one is owed, it also clears the output
+register's valid flag (`Port resets`_). A port reset loses exactly the message it cut, and the
+reference model can predict the loss from the port's own handshakes. A message is counted at most
+once, in ``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far end after a core reset, never in two of
+them.
 
 ======================  ===============================================  ============================  ==========================
 Reset alone             At the ports                                     Lost                          Counted
@@ -707,16 +713,16 @@ flush.
 
 While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a flag that its sink
 has a message open (the sink took a beat without TLAST and has not been reset since). A port reset
-clears it, and if it was set, the port side was running (it saw ``G = D = R``) and no closing beat
-was owed, the reset counts one dropped message at once and starts a drop. The drop discards the beat
-in the output register and then every row read from the banks through the check of `Egress rows and
-their check bits`_, until it has discarded one with TLAST. If the sink had no message open, nothing
-is dropped and the first cycle after the reset offers the beat that the output register holds, the
-first of the next message. The rows of a dropped message were freed as they left the RAM, so credit
-is not affected. The count is a 3-bit Gray counter kept in three copies, each crossing to the core
-through its own ``um_sync`` and voted there. It cannot alias, because each counted message takes a
-port at least two of its own cycles (a reset and a taken beat), so the counter moves at most once
-per core cycle even at 160 MHz.
+clears it, and if it was set, the port side was running (``port_run``) and no closing beat was owed
+or offered, the reset counts one dropped message at once and starts a drop. The drop discards the
+beat in the output register and then every row read from the banks through the check of
+`Egress rows and their check bits`_, until it has discarded one with TLAST. If the sink had no
+message open, nothing is dropped and the first cycle after the reset offers the beat that the output
+register holds, the first of the next message. The rows of a dropped message were freed as they left
+the RAM, so credit is not affected. The count is a 3-bit Gray counter kept in three copies, each
+crossing to the core through its own ``um_sync`` and voted there. It cannot alias, because each
+counted message takes a port at least two of its own cycles (a reset and a taken beat), so the
+counter moves at most once per core cycle even at 160 MHz.
 
 A port reset while a flush is pending counts nothing and starts no drop, because the port side is
 not running. In every cycle of the reset in which the port side sees the flush pending, it clears
@@ -994,10 +1000,10 @@ Port                   Dir    Width    Meaning
 Every other ``s_axisN_*`` and ``m_axisN_*`` signal becomes synchronous to its port clock, and these
 rules of the interface change:
 
-* At power-on ``rst_n`` is low for at least three ``clk`` cycles. Each port reset is low from the
-  first edge of its port clock for at least four of its cycles and, if its clock has an edge before
-  the units leave reset, through the fourth edge of its clock after the reset edge, the third ``clk``
-  edge at which ``rst_n`` is low (`Flush protocol`_). A port clock may start before or after ``rst_n``
+* At power-on ``rst_n`` is low for at least three ``clk`` cycles. Each port reset is low at the
+  first four edges of its port clock that follow the reset edge, which at power-on is the third
+  ``clk`` edge at which ``rst_n`` is low (`Flush protocol`_). For a port clock that starts after the
+  units leave reset these are its first four edges. A port clock may start before or after ``rst_n``
   rises.
 * The message ports no longer follow the Reset table of the interface. A core reset closes a message
   port from the fifth edge of its clock after the reset edge, the second ``clk`` edge after the first
@@ -1173,18 +1179,21 @@ the proofs cover.
 Verification
 ------------
 
-SymbiYosys proves ``um_async_fifo`` with ``um_port_flush`` at depth 4 (two banks of two for egress) and
-2 data bits, with both
-clocks and the core reset free, each port clock free to start late with its port reset held for its
-first four cycles, and a synchronizer whose first stage may take a changed input one cycle late. It
-proves that no full entry is written and no empty one read, judged against the true occupancy, that a
-tracked entry is read exactly once, in order and with its data, unless a flush drops it, that a running
-side only uses pointer and drop count values the other side held, that no data moves while a flush is
-pending, and, as a bounded proof whose depth the run states, that both sides run again after the core
-reset ends when each clock keeps ticking. The same safety properties are proved again with one copy
-of one pointer, phase, ``S`` or drop count, or one of its synchronizer flops, free to take any value
-in one cycle, which is the single-upset rule of the crossings. Each property has a concurrent SVA
-twin in Verilator.
+The proofs are set out in `Proof of the crossing FIFO`_. SymbiYosys proves ``um_async_fifo`` alone,
+with 4 entries of 2 data bits, by k-induction. Both clocks are free, and the first stage of every
+synchronizer may take a changed input one cycle late. The proof assumes an order of the two zero
+inputs in which the core side moves only once the port side runs again. Under that order no full
+entry is written and no empty one read, judged against the true occupancy, ``write_free`` never
+promises more room than there is, and a followed entry is read once, in order and with its data,
+unless a flush drops it. The egress crossing as built does not keep that order, because its core
+side may write rows before the port side runs again (`Flush protocol`_). The k-induction is
+therefore not claimed for that case, which only simulation covers (``test_port_flush_fifo``).
+
+``um_port_flush`` has bounded proofs only, on its own and driving the FIFO in each direction. Their
+depths cover power-on, the start of the first flush and one flush from a settled run in its quickest
+order of edges, and nothing beyond. No proof shows that both sides run again after a reset, which is
+left to the Murphi model and the unit tests. The proofs with one copy or synchronizer flop free to
+take any value for a cycle are not built. Each property has a concurrent SVA twin in Verilator.
 
 The crossing gets its own unit testbench, and the top-level testbench gets eight port clocks and resets
 per instance. cocotb's ``Clock`` has a fixed period, so the port clocks are driven by a coroutine that
@@ -1233,12 +1242,12 @@ stopped clocks                  an input and an output in mid-message, a core   
                                 that first starts after ``rst_n`` rises
 power-on                        from unknown values, ``rst_n`` held three core   every control output known
                                 cycles, each port reset held by the power-on     (gate-level check), no beat taken
-                                rule (four cycles from its clock's first edge    or offered before the first flush
-                                and through the fourth edge after the reset      is done
-                                edge), port clocks at 160 and 40 MHz starting
-                                with ``clk``, and starting after ``rst_n``
-                                rises, with the output register's valid flag
-                                and data forced to ones at power-on
+                                rule (low at the first four edges of its clock   or offered before the first flush
+                                after the reset edge), port clocks at 160 and    is done
+                                40 MHz starting with ``clk``, and starting
+                                after ``rst_n`` rises, with the output
+                                register's valid flag and data forced to ones
+                                at power-on
                                 (``m_axis_power_on_valid_set``)
 upsets                          40, 80 and 160 MHz, on the crossing testbench    one upset: streams intact and
                                 and in the top-level upset runs. One copy of     nothing seen at the port. Two
@@ -1258,11 +1267,12 @@ port clock edge after the reset edge (`Core reset`_) until the flush is done no 
 happens and no output beat is offered but the one already held, that a port whose reset ends during
 a flush takes and offers nothing until the flush is done, that ``tvalid`` and data hold until taken
 across every reset but the port's own, that the three copies of every crossing value agree at every
-edge when no upset is planted, and that each Gray pointer, phase and drop count changes by at most
-one bit per cycle of its own clock outside flush cycles. The egress crossing's checker also takes
-over the assertions of today's output FIFO checker: rows leave the banks in order, the output
-register holds its beat until taken, its valid flag rises only from a move, a row whose registered
-syndrome cannot be corrected never moves, and a stopped port stays stopped until the flush.
+edge when no upset is planted, that each phase moves at most one Gray step per cycle of its own
+clock, flush cycles included, and that each Gray pointer and drop count changes by at most one bit
+per cycle of its own clock outside flush cycles. The egress crossing's checker also takes over the
+assertions of today's output FIFO checker: rows leave the banks in order, the output register holds
+its beat until taken, its valid flag rises only from a move, a row whose registered syndrome cannot
+be corrected never moves, and a stopped port stays stopped until the flush.
 
 The reference model and scoreboard need time stamps in picoseconds, because a cycle no longer means the
 same on every port. They also need the rules of this page. An input port reset aborts exactly the
@@ -1321,10 +1331,11 @@ followed entry overwritten at step 23, and the property's twin fires in the smok
 
 Whether ``um_port_flush`` gives this order is checked separately below, and only by bounded proofs.
 It is meant to give it with one exception, which is that the core side may move before the port side
-runs again (`Flush protocol`_). The core side's final zero ahead of the port side's first zero is not proved, because
-the flush never makes that order. The FIFO's checker accepts zeros in either order and judges the
-occupancy once both sides have zeroed with no move between them. The proof with one pointer copy or
-synchronizer flop free for a cycle is not built yet. Two runs on the loaded 8-core machine took:
+runs again (`Flush protocol`_). The core side's final zero ahead of the port side's first zero is
+not proved, because the flush never makes that order. The FIFO's checker accepts zeros in either
+order and judges the occupancy once both sides have zeroed with no move between them. The proof with
+one pointer copy or synchronizer flop free for a cycle is not built yet. Two runs on the loaded
+8-core machine took:
 
 =====================  ===========================================  =============
 Task                   Result                                       Time
@@ -1339,21 +1350,22 @@ The bounded tasks (``ingress_bmc`` and ``egress_bmc``, 40 steps from power-on) a
 ``make formal`` and are run by hand on copies with a planted fault. On the FIFO as it is they found
 no failure, in 84 s and 74 s.
 
-The flush is checked in ``formal/port_flush.sby`` with the same synchronizer model, both clocks free,
-``rst_n`` and the port reset free after the power-on rules of `Flush protocol`_, and the port side
-moving whenever ``port_run`` and its reset allow it. The order tasks take ``um_port_flush`` alone and
-follow the states of the FIFO's proof (power-on, run, drain, port zeroed, core zeroed) from the
-events, and they assert that the port side moves only in a run or in the drain before its first
-zero, that it moves no data from the fifth port edge after the reset edge while it drains, that the
-core side moves only after its final zero, that neither side zeroes in a run, that the core side's
-zero comes at the fourth core edge after the port side's last change or later and the port side's
-first move at the fourth port edge after the core side's zero or later, that the port reset holds
-``D`` and zeroes nothing, and that every phase moves at most one Gray step per edge. Each property
-has its twin of the same name in the flush's checker. ``order_bmc`` starts from power-on and
-``order_run_bmc`` from a flush that is done and settled on both sides, with the phase value free,
-which is the state both sides settle in a few cycles after every flush.
-The ingress and egress tasks run the flush with ``um_async_fifo`` at depth 4 and 2 data bits and
-assert the FIFO's four properties against the true occupancy.
+The flush is checked in ``formal/port_flush.sby`` with the same synchronizer model and both clocks
+free. ``rst_n`` is free after its three power-on cycles, and the port reset after the first three
+port edges that follow the reset edge, which are the ones the flush itself needs
+(`Flush protocol`_). The port side moves whenever ``port_run`` and its reset allow it. The order
+tasks take ``um_port_flush`` alone and follow the states of the FIFO's proof (power-on, run, drain,
+port zeroed, core zeroed) from the events, and they assert that the port side moves only in a run or
+in the drain before its first zero, that it moves no data from the fifth port edge after the reset
+edge while it drains, that the core side moves only after its final zero, that neither side zeroes
+in a run, that the core side's zero comes at the fourth core edge after the port side's last change
+or later and the port side's first move at the fourth port edge after the core side's zero or later,
+that the port reset holds ``D`` and zeroes nothing, and that every phase moves at most one Gray step
+per edge. Each property has its twin of the same name in the flush's checker. ``order_bmc`` starts
+from power-on and ``order_run_bmc`` from a flush that is done and settled on both sides, with the
+phase value free, which is the state both sides settle in a few cycles after every flush. The
+ingress and egress tasks run the flush with ``um_async_fifo`` at depth 4 and 2 data bits and assert
+the FIFO's four properties against the true occupancy.
 
 Every task is bounded, and the depths are far below what we want. Each step of the search takes
 about 1.4 times longer than the one before from step 14 on, because every step may move either clock
@@ -1442,14 +1454,18 @@ from the rules above.
     zero and cause 11 stays clear after the reset.
 17. At power-on ``m_axis0_clk`` starts 1 us after ``rst_n`` rises. The core side stepped ``R`` away from
     the ``D`` it saw, so it waits. The port reset holds the port's crossing logic for its first four
-    cycles. In the last of them the port side sees ``R != D`` and computes the valid flag low, so the
-    output register's power-on contents are never offered. It then zeroes its pointers and answers. The port starts with an empty FIFO and no closing beat.
-18. At power-on ``m_axis2_clk`` runs at 160 MHz from the same instant as ``clk``, and its port reset is
-    held for four of its cycles only (25 ns). The reset edge is the third ``clk`` edge, up
-    to 37.5 ns in, so the port side would act on power-on values of ``S``, ``R``, ``G`` and ``D``. If
-    those show no flush, it offers the output register's power-on contents. The power-on rule holds
-    the port reset through the fourth port edge after that ``clk`` edge, so the port side first sees
-    ``S`` set.
+    cycles, which are the first four after the reset edge. In the last of them the port side sees
+    ``R != D`` and computes the valid flag low, so the output register's power-on contents are never
+    offered. It then zeroes its pointers and answers. The port starts with an empty FIFO and no
+    closing beat.
+18. At power-on ``m_axis2_clk`` runs at 160 MHz from the same instant as ``clk``. Four of its cycles
+    take 25 ns, while the reset edge, the third ``clk`` edge, comes up to 37.5 ns in. A port reset
+    held for the clock's first four cycles only would let the port side act on power-on values of
+    ``S``, ``R``, ``G`` and ``D``, and if those show no flush, offer the output register's power-on
+    contents. The power-on rule holds the port reset low at the first four port edges after the reset
+    edge instead. From the third of them the port side sees ``S`` set or the stepped ``R``, so the
+    flags computed in the reset's last cycle are low and the first cycle after the reset is a flush
+    cycle.
 19. The sink of ``m_axis1`` holds ``tready`` low with row 40, the first beat of a 3-row message, in the
     output register, and rows 41 and 42 wait at the heads of banks 1 and 0. Bit 77 of row 41 flips.
     Bank 1's syndrome register takes the syndrome of the flip at the next port edge, and when row 40
@@ -1496,11 +1512,11 @@ from the rules above.
     side had seen the flush before the reset, the first flush cycle had set the drain flag, so the
     reset owes none, and if the reset started earlier, the first flush cycle after it forgets the
     marker it owes.
-27. ``m_axis3`` at 40 MHz has rows in bank 0, with the core side's write pointer three steps ahead of
-    zero, when ``rst_n`` falls. The core side zeroes the pointer and sets ``G`` one core cycle later,
-    and under ``UM_SYNC_RANDOM_DELAY`` the port side sees ``G`` one port cycle before the zeroed
-    pointer. It runs only from the second cycle in which it sees ``G = D = R``, so it never moves the
-    old rows (``m_axis_flush_slow_port_banks_full``).
+27. ``m_axis3`` at 40 MHz has rows in bank 0, with the core side's write pointer three steps ahead
+    of zero, when ``rst_n`` falls. The core side zeroes the pointer and sets ``G`` one core cycle
+    later, and under ``UM_SYNC_RANDOM_DELAY`` the port side sees ``G`` one port cycle before the
+    zeroed pointer. It runs only from the second cycle in a row in which it sees ``G = D = R``, so
+    it never moves the old rows (``m_axis_flush_slow_port_banks_full``).
 28. ``s_axis0`` at 80 MHz has a packer that waits for credit and a source that offers beats 0 to 7
     back to back and pauses for one cycle before beat 8. The port register writes beat 7 in the pause
     and is then empty, which counts as room, so the port takes beat 8 into the register and holds nine
