@@ -994,7 +994,9 @@ a second review, of the plan as revised for this release's output FIFOs, reset t
 Each of them changed the plan, as its fix says. Rows P17 to P28 come from a third review, of the
 plan as revised while the crossings were built (the ingress port register, the egress rules for a
 port reset after a flush, the random synchronizer delay and the crossing FIFO proof). Their
-fixes are open unless the row gives one.
+fixes are open unless the row gives one. Rows from P29 on are rules that the build of the flush
+and the crossings took from counterexamples, each a failing case of the plan as first written,
+and the single upsets that the plan's reading of every crossing flop found getting past a check.
 
 .. list-table::
    :header-rows: 1
@@ -1287,10 +1289,17 @@ fixes are open unless the row gives one.
        ``D`` move only in flush cycles, and the one-bit rule is asserted outside flush cycles,
        so it never checks a phase.
      - medium
-     - open
-     - planned: a checker assertion that ``R``, ``G`` and ``D`` move at most one Gray step per
-       cycle in every cycle, and case 9 as a directed test with the second reset in the cycle
-       in which the core side first sees the answer
+     - Built. ``G`` takes one Gray step per cycle from the cycle after the core side's first zero
+       until it equals ``R``, so it never moves two steps at once, and the one-step rule for
+       phases is asserted in every cycle, flush cycles included. Plan changed in Flush protocol
+       (step 3 and its reasons) and Verification.
+     - The flush checker's ``a_request_one_step``, ``a_grant_one_step`` and ``a_done_one_step``
+       in every run that binds it, among them ``test_port_flush`` and ``test_port_flush_fifo``,
+       and their twins in ``order_bmc`` and ``order_run_bmc``. On a copy in which ``G`` jumps to
+       ``R`` only ``a_grant_one_step`` fails. ``core_reset_in_release`` resets the core side again
+       right after its zero, while ``G`` steps and while the port side waits for its second view,
+       at 40, 80 and 160 MHz. Planned: case 9 with the
+       second reset in the cycle in which the core side first sees the answer
    * - P23
      - Proof of the crossing FIFO assumes that the core side moves only once the port side runs,
        and leaves it to the flush's model that the phases give that order. They do not. By
@@ -1302,9 +1311,17 @@ fixes are open unless the row gives one.
        design has. We found no fault in that order by hand, because the port side's read
        pointer stays at zero until it runs.
      - medium
-     - open
-     - planned: the egress proof with the core side free to write from its own run, before the
-       port side runs
+     - Plan only, and the proof is open. Flush protocol now says that the core side may run again
+       before the port side, so that the egress core side may write rows while the port side
+       waits for its second view of ``G``. Proof of the crossing FIFO and Verification no longer
+       claim the FIFO's k-induction for that order.
+     - ``test_port_flush_fifo`` (``test_port_flush_egress`` and ``test_port_flush_ingress``,
+       ``port_40``, ``port_80`` and ``port_160``), in which the flush drives a FIFO of 4 entries
+       under random core and port resets with ``UM_SYNC_RANDOM_DELAY`` and both checkers bound.
+       An egress run fails unless its core side writes before the port side runs again, which it
+       did for 69, 32 and 16 rows, and the FIFO's checker judges every read against the true
+       occupancy. Simulation only. Planned: the egress proof with the core side free to write
+       from its own run, before the port side runs
    * - P24
      - Two rules decide whether a marker becomes the abort beat. Port resets uses the last beat
        handed over (no TLAST), and The ingress crossing forms ``core_tvalid`` from the marker
@@ -1351,8 +1368,16 @@ fixes are open unless the row gives one.
        Murphi model, and that the upset proof is not built. It names no run-again property. A
        verifier cannot tell which proofs exist or which gaps belong in the known issues.
      - low
-     - open
-     - ``make formal``'s task list checked against Verification
+     - Plan only. Verification now says what is proved and leaves the runs to Proof of the
+       crossing FIFO. ``um_async_fifo`` is proved alone by k-induction under an assumed order of
+       its zero inputs, which is not claimed for the egress core side writing before the port
+       side runs again (P23). ``um_port_flush`` has bounded proofs only, alone and with the FIFO,
+       at the depths given there. No proof shows that both sides run again, and the upset proof
+       is not built. The output table of The crossing FIFO, Resets, Ports and registers and cases
+       17, 18 and 27 were made to agree with the flush as built.
+     - ``make formal``'s task list read against Verification: ``async_fifo`` ``ingress``,
+       ``egress``, ``ingress_cover`` and ``egress_cover``, and ``port_flush`` ``order_bmc``,
+       ``order_run_bmc``, ``ingress_bmc`` and ``egress_bmc``
    * - P27
      - The marker's control parity bit can be read two ways. The marker is written "with zero
        data and zero parity", and the core side checks the control parity at the head, markers
@@ -1380,6 +1405,132 @@ fixes are open unless the row gives one.
        the voted port state. Plan changed in The ingress crossing, Flops and Verification (upsets).
      - ``test_ingress_crossing_upsets`` ``port_register_valid_flipped`` (one copy set and cleared
        60 times at 40, 80 and 160 MHz, streams checked) and ``copies``
+   * - P29
+     - ``R`` stepped one cycle after the reset edge, as ``S`` was set. A port at 40 MHz may have a
+       single edge while ``S`` is set at power-on, and its first stage may take ``S`` late there.
+       The bounded proof of the flush found a port side that left a port reset of three edges
+       after the reset edge with neither ``S`` nor the new ``R`` in view. It saw ``G = D = R`` in
+       power-on values and ran on power-on pointers (``a_port_moves_in_run`` at step 10 of
+       ``order_bmc``).
+     - high
+     - Built. ``R`` takes its step at the reset edge itself, and at every later core edge in
+       reset, whenever it equals ``G``. From the third port edge after the reset edge the port
+       side then sees ``S`` set or the stepped ``R``, whatever its synchronizers held at
+       power-on. Plan changed in Flush protocol (step 1 and the power-on rule).
+     - ``order_bmc`` in ``make formal`` (``a_port_moves_in_run``), which fails at step 10 on a
+       copy in which ``R`` steps one cycle after the reset edge. ``test_port_flush`` passes on
+       that copy, so only the proof covers this rule
+   * - P30
+     - A side that acts on its first view of the other side's phase can use a pointer that has
+       not crossed yet. P11 gave the port side a second view of ``G = D = R``, and the core side
+       needs one of ``D = R`` too. The port side launches ``D`` one cycle after its first zero,
+       and a port faster than ``clk`` can show the core side that ``D`` one core cycle before its
+       zeroed pointer. A core side that zeroed on its first view zeroed at the third core edge
+       after the port side's zero (``a_core_zero_settled``), and a port side that ran on its
+       first view moved at the third port edge after the core side's zero
+       (``a_port_run_settled``).
+     - medium
+     - Built. Each side acts on its second view in a row. The core side zeroes from the second
+       cycle in a row in which it sees ``D = R`` with ``S`` clear, and the port side runs from
+       the second cycle in a row in which it sees ``G = D = R`` with ``S`` clear. The core side's
+       zero then comes at the fourth core edge after the port side's last change or later, and
+       the port side's first move at the fourth port edge after the core side's zero or later,
+       which is the order that the FIFO's proof assumes. A single view in which the
+       synchronizers took ``S``, ``R`` and ``G`` a cycle apart cannot start a run either. Plan
+       changed in The crossing FIFO (``core_zero``, ``port_run``) and Flush protocol steps 3 and
+       4.
+     - The flush checker's ``a_core_zero_settled`` and ``a_port_run_settled`` in every run of
+       ``test_port_flush``, and their twins in ``order_bmc`` and ``order_run_bmc``. On a copy
+       that zeroes on the first view ``test_port_flush`` fails ``a_core_zero_settled``, and on
+       one that runs on the first view it fails ``a_port_run_settled``
+   * - P31
+     - A port side that ignores ``S`` runs before the core side has zeroed. With ``R`` three Gray
+       steps ahead of ``G``, from power-on values or after core resets that each come once the
+       core side has seen the answer to the last, a step of ``R`` lands on ``G`` for one cycle.
+       The port side steps ``D`` to that ``R``, sees ``G = D = R`` and writes against a read
+       pointer that the core side has not zeroed. The flush's Murphi model found this after
+       25,929 states (ingress, port clock running).
+     - medium
+     - Built. ``S`` stays in the protocol. The port side zeroes while it sees ``S``, ``D`` does not
+       step while it sees ``S``, and ``S`` clears only in the first cycle after the reset in which
+       ``R`` differs from both ``G`` and the ``D`` that the core side sees. Up to 160 MHz a copy
+       without ``S`` passed the unit test, but nothing shows that it always would, and ``S`` keeps
+       the rule from resting on the clock ratio. Plan changed in Flush protocol (steps 1 and 2 and
+       their reasons).
+     - ``make model`` (``port_flush_in``, ``port_flush_out``, ``port_flush_late_in`` and
+       ``port_flush_late_out``), and ``test_port_flush`` ``request_through_grant`` (``R`` three
+       steps ahead of ``G`` at power-on, resets of 6, 10 and 16 cycles, ports at 320, 160 and 80
+       MHz) with ``a_port_moves_in_run``. On a copy that ignores ``S`` the unit test fails only
+       at 320 MHz, above the port clock range
+   * - P32
+     - An output port reset while the closing beat after a flush is owed let the beat held
+       through the flush out. A 4-beat message on ``m_axis1`` has had beat 0 taken when ``rst_n``
+       falls, and beat 1 stays offered through the flush. ``m_axis1_rst_n`` then goes low before
+       the sink takes beat 1, and the sink forgets beat 0. Beat 1, offered after the reset,
+       starts a message that no closing beat ends, and the next session's first message is joined
+       to it. A first beat of the next message held through the flush, and a closing beat already
+       offered, go the same way.
+     - high
+     - Built. A port reset while the closing beat is owed or offered clears the output register's
+       valid flag together with the closing beat and counts nothing, because the held beat
+       belongs to a message that the core reset cut. Plan changed in Port resets and Core reset.
+     - ``test_egress_crossing`` ``port_reset_closing_owed`` at 40, 80 and 160 MHz (a middle beat
+       held with the closing beat owed, the closing beat offered, and a first beat of the next
+       message held, each cut by a two-cycle port reset, with no beat of the old session offered
+       after it, no drop counted and no closing beat)
+   * - P33
+     - A data bit of the ingress port register or FIFO flips. The crossing carries the parity
+       formed at the port to ``core_parity``, but ``um_packer_ingress`` has no input for it yet
+       and forms the parity again from ``core_tdata``. The flipped bit reaches the sequencer with
+       parity that matches it, and the far end delivers it with a good CRC. On the crossing's
+       unit testbench bit 77 of a middle beat, flipped in the port register at 80 MHz, reaches
+       the head of the packer's queue with parity formed from the flipped data.
+     - high
+     - open
+     - ``test_crossing_upsets`` ``ingress_data_bit_at_packer``, a strict expected failure until
+       the packer's port register takes ``core_parity`` with the beat, as What changes in
+       :doc:`port_clocks` plans for ``um_packer_ingress``. ``ingress_data_bit`` checks that the beat leaves the crossing
+       with the parity formed at the port and no ``core_fault``
+   * - P34
+     - An upset of the ingress FIFO head's TLAST or marker bit that lands late in the core cycle in
+       which the packer takes the beat reaches the packer's port register, the message open
+       copies and the read pointer copies through the head select (2.38 ns into the packer's
+       slots by the synthesis estimate) before the control parity reaches ``core_fault``, whose
+       path is not estimated. TLAST set on beat 4 of an 8-beat message splits the message in two
+       with good parity. The marker bit set on the first beat of a 4-beat message drops that
+       beat, and the packer sends the other three as a message. Neither raises a fault.
+     - medium
+     - open
+     - ``test_crossing_upsets`` ``ingress_tlast_in_take_window`` and
+       ``ingress_marker_in_take_window``, strict expected failures that hold the check at its
+       settled value for the cycle of the flip. ``ingress_tlast_in_take_cycle`` and
+       ``ingress_marker_in_take_cycle`` flip the same bits between edges, where ``core_fault``
+       must follow
+   * - P35
+     - An upset of the egress bank head that lands late in the port cycle of its move reaches the
+       output register through the select and the correcting XOR (about 1.9 ns) before the
+       syndrome and equality check (about 4.7 ns) holds the move, and all three copies take it.
+       Bit 77 of the row behind the offered beat, flipped in the port cycle in which the sink
+       takes that beat, is offered as a wrong row with no fatal cause.
+     - medium
+     - open
+     - ``test_crossing_upsets`` ``egress_row_bit_in_move_window``, a strict expected failure that
+       holds the check at its settled value for the cycle of the flip and runs without the egress
+       crossing's checker. ``test_egress_crossing`` ``upset_bank_bit`` flips the bit between edges
+   * - P36
+     - An upset of the egress bank head's TLAST that lands late in the port cycle of a drop read
+       reaches the drop flag through the select and the metadata correction before the equality
+       check holds the read. A port reset cuts an 8-row message after three beats. TLAST set on
+       the first row that the drop reads ends the drop early and offers the cut message's tail
+       as a message. TLAST cleared on the message's last row lets the drop run on past it and
+       drop the next message uncounted.
+     - medium
+     - open
+     - ``test_crossing_upsets`` ``egress_last_in_drop_window`` and
+       ``egress_last_row_in_drop_window``, strict expected failures that hold the check at its
+       settled value for the cycle of the flip and run without the egress crossing's checker.
+       ``egress_last_in_drop_cycle`` flips the first row's TLAST between edges, where the changed
+       syndrome must hold the read for a cycle
 
 Check bits in the RAMs
 ----------------------
