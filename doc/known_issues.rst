@@ -976,7 +976,7 @@ Features not built yet
 The later work named in the requirements is not built into the block: x8 width, standby with a
 retained retry buffer, the low-latency mode that releases bytes before the CRC with poison
 marking, and independent message-port clocks. For independent message-port clocks the plan is
-written (:doc:`port_clocks`) and was reviewed three times (:doc:`design_review`, rows P1 to P28),
+written (:doc:`port_clocks`) and was reviewed three times (:doc:`design_review`, rows P1 to P28, and rows P29 to P36 from its build),
 and its crossings are built as units that ``um_link`` does not instantiate yet: the crossing FIFO
 (``rtl/lib/um_async_fifo.sv``), the flush (``rtl/lib/um_port_flush.sv``), the ingress and egress
 crossings and ``um_port_crossings``, which holds all eight (``rtl/ports/``). Each has its bound
