@@ -57,6 +57,10 @@ module um_egress_crossing_checker
     return $realtime > 0.0;
   endfunction
 
+  // The coverage build counts every disable iff and warns that the time read in counted_edge()
+  // may be evaluated twice. Reading the time twice in one step gives the same value.
+  /* verilator lint_off SIDEEFFECT */
+
   function automatic logic [DROP_COUNT_WIDTH-1:0] gray_step(
       input logic [DROP_COUNT_WIDTH-1:0] gray);
     logic [DROP_COUNT_WIDTH-1:0] binary;
@@ -345,6 +349,8 @@ module um_egress_crossing_checker
       beat_before <= beat;
     end
   end
+
+  /* verilator lint_on SIDEEFFECT */
 
 endmodule
 

@@ -58,6 +58,10 @@ module um_ingress_crossing_checker
     return $realtime > 0.0;
   endfunction
 
+  // The coverage build counts every disable iff and warns that the time read in counted_edge()
+  // may be evaluated twice. Reading the time twice in one step gives the same value.
+  /* verilator lint_off SIDEEFFECT */
+
   logic checking;
   logic reset_seen;
 
@@ -224,6 +228,8 @@ module um_ingress_crossing_checker
   cover property (@(posedge clk) read_enable && head_marker && message_open);
   c_drain :
   cover property (@(posedge s_clk) draining && s_tvalid && s_tready);
+
+  /* verilator lint_on SIDEEFFECT */
 
 endmodule
 

@@ -43,6 +43,10 @@ module um_port_flush_checker (
     return $realtime > 0.0;
   endfunction
 
+  // The coverage build counts every disable iff and warns that the time read in counted_edge()
+  // may be evaluated twice. Reading the time twice in one step gives the same value.
+  /* verilator lint_off SIDEEFFECT */
+
   // Edge counts across the crossing
   // Each edge gets its number after the other side's last event, saturating at 7. An event that
   // meets an edge at the same instant is counted from the next edge, as a flop would take it.
@@ -232,6 +236,8 @@ module um_port_flush_checker (
   cover property (@(posedge port_clk) port_moves && !$past(port_moves));
   c_reset_in_release :
   cover property (@(posedge clk) !rst_n && !starting && request != grant);
+
+  /* verilator lint_on SIDEEFFECT */
 
 endmodule
 

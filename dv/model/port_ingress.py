@@ -171,6 +171,10 @@ class IngressModel:
         if reset_low:
             if delivered is not None:
                 self._fail(time_ps, "beat handed over while the unit reset is low")
+            # A flush bit sampled low at this edge ended the flush before the reset starts the
+            # next one
+            if self.phase == "flushing" and not pending and not self.previous_core_reset_low:
+                self._flush_done(previous_edge_ps if previous_edge_ps is not None else time_ps)
             if self.phase != "flushing":
                 self._reset_edge(time_ps)
             self.previous_core_reset_low = True
