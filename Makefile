@@ -14,6 +14,16 @@ LIB_TOPS := um_ram_1p_ecc um_ram_2p_ecc
 # synchronizers' random delay of the simulation build
 ASYNC_FIFO_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_async_fifo.sv
 ASYNC_FIFO_SHAPES := "8 307" "4 296"
+# The port flush, which no unit instantiates yet, linted as its own top in both builds
+PORT_FLUSH_SOURCES := rtl/lib/um_sync.sv rtl/lib/um_port_flush.sv
+# The port crossings, which no unit instantiates yet, each from its own list. Alone they use only
+# part of the shared packages, so unused parameters are not reported for them.
+PORT_CROSSINGS := ingress egress
+# The eight crossings as the unit that make pnr lays out. Alone, its core-side interfaces sit at
+# the top with nothing on their far side, which its own waivers cover.
+PORT_UNIT_FILELIST := rtl/ports/um_port_crossings.f
+PORT_UNIT_WAIVERS := syn/port_crossings_waivers.vlt
+EGRESS_FILELIST := rtl/ports/um_egress.f
 TOP ?= um_link
 # pytest workers: one a core, at most one per 2.4 GB of memory, and at least two
 JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); \
@@ -56,7 +66,8 @@ require_files = for file in $(1); do \
 	  [ -f $$file ] || { echo "ERROR: $$file not found" >&2; exit 1; }; \
 	done
 
-.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean
+.PHONY: ci lint test elab model mutants coverage formal equiv synth pnr perf clean egress-timing \
+	port-timing
 
 # The suite runs once, on the coverage builds: its verdicts are the test step's, and the
 # coverage step reports the counts it left
@@ -70,7 +81,7 @@ ci:
 
 lint:
 	@$(call require_tools,verilator slang)
-	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(WAIVERS) $(SRAM_MODELS))
+	@$(call require_files,$(FILELIST) $(LIB_FILELIST) $(ASYNC_FIFO_SOURCES) $(PORT_FLUSH_SOURCES) $(PORT_CROSSINGS:%=rtl/ports/um_%.f) $(PORT_UNIT_FILELIST) $(PORT_UNIT_WAIVERS) $(WAIVERS) $(SRAM_MODELS))
 	mkdir -p $(BUILD)/lint/verilator
 	@echo "lint: verilator, simulation build"
 	$(VERILATOR_LINT) -F $(FILELIST) --top-module $(TOP)
@@ -105,6 +116,27 @@ lint:
 	  $(SLANG_LINT) -q -G DEPTH=$$1 -G WIDTH=$$2 -D UM_SYNC_RANDOM_DELAY $(ASYNC_FIFO_SOURCES) \
 	    --top um_async_fifo; \
 	done
+	@echo "lint: port flush, with and without the synchronizers' random delay"
+	$(VERILATOR_LINT) $(PORT_FLUSH_SOURCES) --top-module um_port_flush
+	$(VERILATOR_LINT) +define+UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top-module um_port_flush
+	$(SLANG_LINT) -q $(PORT_FLUSH_SOURCES) --top um_port_flush
+	$(SLANG_LINT) -q -D UM_SYNC_RANDOM_DELAY $(PORT_FLUSH_SOURCES) --top um_port_flush
+	@echo "lint: port crossings, with and without the synchronizers' random delay"
+	for crossing in $(PORT_CROSSINGS); do \
+	  for defines in "" "UM_SYNC_RANDOM_DELAY"; do \
+	    $(VERILATOR_LINT) -Wno-UNUSEDPARAM $${defines:+"+define+$$defines"} \
+	      -F rtl/ports/um_$$crossing.f --top-module um_$${crossing}_crossing || exit 1; \
+	    $(SLANG_LINT) -q $${defines:+-D "$$defines"} -F rtl/ports/um_$$crossing.f \
+	      --top um_$${crossing}_crossing || exit 1; \
+	  done; \
+	done
+	@echo "lint: port crossings unit, with and without the synchronizers' random delay"
+	for defines in "" "UM_SYNC_RANDOM_DELAY"; do \
+	  $(VERILATOR_LINT) $(PORT_UNIT_WAIVERS) -Wno-UNUSEDPARAM $${defines:+"+define+$$defines"} \
+	    -F $(PORT_UNIT_FILELIST) --top-module um_port_crossings || exit 1; \
+	  $(SLANG_LINT) -q --allow-toplevel-iface-ports $${defines:+-D "$$defines"} \
+	    -F $(PORT_UNIT_FILELIST) --top um_port_crossings || exit 1; \
+	done
 	@echo "lint: clean"
 
 test:
@@ -130,6 +162,20 @@ elab:
 	  UM_ELAB_DIR=$(BUILD)/elab timeout 600 yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl \
 	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/elab.log | head -20 >&2; exit 1; }
 	@grep '^ELAB PASS' $(BUILD)/elab/elab.log
+	@for crossing in $(PORT_CROSSINGS); do \
+	  mkdir -p $(BUILD)/elab/$$crossing; \
+	  TMPDIR=/tmp UM_FILELIST=rtl/ports/um_$$crossing.f UM_TOP=um_$${crossing}_crossing \
+	    UM_SRAM_VERILOG=$(SRAM_VERILOG) UM_ELAB_DIR=$(BUILD)/elab/$$crossing timeout 600 \
+	    yosys -q -l $(BUILD)/elab/$$crossing/elab.log -c syn/elab.tcl \
+	    || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/$$crossing/elab.log | head -20 >&2; exit 1; }; \
+	  grep '^ELAB PASS' $(BUILD)/elab/$$crossing/elab.log || exit 1; \
+	done
+	mkdir -p $(BUILD)/elab/port_crossings
+	TMPDIR=/tmp UM_FILELIST=$(PORT_UNIT_FILELIST) UM_TOP=um_port_crossings \
+	  UM_SRAM_VERILOG=$(SRAM_VERILOG) UM_ELAB_DIR=$(BUILD)/elab/port_crossings timeout 600 \
+	  yosys -q -l $(BUILD)/elab/port_crossings/elab.log -c syn/elab.tcl \
+	  || { grep -E '^(ERROR|Warning)' $(BUILD)/elab/port_crossings/elab.log | head -20 >&2; exit 1; }
+	@grep '^ELAB PASS' $(BUILD)/elab/port_crossings/elab.log
 
 # Long bit error rate run outside CI, its report in build/perf/report.txt
 perf:
@@ -179,6 +225,42 @@ synth:
 	@$(call require_files,$(FILELIST) syn/config.mk syn/constraint.sdc $(SRAM_MODELS))
 	UM_FILELIST=$(FILELIST) UM_SYN_BUILD=$(CURDIR)/$(BUILD)/syn PDK_ROOT=$(PDK_ROOT) \
 	  UM_SYN_REUSE=$(SYN_REUSE) bash syn/run_synth.sh
+
+# Outside CI: synthesis-only timing of the egress crossing, its report in build/egress_timing/sta.txt
+egress-timing:
+	@$(call require_tools,yosys sta)
+	@$(call require_files,$(EGRESS_FILELIST) syn/egress_timing.tcl syn/egress_sta.tcl)
+	mkdir -p $(BUILD)/egress_timing
+	TMPDIR=/tmp UM_EGRESS_FILELIST=$(EGRESS_FILELIST) UM_TIMING_DIR=$(BUILD)/egress_timing \
+	  FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} timeout 1800 yosys -q -l $(BUILD)/egress_timing/yosys.log \
+	  -c syn/egress_timing.tcl
+	UM_TIMING_DIR=$(BUILD)/egress_timing FLOW_HOME=$${FLOW_HOME:-/opt/orfs/flow} \
+	  timeout 600 sta -no_splash -exit syn/egress_sta.tcl > $(BUILD)/egress_timing/sta.txt
+	grep -E '^(====|Startpoint|Endpoint|worst)|slack \(|\((MET|VIOLATED)\)' $(BUILD)/egress_timing/sta.txt
+
+# Outside CI: the port crossings unit through the flow's synthesis, then its slow-corner timing
+# and the crossing audit on that netlist, reported in build/port_timing/sta.txt
+PORT_TIMING_DIR := $(BUILD)/port_timing
+PORT_NETLIST := $(PORT_TIMING_DIR)/results/ihp-sg13g2/um_port_crossings/base/1_2_yosys.v
+port-timing:
+	@$(call require_tools,yosys openroad)
+	@$(call require_files,$(PORT_UNIT_FILELIST) syn/config.mk syn/port_clocks.sdc syn/port_audit.tcl)
+	mkdir -p $(PORT_TIMING_DIR)
+	TMPDIR=/tmp timeout 5400 make -f $${FLOW_HOME:-/opt/orfs/flow}/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PORT_TIMING_DIR) \
+	  UM_FILELIST=$(CURDIR)/$(PORT_UNIT_FILELIST) UM_UNIT=um_port_crossings PDK_ROOT=$(PDK_ROOT) \
+	  synth > $(PORT_TIMING_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PORT_TIMING_DIR)/flow.log >&2; echo "ERROR: flow synthesis failed" >&2; exit 1; }
+	platform=$${FLOW_HOME:-/opt/orfs/flow}/platforms/ihp-sg13g2; \
+	UM_NETLIST=$(PORT_NETLIST) UM_SDC=syn/port_clocks.sdc UM_AUDIT_DIR=$(PORT_TIMING_DIR) \
+	  UM_LEF="$$platform/lef/sg13g2_tech.lef $$platform/lef/sg13g2_stdcell.lef" \
+	  UM_SLOW_LIB=$$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	  timeout 1800 openroad -no_splash -threads 2 -exit syn/port_audit.tcl \
+	  > $(PORT_TIMING_DIR)/sta.txt 2>&1 \
+	  || { tail -30 $(PORT_TIMING_DIR)/sta.txt >&2; echo "ERROR: timing run failed" >&2; exit 1; }
+	sed -n '/^==== worst slack per capturing clock/,/^$$/p' $(PORT_TIMING_DIR)/sta.txt
+	grep -E '^(AUDIT|clock pairs)' $(PORT_TIMING_DIR)/sta.txt
+	grep -q '^AUDIT PASS' $(PORT_TIMING_DIR)/sta.txt
 
 .PHONY: gate
 gate:

@@ -989,9 +989,14 @@ Independent message-port clocks
 -------------------------------
 
 The plan for independent message-port clocks (:doc:`port_clocks`) was reviewed in the same way
-before any of it was built. The tests named below are planned, not written. Rows P8 to P16 come from
+before any of it was built. A test named as planned is not written yet. Rows P8 to P16 come from
 a second review, of the plan as revised for this release's output FIFOs, reset tree and figures.
-Each of them changed the plan, as its fix says.
+Each of them changed the plan, as its fix says. Rows P17 to P28 come from a third review, of the
+plan as revised while the crossings were built (the ingress port register, the egress rules for a
+port reset after a flush, the random synchronizer delay and the crossing FIFO proof). Their
+fixes are open unless the row gives one. Rows from P29 on are rules that the build of the flush
+and the crossings took from counterexamples, each a failing case of the plan as first written,
+and the single upsets that the plan's reading of every crossing flop found getting past a check.
 
 .. list-table::
    :header-rows: 1
@@ -1159,6 +1164,373 @@ Each of them changed the plan, as its fix says.
        Resets table, the power-on rule, Ports and registers and Verification.
      - planned: one-cycle resets at 160 MHz in the resets-that-overlap run, with the checker
        counting from the reset edge
+   * - P17
+     - A beat waiting in the ingress port register at a port reset is written behind the marker.
+       In case 1 beat 1 is taken at the edge before the reset and sits in the port register,
+       which would write it into the FIFO in the next cycle, but the crossing logic holds during
+       the reset. In the first cycle after the reset the FIFO has room, so Port resets writes the
+       marker there, and beat 1 follows it. The core side hands over beat 0 and the abort beat,
+       and the packer counts the abort. Beat 1 then opens a new message, the source's next
+       message is appended to it, and the far end delivers the two as one message. If the reset
+       cleared the register instead, case 2 would lose its TLAST beat and join that message to
+       the next one. The plan does not say that the register's beat is written ahead of the
+       marker. With a ninth beat in the register, case 3's marker also waits for a second read,
+       not for one.
+     - high
+     - The design was right and the plan was silent. The crossing logic holds during a port
+       reset, so a beat taken at the edge before it stays in the port register and is written into
+       the FIFO first, and the marker enters the register as that beat leaves it. With a ninth beat
+       held the marker needs two reads before ``tready`` rises. Plan changed in Port resets, The
+       ingress crossing and cases 1 to 3.
+     - ``test_ingress_crossing`` ``case_01_open_beat_in_register``,
+       ``case_02_last_beat_in_register``, ``case_03_open_beat_in_register_fifo_full`` and
+       ``case_03_last_beat_in_register_fifo_full`` at 40, 80 and 160 MHz (the register's valid flag
+       checked set at the reset, the order of the beats and the abort beat, the reads before the
+       first take, and the next message whole), the earlier ``case_01`` to ``case_03``,
+       ``test_ingress_crossing_rtl`` ``port_reset_at_each_beat_40`` and ``_160``
+   * - P18
+     - Neither a flush nor power-on clears the ingress port register, because ``port_zero``
+       zeroes only the pointers, drop count and stop flag. ``s_axis1`` at 80 MHz has a source
+       that offers a beat in every cycle when ``rst_n`` falls. In the cycle in which the port
+       side first sees the flush, ``tready`` still carries the flag computed a cycle earlier, so
+       beat 5 of a 12-beat message is taken into the port register, and data is stopped from
+       then on. After the flush the register writes beat 5 into the emptied FIFO, and the drain
+       discards beats 6 to 11. Beat 5 then heads the source's first message of the new session,
+       and the far end delivers the two joined. Had beat 5 carried TLAST, no drain would follow
+       and the tail beat would be delivered as a message of its own. At power-on the register's
+       valid flag and contents hold any value, the port reset only holds the crossing, and the
+       same write sends them after the first flush. Case 5 ("beats that go with the flush")
+       holds for the FIFO only.
+     - high
+     - The design was right and the plan was silent. ``port_zero`` also clears the port
+       register's valid flag and a marker owed and sets the drain flag from the source flag, so a
+       beat taken in the first flush cycle goes with the flush and its message is drained. At
+       power-on the first cycle after the port reset is a flush cycle, so the register's power-on
+       contents never reach the FIFO. Plan changed in The crossing FIFO (``port_zero``), The ingress
+       crossing, case 5, and case 29 added.
+     - ``test_ingress_crossing`` ``case_29_core_reset_source_never_waits`` at 40, 80 and 160 MHz
+       (eight core resets with a source that never waits, a take in a ``port_zero`` cycle seen, the
+       next message whole), ``power_on_register_ones`` (register and port flags forced to
+       ones, port clock running from power-on) and ``late_port_clock``
+   * - P19
+     - The nine-beat rule of Ports and registers does not follow from the ready rule as
+       written (the free count the port side sees, less this cycle's write). With it the port
+       register takes a beat only when the FIFO has room for that beat, so the crossing holds
+       nine only while the source offers in every cycle. The packer waits for credit, and the
+       source of ``s_axis0`` at 80 MHz offers beats 0 to 7 back to back and then pauses for one
+       cycle. Beat 7 enters the register while the port sees two entries free, and the flag
+       stays high. In the pause the register writes beat 7, the FIFO is full and the flag is
+       computed as 1 - 1 = 0. From then on the register is empty, the free count is zero and
+       ``tready`` stays low with eight beats held.
+     - medium
+     - The design was right and the plan's words were not. The ready rule also counts a register
+       that will be empty at the next edge as room, so the crossing holds nine beats whatever the
+       source's pauses. Plan changed in The ingress crossing and Ports and registers, and case 28
+       added.
+     - ``test_ingress_crossing`` ``case_28_ninth_beat_after_pause`` (pauses of 1 to 3 cycles before
+       beats 6 to 9, at 40, 80 and 160 MHz) and ``test_ingress_crossing_rtl``
+       ``ninth_beat_after_source_pause_80`` and ``_160``. On a copy with the rule as the plan
+       worded it, all three hold eight beats and fail.
+   * - P20
+     - The long-message count was not stepped again with the port register. The text still has
+       the FIFO and the 3-beat queue full and 5 beats left to write, where 12 are now held and 4
+       remain. Under the written ready rule the register delays every beat after its first by
+       one port cycle on its way into the FIFO. We stepped the loop edge by edge (two-flop
+       synchronizers, 64 phases, 1.25 ns into the first stage, the packer side as 3 beats taking
+       one per core cycle). Without the register this gives 19 to 21 cycles at 40 MHz, 16 to 17
+       at 50 and 16 at 56 and 60 MHz, and 17.0 on average at 60 MHz with every change late,
+       close to the plan's table. With the register it gives 20 to 22 at 40 MHz, 17 to 18 at 50,
+       16 to 17 at 56 and still 16 at 60 MHz, but 17 to 19 and 18.0 on average at 60 MHz with
+       every change late (17.8 to 18.6 for 0.1 to 5 ns of path), above the 17.7 that the link
+       needs. The claim from 60 MHz then fails in the table's own worst-case column. A flag that
+       also counts an empty register as room gives the figures without the register.
+     - medium
+     - Plan only. The register already counts as room when empty, and stepping the RTL's rules
+       gives the same counts with and without it. Stepped again with 1.25 ns of path and 64
+       phases, a 512-byte message takes 21 to 23 cycles at 40 MHz, 16 to 17 at 60 MHz with plain
+       synchronizers and 18 to 20 (mean 19.0) at 60 MHz with every change late, so the claim from
+       60 MHz does not hold for messages of 385 to 512 bytes. With every change late the mean is
+       17.7 at 68 MHz, and every phase is within 17.7 from 74 MHz. With 5 ns of path the mean
+       needs 74 MHz. The target is now claimed from 68 MHz, and from 60 MHz up to 384 bytes. No
+       mend fits the fixed port list and the flop limit, because ``tready`` must come from a voted
+       flag and a 16-entry FIFO exceeds 4,096 bits. The plan's earlier table was also below what
+       the same script gives without the register. Plan changed in Throughput at x4, The crossing
+       FIFO and Verification (ratios).
+     - ``test_ingress_crossing_long_message`` (``long_message`` at 40, 50, 60, 68 and 80 MHz, 24
+       messages each under ``UM_SYNC_RANDOM_DELAY``, every count within the table's range). Planned:
+       the ratios run's throughput at 60 and 68 MHz
+   * - P21
+     - The latency line counts the first synchronizer stage twice. Today the packer's port
+       register takes a beat at the edge of its handshake. Now the port register takes it there
+       and writes it into the FIFO one port cycle later. The first core edge after that write,
+       at most one core cycle later, loads the first stage, the next edge the second, and the one
+       after that loads the packer's port register straight from the FIFO head. That is one port
+       cycle and just over 2 to 3 core cycles, or 4 with a first stage one cycle late, not 3 to
+       4. The egress line counts in the same way. A row reaches ``m_axisN_tvalid`` 2 to 3 port
+       cycles after it lands (75 ns at 40 MHz plus the path into the first stage), and 100 ns
+       only with a late first stage.
+     - medium
+     - Plan only. Both latency lines now count one port cycle and just over 2 to 3 core cycles
+       (4 with a late first stage) for a beat, and just over 2 to 3 port cycles (4 with a late
+       first stage) for a row. Plan changed in Latency.
+     - ``test_ingress_crossing_delay`` and ``test_ingress_crossing_delay_plain`` (``latency`` at 40,
+       80 and 160 MHz, with and without ``UM_SYNC_RANDOM_DELAY``). Planned: the egress latency in
+       the egress crossing's unit test
+   * - P22
+     - Flush protocol step 3 can move ``G`` by two Gray steps in one cycle, against the rule that
+       phases move one step at a time. In case 9 the port side has answered a flush (``D = R =
+       01``, ``G = 00``), and the second core reset comes in the cycle in which the core side
+       first sees that ``D``, before it sets ``G``. While ``S`` is set ``R`` equals the ``D``
+       the core side sees, so it steps to ``11``. The port side answers with ``D = 11``, and one
+       cycle after its zero the core side sets ``G = R``, from ``00`` to ``11``. A first stage
+       on the port side can then take ``01`` or ``10``, values that ``G`` never held. Neither
+       equals ``R``, so no run starts early, but the flush's Murphi model delivers phases whole
+       and leaves this rule to the checkers. The checkers do not see it either. ``R``, ``G`` and
+       ``D`` move only in flush cycles, and the one-bit rule is asserted outside flush cycles,
+       so it never checks a phase.
+     - medium
+     - Built. ``G`` takes one Gray step per cycle from the cycle after the core side's first zero
+       until it equals ``R``, so it never moves two steps at once, and the one-step rule for
+       phases is asserted in every cycle, flush cycles included. Plan changed in Flush protocol
+       (step 3 and its reasons) and Verification.
+     - The flush checker's ``a_request_one_step``, ``a_grant_one_step`` and ``a_done_one_step``
+       in every run that binds it, among them ``test_port_flush`` and ``test_port_flush_fifo``,
+       and their twins in ``order_bmc`` and ``order_run_bmc``. On a copy in which ``G`` jumps to
+       ``R`` only ``a_grant_one_step`` fails. ``core_reset_in_release`` resets the core side again
+       right after its zero, while ``G`` steps and while the port side waits for its second view,
+       at 40, 80 and 160 MHz. Planned: case 9 with the
+       second reset in the cycle in which the core side first sees the answer
+   * - P23
+     - Proof of the crossing FIFO assumes that the core side moves only once the port side runs,
+       and leaves it to the flush's model that the phases give that order. They do not. By
+       Flush protocol steps 3 and 4 the core side runs from the cycle after it sets ``G = R``,
+       and the port side only from the second cycle in which it sees ``G`` through its two
+       stages. With ``m_axis3`` at 40 MHz the port side runs 75 to 100 ns after ``G`` is set,
+       and in that time the core side can land rows of the new session in both banks. The egress
+       proof never sees a write before its reader runs, so it does not cover the order the
+       design has. We found no fault in that order by hand, because the port side's read
+       pointer stays at zero until it runs.
+     - medium
+     - Plan only, and the proof is open. Flush protocol now says that the core side may run again
+       before the port side, so that the egress core side may write rows while the port side
+       waits for its second view of ``G``. Proof of the crossing FIFO and Verification no longer
+       claim the FIFO's k-induction for that order.
+     - ``test_port_flush_fifo`` (``test_port_flush_egress`` and ``test_port_flush_ingress``,
+       ``port_40``, ``port_80`` and ``port_160``), in which the flush drives a FIFO of 4 entries
+       under random core and port resets with ``UM_SYNC_RANDOM_DELAY`` and both checkers bound.
+       An egress run fails unless its core side writes before the port side runs again, which it
+       did for 69, 32 and 16 rows, and the FIFO's checker judges every read against the true
+       occupancy. Simulation only. Planned: the egress proof with the core side free to write
+       from its own run, before the port side runs
+   * - P24
+     - Two rules decide whether a marker becomes the abort beat. Port resets uses the last beat
+       handed over (no TLAST), and The ingress crossing forms ``core_tvalid`` from the marker
+       bit and the flag that the packer has a message open. They differ while the packer
+       discards. In case 14 the packer has aborted a message on ``s_axis1`` for a middle beat's
+       TKEEP and discards up to TLAST when the port reset cuts it. The last beat handed over had
+       no TLAST, but if a discard does not count as an open message, the marker is dropped, the
+       discard runs on through the source's next message, and that message is lost with no
+       count. Case 13, a marker during a session-end drain, reads the same two ways.
+     - low
+     - The design was right and the plan's second rule was worded wrongly. ``core_tvalid`` uses the
+       core side's own flag that the last beat handed over had no TLAST, which is the rule of Port
+       resets, so a marker behind a discard is offered and ends it. Plan changed in The ingress
+       crossing.
+     - ``test_ingress_crossing`` ``case_13_marker_during_session_drain`` and
+       ``case_14_port_reset_after_packer_abort`` (next message delivered whole),
+       ``test_ingress_crossing_rtl`` ``marker_passes_while_session_is_down`` and
+       ``port_reset_after_bad_keep_still_aborts``
+   * - P25
+     - A marker that a port reset makes owed during a flush is not covered by the rule that a
+       marker owed when a flush starts is forgotten. In case 26 the source flag of ``s_axis2``
+       is set when the flush starts, and its port reset during the flush finds it set, so a
+       marker is owed. Once the flush is done the marker is written into the empty FIFO ahead
+       of the new message, and the core side drops it, because the core reset cleared its
+       record of the last beat. The marker drop that The ingress crossing calls never reached
+       in the tests is therefore reached by case 26, and by every power-on whose source flag
+       starts set. No data is lost, but the plan does not say that this marker is written.
+     - low
+     - The design was right and the plan was silent. Every flush cycle clears a marker owed, and
+       a port reset once the port side has seen the flush owes none, because the flush cycle set
+       the drain flag. No marker is written after a flush, and the drop stays a guard that only an
+       upset reaches, now asserted. Plan changed in Port resets, The ingress crossing, Verification
+       and case 26.
+     - ``test_ingress_crossing`` ``case_26_port_reset_before_flush_seen`` (the marker owed, none
+       written), ``case_26_port_reset_during_flush`` and ``power_on_register_ones``, and the
+       checker's ``a_marker_never_dropped`` in every ingress run
+   * - P26
+     - The plan gives two accounts of the proofs. Verification says SymbiYosys proves
+       ``um_async_fifo`` with ``um_port_flush``, with the clocks, the core reset and late port
+       clocks free, that no data moves while a flush is pending and, as a bounded proof, that
+       both sides run again, and that the safety properties hold again with one copy free for a
+       cycle. Proof of the crossing FIFO says that ``make formal`` proves the FIFO alone with the
+       flush reduced to an assumed order of its zero inputs, that the phases are left to the
+       Murphi model, and that the upset proof is not built. It names no run-again property. A
+       verifier cannot tell which proofs exist or which gaps belong in the known issues.
+     - low
+     - Plan only. Verification now says what is proved and leaves the runs to Proof of the
+       crossing FIFO. ``um_async_fifo`` is proved alone by k-induction under an assumed order of
+       its zero inputs, which is not claimed for the egress core side writing before the port
+       side runs again (P23). ``um_port_flush`` has bounded proofs only, alone and with the FIFO,
+       at the depths given there. No proof shows that both sides run again, and the upset proof
+       is not built. The output table of The crossing FIFO, Resets, Ports and registers and cases
+       17, 18 and 27 were made to agree with the flush as built.
+     - ``make formal``'s task list read against Verification: ``async_fifo`` ``ingress``,
+       ``egress``, ``ingress_cover`` and ``egress_cover``, and ``port_flush`` ``order_bmc``,
+       ``order_run_bmc``, ``ingress_bmc`` and ``egress_bmc``
+   * - P27
+     - The marker's control parity bit can be read two ways. The marker is written "with zero
+       data and zero parity", and the core side checks the control parity at the head, markers
+       included. The marker's TKEEP (``0xFFFFFFFE``), TLAST and marker bit hold 33 ones, so with
+       even parity its control bit is one, as the 16 data parity bits of zero data are zero. An
+       entry written with all 17 parity bits at zero fails the head check, and every port reset
+       that cuts a message then raises ``TRANSMIT_STATE``. The plan names neither the parity's
+       sense nor the marker's control bit.
+     - low
+     - The design was right and the plan was silent. Both parities are even, and the marker's
+       control parity bit is one with zero data parity. Plan changed in The crossing FIFO and The
+       ingress crossing.
+     - The checker's ``a_marker_parity`` and ``a_no_fault`` in every ingress run, among them
+       ``test_ingress_crossing`` ``case_01``, and ``test_ingress_crossing_rtl``
+       ``port_reset_at_each_beat_40`` and ``_160``, which also fail on ``core_fault``
+   * - P28
+     - The plan does not say whether the ingress port register's valid flag is voted. The Flops
+       table counts the register as one 307-bit entry, and the upsets run does not list the flag.
+       With one copy, an upset that sets it after the register has written beat 3 of a 5-beat
+       message writes beat 3 again with its own good parities, and the far end delivers a 6-beat
+       message. An upset that clears it loses the beat, and with it the message's TLAST if it
+       was the last beat. Neither parity check can see a repeated or missing beat.
+     - low
+     - The design was right and the plan was silent. The valid flag sits with the port flags in
+       the voted port state. Plan changed in The ingress crossing, Flops and Verification (upsets).
+     - ``test_ingress_crossing_upsets`` ``port_register_valid_flipped`` (one copy set and cleared
+       60 times at 40, 80 and 160 MHz, streams checked) and ``copies``
+   * - P29
+     - ``R`` stepped one cycle after the reset edge, as ``S`` was set. A port at 40 MHz may have a
+       single edge while ``S`` is set at power-on, and its first stage may take ``S`` late there.
+       The bounded proof of the flush found a port side that left a port reset of three edges
+       after the reset edge with neither ``S`` nor the new ``R`` in view. It saw ``G = D = R`` in
+       power-on values and ran on power-on pointers (``a_port_moves_in_run`` at step 10 of
+       ``order_bmc``).
+     - high
+     - Built. ``R`` takes its step at the reset edge itself, and at every later core edge in
+       reset, whenever it equals ``G``. From the third port edge after the reset edge the port
+       side then sees ``S`` set or the stepped ``R``, whatever its synchronizers held at
+       power-on. Plan changed in Flush protocol (step 1 and the power-on rule).
+     - ``order_bmc`` in ``make formal`` (``a_port_moves_in_run``), which fails at step 10 on a
+       copy in which ``R`` steps one cycle after the reset edge. ``test_port_flush`` passes on
+       that copy, so only the proof covers this rule
+   * - P30
+     - A side that acts on its first view of the other side's phase can use a pointer that has
+       not crossed yet. P11 gave the port side a second view of ``G = D = R``, and the core side
+       needs one of ``D = R`` too. The port side launches ``D`` one cycle after its first zero,
+       and a port faster than ``clk`` can show the core side that ``D`` one core cycle before its
+       zeroed pointer. A core side that zeroed on its first view zeroed at the third core edge
+       after the port side's zero (``a_core_zero_settled``), and a port side that ran on its
+       first view moved at the third port edge after the core side's zero
+       (``a_port_run_settled``).
+     - medium
+     - Built. Each side acts on its second view in a row. The core side zeroes from the second
+       cycle in a row in which it sees ``D = R`` with ``S`` clear, and the port side runs from
+       the second cycle in a row in which it sees ``G = D = R`` with ``S`` clear. The core side's
+       zero then comes at the fourth core edge after the port side's last change or later, and
+       the port side's first move at the fourth port edge after the core side's zero or later,
+       which is the order that the FIFO's proof assumes. A single view in which the
+       synchronizers took ``S``, ``R`` and ``G`` a cycle apart cannot start a run either. Plan
+       changed in The crossing FIFO (``core_zero``, ``port_run``) and Flush protocol steps 3 and
+       4.
+     - The flush checker's ``a_core_zero_settled`` and ``a_port_run_settled`` in every run of
+       ``test_port_flush``, and their twins in ``order_bmc`` and ``order_run_bmc``. On a copy
+       that zeroes on the first view ``test_port_flush`` fails ``a_core_zero_settled``, and on
+       one that runs on the first view it fails ``a_port_run_settled``
+   * - P31
+     - A port side that ignores ``S`` runs before the core side has zeroed. With ``R`` three Gray
+       steps ahead of ``G``, from power-on values or after core resets that each come once the
+       core side has seen the answer to the last, a step of ``R`` lands on ``G`` for one cycle.
+       The port side steps ``D`` to that ``R``, sees ``G = D = R`` and writes against a read
+       pointer that the core side has not zeroed. The flush's Murphi model found this after
+       25,929 states (ingress, port clock running).
+     - medium
+     - Built. ``S`` stays in the protocol. The port side zeroes while it sees ``S``, ``D`` does not
+       step while it sees ``S``, and ``S`` clears only in the first cycle after the reset in which
+       ``R`` differs from both ``G`` and the ``D`` that the core side sees. Up to 160 MHz a copy
+       without ``S`` passed the unit test, but nothing shows that it always would, and ``S`` keeps
+       the rule from resting on the clock ratio. Plan changed in Flush protocol (steps 1 and 2 and
+       their reasons).
+     - ``make model`` (``port_flush_in``, ``port_flush_out``, ``port_flush_late_in`` and
+       ``port_flush_late_out``), and ``test_port_flush`` ``request_through_grant`` (``R`` three
+       steps ahead of ``G`` at power-on, resets of 6, 10 and 16 cycles, ports at 320, 160 and 80
+       MHz) with ``a_port_moves_in_run``. On a copy that ignores ``S`` the unit test fails only
+       at 320 MHz, above the port clock range
+   * - P32
+     - An output port reset while the closing beat after a flush is owed let the beat held
+       through the flush out. A 4-beat message on ``m_axis1`` has had beat 0 taken when ``rst_n``
+       falls, and beat 1 stays offered through the flush. ``m_axis1_rst_n`` then goes low before
+       the sink takes beat 1, and the sink forgets beat 0. Beat 1, offered after the reset,
+       starts a message that no closing beat ends, and the next session's first message is joined
+       to it. A first beat of the next message held through the flush, and a closing beat already
+       offered, go the same way.
+     - high
+     - Built. A port reset while the closing beat is owed or offered clears the output register's
+       valid flag together with the closing beat and counts nothing, because the held beat
+       belongs to a message that the core reset cut. Plan changed in Port resets and Core reset.
+     - ``test_egress_crossing`` ``port_reset_closing_owed`` at 40, 80 and 160 MHz (a middle beat
+       held with the closing beat owed, the closing beat offered, and a first beat of the next
+       message held, each cut by a two-cycle port reset, with no beat of the old session offered
+       after it, no drop counted and no closing beat)
+   * - P33
+     - A data bit of the ingress port register or FIFO flips. The crossing carries the parity
+       formed at the port to ``core_parity``, but ``um_packer_ingress`` has no input for it yet
+       and forms the parity again from ``core_tdata``. The flipped bit reaches the sequencer with
+       parity that matches it, and the far end delivers it with a good CRC. On the crossing's
+       unit testbench bit 77 of a middle beat, flipped in the port register at 80 MHz, reaches
+       the head of the packer's queue with parity formed from the flipped data.
+     - high
+     - open
+     - ``test_crossing_upsets`` ``ingress_data_bit_at_packer``, a strict expected failure until
+       the packer's port register takes ``core_parity`` with the beat, as What changes in
+       :doc:`port_clocks` plans for ``um_packer_ingress``. ``ingress_data_bit`` checks that the beat leaves the crossing
+       with the parity formed at the port and no ``core_fault``
+   * - P34
+     - An upset of the ingress FIFO head's TLAST or marker bit that lands late in the core cycle in
+       which the packer takes the beat reaches the packer's port register, the message open
+       copies and the read pointer copies through the head select (2.38 ns into the packer's
+       slots by the synthesis estimate) before the control parity reaches ``core_fault``, whose
+       path is not estimated. TLAST set on beat 4 of an 8-beat message splits the message in two
+       with good parity. The marker bit set on the first beat of a 4-beat message drops that
+       beat, and the packer sends the other three as a message. Neither raises a fault.
+     - medium
+     - open
+     - ``test_crossing_upsets`` ``ingress_tlast_in_take_window`` and
+       ``ingress_marker_in_take_window``, strict expected failures that hold the check at its
+       settled value for the cycle of the flip. ``ingress_tlast_in_take_cycle`` and
+       ``ingress_marker_in_take_cycle`` flip the same bits between edges, where ``core_fault``
+       must follow
+   * - P35
+     - An upset of the egress bank head that lands late in the port cycle of its move reaches the
+       output register through the select and the correcting XOR (about 1.9 ns) before the
+       syndrome and equality check (about 4.7 ns) holds the move, and all three copies take it.
+       Bit 77 of the row behind the offered beat, flipped in the port cycle in which the sink
+       takes that beat, is offered as a wrong row with no fatal cause.
+     - medium
+     - open
+     - ``test_crossing_upsets`` ``egress_row_bit_in_move_window``, a strict expected failure that
+       holds the check at its settled value for the cycle of the flip and runs without the egress
+       crossing's checker. ``test_egress_crossing`` ``upset_bank_bit`` flips the bit between edges
+   * - P36
+     - An upset of the egress bank head's TLAST that lands late in the port cycle of a drop read
+       reaches the drop flag through the select and the metadata correction before the equality
+       check holds the read. A port reset cuts an 8-row message after three beats. TLAST set on
+       the first row that the drop reads ends the drop early and offers the cut message's tail
+       as a message. TLAST cleared on the message's last row lets the drop run on past it and
+       drop the next message uncounted.
+     - medium
+     - open
+     - ``test_crossing_upsets`` ``egress_last_in_drop_window`` and
+       ``egress_last_row_in_drop_window``, strict expected failures that hold the check at its
+       settled value for the cycle of the flip and run without the egress crossing's checker.
+       ``egress_last_in_drop_cycle`` flips the first row's TLAST between edges, where the changed
+       syndrome must hold the read for a cycle
 
 Check bits in the RAMs
 ----------------------

@@ -59,28 +59,41 @@ crossing has a round trip of its own (see below).
 
 Long messages add a condition of their own, set by the round trip of the crossing. The packer works on
 one message of a class at a time and fills flits at about 29 bytes per core cycle, so it wants the 16
-beats of a 512-byte message within 17.7 core cycles. When it turns to the class, the FIFO (8 beats) and
-its ingress queue (3 beats) are full. The port can write the other 5 beats only after the packer's
-first reads have crossed to it through two synchronizer stages, and each of them then crosses back
-through two more before the packer can take it. Until the last beat arrives the flit buffer waits, and
-the packer does not pause the message unless the source has been dry for ``LIMITS.PAUSE_TIMEOUT`` (16
+beats of a 512-byte message within 17.7 core cycles. When it turns to the class, its 3-beat queue, the
+FIFO (8 beats) and the port register (1 beat) hold 12 beats, and 4 are still at the port. The port
+takes each of them only after one of the packer's reads has crossed to it through two synchronizer
+stages, the beat then waits a port cycle in the port register, and its write crosses back through two
+more stages before the packer can take it. Until the last beat arrives the flit buffer waits, and the
+packer does not pause the message unless the source has been dry for ``LIMITS.PAUSE_TIMEOUT`` (16
 cycles), so every cycle of waiting is idle time on the link.
 
 We counted the core cycles from the packer's first to its sixteenth beat of such a message with a
-short script that steps both clocks edge by edge. It models the two-flop synchronizers, the FIFO, the
-packer's port register and its 3-beat queue as in the RTL, and sweeps the port clock's phase in 64
+short script that steps both clocks edge by edge. It models the two-flop synchronizers with 1.25 ns
+of path into the first stage, the FIFO, the port register with its ready rule, and the packer's port
+register and 3-beat queue with its ready rule, as in the RTL, and sweeps the port clock's phase in 64
 steps. The script is a one-off check and is not kept. The right-hand column holds every pointer change
 one extra cycle, the worst case of the random extra cycle that ``um_sync`` adds in simulation.
 
-==========  ========================  =============================
-Port clock  Two-stage synchronizers   Every change one cycle late
-==========  ========================  =============================
-40 MHz      19 to 20 (mean 19.5)      22 to 23 (mean 22.5)
-50 MHz      16 to 18 (mean 16.9)      19 to 20 (mean 19.5)
-56 MHz      16                        18 to 19 (mean 18.3)
-60 MHz      16                        17 to 18 (mean 17.5)
-80 MHz      16                        16
-==========  ========================  =============================
+==========  ========================  =============================  ==========================
+Port clock  Two-stage synchronizers   Every change one cycle late    Unit test, random delay
+==========  ========================  =============================  ==========================
+40 MHz      21 to 23 (mean 21.7)      24 to 26 (mean 24.7)           21 to 24 (mean 22.2)
+50 MHz      18 to 19 (mean 18.6)      20 to 22 (mean 21.3)           18 to 21 (mean 19.8)
+56 MHz      17 to 18 (mean 17.4)      19 to 21 (mean 19.8)
+60 MHz      16 to 17 (mean 16.6)      18 to 20 (mean 19.0)           16 to 19 (mean 17.5)
+64 MHz      16 to 17 (mean 16.2)      18 to 19 (mean 18.4)
+68 MHz      16                        17 to 18 (mean 17.7)           16 to 18 (mean 16.8)
+74 MHz      16                        16 to 17 (mean 16.9)
+80 MHz      16                        16 to 17 (mean 16.2)           16
+==========  ========================  =============================  ==========================
+
+The last column comes from ``long_message`` in the crossing's unit test, which builds the same start
+24 times under ``UM_SYNC_RANDOM_DELAY`` and checks every count against the range of the other two
+columns. The register costs no cycle here. Without it the same script gives the same counts, because
+the beat it holds is written at once when the first read crosses. A longer path into the first stage
+adds up to about half a cycle (with 5 ns, the most that `Constraints`_ allow, every change late gives
+a mean of 19.6 at 60 MHz and 17.5 at 74 MHz). Messages of 12 beats or fewer are held whole when the
+packer turns to the class, so only messages of 385 to 512 bytes wait for the port.
 
 The output side has no such condition for a single message, because the receive RAM holds whole
 messages ahead of it, but it limits the rows per core cycle that one class gets. A bank slot is
@@ -106,18 +119,23 @@ Port clock  Plain, worst phase      Every change late, mean      Share at 68 byt
 Banks of 8 rows each would carry 1.0 rows per core cycle at 80 MHz even with every change late and
 give back the 79%, at 2,368 more flops per class. We keep banks of 4 rows.
 
-We therefore claim the target from 60 MHz, for traffic in which no class has more than the share of
-this table at its output port (which also keeps it within the input ports' shares above). At 60 MHz
-the message takes 16 cycles with plain synchronizers, and 17.5 on average even with every change
-late, within the 17.7 that the link needs. At 40 MHz it takes 19 to 20 cycles, which puts 512-byte
-traffic below 90%. A deeper FIFO would keep 40 MHz (12 entries give 16 cycles in the same count),
-but 16 entries of 307 bits, the next size that suits Gray pointers, come to 4,912 bits, over the
-4,096-bit limit for flop arrays, and a FIFO in two-port macros needs ten macros per port. A slower
-port still works, with nothing lost, but it is not measured against the target. An input port faster
-than 80 MHz gains nothing, because the packer takes at most one beat per core cycle from a class, as
-today, while an output port gains up to 160 MHz from its shorter round trip. The upper limit of
-160 MHz comes from timing alone. The port-side logic must close at 6.25 ns at the slow corner, and
-``make synth`` and the layout of the crossings (`Constraints`_) time it there.
+With synchronizers that take each change in time, which a real first stage does except for a change
+at its edge, a 512-byte message takes 16 to 17 cycles at 60 MHz, within the 17.7 that the link
+needs. With every change one cycle late it takes 18 to 20 (19.0 on average), so the claim from 60
+MHz no longer holds for long messages. The lowest port clock at which the message takes 17.7 cycles
+or fewer on average with every change late is 68 MHz, and from 74 MHz it does so in every phase. We
+therefore claim the target from 68 MHz at an input port, and from 60 MHz for messages of up to 384
+bytes, always for traffic in which no class has more than the share of the table above at its output
+port (which also keeps it within the input ports' shares above). At 40 MHz a 512-byte message takes
+21 to 23 cycles, which puts such traffic below 90%. A deeper FIFO would keep 40 MHz (with 12 entries
+the FIFO, the register and the queue hold the whole message), but 16 entries of 307 bits, the next
+size that suits Gray pointers, come to 4,912 bits, over the 4,096-bit limit for flop arrays, and a
+FIFO in two-port macros needs ten macros per port. A slower port still works, with nothing lost, but
+it is not measured against the target. An input port faster than 80 MHz gains nothing, because the
+packer takes at most one beat per core cycle from a class, as today, while an output port gains up
+to 160 MHz from its shorter round trip. The upper limit of 160 MHz comes from timing alone. The
+port-side logic must close at 6.25 ns at the slow corner, and ``make synth`` and the layout of the
+crossings (`Constraints`_) time it there.
 
 Where the crossings sit
 -----------------------
@@ -156,17 +174,18 @@ The crossing FIFO
 
 Each crossing is built from two library modules. ``um_async_fifo`` is the usual FIFO with Gray-coded
 pointers. Its storage is written on the writer's clock and read through a multiplexer on the
-reader's. Each side keeps its pointer in three copies, every copy crosses through its own ``um_sync``,
-and the three are voted after the synchronizers as in ``um_vote_reg``. A copy that an upset flips is
-outvoted and takes the vote back at the next edge, so one upset of a pointer or synchronizer flop
-cannot move, lose or duplicate an entry. The vote of three Gray values that lie at most two steps apart
-is one of them, so the vote also gives a value that the pointer held. Both sides see the other's
-pointer late, so the writer can find the FIFO full while it has room and the reader can find it empty
-while it holds data, but never the opposite. Overflow and underflow are impossible by construction,
-the proofs below show it, and nothing counts them. The FIFO has no reset. Each side zeroes its own
-pointer copies through its zero input (``write_zero``, ``read_zero``), moving no entry in that cycle,
-and its crossing flops may hold any value at power-on. The write side also gives its free entries
-(``write_free``), counted against the read pointer as it sees it.
+reader's. Each side keeps its pointer in three copies, every copy crosses through its own
+``um_sync``, and the three are voted after the synchronizers as in ``um_vote_reg``. A copy that an
+upset flips is outvoted and takes the vote back at the next edge, so one upset of a pointer or
+synchronizer flop cannot move, lose or duplicate an entry. The vote of three Gray values that lie at
+most two steps apart is one of them, so the vote also gives a value that the pointer held. Both
+sides see the other's pointer late, so the writer can find the FIFO full while it has room and the
+reader can find it empty while it holds data, but never the opposite. Overflow and underflow are
+impossible by construction, and nothing counts them. The FIFO's proof shows this for the order of
+zeros that it assumes (`Proof of the crossing FIFO`_). The FIFO has no reset. Each side zeroes its
+own pointer copies through its zero input (``write_zero``, ``read_zero``), moving no entry in that
+cycle, and its crossing flops may hold any value at power-on. The write side also gives its free
+entries (``write_free``), counted against the read pointer as it sees it.
 
 ``um_port_flush`` holds the phases of the `Flush protocol`_ for one port and tells each side when to
 zero its state and when it may move data. It is a module of its own so that the egress crossing's two
@@ -176,14 +195,19 @@ banks, its drop count and its stop flag share one flush.
 Output              Side   Asserted
 ==================  =====  ==========================================================================
 ``core_pending``    core   while ``S`` is set or ``R != G`` (the flush bit of ``PORT_STATUS``)
-``core_zero``       core   when the core side sees ``D = R`` with ``S`` clear and ``R != G``. It zeroes
-                           its pointers and counts and drops the contents (step 3)
-``core_run``        core   while ``S`` is clear and ``G = R``. Only then does the core side move data or
-                           use a crossed value
-``port_zero``       port   in every flush cycle of the port side. It stops data and zeroes its
-                           pointers, drop count and stop flag (step 2)
-``port_run``        port   from the second cycle in which the port side sees ``G = D = R`` with ``S``
-                           clear, while its port reset is high (step 4)
+``core_zero``       core   from the second cycle in a row in which the core side sees ``D = R``, while
+                           ``S`` is clear, ``R != G`` and its reset is high. It zeroes its pointers
+                           and counts and drops the contents (step 3)
+``core_run``        core   while ``S`` is clear, ``G = R`` and its reset is high. Only then does the
+                           core side move data or use a crossed value
+``port_pending``    port   whenever the port side does not see ``G = D = R`` with ``S`` clear
+``port_zero``       port   in every cycle in which the port side sees ``S`` or ``R != D`` and its port
+                           reset is high. It stops data and zeroes its pointers, drop count and stop
+                           flag (step 2), and on the ingress side the port register's valid flag and
+                           a marker owed
+``port_run``        port   from the second cycle in a row in which the port side sees ``G = D = R``
+                           with ``S`` clear (step 4). It is not gated with the port reset, because
+                           each crossing gates its handshakes with the port reset itself
 ==================  =====  ==========================================================================
 
 ========================  =====  ======================================================  ====  ==========
@@ -197,7 +221,7 @@ egress, each of 2 banks   4      row data 256 with 32 check bits, dword count 3 
 
 A write, two stages into the other domain, the read and two stages back take about 8 cycles at equal
 clocks, so a depth of 8 keeps one beat per cycle going and also meets the long-message condition from
-60 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
+68 MHz. TUSER does not exist at the inputs, and the output's TUSER bit is made on the port side, so
 neither FIFO carries it. The largest writable array is 2,456 bits, below 4,096, so every FIFO is
 built of flops. The smallest two-port macro of the PDK (``RM_IHPSG13_2P_64x32``) would need ten per
 ingress port and leave 56 of its 64 words unused.
@@ -217,10 +241,107 @@ The port side forms the parity of each 16-bit group of TDATA (``beat_parity()``)
 entry, and the packer's port register takes these 16 bits from the FIFO with the beat instead of
 forming them from the port. The sequencer checks them at its CRC input as today, so an upset of a
 stored beat anywhere from the port side on raises ``TRANSMIT_STATE``. One more parity bit covers
-TKEEP, TLAST and the marker. The core side checks it as the entry leaves the FIFO, and a failure
-raises ``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or TLAST would frame the message
-wrongly. How these control bits are grouped is left to the ingress crossing's design, and the figures
-here assume one bit.
+TKEEP, TLAST and the marker. Both parities are even, like the packer's, so a parity bit is one when
+the bits it covers hold an odd number of ones. The core side checks the control parity at the head
+of the FIFO, and a failure raises ``TRANSMIT_STATE`` in the same way, because a flipped TKEEP or
+TLAST would frame the message wrongly.
+
+The ingress crossing
+~~~~~~~~~~~~~~~~~~~~
+
+We keep the control bits under the one parity bit, so an entry has 307 bits. A 7-bit SEC code over
+them (313 bits) would correct a flipped TKEEP or TLAST, but the 256 data bits beside them only have
+parity, so an upset of a stored beat ends in ``TRANSMIT_STATE`` either way. The parity is a single
+XOR tree that sits beside the data path and never in front of it. The core side checks it in every
+cycle in which an entry is at the head of the FIFO, markers included, and registers the result as
+``core_fault``.
+
+A beat taken at the port goes into a port register first, with its data parity and control parity
+formed from ``s_axisN_tdata``, ``s_axisN_tkeep`` and ``s_axisN_tlast`` in the cycle of the handshake.
+The register is written into the FIFO in the next cycle, or later while the FIFO is full. The port's
+inputs therefore drive one register that can sit at the pins, and the 2,456 storage flops can be
+placed further in. A beat reaches the packer one port cycle later than with the FIFO alone.
+
+The register holds a ninth beat. An empty register always counts as room, and a full one only
+if the FIFO has room for its beat, so the ready flag for the next cycle is high when the register
+will be empty then (it is empty now, or its beat is written in this cycle and no beat is taken), or
+when the free count that the port side sees is larger than this cycle's write. Room only grows while
+the read pointer crosses, so the bound is safe. ``tready`` is therefore low only once the FIFO and
+the register hold nine beats that the packer could not take, however the source paces its beats.
+Take a packer that waits for credit and a source that offers beats 0 to 7 back to back and then
+pauses for a cycle. In the pause the register writes beat 7, which fills the FIFO, and is empty
+after it, so the flag stays high and beat 8 waits in the register. Counting the register only
+through the free count would leave ``tready`` low with eight beats held. In the unit testbench, with
+``UM_SYNC_RANDOM_DELAY``, a source that never waits and a packer that always takes, the port carried
+1.0 beats per port cycle at 40 MHz, 0.98 at 80 MHz and one beat per core cycle at 160 MHz.
+
+The register's valid flag sits with the port flags (ready, room, source open, marker owed and drain)
+in one register of three copies with a vote, which takes the vote back at every edge. A valid flag
+that one upset could set would write the register's beat a second time, and one that it could clear
+would lose the beat, and neither parity check sees a repeated or a missing beat. The 307 bits of
+the entry in the register have a single copy, because its parities cover them.
+
+In every flush cycle (``port_zero``) the port side clears the register's valid flag and a marker
+owed, together with its pointers, and sets the drain flag from the source flag. The ready flag of a
+flush cycle is computed low, but the one in force during the first flush cycle was computed a cycle
+earlier, so the port can still take a beat in that cycle. The beat enters the register and is cleared
+with it, so it goes with the flush like the beats in the FIFO, and if it had no TLAST the drain
+after the flush discards the rest of its message. At power-on the register and the port flags hold
+any value and the port reset holds them, and by the power-on rule (`Flush protocol`_) the first
+cycle after the reset is a flush cycle, so nothing of them reaches the FIFO.
+
+The marker is written as the abort beat it may become (TLAST, TKEEP ``0xFFFFFFFE``, zero data and
+zero data parity), so the core side only chooses between offering it and dropping it. TKEEP, TLAST
+and the marker bit hold 33 ones, so the marker's control parity bit is one, and the head check
+passes it like a beat. The marker goes through the port register like a beat (`Port resets`_). A
+port reset during the drain after a flush owes no marker, because the flush has already lost that
+message, and neither does one during a flush once the port side has seen it, because the first flush
+cycle set the drain flag. A marker that a port reset owes before the port side sees the flush is
+cleared by the first flush cycle after the reset, or, if the reset ends before the port side sees
+the flush, written into the FIFO and dropped with it. A marker is therefore only written behind a
+beat of the message it closes, and it reaches the head only after that beat has been handed over, so
+the core side offers every marker as the abort beat. The drop is a guard that only an upset can
+reach, and the crossing's checker asserts that it is never taken otherwise. ``tready`` follows the
+session level up to one core cycle and four port cycles late, because the crossing registers
+``session`` in three copies before they cross, as it must for a value that comes from a vote.
+
+The core side has no output register. The FIFO's head, selected by the voted read pointer, drives
+``core_tdata``, ``core_tkeep``, ``core_tlast`` and ``core_parity`` straight into the packer's port
+register. ``core_tvalid`` is formed from the head's marker bit and a flag of the core side that the
+last beat handed over had no TLAST, kept in three copies with a vote and cleared by ``core_zero``.
+This is the rule of `Port resets`_, and it does not look at the packer's state. A marker behind a
+message that the packer is discarding, because it aborted the message for its TKEEP or length or
+because a session ended, is still offered as the abort beat and ends the discard (cases 13 and 14).
+These nets stay inside the block, so we time them from flop to flop through the packer's port
+register at 12.5 ns and not against the 40% port budget. A layout of ``um_port_crossings`` as a unit
+must give its ``core_*`` pins an internal budget for the same reason.
+
+We estimated both sides with Yosys through the flow's synthesis script and OpenSTA at the slow
+corner, on a wrapper of the crossing and the packer's port register. The run takes the port budget
+and 0.35 ns of clock uncertainty, keeps every copy of a voted value apart, repairs fanout before
+placement and has no wires. The estimate is a one-off check and is not kept.
+
+========================================================  ==========  =========  =======
+Worst path                                                Budget      Arrival    Slack
+========================================================  ==========  =========  =======
+``s_axisN_tkeep`` through the control parity into the     6.25 ns     3.80 ns    1.90 ns
+port register (2.5 ns input delay)
+``s_axisN_tdata`` through the data parity into the        6.25 ns     3.42 ns    2.28 ns
+port register
+``s_axisN_rst_n`` (1.25 ns input delay) to ``tready``     40% output  1.45 ns    1.95 ns
+port flush state to the voted ready flag                  6.25 ns     2.61 ns    3.10 ns
+read pointer through the head select into the packer's    12.5 ns     3.44 ns    8.49 ns
+slot parity
+``rows_available`` (5.0 ns input delay) through the       12.5 ns     6.52 ns    5.43 ns
+packer's ready into the read pointer
+FIFO storage into the packer's slots                      12.5 ns     2.38 ns    9.92 ns
+                                                          max delay
+crossing flop into a first synchronizer stage             5.0 ns      0.26 ns    4.53 ns
+                                                          max delay
+========================================================  ==========  =========  =======
+
+Every path between the two clocks ends at a first synchronizer stage or starts at the FIFO
+storage.
 
 Egress rows and their check bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -256,6 +377,29 @@ when its write pointer step reaches the second synchronizer stage, which is at l
 after it was written (`Constraints`_), so its syndrome is in the register by then and the row moves
 at the next edge, as it would with the decode in one cycle.
 
+A synthesis-only estimate of the egress crossing as built agrees with these figures (``make
+egress-timing``, outside CI). Yosys maps the crossing with the flow's speed script onto the
+slow-corner library, and OpenSTA times it without wires, with 0.35 ns of clock uncertainty and the
+port budget. The port side is timed at 6.25 ns and the core side at 12.5 ns.
+
+=============================================================  =======  ==========
+Path                                                           Arrival  Slack
+=============================================================  =======  ==========
+read pointer copy, bank select, syndrome and equality check    4.69 ns  0.95 ns
+into the read pointers and port state
+port state or syndrome register into the output register       3.54 ns  2.15 ns
+(select and correction)
+bank head into a syndrome register                             3.00 ns  2.66 ns
+output register to ``m_axisN_tkeep`` (40% output budget)       1.62 ns  1.78 ns
+``m_axisN_rst_n`` to ``m_axisN_tvalid`` (20% input budget)     1.95 ns  1.45 ns
+``m_axisN_tready`` into the output register (40% input         3.86 ns  1.83 ns
+budget)
+core side, register to register                                2.47 ns  9.48 ns
+=============================================================  =======  ==========
+
+Wires are left out, so the output paths in particular are far shorter than in a layout, and the
+layout of ``um_port_crossings`` stays the sign-off for them.
+
 A single upset on the egress path changes nothing at the port:
 
 ==============================================  ==================================================
@@ -286,7 +430,8 @@ metadata of a row while it waits, or a row that landed poisoned. Once such a row
 its bank shows it, the port side runs and the current syndrome equals the registered one, the port
 side sets its stop flag. The flag sits in the port state's vote register and is cleared only by
 ``port_zero``, and the equality keeps an upset of the syndrome register or a slot not yet written
-from setting it. Each copy of the
+from setting it. The flag is set while the beat ahead of the row may still be offered, so
+``RECEIVE_STATE`` can come before the sink takes that beat. Each copy of the
 flag crosses through its own ``um_sync``, and the core side votes them and raises ``RECEIVE_STATE`` in
 every cycle in which the flag is set and ``core_run`` is high. This takes the place of today's report
 of an uncorrectable ring head. It comes a few core cycles after the row reaches the head, which
@@ -298,6 +443,134 @@ cannot be trusted. ``rst_n`` then flushes the row with the rest of the bank and 
 the sink had the message open, the port closes it with the TUSER beat (`Core reset`_), where today
 the message never shows TLAST.
 
+Upsets in the crossings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We read every flop of ``um_sync``, ``um_async_fifo``, ``um_port_flush``, both crossings and
+``um_egress_port`` for what one upset of it does. Most are kept in three copies that take the vote
+back at every edge, so an upset is outvoted and gone after one edge of its own clock. The few
+single flops are covered by parity or check bits, or only report status. The table gives the flop,
+its copies, the effect of one upset that lands between edges and the cases that flip it. In the
+case names ``N`` stands for a port clock of 40, 80 or 160 MHz.
+
+============================  ======  ============================================  ================================================
+Flop or field                 Copies  One upset                                     Flipped by
+============================  ======  ============================================  ================================================
+FIFO pointer copies           3       outvoted on its own side and, through its     ``upsets_ingress`` and ``upsets_egress`` of the
+                                      own synchronizer, on the other                FIFO, ``copies_upsets_at_N`` (ingress),
+                                                                                    ``traffic_upsets_N`` (egress)
+pointer synchronizer stages   3       outvoted after the second stage for one or    the FIFO's upset cases,
+                                      two reader cycles                             ``ingress_pointer_synchronizers_traffic_at_N``,
+                                                                                    ``egress_other_copies``
+flush core copies             3       ``S``, ``R``, ``G`` and the core side's two   ``upsets_in_run`` and ``upsets_in_flush`` of the
+                                      flags are outvoted, so no flush starts or     flush (``S``, ``R`` and ``G`` only),
+                                      ends                                          ``copies_upsets_at_N``, ``egress_other_copies``
+flush port copies             3       ``D`` and the port side's two flags are       as above
+                                      outvoted, as is every phase synchronizer
+                                      stage
+ingress port register entry   1       a data bit leaves the crossing with its old   ``control_parity_upsets_at_N`` (control parity
+                                      parity in ``core_parity``, but the packer     bit), ``ingress_data_bit``,
+                                      forms parity anew over the flipped data (see  ``ingress_data_bit_at_packer`` (expected
+                                      below). A control bit raises ``core_fault``   failure), ``ingress_marker_on_first_beat``
+                                      at the FIFO's head. A marker bit set on a
+                                      first beat drops that beat there, with
+                                      ``core_fault`` in the same cycle
+ingress FIFO entry            1       as the port register entry. TLAST of a        ``ingress_stored_tlast``,
+                                      middle beat reaches the packer set, with      ``ingress_tlast_in_take_cycle``,
+                                      ``core_fault`` by the next core cycle         ``ingress_marker_in_take_cycle``. TKEEP bits are
+                                                                                    read, not flipped
+ingress port flags            3       outvoted, the port register's valid flag too  ``copies_upsets_at_N``,
+                                                                                    ``port_register_valid_flipped_upsets_at_N``
+ingress session, reset, open  3       the session, port reset and message open      ``copies_upsets_at_N``
+                                      flags and their synchronizers are outvoted.
+                                      The port reset level only feeds ``IN_RESET``
+ingress ``fault_q``           1       ``core_fault`` for one core cycle with        ``ingress_fault_flag``
+                                      nothing wrong, so the link fails
+egress bank entry             1       corrected as the row moves. In the port       ``upset_bank_bit``, ``upset_in_flush``,
+                                      cycle of a move or a drop read the changed    ``egress_last_in_drop_cycle``,
+                                      syndrome holds it one cycle                   ``traffic_upsets_N``
+egress syndrome register      1       holds the move or drop read one port cycle    ``upset_syndrome_and_pointers``,
+                                      and never sets the stop flag                  ``upset_two_bits_stop``
+egress port state             3       outvoted. The copies of the stop flag and     ``upset_output_copies``, ``upset_in_flush``,
+                                      drop count cross on their own and are voted   ``traffic_upsets_N``
+                                      on the core side
+egress output register        3       outvoted, also during a port reset            ``upset_output_copies``,
+                                                                                    ``upset_in_long_port_reset``
+egress drop count and stop    3       synchronizer stages and the core copy of the  ``traffic_upsets_N`` (drop count stages),
+                                      drop count are outvoted                       ``egress_other_copies``
+egress port reset status      1       the flop or one of its two synchronizer       ``egress_port_reset_status``
+                                      stages makes ``core_port_reset`` show a port
+                                      reset for up to four core cycles, which only
+                                      ``OUT_RESET`` reads
+============================  ======  ============================================  ================================================
+
+The random delay of ``um_sync`` adds flops only under ``UM_SYNC_RANDOM_DELAY`` in simulation, so
+they are not in the table.
+
+One row fails today. The plan has the packer's port register take the data parity from the
+crossing (`What changes`_), but ``um_packer_ingress`` has no input for it yet and still forms the
+parity from ``core_tdata``. A data bit that flips in the ingress port register or FIFO
+therefore reaches the sequencer with parity that matches it, and the far end accepts it with a
+good CRC. ``ingress_data_bit_at_packer`` shows this on the crossing's unit testbench and is kept
+as an expected failure until the packer takes the parity.
+
+Several rows end in a fatal cause rather than in nothing, and two of them need care. A spurious
+``core_fault`` from ``fault_q`` fails the link although nothing was wrong. A control bit of an
+ingress entry misframes the message that the packer takes, or drops a first beat, and
+``core_fault`` only reports it. The packer forms parity of its own over the bits it took and plans
+from them, so the fault must reach the packer's flag of a failing plan by the edge that captures
+the first plan made from the beat, as the packer's own port register checks do
+(:doc:`specification`, Single upsets). The crossing's unit testbench shows the fault, and no run
+yet shows the flag. The egress port reset status has one copy where the ingress has three, so one
+upset can show a port reset in ``PORT_STATUS`` that did not happen.
+
+The table holds for an upset that lands between the edges. An upset late in a cycle can reach a
+register through a short path before a check on a longer path from the same flop has seen it.
+The storage of both FIFOs is written on one clock and read on the other, so such an upset lands
+between a writer's edge and the reader's edge, and the register that takes it may be voted. We
+found four such windows. A zero-delay simulation cannot land an upset between two paths of one
+cycle, so five cases flip the bit in the cycle and hold the check at its settled value for that
+cycle through a forceable net. Each fails and is kept as a strict expected failure. Without the
+held check the same flips are caught (``upset_bank_bit``, ``egress_last_in_drop_cycle``,
+``ingress_tlast_in_take_cycle`` and ``ingress_marker_in_take_cycle``). The egress cases run without
+the egress crossing's checker, because its row-order assertion would stop the run at the escaped
+row before the scoreboard names it.
+
+================  ============================================  ======================  ================================  ==================================
+Window            Short path                                    Check that misses       Outcome                           Case
+================  ============================================  ======================  ================================  ==================================
+egress move       bank head in the port cycle of its move,      syndrome and equality   a wrong row offered, with no      ``egress_row_bit_in_move_window``
+                  through the select and correcting XOR into    check, about 4.7 ns     fatal cause
+                  the output register, about 1.9 ns
+egress drop read  bank head's TLAST in the cycle of a drop      syndrome and equality   the drop ends early and offers    ``egress_last_in_drop_window``,
+                  read, through the select and metadata         check                   the cut message's tail as a       ``egress_last_row_in_drop_window``
+                  correction into the drop flag                                         message, or goes on past TLAST
+                                                                                        and drops the next message
+                                                                                        uncounted
+ingress take      FIFO head's TKEEP, TLAST or marker in the     control parity into     a message split or joined, or a   ``ingress_tlast_in_take_window``,
+                  core cycle of the packer's take, through the  ``fault_q``, not        first beat dropped, with good     ``ingress_marker_in_take_window``
+                  head select into the packer's port register   estimated               parity and no fault
+                  (2.38 ns into its slots), the message open
+                  copies and the read pointer copies
+egress syndrome   syndrome register in the port cycle of a      equality check from     none while the equality is the    read, not tested
+                  move, through the correction into the output  the same register       shorter path. Otherwise a row
+                  register (about 2.8 ns) and the correctable   (about 2.0 ns)          moves uncorrected or the class
+                  flag into the stop flag                                               stops with ``RECEIVE_STATE``
+================  ============================================  ======================  ================================  ==================================
+
+The path figures are the synthesis estimates above, without wires, and no run measures the
+difference between two paths, so the width of each window is not known. Pointers, phases, flags
+and drop counts have no such window. A copy that an upset flips in the writer's domain stays wrong
+until the next edge of its own clock, which a reader at 160 MHz samples up to four times from a
+writer at 40 MHz, and its synchronizer carries it two reader cycles more. It is still one copy of
+three. Two good copies are at most one Gray step apart, and the bitwise majority of two such
+values and any third value is one of the two, so the vote always gives a value that was held.
+
+An upset flipped by a test must land at a falling edge of its own clock, before the bench samples
+the handshakes for the coming edge. A flip later in the cycle can complete a handshake that the
+bench has already judged idle, and the scoreboard then reports a lost beat that the port never
+lost. We met this with a pointer synchronizer flipped mid-cycle at 40 MHz.
+
 Flops
 ~~~~~
 
@@ -305,7 +578,9 @@ Flops
 Item, per class                                                                 Flops
 ==============================================================================  ============
 ingress storage (8 x 307)                                                       2,456
-ingress pointers, synchronizers, flush phases and port flags, in three copies   about 165
+ingress port register (307)                                                     307
+ingress pointers, synchronizers, flush phases, port flags and the port          about 165
+register's valid flag, in three copies
 egress storage, two banks (8 x 296)                                             2,368
 egress output register, three copies of TDATA, dword count, TLAST and TUSER     783
 egress syndrome registers, one per bank                                         72
@@ -313,10 +588,10 @@ egress pointers, synchronizers, flush phases, drop count, stop flag and port    
 state, in three copies
 output FIFO that the egress crossing replaces (ring 1,184, stage 780, head,     -1,982
 count and valid 18)
-whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 16,500
+whole block, four classes with ``PORT_STATUS``, ``EGRESS_DROPS`` and cause 11     about 17,700
 ==============================================================================  ============
 
-That is about 32% more flops than the 50,920 of the latest ``make synth`` of the whole design
+That is about 35% more flops than the 50,920 of the latest ``make synth`` of the whole design
 (README, Measured results). Merging the ingress FIFO with the packer's 3-beat queue would save about
 800 flops per port, but it changes the packer and is left for later.
 
@@ -324,9 +599,31 @@ Latency
 ~~~~~~~
 
 Each direction adds two synchronizer stages, the step that uses the pointer and up to one cycle of
-phase. A beat reaches the packer's port register 3 to 4 core cycles later than today, and a row
-reaches ``m_axisN_tvalid`` 3 to 4 port cycles later (up to 100 ns at 40 MHz). No target covers the
-latency from port to port.
+phase. Today the packer's port register takes a beat at the edge of its handshake. Now the port
+register takes it there and writes it into the FIFO one port cycle later. The first core edge after
+that write, at most one core cycle later, loads the first synchronizer stage, the next edge loads the
+second, and the edge after that loads the packer's port register from the FIFO's head. A beat
+therefore reaches the packer's port register one port cycle and just over 2 to 3 core cycles later
+than today, plus the path into the first stage, and up to 4 core cycles with a first stage that takes
+the write a cycle late. The egress crossing counts in the same way in port cycles. Today a landed row
+can be offered from its landing edge. Now the row is offered from the second port edge after the
+one that loads its write into the first stage, so ``m_axisN_tvalid`` rises just over 2 to 3
+port cycles after the row lands (50 to 75 ns at 40 MHz, plus the path), and up to 4 (100 ns) with a
+late first stage. No target covers the latency from port to port.
+
+``latency`` in the ingress crossing's unit test measures single beats through an idle crossing, from
+the handshake at the port to the edge at which the packer's port register takes the beat, with and
+without ``UM_SYNC_RANDOM_DELAY``. The simulation has no path into the first stage.
+
+==========  ========================  ==================  ========================
+Port clock  Bound, plain (late)       Measured, plain     Measured, random delay
+==========  ========================  ==================  ========================
+40 MHz      50 to 62.5 (75) ns        50.5 to 53.8 ns     50.2 to 74.3 ns
+80 MHz      37.5 to 50 (62.5) ns      37.5 to 49.9 ns     38.0 to 62.4 ns
+160 MHz     31.3 to 43.8 (56.3) ns    32.8 to 42.9 ns     32.8 to 55.4 ns
+==========  ========================  ==================  ========================
+
+The egress latency is not measured yet.
 
 The credit loop does not change, because credit is consumed after the ingress FIFO and returned before
 the egress FIFO, and the ACK and NAK round trip does not pass through the message ports. The release
@@ -342,13 +639,14 @@ reset the source or sink on the other side. The block takes the first beat after
 first beat of a message and expects the sink to have forgotten a message it had partly received.
 
 We keep one rule. Only a core reset flushes a FIFO, and a port reset never moves a pointer that the
-other side reads. While a port reset is low, the port side's crossing logic holds (it moves no data,
-zeroes nothing and leaves ``D`` alone), and the port acts in band once the reset ends. Only the port
-side's view of its neighbour changes during the reset. The reset clears the flag that the source or
-sink has a message open, and while a flush is pending it also clears the output register's valid
-flag (`Port resets`_). A port reset loses exactly the message it cut, and the reference model can
-predict the loss from the port's own handshakes. A message is counted at most once, in
-``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far end after a core reset, never in two of them.
+other side reads. While a port reset is low, the port side moves no data and its flush logic holds
+(it zeroes nothing and leaves ``D`` alone), but its view of the core side goes on, so the port acts
+in band once the reset ends. The reset clears the flag that the source or sink has a message open,
+and while a flush is pending or the closing beat after one is owed, it also clears the output
+register's valid flag (`Port resets`_). A port reset loses exactly the message it cut, and the
+reference model can predict the loss from the port's own handshakes. A message is counted at most
+once, in ``INGRESS_ABORTS``, ``EGRESS_DROPS`` or at the far end after a core reset, never in two of
+them.
 
 ======================  ===============================================  ============================  ==========================
 Reset alone             At the ports                                     Lost                          Counted
@@ -385,31 +683,46 @@ Port resets
 ~~~~~~~~~~~
 
 While ``s_axisN_rst_n`` is low, ``s_axisN_tready`` is low and the FIFO keeps its pointers and
-contents. The port side keeps a flag that its source has a message open (the last beat taken had no
-TLAST). If it was set when the reset came, the port side writes one entry with the reset marker set
-in the first cycle after the reset in which the FIFO has room, before it takes any beat. The reset
-clears the flag, because the source has forgotten the message, and with it a drain owed after a core
-reset (`Core reset`_). The core side hands every beat ahead of the marker to the packer. If the last
-beat handed over had no TLAST, the core side hands over an abort beat in place of the marker, with
-TLAST set, TKEEP ``0xFFFFFFFE`` and zero data. Otherwise the marker is dropped. The packer treats
-the abort beat by its existing rules. If the message is open, the beat is a last beat whose TKEEP is
-not a run of whole dwords, so the packer aborts the message and counts it. If the packer is already
-discarding the message, because it aborted it for a TKEEP or length violation or because a session
-ended, the beat only ends the discard and nothing more is counted. A marker still owed when a flush
-starts is forgotten, because the flush closes every message.
+contents. The port register keeps its beat too, because the crossing logic holds. The port side keeps
+a flag that its source has a message open (the last beat taken had no TLAST). If it was set when the
+reset came, a reset marker is owed, and the port side takes no beat until the marker has entered the
+port register. The reset clears the flag, because the source has forgotten the message, and with it
+a drain owed after a core reset (`Core reset`_).
+
+The marker goes through the port register like a beat. A beat taken in the cycle before the reset is
+still in the register when the reset ends, and it is written into the FIFO first, so the marker
+follows every beat taken. The marker enters the register in the first cycle after the reset in which
+the register will be free at the next edge, which is at once when the register is empty or the FIFO
+has room for its beat. Take case 1, where beat 1 was taken at the edge before the reset. In the first
+cycle after the reset beat 1 is written into the FIFO and the marker enters the register, and the
+marker is written a cycle later. With a full FIFO and a ninth beat in the register (case 3), the
+packer must take one beat before the register's beat moves and the marker enters the register, and
+a second before the marker moves and ``tready`` can rise. Clearing the register at a port reset
+instead would lose a TLAST beat taken just before it (case 2) and join the message to the next one.
+
+The core side hands every beat ahead of the marker to the packer. If the last beat handed over had
+no TLAST, the core side hands over an abort beat in place of the marker, with TLAST set, TKEEP
+``0xFFFFFFFE`` and zero data. Otherwise the marker is dropped, which only an upset can bring about
+(`The ingress crossing`_). The packer treats the abort beat by its existing rules. If the message is
+open, the beat is a last beat whose TKEEP is not a run of whole dwords, so the packer aborts the
+message and counts it. If the packer is already discarding the message, because it aborted it for a
+TKEEP or length violation or because a session ended, the beat only ends the discard and nothing
+more is counted. A marker owed is forgotten in every flush cycle, because the flush closes every
+message, and that includes a marker owed to a port reset that started before the port side saw the
+flush.
 
 While ``m_axisN_rst_n`` is low, ``m_axisN_tvalid`` is low. The port side keeps a flag that its sink
 has a message open (the sink took a beat without TLAST and has not been reset since). A port reset
-clears it, and if it was set, the port side was running (it saw ``G = D = R``) and no closing beat
-was owed, the reset counts one dropped message at once and starts a drop. The drop discards the beat
-in the output register and then every row read from the banks through the check of `Egress rows and
-their check bits`_, until it has discarded one with TLAST. If the sink had no message open, nothing
-is dropped and the first cycle after the reset offers the beat that the output register holds, the
-first of the next message. The rows of a dropped message were freed as they left the RAM, so credit
-is not affected. The count is a 3-bit Gray counter kept in three copies, each crossing to the core
-through its own ``um_sync`` and voted there. It cannot alias, because each counted message takes a
-port at least two of its own cycles (a reset and a taken beat), so the counter moves at most once
-per core cycle even at 160 MHz.
+clears it, and if it was set, the port side was running (``port_run``) and no closing beat was owed
+or offered, the reset counts one dropped message at once and starts a drop. The drop discards the
+beat in the output register and then every row read from the banks through the check of
+`Egress rows and their check bits`_, until it has discarded one with TLAST. If the sink had no
+message open, nothing is dropped and the first cycle after the reset offers the beat that the output
+register holds, the first of the next message. The rows of a dropped message were freed as they left
+the RAM, so credit is not affected. The count is a 3-bit Gray counter kept in three copies, each
+crossing to the core through its own ``um_sync`` and voted there. It cannot alias, because each
+counted message takes a port at least two of its own cycles (a reset and a taken beat), so the
+counter moves at most once per core cycle even at 160 MHz.
 
 A port reset while a flush is pending counts nothing and starts no drop, because the port side is
 not running. In every cycle of the reset in which the port side sees the flush pending, it clears
@@ -417,6 +730,18 @@ the output register's valid flag and a closing beat owed. The core reset has alr
 the register holds, and a beat held for the sink belongs to a message that the sink has now
 forgotten. Offered after the reset, it would give a sink that had taken the head of a message its
 tail as a whole message (case 25).
+
+The same holds after the flush for as long as the closing beat is owed, that is until the sink
+takes the beat held through the flush. A port reset in that time clears the valid flag together
+with the closing beat and counts nothing, because the held beat belongs to a message that the core
+reset cut. Take a 4-beat message on ``m_axis1`` of which the sink has taken beat 0 when ``rst_n``
+falls, with beat 1 held through the flush. If ``m_axis1_rst_n`` goes low before the sink takes
+beat 1 and beat 1 were offered after the reset, it would start a message that no closing beat
+ends, and the next session's first message would be joined to it. A held first beat of the next
+message goes the same way, as does a closing beat already offered.
+
+A drop that a port reset starts discards the beat in the output register in the first cycle of
+the reset and reads rows from the banks only after the reset has ended, one per port cycle.
 
 Take an 8-beat message on ``m_axis1`` of which the sink has taken beats 0 to 2. A one-cycle port reset
 counts the message and starts the drop, which discards beats 3 and 4 from the FIFO. If ``rst_n`` now
@@ -473,116 +798,191 @@ Flush protocol
 
 A flush uses a request phase ``R``, a grant phase ``G`` and a start flag ``S`` in the core domain and a
 done phase ``D`` in the port domain. The phases are 2-bit Gray values (``00``, ``01``, ``11``, ``10``)
-and move only one step at a time, so each crossing sees a value that was held. ``S`` is set by every
-core cycle in which the crossing's core side is in reset, which follows ``rst_n`` two cycles late
-(`Core reset`_). A flush is pending while ``S`` is set or ``R != G``. ``R``, ``G``, ``S`` and ``D`` are
-each kept in three copies in ``um_port_flush``, every copy crosses through its own ``um_sync``, and the
-copies are voted after it, so one upset of a phase, of ``S`` or of a synchronizer flop neither starts
-nor ends a flush.
+and move at most one step per cycle of their own clock, so each crossing sees a value that was held.
+``S`` is set by every core cycle in which the crossing's core side is in reset, which follows ``rst_n``
+two cycles late (`Core reset`_). A flush is pending while ``S`` is set or ``R != G``. ``R``, ``G``,
+``S`` and ``D`` are each kept in three copies in ``um_port_flush``, every copy crosses through its own
+``um_sync``, and the copies are voted after it, so one upset of a phase, of ``S`` or of a synchronizer
+flop neither starts nor ends a flush. ``R`` and ``G`` keep their values through a core reset, which
+only sets ``S``, and ``D`` keeps its value through a port reset.
 
-1. While ``S`` is set, ``R`` takes one Gray step in every cycle in which it equals ``G`` or the ``D``
-   that the core side sees. ``S`` clears in the first cycle after the core side's reset ends in which
-   ``R`` differs from both. A reset while a flush is pending therefore starts a new flush only if the
-   port side had already answered the old one.
-2. ``S`` crosses to the port side. While the port side sees ``S``, or sees ``R != D``, it stops moving
-   data and zeroes its pointers, drop count and stop flag in every cycle (``port_zero``). From the
-   cycle after it first zeroed them, and while it does not see ``S``, ``D`` takes one Gray step per
-   cycle until it equals ``R``.
-3. The core side sees ``D = R`` with ``S`` clear, zeroes its pointers and its copy of the drop count,
-   and drops the contents (``core_zero``). One cycle later it sets ``G = R``, and it moves data again
-   from the next cycle (``core_run``).
-4. The port side moves data again from the second cycle in which it sees ``G = D = R`` and ``S``
-   clear (``port_run``).
+1. At the reset edge, and at every later core edge in reset, ``S`` is set and ``R`` takes one Gray step
+   if it equals ``G``. Once the reset has ended, and while ``S`` is set, ``R`` takes one step in every
+   cycle in which it equals ``G`` or the ``D`` that the core side sees, and ``S`` clears in the first
+   cycle in which ``R`` differs from both. A reset while a flush is pending therefore starts a new
+   flush only if the core side had already seen the port side's answer to the old one.
+2. While the port side sees ``S``, or sees ``R != D``, it stops moving data and zeroes its pointers,
+   drop count and stop flag in every cycle (``port_zero``). From the cycle after its first zero, and
+   while it does not see ``S``, ``D`` takes one Gray step per cycle until it equals ``R``.
+3. The core side zeroes its pointers and its copy of the drop count and drops the contents
+   (``core_zero``) from the second cycle in a row in which it sees ``D = R`` with ``S`` clear, for as
+   long as ``R != G``. From the cycle after its first zero ``G`` takes one Gray step per cycle until it
+   equals ``R``, and the core side moves data again from that cycle on (``core_run``, which also needs
+   its reset high).
+4. The port side moves data again from the second cycle in a row in which it sees ``G = D = R`` with
+   ``S`` clear (``port_run``). ``port_pending`` is high whenever it does not see that.
 
-Every signal that crosses is a flop output, and a phase changes at least one cycle after the
-pointers it vouches for have settled, so with the delay rule under `Constraints`_ a side that sees
-the new phase also sees the settled pointers. The simulation and proof models of ``um_sync`` may
-take any changed input one cycle late, which a real first stage does only for an input that changes
-at its edge. In those models a port slower than ``clk`` can see ``G``, launched one core cycle after
-the core side zeroed its write pointers, one port cycle before it sees the zeroed pointers, and a
-port side that ran at once would move rows of its banks from before the flush. Hence the second
-cycle in step 4. The core side uses no crossed value until two cycles after it sees ``D = R``, which
-covers its own late cycle. ``S`` holds the port side off while ``R`` is still stepping, because a
-step can pass through ``G``. Outside flush cycles every Gray pointer, phase and drop count changes
-by at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
+Take a one-cycle reset with both clocks at 80 MHz and ``R = G = D = 01``. At the reset edge ``S`` is
+set and ``R`` steps to ``11``, and ``S`` clears at the next edge. The port side sees ``S`` or the new
+``R`` two or three port edges after the reset edge, zeroes, and one cycle later steps ``D`` to ``11``.
+The core side sees that ``D`` two or three core edges later, zeroes from its second view and steps
+``G`` to ``11`` one cycle after that, when it runs again. The port side sees ``G`` two or three port
+edges later and runs from its second view.
+
+The waits and holds in these steps have these reasons:
+
+* Every signal that crosses is a flop output, but a first synchronizer stage can take its input one
+  cycle late. The core side launches ``G`` one cycle after it zeroed its pointers, and a port slower
+  than ``clk`` can still see that ``G`` one port cycle before the zeroed pointers. The second view in
+  step 4 covers it. In the same way the port side launches ``D`` one cycle after its first zero, and
+  a port faster than ``clk`` can show the core side that ``D`` one core cycle before its zeroed
+  pointer, which the second view in step 3 covers. With both views the core side zeroes at the
+  fourth core edge after the port side's pointer last changed or later, and the port side moves at
+  the fourth port edge after the core side's zero or later, which is the order that the crossing
+  FIFO's proof assumes (`Proof of the crossing FIFO`_).
+* The port side acts at once on ``S`` or a new ``R``. It stops in the cycle after its view changes,
+  which keeps the closing bound of `Core reset`_: it moves no data at the fifth port edge after the
+  reset edge or later while the flush is pending. A view in which ``S``, ``R`` and ``G`` disagree for a
+  cycle, because their synchronizers took them one cycle apart, cannot start a run, because a run
+  needs two views in a row.
+* ``S`` holds ``D`` while ``R`` may still be stepping. A step of ``R`` can land on ``G`` for one cycle
+  (``R`` three steps ahead of ``G``, from power-on values or after core resets that each come once
+  the core side has seen the answer to the last), and a port side that ignored ``S`` would step ``D``
+  to that ``R``, see ``G = D = R`` and run before the core side had zeroed. Up to 160 MHz the port
+  side sees that ``R`` for only two or three of its cycles, in which the step of ``D`` and the two
+  views of step 4 must all fit, and a copy without ``S`` passed the unit test there. At 320 MHz it
+  runs. We have not shown that three cycles are always too few, and we keep ``S`` so that the rule
+  does not rest on the clock ratio.
+* ``G`` steps one Gray step per cycle instead of jumping to ``R``. A jump of two steps changes both bits
+  at once, which a first stage can take half old and half new. Neither the simulation's random delay
+  nor the proofs' synchronizer produce such a mix, so with single steps every value that the port side
+  can see is one that the models also show. It costs up to two core cycles per flush.
+* ``R`` steps off the ``D`` it sees only after the reset, because during a power-on reset that view can
+  still be a power-on value of the synchronizer. After the reset the view is settled, and ``S`` does
+  not clear until ``R`` differs from it.
+
+A reset that comes while a flush is pending, before the core side has seen the answer, joins that
+flush, and the core side may then zero and run again while a slow port side still sees its ``S`` and
+zeroes. The port side has not moved since its last zero, so these zeros change nothing, and the
+checker and the proof accept a port zero during a core run only in that case.
+
+While its port reset is low the port side's flush logic holds. It zeroes nothing, ``D`` does not move
+and the flag of its first zero is cleared, so that ``D`` moves at least one cycle after the zero that
+follows the reset. ``port_pending`` and ``port_run`` are still computed from what the port side sees,
+and ``port_run`` is not gated with the port reset, because the crossings gate their handshakes with
+the port reset themselves. Outside flush cycles every Gray pointer, phase and drop count changes by
+at most one bit per cycle of its own clock. A flush may zero a pointer or the drop count at once,
 which is safe because nothing uses a crossed pointer, count or flag while a flush is pending.
+
+The core side may run again before the port side does. For an ingress FIFO this changes nothing,
+because the core side finds the FIFO empty until the port side writes. For an egress FIFO the core
+side may write rows while the port side still waits for its second view of ``G``, which the port side
+reads only after the zeroed pointer and the writes after it have crossed. The crossing FIFO's proof
+and its unit test assume the stricter order, in which the core side moves only once the port side
+runs, and the bounded proofs of the flush with the FIFO below do not reach the end of a flush. The
+case is covered in simulation only, by ``test_port_flush_fifo``, which drives an egress and an
+ingress FIFO from the flush under random core and port resets at 40, 80 and 160 MHz with the checkers
+of both bound. In the egress runs the core side wrote 69, 32 and 16 rows in all while the port side
+had not yet run again, and the FIFO's checker judges every read against the true occupancy.
 
 At power-on every crossing flop holds any value, and a port clock may start before or after ``rst_n``
 rises. Two rules put the crossing in order:
 
-* ``rst_n`` is low for at least three core cycles, so that its last cycle compares ``R`` with a ``D``
-  that the port held and not with the power-on value of a synchronizer. ``R`` then differs from the
-  port's ``D``, and the core side waits for the port side however late its clock starts. Later core
-  resets may be one cycle long.
-* A port reset is low from the first edge of its clock for at least four of its cycles, and, if its
-  clock has an edge before the units leave reset, also through the fourth edge of its clock after the
-  reset edge. The crossing logic holds during the reset, and the flags behind ``tready`` and
-  ``tvalid`` are computed in its last cycle from values that the synchronizers took from the core side
-  after ``S`` was set. Those show a flush pending, so the flags are low in the first cycle after the
-  reset (`Resets`_), and the flush clears the output register's power-on contents before they can be
-  offered.
+* ``rst_n`` is low for at least three core cycles, so that the first cycle after the crossing's reset
+  compares ``R`` with a ``D`` that the port held and not with the power-on value of a synchronizer.
+  ``R`` then differs from the port's ``D``, and the core side waits for the port side however late its
+  clock starts. Later core resets may be one cycle long.
+* A port reset is low at the first four edges of its clock that follow the reset edge. For a port
+  clock that starts after the units leave reset these are its first four edges. The flush itself needs
+  three, because from the third port edge after the reset edge the port side sees ``S`` set or the
+  stepped ``R`` whatever its synchronizers held at power-on. The fourth is for the crossings, whose
+  flags behind ``tready`` and ``tvalid`` are computed in the reset's last cycle from that view (`Resets`_).
 
-The flags must be computed low during the reset, not held. A valid flag held from power-on would be
-high in the first cycle after the reset, with the register's power-on contents, and a beat offered
-in that cycle counts as being offered, so the flush would keep it for the sink. The fourth cycle
-covers the models of ``um_sync`` in simulation and in the proofs, whose first stage may keep its
-power-on value one cycle when it takes its first value late. After three cycles the second stage
-could then still hold a power-on value in the reset's last cycle.
-
-``S`` itself holds any value until the crossing's core side sees its reset, at the reset edge. Four
-cycles of a port at 160 MHz take 25 ns, while the reset edge can come 37.5 ns after both clocks
-start, so without the second condition the port side could act on power-on values of ``S``, ``R``, ``G`` and ``D`` that
-happen to show no flush, and offer or take beats on power-on pointers. The model below starts with
-``S`` set before the port side's first sample, which is what the condition makes true. A port clock
-that first ticks after the units have left reset needs only the four cycles, and the model's
-late-clock runs cover it with three, because the model's synchronizers take no late first sample.
+The reset edge is counted because ``R`` steps there. ``S`` alone can be missed. A port at 40 MHz may
+have a single edge while ``S`` is set at power-on, and its first stage may take ``S`` late there. In a
+first version ``R`` stepped one cycle after ``S`` was set, and the bounded proof found a port side that
+left its reset three edges after the reset edge with neither ``S`` nor the new ``R`` in view, saw
+``G = D = R`` in power-on values and ran on power-on pointers. The flags must be computed low during
+the reset, not held. A valid flag held from power-on would be high in the first cycle after the reset,
+with the register's power-on contents, and a beat offered in that cycle counts as being offered, so
+the flush would keep it for the sink.
 
 If a port clock stops, the flush of that port waits and the other ports are not affected.
 
+The rules above were settled by proof, model and simulation runs, each against a copy of the module
+with one rule changed. The unit test is ``test_port_flush``, and its checker is bound to every run.
+
+=========================================  ==========================================================
+Rule changed in the copy                   Result
+=========================================  ==========================================================
+``R`` steps one cycle after the reset      bounded proof of the flush fails at step 10: the port side
+edge, as ``S`` is set                      runs on power-on pointers after a port reset of three
+                                           edges. The unit test passes
+the port side ignores ``S``                Murphi model fails after 25,929 states (ingress, port clock
+                                           running): ``R`` steps onto ``G``, ``D`` follows and the
+                                           port side writes against a read pointer the core side has
+                                           not zeroed. The unit test fails only with the port at
+                                           320 MHz (``request_through_grant``,
+                                           ``a_port_moves_in_run``)
+the core side zeroes on its first view     unit test fails: the core side zeroes at the third core
+of ``D = R``                               edge after the port side's zero (``a_core_zero_settled``)
+the port side runs on its first view of    unit test fails: the port side moves at the third port
+``G = D = R``                              edge after the core side's zero (``a_port_run_settled``)
+``D`` steps in the cycle of its first      unit test passes. The core side's second view already
+zero                                       puts its zero at the fourth core edge after the port
+                                           side's zero. Kept as a margin of one port cycle per flush
+``G`` jumps to ``R``                       only the one-step assertion fails (``a_grant_one_step``).
+                                           Kept out for the reason above
+``R`` also steps off ``D`` during the      Murphi model passes (ingress, port clock running,
+reset                                      1,378,690 states) and so does the unit test. Kept out for
+                                           the reason above
+=========================================  ==========================================================
+
+An earlier build of the module had two more rules that this one leaves out. Its port side acted only
+on a view of ``S``, ``R`` and ``G`` that had not changed for three of its cycles, and its ``D`` stepped
+only after two zeroing cycles. The second views above cover what these covered, as the copy with
+``D`` stepping at the first zero shows, and the port side stops sooner without the first.
+
 The protocol is checked in Murphi by ``make model`` (``model/port_flush.m``), in each direction with
 the port clock running during the power-on reset and again with it free to start at any time after.
-The model has one FIFO of depth 2, up to three core resets at any time, any power-on values in the
-crossing flops, and synchronizers that deliver the other side's register values in order but may skip
-any of them. A pointer or drop count that jumps is seen as noise until its next value. It has one copy
-of each value, so the three copies and their votes rest on the RTL, its upset tests and the checkers.
-The egress runs also let a port reset cut one message while the port runs. The model checks that no
-side writes a full entry or reads an empty one, that a running side never uses a pointer or drop count
-that is noise, that the core side never counts a drop the port side did not make and loses none while
-both run, and that both sides can always run again. It leaves out data values, the marker, the drop
-and the closing beat, the second egress bank, and what a port reset does besides holding the crossing
-at clock start and counting a cut message. A value that changes is delivered whole, and a zeroed
-pointer ahead of the phase that vouches for it, so the one-step rule for phases and the cycle between
-a pointer and its phase rest on the RTL, the checkers and the crossing audit, not on the model. All
-four runs pass in ``make model``, with the figures below (states, and seconds of search reported by
-rumur, on a loaded 8-core machine):
+The model follows the rules as built: ``R`` steps off ``G`` at every reset edge and off ``D`` after the
+reset, the core side zeroes on its second edge that sees ``D = R`` and steps ``G`` one step per edge
+after that, and the port side runs on its second edge that sees ``G = D = R``. It has one FIFO of
+depth 2, up to three core resets at any time (two in ``port_flush_late_out``, which ran 551 s with
+three), any power-on values in the crossing flops, and synchronizers that deliver the other side's
+register values in order but may skip any of them. A pointer or drop count that jumps is seen as noise
+until its next value. It has one copy of each value, so the three copies and their votes rest on the
+RTL, its upset tests and the checker. The egress runs also let a port reset cut one message while the
+port runs. The model checks that no side writes a full entry or reads an empty one, that a running
+side never uses a pointer or drop count that is noise, that the core side never counts a drop the port
+side did not make and loses none while both run, and that both sides can always run again. It leaves
+out data values, the marker, the drop and the closing beat, the second egress bank, and what a port
+reset does besides holding the crossing at clock start and counting a cut message. A value that
+changes is delivered whole, so ``S``, ``R`` and ``G`` are seen together, and a first stage that takes a
+value late is not modelled. The second views, the one-step rule for phases and the cycle between a
+pointer and its phase rest on the bounded proof of the flush, the unit test with its checker and the
+crossing audit, not on the model. All four runs pass in ``make model``, with the figures below (states, and seconds of search
+reported by rumur, of two runs on a loaded 8-core machine):
 
-==========================  ==============  ===========  ========
+==========================  ==============  ===========  ================
 Run                         Port clock      States       Time
-==========================  ==============  ===========  ========
-``port_flush_in``           running         945,779      22 s
-``port_flush_out``          running         2,601,879    69 s
-``port_flush_late_in``      starts late     2,546,864    72 s
-``port_flush_late_out``     starts late     6,381,260    191 s
-==========================  ==============  ===========  ========
+==========================  ==============  ===========  ================
+``port_flush_in``           running         1,014,500    91 s and 40 s
+``port_flush_out``          running         2,820,578    193 s and 123 s
+``port_flush_late_in``      starts late     2,714,125    158 s and 135 s
+``port_flush_late_out``     starts late     3,087,036    174 s and 114 s
+==========================  ==============  ===========  ================
 
 Earlier drafts failed in earlier versions of the model. In the first, a port reset also started a flush,
 and a port reset during the acknowledge made the core side take a stale acknowledge and drop beats
 written after the flush. In the second, a core reset during the release made the core side take the
 acknowledge of the previous flush, and the port side then zeroed its pointer while the core side read
 it. The phases fix both, because an acknowledge carries the phase of the request it answers. The third,
-with 1-bit phases, fails once the port clock may start after ``rst_n`` rises (the planted 1-bit rule
-below shows it in this model). The port's power-on ``D`` can equal the toggled ``R``, so the core side
-uses the port's power-on pointer, and a port whose synchronizers still hold power-on values can run on
-them. Two more faults turned up while the fix was built. A step of ``R`` that landed on ``G`` let the
-port side run before the core side had zeroed its pointer (hence ``S``), and a port side that stepped
-``D`` towards a power-on view left old values of ``D`` that the core side later took for acknowledges
-(hence the hold during the port reset). Faults planted by hand in copies of the model were caught: ``R``
-stepping only while it equals ``G`` (the 1-bit rule), with the port clock late and also with it running,
-a port side that acts before its first sample, the reset level crossing in place of ``S``, no wait for
-``D = R``, a port side that runs before it sees ``G``, a power-on reset too short to compare ``R`` with
-a ``D`` the port held, a port that keeps its drop count through a flush, and a core side that counts
-drops while a flush is pending. A grant in the cycle of the zeroing and a ``D`` that jumps to ``R`` were
-not caught, for the reason given above. Each counterexample becomes a directed test.
+with 1-bit phases, fails once the port clock may start after ``rst_n`` rises. The port's power-on ``D``
+can equal the toggled ``R``, so the core side uses the port's power-on pointer, and a port whose
+synchronizers still hold power-on values can run on them. A port side that stepped ``D`` towards a
+power-on view left old values of ``D`` that the core side later took for acknowledges, hence the hold
+during the port reset.
 
 Ports and registers
 -------------------
@@ -600,10 +1000,10 @@ Port                   Dir    Width    Meaning
 Every other ``s_axisN_*`` and ``m_axisN_*`` signal becomes synchronous to its port clock, and these
 rules of the interface change:
 
-* At power-on ``rst_n`` is low for at least three ``clk`` cycles. Each port reset is low from the
-  first edge of its port clock for at least four of its cycles and, if its clock has an edge before
-  the units leave reset, through the fourth edge of its clock after the reset edge, the third ``clk``
-  edge at which ``rst_n`` is low (`Flush protocol`_). A port clock may start before or after ``rst_n``
+* At power-on ``rst_n`` is low for at least three ``clk`` cycles. Each port reset is low at the
+  first four edges of its port clock that follow the reset edge, which at power-on is the third
+  ``clk`` edge at which ``rst_n`` is low (`Flush protocol`_). For a port clock that starts after the
+  units leave reset these are its first four edges. A port clock may start before or after ``rst_n``
   rises.
 * The message ports no longer follow the Reset table of the interface. A core reset closes a message
   port from the fifth edge of its clock after the reset edge, the second ``clk`` edge after the first
@@ -611,9 +1011,10 @@ rules of the interface change:
 * A message that ``rst_n`` cuts at an output after some of its beats were taken ends with the closing
   beat, where today it never shows TLAST and the sink must drop it on its own. This includes a message
   whose class had stopped in front of a row that could not be corrected.
-* ``tready`` follows a session end or confirmation up to four port cycles late.
-* ``tready`` no longer depends on credit. It is low when the FIFO is full, which happens once the FIFO
-  holds eight beats that the packer could not take.
+* ``tready`` follows a session end or confirmation up to one core cycle and four port cycles late.
+* ``tready`` no longer depends on credit. It is low when the FIFO and the port register in front of
+  it are full, which happens once they hold nine beats that the packer could not take, whatever the
+  pauses of the source.
 * A message still in the FIFO when a session ends never reached the packer, so it is sent in the next
   session. A message offered between a ``CTRL.RESTART`` write and the session end is therefore either
   discarded and counted in ``INGRESS_DROPS`` or sent in the new session, never both, which changes
@@ -651,9 +1052,9 @@ Place                                     Change
                                           ``um_sync`` and voted after it, and the outputs of the table in
                                           `The crossing FIFO`_
 ``rtl/ports/um_ingress_crossing.sv``      one ``um_port_flush`` and one ``um_async_fifo`` of 8 x 307 bits,
-(new)                                     data parity formed on the port side, reset marker, source drain
-                                          after a flush, session level, and on the core side the check of
-                                          the control parity and the abort beat
+(new)                                     a port register with the data parity formed on the port side,
+                                          reset marker, source drain after a flush, session level, and on
+                                          the core side the check of the control parity and the abort beat
 ``rtl/ports/um_egress_crossing.sv``       one ``um_port_flush`` shared by two ``um_async_fifo`` banks of
 (new)                                     4 x 296 bits, the drop count and the stop flag, the syndrome
                                           registers and the correction, the output register in three
@@ -778,18 +1179,21 @@ the proofs cover.
 Verification
 ------------
 
-SymbiYosys proves ``um_async_fifo`` with ``um_port_flush`` at depth 4 (two banks of two for egress) and
-2 data bits, with both
-clocks and the core reset free, each port clock free to start late with its port reset held for its
-first four cycles, and a synchronizer whose first stage may take a changed input one cycle late. It
-proves that no full entry is written and no empty one read, judged against the true occupancy, that a
-tracked entry is read exactly once, in order and with its data, unless a flush drops it, that a running
-side only uses pointer and drop count values the other side held, that no data moves while a flush is
-pending, and, as a bounded proof whose depth the run states, that both sides run again after the core
-reset ends when each clock keeps ticking. The same safety properties are proved again with one copy
-of one pointer, phase, ``S`` or drop count, or one of its synchronizer flops, free to take any value
-in one cycle, which is the single-upset rule of the crossings. Each property has a concurrent SVA
-twin in Verilator.
+The proofs are set out in `Proof of the crossing FIFO`_. SymbiYosys proves ``um_async_fifo`` alone,
+with 4 entries of 2 data bits, by k-induction. Both clocks are free, and the first stage of every
+synchronizer may take a changed input one cycle late. The proof assumes an order of the two zero
+inputs in which the core side moves only once the port side runs again. Under that order no full
+entry is written and no empty one read, judged against the true occupancy, ``write_free`` never
+promises more room than there is, and a followed entry is read once, in order and with its data,
+unless a flush drops it. The egress crossing as built does not keep that order, because its core
+side may write rows before the port side runs again (`Flush protocol`_). The k-induction is
+therefore not claimed for that case, which only simulation covers (``test_port_flush_fifo``).
+
+``um_port_flush`` has bounded proofs only, on its own and driving the FIFO in each direction. Their
+depths cover power-on, the start of the first flush and one flush from a settled run in its quickest
+order of edges, and nothing beyond. No proof shows that both sides run again after a reset, which is
+left to the Murphi model and the unit tests. The proofs with one copy or synchronizer flop free to
+take any value for a cycle are not built. Each property has a concurrent SVA twin in Verilator.
 
 The crossing gets its own unit testbench, and the top-level testbench gets eight port clocks and resets
 per instance. cocotb's ``Clock`` has a fixed period, so the port clocks are driven by a coroutine that
@@ -799,9 +1203,10 @@ random (`Random synchronizer delay`_), so no test relies on the exact synchroniz
 ==============================  ===============================================  =====================================
 Run                             Port clocks                                      Checks
 ==============================  ===============================================  =====================================
-ratios                          all ports at 40, 60, 80 (with a phase offset),   streams intact. Throughput at 64 to
-                                80 plus 100 ppm, 100 and 160 MHz                 512 bytes against 90% at 60, 80
-                                                                                 and 160 MHz, at 68 bytes with a
+ratios                          all ports at 40, 60, 68, 80 (with a phase        streams intact. Throughput at 64 to
+                                offset), 80 plus 100 ppm, 100 and 160 MHz        512 bytes against 90% at 68, 80
+                                                                                 and 160 MHz and at 64 to 384 bytes
+                                                                                 at 60 MHz, at 68 bytes with a
                                                                                  40/20/20/20 mix at 60 MHz, and at
                                                                                  68 bytes with class 0 at the
                                                                                  output table's share at 80 MHz
@@ -837,21 +1242,22 @@ stopped clocks                  an input and an output in mid-message, a core   
                                 that first starts after ``rst_n`` rises
 power-on                        from unknown values, ``rst_n`` held three core   every control output known
                                 cycles, each port reset held by the power-on     (gate-level check), no beat taken
-                                rule (four cycles from its clock's first edge    or offered before the first flush
-                                and through the fourth edge after the reset      is done
-                                edge), port clocks at 160 and 40 MHz starting
-                                with ``clk``, and starting after ``rst_n``
-                                rises, with the output register's valid flag
-                                and data forced to ones at power-on
+                                rule (low at the first four edges of its clock   or offered before the first flush
+                                after the reset edge), port clocks at 160 and    is done
+                                40 MHz starting with ``clk``, and starting
+                                after ``rst_n`` rises, with the output
+                                register's valid flag and data forced to ones
+                                at power-on
                                 (``m_axis_power_on_valid_set``)
 upsets                          40, 80 and 160 MHz, on the crossing testbench    one upset: streams intact and
                                 and in the top-level upset runs. One copy of     nothing seen at the port. Two
                                 each pointer, phase, ``S``, drop count, stop     upsets in a group: the port stops
-                                flag and port flag flipped in mid-traffic, at    in front of the row,
-                                every flush step and during a port reset. A      ``RECEIVE_STATE`` after every
-                                data, check and metadata bit of a bank entry,    restart, and after ``rst_n`` the
-                                while it waits and in the port cycle before      closing TUSER beat and every
-                                its move, a syndrome register bit, a copy of     class intact
+                                flag, port flag and ingress port register's      in front of the row,
+                                valid flag flipped in mid-traffic, at every      ``RECEIVE_STATE`` after every
+                                flush step and during a port reset. A            restart, and after ``rst_n`` the
+                                data, check and metadata bit of a bank entry,    closing TUSER beat and every
+                                while it waits and in the port cycle before      class intact
+                                its move, a syndrome register bit, a copy of
                                 the output register and of TUSER. Two bits of
                                 one group, and a poisoned row
 ==============================  ===============================================  =====================================
@@ -861,11 +1267,12 @@ port clock edge after the reset edge (`Core reset`_) until the flush is done no 
 happens and no output beat is offered but the one already held, that a port whose reset ends during
 a flush takes and offers nothing until the flush is done, that ``tvalid`` and data hold until taken
 across every reset but the port's own, that the three copies of every crossing value agree at every
-edge when no upset is planted, and that each Gray pointer, phase and drop count changes by at most
-one bit per cycle of its own clock outside flush cycles. The egress crossing's checker also takes
-over the assertions of today's output FIFO checker: rows leave the banks in order, the output
-register holds its beat until taken, its valid flag rises only from a move, a row whose registered
-syndrome cannot be corrected never moves, and a stopped port stays stopped until the flush.
+edge when no upset is planted, that each phase moves at most one Gray step per cycle of its own
+clock, flush cycles included, and that each Gray pointer and drop count changes by at most one bit
+per cycle of its own clock outside flush cycles. The egress crossing's checker also takes over the
+assertions of today's output FIFO checker: rows leave the banks in order, the output register holds
+its beat until taken, its valid flag rises only from a move, a row whose registered syndrome cannot
+be corrected never moves, and a stopped port stays stopped until the flush.
 
 The reference model and scoreboard need time stamps in picoseconds, because a cycle no longer means the
 same on every port. They also need the rules of this page. An input port reset aborts exactly the
@@ -875,9 +1282,9 @@ closed, and clears ``EGRESS_DROPS``. The sink model discards a message whose las
 and only a message cut by a core reset, whose sink was not reset since, may end that way. A message
 accepted around a session end is delivered in the next session or counted as a drop, never both.
 Throughput is measured in time, as delivered message bytes over 20.48 Gb/s times the window. Coverage
-points are added for every flush step, the marker meeting an open and a closed message, the output drop,
-the closing beat, a move held by a changed syndrome, the stop, and a full and an empty FIFO at every
-ratio.
+points are added for every flush step, the marker meeting an open message, the output drop, the
+closing beat, a move held by a changed syndrome, the stop, and a full and an empty FIFO at every
+ratio. A marker meeting a closed message is asserted never to happen without an upset.
 
 Random synchronizer delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -922,11 +1329,13 @@ write pointer takes ``write_data`` in every cycle with room, whatever ``write_en
 pointer step. A copy of the FIFO that also wrote the slot while full fails. The bounded task finds a
 followed entry overwritten at step 23, and the property's twin fires in the smoke test.
 
-That the phases of ``um_port_flush`` give the order above is left to the flush's Murphi model and
-its own tests. The core side's final zero ahead of the port side's first zero is not proved, because
-the flush never makes that order. The FIFO's checker accepts zeros in either order and judges the
-occupancy once both sides have zeroed with no move between them. The proof with one pointer copy or
-synchronizer flop free for a cycle is not built yet. Two runs on the loaded 8-core machine took:
+Whether ``um_port_flush`` gives this order is checked separately below, and only by bounded proofs.
+It is meant to give it with one exception, which is that the core side may move before the port side
+runs again (`Flush protocol`_). The core side's final zero ahead of the port side's first zero is
+not proved, because the flush never makes that order. The FIFO's checker accepts zeros in either
+order and judges the occupancy once both sides have zeroed with no move between them. The proof with
+one pointer copy or synchronizer flop free for a cycle is not built yet. Two runs on the loaded
+8-core machine took:
 
 =====================  ===========================================  =============
 Task                   Result                                       Time
@@ -941,6 +1350,53 @@ The bounded tasks (``ingress_bmc`` and ``egress_bmc``, 40 steps from power-on) a
 ``make formal`` and are run by hand on copies with a planted fault. On the FIFO as it is they found
 no failure, in 84 s and 74 s.
 
+The flush is checked in ``formal/port_flush.sby`` with the same synchronizer model and both clocks
+free. ``rst_n`` is free after its three power-on cycles, and the port reset after the first three
+port edges that follow the reset edge, which are the ones the flush itself needs
+(`Flush protocol`_). The port side moves whenever ``port_run`` and its reset allow it. The order
+tasks take ``um_port_flush`` alone and follow the states of the FIFO's proof (power-on, run, drain,
+port zeroed, core zeroed) from the events, and they assert that the port side moves only in a run or
+in the drain before its first zero, that it moves no data from the fifth port edge after the reset
+edge while it drains, that the core side moves only after its final zero, that neither side zeroes
+in a run, that the core side's zero comes at the fourth core edge after the port side's last change
+or later and the port side's first move at the fourth port edge after the core side's zero or later,
+that the port reset holds ``D`` and zeroes nothing, and that every phase moves at most one Gray step
+per edge. Each property has its twin of the same name in the flush's checker. ``order_bmc`` starts
+from power-on and ``order_run_bmc`` from a flush that is done and settled on both sides, with the
+phase value free, which is the state both sides settle in a few cycles after every flush. The
+ingress and egress tasks run the flush with ``um_async_fifo`` at depth 4 and 2 data bits and assert
+the FIFO's four properties against the true occupancy.
+
+Every task is bounded, and the depths are far below what we want. Each step of the search takes
+about 1.4 times longer than the one before from step 14 on, because every step may move either clock
+and every synchronizer copy may take a changed input late. A step is one move of either clock or
+both, so a clock cycle takes two steps. The reach task from a settled run (``order_run_reach``,
+which fails where the port side first runs again after a flush) fails first at step 25, in 331 s.
+``order_run_bmc`` at depth 26 therefore covers one whole flush from a run, but only in its quickest
+order of edges, and every slower order, a second flush and a reset in the release lie beyond it.
+``order_bmc`` covers power-on and the start of the first flush, and it passed at depth 25 in 400 s
+when run by hand. A copy of the module in which ``R`` steps one cycle after the reset edge fails
+``a_port_moves_in_run`` in ``order_bmc`` at step 10. The depths and times of two runs each were:
+
+=====================  ==========================================  =====  ==============
+Task                   Properties                                  Depth  Time
+=====================  ==========================================  =====  ==============
+``order_bmc``          14, from power-on                           21     90 s and 104 s
+``order_run_bmc``      14, from a settled run                      26     309 s and 141 s
+``ingress_bmc``        5 of the order and the FIFO's 4, port side  19     24 s and 29 s
+                       writing
+``egress_bmc``         as ``ingress_bmc``, port side reading       19     23 s and 22 s
+=====================  ==========================================  =====  ==============
+
+All four pass at these depths, and the whole formal step of ``make formal`` took 307 s with them.
+The twins of the order properties pass in the flush's unit test.
+
+The unbounded proof was tried with ``abc pdr`` on the order task (``order``). It had not converged
+after 26 minutes and is not part of ``make formal``. An unbounded proof needs lemmas that tie each
+synchronizer copy to the phase it carries, as the FIFO's proof does for its pointers, and these are
+not written yet. The whole flush, resets one cycle apart, a reset in the release and the port
+resets are therefore covered by the Murphi model and the unit test, not by a proof.
+
 Cases to check
 --------------
 
@@ -948,21 +1404,25 @@ These are the cases we worked through while writing the plan, each with the outc
 from the rules above.
 
 1. A 4-beat message on ``s_axis2`` at 40 MHz. Beats 0 and 1 are taken, and the port reset falls in the
-   cycle in which beat 2 (or the TLAST beat) is offered, so it is not taken. The marker follows beat 1,
-   the packer gets beats 0 and 1 and the abort beat, the far end drops the message and
-   ``INGRESS_ABORTS`` counts one. The source's next message is delivered.
+   cycle in which beat 2 (or the TLAST beat) is offered, so it is not taken. Beat 1, taken at the
+   edge before the reset, waits in the port register through the reset and is written into the FIFO
+   ahead of the marker. The packer gets beats 0 and 1 and the abort beat, the far end drops the
+   message and ``INGRESS_ABORTS`` counts one. The source's next message is delivered.
 2. The port reset falls in the cycle after the TLAST beat was taken. The source had no message open,
-   so no marker is written, and the message is delivered.
+   so no marker is written, the TLAST beat is written from the port register after the reset, and
+   the message is delivered.
 3. The ingress FIFO is full and the packer waits for credit when the port is reset. The marker waits
-   for room, so ``tready`` stays low after the reset until the packer takes a beat.
+   for room, so ``tready`` stays low after the reset until the packer takes a beat, or two beats when
+   the port register held a ninth.
 4. An 8-beat message on ``m_axis1`` with 3 beats taken when the port is reset, or with its TLAST beat
    offered and not taken. The message is counted once, at the reset, the rest is dropped wherever it
    is, and the next message is offered whole. If ``rst_n`` falls before the rest has arrived, the flush
    ends the drop, the sink gets no closing beat and the next session's first message is offered whole
    (``m_axis_port_reset_then_core_reset``).
 5. ``rst_n`` falls while ``s_axis1`` at 40 MHz is in the middle of a 16-beat message. The port takes
-   at most four more beats, which go with the flush, and after the flush it discards the rest of the
-   message up to TLAST.
+   at most four more beats, which go with the flush, the last of them possibly in the first flush
+   cycle, where the port register takes it and is cleared. After the flush the port discards the rest
+   of the message up to TLAST.
 6. ``rst_n`` falls while the sink of ``m_axis3`` holds ``tready`` low with a beat offered. The flush
    completes without the sink, because the beat is in the output register. When the sink takes it, and
    if it had no TLAST, the port offers the closing beat with TUSER set.
@@ -994,14 +1454,18 @@ from the rules above.
     zero and cause 11 stays clear after the reset.
 17. At power-on ``m_axis0_clk`` starts 1 us after ``rst_n`` rises. The core side stepped ``R`` away from
     the ``D`` it saw, so it waits. The port reset holds the port's crossing logic for its first four
-    cycles. In the last of them the port side sees ``R != D`` and computes the valid flag low, so the
-    output register's power-on contents are never offered. It then zeroes its pointers and answers. The port starts with an empty FIFO and no closing beat.
-18. At power-on ``m_axis2_clk`` runs at 160 MHz from the same instant as ``clk``, and its port reset is
-    held for four of its cycles only (25 ns). The reset edge is the third ``clk`` edge, up
-    to 37.5 ns in, so the port side would act on power-on values of ``S``, ``R``, ``G`` and ``D``. If
-    those show no flush, it offers the output register's power-on contents. The power-on rule holds
-    the port reset through the fourth port edge after that ``clk`` edge, so the port side first sees
-    ``S`` set.
+    cycles, which are the first four after the reset edge. In the last of them the port side sees
+    ``R != D`` and computes the valid flag low, so the output register's power-on contents are never
+    offered. It then zeroes its pointers and answers. The port starts with an empty FIFO and no
+    closing beat.
+18. At power-on ``m_axis2_clk`` runs at 160 MHz from the same instant as ``clk``. Four of its cycles
+    take 25 ns, while the reset edge, the third ``clk`` edge, comes up to 37.5 ns in. A port reset
+    held for the clock's first four cycles only would let the port side act on power-on values of
+    ``S``, ``R``, ``G`` and ``D``, and if those show no flush, offer the output register's power-on
+    contents. The power-on rule holds the port reset low at the first four port edges after the reset
+    edge instead. From the third of them the port side sees ``S`` set or the stepped ``R``, so the
+    flags computed in the reset's last cycle are low and the first cycle after the reset is a flush
+    cycle.
 19. The sink of ``m_axis1`` holds ``tready`` low with row 40, the first beat of a 3-row message, in the
     output register, and rows 41 and 42 wait at the heads of banks 1 and 0. Bit 77 of row 41 flips.
     Bank 1's syndrome register takes the syndrome of the flip at the next port edge, and when row 40
@@ -1044,12 +1508,25 @@ from the rules above.
     flush ``s_axis2_rst_n`` is low for four port cycles, and the source then offers a new 4-beat
     message. The port reset cleared the source's flag, so no drain follows the flush, and the new
     message is taken once a session is confirmed and delivered
-    (``s_axis_core_reset_then_port_reset_during_flush``).
-27. ``m_axis3`` at 40 MHz has rows in bank 0, with the core side's write pointer three steps ahead of
-    zero, when ``rst_n`` falls. The core side zeroes the pointer and sets ``G`` one core cycle later,
-    and under ``UM_SYNC_RANDOM_DELAY`` the port side sees ``G`` one port cycle before the zeroed
-    pointer. It runs only from the second cycle in which it sees ``G = D = R``, so it never moves the
-    old rows (``m_axis_flush_slow_port_banks_full``).
+    (``s_axis_core_reset_then_port_reset_during_flush``). No marker is written either. If the port
+    side had seen the flush before the reset, the first flush cycle had set the drain flag, so the
+    reset owes none, and if the reset started earlier, the first flush cycle after it forgets the
+    marker it owes.
+27. ``m_axis3`` at 40 MHz has rows in bank 0, with the core side's write pointer three steps ahead
+    of zero, when ``rst_n`` falls. The core side zeroes the pointer and sets ``G`` one core cycle
+    later, and under ``UM_SYNC_RANDOM_DELAY`` the port side sees ``G`` one port cycle before the
+    zeroed pointer. It runs only from the second cycle in a row in which it sees ``G = D = R``, so
+    it never moves the old rows (``m_axis_flush_slow_port_banks_full``).
+28. ``s_axis0`` at 80 MHz has a packer that waits for credit and a source that offers beats 0 to 7
+    back to back and pauses for one cycle before beat 8. The port register writes beat 7 in the pause
+    and is then empty, which counts as room, so the port takes beat 8 into the register and holds nine
+    beats, as it does for a source that never pauses (``case_28_ninth_beat_after_pause``).
+29. ``s_axis1`` at 80 MHz has a source that offers a beat in every cycle when ``rst_n`` falls. In the
+    first cycle in which the port side sees the flush, ``tready`` still carries the flag of the cycle
+    before, so beat 5 of a 12-beat message is taken into the port register. The flush cycle clears the
+    register's valid flag and sets the drain flag, so beat 5 goes with the flush and the drain
+    discards beats 6 to 11. Had beat 5 carried TLAST, it would go with the flush in the same way and no
+    drain would follow (``case_29_core_reset_source_never_waits``).
 
 Order of the later work
 -----------------------
@@ -1084,4 +1561,4 @@ the budgets and the round trip in flits. Lane byte ``j`` of lane ``L`` becomes f
 so three consecutive bytes of a lane still fall into three codewords, but the burst figures and the
 per-lane statistics must be worked out again. Each port then carries twice the beats of the throughput
 table (0.64 per core cycle at 68 bytes), so the lowest port clock for the target roughly doubles from
-60 MHz, and the packer's limit of one beat per core cycle per class must grow with the beat.
+68 MHz, and the packer's limit of one beat per core cycle per class must grow with the beat.
