@@ -4,9 +4,10 @@ Known issues
 Each line below is a missed figure, a check that is weaker than the plan asks, a test that fails
 and is kept as a known issue, a weakness found by probing, or a feature not built yet. Work may
 land with them, but a release passes ``make pnr``, has all its features and has no known data
-corruption or hang, so release 1.0 is not made and this is version 0.9. The layouts (Figures and
-physical design) stand in the way first. Most of the single upsets below now end in a fatal cause
-instead of wrong data, but a few are still not shown to be harmless, as their rows say.
+corruption or hang, so release 1.0 is not made and this is version 0.9. Ten of the eleven units
+pass ``make pnr``, and the unpacker's layout misses the clock (Figures and physical design). Most
+of the single upsets below end in a fatal cause instead of wrong data, but a few are still not
+shown to be harmless, as their rows say.
 
 Upsets
 ------
@@ -147,14 +148,6 @@ output FIFOs correct a single upset in a row and offer their beats from a voted 
        or the parser's parity bits. By reading the RTL, a plan upset at the FIFO head in the very
        cycle of a session restart, with the plan of a flit that lost its tail still there, is
        reported after the restart and fails the new session in the same way.
-   * - The parity trees of the parser, the hold-back of a failing plan and the release check's
-       number compare have not been laid out. By logic depth they add about five XOR levels
-       after the plan is built and about eight between the plan FIFO head and the walker's
-       ``plan_valid``, which runs beside the longer segment compares of the walker.
-     - ``make synth`` of commit 3f0809b had them and no failing endpoint without wire delay. Of
-       the parser, the release check and the walker, only the walker has changed since, by the
-       output of its oldest flit tag. The unpacker's layout has not reached its end (Figures and
-       physical design).
    * - A session end counts in ``RETRY_DISCARDED`` every flit that the far receiver had not
        acknowledged, also one that it had accepted and whose ACK was still on its way or was
        never sent because the far side failed first. That flit's messages are delivered and
@@ -516,104 +509,49 @@ Figures and physical design
        reset values after the first edge of a reset. A copy of the lane units with a reset value
        for their copy (no flit mode, no width) fails ``test_tx_lanes`` (``reset_under_traffic``,
        first beat after reset not taken), so the copy still loads in reset.
-   * - ``make pnr`` at this version's constraints passes for nine of the eleven units: the lane
-       units, registers and aligner on layouts made on commits c405984 and 8d40415 and judged
-       again by the sign-off check at this version's constraints (``make pnr
-       UM_PNR_CHECK_ONLY=1``), the hold buffer (39fe2d0) and link manager (1319855), the retry
-       buffer and FEC decoder (31f6dce), the sequencer (3f0809b) and the receive checker
-       (ec07162) laid out at these constraints. Each of these units' files is the same as this
-       version's. The unpacker has no finished layout at these constraints. The packer's layout
-       on c405984, judged the same way, passed, but this version's packer adds the framing
-       parity and votes of :doc:`design_review` row 82 and has not been laid out. That layout's
-       slack after global route, +0.232 ns, missed the aim of +1.0 ns that the packer's timing
-       changes were made for. The figures are in the README's layout table.
-     - The port delays of the earlier constraints started at the ideal clock edge, so an input
-       path was timed as if its neighbour's flop had no clock tree in front of it. The units laid
-       out before the change were judged again at these constraints, and the hold buffer, retry
-       buffer, FEC decoder and sequencer were laid out again. Routing is what takes the time.
-       The dense units take cell padding, which cut the first detailed-routing pass of the packer
-       from 103,971 to 38,903 violations and of the FEC decoder from 53,555 to 20,571.
-   * - The unpacker has no layout at this version's constraints. Three runs were made in the
-       last round, and none is an attempt. On commit b4a9f20, with the dense units' cell padding
-       and half of every routing layer, global route ended each round of 30 congestion
-       iterations with about 1,900 overflows and restarted after dropping a clock net's
-       non-default rule, three rounds alike. On commit a76ed90, with half of Metal2 only, global
-       route ended with no overflow, and the repair after it left -0.70 ns at
-       ``egress.tvalid[3]``, through the output FIFO's former parity check. The run on the
-       unpacker files of this version (commit df55795) ended the 30 congestion iterations of
-       its global route with about 110 horizontal overflows, dropped a clock net's non-default
-       rule and started again, as the earlier run on these files had done. It was stopped by
-       hand once its reports gave the cause. Just before global routing Metal3 and Metal5 now
-       give back most of their derated tracks (``syn/global_route_unpacker.tcl``), while the
-       floorplan keeps the adjustments that placement used. On commit f5711ac, continued from
-       that run's clock tree, global route ended its iterations with 12 overflows and went on
-       to the repair after it, but the run had not reached detailed routing when this version
-       was made, so none of these runs is an attempt either.
-     - The overflows of the first run lay along the macro channels and over the two columns, 694
-       of 894 horizontal at the step-15 report, so the derating of the layers above Metal2 was
-       cut (``syn/fastroute_unpacker.tcl``). With that setting the last 15 iterations on this
-       version's files kept about 110 horizontal overflows of one or two tracks, in six
-       clusters of about 300 um along the macro channels. With the tracks given back before
-       global route, the 12 left (final congestion report) lay at the left and right edges of the
-       right macro column, near its bottom and near its top. The earlier run on commit 31f6dce, without
-       derating or padding, had no overflow but left 121,531 violations after its first
-       detailed-routing pass, mostly Metal2 shorts and spacing, which is the pin-access pattern
-       that padding and the Metal2 derating cleared in the other dense units. The
-       ``tvalid`` path of the second run is gone in this version, whose output stage takes
-       ``tvalid`` from its voted valid flag (specification, Output FIFOs). A register copy of
-       each class's head row with a parity check of its own, tried before, did not shorten that
-       path, because the copy's check reached the copy's own load through ``tvalid``, the pop
-       and the slot select into about 1,100 flops.
-   * - The whole instance of commit bf00b02, whose design files are this version's, placed by
+   * - The unpacker misses the clock after two attempts at this version's files. Its layout on
+       commit 57d2672 (continued from the clock tree of the run on f5711ac, whose unpacker files
+       are the same) routed every net with 0 DRC violations, but fails setup at the slow corner
+       by -1.078 ns at 48 endpoints and hold by -0.061 and -0.064 ns at 6 and 15 endpoints (slow
+       and fast), 482,668 instances on 2700 x 2700 um. The worst setup path runs inside the
+       output FIFO state of class 3, from one vote copy to another, and the hold failures are from
+       the write queue into the data macros' inputs. The first attempt, on f5711ac, ended its
+       global route with 12 overflows and stopped on GRT-0232 in the incremental route after the
+       repair. The best figure is this run's.
+     - After global route the same path had +0.407 ns, so routing added about 1.5 ns to it. The
+       output FIFO state drives the head select of four rows and the pop of the class, which
+       spreads across the die beside the macro columns. A shorter path needs the state split by
+       its loads or the FIFO moved to the port crossings, which is planned for the message-port
+       clocks (:doc:`port_clocks`). Not tried in this version.
+   * - The packer's slack after global route, +0.526 ns in its layout on commit be8ebdb, misses
+       the aim of at least +1.0 ns that its timing changes were made for. The layout passes
+       every check of ``make pnr`` with +1.076 ns at the slow corner after routing. Ten units
+       pass at this version's constraints: the lane units, registers and aligner on layouts made
+       on commits c405984 and 8d40415 and judged again by the sign-off check at these constraints
+       (``make pnr UM_PNR_CHECK_ONLY=1``), the others laid out at them (README, layout table).
+     - Two attempts at the packer's pause path raised its slack after global route from
+       +0.004 ns to between +0.23 and +0.53 ns in the layouts since. The aim was ours, not a figure of the requirements, and the
+       routed layout meets every check of the clock, so no third attempt was made.
+   * - The whole instance of commit 7e70346, whose design files are this version's but for the
+       version constant (1.0 there, read only by the registers), placed by
        ``make pnr UM_PNR_UNITS=um_link`` through global placement only (die 5200 x 3800 um,
-       386,449 cells, 49.7% utilization, 29 minutes), fails setup at the slow corner by up to
-       -1.762 ns at 489 endpoints, all in the unpacker. 477 are the router's staging rows, whose
-       worst path runs from the walker's output register through a ``nor4_1`` that drives a
-       buffer chain of 4.5 ns, and 12 are the credit manager's rows. Hold fails at 622 endpoints
-       at the slow corner and 38,078 at the fast corner, up to -0.678 ns at the retry buffer's
-       macro data inputs, since the flow repairs hold only after the clock tree and the ideal
-       clock carries 0.25 ns of hold uncertainty.
+       385,934 cells, 49.8% utilization), fails setup at the slow corner by up to -1.168 ns at 24
+       endpoints, all in the unpacker: the three copies of two bits of its control vote and of six
+       bits of class 2's output FIFO state, behind an ``o21ai_1`` from that state which takes
+       1.9 ns to drive its load. Hold fails at 619 endpoints at the slow corner and 37,651 at the
+       fast corner, up to -0.657 ns at the retry buffer's macro data inputs, since the flow
+       repairs hold only after the clock tree and the ideal clock carries 0.25 ns of hold
+       uncertainty.
      - Placement alone resizes little, and the weak gate on a wide load is what the repair after
-       the clock tree and global route of a unit layout would size up. The walker and router
-       are not changed in this version, and the placement of commit 3f0809b had no failing path
-       there. The unpacker's larger output FIFOs are the likely cause, which has not been
-       examined in the placement. The four
-       ``m_axisN_tvalid`` outputs, which failed there by up to -0.845 ns through the former
-       parity check, pass in this placement with +1.91 to +2.66 ns, read from it with OpenSTA.
-       No other unit fails setup. Clock tree, detailed placement and routing of the whole
-       instance are not run.
+       the clock tree and global route of a unit layout sizes up. In the unpacker's own layout
+       the class 3 state fails after routing (row above). No other unit fails setup. Clock tree, detailed
+       placement and routing of the whole instance are not run.
    * - The handshake inputs ``s_axisN_tvalid`` and ``m_axisN_tready`` pass through an AND with
        the registered port gate, and the registers' access decode takes the gate as one more
        term.
      - The gate comes from a flop and costs one gate on each of these input paths. ``make
        synth`` of commit 835f8a2 had the gate and no failing endpoint without wire delay, and
        the whole-instance placement of that netlist has no failing path from these ports.
-   * - The unpacker's output FIFOs have been through ``make synth`` (commit bf00b02) but not
-       through ``make pnr``. They add
-       3,436 flops and about 15,800 cells to the unpacker, whose standard cells grow by 22%
-       (0.28 mm2), and ``m_axisN_tready`` now reaches the load of the 780 stage flops of its
-       class.
-     - A Yosys run of the unpacker alone with its 19 macros (the command of the row on the
-       block's size below, with ``--keep-hierarchy``, ``keep`` on the vote copies, ``dfflibmap``
-       and ``abc`` on the slow-corner library, about 2 minutes at one thread), timed in OpenSTA
-       with ``syn/constraint.sdc`` after ``repair_design -pre_placement`` as ``make synth`` does,
-       without wires, gives against the same run on the files before the change: 85,145 cells
-       and 16,013 flops against 69,358 and 12,577, flops to ``m_axisN_tvalid`` 0.80 ns against
-       2.58 ns, to ``tdata`` 0.56 ns against 1.53 ns, to ``tkeep`` 1.51 ns against 1.87 ns,
-       ``m_axisN_tready`` to the stage 1.25 ns after its 5.0 ns input delay (+5.69 ns slack),
-       ring head to the stage 4.20 ns and to the head, count and stage valid 5.47 ns, read stage
-       to a ring row 4.55 ns. The unit's worst path is +4.01 ns against +3.78 ns, both from the
-       received link control into the credit counters.
-   * - The unpacker's vote registers (about 200 flops more, while the 40 flops of length and
-       dirty marks and the beat FIFO's 4 last marks were removed) have not been through
-       ``make pnr``. The unit passed global route with +0.005 ns before any of its registers
-       were voted, and each vote adds an AND-OR level after its flops. The write queue count,
-       the beat FIFO count and the walker's counters feed the router's stall and the walker's
-       step in the same cycle, and the output stages' votes drive ``m_axisN_tdata``.
-     - The throughput tests pass with the same cycle timing. ``make synth`` of commit 835f8a2
-       had these votes, the release check, the waiting commits and the stop on receive-side
-       causes, and no failing endpoint without wire delay (+4.092 ns on the unpacker's worst
-       path, a macro read into the check-bit decode). The unpacker has not been laid out since.
    * - The block is still large. The hold buffer's 1,032-bit output queue, the unpacker's
        staging (2,040 bits), write queue (1,722 bits), four output FIFO rings (1,184 bits each)
        and beat FIFO (1,088 bits), the sequencer's output buffer (2,080 bits) and the retry

@@ -62,12 +62,9 @@ retrain and width degrade are handled in the block, and registers sit on an APB4
   in the known issues.
 
 This is version 0.9, and release 1.0 is not made. A release must pass `make pnr`, and at this
-version's constraints nine of the eleven units pass every check (see Measured results). The
-unpacker's output FIFOs carry check bits and offer from a voted stage, and this version of the
-unit has no finished layout. The packer's port register and skid entries now carry parity over
-their framing and its message state is voted, because one upset there could split, shorten or
-drop a message with a good CRC, and the packer has not been laid out since.
-A release also has no known data corruption or hang. No single upset is now shown by a test to
+version's constraints ten of the eleven units pass every check. The unpacker's layout routes
+with no DRC violation but misses setup by -1.078 ns and hold by -0.064 ns after two attempts
+(see Measured results and the known issues). No single upset is now shown by a test to
 lose messages without a count or to stop a class until `rst_n`, but the known issues list the
 upsets that are still not covered, among them windows of a few nanoseconds before a clock edge
 in which an upset can reach a message port, found by reading the RTL. The later work named for the block (x8
@@ -125,15 +122,16 @@ memory (`JOBS`), and `make mutants` runs as many rows at a time as the cores and
 machine that is shared.
 
 CI is meant to finish within half an hour. CI's own run of the commit that landed before this
-version (df55795) passed in 1,649 s. The latest `.ci/run` here, on commit d836954, whose design
-and test files are this version's, passed in 4,355 s (72 min 35 s) on a clean clone with an empty
-`HOME` and an empty ccache, with `JOBS=5` and `MUTANT_JOBS=5` beside a layout on six threads and
-other builds, so it is not a quiet-machine figure. Its test step took 3,702 s (634 passed and 5
-expected failures), formal 230 s and mutants 254 s, and its longest tests took 378 to 719 s
-(`pair_ber_1e4` and its kept seeds, `flits_sent_across_retrains` and
-`bringup_far_lanes_narrower`). Against the run on commit 12cfbb6 (612 items), this version adds
-22 items, among them 15 packer upset cases, five reset cases at the ports and the crossing
-FIFO's smoke test, and four formal tasks of about 30 s. The test step takes most of a run and ends in a tail of long top-level tests (known
+version (be8ebdb) passed in 2,901 s. The latest `.ci/run` here, on commit 61dfbb1, whose design
+and test files are this version's but for the version constant (1.0 there), passed in 8,097 s on
+a clean clone with an empty `HOME`, with `JOBS=4` and `MUTANT_JOBS=3` at lowered priority beside
+three layouts, so it is not a quiet-machine figure. Its test step took 7,199 s (844 passed and 11
+expected failures), formal 361 s (four bounded tasks of the port flush among them) and mutants
+325 s (28 killed, 2 waived), and coverage gave 809 of 813 lines, 1047 of 1068 branches and 49 of
+49 cover points. Its longest tests took 695 to 1,284 s (`pair_ber_1e4` at seeds 1 and 1005,
+`flits_sent_across_retrains` and `bringup_far_lanes_narrower`). Against the run on commit d836954
+(639 items), this version adds 216 items, most of them the unit tests of the message-port
+crossings. The test step takes most of a run and ends in a tail of long top-level tests (known
 issues). The table below is of two earlier runs on commit 4dc2bd1, one
 after the other, each on a clean clone with an empty `HOME` and every other job on the machine
 paused, which passed in 27 min 21 s and 24 min 31 s. Each step's time runs from its start to the
@@ -198,10 +196,10 @@ Other checks, each from its own target:
 | `make mutants` | in the latest `.ci/run` on commit d836954: 30 one-line faults across the units, 28 killed by their tests and 2 waived as equivalent (M001 and M005) with the reason in the table, 5 rows at a time, in 254 s, peak 2.3 GB over all rows |
 | `make equiv` | the miter for mutant M001 has not decided, see known issues |
 | `make model` | on commit 5911073, whose models are this version's, beside layouts with a load of 18 to 26 on 8 cores, every run passed and the target took 16 min 26 s. The replay run found 4,513,718 states in 303 s, the session run 183,989 in 7 s and the pipeline run 747,040 in 86 s. The training runs found 1,044,628, 1,553,429 and 1,348,333 states in 24, 37 and 25 s (the last two with ends whose `CTRL.LANES` differ), and the port flush runs 945,779, 2,601,879, 2,546,864 and 6,381,260 states in 27, 80, 68 and 193 s. Every run's limit is 1800 s, because on one core beside layouts the replay run took up to 770 s (known issues) |
-| `make synth` | on commit bf00b02, whose design files are this version's except the packer's framing parity and votes (80 flops, not synthesized with the whole design): 498,466 cells (214,867 of them synthesis buffers), 50,920 flops and 10.57 mm² with 37 macros, worst setup slack +4.310 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's offset copy into its plan parity), no failing endpoint, worst unit-to-unit path +4.831 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 24 min 35 s beside layouts and tests. The unpacker's worst path, +5.373 ns, now runs from `m_axis3_tready` into its output stage's state |
-| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit bf00b02), flattened by Yosys and simulated in Verilator: 6,851 cycles, 10 min 13 s beside layouts and tests |
-| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints nine of the eleven units pass every check (rows below). The unpacker has no finished layout on this version, and none of its runs so far is an attempt, and the packer's layout predates its framing parity (layout table and known issues) |
-| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit bf00b02), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 386,449 cells, 49.7% utilization, 29 min beside layouts (`PLACE FAIL`). With the ideal clock and placement parasitics, setup fails at the slow corner by up to -1.762 ns at 489 endpoints, all in the unpacker: 477 in the router's staging rows, behind a single `nor4_1` from the walker's output register that drives a 4.5 ns buffer chain, and 12 in the credit manager's rows. The four `m_axisN_tvalid` outputs, which failed by up to -0.845 ns in the placement of commit 3f0809b, now pass with +1.91 to +2.66 ns (read from the same placement with OpenSTA). Hold fails at 622 endpoints at the slow corner and 38,078 at the fast corner (up to -0.678 ns), since the flow repairs hold only after the clock tree (known issues) |
+| `make synth` | on commit 7e70346, whose design files are this version's but for the version constant (1.0 there, read only by the registers): 497,178 cells (214,387 of them synthesis buffers), 51,000 flops and 10.58 mm² with 37 macros, worst setup slack +3.792 ns at the slow corner without wire delay and with the ideal-clock uncertainty (the packer's TKEEP port register into its drop count), no failing endpoint, worst unit-to-unit path +4.638 ns (the retry buffer through the sequencer into the packer), reset check from X in Icarus passed, 54 min 45 s beside three layouts and tests. The unpacker's worst path, +5.341 ns, runs from `m_axis2_tready` into its output FIFO's state |
+| `make gate` | `loop_bringup_traffic` (loopback bring-up at x4 with messages on every class and the scoreboard) passed on the netlist of the `make synth` run above (commit 7e70346), flattened by Yosys and simulated in Verilator: 6,851 cycles, 21 min 16 s beside layouts and tests |
+| `make pnr` | unit by unit, because the design is far past 40,000 cells, each unit synthesized alone from its sources. At this version's constraints ten of the eleven units pass every check, and the unpacker fails on setup and hold after two attempts (rows below and known issues) |
+| `make pnr UM_PNR_UNITS=um_link` | on the netlist of the `make synth` run above (commit 7e70346), the whole instance with its 37 macros through global placement: die 5200 x 3800 um, 385,934 cells, 49.8% utilization, 1 h 1 min beside layouts (`PLACE FAIL`). With the ideal clock and placement parasitics, setup fails at the slow corner by up to -1.168 ns at 24 endpoints (total -12.95 ns), all in the unpacker: the three copies of two bits of its control vote (-1.17 and -0.97 ns), behind a weak `o21ai_1` from class 2's output FIFO state that takes 1.9 ns to drive its load before any sizing, and the three copies of six bits of that state (-0.16 to -0.59 ns). The router's staging rows, which failed in the placement of commit bf00b02, pass. Hold fails at 619 endpoints at the slow corner and 37,651 at the fast corner (up to -0.657 ns), since the flow repairs hold only after the clock tree (known issues). The failing endpoints were listed with OpenSTA on the placed database |
 
 Layout by unit (`make pnr`, slow / fast corner, slack in ns). This version's constraints take
 every port delay from the clock's arrival at one of the unit's own registers once the clock tree
@@ -221,6 +219,6 @@ violations and no unrouted net.
 | `um_rx_checker` | 152,724 | 1271 x 1271 at 30% | +0.712 / +2.159 | +0.454 / +0.166 | passes. Laid out at this version's constraints on commit ec07162, whose receive checker files are those of this version (19,290 violations after the first pass, 0 after the fifth; 59 min wall beside other layouts and tests, peak 2.47 GB) |
 | `um_link_manager` | 11,134 | 389 x 389 | +2.387 / +2.394 | +0.513 / +0.178 | passes. Laid out at this version's constraints on commit 1319855, whose link manager files are those of this version (25 min, peak 0.68 GB) |
 | `um_replay` | 181,221 | 2200 x 1500 | +0.243 / +4.673 | +0.090 / +0.059 | passes. Laid out at this version's constraints on commit 31f6dce, whose retry buffer files are those of this version (26,163 violations after the first pass, 0 after the twelfth, then rounds after antenna repair; 1 h 57 min wall beside other layouts and tests, peak 2.58 GB) |
-| `um_msg_packer` | | 2269 x 2269 at 30% | | | not laid out on this version, whose packer adds framing parity and votes (80 flops). Its layout on c405984 passed with 443,058 instances, setup +0.589 / +1.687 ns and hold +0.520 / +0.186 ns (38,903 violations after the first pass, 0 after the fifth, then rounds after antenna repair; routing resumed from global route took 3 h 1 min, peak 5.37 GB), and its slack after global route was +0.232 ns, short of the aim of +1.0 ns (known issues) |
+| `um_msg_packer` | 437,738 | 2262 x 2262 at 30% with cell padding | +1.076 / +1.941 | +0.522 / +0.180 | passes. Laid out at this version's constraints on commit be8ebdb, whose packer files are those of this version (38,696 violations after the first pass, 0 after the fourth, then rounds after antenna repair; 5 h 4 min wall from synthesis beside other layouts and tests, peak 5.2 GB). Its slack after global route was +0.526 ns, short of the aim of +1.0 ns (known issues) |
 | `um_fec_decoder` | 192,532 | 1492 x 1492 at 30% with cell padding | +0.677 / +1.937 | +0.509 / +0.179 | passes. Laid out at this version's constraints on commit 31f6dce, whose FEC decoder files are those of this version (20,571 violations after the first pass, 0 after the seventh, then rounds after antenna repair; 1 h 42 min wall beside other layouts and tests, peak 3.66 GB) |
-| `um_msg_unpacker` | | 2700 x 2700 with cell padding | | | not laid out on this version, and none of its runs is an attempt (known issues, Figures and physical design). On commit b4a9f20, with half of every routing layer, global route ended each round of 30 congestion iterations with about 1,900 overflows and was stopped by hand once the cause was read. On commit a76ed90 global route ended with no overflow, but the repair after it left -0.70 ns at `egress.tvalid[3]` through the output FIFO's former parity check, a path this version no longer has, and it was stopped in its first detailed-routing pass. A run on commit e536a49 and one on df55795, both with this version's unpacker files, ended their congestion iterations with about 110 horizontal overflows along the macro channels and restarted after dropping a clock net's non-default rule, and the second was stopped by hand once its reports gave the cause. On commit f5711ac, which gives Metal3 and Metal5 most of their tracks back just before global route, that run continued from its clock tree, and global route ended with 12 overflows and went on to its repair, but it had not reached detailed routing when this version was made |
+| `um_msg_unpacker` | 482,668 | 2700 x 2700 with cell padding | -1.078 / +3.415 | -0.061 / -0.064 | fails, after two attempts at this version's files (known issues). Laid out on commit 57d2672, continued from the clock tree of the run on f5711ac, whose unpacker files are the same: 0 global-route overflow after 16 congestion iterations and +0.407 ns after its repair, 71,659 violations after the first detailed-routing pass, 0 after the fourth, then rounds after antenna repair; all 137,244 nets routed with 0 DRC violations. Setup fails at 48 endpoints in the output FIFO state of class 3 and hold at 6 and 15 endpoints from the write queue into the data macros (6 h 16 min wall from the clock tree beside other layouts and tests, peak 8.0 GB). The first attempt, on f5711ac, stopped on GRT-0232 after its global route left 12 overflows |
